@@ -1,0 +1,47 @@
+# Tarvisio-KWS build and check targets
+
+SHELL := /bin/bash
+BUILD := build
+RTL_INC := rtl/include
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+RUN_TEST := dv/scripts/run_test.sh
+
+# Shipped file lists
+FILELISTS := rtl/tv_top.f
+
+.PHONY: all lint test elab clean test-clean
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on every shipped file list
+lint:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for f in $(FILELISTS); do \
+	  echo "verilator lint $$f"; \
+	  $(VERILATOR) --lint-only -Wall -I$(RTL_INC) rtl/lint/waivers.vlt -f $$f --top-module tv_top; \
+	  echo "slang $$f"; \
+	  $(SLANG) -q -I $(RTL_INC) -f $$f --top tv_top; \
+	done
+
+# Elaboration: Yosys reads the whole design and rejects latches, loops,
+# undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# Unit and top-level tests; each test.mk adds its test-* targets to TESTS
+TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk))
+include $(sort $(wildcard dv/top/test.mk))
+
+test-clean:
+	@rm -rf $(BUILD)/results
+
+test: test-clean
+	@$(MAKE) --no-print-directory -k $(TESTS) || true
+	@dv/scripts/summary.sh
+
+clean:
+	rm -rf $(BUILD)

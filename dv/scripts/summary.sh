@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Tally build/results. Tests named in dv/known_issues.txt may fail without failing the run.
+set -u
+results=${TV_RESULTS:-build/results}
+known=dv/known_issues.txt
+pass=0
+fail=0
+known_fail=0
+for f in "$results"/*; do
+  [ -e "$f" ] || continue
+  name=$(basename "$f")
+  if grep -q '^PASS' "$f"; then
+    pass=$((pass + 1))
+  elif [ -f "$known" ] && grep -q "^$name " "$known"; then
+    known_fail=$((known_fail + 1))
+    echo "known issue: $name"
+  else
+    fail=$((fail + 1))
+    echo "failed: $name"
+  fi
+done
+if [ $((pass + fail + known_fail)) -eq 0 ]; then
+  echo "no test ran"
+  exit 1
+fi
+echo "known issues failing: $known_fail"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]
