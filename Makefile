@@ -12,8 +12,14 @@ RUN_TEST := dv/scripts/run_test.sh
 # Shipped file lists
 FILELISTS := rtl/tv_top.f
 
-.PHONY: all lint test elab clean test-clean
-all: lint elab test
+.PHONY: all check lint test elab clean test-clean
+all: check
+
+# The CI command: lint, elaboration, then every test
+check:
+	@$(MAKE) --no-print-directory lint
+	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory test
 
 # Lint: Verilator -Wall and slang on every shipped file list
 lint:
