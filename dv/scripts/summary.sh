@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Tally build/results. Tests named in dv/known_issues.txt may fail without failing the run.
+# Tally build/results. A test listed in doc/known_issues.rst may fail without
+# failing the run, and is reported as a known issue.
 set -u
 results=${TV_RESULTS:-build/results}
-known=dv/known_issues.txt
+known=doc/known_issues.rst
 pass=0
 fail=0
 known_fail=0
@@ -11,7 +12,7 @@ for f in "$results"/*; do
   name=$(basename "$f")
   if grep -q '^PASS' "$f"; then
     pass=$((pass + 1))
-  elif [ -f "$known" ] && grep -q "^$name " "$known"; then
+  elif [ -f "$known" ] && grep -q "^- \`\`$name\`\`" "$known"; then
     known_fail=$((known_fail + 1))
     echo "known issue: $name"
   else
