@@ -1,4 +1,6 @@
 // Tarvisio-KWS shared widths, fields, opcodes and codes
+// Every module includes the whole file and uses only some of it
+/* verilator lint_off UNUSEDPARAM */
 
 // Top-level buses
 localparam integer TV_APB_ADDR_W = 12;
@@ -237,3 +239,4 @@ localparam integer TV_BIN_W = 9;
 localparam integer TV_BINS = 257;
 localparam integer TV_MEL_TAB_DEPTH = 512;
 localparam integer TV_MEL_TAB_ADDR_W = 9;
+/* verilator lint_on UNUSEDPARAM */
