@@ -9,7 +9,7 @@ yosys hierarchy -check -top $top
 yosys proc
 
 # The clock gate's enable latch is the only intended latch
-yosys select -assert-none {*/t:$dlatch} {*/t:$adlatch} %u {*/t:$dlatchsr} %u {tv_clock_gate/*} %d
+yosys select -assert-none {*/t:$dlatch} {*/t:$adlatch} %u {*/t:$dlatchsr} %u {*/a:src=*tv_clock_gate.v*} %d
 
 yosys flatten
 yosys opt_clean
