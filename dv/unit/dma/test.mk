@@ -1,0 +1,3 @@
+TESTS += test-dma
+test-dma:
+	@$(RUN_TEST) dma_unit bash dv/unit/dma/run.sh
