@@ -1,0 +1,188 @@
+Loop sequencer (tv_loop)
+========================
+
+tv_loop walks the layers of a model and turns every weight term into one
+activation read. For a convolution it asks tv_wdec for one pass over the
+weights per output tile, follows the term stream tile by tile, and computes
+for each term the input word pair, funnel offset and lane mask that bring
+each lane its input pixel. For pooling it makes the +1 terms itself, and for a
+fully connected layer it broadcasts one input byte per term. The unit runs on
+the engine clock ``eclk``.
+
+Layer configs
+-------------
+
+tv_loop holds the layer its term stream is on and one layer ahead. A config is
+taken in a cycle with ``sched_lcfg_valid`` and ``loop_lcfg_ready`` high. The
+config bus stays up until tv_post has taken the same config, so tv_loop takes
+at most one config per valid assertion and is ready again only after
+``sched_lcfg_valid`` has been low for a cycle. tv_sched must therefore drop
+``sched_lcfg_valid`` for at least one cycle between two configs.
+
+The fields used are the kind, KH, KW, strides, pads, channel counts (1 to 256,
+not minus one), W_OFFSET, ``in_buf``, the input and output levels, the
+sub-plane geometry (``sub_rows`` R, ``pitch_log2`` log2 P, ``sub_words``
+Wsp), the input and output plane sizes in words and ``in_vector``.
+
+Pass requests
+-------------
+
+A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
+``out_plane_words`` in all, and a fully connected layer gets one. Pooling
+layers send none. The request carries KIND, W_OFFSET, KH * KW, IN_CH and
+OUT_CH of its layer and stays stable until ``wdec_pass_ready``. Requests run
+ahead of the term stream by as much as tv_wdec takes, and may already belong
+to the next layer while the current one still streams.
+
+Terms of a convolution pass belong to the tile given by the number of EOP
+tokens seen so far in the layer. Tiles follow storage order, so tile t is word
+t of the output plane: output sub-plane sp = t / Wsp with sp = (py << lx_out)
++ px, and word j = t mod Wsp of that sub-plane. We keep t, j, px and py as
+counters and never divide.
+
+Read rules
+----------
+
+Each term or token becomes one read on ``loop_rd_*``, in the order the terms
+were taken. ``loop_rd_buf`` is the layer's ``in_buf``, and the tag repeats the
+term.
+
+.. list-table:: Read per layer kind
+   :header-rows: 1
+
+   * - Term
+     - ``loop_rd_word``
+     - ``loop_rd_offset``
+     - ``loop_rd_mask``
+     - ``loop_rd_bcast``
+   * - Convolution and average pooling tap
+     - see below
+     - see below
+     - padding, outside and tail lanes
+     - 0
+   * - Global average pooling, channel c, word t
+     - c * in_plane_words + t
+     - 0
+     - tail lanes of the word
+     - 0
+   * - Fully connected, input i
+     - i >> 6
+     - i & 63
+     - none
+     - 1
+   * - EOP token
+     - 0
+     - 0
+     - all lanes
+     - 0
+
+For a tap of a convolution or an average pooling tile, take the tap as ky =
+tap / KW and kx = tap mod KW (found by comparing with KW, 2KW, 3KW and 4KW),
+the channel c as IN (CONV, PWCONV) or OC (DWCONV, AVGPOOL), and on each axis
+the tap offset k = kidx - PAD and the stride s. With the output phase p (py or
+px) and l_in the input level on that axis, the input phase is (s*p + k) mod
+2^l_in and the shift is floor((s*p + k) / 2^l_in), both taken from the two's
+complement value. The input sub-plane is sp_in = (phase_y << lx_in) +
+phase_x and the tap reads the 64-byte run that starts at byte
+
+    B = 64 * (c * in_plane_words + sp_in * Wsp) + 64 * j + shift_y * P + shift_x
+
+of the input buffer. ``loop_rd_word`` is floor(B / 64) and ``loop_rd_offset``
+is B mod 64, so lane l reads byte B + l. A lane is masked (reads zero) when
+its output byte 64j + l is a tail byte of the sub-plane (64j + l >= R * P),
+or when its source row r + shift_y or source column col + shift_x falls
+outside 0..R-1 or 0..P-1, where r = (64j + l) >> log2 P and col = (64j + l) mod P
+are the output row and column in the sub-plane.
+
+For example, a 3x3 stride-1 convolution with pad 1 at level (0, 0) has R =
+40, P = 64 and Wsp = 40. Tile 5 is row 5. Its tap 0 (ky = kx = 0) has shift_y
+= shift_x = -1, so input channel 2 is read from B = 64 * (2 * 40) + 64 * 5 - 64
+- 1 = 5375, word 83 at offset 63. Lane 0 needs column -1 and is masked, lanes
+1 to 63 read columns 0 to 62 of row 4.
+
+B can be negative for channel 0 of sub-plane 0 when the run starts in the
+padding above the plane. ``loop_rd_word`` then carries floor(B / 64) modulo
+1024 (-1 reads as 1023), and the second word of the pair is that value plus
+one modulo 1024. Every lane that would come from a word below 0 or above 767
+is masked, so tv_act can return anything for such a word.
+
+Pooling terms
+-------------
+
+For AVGPOOL we make, per output tile and per channel c, one term per tap with
+``neg`` = 0, ``shift`` = 0, ``oc`` = c, ``first`` on tap 0 and ``last`` on the
+last tap, and after the last channel of the tile an EOP with ``empty`` = 0.
+The reads follow the tap rule above.
+
+For GAPOOL we make, per channel c, one term per input plane word t
+(0 .. in_plane_words - 1) with ``first`` at t = 0 and ``last`` at the last
+word, ``oc`` = c and tile 0. One EOP with ``empty`` = 0 follows the last
+channel. The tail lanes of the last word of each sub-plane are masked.
+
+Watermark
+---------
+
+A read waits at the output of the pipeline until the words it needs are
+written. For a plane input the relative index of the second word,
+floor(B / 64) + 1 - c * in_plane_words, must be below ``sched_rd_wm_tiles``,
+or ``sched_rd_wm_all`` must be high. A vector input (FC) waits for
+``sched_rd_wm_all``. EOP tokens never wait. ``loop_rd_valid`` only rises once
+the condition holds, and the following reads queue behind it.
+
+Stall and timing
+----------------
+
+The read pipeline has four address stages and an output register, so a term
+taken in cycle n is offered as a read from cycle n + 5 on. While
+``col_stall`` is high nothing moves. ``loop_term_ready`` is low, the pipeline
+holds every stage, and a read already offered stays on the port unchanged.
+``act_rd_ready`` is low during a stall as well. Outside stalls and watermark
+holds tv_loop takes one term and issues one read per cycle.
+
+``loop_term_ready`` depends combinationally on ``act_rd_ready`` and
+``col_stall`` through the pipeline enable. Pass requests are not affected by
+the stall.
+
+.. list-table:: Read tag (``loop_rd_tag``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``TV_TAG_EOP``
+     - 0
+     - End-of-pass token
+   * - ``TV_TAG_NEG``, ``TV_TAG_SHIFT_LSB``
+     - 1, 3:2
+     - Digit of a sparse term
+   * - ``TV_TAG_FIRST``, ``TV_TAG_LAST``
+     - 4, 5
+     - First and last term of the filter
+   * - ``TV_TAG_OC_LSB``
+     - 13:6
+     - Output channel (FC: group)
+   * - ``TV_TAG_TILE_LSB``
+     - 23:14
+     - Output tile (0 for GAPOOL and FC)
+   * - ``TV_TAG_EMPTY_LSB``
+     - 32:24
+     - Empty filter count of a first term or an EOP
+   * - ``TV_TAG_DENSE`` and lane digits
+     - 33, 289:34
+     - Dense mode term and its 64 lane digits
+
+Verification
+------------
+
+The unit testbench drives random legal layers at every input level from (0,
+0) to (3, 3), kernels 1 to 5, pads 0 to 4 and strides 1 and 2 on either axis,
+of every kind, plus directed corners (5x5 with pad 4 and stride 2 on both
+axes, tail lanes at level (3, 3)). A model of tv_wdec sends random terms for
+each pass. For every read the testbench works out in full-plane coordinates
+which input pixel each lane needs, or zero, maps it through the polyphase
+layout and compares it with the lane's byte B + l or its mask bit. It also
+checks the tag, the pass request fields, the watermark rule under a slowly
+rising watermark, and that nothing moves while ``col_stall`` is high. At full
+rate it measures 0.999 reads per cycle. The bound checker ``tv_loop_sva``
+checks read and pass request stability, the stall freeze, EOP masks and one
+config per valid assertion.

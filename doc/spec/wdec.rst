@@ -1,0 +1,281 @@
+Weight decoder (tv_wdec)
+========================
+
+tv_wdec turns a layer's run-length coded weight stream into canonical signed
+digit (CSD) terms, one term per cycle, in the order output channel, input
+channel, tap. tv_loop asks for one pass over the layer's weights per output
+tile, and tv_wdec answers each pass with its terms followed by one end-of-pass
+(EOP) token. Fully connected layers use a dense mode in which every term
+carries one digit for each of the 64 lanes. The unit runs on the engine clock
+``eclk``.
+
+Passes
+------
+
+A pass request is taken when ``loop_pass_valid`` and ``wdec_pass_ready`` are
+both high. The decoder holds one request ahead of the pass it is decoding, so
+``wdec_pass_ready`` is high whenever that queue slot is free. The fields are
+counts, not counts minus one.
+
+.. list-table:: Pass request
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``loop_pass_kind``
+     - 4
+     - Layer kind. ``TV_KIND_FC`` selects dense mode, ``TV_KIND_DWCONV`` drops
+       the input channel level. Every other kind is decoded as a convolution.
+   * - ``loop_pass_w_offset``
+     - 16
+     - Byte offset of the stream in the slot (32-byte aligned for FC).
+   * - ``loop_pass_taps``
+     - 5
+     - KH * KW, 1 to 25 (1 for FC).
+   * - ``loop_pass_in_ch``
+     - 9
+     - IN_CH, 1 to 256.
+   * - ``loop_pass_out_ch``
+     - 9
+     - OUT_CH, 1 to 256.
+
+Every pass starts again at the stream's first entry with the position at 0,
+so the tile passes of one layer produce identical term streams. A request
+carries no tile number, and tv_loop counts EOP tokens to know which tile the
+terms belong to.
+
+Decoding
+--------
+
+The stream holds one entry per byte, RUN in bits 7:4 and an INT4 VALUE in bits
+3:0. The position p runs over output channel, input channel and tap (tap
+fastest). A depthwise layer has no input channel level. The rules are:
+
+* VALUE != 0: p advances by RUN, the weight VALUE sits at p, and p advances by
+  one more.
+* VALUE = 0 and RUN != 0 (escape): p advances by RUN + 1.
+* VALUE = 0 and RUN = 0 (end of filter): p jumps to the start of the next
+  filter. If p already sits at a filter start, that whole filter is skipped.
+* The pass ends when p reaches OUT_CH times the filter size. Entries after
+  that point are never looked at.
+
+Runs and escapes may cross tap, channel and filter boundaries.
+
+We decode one step per cycle. A step is an optional escape, one main entry,
+and an optional end-of-filter right behind a main entry that is a weight or a
+second escape. A step therefore moves p by at most 31 positions before its
+weight plus one, followed by the end-of-filter jump. For example the bytes
+``0xF0 0x23 0x00`` (escape of 16, weight 3 after a run of 2, end of filter) are
+one step that places the weight 18 positions ahead and then closes the filter.
+
+The position is kept as three digits, tap, input channel and output channel,
+and each digit has its own pipeline stage. A stage adds the incoming amount
+to its digit and finds the carry into the next level by comparing the sum with
+the multiples 1 to 32 of its radix, which are computed when the pass starts.
+There is no divider and no search over several cycles, and each digit closes
+its loop in one cycle. A depthwise pass uses an input channel radix of one.
+
+One weight is held back in the last stage until the next weight or the end of
+the pass shows whether it is the last of its filter. Weights then wait in a
+16-entry FIFO, and the output stage sends one CSD digit per cycle from its
+head.
+
+Term stream
+-----------
+
+``wdec_term_valid`` and ``loop_term_ready`` form a valid/ready handshake. While
+``wdec_term_valid`` is high and ``loop_term_ready`` is low every term field
+holds its value.
+
+.. list-table:: Term fields
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wdec_term_eop``
+     - 1
+     - End-of-pass token. Only ``wdec_term_empty`` is meaningful with it.
+   * - ``wdec_term_neg``
+     - 1
+     - Digit sign (1 = subtract).
+   * - ``wdec_term_shift``
+     - 2
+     - Digit position s, the digit is 2^s.
+   * - ``wdec_term_first``
+     - 1
+     - First term of the output channel's filter in this pass.
+   * - ``wdec_term_last``
+     - 1
+     - Last term of the filter.
+   * - ``wdec_term_oc``
+     - 8
+     - Output channel (dense mode: group of 64 outputs).
+   * - ``wdec_term_ic``
+     - 8
+     - Input channel, equal to ``wdec_term_oc`` for a depthwise layer
+       (dense mode: input element i).
+   * - ``wdec_term_tap``
+     - 5
+     - ky * KW + kx (0 in dense mode).
+   * - ``wdec_term_empty``
+     - 9
+     - On a first term, the number of fully pruned filters directly before
+       this filter in the pass. On an EOP, the number of fully pruned filters
+       after the last filter that had a term.
+   * - ``wdec_term_dense``
+     - 1
+     - Dense mode term.
+   * - ``wdec_term_lane_nz``, ``_lane_neg``, ``_lane_shift``
+     - 64, 64, 128
+     - Dense mode lane digits, lane l in bit l (shift in bits 2l+1:2l). Zero
+       on sparse terms.
+
+Each nonzero weight becomes one or two terms, larger magnitude first:
+
+.. list-table:: CSD recoding
+   :header-rows: 1
+
+   * - Weight
+     - Terms
+     - Weight
+     - Terms
+   * - 1
+     - +1
+     - -1
+     - -1
+   * - 2
+     - +2
+     - -2
+     - -2
+   * - 3
+     - +4 -1
+     - -3
+     - -4 +1
+   * - 4
+     - +4
+     - -4
+     - -4
+   * - 5
+     - +4 +1
+     - -5
+     - -4 -1
+   * - 6
+     - +8 -2
+     - -6
+     - -8 +2
+   * - 7
+     - +8 -1
+     - -7
+     - -8 +1
+   * -
+     -
+     - -8
+     - -8
+
+A pass produces, for each output channel with at least one nonzero weight, its
+terms in tap order within input channel order, the first carrying ``first``
+and the count of empty filters before it, the last carrying ``last``. The pass
+closes with exactly one EOP. A pass without any nonzero weight is a lone EOP
+with ``empty`` = OUT_CH. A fully pruned filter never produces a term, so it
+costs no column cycle.
+
+Dense mode
+----------
+
+For an FC layer the pass walks the dense area word by word. Word
+W_OFFSET/32 + g * IN_CH + i holds the 64 INT4 weights of outputs g*64 .. g*64+63
+for input i, lane l in bits 4l+3:4l. For each word we send one term with every
+lane's first CSD digit (``lane_nz`` = 0 for a zero weight). When any lane has a
+second digit, a second term follows with the second digits and ``lane_nz`` set
+only for those lanes. ``first`` marks the first term of i = 0 and ``last`` the
+final term of i = IN_CH - 1 of each group, ``oc`` is g and ``ic`` is i. After
+the last group (g = ceil(OUT_CH/64) - 1) comes one EOP with ``empty`` = 0.
+Lanes past OUT_CH hold zero in the image and so carry no digit.
+
+Slot reads
+----------
+
+tv_wdec reads slot words through the shared slot port. It raises
+``wdec_slot_req`` with ``wdec_slot_addr`` only when it has room for the data,
+counting words already granted. Data arrive with ``dma_slot_rvalid`` exactly
+two cycles after ``dma_slot_gnt``.
+
+When a pass request is queued, we first fetch its two leading words into a
+head buffer. A pass starts from these flops, and the main fetch continues at
+the third word into a four-word prefetch FIFO. At full rate a sparse step uses
+at most three entries, so the FIFO holds more than 40 cycles of work and the
+term stream does not wait on the arbiter in normal operation. Dense mode uses
+one word per term or per two terms and needs a grant on most cycles. The
+prefetch runs past the end of the stream, and the words left over when a pass
+ends are dropped.
+
+Timing
+------
+
+With ``loop_term_ready`` held high and no grant delay, the decoder sends one
+term per cycle. The following cases cost cycles:
+
+* A step with no weight (an escape pair, or a lone end of filter) takes a
+  decode cycle. Gaps above 31 zeros and runs of empty filters are the usual
+  cause. Two-digit weights give the decoder slack, and the weight FIFO
+  absorbs short gaps.
+* A pass in which every filter is pruned takes about one cycle per filter
+  before its lone EOP, because each end-of-filter entry is its own step.
+* Between passes the decoder refills its pipeline. With only one-digit
+  weights this shows as about two idle cycles per pass.
+* A dense pass starts only after the previous pass has fully drained, which
+  costs about three cycles per pass.
+
+From an idle decoder with immediate grants, the first term of a pass appears
+12 cycles after the request is taken, a little later when the first filter
+has a single weight far from the next one.
+
+Verification
+------------
+
+The unit testbench packs random layers with its own packer written from the
+image rules, including escapes split at random and zero runs carried across
+filter boundaries, and compares every term against the CSD expansion of the
+dense weights. Each layer runs as three back-to-back passes, under random
+``loop_term_ready`` and grant delays and at full rate. The bound checker
+``tv_wdec_sva`` checks the handshakes, that first and last terms pair up, that
+an EOP only follows a closed filter and that no term appears without an open
+pass.
+
+.. list-table:: Cycles at full rate, three passes per layer
+   :header-rows: 1
+
+   * - Layer
+     - Terms
+     - Cycles
+     - Idle cycles
+   * - 3x3 conv, 8 to 16 channels, 50% zeros
+     - 2487
+     - 2487
+     - 0
+   * - 3x3 depthwise, 64 channels, 80% zeros
+     - 552
+     - 552
+     - 0
+   * - pointwise, 64 to 64 channels, 30% zeros
+     - 13308
+     - 13308
+     - 0
+   * - 5x5 conv, 256 to 4 channels, 93% zeros, two pruned filters
+     - 4137
+     - 4137
+     - 0
+   * - 3x3 conv, 4 to 8 channels, every weight -8
+     - 867
+     - 873
+     - 6
+   * - 1x1 depthwise, 96 channels, 70% zeros
+     - 102
+     - 118
+     - 16
+   * - FC, 48 inputs to 130 outputs
+     - 795
+     - 804
+     - 9

@@ -1,0 +1,116 @@
+// Protocol checks for tv_wdec, bound to every instance
+module tv_wdec_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic loop_pass_valid,
+    input logic wdec_pass_ready,
+    input logic [3:0] loop_pass_kind,
+    input logic [15:0] loop_pass_w_offset,
+    input logic [4:0] loop_pass_taps,
+    input logic [8:0] loop_pass_in_ch,
+    input logic [8:0] loop_pass_out_ch,
+    input logic wdec_slot_req,
+    input logic [9:0] wdec_slot_addr,
+    input logic dma_slot_gnt,
+    input logic dma_slot_rvalid,
+    input logic wdec_term_valid,
+    input logic loop_term_ready,
+    input logic wdec_term_eop,
+    input logic wdec_term_neg,
+    input logic [1:0] wdec_term_shift,
+    input logic wdec_term_first,
+    input logic wdec_term_last,
+    input logic [7:0] wdec_term_oc,
+    input logic [7:0] wdec_term_ic,
+    input logic [4:0] wdec_term_tap,
+    input logic [8:0] wdec_term_empty,
+    input logic wdec_term_dense,
+    input logic [63:0] wdec_term_lane_nz,
+    input logic [63:0] wdec_term_lane_neg,
+    input logic [127:0] wdec_term_lane_shift,
+    input logic weight_push,
+    input logic weight_room,
+    input logic word_push,
+    input logic word_room
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Term port holds while stalled
+  property p_term_hold;
+    wdec_term_valid && !loop_term_ready |=> wdec_term_valid && $stable(
+        {wdec_term_eop, wdec_term_neg, wdec_term_shift, wdec_term_first, wdec_term_last,
+                 wdec_term_oc, wdec_term_ic, wdec_term_tap, wdec_term_dense, wdec_term_lane_nz,
+                 wdec_term_lane_neg, wdec_term_lane_shift}
+    );
+  endproperty
+  a_term_hold :
+  assert property (p_term_hold);
+
+  a_empty_hold :
+  assert property (wdec_term_valid && !loop_term_ready &&
+                                 (wdec_term_first || wdec_term_eop) |=> $stable(
+      wdec_term_empty
+  ));
+
+  // Pass request holds until taken
+  a_pass_hold :
+  assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
+      {loop_pass_kind, loop_pass_w_offset, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
+  ));
+
+  // Slot port
+  a_grant_on_request :
+  assert property (dma_slot_gnt |-> wdec_slot_req);
+  a_data_after_grant :
+  assert property (dma_slot_gnt |-> ##2 dma_slot_rvalid);
+  a_data_needs_grant :
+  assert property (dma_slot_rvalid |-> $past(dma_slot_gnt, 2));
+
+  // Pass and filter order
+  logic [7:0] passes_open;
+  logic in_filter;
+  wire pass_take = loop_pass_valid && wdec_pass_ready;
+  wire term_take = wdec_term_valid && loop_term_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_open <= '0;
+      in_filter   <= 1'b0;
+    end else begin
+      passes_open <= passes_open + pass_take - (term_take && wdec_term_eop);
+      if (term_take && !wdec_term_eop) begin
+        in_filter <= !wdec_term_last;
+      end
+    end
+  end
+
+  a_term_in_pass :
+  assert property (wdec_term_valid |-> passes_open != 0);
+  a_first_opens :
+  assert property (term_take && !wdec_term_eop |-> wdec_term_first == !in_filter);
+  a_eop_closed :
+  assert property (term_take && wdec_term_eop |-> !in_filter);
+  a_eop_plain :
+  assert property (wdec_term_valid && wdec_term_eop |->
+                                !wdec_term_first && !wdec_term_last && !wdec_term_dense);
+  a_sparse_lanes :
+  assert property (wdec_term_valid && !wdec_term_dense |-> wdec_term_lane_nz == '0);
+
+  // Internal FIFOs are never pushed when full
+  a_weight_fifo_room :
+  assert property (weight_push |-> weight_room);
+  a_word_fifo_room :
+  assert property (word_push |-> word_room);
+
+endmodule
+
+bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
+    .*,
+    .weight_push(push_valid),
+    .weight_room(unused_push_ready),
+    .word_push  (u_fetch.return_main),
+    .word_room  (u_fetch.unused_push_ready)
+);

@@ -1,0 +1,561 @@
+// tv_loop unit testbench: random layer geometries against a full-plane reference
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtv_loop.h"
+#include "verilated.h"
+
+namespace {
+
+enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, AVGPOOL = 3, GAPOOL = 4, FC = 5 };
+const char* kind_name[] = {"conv", "dw", "pw", "avgpool", "gapool", "fc"};
+
+std::mt19937_64 rng(2026);
+int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+
+struct Layer {
+  Kind kind;
+  int ly0, lx0;            // model input level, sets the sub-plane geometry
+  int in_ly, in_lx, out_ly, out_lx;
+  int kh, kw, sy2, sx2, pad_y, pad_x;
+  int in_ch, out_ch, w_offset, in_buf;
+  int rows, pitch, pitch_log2, sub_bytes, sub_words, in_pw, out_pw;
+  bool in_vector;
+  int taps() const { return kh * kw; }
+  bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
+  int passes() const { return conv() ? out_pw : kind == FC ? 1 : 0; }
+};
+
+struct Item {
+  // What the reference expects for one read
+  int layer;
+  bool eop = false, neg = false, first = false, last = false, dense = false;
+  int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0, tile = 0, word = 0;
+  uint64_t lane_nz = 0, lane_neg = 0, lane_shift[2] = {0, 0};
+};
+
+Layer random_layer() {
+  Layer L{};
+  for (;;) {
+    L.kind = (Kind)rnd(0, 5);
+    L.ly0 = rnd(0, 3);
+    L.lx0 = rnd(0, 3);
+    if (L.ly0 + L.lx0 > 3 && chance(0.7)) continue;
+    L.rows = 40 >> L.ly0;
+    L.pitch_log2 = 6 - L.lx0;
+    L.pitch = 1 << L.pitch_log2;
+    L.sub_bytes = L.rows * L.pitch;
+    L.sub_words = (L.sub_bytes + 63) / 64;
+    L.in_ly = rnd(0, L.ly0);
+    L.in_lx = rnd(0, L.lx0);
+    L.kh = rnd(1, 5);
+    L.kw = rnd(1, 5);
+    L.pad_y = rnd(0, 4);
+    L.pad_x = rnd(0, 4);
+    L.sy2 = L.in_ly > 0 && chance(0.4);
+    L.sx2 = L.in_lx > 0 && chance(0.4);
+    if (L.kind == PWCONV) L.kh = L.kw = 1, L.pad_y = L.pad_x = 0;
+    if (L.kind == GAPOOL || L.kind == FC) L.kh = L.kw = 1, L.pad_y = L.pad_x = 0, L.sy2 = L.sx2 = 0;
+    L.out_ly = L.in_ly - L.sy2;
+    L.out_lx = L.in_lx - L.sx2;
+    L.in_pw = (1 << (L.in_ly + L.in_lx)) * L.sub_words;
+    L.out_pw = (1 << (L.out_ly + L.out_lx)) * L.sub_words;
+    L.in_vector = L.kind == FC;
+    int max_in = 768 / L.in_pw, max_out = 768 / L.out_pw;
+    if (L.kind == FC) {
+      L.in_ch = rnd(1, 256);
+      L.out_ch = rnd(1, 256);
+      L.in_pw = (L.in_ch + 63) / 64;
+      L.out_pw = (L.out_ch + 63) / 64;
+    } else if (L.kind == GAPOOL) {
+      if (max_in < 1) continue;
+      L.in_ch = L.out_ch = rnd(1, std::min(max_in, 256));
+      L.out_pw = (L.out_ch + 63) / 64;
+    } else {
+      if (max_in < 1 || max_out < 1) continue;
+      L.in_ch = rnd(1, std::min(max_in, 256));
+      L.out_ch = rnd(1, std::min(max_out, 256));
+      if (L.kind == DWCONV || L.kind == AVGPOOL) L.in_ch = L.out_ch = std::min(L.in_ch, L.out_ch);
+    }
+    L.w_offset = rnd(32, 30000);
+    L.in_buf = rnd(0, 1);
+    return L;
+  }
+}
+
+// Byte address of the input pixel a lane needs, or -1 for zero
+long reference_lane(const Layer& L, const Item& it, int lane) {
+  if (L.kind == FC) return (long)it.ic;  // broadcast byte, checked apart
+  if (L.kind == GAPOOL) {
+    int j = it.word % L.sub_words;
+    if (64 * j + lane >= L.sub_bytes) return -1;
+    return ((long)it.oc * L.in_pw + it.word) * 64 + lane;
+  }
+  int sp_out = it.tile / L.sub_words, j = it.tile % L.sub_words;
+  int py = sp_out >> L.out_lx, px = sp_out & ((1 << L.out_lx) - 1);
+  int b = 64 * j + lane;
+  if (b >= L.sub_bytes) return -1;
+  int row = b / L.pitch, col = b % L.pitch;
+  int y = row * (1 << L.out_ly) + py, x = col * (1 << L.out_lx) + px;
+  int ky = it.tap / L.kw, kx = it.tap % L.kw;
+  int yi = (L.sy2 ? 2 : 1) * y + ky - L.pad_y;
+  int xi = (L.sx2 ? 2 : 1) * x + kx - L.pad_x;
+  if (yi < 0 || xi < 0 || yi >= (L.rows << L.in_ly) || xi >= (L.pitch << L.in_lx)) return -1;
+  int pyi = yi & ((1 << L.in_ly) - 1), pxi = xi & ((1 << L.in_lx) - 1);
+  int ri = yi >> L.in_ly, ci = xi >> L.in_lx;
+  int sp = (pyi << L.in_lx) + pxi;
+  int ch = (L.kind == DWCONV || L.kind == AVGPOOL) ? it.oc : it.ic;
+  return ((long)ch * L.in_pw + (long)sp * L.sub_words) * 64 + (long)ri * L.pitch + ci;
+}
+
+uint64_t bits(const uint32_t* w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int k = 0; k < width; k++) v |= (uint64_t)((w[(lsb + k) / 32] >> ((lsb + k) % 32)) & 1) << k;
+  return v;
+}
+
+struct Bench {
+  Vtv_loop* dut;
+  std::vector<Layer> layers;
+  size_t next_cfg = 0;
+  // Passes in the order tv_loop must request them, with their terms
+  struct Pass {
+    int layer, tile;
+    std::vector<Item> terms;
+  };
+  std::deque<Pass> pass_plan;
+  std::deque<Pass> pass_open;
+  size_t term_pos = 0;
+  std::deque<Item> expect;
+  long cycle = 0, reads = 0, errors = 0, stall_cycles = 0, wm_holds = 0;
+  double stall_p = 0.1, ready_p = 0.85, term_p = 0.9;
+  int wm_tiles = 0;
+  bool wm_all = false;
+  int producer_layer = -1;
+  bool held_valid = false;
+  uint64_t held_mask = 0;
+  int held_word = 0, held_offset = 0;
+  bool was_stalled = false;
+
+  void fail(const char* what) {
+    if (errors < 12) printf("cycle %ld: %s\n", cycle, what);
+    errors++;
+  }
+
+  void tick() {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    cycle++;
+  }
+
+  void build() {
+    for (size_t li = 0; li < layers.size(); li++) {
+      const Layer& L = layers[li];
+      if (L.conv() || L.kind == FC) {
+        for (int t = 0; t < L.passes(); t++) {
+          Pass p{(int)li, t, {}};
+          int n = rnd(0, 6);
+          for (int k = 0; k < n; k++) {
+            Item it;
+            it.layer = (int)li;
+            it.tile = L.kind == FC ? 0 : t;
+            it.neg = chance(0.5);
+            it.shift = rnd(0, 3);
+            it.first = chance(0.3);
+            it.last = chance(0.3);
+            it.empty = rnd(0, 300);
+            if (L.kind == FC) {
+              it.dense = true;
+              it.oc = rnd(0, (L.out_ch - 1) / 64);
+              it.ic = rnd(0, L.in_ch - 1);
+              it.lane_nz = rng();
+              it.lane_neg = rng();
+              it.lane_shift[0] = rng();
+              it.lane_shift[1] = rng();
+              it.neg = false;
+              it.shift = 0;
+            } else {
+              it.oc = rnd(0, L.out_ch - 1);
+              it.ic = L.kind == DWCONV ? it.oc : rnd(0, L.in_ch - 1);
+              it.tap = rnd(0, L.taps() - 1);
+            }
+            p.terms.push_back(it);
+          }
+          Item e;
+          e.layer = (int)li;
+          e.eop = true;
+          e.tile = L.kind == FC ? 0 : t;
+          e.empty = rnd(0, 256);
+          p.terms.push_back(e);
+          for (auto& it : p.terms) expect.push_back(it);
+          pass_plan.push_back(p);
+        }
+      } else if (L.kind == AVGPOOL) {
+        for (int t = 0; t < L.out_pw; t++) {
+          for (int c = 0; c < L.out_ch; c++)
+            for (int k = 0; k < L.taps(); k++) {
+              Item it;
+              it.layer = (int)li;
+              it.tile = t;
+              it.oc = it.ic = c;
+              it.tap = k;
+              it.first = k == 0;
+              it.last = k == L.taps() - 1;
+              expect.push_back(it);
+            }
+          Item e;
+          e.layer = (int)li;
+          e.eop = true;
+          e.tile = t;
+          expect.push_back(e);
+        }
+      } else {
+        for (int c = 0; c < L.out_ch; c++)
+          for (int w = 0; w < L.in_pw; w++) {
+            Item it;
+            it.layer = (int)li;
+            it.oc = it.ic = c;
+            it.word = w;
+            it.first = w == 0;
+            it.last = w == L.in_pw - 1;
+            expect.push_back(it);
+          }
+        Item e;
+        e.layer = (int)li;
+        e.eop = true;
+        expect.push_back(e);
+      }
+    }
+  }
+
+  int lcfg_gap = 0;
+
+  // The config bus drops for a cycle or more after every transfer
+  void drive_lcfg() {
+    if (lcfg_gap > 0) {
+      lcfg_gap--;
+      dut->sched_lcfg_valid = 0;
+      return;
+    }
+    if (next_cfg >= layers.size()) {
+      dut->sched_lcfg_valid = 0;
+      return;
+    }
+    const Layer& L = layers[next_cfg];
+    dut->sched_lcfg_valid = 1;
+    dut->sched_lcfg_kind = L.kind;
+    dut->sched_lcfg_kh = L.kh;
+    dut->sched_lcfg_kw = L.kw;
+    dut->sched_lcfg_sy2 = L.sy2;
+    dut->sched_lcfg_sx2 = L.sx2;
+    dut->sched_lcfg_pad_y = L.pad_y;
+    dut->sched_lcfg_pad_x = L.pad_x;
+    dut->sched_lcfg_in_ch = L.in_ch;
+    dut->sched_lcfg_out_ch = L.out_ch;
+    dut->sched_lcfg_w_offset = L.w_offset;
+    dut->sched_lcfg_in_buf = L.in_buf;
+    dut->sched_lcfg_in_ly = L.in_ly;
+    dut->sched_lcfg_in_lx = L.in_lx;
+    dut->sched_lcfg_out_ly = L.out_ly;
+    dut->sched_lcfg_out_lx = L.out_lx;
+    dut->sched_lcfg_sub_rows = L.rows;
+    dut->sched_lcfg_pitch_log2 = L.pitch_log2;
+    dut->sched_lcfg_sub_words = L.sub_words;
+    dut->sched_lcfg_in_plane_words = L.in_pw;
+    dut->sched_lcfg_out_plane_words = L.out_pw;
+    dut->sched_lcfg_in_vector = L.in_vector;
+  }
+
+  void drive_term() {
+    dut->wdec_term_valid = 0;
+    if (pass_open.empty() || !chance(term_p)) return;
+    const Item& it = pass_open.front().terms[term_pos];
+    dut->wdec_term_valid = 1;
+    dut->wdec_term_eop = it.eop;
+    dut->wdec_term_neg = it.neg;
+    dut->wdec_term_shift = it.shift;
+    dut->wdec_term_first = it.first;
+    dut->wdec_term_last = it.last;
+    dut->wdec_term_oc = it.oc;
+    dut->wdec_term_ic = it.ic;
+    dut->wdec_term_tap = it.tap;
+    dut->wdec_term_empty = it.empty;
+    dut->wdec_term_dense = it.dense;
+    dut->wdec_term_lane_nz = it.lane_nz;
+    dut->wdec_term_lane_neg = it.lane_neg;
+    for (int k = 0; k < 4; k++) dut->wdec_term_lane_shift[k] = (uint32_t)(it.lane_shift[k / 2] >> (32 * (k % 2)));
+  }
+
+  // Producer progress seen by the read side
+  bool full_rate = false;
+
+  void drive_watermark() {
+    if (full_rate) {
+      dut->sched_rd_wm_tiles = 0;
+      dut->sched_rd_wm_all = 1;
+      wm_all = true;
+      wm_tiles = 0;
+      return;
+    }
+    int layer = expect.empty() ? -1 : expect.front().layer;
+    if (layer != producer_layer) {
+      producer_layer = layer;
+      wm_tiles = 0;
+      wm_all = false;
+    }
+    if (layer >= 0 && !wm_all) {
+      const Layer& L = layers[layer];
+      if (chance(0.08)) wm_tiles++;
+      if (wm_tiles >= L.in_pw) wm_tiles = L.in_pw;
+      if (wm_tiles >= L.in_pw && chance(0.05)) wm_all = true;
+      if (L.in_vector && chance(0.02)) wm_all = true;
+    }
+    dut->sched_rd_wm_tiles = wm_tiles;
+    dut->sched_rd_wm_all = wm_all;
+  }
+
+  void check_read() {
+    if (expect.empty()) {
+      fail("read with nothing expected");
+      return;
+    }
+    Item it = expect.front();
+    expect.pop_front();
+    const Layer& L = layers[it.layer];
+    const uint32_t* tag = dut->loop_rd_tag.data();
+    char msg[300];
+    auto bad = [&](const char* field, long got, long want) {
+      snprintf(msg, sizeof msg, "layer %d (%s) tile %d oc %d ic %d tap %d word %d: %s is %ld, expected %ld",
+               it.layer, kind_name[L.kind], it.tile, it.oc, it.ic, it.tap, it.word, field, got, want);
+      fail(msg);
+    };
+    if ((int)bits(tag, 0, 1) != it.eop) bad("tag eop", bits(tag, 0, 1), it.eop);
+    if ((int)bits(tag, 14, 10) != it.tile) bad("tag tile", bits(tag, 14, 10), it.tile);
+    if (it.eop) {
+      if ((int)bits(tag, 24, 9) != it.empty) bad("tag empty", bits(tag, 24, 9), it.empty);
+      if (dut->loop_rd_mask != ~0ull) bad("eop mask", 0, -1);
+      return;
+    }
+    if ((int)bits(tag, 1, 1) != it.neg) bad("tag neg", bits(tag, 1, 1), it.neg);
+    if ((int)bits(tag, 2, 2) != it.shift) bad("tag shift", bits(tag, 2, 2), it.shift);
+    if ((int)bits(tag, 4, 1) != it.first) bad("tag first", bits(tag, 4, 1), it.first);
+    if ((int)bits(tag, 5, 1) != it.last) bad("tag last", bits(tag, 5, 1), it.last);
+    if ((int)bits(tag, 6, 8) != it.oc) bad("tag oc", bits(tag, 6, 8), it.oc);
+    if ((int)bits(tag, 33, 1) != it.dense) bad("tag dense", bits(tag, 33, 1), it.dense);
+    if (it.dense) {
+      if (bits(tag, 34, 64) != it.lane_nz || bits(tag, 98, 64) != it.lane_neg ||
+          bits(tag, 162, 64) != it.lane_shift[0] || bits(tag, 226, 64) != it.lane_shift[1])
+        bad("tag lanes", 0, 1);
+    } else if (it.first && (int)bits(tag, 24, 9) != it.empty) {
+      bad("tag empty", bits(tag, 24, 9), it.empty);
+    }
+    if (dut->loop_rd_buf != L.in_buf) bad("buffer", dut->loop_rd_buf, L.in_buf);
+    long word = dut->loop_rd_word;
+    if (word >= 768) word -= 1024;
+    if (L.kind == FC) {
+      if (!dut->loop_rd_bcast || dut->loop_rd_mask != 0) bad("fc bcast/mask", dut->loop_rd_bcast, 1);
+      if (word * 64 + dut->loop_rd_offset != it.ic) bad("fc byte", word * 64 + dut->loop_rd_offset, it.ic);
+      if (!wm_all) bad("fc read before the producer finished", 0, 1);
+      return;
+    }
+    if (dut->loop_rd_bcast) bad("bcast", 1, 0);
+    long need_rel = 0;
+    bool any = false;
+    for (int lane = 0; lane < 64; lane++) {
+      long want = reference_lane(L, it, lane);
+      bool masked = (dut->loop_rd_mask >> lane) & 1;
+      long got = masked ? -1 : word * 64 + dut->loop_rd_offset + lane;
+      if (got != want) {
+        snprintf(msg, sizeof msg, "lane %d", lane);
+        bad(msg, got, want);
+        break;
+      }
+      if (!masked) any = true;
+    }
+    // Both words of the pair must be below the watermark
+    int ch = (L.kind == CONV || L.kind == PWCONV) ? it.ic : it.oc;
+    need_rel = word + 1 - (long)ch * L.in_pw;
+    if (any && !wm_all && need_rel >= wm_tiles) bad("read above the watermark", need_rel, wm_tiles);
+  }
+
+  void step() {
+    drive_lcfg();
+    drive_term();
+    drive_watermark();
+    bool stall = chance(stall_p);
+    dut->col_stall = stall;
+    dut->act_rd_ready = !stall && chance(ready_p);
+    dut->wdec_pass_ready = pass_open.size() < 2 && (full_rate || chance(0.8));
+    dut->eval();
+
+    if (stall) {
+      stall_cycles++;
+      if (dut->loop_term_ready) fail("term taken during col_stall");
+      if (was_stalled && held_valid && !dut->loop_rd_valid) fail("read valid dropped during col_stall");
+      if (was_stalled && held_valid &&
+          (held_mask != dut->loop_rd_mask || held_word != dut->loop_rd_word || held_offset != dut->loop_rd_offset))
+        fail("read changed during col_stall");
+    }
+    was_stalled = stall;
+    held_valid = dut->loop_rd_valid;
+    held_mask = dut->loop_rd_mask;
+    held_word = dut->loop_rd_word;
+    held_offset = dut->loop_rd_offset;
+
+    if (dut->sched_lcfg_valid && dut->loop_lcfg_ready) {
+      next_cfg++;
+      lcfg_gap = rnd(1, 3);
+    }
+    if (dut->loop_pass_valid && dut->wdec_pass_ready) {
+      if (pass_plan.empty()) {
+        fail("unexpected pass request");
+      } else {
+        Pass p = pass_plan.front();
+        pass_plan.pop_front();
+        const Layer& L = layers[p.layer];
+        if (dut->loop_pass_kind != L.kind || dut->loop_pass_w_offset != L.w_offset ||
+            dut->loop_pass_taps != L.taps() || dut->loop_pass_in_ch != L.in_ch ||
+            dut->loop_pass_out_ch != L.out_ch)
+          fail("pass request fields");
+        pass_open.push_back(p);
+      }
+    }
+    if (dut->wdec_term_valid && dut->loop_term_ready) {
+      if (++term_pos == pass_open.front().terms.size()) {
+        pass_open.pop_front();
+        term_pos = 0;
+      }
+    }
+    if (dut->loop_rd_valid == 0 && dut->act_rd_ready && !stall) wm_holds++;
+    if (dut->loop_rd_valid && dut->act_rd_ready) {
+      reads++;
+      check_read();
+    }
+    tick();
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench b;
+  b.dut = new Vtv_loop;
+  b.dut->rst_n = 0;
+  b.dut->clk = 0;
+  b.dut->eval();
+  for (int k = 0; k < 4; k++) b.tick();
+  b.dut->rst_n = 1;
+
+  // Reset in mid-traffic first, then the real run from a fresh reset
+  {
+    for (int k = 0; k < 8; k++) b.layers.push_back(random_layer());
+    b.build();
+    for (int k = 0; k < 400; k++) b.step();
+    b.layers.clear();
+    b.pass_plan.clear();
+    b.pass_open.clear();
+    b.expect.clear();
+    b.term_pos = 0;
+    b.next_cfg = 0;
+    b.lcfg_gap = 0;
+    b.producer_layer = -1;
+    b.dut->rst_n = 0;
+    b.dut->sched_lcfg_valid = 0;
+    b.dut->wdec_term_valid = 0;
+    b.dut->eval();
+    for (int k = 0; k < 3; k++) b.tick();
+    b.dut->rst_n = 1;
+    b.was_stalled = false;
+  }
+
+  int count = 300;
+  for (int k = 0; k < count; k++) b.layers.push_back(random_layer());
+  // Directed corners: 5x5 pad 4 stride 2 both axes, tail lanes, vector input
+  // Directed corners up front: 5x5 pad 4 stride 2 on both axes, tail lanes, one-row sub-planes
+  auto directed = [&](Kind kind, int ly0, int lx0, int in_ly, int in_lx, int kh, int kw, int sy2, int sx2,
+                      int pad_y, int pad_x, int in_ch, int out_ch) {
+    Layer L{};
+    L.kind = kind;
+    L.ly0 = ly0;
+    L.lx0 = lx0;
+    L.rows = 40 >> ly0;
+    L.pitch_log2 = 6 - lx0;
+    L.pitch = 1 << L.pitch_log2;
+    L.sub_bytes = L.rows * L.pitch;
+    L.sub_words = (L.sub_bytes + 63) / 64;
+    L.in_ly = in_ly;
+    L.in_lx = in_lx;
+    L.out_ly = in_ly - sy2;
+    L.out_lx = in_lx - sx2;
+    L.kh = kh;
+    L.kw = kw;
+    L.sy2 = sy2;
+    L.sx2 = sx2;
+    L.pad_y = pad_y;
+    L.pad_x = pad_x;
+    L.in_ch = in_ch;
+    L.out_ch = out_ch;
+    L.in_pw = (1 << (in_ly + in_lx)) * L.sub_words;
+    L.out_pw = (1 << (L.out_ly + L.out_lx)) * L.sub_words;
+    if (kind == GAPOOL) L.out_pw = (out_ch + 63) / 64;
+    L.w_offset = 1000;
+    L.in_buf = 1;
+    b.layers.insert(b.layers.begin(), L);
+  };
+  directed(CONV, 1, 2, 1, 2, 5, 5, 1, 1, 4, 4, 3, 4);
+  directed(DWCONV, 3, 0, 3, 0, 3, 3, 1, 0, 1, 1, 4, 4);
+  directed(CONV, 3, 3, 3, 3, 5, 3, 1, 1, 2, 1, 2, 3);
+  directed(AVGPOOL, 3, 3, 2, 2, 3, 3, 0, 1, 1, 1, 2, 2);
+  directed(GAPOOL, 3, 3, 3, 3, 1, 1, 0, 0, 0, 0, 3, 3);
+  directed(CONV, 0, 0, 0, 0, 3, 3, 0, 0, 1, 1, 1, 2);
+  b.build();
+
+  long limit = 3000000;
+  while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
+  for (int k = 0; k < 20; k++) b.step();
+  if (!b.expect.empty()) {
+    printf("timeout with %zu reads outstanding\n", b.expect.size());
+    b.errors++;
+  }
+  // Full rate: no stall, act always ready, producer finished, terms back to back
+  {
+    b.stall_p = 0.0;
+    b.ready_p = 1.0;
+    b.term_p = 1.0;
+    b.full_rate = true;
+    size_t first = b.layers.size();
+    for (int k = 0; k < 30; k++) b.layers.push_back(random_layer());
+    std::vector<Layer> batch(b.layers.begin() + first, b.layers.end());
+    std::vector<Layer> all = b.layers;
+    b.layers = batch;
+    b.next_cfg = 0;
+    b.build();
+    long reads0 = b.reads, cycle0 = b.cycle;
+    while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
+    long n = b.reads - reads0, c = b.cycle - cycle0;
+    printf("full rate: %ld reads in %ld cycles (%.3f reads per cycle)\n", n, c, (double)n / c);
+    b.layers = all;
+  }
+  int by_kind[6] = {0};
+  for (auto& L : b.layers) by_kind[L.kind]++;
+  printf("%zu layers (conv %d, dw %d, pw %d, avgpool %d, gapool %d, fc %d), %ld reads, %ld stall cycles, %ld cycles\n",
+         b.layers.size(), by_kind[0], by_kind[1], by_kind[2], by_kind[3], by_kind[4], by_kind[5], b.reads,
+         b.stall_cycles, b.cycle);
+  b.dut->final();
+  delete b.dut;
+  if (b.errors) {
+    printf("%ld errors\nFAIL loop\n", b.errors);
+    return 1;
+  }
+  printf("PASS loop\n");
+  return 0;
+}

@@ -1,0 +1,427 @@
+// Layer loop sequencer.
+// tv_loop keeps the running layer and one layer ahead. For convolutions it
+// asks tv_wdec for one pass per output tile and tracks which tile the term
+// stream is on, for pooling it makes the +1 terms itself, and every term or
+// end-of-pass token then goes through the address pipeline as one read.
+module tv_loop (
+    clk,
+    rst_n,
+    sched_lcfg_valid,
+    loop_lcfg_ready,
+    sched_lcfg_kind,
+    sched_lcfg_kh,
+    sched_lcfg_kw,
+    sched_lcfg_sy2,
+    sched_lcfg_sx2,
+    sched_lcfg_pad_y,
+    sched_lcfg_pad_x,
+    sched_lcfg_in_ch,
+    sched_lcfg_out_ch,
+    sched_lcfg_w_offset,
+    sched_lcfg_in_buf,
+    sched_lcfg_in_ly,
+    sched_lcfg_in_lx,
+    sched_lcfg_out_ly,
+    sched_lcfg_out_lx,
+    sched_lcfg_sub_rows,
+    sched_lcfg_pitch_log2,
+    sched_lcfg_sub_words,
+    sched_lcfg_in_plane_words,
+    sched_lcfg_out_plane_words,
+    sched_lcfg_in_vector,
+    sched_rd_wm_tiles,
+    sched_rd_wm_all,
+    loop_pass_valid,
+    wdec_pass_ready,
+    loop_pass_kind,
+    loop_pass_w_offset,
+    loop_pass_taps,
+    loop_pass_in_ch,
+    loop_pass_out_ch,
+    wdec_term_valid,
+    loop_term_ready,
+    wdec_term_eop,
+    wdec_term_neg,
+    wdec_term_shift,
+    wdec_term_first,
+    wdec_term_last,
+    wdec_term_oc,
+    wdec_term_ic,
+    wdec_term_tap,
+    wdec_term_empty,
+    wdec_term_dense,
+    wdec_term_lane_nz,
+    wdec_term_lane_neg,
+    wdec_term_lane_shift,
+    col_stall,
+    loop_rd_valid,
+    act_rd_ready,
+    loop_rd_buf,
+    loop_rd_word,
+    loop_rd_offset,
+    loop_rd_mask,
+    loop_rd_bcast,
+    loop_rd_tag
+);
+
+  `include "tv_defs.vh"
+  `include "tv_loop_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_lcfg_valid;
+  output wire loop_lcfg_ready;
+  input wire [TV_KIND_W-1:0] sched_lcfg_kind;
+  input wire [TV_K_W-1:0] sched_lcfg_kh;
+  input wire [TV_K_W-1:0] sched_lcfg_kw;
+  input wire sched_lcfg_sy2;
+  input wire sched_lcfg_sx2;
+  input wire [TV_PAD_W-1:0] sched_lcfg_pad_y;
+  input wire [TV_PAD_W-1:0] sched_lcfg_pad_x;
+  input wire [TV_CH_W-1:0] sched_lcfg_in_ch;
+  input wire [TV_CH_W-1:0] sched_lcfg_out_ch;
+  input wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  input wire sched_lcfg_in_buf;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_in_lx;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_out_ly;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_out_lx;
+  input wire [TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
+  input wire [TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
+  input wire [TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  input wire sched_lcfg_in_vector;
+  input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
+  input wire sched_rd_wm_all;
+  output wire loop_pass_valid;
+  input wire wdec_pass_ready;
+  output wire [TV_KIND_W-1:0] loop_pass_kind;
+  output wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  output wire [TV_TAPS_W-1:0] loop_pass_taps;
+  output wire [TV_CH_W-1:0] loop_pass_in_ch;
+  output wire [TV_CH_W-1:0] loop_pass_out_ch;
+  input wire wdec_term_valid;
+  output wire loop_term_ready;
+  input wire wdec_term_eop;
+  input wire wdec_term_neg;
+  input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
+  input wire wdec_term_first;
+  input wire wdec_term_last;
+  input wire [TV_CH_IDX_W-1:0] wdec_term_oc;
+  input wire [TV_CH_IDX_W-1:0] wdec_term_ic;
+  input wire [TV_TAPS_W-1:0] wdec_term_tap;
+  input wire [TV_EMPTY_W-1:0] wdec_term_empty;
+  input wire wdec_term_dense;
+  input wire [TV_LANES-1:0] wdec_term_lane_nz;
+  input wire [TV_LANES-1:0] wdec_term_lane_neg;
+  input wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  input wire col_stall;
+  output wire loop_rd_valid;
+  input wire act_rd_ready;
+  output wire loop_rd_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_rd_word;
+  output wire [TV_OFFSET_W-1:0] loop_rd_offset;
+  output wire [TV_LANES-1:0] loop_rd_mask;
+  output wire loop_rd_bcast;
+  output wire [TV_TAG_W-1:0] loop_rd_tag;
+
+  // Derived fields of an incoming layer
+  wire [TV_TAPS_W-1:0] new_kw = {{(TV_TAPS_W - TV_K_W) {1'b0}}, sched_lcfg_kw};
+  wire [TV_TAPS_W-1:0] new_taps = sched_lcfg_kh * sched_lcfg_kw;
+  wire [11:0] new_sub_bytes = {6'd0, sched_lcfg_sub_rows} << sched_lcfg_pitch_log2;
+  wire [11:0] new_tail_wide = new_sub_bytes - {sched_lcfg_sub_words - 1'b1, 6'd0};
+  wire [TV_TAPS_W-1:0] new_kw2 = new_kw << 1;
+  wire [TV_TAPS_W-1:0] new_kw3 = (new_kw << 1) + new_kw;
+  wire [TV_TAPS_W-1:0] new_kw4 = new_kw << 2;
+  wire unused_new = ^{new_tail_wide[11:TV_LOOP_TAIL_W], new_kw2[TV_TAPS_W-1], new_kw3[TV_TAPS_W-1]};
+  reg [TV_LC_W-1:0] new_cfg;
+
+  always @(*) begin
+    new_cfg = {TV_LC_W{1'b0}};
+    new_cfg[TV_LC_KIND+:TV_KIND_W] = sched_lcfg_kind;
+    new_cfg[TV_LC_KW+:TV_K_W] = sched_lcfg_kw;
+    new_cfg[TV_LC_SY2] = sched_lcfg_sy2;
+    new_cfg[TV_LC_SX2] = sched_lcfg_sx2;
+    new_cfg[TV_LC_PADY+:TV_PAD_W] = sched_lcfg_pad_y;
+    new_cfg[TV_LC_PADX+:TV_PAD_W] = sched_lcfg_pad_x;
+    new_cfg[TV_LC_INCH+:TV_CH_W] = sched_lcfg_in_ch;
+    new_cfg[TV_LC_OUTCH+:TV_CH_W] = sched_lcfg_out_ch;
+    new_cfg[TV_LC_WOFF+:TV_BYTES_W] = sched_lcfg_w_offset;
+    new_cfg[TV_LC_INBUF] = sched_lcfg_in_buf;
+    new_cfg[TV_LC_INLY+:TV_LEVEL_W] = sched_lcfg_in_ly;
+    new_cfg[TV_LC_INLX+:TV_LEVEL_W] = sched_lcfg_in_lx;
+    new_cfg[TV_LC_OUTLY+:TV_LEVEL_W] = sched_lcfg_out_ly;
+    new_cfg[TV_LC_OUTLX+:TV_LEVEL_W] = sched_lcfg_out_lx;
+    new_cfg[TV_LC_SUBROWS+:TV_SUBROWS_W] = sched_lcfg_sub_rows;
+    new_cfg[TV_LC_PITCH+:TV_PITCH_LOG2_W] = sched_lcfg_pitch_log2;
+    new_cfg[TV_LC_SUBWORDS+:TV_SUBWORDS_W] = sched_lcfg_sub_words;
+    new_cfg[TV_LC_INPW+:TV_ACT_ADDR_W] = sched_lcfg_in_plane_words;
+    new_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W] = sched_lcfg_out_plane_words;
+    new_cfg[TV_LC_INVEC] = sched_lcfg_in_vector;
+    new_cfg[TV_LC_TAPS+:TV_TAPS_W] = new_taps;
+    new_cfg[TV_LC_TAIL+:TV_LOOP_TAIL_W] = new_tail_wide[TV_LOOP_TAIL_W-1:0];
+    new_cfg[TV_LC_KW2+:4] = new_kw2[3:0];
+    new_cfg[TV_LC_KW3+:4] = new_kw3[3:0];
+    new_cfg[TV_LC_KW4+:TV_TAPS_W] = new_kw4;
+  end
+
+  // Layer queue, head is the layer the term stream is on
+  reg head_valid;
+  reg ahead_valid;
+  reg [TV_LC_W-1:0] head_cfg;
+  reg [TV_LC_W-1:0] ahead_cfg;
+  wire layer_done;
+
+  // The config bus stays up until tv_post has taken it too, so we take one
+  // config per valid assertion and wait for valid to drop before the next.
+  reg lcfg_taken;
+
+  assign loop_lcfg_ready = !ahead_valid && !lcfg_taken;
+  wire lcfg_take = sched_lcfg_valid && loop_lcfg_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lcfg_taken <= 1'b0;
+    end else if (!sched_lcfg_valid) begin
+      lcfg_taken <= 1'b0;
+    end else if (lcfg_take) begin
+      lcfg_taken <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid  <= 1'b0;
+      ahead_valid <= 1'b0;
+    end else begin
+      if (layer_done) begin
+        head_valid  <= ahead_valid || lcfg_take;
+        ahead_valid <= 1'b0;
+      end else if (lcfg_take) begin
+        if (head_valid) begin
+          ahead_valid <= 1'b1;
+        end else begin
+          head_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (layer_done) begin
+      head_cfg <= ahead_valid ? ahead_cfg : new_cfg;
+    end else if (lcfg_take) begin
+      if (head_valid) begin
+        ahead_cfg <= new_cfg;
+      end else begin
+        head_cfg <= new_cfg;
+      end
+    end
+  end
+
+  // Pass requests, possibly one layer ahead of the term stream
+  reg pass_on_ahead;
+  reg [TV_TILE_W-1:0] pass_count;
+  wire pass_layer_valid = pass_on_ahead ? ahead_valid : head_valid;
+  wire [TV_LC_W-1:0] pass_cfg = pass_on_ahead ? ahead_cfg : head_cfg;
+  wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
+  wire unused_pass_cfg = ^{pass_cfg[TV_LC_W-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
+                           pass_cfg[TV_LC_OUTPW-1:TV_LC_INBUF], pass_cfg[TV_LC_INCH-1:TV_LC_KW]};
+  wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL);
+  wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
+      (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
+  wire pass_all_sent = pass_count == pass_total;
+
+  assign loop_pass_valid = pass_layer_valid && !pass_all_sent;
+  assign loop_pass_kind = pass_kind;
+  assign loop_pass_w_offset = pass_cfg[TV_LC_WOFF+:TV_BYTES_W];
+  assign loop_pass_taps = pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
+  assign loop_pass_in_ch = pass_cfg[TV_LC_INCH+:TV_CH_W];
+  assign loop_pass_out_ch = pass_cfg[TV_LC_OUTCH+:TV_CH_W];
+
+  wire pass_take = loop_pass_valid && wdec_pass_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_on_ahead <= 1'b0;
+      pass_count    <= {TV_TILE_W{1'b0}};
+    end else begin
+      if (pass_layer_valid && pass_all_sent && !pass_on_ahead) begin
+        pass_on_ahead <= !layer_done;
+        pass_count    <= {TV_TILE_W{1'b0}};
+      end else begin
+        if (layer_done && pass_on_ahead) begin
+          pass_on_ahead <= 1'b0;
+        end
+        if (pass_take) begin
+          pass_count <= pass_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Term source of the head layer
+  wire [TV_KIND_W-1:0] head_kind = head_cfg[TV_LC_KIND+:TV_KIND_W];
+  wire head_avgpool = head_kind == TV_KIND_AVGPOOL;
+  wire head_gapool = head_kind == TV_KIND_GAPOOL;
+  wire head_fc = head_kind == TV_KIND_FC;
+  wire head_pool = head_avgpool || head_gapool;
+  wire [TV_TAPS_W-1:0] head_taps = head_cfg[TV_LC_TAPS+:TV_TAPS_W];
+  wire [TV_CH_W-1:0] head_out_ch = head_cfg[TV_LC_OUTCH+:TV_CH_W];
+  wire [TV_ACT_ADDR_W-1:0] head_in_pw = head_cfg[TV_LC_INPW+:TV_ACT_ADDR_W];
+  wire [TV_ACT_ADDR_W-1:0] head_out_pw = head_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
+  wire [TV_SUBWORDS_W-1:0] head_sub_words = head_cfg[TV_LC_SUBWORDS+:TV_SUBWORDS_W];
+  wire [TV_LEVEL_W-1:0] head_out_lx = head_cfg[TV_LC_OUTLX+:TV_LEVEL_W];
+
+  wire item_ready;
+  wire take = item_ready && head_valid;
+
+  // Output tile of the term stream
+  reg [TV_TILE_W-1:0] tile;
+  reg [TV_SUBWORDS_W-1:0] tile_j;
+  reg [2:0] tile_py;
+  reg [2:0] tile_px;
+  wire tile_j_end = tile_j == head_sub_words - 1'b1;
+  wire tile_px_end = {1'b0, tile_px} == ((4'd1 << head_out_lx) - 1'b1);
+  wire tile_last = tile == head_out_pw - 1'b1;
+
+  // Synthetic pooling terms
+  reg [TV_CH_IDX_W-1:0] gen_ch;
+  reg [TV_TAPS_W-1:0] gen_tap;
+  reg [TV_ACT_ADDR_W-1:0] gen_word;
+  reg [TV_SUBWORDS_W-1:0] gen_j;
+  reg gen_eop;
+  wire gen_tap_end = gen_tap == head_taps - 1'b1;
+  wire gen_word_end = gen_word == head_in_pw - 1'b1;
+  wire gen_inner_end = head_gapool ? gen_word_end : gen_tap_end;
+  wire gen_ch_end = {1'b0, gen_ch} == head_out_ch - 1'b1;
+
+  // Source select
+  wire src_valid = head_valid && (head_pool || wdec_term_valid);
+  wire src_eop = head_pool ? gen_eop : wdec_term_eop;
+  wire src_fire = take && src_valid;
+  wire eop_fire = src_fire && src_eop;
+
+  assign loop_term_ready = take && !head_pool;
+  assign layer_done = eop_fire && (head_fc || head_gapool || tile_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile    <= {TV_TILE_W{1'b0}};
+      tile_j  <= {TV_SUBWORDS_W{1'b0}};
+      tile_py <= 3'd0;
+      tile_px <= 3'd0;
+    end else if (layer_done) begin
+      tile    <= {TV_TILE_W{1'b0}};
+      tile_j  <= {TV_SUBWORDS_W{1'b0}};
+      tile_py <= 3'd0;
+      tile_px <= 3'd0;
+    end else if (eop_fire) begin
+      tile <= tile + 1'b1;
+      if (!tile_j_end) begin
+        tile_j <= tile_j + 1'b1;
+      end else begin
+        tile_j <= {TV_SUBWORDS_W{1'b0}};
+        if (!tile_px_end) begin
+          tile_px <= tile_px + 1'b1;
+        end else begin
+          tile_px <= 3'd0;
+          tile_py <= tile_py + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_ch   <= {TV_CH_IDX_W{1'b0}};
+      gen_tap  <= {TV_TAPS_W{1'b0}};
+      gen_word <= {TV_ACT_ADDR_W{1'b0}};
+      gen_j    <= {TV_SUBWORDS_W{1'b0}};
+      gen_eop  <= 1'b0;
+    end else if (layer_done) begin
+      gen_ch   <= {TV_CH_IDX_W{1'b0}};
+      gen_tap  <= {TV_TAPS_W{1'b0}};
+      gen_word <= {TV_ACT_ADDR_W{1'b0}};
+      gen_j    <= {TV_SUBWORDS_W{1'b0}};
+      gen_eop  <= 1'b0;
+    end else if (src_fire && head_pool) begin
+      if (gen_eop) begin
+        gen_eop <= 1'b0;
+      end else begin
+        gen_tap <= gen_tap_end ? {TV_TAPS_W{1'b0}} : gen_tap + 1'b1;
+        gen_word <= gen_word_end ? {TV_ACT_ADDR_W{1'b0}} : gen_word + 1'b1;
+        gen_j    <= (gen_word_end || gen_j == head_sub_words - 1'b1) ? {TV_SUBWORDS_W{1'b0}} : gen_j + 1'b1;
+        if (gen_inner_end) begin
+          gen_ch  <= gen_ch_end ? {TV_CH_IDX_W{1'b0}} : gen_ch + 1'b1;
+          gen_eop <= gen_ch_end;
+        end
+      end
+    end
+  end
+
+  // Item for the address pipeline
+  reg [TV_TAG_W-1:0] item_tag;
+  reg [TV_LOOP_MODE_W-1:0] item_mode;
+  wire gen_first = head_gapool ? (gen_word == {TV_ACT_ADDR_W{1'b0}}) : (gen_tap == {TV_TAPS_W{1'b0}});
+
+  always @(*) begin
+    item_tag = {TV_TAG_W{1'b0}};
+    item_tag[TV_TAG_EOP] = src_eop;
+    item_tag[TV_TAG_TILE_LSB+:TV_TILE_W] = (head_fc || head_gapool) ? {TV_TILE_W{1'b0}} : tile;
+    if (head_pool) begin
+      item_tag[TV_TAG_FIRST] = !gen_eop && gen_first;
+      item_tag[TV_TAG_LAST] = !gen_eop && gen_inner_end;
+      item_tag[TV_TAG_OC_LSB+:TV_CH_IDX_W] = gen_eop ? {TV_CH_IDX_W{1'b0}} : gen_ch;
+    end else begin
+      item_tag[TV_TAG_NEG] = wdec_term_neg;
+      item_tag[TV_TAG_SHIFT_LSB+:TV_DIGIT_SHIFT_W] = wdec_term_shift;
+      item_tag[TV_TAG_FIRST] = wdec_term_first;
+      item_tag[TV_TAG_LAST] = wdec_term_last;
+      item_tag[TV_TAG_OC_LSB+:TV_CH_IDX_W] = wdec_term_oc;
+      item_tag[TV_TAG_EMPTY_LSB+:TV_EMPTY_W] = wdec_term_empty;
+      item_tag[TV_TAG_DENSE] = wdec_term_dense;
+      item_tag[TV_TAG_LANE_NZ_LSB+:TV_LANES] = wdec_term_lane_nz;
+      item_tag[TV_TAG_LANE_NEG_LSB+:TV_LANES] = wdec_term_lane_neg;
+      item_tag[TV_TAG_LANE_SHIFT_LSB+:TV_LANES*TV_DIGIT_SHIFT_W] = wdec_term_lane_shift;
+    end
+    if (src_eop) begin
+      item_mode = TV_LOOP_MODE_EOP;
+    end else if (head_fc) begin
+      item_mode = TV_LOOP_MODE_VECTOR;
+    end else if (head_gapool) begin
+      item_mode = TV_LOOP_MODE_WORD;
+    end else begin
+      item_mode = TV_LOOP_MODE_TAP;
+    end
+  end
+
+  tv_loop_addr u_addr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .item_valid       (src_valid),
+      .item_ready       (item_ready),
+      .item_mode        (item_mode),
+      .item_cfg         (head_cfg),
+      .item_tag         (item_tag),
+      .item_chan        (head_pool ? gen_ch : wdec_term_ic),
+      .item_tap         (head_pool ? gen_tap : wdec_term_tap),
+      .item_word        (gen_word),
+      .item_j           (head_gapool ? gen_j : tile_j),
+      .item_py          (tile_py),
+      .item_px          (tile_px),
+      .sched_rd_wm_tiles(sched_rd_wm_tiles),
+      .sched_rd_wm_all  (sched_rd_wm_all),
+      .col_stall        (col_stall),
+      .loop_rd_valid    (loop_rd_valid),
+      .act_rd_ready     (act_rd_ready),
+      .loop_rd_buf      (loop_rd_buf),
+      .loop_rd_word     (loop_rd_word),
+      .loop_rd_offset   (loop_rd_offset),
+      .loop_rd_mask     (loop_rd_mask),
+      .loop_rd_bcast    (loop_rd_bcast),
+      .loop_rd_tag      (loop_rd_tag)
+  );
+
+endmodule

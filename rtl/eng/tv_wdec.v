@@ -1,0 +1,310 @@
+// Weight decoder.
+// tv_loop queues one pass request ahead of the running one. Each pass streams
+// the layer's sparse weights from the bound slot, decodes them into weight
+// positions and sends one CSD term per cycle, closed by an end-of-pass token.
+// Fully connected layers take the dense path instead, one slot word per input.
+module tv_wdec (
+    clk,
+    rst_n,
+    loop_pass_valid,
+    wdec_pass_ready,
+    loop_pass_kind,
+    loop_pass_w_offset,
+    loop_pass_taps,
+    loop_pass_in_ch,
+    loop_pass_out_ch,
+    wdec_slot_req,
+    wdec_slot_addr,
+    dma_slot_gnt,
+    dma_slot_rvalid,
+    dma_slot_rdata,
+    wdec_term_valid,
+    loop_term_ready,
+    wdec_term_eop,
+    wdec_term_neg,
+    wdec_term_shift,
+    wdec_term_first,
+    wdec_term_last,
+    wdec_term_oc,
+    wdec_term_ic,
+    wdec_term_tap,
+    wdec_term_empty,
+    wdec_term_dense,
+    wdec_term_lane_nz,
+    wdec_term_lane_neg,
+    wdec_term_lane_shift
+);
+
+  `include "tv_defs.vh"
+  `include "tv_wdec_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_pass_valid;
+  output wire wdec_pass_ready;
+  input wire [TV_KIND_W-1:0] loop_pass_kind;
+  input wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  input wire [TV_TAPS_W-1:0] loop_pass_taps;
+  input wire [TV_CH_W-1:0] loop_pass_in_ch;
+  input wire [TV_CH_W-1:0] loop_pass_out_ch;
+  output wire wdec_slot_req;
+  output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
+  input wire dma_slot_gnt;
+  input wire dma_slot_rvalid;
+  input wire [TV_SLOT_WORD_W-1:0] dma_slot_rdata;
+  output wire wdec_term_valid;
+  input wire loop_term_ready;
+  output wire wdec_term_eop;
+  output wire wdec_term_neg;
+  output wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
+  output wire wdec_term_first;
+  output wire wdec_term_last;
+  output wire [TV_CH_IDX_W-1:0] wdec_term_oc;
+  output wire [TV_CH_IDX_W-1:0] wdec_term_ic;
+  output wire [TV_TAPS_W-1:0] wdec_term_tap;
+  output wire [TV_EMPTY_W-1:0] wdec_term_empty;
+  output wire wdec_term_dense;
+  output wire [TV_LANES-1:0] wdec_term_lane_nz;
+  output wire [TV_LANES-1:0] wdec_term_lane_neg;
+  output wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+
+  // Queued pass
+  reg next_valid;
+  reg next_dense;
+  reg next_depthwise;
+  reg [TV_WDEC_PTR_W-1:0] next_start;
+  reg [TV_TAPS_W-1:0] next_taps;
+  reg [TV_CH_W-1:0] next_in_ch;
+  reg [TV_CH_W-1:0] next_out_ch;
+
+  wire accept = loop_pass_valid && !next_valid;
+  wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
+  wire unused_push_ready;
+  wire unused_first_nz;
+  wire head_ready;
+  wire restart;
+
+  assign wdec_pass_ready = !next_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid     <= 1'b0;
+      next_dense     <= 1'b0;
+      next_depthwise <= 1'b0;
+      next_start     <= {TV_WDEC_PTR_W{1'b0}};
+      next_taps      <= {TV_TAPS_W{1'b0}};
+      next_in_ch     <= {TV_CH_W{1'b0}};
+      next_out_ch    <= {TV_CH_W{1'b0}};
+    end else if (accept) begin
+      next_valid     <= 1'b1;
+      next_dense     <= loop_pass_kind == TV_KIND_FC;
+      next_depthwise <= loop_pass_kind == TV_KIND_DWCONV;
+      next_start     <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
+      next_taps      <= loop_pass_taps;
+      next_in_ch     <= loop_pass_in_ch;
+      next_out_ch    <= loop_pass_out_ch;
+    end else if (restart) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  // Running pass
+  reg  cur_active;
+  reg  cur_dense;
+  wire sparse_end;
+  wire sparse_idle;
+  wire dense_done;
+  wire out_idle;
+
+  wire quiet = sparse_idle && out_idle && !cur_active;
+  assign restart = next_valid && head_ready && !cur_active && (!(next_dense || cur_dense) || quiet);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_active <= 1'b0;
+      cur_dense  <= 1'b0;
+    end else if (restart) begin
+      cur_active <= 1'b1;
+      cur_dense  <= next_dense;
+    end else if (sparse_end || dense_done) begin
+      cur_active <= 1'b0;
+    end
+  end
+
+  // Slot words
+  wire [TV_SLOT_WORD_W-1:0] win_word0;
+  wire [TV_SLOT_WORD_W-1:0] win_word1;
+  wire win_valid0;
+  wire win_valid1;
+  wire sparse_pop;
+  wire dense_pop;
+
+  tv_wdec_fetch u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_start     (accept),
+      .head_word      (loop_pass_w_offset[TV_SLOT_ADDR_W+4:5]),
+      .head_ready     (head_ready),
+      .restart        (restart),
+      .main_stop      (sparse_end | dense_done),
+      .win_word0      (win_word0),
+      .win_word1      (win_word1),
+      .win_valid0     (win_valid0),
+      .win_valid1     (win_valid1),
+      .win_pop        (sparse_pop | dense_pop),
+      .wdec_slot_req  (wdec_slot_req),
+      .wdec_slot_addr (wdec_slot_addr),
+      .dma_slot_gnt   (dma_slot_gnt),
+      .dma_slot_rvalid(dma_slot_rvalid),
+      .dma_slot_rdata (dma_slot_rdata)
+  );
+
+  // Sparse decoder
+  wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
+  wire push_valid;
+  wire [TV_WDEC_E_W-1:0] push_data;
+
+  tv_wdec_decode u_decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart       (restart && !next_dense),
+      .start_ptr     (next_start),
+      .next_taps     (next_taps),
+      .next_in_ch    (next_in_ch),
+      .next_out_ch   (next_out_ch),
+      .next_depthwise(next_depthwise),
+      .active        (cur_active && !cur_dense),
+      .pass_end      (sparse_end),
+      .idle          (sparse_idle),
+      .win_word0     (win_word0),
+      .win_word1     (win_word1),
+      .win_valid0    (win_valid0),
+      .win_valid1    (win_valid1),
+      .win_pop       (sparse_pop),
+      .fifo_level    (fifo_level),
+      .push_valid    (push_valid),
+      .push_data     (push_data)
+  );
+
+  // Weight FIFO and digit sequencing
+  wire entry_valid;
+  wire entry_pop;
+  wire [TV_WDEC_E_W-1:0] entry;
+
+  tv_fifo #(
+      .WIDTH (TV_WDEC_E_W),
+      .DEPTH (TV_WDEC_TFIFO_DEPTH),
+      .ADDR_W(TV_WDEC_TFIFO_ADDR_W)
+  ) u_weights (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(unused_push_ready),
+      .push_data (push_data),
+      .pop_valid (entry_valid),
+      .pop_ready (entry_pop),
+      .pop_data  (entry),
+      .level     (fifo_level)
+  );
+
+  wire entry_weight = entry[TV_WDEC_E_WEIGHT];
+  wire entry_eop = entry[TV_WDEC_E_EOP];
+  wire first_neg;
+  wire [TV_DIGIT_SHIFT_W-1:0] first_shift;
+  wire second_nz;
+  wire second_neg;
+  wire [TV_DIGIT_SHIFT_W-1:0] second_shift;
+
+  tv_wdec_csd u_csd (
+      .value       (entry[TV_WDEC_E_VALUE+:4]),
+      .first_nz    (unused_first_nz),
+      .first_neg   (first_neg),
+      .first_shift (first_shift),
+      .second_nz   (second_nz),
+      .second_neg  (second_neg),
+      .second_shift(second_shift)
+  );
+
+  // Digit phase of the head entry
+  localparam [1:0] PHASE_FIRST = 2'd0;
+  localparam [1:0] PHASE_SECOND = 2'd1;
+  localparam [1:0] PHASE_EOP = 2'd2;
+
+  reg [1:0] phase;
+  wire [1:0] head_phase = (!entry_weight && phase == PHASE_FIRST) ? PHASE_EOP : phase;
+  wire sparse_valid = entry_valid && !cur_dense;
+  wire sparse_fire = sparse_valid && loop_term_ready;
+  wire digit_last = (head_phase == PHASE_SECOND) || !second_nz;
+  wire [1:0] after_digit = !digit_last ? PHASE_SECOND : entry_eop ? PHASE_EOP : PHASE_FIRST;
+  wire [1:0] phase_next = (head_phase == PHASE_EOP) ? PHASE_FIRST : after_digit;
+
+  assign entry_pop = sparse_fire && (phase_next == PHASE_FIRST);
+  assign out_idle  = !entry_valid && (phase == PHASE_FIRST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= PHASE_FIRST;
+    end else if (sparse_fire) begin
+      phase <= phase_next;
+    end
+  end
+
+  wire sparse_eop = head_phase == PHASE_EOP;
+  wire sparse_neg = (head_phase == PHASE_SECOND) ? second_neg : first_neg;
+  wire [TV_DIGIT_SHIFT_W-1:0] sparse_shift = (head_phase == PHASE_SECOND) ? second_shift : first_shift;
+  wire sparse_first = (head_phase == PHASE_FIRST) && entry[TV_WDEC_E_FIRST];
+  wire sparse_last = !sparse_eop && digit_last && entry[TV_WDEC_E_LAST];
+  wire [TV_EMPTY_W-1:0] sparse_empty = sparse_eop ? entry[TV_WDEC_E_EOP_EMPTY+:TV_EMPTY_W] :
+      entry[TV_WDEC_E_EMPTY+:TV_EMPTY_W];
+
+  // Dense path
+  wire dense_valid;
+  wire dense_eop;
+  wire dense_first;
+  wire dense_last;
+  wire [TV_CH_IDX_W-1:0] dense_oc;
+  wire [TV_CH_IDX_W-1:0] dense_ic;
+  wire [TV_LANES-1:0] dense_lane_nz;
+  wire [TV_LANES-1:0] dense_lane_neg;
+  wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] dense_lane_shift;
+
+  tv_wdec_dense u_dense (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart        (restart && next_dense),
+      .next_in_ch     (next_in_ch),
+      .next_out_ch    (next_out_ch),
+      .active         (cur_active && cur_dense),
+      .win_word0      (win_word0),
+      .win_valid0     (win_valid0),
+      .win_pop        (dense_pop),
+      .done           (dense_done),
+      .term_valid     (dense_valid),
+      .term_ready     (loop_term_ready),
+      .term_eop       (dense_eop),
+      .term_first     (dense_first),
+      .term_last      (dense_last),
+      .term_oc        (dense_oc),
+      .term_ic        (dense_ic),
+      .term_lane_nz   (dense_lane_nz),
+      .term_lane_neg  (dense_lane_neg),
+      .term_lane_shift(dense_lane_shift)
+  );
+
+  // Term port
+  assign wdec_term_valid = cur_dense ? dense_valid : sparse_valid;
+  assign wdec_term_eop = cur_dense ? dense_eop : sparse_eop;
+  assign wdec_term_neg = !cur_dense && !sparse_eop && sparse_neg;
+  assign wdec_term_shift = (cur_dense || sparse_eop) ? {TV_DIGIT_SHIFT_W{1'b0}} : sparse_shift;
+  assign wdec_term_first = cur_dense ? dense_first : sparse_first;
+  assign wdec_term_last = cur_dense ? dense_last : sparse_last;
+  assign wdec_term_oc = cur_dense ? dense_oc : sparse_eop ? {TV_CH_IDX_W{1'b0}} : entry[TV_WDEC_E_OC+:TV_CH_IDX_W];
+  assign wdec_term_ic = cur_dense ? dense_ic : sparse_eop ? {TV_CH_IDX_W{1'b0}} : entry[TV_WDEC_E_IC+:TV_CH_IDX_W];
+  assign wdec_term_tap = (cur_dense || sparse_eop) ? {TV_TAPS_W{1'b0}} : entry[TV_WDEC_E_TAP+:TV_TAPS_W];
+  assign wdec_term_empty = cur_dense ? {TV_EMPTY_W{1'b0}} : sparse_empty;
+  assign wdec_term_dense = cur_dense && !dense_eop;
+  assign wdec_term_lane_nz = cur_dense ? dense_lane_nz : {TV_LANES{1'b0}};
+  assign wdec_term_lane_neg = cur_dense ? dense_lane_neg : {TV_LANES{1'b0}};
+  assign wdec_term_lane_shift = cur_dense ? dense_lane_shift : {(TV_LANES * TV_DIGIT_SHIFT_W) {1'b0}};
+
+endmodule

@@ -1,0 +1,48 @@
+// tv_wdec local sizes
+
+// Each module that includes this file uses only some of the fields, so the
+// unused-parameter warning is switched off for this file alone.
+/* verilator lint_off UNUSEDPARAM */
+
+// Prefetch FIFO of slot words and its epoch tag
+localparam integer TV_WDEC_WFIFO_DEPTH = 4;
+localparam integer TV_WDEC_WFIFO_ADDR_W = 2;
+localparam integer TV_WDEC_EPOCH_W = 2;
+
+// Weight FIFO between the decoder and the term output
+localparam integer TV_WDEC_TFIFO_DEPTH = 16;
+localparam integer TV_WDEC_TFIFO_ADDR_W = 4;
+
+// Stream entries
+localparam integer TV_WDEC_ENTRY_W = 8;
+localparam integer TV_WDEC_ENTRIES = 32;
+localparam integer TV_WDEC_PTR_W = 5;
+
+// Largest position skip of one step and the multiple tables behind it. The
+// tables go to 32 because radix one passes a carry of 31 plus the step.
+localparam integer TV_WDEC_SKIP_W = 5;
+localparam integer TV_WDEC_CARRY_W = 6;
+localparam integer TV_WDEC_MULTS = 32;
+localparam integer TV_WDEC_TAP_SUM_W = 6;
+localparam integer TV_WDEC_IC_SUM_W = 9;
+
+// Output channel digit, wide enough to overshoot OUT_CH by one step
+localparam integer TV_WDEC_OC_W = 10;
+
+// Dense mode groups of 64 outputs
+localparam integer TV_WDEC_GROUP_W = 2;
+
+// Weight FIFO entry fields
+localparam integer TV_WDEC_E_EOP_EMPTY = 0;
+localparam integer TV_WDEC_E_EOP = 9;
+localparam integer TV_WDEC_E_EMPTY = 10;
+localparam integer TV_WDEC_E_LAST = 19;
+localparam integer TV_WDEC_E_FIRST = 20;
+localparam integer TV_WDEC_E_TAP = 21;
+localparam integer TV_WDEC_E_IC = 26;
+localparam integer TV_WDEC_E_OC = 34;
+localparam integer TV_WDEC_E_VALUE = 42;
+localparam integer TV_WDEC_E_WEIGHT = 46;
+localparam integer TV_WDEC_E_W = 47;
+
+/* verilator lint_on UNUSEDPARAM */
