@@ -1,0 +1,146 @@
+Activation buffers (tv_act)
+===========================
+
+tv_act holds the two activation buffers of the engine. Each buffer is 768
+words of 64 bytes, split into an even-word bank and an odd-word bank of 384
+rows each. Word ``w`` lives in bank ``w[0]`` at row ``w >> 1``. Every bank is a
+one-port ``tv_ram_sp`` without a write mask, so every write is a whole word.
+
+A layer reads one buffer and writes the other. Buffer 0 also receives the
+feature copy at the start of a model.
+
+Reads
+-----
+
+tv_loop asks for a buffer, a word ``w`` and a byte offset. tv_act reads words
+``w`` and ``w+1`` in the same cycle. They always sit in different banks, so a
+read never conflicts with itself. The two words form a 128-byte pair with word
+``w`` in bytes 0 to 63, and lane ``j`` of the result is byte ``offset + j`` of
+the pair. With ``loop_rd_bcast`` set, every lane instead gets byte ``offset``
+of word ``w``, which is how the fully connected layers broadcast one input
+element. The lane mask is applied last and in both modes, so a lane with its
+mask bit set reads 0.
+
+The read pipeline has four stages, and the result appears on ``act_out_*``
+exactly four advancing cycles after the request was accepted.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Request accepted, both banks of the buffer enabled
+   * - 1
+     - RAM output valid
+   * - 2
+     - RAM output of every bank captured raw in flops
+   * - 3
+     - Pair ordered by ``w[0]`` and shifted by ``offset[5:3]`` eight-byte steps
+   * - 4
+     - Shifted by ``offset[2:0]`` bytes, broadcast, masked, registered on ``act_out``
+
+We capture the RAM output before any logic touches it, because the macro's
+clock-to-output delay leaves no room for the funnel in the same cycle. The tag
+travels with the request and comes out unchanged.
+
+While ``col_stall`` is 1 every stage holds and ``act_rd_ready`` is 0, so the
+column sees the same term until it takes it. A cycle with ``col_stall`` at 1
+does not count towards the four. The RAM output stays valid across the freeze
+because no new read is started.
+
+Address range
+-------------
+
+Word addresses are 10 bits and ``w + 1`` is formed modulo 1024. Any address
+above 767 reads row 383 of its own bank. The lanes that come from such a word
+must be masked by tv_loop, and the clamp only keeps the access inside the
+macro. This lets tv_loop pass a word of -1 as 1023. For example, a read of
+word 1023 with offset 59 returns garbage in lanes 0 to 4 (masked by the loop)
+and bytes 0 to 58 of word 0 in lanes 5 to 63.
+
+Writes
+------
+
+tv_post writes whole words to either buffer through ``post_wr_*``, and tv_sched
+writes the feature copy into buffer 0 through ``sched_copy_wr_*``. Writes are
+always accepted. The two write ports are never active in the same cycle, and a
+bound assertion checks it. If they were, the copy would win.
+
+A write occupies one bank of its buffer, but a read needs both, so a write to
+buffer ``b`` forces ``act_rd_ready`` to 0 for a read of buffer ``b`` in that
+cycle. The read waits and is retried by tv_loop in a later cycle. A read of
+the other buffer proceeds in parallel. A write that lands after a read was
+accepted does not change that read's data.
+
+Reset
+-----
+
+``rst_n`` empties the read pipeline, so ``act_out_valid`` is 0 during and
+right after reset, and a request can be accepted in the first cycle after it.
+The buffers keep their contents.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``loop_rd_valid``, ``act_rd_ready``
+     - in, out
+     - 1
+     - Read handshake. ``act_rd_ready = !col_stall && !(write to loop_rd_buf)``
+   * - ``loop_rd_buf``
+     - in
+     - 1
+     - Buffer to read
+   * - ``loop_rd_word``
+     - in
+     - 10
+     - First word of the pair
+   * - ``loop_rd_offset``
+     - in
+     - 6
+     - First byte of the result within the pair
+   * - ``loop_rd_mask``
+     - in
+     - 64
+     - 1 forces the lane to 0
+   * - ``loop_rd_bcast``
+     - in
+     - 1
+     - Broadcast byte ``offset`` of word ``w`` to every lane
+   * - ``loop_rd_tag``
+     - in
+     - 290
+     - Term tag, returned with the data
+   * - ``col_stall``
+     - in
+     - 1
+     - Freezes the read pipeline
+   * - ``act_out_valid``, ``act_out_data``, ``act_out_tag``
+     - out
+     - 1, 512, 290
+     - Result, byte ``j`` of ``act_out_data`` is lane ``j``
+   * - ``post_wr_valid``, ``post_wr_buf``, ``post_wr_word``, ``post_wr_data``
+     - in
+     - 1, 1, 10, 512
+     - Output word from tv_post
+   * - ``sched_copy_wr_valid``, ``sched_copy_wr_word``, ``sched_copy_wr_data``
+     - in
+     - 1, 10, 512
+     - Feature copy into buffer 0
+
+Verification
+------------
+
+The unit test (``make test-act``) drives random reads with random offsets,
+masks, broadcasts and tags, addresses of 767, 1023 and above 767, random post
+and copy writes to both buffers and random stalls, and compares every result
+against a memory model. It also checks ``act_rd_ready`` every cycle and the
+four-cycle latency of every read. The bound checker asserts the exclusive
+write ports, the ready rule, the held request and output, and the latency.

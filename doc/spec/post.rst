@@ -1,0 +1,293 @@
+Drain (tv_post)
+===============
+
+tv_post turns finished accumulator banks into INT8 output words. It copies a
+bank from tv_col into one of two staging entries in one cycle, which frees the
+bank at once. A dispatcher then works through the staging entries in order and
+issues jobs to a 32-lane requantizer, one job per cycle. The results are packed
+into whole 64-byte words and written to buffer ``!in_buf`` of the layer.
+
+Order of work
+-------------
+
+Within a tile pass every output channel is produced exactly once, in channel
+order. A bank with tag (``oc``, ``empty``) first produces bias-only results for
+channels ``oc - empty`` to ``oc - 1``, then channel ``oc`` from the bank. An
+end-of-pass token with ``empty = e`` produces bias-only results for the last
+``e`` channels and closes the pass. A bias-only result is the requantization of
+an accumulator of 0 with the channel's own record, so a fully pruned filter
+gives a plane filled with its requantized bias.
+
+Because of this order, tv_post counts channels and tiles itself and does not
+need the tags. The bound checker asserts that ``oc`` and ``tile`` of every bank
+agree with the counts.
+
+.. list-table:: Jobs per unit of work
+   :header-rows: 1
+
+   * - Layer kind
+     - Unit
+     - Jobs
+   * - Plane (CONV, DWCONV, PWCONV, AVGPOOL)
+     - tile-channel, bank or bias-only
+     - 2 (lanes 0 to 31, then 32 to 63)
+   * - GAPOOL
+     - channel
+     - 1
+   * - FC
+     - group of 64 outputs
+     - 64 (one lane each)
+   * - any
+     - end of pass
+     - 1 (marker)
+
+A plane layer therefore takes one tile-channel every two cycles, counting bank
+and bias-only tile-channels alike. The copy into staging overlaps the previous
+entry's jobs, so two banks and two staging entries keep a stream of two-term
+filters going without a column stall.
+
+For GAPOOL the 64 lanes of the head entry are summed over three pipelined
+stages of four-input adders, so the job of a pooled channel issues three
+cycles after its entry reaches the head. The sum fits in 24 bits for every
+legal layer. For FC each lane of a group is its own output channel with its
+own record, so the group is requantized one lane per cycle.
+
+Requantization
+--------------
+
+Each job carries up to 32 accumulators and one parameter record (``BIAS``,
+``MULT``, ``SHIFT``) of channel ``c``:
+
+.. code-block:: text
+
+   v = acc + BIAS                                  25-bit signed
+   p = v * MULT                                    57-bit signed, exact
+   r = SHIFT == 0 ? p : (p + 2^(SHIFT-1)) >>> SHIFT
+   out = clamp(r)                                  INT8
+
+.. list-table:: Clamp
+   :header-rows: 1
+
+   * - CLAMP
+     - Range
+   * - 0 (none)
+     - -128 to 127
+   * - 1 (ReLU)
+     - 0 to 127
+   * - 2 (ReLU6)
+     - 0 to RELU6_MAX
+
+The product is formed from four byte-wide partial products of ``MULT`` over
+three pipeline stages, and the rounding constant is added in the last of them.
+Because ``|p| < 2^56``, every ``SHIFT`` from 57 to 63 gives ``r = 0`` (for
+example ``SHIFT = 63`` with any record), and the datapath uses 58 bits. The
+clamp for ReLU6 compares ``r`` with ``RELU6_MAX`` as an unsigned byte, so a
+``RELU6_MAX`` above 127 (outside the descriptor's range) would produce codes
+that read as negative INT8.
+
+A job issued in cycle ``n`` is written in cycle ``n + 5``.
+
+Output words
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer kind
+     - Word written
+     - Contents
+   * - Plane
+     - ``c * out_plane_words + t`` for tile ``t``
+     - lane ``j`` = output pixel ``j`` of the tile
+   * - GAPOOL
+     - ``c >> 6``
+     - byte ``c & 63`` = channel ``c``, unused bytes 0
+   * - FC
+     - group ``g``
+     - byte ``l`` = output ``64 g + l``, bytes past ``OUT_CH`` 0
+
+Plane words are written in tile-major, channel order, and the address is kept
+as a running sum, so no multiplier is needed. A GAPOOL word is written once
+its 64th channel or the layer's last channel is done. An FC word is written
+after its 64th lane.
+
+``post_tile_done`` pulses once per tile pass, at least one cycle after the
+last word of that pass was written. A vector layer has one pass.
+``post_layer_done`` pulses together with the ``post_tile_done`` of the layer's
+last pass. For the last layer of a model (GAPOOL or FC) the first
+``N_CLASSES = OUT_CH`` outputs are also sent to tv_det as logits, one per
+cycle in class order, with ``post_logit_last`` on the last class.
+
+Parameter records
+-----------------
+
+The records of a layer (``OUT_CH`` records of 8 bytes at ``P_OFFSET``) are read
+through the slot port in channel order, once per tile pass. A fetcher requests
+the slot words that hold them and pushes the returned words into a FIFO of
+four words. It requests only while the words in the FIFO plus the words in
+flight are fewer than four, so returning data is always accepted. An extractor
+hands out one record per cycle and starts each pass at record
+``P_OFFSET >> 3``, which need not be the first record of a slot word. The
+fetcher runs up to one layer ahead of the dispatcher, so a plane layer, which
+uses one record every two cycles, never waits on the slot arbiter unless that
+arbiter is busy for several cycles in a row.
+
+Note that the fetcher reads whatever slot ``sched_slot_sel`` selects at the
+time of the request. tv_sched must therefore hand over the first layer of a
+model only after the previous model's last layer is done, which it does
+because models are separated by a full barrier.
+
+Layer configs
+-------------
+
+tv_post holds the config of the layer being drained and of the next one. It
+takes a config in a cycle where ``sched_lcfg_valid`` and ``post_lcfg_ready``
+are both 1, and then keeps ``post_lcfg_ready`` at 0 until ``sched_lcfg_valid``
+has dropped. tv_sched holds a config on the bus until tv_loop has taken it as
+well, so this is what keeps tv_post from taking it twice. ``post_lcfg_ready``
+is also 0 while both places are in use. A config is retired when the marker of
+the layer's last pass issues.
+
+Reset
+-----
+
+``rst_n`` clears the configs, both staging entries, the dispatcher, the
+prefetch FIFO and its in-flight count, and the requantizer's valid bits. Words
+already returned by the slot port before the reset are dropped. tv_dma is
+reset by the same ``rst_n``, so no slot data of an old request arrives after
+it. A bank or token offered by tv_col in the first cycle after reset is taken
+normally.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``sched_lcfg_valid``, ``post_lcfg_ready``
+     - in, out
+     - 1
+     - Layer config handshake
+   * - ``sched_lcfg_kind``, ``_clamp``, ``_relu6_max``, ``_out_ch``
+     - in
+     - 4, 2, 8, 9
+     - Layer kind, clamp mode, ReLU6 limit, output channels (1 to 256)
+   * - ``sched_lcfg_p_offset``
+     - in
+     - 16
+     - Byte offset of the records in the image
+   * - ``sched_lcfg_in_buf``, ``_out_plane_words``, ``_out_vector``, ``_last``
+     - in
+     - 1, 10, 1, 1
+     - Input buffer, words per output plane (tiles), vector output, last layer
+   * - ``col_out_*``, ``post_in_ready``
+     - in, out
+     -
+     - Finished banks and end-of-pass tokens, see tv_col
+   * - ``post_slot_req``, ``post_slot_addr``
+     - out
+     - 1, 10
+     - Slot word request, held until granted
+   * - ``dma_slot_gnt``, ``dma_slot_rvalid``, ``dma_slot_rdata``
+     - in
+     - 1, 1, 256
+     - Grant, and the word two cycles later
+   * - ``post_wr_valid``, ``post_wr_buf``, ``post_wr_word``, ``post_wr_data``
+     - out
+     - 1, 1, 10, 512
+     - Output word
+   * - ``post_tile_done``, ``post_layer_done``
+     - out
+     - 1, 1
+     - End of a tile pass and of the layer
+   * - ``post_logit_valid``, ``_class``, ``_value``, ``_last``
+     - out
+     - 1, 4, 8, 1
+     - Logits of the last layer
+
+Verification
+------------
+
+``make test-colpost`` drives tv_col and tv_post together, with term streams
+built from random dense INT4 weights and INT8 activations and a slot-port model
+that grants at random and returns data two cycles later. The testbench
+computes every output word from the dense weights (``sum w * a`` per lane, not
+from the terms), so a wrong CSD term in the stream would also show. It
+compares every write (buffer, word, data) in order, every
+``post_tile_done`` and ``post_layer_done`` against the write count, and every
+logit. Like tv_sched, the testbench leaves a taken config on the bus for up to
+three more cycles and checks that it is not taken again, and it hands some
+configs over only after the previous layer is done, so banks wait in staging
+for their config. The weights include -8, and the records include shifts of
+0, 56 to 58 and 63, a multiplier of ``0xFFFFFFFF``, the extreme biases and
+negative biases, so rounding and saturation are exercised in every clamp
+mode.
+
+.. list-table:: Layers of the colpost test
+   :header-rows: 1
+
+   * - Layer
+     - What it covers
+   * - conv pruned ends
+     - pruned first, middle and last filters, bias-only words
+   * - conv all pruned, pruned many tiles
+     - passes that are a lone end-of-pass token, queued tokens stalling the column
+   * - one-term filters
+     - column faster than the drain, stall on a full bank
+   * - avgpool, dwconv, conv 80% sparse
+     - synthetic terms, dense and sparse filters, ReLU and ReLU6
+   * - two-term stream, two-term wide
+     - column busy on every term cycle (measured)
+   * - L0 80% sparse, four draws
+     - column busy with random sparse filters (measured, not checked)
+   * - gapool 70 channels, gapool logits
+     - lane sum, two vector words, partial word, logits
+   * - fc 100, fc 130, fc logits
+     - dense mode, lanes past ``OUT_CH``, several groups, logits
+
+Before the checked run the testbench starts other traffic and resets both
+units in the middle of it, with banks, staging entries and slot reads in
+flight. The checked run then starts in the first cycle after the reset.
+
+.. list-table:: Column busy, no bubbles from tv_act, slot port always granted
+   :header-rows: 1
+
+   * - Layer
+     - Terms
+     - Column stalls
+     - Busy
+   * - two-term stream (64 channels, 4 tiles)
+     - 512
+     - 0
+     - 99.2%
+   * - two-term wide (200 channels, 2 tiles)
+     - 800
+     - 0
+     - 99.8%
+   * - L0 at 80% sparsity (3x3, 64 channels, 10 tiles), draw 1
+     - 1480
+     - 80
+     - 94.3%
+   * - same, draw 2
+     - 1880
+     - 0
+     - 99.5%
+   * - same, draw 3
+     - 1630
+     - 10
+     - 98.8%
+   * - same, draw 4
+     - 1730
+     - 0
+     - 99.4%
+
+Busy counts the cycles in which a term retired over the cycles from the
+layer's first term to its last end-of-pass token. In the two-term layers the
+only idle cycles are the one cycle per pass that the end-of-pass token takes. The bound checker asserts that
+staging entries are never overrun, the channel and tile order, the GAPOOL lane
+sum, the prefetch FIFO room, and that every output word of a layer is written
+exactly once and all of them before ``post_layer_done``.

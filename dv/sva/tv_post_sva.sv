@@ -1,0 +1,184 @@
+// Bound checker for tv_post
+module tv_post_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          sched_lcfg_valid,
+    input logic          post_lcfg_ready,
+    input logic [   3:0] sched_lcfg_kind,
+    input logic [   8:0] sched_lcfg_out_ch,
+    input logic [   9:0] sched_lcfg_out_plane_words,
+    input logic          sched_lcfg_in_buf,
+    input logic [  15:0] sched_lcfg_p_offset,
+    input logic          col_out_valid,
+    input logic          post_in_ready,
+    input logic [   7:0] col_out_oc,
+    input logic [   9:0] col_out_tile,
+    input logic          post_slot_req,
+    input logic [   9:0] post_slot_addr,
+    input logic          dma_slot_gnt,
+    input logic          dma_slot_rvalid,
+    input logic          fifo_push_ready,
+    input logic          post_wr_valid,
+    input logic          post_wr_buf,
+    input logic [   9:0] post_wr_word,
+    input logic          post_layer_done,
+    input logic [   1:0] stage_valid,
+    input logic          stage_head,
+    input logic          stage_tail,
+    input logic [1535:0] head_acc,
+    input logic          issue,
+    input logic          is_real,
+    input logic          is_mark,
+    input logic          item_done,
+    input logic [   5:0] sub,
+    input logic [   8:0] chan,
+    input logic [   9:0] tile,
+    input logic [   8:0] cur_out_ch,
+    input logic          cur_gap,
+    input logic          cur_fc,
+    input logic [  23:0] tree_sum
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The clock is gated, so a reset can come and go between two edges. We
+  // hold the checks off for a few edges after any reset to drop attempts
+  // that started before it.
+  logic [2:0] settle;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle <= 3'd0;
+    else if (settle != 3'd7) settle <= settle + 3'd1;
+  end
+  default disable iff (!rst_n || settle != 3'd7);
+
+  wire copy = col_out_valid && post_in_ready;
+
+  // Staging entries
+  a_staging_not_overrun :
+  assert property (copy |-> !stage_valid[stage_tail]);
+  a_retire_valid_entry :
+  assert property (item_done |-> stage_valid[stage_head]);
+
+  // Channel order within a pass
+  logic [7:0] entry_oc  [2];
+  logic [9:0] entry_tile[2];
+  always_ff @(posedge clk) begin
+    if (copy) begin
+      entry_oc[stage_tail]   <= col_out_oc;
+      entry_tile[stage_tail] <= col_out_tile;
+    end
+  end
+
+  wire [8:0] groups = (cur_out_ch + 9'd63) >> 6;
+  a_bank_channel :
+  assert property (issue && is_real && (sub == 6'd0) |-> chan == {1'b0, entry_oc[stage_head]});
+  a_bank_tile :
+  assert property (issue && is_real && !cur_gap && !cur_fc |-> tile == entry_tile[stage_head]);
+  a_pass_complete :
+  assert property (issue && is_mark |-> chan == (cur_fc ? groups : cur_out_ch));
+
+  // Lane sum of a pooled channel, and its range
+  logic signed [31:0] lane_sum;
+  always_comb begin
+    lane_sum = 0;
+    for (int lane = 0; lane < 64; lane++) lane_sum += 32'(signed'(head_acc[lane*24+:24]));
+  end
+  a_pool_sum :
+  assert property (issue && is_real && cur_gap |-> lane_sum == 32'(signed'(tree_sum)));
+
+  // A config is taken once. tv_sched drives one valid for tv_loop and tv_post,
+  // so a config still on the bus in the cycle after tv_post took it would be
+  // taken again. Consecutive layers differ at least in their input buffer.
+  wire config_take = sched_lcfg_valid && post_lcfg_ready;
+  a_config_taken_once :
+  assert property (config_take |=> !(config_take && $stable(
+      sched_lcfg_in_buf
+  ) && $stable(
+      sched_lcfg_p_offset
+  )));
+
+  // Parameter prefetch
+  a_fifo_room :
+  assert property (dma_slot_rvalid |-> fifo_push_ready);
+  a_slot_addr_held :
+  assert property (post_slot_req && !dma_slot_gnt |=> !post_slot_req || $stable(post_slot_addr));
+
+  // Every output word of a layer written exactly once
+  int unsigned expected_words[$];
+  logic [767:0] written;
+  int unsigned written_count;
+  logic duplicate;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_words.delete();
+      written <= '0;
+      written_count <= 0;
+    end else begin
+      if (sched_lcfg_valid && post_lcfg_ready) begin
+        if (sched_lcfg_kind == 4'd4 || sched_lcfg_kind == 4'd5)
+          expected_words.push_back((int'(sched_lcfg_out_ch) + 63) / 64);
+        else expected_words.push_back(int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words));
+      end
+      if (post_layer_done) begin
+        written <= '0;
+        written_count <= 0;
+        if (expected_words.size() != 0) void'(expected_words.pop_front());
+      end else if (post_wr_valid) begin
+        written[post_wr_word] <= 1'b1;
+        written_count <= written_count + 1;
+      end
+    end
+  end
+  assign duplicate = post_wr_valid && (post_wr_word > 10'd767 || written[post_wr_word]);
+
+  a_write_once :
+  assert property (!duplicate);
+  a_layer_complete :
+  assert property (post_layer_done |-> expected_words.size() != 0 &&
+      written_count == expected_words[0]);
+
+  c_both_entries_full :
+  cover property (stage_valid == 2'b11);
+
+endmodule
+
+bind tv_post tv_post_sva u_tv_post_sva (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sched_lcfg_valid          (sched_lcfg_valid),
+    .post_lcfg_ready           (post_lcfg_ready),
+    .sched_lcfg_kind           (sched_lcfg_kind),
+    .sched_lcfg_out_ch         (sched_lcfg_out_ch),
+    .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
+    .sched_lcfg_in_buf         (sched_lcfg_in_buf),
+    .sched_lcfg_p_offset       (sched_lcfg_p_offset),
+    .col_out_valid             (col_out_valid),
+    .post_in_ready             (post_in_ready),
+    .col_out_oc                (col_out_oc),
+    .col_out_tile              (col_out_tile),
+    .post_slot_req             (post_slot_req),
+    .post_slot_addr            (post_slot_addr),
+    .dma_slot_gnt              (dma_slot_gnt),
+    .dma_slot_rvalid           (dma_slot_rvalid),
+    .fifo_push_ready           (u_param.fifo_push_ready),
+    .post_wr_valid             (post_wr_valid),
+    .post_wr_buf               (post_wr_buf),
+    .post_wr_word              (post_wr_word),
+    .post_layer_done           (post_layer_done),
+    .stage_valid               (stage_valid),
+    .stage_head                (stage_head),
+    .stage_tail                (stage_tail),
+    .head_acc                  (head_acc),
+    .issue                     (issue),
+    .is_real                   (is_real),
+    .is_mark                   (is_mark),
+    .item_done                 (item_done),
+    .sub                       (sub),
+    .chan                      (chan),
+    .tile                      (tile),
+    .cur_out_ch                (cur_out_ch),
+    .cur_gap                   (cur_gap),
+    .cur_fc                    (cur_fc),
+    .tree_sum                  (tree_sum)
+);

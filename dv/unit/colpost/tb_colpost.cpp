@@ -1,0 +1,749 @@
+// tv_col with tv_post: term streams in, words, pulses and logits out, checked
+// against a reference computed here from dense weights and activations
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_colpost.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLanes = 64;
+constexpr int kImageBytes = 32768;
+constexpr int kTagWords = 10;
+
+enum Kind { kConv = 0, kDwconv = 1, kPwconv = 2, kAvgpool = 3, kGapool = 4, kFc = 5 };
+enum Clamp { kNone = 0, kRelu = 1, kRelu6 = 2 };
+
+struct Record {
+  int32_t bias;
+  uint32_t mult;
+  int shift;
+};
+
+struct Item {
+  bool eop = false;
+  bool neg = false;
+  int shift = 0;
+  bool first = false;
+  bool last = false;
+  int oc = 0;
+  int tile = 0;
+  int empty = 0;
+  bool dense = false;
+  uint64_t lane_nz = 0;
+  uint64_t lane_neg = 0;
+  uint8_t lane_shift[kLanes] = {};
+  int8_t act[kLanes] = {};
+  int layer = 0;
+};
+
+struct Write {
+  int buf;
+  int word;
+  std::array<uint8_t, kLanes> data;
+};
+
+struct Logit {
+  int cls;
+  int8_t value;
+  bool last;
+};
+
+struct Layer {
+  std::string name;
+  int kind = kConv;
+  int clamp = kNone;
+  int relu6 = 0;
+  int out_ch = 1;
+  int p_offset = 0;
+  int in_buf = 0;
+  int plane_words = 1;
+  bool vector = false;
+  bool last = false;
+  bool fast = false;  // no bubbles, slot port always granted, column busy measured
+  bool no_stall = false;
+  bool barrier = false;
+  bool late_config = false;  // handed over only after the previous layer is done
+  std::vector<Record> rec;
+  std::vector<Item> items;
+  std::vector<Write> writes;
+  std::vector<int> pass_ends;  // writes of this layer done at each tile_done
+  std::vector<Logit> logits;
+  long terms = 0;
+};
+
+// CSD recode of an INT4 weight, larger magnitude first: (negative, shift)
+std::vector<std::pair<bool, int>> csd(int w) {
+  switch (w) {
+    case 0: return {};
+    case 1: return {{false, 0}};
+    case 2: return {{false, 1}};
+    case 3: return {{false, 2}, {true, 0}};
+    case 4: return {{false, 2}};
+    case 5: return {{false, 2}, {false, 0}};
+    case 6: return {{false, 3}, {true, 1}};
+    case 7: return {{false, 3}, {true, 0}};
+    case -1: return {{true, 0}};
+    case -2: return {{true, 1}};
+    case -3: return {{true, 2}, {false, 0}};
+    case -4: return {{true, 2}};
+    case -5: return {{true, 2}, {true, 0}};
+    case -6: return {{true, 3}, {false, 1}};
+    case -7: return {{true, 3}, {false, 0}};
+    case -8: return {{true, 3}};
+  }
+  fprintf(stderr, "bad weight %d\n", w);
+  std::abort();
+}
+
+int8_t requant(int64_t acc, const Record &r, int clamp, int relu6) {
+  const __int128 v = acc + r.bias;
+  const __int128 p = v * static_cast<__int128>(r.mult);
+  __int128 q = r.shift == 0 ? p : (p + (static_cast<__int128>(1) << (r.shift - 1))) >> r.shift;
+  __int128 lo = -128, hi = 127;
+  if (clamp == kRelu) lo = 0;
+  if (clamp == kRelu6) {
+    lo = 0;
+    hi = relu6;
+  }
+  if (q < lo) q = lo;
+  if (q > hi) q = hi;
+  return static_cast<int8_t>(static_cast<uint8_t>(static_cast<int64_t>(q)));
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) { image_.assign(kImageBytes, 0); }
+
+  int rand_int(int lo, int hi) { return lo + static_cast<int>(rng_() % (hi - lo + 1)); }
+  bool chance(int percent) { return rand_int(0, 99) < percent; }
+
+  int8_t rand_act() {
+    int pick = rand_int(0, 99);
+    if (pick < 5) return -128;
+    if (pick < 10) return 127;
+    if (pick < 20) return 0;
+    return static_cast<int8_t>(rng_());
+  }
+
+  int rand_weight(int sparsity) {
+    if (chance(sparsity)) return 0;
+    int pick = rand_int(0, 99);
+    if (pick < 10) return -8;
+    int w;
+    do w = rand_int(-8, 7);
+    while (w == 0);
+    return w;
+  }
+
+  // Records with a few corner channels
+  void make_records(Layer &l, int shift_base) {
+    l.rec.resize(l.out_ch);
+    for (int c = 0; c < l.out_ch; ++c) {
+      Record r;
+      r.bias = rand_int(-4096, 4096);
+      r.mult = static_cast<uint32_t>(rand_int(1 << 29, 0x7fffffff));
+      r.shift = std::max(1, std::min(56, shift_base + rand_int(-3, 3)));
+      switch (c % 11) {
+        case 3: r.shift = 0; r.mult = rand_int(0, 3); break;
+        case 5: r.shift = 63; r.bias = rand_int(-(1 << 23), (1 << 23) - 1); break;
+        case 6: r.mult = 0xffffffffu; r.shift = shift_base + 2; break;
+        case 7: r.bias = -(1 << 23); r.mult = rand_int(1, 1 << 20); r.shift = rand_int(20, 30); break;
+        case 8: r.bias = (1 << 23) - 1; break;
+        case 9: r.shift = rand_int(56, 58); r.mult = 0xffffffffu; break;
+        case 10: r.bias = rand_int(-300000, -100000); break;
+        default: break;
+      }
+      l.rec[c] = r;
+      uint64_t word = (static_cast<uint64_t>(r.bias) & 0xffffff) |
+                      (static_cast<uint64_t>(r.mult) << 24) |
+                      (static_cast<uint64_t>(r.shift) << 56) | ((rng_() & 3ULL) << 62);
+      for (int b = 0; b < 8; ++b) image_[l.p_offset + 8 * c + b] = (word >> (8 * b)) & 0xff;
+    }
+  }
+
+  int alloc_records(int out_ch) {
+    // 8-byte aligned, often not 32-byte aligned
+    int offset = next_record_ + 8 * rand_int(0, 3);
+    next_record_ = offset + 8 * out_ch + 32;
+    if (next_record_ > kImageBytes) std::abort();
+    return offset;
+  }
+
+  void add_item(Layer &l, Item it) {
+    it.layer = static_cast<int>(layers_.size());
+    if (!it.eop) ++l.terms;
+    if (!it.dense) {
+      // Lane digits are ignored outside dense mode
+      it.lane_nz = rng_();
+      it.lane_neg = rng_();
+      for (auto &s : it.lane_shift) s = rng_() & 3;
+    }
+    l.items.push_back(it);
+  }
+
+  // Standard, depthwise, pointwise or pooling layer writing planes
+  void plane_layer(const std::string &name, int kind, int out_ch, int tiles, int filter,
+                   int sparsity, int clamp, const std::vector<int> &pruned, bool fast,
+                   int terms_per_weight) {
+    Layer l;
+    l.name = name;
+    l.kind = kind;
+    l.clamp = clamp;
+    l.relu6 = rand_int(20, 127);
+    l.out_ch = out_ch;
+    l.plane_words = tiles;
+    l.in_buf = layers_.size() & 1;
+    l.fast = fast;
+    l.barrier = fast;
+    l.no_stall = fast && terms_per_weight == 2;
+    l.p_offset = alloc_records(out_ch);
+    make_records(l, 30);
+
+    std::vector<std::vector<int>> w(out_ch, std::vector<int>(filter));
+    for (int oc = 0; oc < out_ch; ++oc) {
+      for (int k = 0; k < filter; ++k) {
+        if (kind == kAvgpool) {
+          w[oc][k] = 1;
+        } else if (terms_per_weight == 2) {
+          static const int two[] = {3, 5, 6, 7, -3, -5, -6, -7};
+          w[oc][k] = k == oc % filter ? two[rand_int(0, 7)] : 0;
+        } else if (terms_per_weight == 1) {
+          static const int one[] = {1, 2, 4, -1, -2, -4, -8};
+          w[oc][k] = chance(sparsity) ? 0 : one[rand_int(0, 6)];
+        } else {
+          w[oc][k] = rand_weight(sparsity);
+        }
+      }
+    }
+    for (int oc : pruned) std::fill(w[oc].begin(), w[oc].end(), 0);
+
+    const int out_buf = 1 - l.in_buf;
+    for (int t = 0; t < tiles; ++t) {
+      std::vector<std::array<int8_t, kLanes>> act(filter);
+      for (auto &a : act)
+        for (auto &v : a) v = rand_act();
+      int pending_empty = 0;
+      std::vector<std::array<int64_t, kLanes>> acc(out_ch);
+      for (int oc = 0; oc < out_ch; ++oc) {
+        acc[oc].fill(0);
+        std::vector<Item> terms;
+        for (int k = 0; k < filter; ++k) {
+          for (auto d : csd(w[oc][k])) {
+            Item it;
+            it.neg = d.first;
+            it.shift = d.second;
+            it.oc = oc;
+            it.tile = t;
+            std::memcpy(it.act, act[k].data(), kLanes);
+            terms.push_back(it);
+          }
+          for (int lane = 0; lane < kLanes; ++lane) acc[oc][lane] += w[oc][k] * act[k][lane];
+        }
+        if (terms.empty()) {
+          ++pending_empty;
+          continue;
+        }
+        terms.front().first = true;
+        terms.front().empty = pending_empty;
+        terms.back().last = true;
+        pending_empty = 0;
+        for (auto &it : terms) {
+          if (!it.first) it.empty = rand_int(0, 511);  // only meaningful on a first term
+          add_item(l, it);
+        }
+      }
+      Item eop;
+      eop.eop = true;
+      eop.tile = t;
+      eop.empty = pending_empty;
+      add_item(l, eop);
+      for (int oc = 0; oc < out_ch; ++oc) {
+        Write wr{out_buf, oc * tiles + t, {}};
+        for (int lane = 0; lane < kLanes; ++lane)
+          wr.data[lane] = requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6);
+        l.writes.push_back(wr);
+      }
+      l.pass_ends.push_back(static_cast<int>(l.writes.size()));
+    }
+    layers_.push_back(l);
+  }
+
+  // Global average pooling: one +1 term per plane word, one bank per channel
+  void gap_layer(const std::string &name, int out_ch, int plane_words, int tail_lanes,
+                 bool last) {
+    Layer l;
+    l.name = name;
+    l.kind = kGapool;
+    l.clamp = rand_int(0, 2);
+    l.relu6 = rand_int(20, 127);
+    l.out_ch = out_ch;
+    l.plane_words = (out_ch + 63) / 64;
+    l.vector = true;
+    l.last = last;
+    l.in_buf = layers_.size() & 1;
+    l.p_offset = alloc_records(out_ch);
+    make_records(l, 36);
+
+    std::vector<int8_t> out(out_ch);
+    for (int c = 0; c < out_ch; ++c) {
+      int64_t sum = 0;
+      for (int t = 0; t < plane_words; ++t) {
+        Item it;
+        it.first = t == 0;
+        it.last = t == plane_words - 1;
+        it.oc = c;
+        it.tile = 0;
+        for (int lane = 0; lane < kLanes; ++lane) {
+          bool tail = t == plane_words - 1 && lane >= tail_lanes;
+          it.act[lane] = tail ? 0 : rand_act();
+          sum += it.act[lane];
+        }
+        add_item(l, it);
+      }
+      out[c] = requant(sum, l.rec[c], l.clamp, l.relu6);
+    }
+    Item eop;
+    eop.eop = true;
+    add_item(l, eop);
+    pack_vector(l, out);
+    layers_.push_back(l);
+  }
+
+  // Fully connected layer in dense mode with a broadcast input
+  void fc_layer(const std::string &name, int out_ch, int in_ch, int sparsity, int clamp,
+                bool last) {
+    Layer l;
+    l.name = name;
+    l.kind = kFc;
+    l.clamp = clamp;
+    l.relu6 = rand_int(20, 127);
+    l.out_ch = out_ch;
+    l.plane_words = (out_ch + 63) / 64;
+    l.vector = true;
+    l.last = last;
+    l.in_buf = layers_.size() & 1;
+    l.p_offset = alloc_records(out_ch);
+    make_records(l, 30);
+
+    std::vector<int8_t> x(in_ch);
+    for (auto &v : x) v = rand_act();
+    std::vector<std::vector<int>> w(out_ch, std::vector<int>(in_ch));
+    for (auto &row : w)
+      for (auto &v : row) v = rand_weight(sparsity);
+    std::vector<int8_t> out(out_ch);
+    for (int o = 0; o < out_ch; ++o) {
+      int64_t acc = 0;
+      for (int i = 0; i < in_ch; ++i) acc += w[o][i] * x[i];
+      out[o] = requant(acc, l.rec[o], l.clamp, l.relu6);
+    }
+
+    const int groups = (out_ch + 63) / 64;
+    for (int g = 0; g < groups; ++g) {
+      std::vector<Item> terms;
+      for (int i = 0; i < in_ch; ++i) {
+        std::vector<std::pair<bool, int>> digits[kLanes];
+        bool two = false;
+        for (int lane = 0; lane < kLanes; ++lane) {
+          int o = 64 * g + lane;
+          if (o < out_ch) digits[lane] = csd(w[o][i]);
+          two |= digits[lane].size() == 2;
+        }
+        for (int n = 0; n < (two ? 2 : 1); ++n) {
+          Item it;
+          it.dense = true;
+          it.oc = g;
+          it.neg = rng_() & 1;
+          it.shift = rng_() & 3;
+          for (int lane = 0; lane < kLanes; ++lane) {
+            it.act[lane] = x[i];
+            if (digits[lane].size() > static_cast<size_t>(n)) {
+              it.lane_nz |= 1ULL << lane;
+              if (digits[lane][n].first) it.lane_neg |= 1ULL << lane;
+              it.lane_shift[lane] = digits[lane][n].second;
+            } else {
+              it.lane_shift[lane] = rng_() & 3;
+              if (rng_() & 1) it.lane_neg |= 1ULL << lane;
+            }
+          }
+          terms.push_back(it);
+        }
+      }
+      terms.front().first = true;
+      terms.back().last = true;
+      for (auto &it : terms) add_item(l, it);
+    }
+    Item eop;
+    eop.eop = true;
+    add_item(l, eop);
+    pack_vector(l, out);
+    layers_.push_back(l);
+  }
+
+  void pack_vector(Layer &l, const std::vector<int8_t> &out) {
+    const int out_buf = 1 - l.in_buf;
+    for (int g = 0; g < (l.out_ch + 63) / 64; ++g) {
+      Write wr{out_buf, g, {}};
+      for (int lane = 0; lane < kLanes; ++lane) {
+        int c = 64 * g + lane;
+        wr.data[lane] = c < l.out_ch ? static_cast<uint8_t>(out[c]) : 0;
+      }
+      l.writes.push_back(wr);
+    }
+    l.pass_ends.push_back(static_cast<int>(l.writes.size()));
+    if (l.last)
+      for (int c = 0; c < l.out_ch; ++c) l.logits.push_back({c, out[c], c == l.out_ch - 1});
+  }
+
+  void late_configs(const std::vector<int> &which) {
+    for (int i : which) layers_.at(i).late_config = true;
+  }
+
+  // Runs the layers from a reset. With stop_after set, the run is cut off
+  // at that cycle without any check, to leave traffic in flight.
+  int run(Vtb_colpost *top, long stop_after = -1);
+
+ private:
+  void drive_item(Vtb_colpost *top, const Item &it);
+
+  std::mt19937_64 rng_;
+  std::vector<uint8_t> image_;
+  int next_record_ = 1024;
+  std::vector<Layer> layers_;
+};
+
+void Bench::drive_item(Vtb_colpost *top, const Item &it) {
+  uint32_t tag[kTagWords] = {};
+  auto set = [&](int bit, uint64_t value, int width) {
+    for (int i = 0; i < width; ++i)
+      if ((value >> i) & 1) tag[(bit + i) / 32] |= 1u << ((bit + i) % 32);
+  };
+  set(0, it.eop, 1);
+  set(1, it.neg, 1);
+  set(2, it.shift, 2);
+  set(4, it.first, 1);
+  set(5, it.last, 1);
+  set(6, it.oc, 8);
+  set(14, it.tile, 10);
+  set(24, it.empty, 9);
+  set(33, it.dense, 1);
+  set(34, it.lane_nz, 64);
+  set(98, it.lane_neg, 64);
+  for (int lane = 0; lane < kLanes; ++lane) set(162 + 2 * lane, it.lane_shift[lane], 2);
+  for (int i = 0; i < kTagWords; ++i) top->act_out_tag[i] = tag[i];
+  for (int i = 0; i < 16; ++i) {
+    uint32_t v = 0;
+    for (int b = 0; b < 4; ++b) v |= static_cast<uint32_t>(static_cast<uint8_t>(it.act[4 * i + b])) << (8 * b);
+    top->act_out_data[i] = v;
+  }
+}
+
+int Bench::run(Vtb_colpost *top, long stop_after) {
+
+  // Flatten the expected streams
+  std::vector<const Item *> items;
+  std::vector<Write> writes;
+  std::vector<int> tile_done_at;
+  std::vector<int> layer_done_at;
+  std::vector<Logit> logits;
+  std::vector<int> layer_first_write;
+  for (auto &l : layers_) {
+    layer_first_write.push_back(static_cast<int>(writes.size()));
+    for (auto &it : l.items) items.push_back(&it);
+    for (int e : l.pass_ends) tile_done_at.push_back(static_cast<int>(writes.size()) + e);
+    writes.insert(writes.end(), l.writes.begin(), l.writes.end());
+    layer_done_at.push_back(static_cast<int>(writes.size()));
+    logits.insert(logits.end(), l.logits.begin(), l.logits.end());
+  }
+
+  size_t next_item = 0, next_cfg = 0, seen_writes = 0, seen_tiles = 0, seen_layers = 0,
+         seen_logits = 0;
+  bool presenting = false;
+  long errors = 0;
+  auto report = [&](long cycle, const std::string &what) {
+    if (errors < 12) printf("cycle %ld: %s\n", cycle, what.c_str());
+    ++errors;
+  };
+
+  // Slot port: read data two cycles after the grant
+  int slot_pipe[3] = {-1, -1, -1};
+
+  // Utilization of the fast layers
+  struct Window {
+    long first = -1, last = -1, retire = 0, stall = 0;
+  };
+  std::vector<Window> window(layers_.size());
+
+  top->clk = 0;
+  top->rst_n = 0;
+  top->act_out_valid = 0;
+  top->sched_lcfg_valid = 0;
+  top->dma_slot_gnt = 0;
+  top->dma_slot_rvalid = 0;
+  top->eval();
+  for (int i = 0; i < 3; ++i) {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+  }
+  top->rst_n = 1;
+
+  long cycle = 0;
+  long idle = 0;
+  long config_after = 0;
+  bool config_gap = false;
+  int config_hold = 0;
+  const long kTimeout = 400000;
+  for (; cycle < kTimeout; ++cycle) {
+    if (stop_after >= 0 && cycle == stop_after) {
+      printf("reset after %ld cycles with %zu of %zu writes done\n", cycle, seen_writes,
+             writes.size());
+      return 0;
+    }
+    const Layer *cur = next_item < items.size() ? &layers_[items[next_item]->layer] : nullptr;
+    const bool fast = cur && cur->fast;
+
+    // Layer configs, as early as tv_post takes them or after the previous
+    // layer is done. Like tv_sched, a taken config may stay on the bus for a
+    // few cycles (waiting for tv_loop), then the valid drops for a cycle.
+    const Layer *offer = nullptr;
+    if (config_hold > 0) {
+      offer = &layers_[next_cfg - 1];
+    } else if (config_gap) {
+      offer = nullptr;
+    } else if (next_cfg < layers_.size() && layers_[next_cfg].late_config &&
+               (seen_layers < next_cfg || cycle < config_after)) {
+      if (seen_layers < next_cfg) config_after = cycle + rand_int(10, 80);
+    } else if (next_cfg < layers_.size()) {
+      offer = &layers_[next_cfg];
+    }
+    top->sched_lcfg_valid = offer != nullptr;
+    if (offer) {
+      top->sched_lcfg_kind = offer->kind;
+      top->sched_lcfg_clamp = offer->clamp;
+      top->sched_lcfg_relu6_max = offer->relu6;
+      top->sched_lcfg_out_ch = offer->out_ch;
+      top->sched_lcfg_p_offset = offer->p_offset;
+      top->sched_lcfg_in_buf = offer->in_buf;
+      top->sched_lcfg_out_plane_words = offer->plane_words;
+      top->sched_lcfg_out_vector = offer->vector;
+      top->sched_lcfg_last = offer->last;
+    }
+
+    // Terms as tv_act would present them
+    if (!presenting && next_item < items.size()) {
+      const Item *it = items[next_item];
+      bool blocked = false;
+      if (layers_[it->layer].barrier && static_cast<int>(seen_writes) < layer_first_write[it->layer])
+        blocked = true;
+      if (!blocked && (fast || chance(80))) {
+        presenting = true;
+        drive_item(top, *it);
+      }
+    }
+    top->act_out_valid = presenting;
+
+    // Slot read data
+    if (slot_pipe[0] >= 0) {
+      top->dma_slot_rvalid = 1;
+      for (int i = 0; i < 8; ++i) {
+        uint32_t v = 0;
+        for (int b = 0; b < 4; ++b) v |= static_cast<uint32_t>(image_[32 * slot_pipe[0] + 4 * i + b]) << (8 * b);
+        top->dma_slot_rdata[i] = v;
+      }
+    } else {
+      top->dma_slot_rvalid = 0;
+      for (int i = 0; i < 8; ++i) top->dma_slot_rdata[i] = rng_();
+    }
+    top->dma_slot_gnt = 0;
+    top->eval();
+    const bool grant = top->post_slot_req && (fast || chance(60));
+    top->dma_slot_gnt = grant;
+    top->eval();
+
+    // Column side
+    const bool stall = top->col_stall;
+    if (presenting) {
+      const Item *it = items[next_item];
+      Window &win = window[it->layer];
+      if (layers_[it->layer].fast) {
+        if (win.first < 0) win.first = cycle;
+        win.last = cycle;
+        if (stall) ++win.stall;
+        if (top->col_retire) ++win.retire;
+      }
+      if (!stall) {
+        if (top->col_retire != !it->eop) report(cycle, "col_retire wrong");
+        presenting = false;
+        ++next_item;
+      }
+    } else if (top->col_retire) {
+      report(cycle, "col_retire without a term");
+    }
+    // Config bookkeeping
+    if (config_hold > 0) {
+      if (top->post_lcfg_ready) report(cycle, "config taken twice");
+      if (--config_hold == 0) config_gap = true;
+    } else if (config_gap) {
+      config_gap = false;
+    } else if (top->sched_lcfg_valid && top->post_lcfg_ready) {
+      ++next_cfg;
+      config_hold = rand_int(0, 3);
+      config_gap = config_hold == 0;
+    }
+
+    // Writes
+    if (top->post_wr_valid) {
+      if (seen_writes >= writes.size()) {
+        report(cycle, "unexpected write");
+      } else {
+        const Write &e = writes[seen_writes];
+        bool ok = top->post_wr_buf == e.buf && top->post_wr_word == e.word;
+        int bad_lane = -1;
+        for (int lane = 0; lane < kLanes; ++lane) {
+          uint8_t got = (top->post_wr_data[lane / 4] >> (8 * (lane % 4))) & 0xff;
+          if (got != e.data[lane] && bad_lane < 0) bad_lane = lane;
+        }
+        if (!ok || bad_lane >= 0) {
+          char msg[256];
+          uint8_t got = bad_lane >= 0 ? (top->post_wr_data[bad_lane / 4] >> (8 * (bad_lane % 4))) & 0xff : 0;
+          snprintf(msg, sizeof msg,
+                   "write %zu: buf %d word %d, expected buf %d word %d; first bad lane %d got %d "
+                   "expected %d",
+                   seen_writes, top->post_wr_buf, top->post_wr_word, e.buf, e.word, bad_lane,
+                   static_cast<int8_t>(got), bad_lane >= 0 ? static_cast<int8_t>(e.data[bad_lane]) : 0);
+          report(cycle, msg);
+        }
+      }
+      ++seen_writes;
+    }
+    if (top->post_tile_done) {
+      if (seen_tiles >= tile_done_at.size() || tile_done_at[seen_tiles] != static_cast<int>(seen_writes))
+        report(cycle, "post_tile_done out of place");
+      ++seen_tiles;
+    }
+    if (top->post_layer_done) {
+      if (seen_layers >= layer_done_at.size() || layer_done_at[seen_layers] != static_cast<int>(seen_writes))
+        report(cycle, "post_layer_done out of place");
+      ++seen_layers;
+    }
+    if (top->post_logit_valid) {
+      if (seen_logits >= logits.size()) {
+        report(cycle, "unexpected logit");
+      } else {
+        const Logit &e = logits[seen_logits];
+        if (top->post_logit_class != e.cls || static_cast<int8_t>(top->post_logit_value) != e.value ||
+            top->post_logit_last != e.last) {
+          char msg[128];
+          snprintf(msg, sizeof msg, "logit %zu: class %d value %d last %d, expected %d %d %d",
+                   seen_logits, top->post_logit_class, static_cast<int8_t>(top->post_logit_value),
+                   top->post_logit_last, e.cls, e.value, e.last);
+          report(cycle, msg);
+        }
+      }
+      ++seen_logits;
+    }
+
+    // Slot pipeline
+    slot_pipe[0] = slot_pipe[1];
+    slot_pipe[1] = grant ? top->post_slot_addr : -1;
+
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+
+    const bool done = next_item == items.size() && seen_writes >= writes.size() &&
+                      seen_layers >= layer_done_at.size();
+    if (done && ++idle > 40) break;
+  }
+
+  // Summary
+  printf("%-22s %6s %6s %7s %7s %7s\n", "layer", "out_ch", "terms", "writes", "stalls", "busy");
+  for (size_t i = 0; i < layers_.size(); ++i) {
+    const Layer &l = layers_[i];
+    char busy[32] = "-";
+    if (l.fast && window[i].first >= 0) {
+      long cycles = window[i].last - window[i].first + 1;
+      snprintf(busy, sizeof busy, "%.1f%%", 100.0 * window[i].retire / cycles);
+    }
+    printf("%-22s %6d %6ld %7zu %7ld %7s\n", l.name.c_str(), l.out_ch, l.terms, l.writes.size(),
+           l.fast ? window[i].stall : -1L, busy);
+    if (l.no_stall) {
+      if (window[i].stall != 0) report(cycle, l.name + ": column stalled in a two-term stream");
+      long eops = l.plane_words;
+      if (window[i].retire != l.terms ||
+          window[i].last - window[i].first + 1 != l.terms + eops)
+        report(cycle, l.name + ": column not busy on every term cycle");
+    }
+  }
+  if (cycle >= kTimeout) report(cycle, "timeout");
+  if (seen_writes != writes.size())
+    report(cycle, "writes seen " + std::to_string(seen_writes) + " of " + std::to_string(writes.size()));
+  if (seen_tiles != tile_done_at.size()) report(cycle, "tile_done count");
+  if (seen_layers != layer_done_at.size()) report(cycle, "layer_done count");
+  if (seen_logits != logits.size()) report(cycle, "logit count");
+  printf("%zu writes, %zu logits, %ld cycles\n", seen_writes, seen_logits, cycle);
+  if (errors) {
+    printf("FAIL colpost_unit: %ld errors\n", errors);
+    return 1;
+  }
+  printf("PASS colpost_unit\n");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  auto context = std::make_unique<VerilatedContext>();
+  auto top = std::make_unique<Vtb_colpost>(context.get());
+
+  // Traffic cut off by a reset, with banks, staging entries and slot reads in
+  // flight
+  Bench cut(0x7265736574ULL);
+  cut.plane_layer("cut conv", kConv, 24, 4, 9, 50, kRelu, {3, 23}, false, 0);
+  cut.gap_layer("cut gapool", 30, 5, 40, false);
+  cut.run(top.get(), 300);
+
+  Bench bench(0x636f6c706f7374ULL);
+
+  // Standard convolution with pruned first, middle and last filters
+  bench.plane_layer("conv pruned ends", kConv, 20, 3, 18, 70, kNone, {0, 7, 19}, false, 0);
+  // Every pass a lone end-of-pass token
+  bench.plane_layer("conv all pruned", kPwconv, 5, 2, 8, 100, kRelu, {}, false, 0);
+  bench.plane_layer("pruned, many tiles", kPwconv, 8, 40, 4, 100, kNone, {}, false, 0);
+  // Single-term filters outrun the drain
+  bench.plane_layer("one-term filters", kConv, 64, 3, 1, 0, kNone, {}, false, 1);
+  bench.plane_layer("one-term, pruned", kConv, 40, 4, 2, 60, kRelu, {39}, false, 1);
+  bench.plane_layer("avgpool 3x3", kAvgpool, 8, 2, 9, 0, kRelu6, {}, false, 0);
+  bench.plane_layer("dwconv dense", kDwconv, 16, 5, 9, 20, kRelu, {}, false, 0);
+  // A partial vector word right after a plane layer
+  bench.gap_layer("gapool 20 ch", 20, 3, 50, false);
+  // Two terms per filter, back to back
+  bench.plane_layer("two-term stream", kPwconv, 64, 4, 4, 0, kNone, {}, true, 2);
+  bench.plane_layer("conv 80% sparse", kConv, 33, 3, 25, 80, kRelu6, {32}, false, 0);
+  bench.plane_layer("two-term wide", kConv, 200, 2, 3, 0, kRelu, {}, true, 2);
+  // First layer of the reference model at 80% sparsity, column busy reported
+  for (int draw = 1; draw <= 4; ++draw)
+    bench.plane_layer("L0 80% sparse, draw " + std::to_string(draw), kConv, 64, 10, 9, 80, kRelu,
+                      {}, true, 0);
+  bench.gap_layer("gapool 70 ch", 70, 5, 20, false);
+  bench.fc_layer("fc 100 out", 100, 70, 50, kNone, false);
+  bench.fc_layer("fc 130 out", 130, 20, 30, kRelu, false);
+  bench.fc_layer("fc logits", 12, 40, 40, kNone, true);
+  bench.gap_layer("gapool logits", 10, 40, 64, true);
+  bench.late_configs({1, 5, 15, 17, 19});
+  int status = bench.run(top.get());
+  top->final();
+  return status;
+}

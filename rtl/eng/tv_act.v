@@ -1,0 +1,229 @@
+// Activation buffers and read funnel.
+// Two buffers, each split into an even-word and an odd-word one-port bank, so a
+// read of words w and w+1 takes both banks of one buffer in one cycle. The RAM
+// output is captured raw, then a two-stage funnel picks the 64 bytes at the
+// requested offset (or broadcasts one byte) and applies the lane mask.
+// The whole read pipeline freezes while col_stall is high.
+module tv_act (
+    input  wire         clk,
+    input  wire         rst_n,
+    // Reads from tv_loop
+    input  wire         loop_rd_valid,
+    output wire         act_rd_ready,
+    input  wire         loop_rd_buf,
+    input  wire [  9:0] loop_rd_word,
+    input  wire [  5:0] loop_rd_offset,
+    input  wire [ 63:0] loop_rd_mask,
+    input  wire         loop_rd_bcast,
+    input  wire [289:0] loop_rd_tag,
+    // Column
+    input  wire         col_stall,
+    output reg          act_out_valid,
+    output reg  [511:0] act_out_data,
+    output reg  [289:0] act_out_tag,
+    // Writes from tv_post
+    input  wire         post_wr_valid,
+    input  wire         post_wr_buf,
+    input  wire [  9:0] post_wr_word,
+    input  wire [511:0] post_wr_data,
+    // Feature copy into buffer 0
+    input  wire         sched_copy_wr_valid,
+    input  wire [  9:0] sched_copy_wr_word,
+    input  wire [511:0] sched_copy_wr_data
+);
+
+  `include "tv_defs.vh"
+  `include "tv_act_defs.vh"
+
+  localparam integer COARSE_W = TV_ACT_COARSE_BYTES * 8;
+
+  // Word address to bank row, clamped
+  function [TV_ACT_BANK_ADDR_W-1:0] bank_row;
+    input [TV_ACT_ADDR_W-1:0] word;
+    begin
+      if (word > TV_ACT_WORD_LAST) begin
+        bank_row = TV_ACT_ROW_LAST;
+      end else begin
+        bank_row = word[TV_ACT_ADDR_W-1:1];
+      end
+    end
+  endfunction
+
+  // Write port select
+  // The copy and tv_post never write in the same cycle, so the copy simply
+  // takes the port when it is active.
+  wire                          wr_valid = post_wr_valid | sched_copy_wr_valid;
+  wire                          wr_buf = sched_copy_wr_valid ? 1'b0 : post_wr_buf;
+  wire [     TV_ACT_ADDR_W-1:0] wr_word = sched_copy_wr_valid ? sched_copy_wr_word : post_wr_word;
+  wire [         TV_WORD_W-1:0] wr_data = sched_copy_wr_valid ? sched_copy_wr_data : post_wr_data;
+  wire [TV_ACT_BANK_ADDR_W-1:0] wr_row = bank_row(wr_word);
+
+  // Read accept
+  wire                          advance = !col_stall;
+  assign act_rd_ready = advance && !(wr_valid && (wr_buf == loop_rd_buf));
+  wire rd_fire = loop_rd_valid && act_rd_ready;
+
+  // Read rows. w+1 wraps at 1024, so a word of -1 still fetches word 0.
+  wire [TV_ACT_ADDR_W-1:0] rd_word_next = loop_rd_word + 1'b1;
+  wire [TV_ACT_BANK_ADDR_W-1:0] rd_row_even = loop_rd_word[0] ? bank_row(
+      rd_word_next
+  ) : bank_row(
+      loop_rd_word
+  );
+  wire [TV_ACT_BANK_ADDR_W-1:0] rd_row_odd = loop_rd_word[0] ? bank_row(
+      loop_rd_word
+  ) : bank_row(
+      rd_word_next
+  );
+
+  // Banks
+  wire [TV_WORD_W-1:0] ram_rdata[0:3];
+
+  genvar b;
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_bank
+      localparam BANK_BUF = (b >= 2) ? 1'b1 : 1'b0;
+      localparam BANK_ODD = (b % 2 == 1) ? 1'b1 : 1'b0;
+      wire rd_sel = rd_fire && (loop_rd_buf == BANK_BUF);
+      wire wr_sel = wr_valid && (wr_buf == BANK_BUF) && (wr_word[0] == BANK_ODD);
+
+      tv_ram_sp #(
+          .WIDTH (TV_WORD_W),
+          .DEPTH (TV_ACT_BANK_DEPTH),
+          .ADDR_W(TV_ACT_BANK_ADDR_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (rd_sel | wr_sel),
+          .we   (wr_sel),
+          .addr (wr_sel ? wr_row : (BANK_ODD ? rd_row_odd : rd_row_even)),
+          .wdata(wr_data),
+          .rdata(ram_rdata[b])
+      );
+    end
+  endgenerate
+
+  // Stage 1: RAM access
+  reg                   s1_valid;
+  reg                   s1_buf;
+  reg                   s1_odd;
+  reg [TV_OFFSET_W-1:0] s1_offset;
+  reg [   TV_LANES-1:0] s1_mask;
+  reg                   s1_bcast;
+  reg [   TV_TAG_W-1:0] s1_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (advance) begin
+      s1_valid <= rd_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && rd_fire) begin
+      s1_buf    <= loop_rd_buf;
+      s1_odd    <= loop_rd_word[0];
+      s1_offset <= loop_rd_offset;
+      s1_mask   <= loop_rd_mask;
+      s1_bcast  <= loop_rd_bcast;
+      s1_tag    <= loop_rd_tag;
+    end
+  end
+
+  // Stage 2: raw capture of every bank that was read
+  reg                   s2_valid;
+  reg                   s2_buf;
+  reg                   s2_odd;
+  reg [TV_OFFSET_W-1:0] s2_offset;
+  reg [   TV_LANES-1:0] s2_mask;
+  reg                   s2_bcast;
+  reg [   TV_TAG_W-1:0] s2_tag;
+  reg [  TV_WORD_W-1:0] s2_capture[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else if (advance) begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s1_valid) begin
+      s2_buf    <= s1_buf;
+      s2_odd    <= s1_odd;
+      s2_offset <= s1_offset;
+      s2_mask   <= s1_mask;
+      s2_bcast  <= s1_bcast;
+      s2_tag    <= s1_tag;
+    end
+  end
+
+  integer k;
+  always @(posedge clk) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      if (advance && s1_valid && (s1_buf == (k >= 2 ? 1'b1 : 1'b0))) begin
+        s2_capture[k] <= ram_rdata[k];
+      end
+    end
+  end
+
+  // Stage 3: pair order and coarse shift by eight-byte steps
+  wire [  TV_WORD_W-1:0] s2_even = s2_buf ? s2_capture[2] : s2_capture[0];
+  wire [  TV_WORD_W-1:0] s2_odd_word = s2_buf ? s2_capture[3] : s2_capture[1];
+  wire [2*TV_WORD_W-1:0] s2_pair = s2_odd ? {s2_even, s2_odd_word} : {s2_odd_word, s2_even};
+  wire [   COARSE_W-1:0] s2_coarse = s2_pair[{1'b0, s2_offset[5:3], 6'd0}+:COARSE_W];
+
+  reg                    s3_valid;
+  reg  [            2:0] s3_fine;
+  reg  [   TV_LANES-1:0] s3_mask;
+  reg                    s3_bcast;
+  reg  [   TV_TAG_W-1:0] s3_tag;
+  reg  [   COARSE_W-1:0] s3_bytes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else if (advance) begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s2_valid) begin
+      s3_fine  <= s2_offset[2:0];
+      s3_mask  <= s2_mask;
+      s3_bcast <= s2_bcast;
+      s3_tag   <= s2_tag;
+      s3_bytes <= s2_coarse;
+    end
+  end
+
+  // Stage 4: fine shift, broadcast and lane mask
+  wire [TV_WORD_W-1:0] s3_shifted = s3_bytes[{4'd0, s3_fine, 3'd0}+:TV_WORD_W];
+  wire [TV_WORD_W-1:0] s3_picked = s3_bcast ? {TV_LANES{s3_shifted[7:0]}} : s3_shifted;
+  reg [TV_WORD_W-1:0] s3_masked;
+
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < TV_LANES; lane = lane + 1) begin
+      s3_masked[lane*8+:8] = s3_mask[lane] ? 8'd0 : s3_picked[lane*8+:8];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_out_valid <= 1'b0;
+    end else if (advance) begin
+      act_out_valid <= s3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s3_valid) begin
+      act_out_data <= s3_masked;
+      act_out_tag  <= s3_tag;
+    end
+  end
+
+endmodule

@@ -1,0 +1,453 @@
+// Drain: bias, requantization, clamp, pooling reduction and writeback.
+// A finished bank from tv_col is copied into one of two staging entries, then
+// a dispatcher turns each entry into requantizer jobs: bias-only tile-channels
+// for the pruned filters ahead of it, then the bank itself (two 32-lane halves
+// for planes, one reduced sum per channel for global pooling, 64 single lanes
+// per group for fully connected layers). Results are packed into whole words
+// and written to the output buffer in tile-major, channel order.
+module tv_post (
+    input  wire          clk,
+    input  wire          rst_n,
+    // Layer config
+    input  wire          sched_lcfg_valid,
+    output wire          post_lcfg_ready,
+    input  wire [   3:0] sched_lcfg_kind,
+    input  wire [   1:0] sched_lcfg_clamp,
+    input  wire [   7:0] sched_lcfg_relu6_max,
+    input  wire [   8:0] sched_lcfg_out_ch,
+    input  wire [  15:0] sched_lcfg_p_offset,
+    input  wire          sched_lcfg_in_buf,
+    input  wire [   9:0] sched_lcfg_out_plane_words,
+    input  wire          sched_lcfg_out_vector,
+    input  wire          sched_lcfg_last,
+    // Finished banks from tv_col
+    input  wire          col_out_valid,
+    output wire          post_in_ready,
+    input  wire          col_out_eop,
+    // Channel and tile follow from the order of the banks, so the tags are
+    // only checked by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   7:0] col_out_oc,
+    input  wire [   9:0] col_out_tile,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   8:0] col_out_empty,
+    input  wire [1535:0] col_out_acc,
+    // Slot read port
+    output wire          post_slot_req,
+    output wire [   9:0] post_slot_addr,
+    input  wire          dma_slot_gnt,
+    input  wire          dma_slot_rvalid,
+    input  wire [ 255:0] dma_slot_rdata,
+    // Writes to tv_act
+    output reg           post_wr_valid,
+    output reg           post_wr_buf,
+    output reg  [   9:0] post_wr_word,
+    output reg  [ 511:0] post_wr_data,
+    output reg           post_tile_done,
+    output reg           post_layer_done,
+    // Logits to tv_det
+    output reg           post_logit_valid,
+    output reg  [   3:0] post_logit_class,
+    output reg  [   7:0] post_logit_value,
+    output reg           post_logit_last
+);
+
+  `include "tv_defs.vh"
+  `include "tv_post_defs.vh"
+
+  localparam integer HALF_W = TV_POST_LANES * TV_ACC_W;
+  localparam integer BANK_W = TV_LANES * TV_ACC_W;
+
+  // Layer configs, current and next
+  reg [1:0] cfg_valid;
+  reg [TV_POST_CFG_W-1:0] cfg0;
+  reg [TV_POST_CFG_W-1:0] cfg1;
+  wire cfg_retire;
+  wire cfg_take = sched_lcfg_valid && post_lcfg_ready;
+
+  // Records are 8-byte aligned inside an image of at most 32 KB, so the
+  // layer keeps the index of its first record
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] lcfg_p_offset = sched_lcfg_p_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TV_POST_CFG_W-1:0] cfg_in = {
+    sched_lcfg_last,
+    sched_lcfg_out_vector,
+    sched_lcfg_out_plane_words,
+    sched_lcfg_in_buf,
+    lcfg_p_offset[14:3],
+    sched_lcfg_out_ch,
+    sched_lcfg_relu6_max,
+    sched_lcfg_clamp,
+    sched_lcfg_kind
+  };
+
+  // tv_sched holds a config until tv_loop has it too, so we take each one
+  // once and wait for the valid to drop before taking the next.
+  reg config_taken;
+
+  assign post_lcfg_ready = !cfg_valid[1] && !config_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_taken <= 1'b0;
+    end else if (!sched_lcfg_valid) begin
+      config_taken <= 1'b0;
+    end else if (cfg_take) begin
+      config_taken <= 1'b1;
+    end
+  end
+
+  reg [              1:0] cfg_valid_next;
+  reg [TV_POST_CFG_W-1:0] cfg0_next;
+  reg [TV_POST_CFG_W-1:0] cfg1_next;
+
+  always @(*) begin
+    cfg_valid_next = cfg_valid;
+    cfg0_next      = cfg0;
+    cfg1_next      = cfg1;
+    if (cfg_retire) begin
+      cfg0_next      = cfg1;
+      cfg_valid_next = {1'b0, cfg_valid[1]};
+    end
+    if (cfg_take) begin
+      if (!cfg_valid_next[0]) begin
+        cfg0_next         = cfg_in;
+        cfg_valid_next[0] = 1'b1;
+      end else begin
+        cfg1_next         = cfg_in;
+        cfg_valid_next[1] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_valid <= 2'b00;
+      cfg0      <= {TV_POST_CFG_W{1'b0}};
+      cfg1      <= {TV_POST_CFG_W{1'b0}};
+    end else begin
+      cfg_valid <= cfg_valid_next;
+      cfg0      <= cfg0_next;
+      cfg1      <= cfg1_next;
+    end
+  end
+
+  // Current layer fields
+  wire [TV_KIND_W-1:0] cur_kind = cfg0[TV_POST_CFG_KIND+:TV_KIND_W];
+  wire [1:0] cur_clamp = cfg0[TV_POST_CFG_CLAMP+:2];
+  wire [TV_ACT_W-1:0] cur_relu6_max = cfg0[TV_POST_CFG_RELU6+:TV_ACT_W];
+  wire [TV_CH_W-1:0] cur_out_ch = cfg0[TV_POST_CFG_OUTCH+:TV_CH_W];
+  wire [TV_POST_CFG_RECORD_W-1:0] cur_record_base = cfg0[TV_POST_CFG_RECORD+:TV_POST_CFG_RECORD_W];
+  wire cur_in_buf = cfg0[TV_POST_CFG_INBUF];
+  wire [TV_ACT_ADDR_W-1:0] cur_plane_words = cfg0[TV_POST_CFG_OPW+:TV_ACT_ADDR_W];
+  wire cur_vector = cfg0[TV_POST_CFG_VECTOR];
+  wire cur_last = cfg0[TV_POST_CFG_LAST];
+  wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
+  wire cur_fc = (cur_kind == TV_KIND_FC);
+  wire cur_plane = !cur_gap && !cur_fc;
+  wire gap_active = cfg_valid[0] && cur_gap;
+  wire [TV_CH_W-1:0] cur_out_last = cur_out_ch - 1'b1;
+
+  wire [TV_POST_CFG_RECORD_W-1:0] next_record_base = cfg1[TV_POST_CFG_RECORD+:TV_POST_CFG_RECORD_W];
+  wire [TV_CH_W-1:0] next_out_ch = cfg1[TV_POST_CFG_OUTCH+:TV_CH_W];
+  wire [TV_TILE_W-1:0] cur_passes = cur_vector ? 10'd1 : cur_plane_words;
+  wire [TV_TILE_W-1:0] next_passes = cfg1[TV_POST_CFG_VECTOR] ? 10'd1 :
+      cfg1[TV_POST_CFG_OPW+:TV_ACT_ADDR_W];
+
+  // Parameter records
+  wire rec_valid;
+  wire [TV_BIAS_W-1:0] rec_bias;
+  wire [TV_MULT_W-1:0] rec_mult;
+  wire [TV_SHIFT_W-1:0] rec_shift;
+  wire rec_pop;
+
+  tv_post_param u_param (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_valid       (cfg_valid),
+      .cfg0_record_base(cur_record_base),
+      .cfg0_out_ch     (cur_out_ch),
+      .cfg0_passes     (cur_passes),
+      .cfg1_record_base(next_record_base),
+      .cfg1_out_ch     (next_out_ch),
+      .cfg1_passes     (next_passes),
+      .cfg_retire      (cfg_retire),
+      .post_slot_req   (post_slot_req),
+      .post_slot_addr  (post_slot_addr),
+      .dma_slot_gnt    (dma_slot_gnt),
+      .dma_slot_rvalid (dma_slot_rvalid),
+      .dma_slot_rdata  (dma_slot_rdata),
+      .rec_valid       (rec_valid),
+      .rec_bias        (rec_bias),
+      .rec_mult        (rec_mult),
+      .rec_shift       (rec_shift),
+      .rec_pop         (rec_pop)
+  );
+
+  // Staging entries
+  reg  [           1:0] stage_valid;
+  reg                   stage_head;
+  reg                   stage_tail;
+  reg                   stage_eop                             [0:1];
+  reg  [TV_EMPTY_W-1:0] stage_empty                           [0:1];
+  reg  [    BANK_W-1:0] stage_acc                             [0:1];
+
+  wire                  copy = col_out_valid && post_in_ready;
+  wire                  item_done;
+
+  assign post_in_ready = !stage_valid[stage_tail];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 2'b00;
+      stage_head  <= 1'b0;
+      stage_tail  <= 1'b0;
+    end else begin
+      if (copy) begin
+        stage_tail <= !stage_tail;
+      end
+      if (item_done) begin
+        stage_head <= !stage_head;
+      end
+      if (copy) begin
+        stage_valid[stage_tail] <= 1'b1;
+      end
+      if (item_done) begin
+        stage_valid[stage_head] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (copy) begin
+      stage_eop[stage_tail]   <= col_out_eop;
+      stage_empty[stage_tail] <= col_out_empty;
+      stage_acc[stage_tail]   <= col_out_acc;
+    end
+  end
+
+  wire                     head_valid = stage_valid[stage_head];
+  wire                     head_eop = stage_eop[stage_head];
+  wire    [TV_EMPTY_W-1:0] head_empty = stage_empty[stage_head];
+  wire    [    BANK_W-1:0] head_acc = stage_acc[stage_head];
+
+  // Lane sum for global pooling
+  // The sum is taken from the head entry over three registered stages of
+  // four-input adds, so a pooled channel issues three cycles after its entry
+  // reaches the head.
+  reg     [  TV_ACC_W-1:0] tree_quad                            [0:15];
+  reg     [  TV_ACC_W-1:0] tree_part                            [ 0:3];
+  reg     [  TV_ACC_W-1:0] tree_sum;
+  reg     [           1:0] head_age;
+
+  integer                  p;
+  always @(posedge clk) begin
+    if (gap_active) begin
+      for (p = 0; p < 16; p = p + 1) begin
+        tree_quad[p] <= head_acc[(4*p)*TV_ACC_W+:TV_ACC_W] +
+            head_acc[(4*p+1)*TV_ACC_W+:TV_ACC_W] + head_acc[(4*p+2)*TV_ACC_W+:TV_ACC_W] +
+            head_acc[(4*p+3)*TV_ACC_W+:TV_ACC_W];
+      end
+      for (p = 0; p < 4; p = p + 1) begin
+        tree_part[p] <= tree_quad[4*p] + tree_quad[4*p+1] + tree_quad[4*p+2] + tree_quad[4*p+3];
+      end
+      tree_sum <= tree_part[0] + tree_part[1] + tree_part[2] + tree_part[3];
+    end
+  end
+
+  // Dispatcher state
+  reg item_started;
+  reg [TV_EMPTY_W-1:0] bias_left;
+  reg [5:0] sub;
+  reg [TV_CH_W-1:0] chan;
+  reg [TV_TILE_W-1:0] tile;
+  reg [TV_ACT_ADDR_W-1:0] plane_addr;
+  reg [TV_BIAS_W-1:0] hold_bias;
+  reg [TV_MULT_W-1:0] hold_mult;
+  reg [TV_SHIFT_W-1:0] hold_shift;
+
+  wire [TV_EMPTY_W-1:0] bias_now = item_started ? bias_left : head_empty;
+  wire bias_phase = (bias_now != {TV_EMPTY_W{1'b0}});
+  wire is_mark = !bias_phase && head_eop;
+  wire is_real = !bias_phase && !head_eop;
+
+  wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
+  wire fc_lane_used = (fc_lane < cur_out_ch);
+  wire sub_last = cur_plane ? sub[0] : (cur_fc ? (sub == 6'd63) : 1'b1);
+  wire need_record = !is_mark && (cur_plane ? !sub[0] : (cur_fc ? fc_lane_used : 1'b1));
+  wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
+  wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
+  wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
+  wire chan_done = issue && !is_mark && sub_last;
+
+  assign rec_pop = issue && need_record;
+  assign item_done = issue && (is_mark || (is_real && sub_last));
+  assign cfg_retire = issue && is_mark && layer_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_started <= 1'b0;
+      bias_left    <= {TV_EMPTY_W{1'b0}};
+      sub          <= 6'd0;
+      chan         <= {TV_CH_W{1'b0}};
+      tile         <= {TV_TILE_W{1'b0}};
+      plane_addr   <= {TV_ACT_ADDR_W{1'b0}};
+      head_age     <= 2'd0;
+    end else begin
+      if (issue && !is_mark) begin
+        item_started <= 1'b1;
+        bias_left    <= (bias_phase && sub_last) ? bias_now - 1'b1 : bias_now;
+        sub          <= sub_last ? 6'd0 : sub + 1'b1;
+      end
+      if (chan_done) begin
+        chan       <= chan + 1'b1;
+        plane_addr <= plane_addr + cur_plane_words;
+      end
+      if (issue && is_mark) begin
+        chan <= {TV_CH_W{1'b0}};
+        if (layer_end) begin
+          tile       <= {TV_TILE_W{1'b0}};
+          plane_addr <= {TV_ACT_ADDR_W{1'b0}};
+        end else begin
+          tile       <= tile + 1'b1;
+          plane_addr <= tile + 1'b1;
+        end
+      end
+      if (item_done) begin
+        item_started <= 1'b0;
+        head_age     <= 2'd0;
+      end else if (head_valid && gap_active && (head_age != 2'd3)) begin
+        head_age <= head_age + 1'b1;
+      end
+    end
+  end
+
+  // Second half of a plane tile-channel reuses the record of the first
+  always @(posedge clk) begin
+    if (rec_pop) begin
+      hold_bias  <= rec_bias;
+      hold_mult  <= rec_mult;
+      hold_shift <= rec_shift;
+    end
+  end
+
+  // Job operands
+  reg [HALF_W-1:0] job_acc;
+
+  always @(*) begin
+    job_acc = {HALF_W{1'b0}};
+    if (!bias_phase) begin
+      if (cur_plane) begin
+        job_acc = sub[0] ? head_acc[HALF_W+:HALF_W] : head_acc[0+:HALF_W];
+      end else if (cur_fc) begin
+        job_acc[0+:TV_ACC_W] = head_acc[sub*TV_ACC_W+:TV_ACC_W];
+      end else begin
+        job_acc[0+:TV_ACC_W] = tree_sum;
+      end
+    end
+  end
+
+  wire use_hold = cur_plane && sub[0];
+  wire [TV_BIAS_W-1:0] job_bias = use_hold ? hold_bias : rec_bias;
+  wire [TV_MULT_W-1:0] job_mult = use_hold ? hold_mult : rec_mult;
+  wire [TV_SHIFT_W-1:0] job_shift = use_hold ? hold_shift : rec_shift;
+
+  // Job control
+  wire [TV_CH_W-1:0] logit_index = cur_gap ? chan : fc_lane;
+  wire job_logit = cur_last && !is_mark && (cur_gap || (cur_fc && fc_lane_used));
+  wire [1:0] job_kind = is_mark ? TV_POST_JOB_MARK :
+      (cur_plane ? (sub[0] ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
+  wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
+  wire job_zero = cur_fc && !fc_lane_used;
+  wire job_write = !is_mark && (cur_plane ? sub[0] :
+      (cur_fc ? (sub == 6'd63) : ((chan[5:0] == 6'd63) || (chan == cur_out_last))));
+  wire [TV_ACT_ADDR_W-1:0] job_addr = cur_plane ? plane_addr :
+      (cur_fc ? {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[1:0]} :
+      {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[7:6]});
+
+  wire [TV_POST_CTL_W-1:0] job_ctl;
+  assign job_ctl[TV_POST_CTL_KIND+:2] = job_kind;
+  assign job_ctl[TV_POST_CTL_POS+:6] = job_pos;
+  assign job_ctl[TV_POST_CTL_ZERO] = job_zero;
+  assign job_ctl[TV_POST_CTL_WRITE] = job_write;
+  assign job_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W] = job_addr;
+  assign job_ctl[TV_POST_CTL_BUF] = !cur_in_buf;
+  assign job_ctl[TV_POST_CTL_LOGIT] = job_logit;
+  assign job_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W] = logit_index[TV_CLASS_W-1:0];
+  assign job_ctl[TV_POST_CTL_LOGIT_LAST] = (logit_index == cur_out_last);
+  assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark;
+  assign job_ctl[TV_POST_CTL_LAYER_DONE] = is_mark && layer_end;
+
+  // Requantizer
+  wire                     out_valid;
+  wire [TV_POST_CTL_W-1:0] out_ctl;
+  wire [            255:0] out_bytes;
+
+  tv_post_requant u_requant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (issue),
+      .in_acc      (job_acc),
+      .in_bias     (job_bias),
+      .in_mult     (job_mult),
+      .in_shift    (job_shift),
+      .in_clamp    (cur_clamp),
+      .in_relu6_max(cur_relu6_max),
+      .in_ctl      (job_ctl),
+      .out_valid   (out_valid),
+      .out_ctl     (out_ctl),
+      .out_bytes   (out_bytes)
+  );
+
+  // Word assembly and writeback
+  wire [          1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
+  wire [          5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
+  wire [          7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
+  reg  [TV_WORD_W-1:0] word_acc;
+  reg  [TV_WORD_W-1:0] word_merged;
+
+  always @(*) begin
+    word_merged = word_acc;
+    word_merged[out_pos*8+:8] = out_byte;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_acc         <= {TV_WORD_W{1'b0}};
+      post_wr_valid    <= 1'b0;
+      post_tile_done   <= 1'b0;
+      post_layer_done  <= 1'b0;
+      post_logit_valid <= 1'b0;
+    end else begin
+      post_wr_valid    <= out_valid && out_ctl[TV_POST_CTL_WRITE];
+      post_tile_done   <= out_valid && out_ctl[TV_POST_CTL_TILE_DONE];
+      post_layer_done  <= out_valid && out_ctl[TV_POST_CTL_LAYER_DONE];
+      post_logit_valid <= out_valid && out_ctl[TV_POST_CTL_LOGIT];
+      if (out_valid) begin
+        case (out_kind)
+          TV_POST_JOB_LO: word_acc[0+:TV_WORD_W/2] <= out_bytes;
+          TV_POST_JOB_HI: word_acc <= {TV_WORD_W{1'b0}};
+          TV_POST_JOB_BYTE:
+          word_acc <= out_ctl[TV_POST_CTL_WRITE] ? {TV_WORD_W{1'b0}} : word_merged;
+          default: word_acc <= word_acc;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin
+      post_wr_buf <= out_ctl[TV_POST_CTL_BUF];
+      post_wr_word <= out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W];
+      post_wr_data <= (out_kind == TV_POST_JOB_HI) ? {out_bytes, word_acc[0+:TV_WORD_W/2]} :
+          word_merged;
+    end
+    if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
+      post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];
+      post_logit_value <= out_byte;
+      post_logit_last  <= out_ctl[TV_POST_CTL_LOGIT_LAST];
+    end
+  end
+
+endmodule

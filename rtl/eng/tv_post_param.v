@@ -1,0 +1,159 @@
+// Parameter record prefetch.
+// The fetcher walks the slot words that hold a layer's records once per
+// tile pass, running up to one layer ahead of the drain, and pushes them into
+// a four-word FIFO. The extractor hands out one record per pop, in channel
+// order, and starts every pass at the layer's first record.
+module tv_post_param (
+    input  wire         clk,
+    input  wire         rst_n,
+    // Layer configs: index 0 is the layer being drained
+    input  wire [  1:0] cfg_valid,
+    input  wire [ 11:0] cfg0_record_base,
+    input  wire [  8:0] cfg0_out_ch,
+    input  wire [  9:0] cfg0_passes,
+    input  wire [ 11:0] cfg1_record_base,
+    input  wire [  8:0] cfg1_out_ch,
+    input  wire [  9:0] cfg1_passes,
+    input  wire         cfg_retire,
+    // Slot read port
+    output wire         post_slot_req,
+    output wire [  9:0] post_slot_addr,
+    input  wire         dma_slot_gnt,
+    input  wire         dma_slot_rvalid,
+    input  wire [255:0] dma_slot_rdata,
+    // Records
+    output wire         rec_valid,
+    output wire [ 23:0] rec_bias,
+    output wire [ 31:0] rec_mult,
+    output wire [  5:0] rec_shift,
+    input  wire         rec_pop
+);
+
+  `include "tv_defs.vh"
+  `include "tv_post_defs.vh"
+
+  localparam integer RECORD_INDEX_W = 12;
+  localparam integer RECORD_USED_W = TV_PR_SHIFT_LSB + TV_SHIFT_W;
+
+  // Fetch position
+  reg [1:0] fetch_sel;
+  reg fetch_busy;
+  reg [TV_SLOT_ADDR_W-1:0] fetch_addr;
+  reg [TV_SLOT_ADDR_W-1:0] fetch_first;
+  reg [TV_SLOT_ADDR_W-1:0] fetch_last;
+  reg [TV_TILE_W-1:0] fetch_passes_left;
+  reg [TV_POST_PFIFO_ADDR_W:0] in_flight;
+
+  wire [11:0] sel_record_base = fetch_sel[0] ? cfg1_record_base : cfg0_record_base;
+  wire [8:0] sel_out_ch = fetch_sel[0] ? cfg1_out_ch : cfg0_out_ch;
+  wire [9:0] sel_passes = fetch_sel[0] ? cfg1_passes : cfg0_passes;
+  wire sel_valid = !fetch_sel[1] && cfg_valid[fetch_sel[0]];
+  // Only the word part of the last record index matters to the fetch
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  RECORD_INDEX_W-1:0] sel_last_record = sel_record_base +
+      {{(RECORD_INDEX_W - TV_CH_W) {1'b0}}, sel_out_ch} - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [TV_POST_PFIFO_ADDR_W:0] fifo_level;
+  wire [TV_POST_PFIFO_ADDR_W+1:0] fifo_claimed = {1'b0, fifo_level} + {1'b0, in_flight};
+  wire fifo_room = (fifo_claimed < TV_POST_PFIFO_DEPTH[TV_POST_PFIFO_ADDR_W+1:0]);
+  wire fetch_end = (fetch_addr == fetch_last) && (fetch_passes_left == 10'd1);
+  wire grant = post_slot_req && dma_slot_gnt;
+
+  assign post_slot_req  = fetch_busy && fifo_room;
+  assign post_slot_addr = fetch_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_sel         <= 2'd0;
+      fetch_busy        <= 1'b0;
+      fetch_addr        <= {TV_SLOT_ADDR_W{1'b0}};
+      fetch_first       <= {TV_SLOT_ADDR_W{1'b0}};
+      fetch_last        <= {TV_SLOT_ADDR_W{1'b0}};
+      fetch_passes_left <= {TV_TILE_W{1'b0}};
+    end else begin
+      fetch_sel <= fetch_sel + {1'b0, grant && fetch_end} - {1'b0, cfg_retire};
+
+      if (!fetch_busy && sel_valid) begin
+        fetch_busy        <= 1'b1;
+        fetch_addr        <= sel_record_base[RECORD_INDEX_W-1:2];
+        fetch_first       <= sel_record_base[RECORD_INDEX_W-1:2];
+        fetch_last        <= sel_last_record[RECORD_INDEX_W-1:2];
+        fetch_passes_left <= sel_passes;
+      end else if (grant) begin
+        if (fetch_addr != fetch_last) begin
+          fetch_addr <= fetch_addr + 1'b1;
+        end else if (fetch_end) begin
+          fetch_busy <= 1'b0;
+        end else begin
+          fetch_addr        <= fetch_first;
+          fetch_passes_left <= fetch_passes_left - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= {(TV_POST_PFIFO_ADDR_W + 1) {1'b0}};
+    end else begin
+      in_flight <= in_flight + {{TV_POST_PFIFO_ADDR_W{1'b0}}, grant} -
+          {{TV_POST_PFIFO_ADDR_W{1'b0}}, dma_slot_rvalid};
+    end
+  end
+
+  // Word FIFO
+  // The request rule leaves room for every word in flight, so a returning
+  // word is always accepted and push_ready goes unused.
+  wire                      word_valid;
+  wire [TV_SLOT_WORD_W-1:0] word;
+  wire                      word_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      fifo_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tv_fifo #(
+      .WIDTH (TV_SLOT_WORD_W),
+      .DEPTH (TV_POST_PFIFO_DEPTH),
+      .ADDR_W(TV_POST_PFIFO_ADDR_W)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dma_slot_rvalid),
+      .push_ready(fifo_push_ready),
+      .push_data (dma_slot_rdata),
+      .pop_valid (word_valid),
+      .pop_ready (word_pop),
+      .pop_data  (word),
+      .level     (fifo_level)
+  );
+
+  // Record extractor
+  reg                      pass_fresh;
+  reg  [              1:0] record_index;
+  reg  [              8:0] records_left;
+
+  wire [              1:0] index_now = pass_fresh ? cfg0_record_base[1:0] : record_index;
+  wire [              8:0] left_now = pass_fresh ? cfg0_out_ch : records_left;
+  wire [RECORD_USED_W-1:0] record = word[index_now*TV_POST_RECORD_W+:RECORD_USED_W];
+  wire                     pass_end = (left_now == 9'd1);
+
+  assign rec_valid = word_valid && cfg_valid[0];
+  assign rec_bias  = record[TV_PR_BIAS_LSB+:TV_BIAS_W];
+  assign rec_mult  = record[TV_PR_MULT_LSB+:TV_MULT_W];
+  assign rec_shift = record[TV_PR_SHIFT_LSB+:TV_SHIFT_W];
+  assign word_pop  = rec_pop && (pass_end || (index_now == 2'd3));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_fresh   <= 1'b1;
+      record_index <= 2'd0;
+      records_left <= 9'd0;
+    end else if (rec_pop) begin
+      pass_fresh   <= pass_end;
+      record_index <= index_now + 1'b1;
+      records_left <= left_now - 1'b1;
+    end
+  end
+
+endmodule

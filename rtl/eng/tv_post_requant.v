@@ -1,0 +1,137 @@
+// Requantizer for 32 lanes that share one parameter record.
+// Stage 1 adds the bias, stages 2 to 4 form the 25 x 32 product from four
+// byte-wide partial products and fold in the rounding constant, and the
+// arithmetic shift and clamp follow combinationally from stage 4.
+module tv_post_requant (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         in_valid,
+    input  wire [767:0] in_acc,
+    input  wire [ 23:0] in_bias,
+    input  wire [ 31:0] in_mult,
+    input  wire [  5:0] in_shift,
+    input  wire [  1:0] in_clamp,
+    input  wire [  7:0] in_relu6_max,
+    input  wire [ 28:0] in_ctl,
+    output wire         out_valid,
+    output wire [ 28:0] out_ctl,
+    output wire [255:0] out_bytes
+);
+
+  `include "tv_defs.vh"
+  `include "tv_post_defs.vh"
+
+  // Shared record pipeline
+  reg [3:0] valid_s;
+  reg [TV_POST_CTL_W-1:0] ctl_s1, ctl_s2, ctl_s3, ctl_s4;
+  reg [TV_MULT_W-1:0] mult_s1;
+  reg [TV_SHIFT_W-1:0] shift_s1, shift_s2, shift_s3, shift_s4;
+  reg [1:0] clamp_s1, clamp_s2, clamp_s3, clamp_s4;
+  reg [TV_ACT_W-1:0] relu6_s1, relu6_s2, relu6_s3, relu6_s4;
+  reg [TV_POST_Q_W-1:0] round_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s <= 4'd0;
+    end else begin
+      valid_s <= {valid_s[2:0], in_valid};
+    end
+  end
+
+  // Rounding constant 2^(shift-1), zero for shift 0 and for shifts that
+  // round everything to zero
+  wire [TV_POST_Q_W-1:0] round_const = ((shift_s2 == 6'd0) || (shift_s2 >= TV_POST_SHIFT_ZERO)) ?
+      {TV_POST_Q_W{1'b0}} : ({{(TV_POST_Q_W - 1) {1'b0}}, 1'b1} << (shift_s2 - 6'd1));
+
+  always @(posedge clk) begin
+    ctl_s1   <= in_ctl;
+    mult_s1  <= in_mult;
+    shift_s1 <= in_shift;
+    clamp_s1 <= in_clamp;
+    relu6_s1 <= in_relu6_max;
+    ctl_s2   <= ctl_s1;
+    shift_s2 <= shift_s1;
+    clamp_s2 <= clamp_s1;
+    relu6_s2 <= relu6_s1;
+    ctl_s3   <= ctl_s2;
+    shift_s3 <= shift_s2;
+    clamp_s3 <= clamp_s2;
+    relu6_s3 <= relu6_s2;
+    round_s3 <= round_const;
+    ctl_s4   <= ctl_s3;
+    shift_s4 <= shift_s3;
+    clamp_s4 <= clamp_s3;
+    relu6_s4 <= relu6_s3;
+  end
+
+  // Lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < TV_POST_LANES; lane = lane + 1) begin : g_lane
+      reg signed  [   TV_POST_V_W-1:0] v_s1;
+      reg signed  [  TV_POST_PP_W-1:0] pp_s2                                 [0:3];
+      reg signed  [TV_POST_HALF_W-1:0] half_s3                               [0:1];
+      reg signed  [   TV_POST_Q_W-1:0] q_s4;
+
+      wire signed [      TV_ACC_W-1:0] acc = in_acc[lane*TV_ACC_W+:TV_ACC_W];
+      wire signed [     TV_BIAS_W-1:0] bias = in_bias;
+
+      always @(posedge clk) begin
+        v_s1 <= {acc[TV_ACC_W-1], acc} + {bias[TV_BIAS_W-1], bias};
+      end
+
+      integer k;
+      always @(posedge clk) begin
+        for (k = 0; k < 4; k = k + 1) begin
+          pp_s2[k] <= v_s1 * $signed({1'b0, mult_s1[k*8+:8]});
+        end
+      end
+
+      always @(posedge clk) begin
+        half_s3[0] <= {{8{pp_s2[0][TV_POST_PP_W-1]}}, pp_s2[0]} + {pp_s2[1], 8'd0};
+        half_s3[1] <= {{8{pp_s2[2][TV_POST_PP_W-1]}}, pp_s2[2]} + {pp_s2[3], 8'd0};
+      end
+
+      always @(posedge clk) begin
+        q_s4 <= {{(TV_POST_Q_W - TV_POST_HALF_W) {half_s3[0][TV_POST_HALF_W-1]}}, half_s3[0]} +
+            {half_s3[1][TV_POST_HALF_W-1], half_s3[1], 16'd0} + round_s3;
+      end
+
+      // Shift and clamp
+      wire signed [TV_POST_Q_W-1:0] arith_shifted = q_s4 >>> shift_s4;
+      wire [TV_POST_Q_W-1:0] shifted = (shift_s4 >= TV_POST_SHIFT_ZERO) ? {TV_POST_Q_W{1'b0}} :
+          arith_shifted;
+      wire negative = shifted[TV_POST_Q_W-1];
+      wire above_127 = !negative && (|shifted[TV_POST_Q_W-2:7]);
+      wire above_255 = !negative && (|shifted[TV_POST_Q_W-2:8]);
+      wire below_m128 = negative && !(&shifted[TV_POST_Q_W-2:7]);
+      reg [7:0] result;
+
+      always @(*) begin
+        case (clamp_s4)
+          TV_CLAMP_RELU: begin
+            if (negative) result = 8'd0;
+            else if (above_127) result = 8'd127;
+            else result = shifted[7:0];
+          end
+          TV_CLAMP_RELU6: begin
+            if (negative) result = 8'd0;
+            else if (above_255 || (shifted[7:0] > relu6_s4)) result = relu6_s4;
+            else result = shifted[7:0];
+          end
+          default: begin
+            if (below_m128) result = 8'h80;
+            else if (above_127) result = 8'h7f;
+            else result = shifted[7:0];
+          end
+        endcase
+      end
+
+      assign out_bytes[lane*8+:8] = result;
+    end
+  endgenerate
+
+  assign out_valid = valid_s[3];
+  assign out_ctl   = ctl_s4;
+
+endmodule

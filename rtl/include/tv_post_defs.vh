@@ -1,0 +1,54 @@
+// tv_post local constants
+// Every module includes the whole file and uses only some of it
+/* verilator lint_off UNUSEDPARAM */
+
+// Requantization lanes per cycle
+localparam integer TV_POST_LANES = 32;
+
+// Widths inside the requantizer
+localparam integer TV_POST_V_W = 25;
+localparam integer TV_POST_PP_W = 33;
+localparam integer TV_POST_HALF_W = 41;
+localparam integer TV_POST_Q_W = 58;
+
+// Shifts from 57 up always round to zero because the product is below 2^56
+localparam [5:0] TV_POST_SHIFT_ZERO = 6'd57;
+
+// Job kinds
+localparam [1:0] TV_POST_JOB_LO = 2'd0;
+localparam [1:0] TV_POST_JOB_HI = 2'd1;
+localparam [1:0] TV_POST_JOB_BYTE = 2'd2;
+localparam [1:0] TV_POST_JOB_MARK = 2'd3;
+
+// Job control word, carried alongside the requantizer
+localparam integer TV_POST_CTL_KIND = 0;
+localparam integer TV_POST_CTL_POS = 2;
+localparam integer TV_POST_CTL_ZERO = 8;
+localparam integer TV_POST_CTL_WRITE = 9;
+localparam integer TV_POST_CTL_ADDR = 10;
+localparam integer TV_POST_CTL_BUF = 20;
+localparam integer TV_POST_CTL_LOGIT = 21;
+localparam integer TV_POST_CTL_CLASS = 22;
+localparam integer TV_POST_CTL_LOGIT_LAST = 26;
+localparam integer TV_POST_CTL_TILE_DONE = 27;
+localparam integer TV_POST_CTL_LAYER_DONE = 28;
+localparam integer TV_POST_CTL_W = 29;
+
+// Parameter prefetch: slot words in the FIFO, four records per word
+localparam integer TV_POST_PFIFO_DEPTH = 4;
+localparam integer TV_POST_PFIFO_ADDR_W = 2;
+localparam integer TV_POST_RECORD_W = 64;
+
+// Layer config record held for the current and the next layer
+localparam integer TV_POST_CFG_KIND = 0;
+localparam integer TV_POST_CFG_CLAMP = 4;
+localparam integer TV_POST_CFG_RELU6 = 6;
+localparam integer TV_POST_CFG_OUTCH = 14;
+localparam integer TV_POST_CFG_RECORD = 23;
+localparam integer TV_POST_CFG_RECORD_W = 12;
+localparam integer TV_POST_CFG_INBUF = 35;
+localparam integer TV_POST_CFG_OPW = 36;
+localparam integer TV_POST_CFG_VECTOR = 46;
+localparam integer TV_POST_CFG_LAST = 47;
+localparam integer TV_POST_CFG_W = 48;
+/* verilator lint_on UNUSEDPARAM */
