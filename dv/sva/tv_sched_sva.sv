@@ -1,0 +1,254 @@
+// Checkers for tv_sched and its feature copy, bound into every instance
+
+module tv_sched_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        mel_frame_valid,
+    input logic        sched_frame_ack,
+    input logic        sched_copy_hold,
+    input logic        sched_ring_rd_valid,
+    input logic        reg_bind_valid,
+    input logic        reg_bind_model,
+    input logic [ 1:0] sched_bound,
+    input logic [ 1:0] sched_pending,
+    input logic [ 3:0] sched_model_slot,
+    input logic        sched_busy,
+    input logic        sched_hop_done,
+    input logic        sched_err_overrun,
+    input logic        sched_err_bind,
+    input logic        sched_err_model,
+    input logic [ 1:0] sched_slot_sel,
+    input logic        sched_slot_req,
+    input logic [ 9:0] sched_slot_addr,
+    input logic        dma_slot_gnt,
+    input logic        sched_copy_wr_valid,
+    input logic [ 9:0] sched_copy_wr_word,
+    input logic        sched_eng_clk_en,
+    input logic        sched_lcfg_valid,
+    input logic        loop_lcfg_ready,
+    input logic        post_lcfg_ready,
+    input logic [ 3:0] sched_lcfg_kind,
+    input logic [ 8:0] sched_lcfg_in_ch,
+    input logic [ 8:0] sched_lcfg_out_ch,
+    input logic [15:0] sched_lcfg_w_offset,
+    input logic        sched_lcfg_in_buf,
+    input logic [ 9:0] sched_lcfg_in_plane_words,
+    input logic [ 9:0] sched_lcfg_out_plane_words,
+    input logic        sched_lcfg_last,
+    input logic        sched_lcfg_model,
+    input logic        sched_rd_wm_all,
+    input logic        sched_det_start,
+    input logic [ 4:0] sched_det_nclass,
+    input logic [ 1:0] sched_det_clear,
+    input logic        det_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire hop_start = sched_frame_ack && !sched_err_overrun;
+
+  // Frame handshake
+  a_ack_pulse :
+  assert property (sched_frame_ack |=> !sched_frame_ack);
+  a_ack_answers :
+  assert property (sched_frame_ack |-> $past(mel_frame_valid));
+  a_ack_prompt :
+  assert property (mel_frame_valid && !sched_frame_ack |=> sched_frame_ack);
+  a_overrun_busy :
+  assert property (sched_err_overrun |-> sched_frame_ack && $past(sched_busy));
+  a_hold_rise :
+  assert property ($rose(sched_copy_hold) |-> hop_start);
+  a_start_hold :
+  assert property (hop_start |-> sched_copy_hold && sched_busy);
+  a_ring_in_hold :
+  assert property (sched_ring_rd_valid |-> sched_copy_hold);
+
+  // Binds change state only at a hop start
+  a_bind_recorded :
+  assert property (reg_bind_valid |=> sched_pending[$past(reg_bind_model)]);
+  a_bound_at_start :
+  assert property (($changed(sched_bound) || $changed(sched_model_slot)) |-> hop_start);
+  a_clear_at_start :
+  assert property (|sched_det_clear |-> hop_start);
+  a_bind_error_at_start :
+  assert property (sched_err_bind |-> hop_start);
+  a_clear_bound :
+  assert property (sched_det_clear[0] |-> sched_bound[0]);
+
+  // Hop end
+  a_done_ends_hop :
+  assert property (sched_hop_done |-> !sched_busy && $past(sched_busy));
+  a_busy_falls :
+  assert property ($fell(sched_busy) |-> sched_hop_done);
+  a_model_error_in_hop :
+  assert property (sched_err_model |-> sched_busy);
+
+  // Engine clock covers every engine-side transfer
+  a_clock_busy :
+  assert property ($past(sched_busy) |-> sched_eng_clk_en);
+  a_clock_lcfg :
+  assert property (sched_lcfg_valid |-> sched_eng_clk_en);
+  a_clock_copy :
+  assert property (sched_copy_wr_valid |-> sched_eng_clk_en);
+  a_copy_word :
+  assert property (sched_copy_wr_valid |-> sched_copy_wr_word < 10'd768);
+  a_copy_wm :
+  assert property (sched_copy_wr_valid |-> !sched_rd_wm_all);
+
+  // Slot reads
+  a_slot_held :
+  assert property (sched_slot_req && !dma_slot_gnt |=> sched_slot_req && $stable(
+      sched_slot_addr
+  ) && $stable(
+      sched_slot_sel
+  ));
+  a_slot_known :
+  assert property (sched_slot_req |-> sched_slot_sel != 2'd3);
+
+  // Layer configuration held until both units took it
+  logic loop_took;
+  logic post_took;
+  wire  taken = (loop_took || loop_lcfg_ready) && (post_took || post_lcfg_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_took <= 1'b0;
+      post_took <= 1'b0;
+    end else if (!sched_lcfg_valid || taken) begin
+      loop_took <= 1'b0;
+      post_took <= 1'b0;
+    end else begin
+      loop_took <= loop_took || loop_lcfg_ready;
+      post_took <= post_took || post_lcfg_ready;
+    end
+  end
+
+  a_lcfg_held :
+  assert property (sched_lcfg_valid && !taken |=> sched_lcfg_valid && $stable(
+      {
+        sched_lcfg_kind,
+        sched_lcfg_in_ch,
+        sched_lcfg_out_ch,
+        sched_lcfg_w_offset,
+        sched_lcfg_in_buf,
+        sched_lcfg_in_plane_words,
+        sched_lcfg_out_plane_words,
+        sched_lcfg_last,
+        sched_lcfg_model
+      }
+  ));
+  a_lcfg_once :
+  assert property (sched_lcfg_valid && taken |=> !sched_lcfg_valid);
+  a_lcfg_channels :
+  assert property (sched_lcfg_valid |-> sched_lcfg_in_ch inside {[1 : 256]} &&
+      sched_lcfg_out_ch inside {[1 : 256]});
+
+  // One decision at a time
+  logic det_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) det_outstanding <= 1'b0;
+    else if (sched_det_start) det_outstanding <= 1'b1;
+    else if (det_done) det_outstanding <= 1'b0;
+  end
+
+  a_det_one :
+  assert property (sched_det_start |-> !det_outstanding);
+  a_det_classes :
+  assert property (sched_det_start |-> sched_det_nclass inside {[1 : 16]});
+  a_det_before_end :
+  assert property (sched_hop_done |-> !det_outstanding);
+
+  c_overrun :
+  cover property (sched_err_overrun);
+  c_bind_error :
+  cover property (sched_err_bind);
+  c_model_bad :
+  cover property (sched_err_model);
+  c_split_accept :
+  cover property (sched_lcfg_valid && loop_lcfg_ready && !post_lcfg_ready);
+
+endmodule
+
+module tv_sched_copy_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic new_job,
+    input logic load_wait,
+    input logic wait_valid,
+    input logic job_active,
+    input logic wr_valid,
+    input logic ring_rvalid,
+    input logic rows_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // A finished group never finds the waiting slot taken
+  a_wait_free :
+  assert property (new_job |-> !wait_valid || load_wait);
+  a_rows_bounded :
+  assert property (rows_done |-> !ring_rvalid);
+  a_write_follows_job :
+  assert property (wr_valid |-> $past(job_active));
+
+endmodule
+
+bind tv_sched tv_sched_sva u_sched_sva (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .mel_frame_valid           (mel_frame_valid),
+    .sched_frame_ack           (sched_frame_ack),
+    .sched_copy_hold           (sched_copy_hold),
+    .sched_ring_rd_valid       (sched_ring_rd_valid),
+    .reg_bind_valid            (reg_bind_valid),
+    .reg_bind_model            (reg_bind_model),
+    .sched_bound               (sched_bound),
+    .sched_pending             (sched_pending),
+    .sched_model_slot          (sched_model_slot),
+    .sched_busy                (sched_busy),
+    .sched_hop_done            (sched_hop_done),
+    .sched_err_overrun         (sched_err_overrun),
+    .sched_err_bind            (sched_err_bind),
+    .sched_err_model           (sched_err_model),
+    .sched_slot_sel            (sched_slot_sel),
+    .sched_slot_req            (sched_slot_req),
+    .sched_slot_addr           (sched_slot_addr),
+    .dma_slot_gnt              (dma_slot_gnt),
+    .sched_copy_wr_valid       (sched_copy_wr_valid),
+    .sched_copy_wr_word        (sched_copy_wr_word),
+    .sched_eng_clk_en          (sched_eng_clk_en),
+    .sched_lcfg_valid          (sched_lcfg_valid),
+    .loop_lcfg_ready           (loop_lcfg_ready),
+    .post_lcfg_ready           (post_lcfg_ready),
+    .sched_lcfg_kind           (sched_lcfg_kind),
+    .sched_lcfg_in_ch          (sched_lcfg_in_ch),
+    .sched_lcfg_out_ch         (sched_lcfg_out_ch),
+    .sched_lcfg_w_offset       (sched_lcfg_w_offset),
+    .sched_lcfg_in_buf         (sched_lcfg_in_buf),
+    .sched_lcfg_in_plane_words (sched_lcfg_in_plane_words),
+    .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
+    .sched_lcfg_last           (sched_lcfg_last),
+    .sched_lcfg_model          (sched_lcfg_model),
+    .sched_rd_wm_all           (sched_rd_wm_all),
+    .sched_det_start           (sched_det_start),
+    .sched_det_nclass          (sched_det_nclass),
+    .sched_det_clear           (sched_det_clear),
+    .det_done                  (det_done)
+);
+
+bind tv_sched_copy tv_sched_copy_sva u_copy_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .new_job    (new_job),
+    .load_wait  (load_wait),
+    .wait_valid (wait_valid),
+    .job_active (job_active),
+    .wr_valid   (wr_valid),
+    .ring_rvalid(ring_rvalid),
+    .rows_done  (rows_done)
+);

@@ -1,0 +1,125 @@
+// Self-test of the engine buffer checker: a legal sequence, then one of each fault
+`timescale 1ns / 1ps
+
+module tb_engine_sva;
+
+  logic        eclk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        loop_rd_valid = 1'b0;
+  logic        act_rd_ready = 1'b1;
+  logic        loop_rd_buf = 1'b0;
+  logic [ 9:0] loop_rd_word = '0;
+  logic [ 5:0] loop_rd_offset = '0;
+  logic [63:0] loop_rd_mask = '0;
+  logic        loop_rd_bcast = 1'b0;
+  logic        act_out_valid = 1'b0;
+  logic        col_stall = 1'b0;
+  logic        post_wr_valid = 1'b0;
+  logic        post_wr_buf = 1'b0;
+  logic [ 9:0] post_wr_word = '0;
+  logic        post_layer_done = 1'b0;
+  logic        sched_copy_wr_valid = 1'b0;
+  logic [ 9:0] sched_copy_wr_word = '0;
+  logic        sched_ring_rd_valid = 1'b0;
+  logic        mel_ring_rd_ready = 1'b1;
+  logic [ 5:0] sched_ring_rd_band = '0;
+  int          errors = 0;
+
+  always #1.302 eclk = ~eclk;
+
+  tv_engine_sva u_check (.*);
+
+  task automatic step();
+    @(posedge eclk);
+    #0.1;
+    loop_rd_valid = 1'b0;
+    act_out_valid = 1'b0;
+    post_wr_valid = 1'b0;
+    post_layer_done = 1'b0;
+    sched_copy_wr_valid = 1'b0;
+    sched_ring_rd_valid = 1'b0;
+  endtask
+
+  task automatic read(bit buffer, int word, int offset, logic [63:0] mask);
+    loop_rd_valid = 1'b1;
+    loop_rd_buf = buffer;
+    loop_rd_word = word[9:0];
+    loop_rd_offset = offset[5:0];
+    loop_rd_mask = mask;
+    step();
+    act_out_valid = 1'b1;
+    step();
+  endtask
+
+  task automatic post_write(bit buffer, int word);
+    post_wr_valid = 1'b1;
+    post_wr_buf   = buffer;
+    post_wr_word  = word[9:0];
+    step();
+  endtask
+
+  task automatic copy_write(int word);
+    sched_copy_wr_valid = 1'b1;
+    sched_copy_wr_word  = word[9:0];
+    step();
+  endtask
+
+  task automatic expect_count(int count, string where);
+    if (u_check.violations != count) begin
+      $display("ERROR %s: %0d violations, expected %0d", where, u_check.violations, count);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    step();
+    rst_n = 1'b1;
+    step();
+
+    // Legal: copy, two layers that read only what was written
+    sched_ring_rd_valid = 1'b1;
+    sched_ring_rd_band  = 6'd0;
+    step();
+    for (int w = 0; w < 40; w++) copy_write(w);
+    for (int w = 0; w < 39; w++) read(0, w, 0, '0);
+    read(0, 39, 10, {10'h3ff, 54'd0});
+    for (int w = 0; w < 10; w++) post_write(1, w);
+    post_layer_done = 1'b1;
+    step();
+    for (int w = 0; w < 9; w++) read(1, w, 5, '0);
+    for (int w = 0; w < 10; w++) post_write(0, w);
+    post_layer_done = 1'b1;
+    step();
+    expect_count(0, "legal sequence");
+
+    // One fault each
+    read(1, 20, 0, '0);
+    expect_count(1, "read of an unwritten word");
+    read(0, 9, 1, '0);
+    expect_count(2, "lane reaching an unwritten word");
+    post_write(1, 3);
+    post_write(1, 3);
+    expect_count(3, "word written twice");
+    post_layer_done = 1'b1;
+    step();
+    loop_rd_valid = 1'b1;
+    loop_rd_buf   = 1'b0;
+    loop_rd_word  = 10'd0;
+    loop_rd_mask  = '1;
+    step();
+    post_write(0, 0);
+    expect_count(4, "write while the old reads are in flight");
+    act_out_valid = 1'b1;
+    step();
+    sched_ring_rd_valid = 1'b1;
+    step();
+    copy_write(5);
+    copy_write(5);
+    expect_count(5, "copy word written twice");
+
+    if (errors == 0) $display("PASS engine_sva");
+    else $display("FAIL engine_sva");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1018 @@
+// tv_sched unit testbench with behavioural stand-ins for its neighbours
+`timescale 1ns / 1ps
+
+module tb_sched;
+
+  // Ring read latency, 1 to 4 cycles (+latency=N)
+  int           ring_latency = 2;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         mel_frame_valid = 1'b0;
+  logic [ 31:0] mel_frame_hop = '0;
+  logic         sched_frame_ack;
+  logic         sched_copy_hold;
+  logic         sched_ring_rd_valid;
+  logic         sched_ring_rd_chan;
+  logic [  5:0] sched_ring_rd_band;
+  logic         mel_ring_rd_ready;
+  logic         mel_ring_rvalid;
+  logic [511:0] mel_ring_rdata;
+  logic         reg_bind_valid = 1'b0;
+  logic         reg_bind_model = 1'b0;
+  logic [  1:0] reg_bind_slot = '0;
+  logic         reg_bind_chan = 1'b0;
+  logic [ 31:0] reg_bind_at_hop = '0;
+  logic [  2:0] dma_slot_valid = '0;
+  logic [  1:0] sched_bound;
+  logic [  1:0] sched_pending;
+  logic [  3:0] sched_model_slot;
+  logic [  2:0] sched_slot_busy;
+  logic         sched_busy;
+  logic         sched_hop_done;
+  logic [ 31:0] sched_hop_cycles;
+  logic         sched_err_overrun;
+  logic         sched_err_model;
+  logic         sched_err_bind;
+  logic [  1:0] sched_slot_sel;
+  logic         sched_slot_req;
+  logic [  9:0] sched_slot_addr;
+  logic         dma_slot_gnt;
+  logic         dma_slot_rvalid;
+  logic [255:0] dma_slot_rdata;
+  logic         sched_copy_wr_valid;
+  logic [  9:0] sched_copy_wr_word;
+  logic [511:0] sched_copy_wr_data;
+  logic         sched_eng_clk_en;
+  logic         sched_lcfg_valid;
+  logic         loop_lcfg_ready;
+  logic         post_lcfg_ready;
+  logic [  3:0] sched_lcfg_kind;
+  logic [  2:0] sched_lcfg_kh;
+  logic [  2:0] sched_lcfg_kw;
+  logic         sched_lcfg_sy2;
+  logic         sched_lcfg_sx2;
+  logic [  2:0] sched_lcfg_pad_y;
+  logic [  2:0] sched_lcfg_pad_x;
+  logic [  1:0] sched_lcfg_clamp;
+  logic [  7:0] sched_lcfg_relu6_max;
+  logic [  8:0] sched_lcfg_in_ch;
+  logic [  8:0] sched_lcfg_out_ch;
+  logic [ 15:0] sched_lcfg_w_offset;
+  logic [ 15:0] sched_lcfg_p_offset;
+  logic         sched_lcfg_in_buf;
+  logic [  1:0] sched_lcfg_in_ly;
+  logic [  1:0] sched_lcfg_in_lx;
+  logic [  1:0] sched_lcfg_out_ly;
+  logic [  1:0] sched_lcfg_out_lx;
+  logic [  5:0] sched_lcfg_sub_rows;
+  logic [  2:0] sched_lcfg_pitch_log2;
+  logic [  5:0] sched_lcfg_sub_words;
+  logic [  9:0] sched_lcfg_in_plane_words;
+  logic [  9:0] sched_lcfg_out_plane_words;
+  logic         sched_lcfg_in_vector;
+  logic         sched_lcfg_out_vector;
+  logic         sched_lcfg_last;
+  logic         sched_lcfg_model;
+  logic         post_tile_done;
+  logic         post_layer_done;
+  logic [  9:0] sched_rd_wm_tiles;
+  logic         sched_rd_wm_all;
+  logic         sched_det_start;
+  logic         sched_det_model;
+  logic [  4:0] sched_det_nclass;
+  logic [ 31:0] sched_det_hop;
+  logic [  1:0] sched_det_clear;
+  logic         det_done;
+
+  always #1.302 clk = ~clk;
+
+  tv_sched dut (.*);
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle++;
+
+  task automatic fail(string text);
+    $display("ERROR [%0d] %s", cycle, text);
+    errors++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Model images
+  // ------------------------------------------------------------------
+  typedef struct {
+    int kind, kh, kw, sy2, sx2, pad_y, pad_x, clamp, relu6;
+    int in_ch, out_ch, w_offset, w_bytes, p_offset;
+  } layer_t;
+
+  typedef struct {
+    int magic, n_layers, n_classes, ly0, lx0, image_bytes;
+    layer_t layer[32];
+  } model_t;
+
+  // Expected hand-off of one layer
+  typedef struct {
+    int kind, in_ch, out_ch, in_buf, in_ly, in_lx, out_ly, out_lx;
+    int sub_rows, pitch_log2, sub_words, in_words, out_words, in_vec, out_vec, last;
+  } config_t;
+
+  logic [255:0] slot_mem[3][1024];
+
+  function automatic logic [255:0] header_word(model_t md);
+    logic [255:0] w = '0;
+    w[31:0]  = md.magic;
+    w[39:32] = md.n_layers;
+    w[47:40] = md.n_classes;
+    w[51:48] = md.ly0;
+    w[55:52] = md.lx0;
+    w[79:64] = md.image_bytes;
+    return w;
+  endfunction
+
+  function automatic logic [255:0] layer_word(layer_t ly);
+    logic [255:0] w = '0;
+    w[3:0] = ly.kind;
+    w[6:4] = ly.kh;
+    w[9:7] = ly.kw;
+    w[10] = ly.sy2;
+    w[11] = ly.sx2;
+    w[14:12] = ly.pad_y;
+    w[17:15] = ly.pad_x;
+    w[19:18] = ly.clamp;
+    w[27:20] = ly.relu6;
+    w[39:32] = ly.in_ch - 1;
+    w[47:40] = ly.out_ch - 1;
+    w[79:64] = ly.w_offset;
+    w[95:80] = ly.w_bytes;
+    w[111:96] = ly.p_offset;
+    return w;
+  endfunction
+
+  task automatic load_slot(int slot, model_t md);
+    for (int i = 0; i < 1024; i++) slot_mem[slot][i] = {8{$urandom()}};
+    slot_mem[slot][0] = header_word(md);
+    for (int i = 0; i < md.n_layers && i < 32; i++) slot_mem[slot][i+1] = layer_word(md.layer[i]);
+  endtask
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Reference checks and derived values, written from the specification
+  function automatic bit reference(model_t md, output config_t cfg[32]);
+    int ly, lx, ch, vec, buf_index, wsp, limit, r, p;
+    if (md.magic != 32'h4B575654) return 0;
+    if (md.n_layers < 1 || md.n_layers > 32 || md.n_classes < 1 || md.n_classes > 16) return 0;
+    if (md.ly0 > 3 || md.lx0 > 3) return 0;
+    if (md.image_bytes % 8 != 0 || md.image_bytes < 72 || md.image_bytes > 32768) return 0;
+    if (32 * (md.n_layers + 1) > md.image_bytes - 8) return 0;
+    r = 40 >> md.ly0;
+    p = 64 >> md.lx0;
+    wsp = ceil_div(r * p, 64);
+    limit = md.image_bytes - 8;
+    ly = md.ly0;
+    lx = md.lx0;
+    ch = 1;
+    vec = 0;
+    buf_index = 0;
+    for (int k = 0; k < md.n_layers; k++) begin
+      layer_t d = md.layer[k];
+      int out_vec, oly, olx, in_words, out_words, weights, last;
+      last = (k == md.n_layers - 1);
+      if (d.kind > 5 || d.kh < 1 || d.kh > 5 || d.kw < 1 || d.kw > 5) return 0;
+      if (d.pad_y > 4 || d.pad_x > 4 || d.clamp == 3) return 0;
+      if (d.in_ch != ch) return 0;
+      if (d.kind == 2 && (d.kh != 1 || d.kw != 1 || d.pad_y != 0 || d.pad_x != 0)) return 0;
+      if ((d.kind == 1 || d.kind == 3 || d.kind == 4) && d.in_ch != d.out_ch) return 0;
+      if (d.kind == 5) begin
+        if (!vec || d.kh != 1 || d.kw != 1) return 0;
+      end else if (vec) return 0;
+      out_vec = (d.kind == 4 || d.kind == 5);
+      if (out_vec && (d.sy2 || d.sx2)) return 0;
+      if (d.sy2 && ly == 0) return 0;
+      if (d.sx2 && lx == 0) return 0;
+      oly = ly - d.sy2;
+      olx = lx - d.sx2;
+      in_words = vec ? ceil_div(d.in_ch, 64) : wsp << (ly + lx);
+      out_words = out_vec ? ceil_div(d.out_ch, 64) : wsp << (oly + olx);
+      if (!vec && d.in_ch * in_words > 768) return 0;
+      if (!out_vec && d.out_ch * out_words > 768) return 0;
+      if (d.p_offset % 8 != 0 || d.p_offset + 8 * d.out_ch > limit) return 0;
+      weights = (d.kind <= 2 || d.kind == 5);
+      if (weights && d.w_offset + d.w_bytes > limit) return 0;
+      if (d.kind == 5 && (d.w_offset % 32 != 0 || d.w_bytes < 32 * ceil_div(
+              d.out_ch, 64
+          ) * d.in_ch))
+        return 0;
+      if (last && (!out_vec || d.out_ch != md.n_classes)) return 0;
+      cfg[k].kind = d.kind;
+      cfg[k].in_ch = d.in_ch;
+      cfg[k].out_ch = d.out_ch;
+      cfg[k].in_buf = buf_index;
+      cfg[k].in_ly = ly;
+      cfg[k].in_lx = lx;
+      cfg[k].out_ly = oly;
+      cfg[k].out_lx = olx;
+      cfg[k].sub_rows = r;
+      cfg[k].pitch_log2 = 6 - md.lx0;
+      cfg[k].sub_words = wsp;
+      cfg[k].in_words = in_words;
+      cfg[k].out_words = out_words;
+      cfg[k].in_vec = vec;
+      cfg[k].out_vec = out_vec;
+      cfg[k].last = last;
+      ly = oly;
+      lx = olx;
+      ch = d.out_ch;
+      vec = out_vec;
+      buf_index = 1 - buf_index;
+    end
+    return 1;
+  endfunction
+
+  // A legal model: conv, depthwise, pointwise, GAP, FC
+  function automatic model_t base_model(int ly0, int lx0, int classes);
+    model_t md;
+    md.magic = 32'h4B575654;
+    md.n_layers = 5;
+    md.n_classes = classes;
+    md.ly0 = ly0;
+    md.lx0 = lx0;
+    md.image_bytes = 16384;
+    for (int k = 0; k < 32; k++) begin
+      md.layer[k] = '{
+          kind: 2,
+          kh: 1,
+          kw: 1,
+          sy2: 0,
+          sx2: 0,
+          pad_y: 0,
+          pad_x: 0,
+          clamp: 1,
+          relu6: 0,
+          in_ch: 8,
+          out_ch: 8,
+          w_offset: 2048,
+          w_bytes: 256,
+          p_offset: 8192
+      };
+    end
+    md.layer[0] = '{
+        kind: 0,
+        kh: 3,
+        kw: 3,
+        sy2: (ly0 > 0),
+        sx2: (lx0 > 0),
+        pad_y: 1,
+        pad_x: 1,
+        clamp: 2,
+        relu6: 96,
+        in_ch: 1,
+        out_ch: 8,
+        w_offset: 1024,
+        w_bytes: 100,
+        p_offset: 8192
+    };
+    md.layer[1] = '{
+        kind: 1,
+        kh: 3,
+        kw: 3,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 1,
+        pad_x: 1,
+        clamp: 1,
+        relu6: 0,
+        in_ch: 8,
+        out_ch: 8,
+        w_offset: 1200,
+        w_bytes: 60,
+        p_offset: 8256
+    };
+    md.layer[2] = '{
+        kind: 2,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 1,
+        relu6: 0,
+        in_ch: 8,
+        out_ch: 16,
+        w_offset: 1300,
+        w_bytes: 100,
+        p_offset: 8320
+    };
+    md.layer[3] = '{
+        kind: 4,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 0,
+        relu6: 0,
+        in_ch: 16,
+        out_ch: 16,
+        w_offset: 0,
+        w_bytes: 0,
+        p_offset: 8448
+    };
+    md.layer[4] = '{
+        kind: 5,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 0,
+        relu6: 0,
+        in_ch: 16,
+        out_ch: classes,
+        w_offset: 4096,
+        w_bytes: 512,
+        p_offset: 8576
+    };
+    return md;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // tv_mel stand-in: rings, frames, ring reads
+  // ------------------------------------------------------------------
+  logic [7:0] ring[2][40][64];
+  logic [7:0] ring_at_start[2][40][64];
+  int ready_percent = 100;
+  logic [511:0] ring_pipe[4];
+  logic ring_pipe_valid[4];
+
+  always @(negedge clk) mel_ring_rd_ready <= ($urandom_range(1, 100) <= ready_percent);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 4; i++) ring_pipe_valid[i] <= 1'b0;
+    end else begin
+      logic [511:0] row;
+      for (int x = 0; x < 64; x++) row[x*8+:8] = ring[sched_ring_rd_chan][sched_ring_rd_band][x];
+      ring_pipe_valid[0] <= sched_ring_rd_valid && mel_ring_rd_ready;
+      ring_pipe[0] <= row;
+      for (int i = 1; i < 4; i++) begin
+        ring_pipe_valid[i] <= ring_pipe_valid[i-1];
+        ring_pipe[i] <= ring_pipe[i-1];
+      end
+      if (sched_ring_rd_valid && mel_ring_rd_ready) begin
+        if (copy_read_cycle < 0) copy_read_cycle = cycle;
+        if (!sched_copy_hold) fail("ring read while sched_copy_hold is low");
+        if (sched_ring_rd_band >= 40) fail("ring band out of range");
+      end
+    end
+  end
+
+  assign mel_ring_rvalid = ring_pipe_valid[ring_latency-1];
+  assign mel_ring_rdata  = ring_pipe[ring_latency-1];
+
+  int next_hop = 0;
+  int frames_sent = 0;
+
+  // Write a new frame into the rings (only while the hold is low) and offer it
+  task automatic send_frame(bit expect_overrun = 0);
+    int wait_cycles = 0;
+    while (sched_copy_hold) @(posedge clk);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = $urandom();
+    @(negedge clk);
+    mel_frame_valid = 1'b1;
+    mel_frame_hop   = next_hop;
+    if (!expect_overrun) ring_at_start = ring;
+    @(posedge clk);
+    while (!sched_frame_ack) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles != 1) fail($sformatf("ack came %0d cycles after the frame", wait_cycles));
+    if (expect_overrun != sched_err_overrun) fail("overrun pulse does not match");
+    if (!expect_overrun && !sched_copy_hold) fail("copy hold not raised with the ack");
+    @(negedge clk);
+    mel_frame_valid = 1'b0;
+    next_hop++;
+    frames_sent++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // tv_dma stand-in: grant with random delay, data two cycles later
+  // ------------------------------------------------------------------
+  logic [255:0] slot_pipe[2];
+  logic slot_pipe_valid[2];
+  int grant_percent = 60;
+
+  always @(negedge clk) dma_slot_gnt <= sched_slot_req && ($urandom_range(1, 100) <= grant_percent);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_pipe_valid[0] <= 1'b0;
+      slot_pipe_valid[1] <= 1'b0;
+    end else begin
+      slot_pipe_valid[0] <= dma_slot_gnt && sched_slot_req;
+      slot_pipe[0] <= slot_mem[sched_slot_sel][sched_slot_addr];
+      slot_pipe_valid[1] <= slot_pipe_valid[0];
+      slot_pipe[1] <= slot_pipe[0];
+      if (dma_slot_gnt && sched_slot_req && sched_slot_sel == 3) fail("read from slot 3");
+    end
+  end
+
+  assign dma_slot_rvalid = slot_pipe_valid[1];
+  assign dma_slot_rdata  = slot_pipe[1];
+
+  // ------------------------------------------------------------------
+  // tv_loop and tv_post stand-ins with tv_act buffer 0 capture
+  // ------------------------------------------------------------------
+  config_t seen_cfg[2][$];
+  int seen_model[$];
+  int loop_percent = 50;
+  int post_percent = 50;
+  bit loop_took, post_took;
+  int layer_pending = 0;
+  int layers_finished = 0;
+  logic [511:0] buffer0[3][768];
+  int writes_per_word[3][768];
+  int copy_writes = 0;
+  int copy_first_cycle = -1;
+  int copy_read_cycle = -1;
+  int copy_last_cycle = -1;
+  int wm_low_reads = 0;
+
+  always @(negedge clk) begin
+    loop_lcfg_ready <= sched_eng_clk_en && !loop_took && ($urandom_range(1, 100) <= loop_percent);
+    post_lcfg_ready <= sched_eng_clk_en && !post_took && ($urandom_range(1, 100) <= post_percent);
+  end
+
+  always @(posedge clk) begin
+    if (sched_lcfg_valid && loop_lcfg_ready) loop_took <= 1'b1;
+    if (sched_lcfg_valid && post_lcfg_ready) post_took <= 1'b1;
+    if (!sched_lcfg_valid) begin
+      loop_took <= 1'b0;
+      post_took <= 1'b0;
+    end
+    if (sched_lcfg_valid && (loop_took || loop_lcfg_ready) && (post_took || post_lcfg_ready)) begin
+      config_t c;
+      c.kind = sched_lcfg_kind;
+      c.in_ch = sched_lcfg_in_ch;
+      c.out_ch = sched_lcfg_out_ch;
+      c.in_buf = sched_lcfg_in_buf;
+      c.in_ly = sched_lcfg_in_ly;
+      c.in_lx = sched_lcfg_in_lx;
+      c.out_ly = sched_lcfg_out_ly;
+      c.out_lx = sched_lcfg_out_lx;
+      c.sub_rows = sched_lcfg_sub_rows;
+      c.pitch_log2 = sched_lcfg_pitch_log2;
+      c.sub_words = sched_lcfg_sub_words;
+      c.in_words = sched_lcfg_in_plane_words;
+      c.out_words = sched_lcfg_out_plane_words;
+      c.in_vec = sched_lcfg_in_vector;
+      c.out_vec = sched_lcfg_out_vector;
+      c.last = sched_lcfg_last;
+      seen_cfg[sched_lcfg_model].push_back(c);
+      if (!sched_eng_clk_en) fail("layer handed off with the engine clock off");
+      if (layer_pending != 0) fail("layer handed off before the previous one finished");
+      layer_pending = 1;
+      fork
+        run_layer(c.out_vec ? 0 : c.out_words);
+      join_none
+    end
+    if (sched_copy_wr_valid) begin
+      if (!sched_eng_clk_en) fail("copy write with the engine clock off");
+      // The slot select tells which model's copy this is
+      buffer0[sched_slot_sel][sched_copy_wr_word] = sched_copy_wr_data;
+      writes_per_word[sched_slot_sel][sched_copy_wr_word]++;
+      copy_writes++;
+      if (copy_first_cycle < 0) copy_first_cycle = cycle;
+      copy_last_cycle = cycle;
+    end
+  end
+
+  // Tiles then layer done; pulses only while the engine clock runs
+  task automatic run_layer(int tiles);
+    repeat ($urandom_range(3, 30)) @(posedge clk);
+    // A layer reading the copy must see the watermark go up before it can finish
+    while (!sched_rd_wm_all) begin
+      wm_low_reads++;
+      @(posedge clk);
+    end
+    for (int t = 0; t < tiles; t++) begin
+      repeat ($urandom_range(1, 4)) @(posedge clk);
+      @(negedge clk);
+      post_tile_done = 1'b1;
+      @(posedge clk);
+      if (!sched_eng_clk_en) fail("tile done with the engine clock off");
+      @(negedge clk);
+      post_tile_done = 1'b0;
+      if (sched_rd_wm_tiles != t + 1)
+        fail($sformatf("watermark %0d after %0d tiles", sched_rd_wm_tiles, t + 1));
+    end
+    @(negedge clk);
+    post_layer_done = 1'b1;
+    layer_pending   = 0;
+    layers_finished++;
+    @(posedge clk);
+    if (!sched_eng_clk_en) fail("layer done with the engine clock off");
+    @(negedge clk);
+    post_layer_done = 1'b0;
+  endtask
+
+  // ------------------------------------------------------------------
+  // tv_det stand-in
+  // ------------------------------------------------------------------
+  int det_starts[$];
+  int det_nclass[$];
+  int det_hops[$];
+  bit det_busy_model = 0;
+
+  always @(posedge clk) begin
+    if (sched_det_start) begin
+      if (det_busy_model) fail("det start while a decision runs");
+      det_busy_model = 1;
+      det_starts.push_back(sched_det_model);
+      det_nclass.push_back(sched_det_nclass);
+      det_hops.push_back(sched_det_hop);
+      fork
+        begin
+          // The decision may end before or after the last layer's done
+          if ($urandom_range(0, 1) == 0) while (layer_pending != 0) @(posedge clk);
+          repeat ($urandom_range(5, 60)) @(posedge clk);
+          @(negedge clk);
+          det_done = 1'b1;
+          det_busy_model = 0;
+          @(posedge clk);
+          @(negedge clk);
+          det_done = 1'b0;
+        end
+      join_none
+    end
+  end
+
+  // Hop timing, sampled on the clock edge
+  realtime ack_time;
+  realtime det_done_time;
+
+  always @(posedge clk) begin
+    if (sched_frame_ack && !sched_err_overrun) ack_time = $realtime;
+    if (det_done) det_done_time = $realtime;
+  end
+
+  // Hop end observation
+  int hop_done_count = 0;
+  int model_errors = 0;
+  int bind_errors = 0;
+  int overruns = 0;
+  int clears[2] = '{0, 0};
+  int hop_done_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sched_hop_done) begin
+        hop_done_count++;
+        hop_done_cycle = cycle;
+      end
+      if (sched_err_model) model_errors++;
+      if (sched_err_bind) bind_errors++;
+      if (sched_err_overrun) overruns++;
+      if (sched_det_clear[0]) clears[0]++;
+      if (sched_det_clear[1]) clears[1]++;
+      if (!sched_busy && !sched_hop_done && sched_eng_clk_en && cycle > hop_done_cycle + 5 &&
+          hop_done_count > 0)
+        fail("engine clock open between hops");
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus helpers
+  // ------------------------------------------------------------------
+  task automatic send_bind(int model, int slot, int chan, int at_hop);
+    @(negedge clk);
+    reg_bind_valid  = 1'b1;
+    reg_bind_model  = model[0];
+    reg_bind_slot   = slot[1:0];
+    reg_bind_chan   = chan[0];
+    reg_bind_at_hop = at_hop;
+    @(negedge clk);
+    reg_bind_valid = 1'b0;
+  endtask
+
+  task automatic wait_hop_end();
+    int guard = 0;
+    @(posedge clk);
+    while (sched_busy) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        fail("hop does not end");
+        break;
+      end
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  // Expected buffer 0 word for the copy, from the specification's layout
+  function automatic logic [511:0] expected_word(int chan, int ly0, int lx0, int w);
+    int r = 40 >> ly0;
+    int p = 64 >> lx0;
+    int wsp = ceil_div(r * p, 64);
+    int sp = w / wsp;
+    int j = w % wsp;
+    int py = sp >> lx0;
+    int px = sp & ((1 << lx0) - 1);
+    logic [511:0] v = '0;
+    for (int b = 0; b < 64; b++) begin
+      int pos = 64 * j + b;
+      int row = pos / p;
+      int col = pos % p;
+      if (row < r) v[b*8+:8] = ring_at_start[chan][(row<<ly0)+py][(col<<lx0)+px];
+    end
+    return v;
+  endfunction
+
+  task automatic check_copy(string name, int slot, int chan, int ly0, int lx0);
+    int r = 40 >> ly0;
+    int wsp = ceil_div(r * (64 >> lx0), 64);
+    int words = wsp << (ly0 + lx0);
+    for (int w = 0; w < 768; w++) begin
+      if (w < words) begin
+        if (writes_per_word[slot][w] != 1)
+          fail($sformatf("%s: word %0d written %0d times", name, w, writes_per_word[slot][w]));
+        else if (buffer0[slot][w] !== expected_word(chan, ly0, lx0, w))
+          fail($sformatf("%s: word %0d differs", name, w));
+      end else if (writes_per_word[slot][w] != 0) begin
+        fail($sformatf("%s: word %0d outside the plane written", name, w));
+      end
+    end
+  endtask
+
+  task automatic clear_capture();
+    for (int sl = 0; sl < 3; sl++) for (int w = 0; w < 768; w++) writes_per_word[sl][w] = 0;
+    copy_writes = 0;
+    copy_first_cycle = -1;
+    copy_read_cycle = -1;
+    copy_last_cycle = -1;
+    seen_cfg[0].delete();
+    seen_cfg[1].delete();
+    det_starts.delete();
+    det_nclass.delete();
+    det_hops.delete();
+  endtask
+
+  task automatic check_configs(string name, int model, model_t md);
+    config_t expect_cfg[32];
+    if (!reference(md, expect_cfg)) begin
+      fail($sformatf("%s: reference rejects the model", name));
+      return;
+    end
+    if (seen_cfg[model].size() != md.n_layers) begin
+      fail($sformatf(
+           "%s: %0d layers handed off, expected %0d", name, seen_cfg[model].size(), md.n_layers));
+      return;
+    end
+    for (int k = 0; k < md.n_layers; k++) begin
+      if (seen_cfg[model][k] != expect_cfg[k]) begin
+        config_t s = seen_cfg[model][k];
+        config_t e = expect_cfg[k];
+        fail($sformatf(
+             "%s: layer %0d config differs (words %0d/%0d vs %0d/%0d, buf %0d vs %0d)",
+             name,
+             k,
+             s.in_words,
+             s.out_words,
+             e.in_words,
+             e.out_words,
+             s.in_buf,
+             e.in_buf
+             ));
+      end
+    end
+  endtask
+
+  // One hop with model 0 only, checks the copy, configs and detection
+  task automatic run_one(string name, model_t md, int chan, bit expect_ok);
+    int errs_before = model_errors;
+    int hops_before = hop_done_count;
+    int det_before;
+    clear_capture();
+    load_slot(0, md);
+    send_frame();
+    wait_hop_end();
+    if (hop_done_count != hops_before + 1) fail($sformatf("%s: no hop done", name));
+    if (expect_ok) begin
+      if (model_errors != errs_before) fail($sformatf("%s: MODEL_BAD on a legal model", name));
+      check_configs(name, 0, md);
+      check_copy(name, 0, chan, md.ly0, md.lx0);
+      if (det_starts.size() != 1 || det_starts[0] != 0 || det_nclass[0] != md.n_classes ||
+          det_hops[0] != next_hop - 1)
+        fail($sformatf("%s: detection start wrong", name));
+      if (ready_percent == 100 && copy_last_cycle - copy_read_cycle + 1 > 73 + ring_latency)
+        fail($sformatf("%s: copy took %0d cycles", name, copy_last_cycle - copy_read_cycle + 1));
+      $display("%s: copy %0d writes, %0d cycles from the first ring read, hop %0d cycles", name,
+               copy_writes, copy_last_cycle - copy_read_cycle + 1, sched_hop_cycles);
+      if (sched_hop_cycles != int'((det_done_time - ack_time) / 2.604))
+        fail($sformatf(
+             "%s: hop cycles %0d, expected %0d",
+             name,
+             sched_hop_cycles,
+             int'((det_done_time - ack_time) / 2.604)
+             ));
+    end else begin
+      if (model_errors != errs_before + 1) fail($sformatf("%s: illegal model not rejected", name));
+      if (seen_cfg[0].size() != 0) fail($sformatf("%s: bad model handed off layers", name));
+      if (det_starts.size() != 0) fail($sformatf("%s: bad model started detection", name));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+  task automatic test_geometry();
+    // Every input level, with ring backpressure
+    for (int index = 0; index < 32; index++) begin
+      int ly0 = (index >> 3) & 3;
+      int lx0 = (index >> 1) & 3;
+      model_t md = base_model(ly0, lx0, 12);
+      ready_percent = (index & 1) ? 60 : 100;
+      run_one($sformatf("level %0d/%0d%s", ly0, lx0, (index & 1) ? ", ring stalls" : ""), md, 0, 1);
+    end
+    ready_percent = 100;
+  endtask
+
+  // Descriptor cases: a legal base model with one change each
+  localparam int CHECK_CASES = 27;
+
+  function automatic void check_case(int index, output model_t md, output string name,
+                                     output bit ok);
+    model_t good = base_model(1, 1, 12);
+    md = good;
+    ok = 0;
+    case (index)
+      // Four stride-2 layers at LY0 = LX0 = 2 are legal when they fit, a fifth is not
+      0, 1: begin
+        md = base_model(2, 2, 10);
+        md.layer[1].sy2 = 1;
+        md.layer[1].sx2 = 1;
+        if (index == 1) md.layer[2].sy2 = 1;
+        name = (index == 0) ? "four stride-2 layers" : "five stride-2 layers";
+        ok   = (index == 0);
+      end
+      // 20 channels of 40 words overflow a buffer, 19 fit
+      2, 3: begin
+        int ch = (index == 2) ? 20 : 19;
+        md.ly0 = 0;
+        md.lx0 = 0;
+        md.layer[0].sy2 = 0;
+        md.layer[0].sx2 = 0;
+        md.layer[0].out_ch = ch;
+        md.layer[1].in_ch = ch;
+        md.layer[1].out_ch = ch;
+        md.layer[2].in_ch = ch;
+        name = (index == 2) ? "capacity overflow" : "capacity exact";
+        ok = (index == 3);
+      end
+      4: begin
+        md.magic = 32'h4B575655;
+        name = "magic";
+      end
+      5: begin
+        md.n_classes = 17;
+        name = "classes";
+      end
+      6: begin
+        md.ly0 = 4;
+        name   = "level";
+      end
+      7: begin
+        md.image_bytes = 16380;
+        name = "image size";
+      end
+      8: begin
+        md.image_bytes = 160;
+        name = "table past image";
+      end
+      9: begin
+        md.layer[1].kind = 6;
+        name = "kind";
+      end
+      10: begin
+        md.layer[1].kh = 6;
+        name = "kernel";
+      end
+      11: begin
+        md.layer[1].pad_x = 5;
+        name = "pad";
+      end
+      12: begin
+        md.layer[1].clamp = 3;
+        name = "clamp";
+      end
+      13: begin
+        md.layer[2].kh = 3;
+        name = "pointwise kernel";
+      end
+      14: begin
+        md.layer[1].out_ch = 9;
+        md.layer[2].in_ch = 9;
+        name = "depthwise channels";
+      end
+      15: begin
+        md.layer[2].in_ch = 7;
+        name = "channel chain";
+      end
+      16: begin
+        md.layer[3].kind = 5;
+        name = "FC on a plane";
+      end
+      17: begin
+        md.layer[4].kind = 2;
+        name = "last layer kind";
+      end
+      18: begin
+        md.layer[4].out_ch = 11;
+        name = "last layer classes";
+      end
+      19: begin
+        md.layer[4].w_offset = 4112;
+        name = "FC alignment";
+      end
+      20: begin
+        md.layer[4].w_bytes = 511;
+        name = "FC area";
+      end
+      21: begin
+        md.layer[2].p_offset = 16256;
+        name = "parameter range";
+      end
+      22: begin
+        md.layer[2].p_offset = 16248;
+        name = "parameter range edge";
+        ok = 1;
+      end
+      23: begin
+        md.layer[2].p_offset = 8324;
+        name = "parameter alignment";
+      end
+      24: begin
+        md.layer[1].w_offset = 16316;
+        name = "weight range edge";
+        ok = 1;
+      end
+      25: begin
+        md.layer[1].w_offset = 16317;
+        name = "weight range";
+      end
+      default: begin
+        md.layer[3].sy2 = 1;
+        name = "stride on GAP";
+      end
+    endcase
+  endfunction
+
+  task automatic test_checks();
+    for (int index = 0; index < CHECK_CASES; index++) begin
+      model_t md;
+      string name;
+      bit ok;
+      config_t unused_cfg[32];
+      check_case(index, md, name, ok);
+      if (reference(md, unused_cfg) != ok) fail($sformatf("%s: reference disagrees", name));
+      run_one(name, md, 0, ok);
+    end
+  endtask
+
+  task automatic test_binds();
+    model_t a = base_model(1, 1, 12);
+    model_t b = base_model(0, 1, 4);
+    int errs;
+
+    // Model 1 bound from slot 2 at hop >= next_hop + 2
+    load_slot(2, b);
+    dma_slot_valid[2] = 1'b1;
+    send_bind(1, 2, 1, next_hop + 1);
+    if (sched_pending != 2'b10 || !sched_slot_busy[2]) fail("pending bind not shown");
+    clear_capture();
+    send_frame();
+    wait_hop_end();
+    if (sched_bound[1]) fail("bind applied before its hop");
+    clear_capture();
+    send_frame();
+    wait_hop_end();
+    if (!sched_bound[1] || sched_model_slot[3:2] != 2 || clears[1] != 1)
+      fail("bind not applied at its hop");
+    if (sched_pending != 2'b00) fail("pending bind not removed");
+    check_configs("model 1 after bind", 1, b);
+    check_copy("model 1 after bind", 2, 1, b.ly0, b.lx0);
+    check_copy("model 0 beside model 1", 0, 0, 1, 1);
+
+    // Due bind to a slot that became invalid: dropped, old slot kept
+    errs = bind_errors;
+    send_bind(1, 1, 0, 0);
+    dma_slot_valid[1] = 1'b0;
+    send_frame();
+    wait_hop_end();
+    if (bind_errors != errs + 1 || sched_model_slot[3:2] != 2 || sched_pending[1])
+      fail("invalid due bind not dropped");
+
+    // Bind arriving in the frame's own cycle waits for the next hop
+    @(negedge clk);
+    while (sched_copy_hold) @(negedge clk);
+    mel_frame_valid = 1'b1;
+    mel_frame_hop   = next_hop;
+    ring_at_start   = ring;
+    reg_bind_valid  = 1'b1;
+    reg_bind_model  = 1'b1;
+    reg_bind_slot   = 2'd3;
+    reg_bind_at_hop = 0;
+    @(negedge clk);
+    reg_bind_valid = 1'b0;
+    @(negedge clk);
+    mel_frame_valid = 1'b0;
+    next_hop++;
+    wait_hop_end();
+    if (!sched_bound[1] || !sched_pending[1]) fail("bind in the frame cycle was applied");
+    send_frame();
+    wait_hop_end();
+    if (sched_bound[1] || sched_model_slot[3:2] != 3) fail("unbind not applied");
+
+    // A bad model 0 does not stop model 1
+    load_slot(2, b);
+    send_bind(1, 2, 0, 0);
+    send_frame();
+    wait_hop_end();
+    a.layer[1].kh = 7;
+    load_slot(0, a);
+    errs = model_errors;
+    clear_capture();
+    send_frame();
+    wait_hop_end();
+    if (model_errors != errs + 1 || seen_cfg[0].size() != 0) fail("bad model 0 not aborted");
+    check_configs("model 1 beside a bad model 0", 1, b);
+    check_copy("model 1 beside a bad model 0", 2, 0, b.ly0, b.lx0);
+    if (det_starts.size() != 1 || det_starts[0] != 1) fail("model 1 detection missing");
+  endtask
+
+  task automatic test_overrun();
+    model_t a = base_model(1, 1, 12);
+    int overruns_before = overruns;
+    load_slot(0, a);
+    load_slot(2, base_model(0, 0, 6));
+    dma_slot_valid[2] = 1'b1;
+    send_bind(1, 2, 1, 0);
+    send_frame();
+    wait_hop_end();
+
+    // Both models run; an unbind of model 1 arrives during the hop
+    clear_capture();
+    send_frame();
+    send_bind(1, 3, 0, 0);
+    while (sched_copy_hold) @(posedge clk);
+    if (!sched_busy) fail("hop already over before the overrun");
+    send_frame(1);
+    wait_hop_end();
+    if (overruns != overruns_before + 1) fail("overrun not counted");
+    if (!sched_bound[1] || !sched_pending[1]) fail("bind applied at an overrun");
+    if (det_starts.size() != 2) fail("overrun disturbed the running hop");
+    check_configs("hop with an overrun", 1, base_model(0, 0, 6));
+    send_frame();
+    wait_hop_end();
+    if (sched_bound[1]) fail("bind not applied after the overrun");
+  endtask
+
+  initial begin
+    void'($urandom(32'd7411));
+    if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
+    post_tile_done = 1'b0;
+    post_layer_done = 1'b0;
+    det_done = 1'b0;
+    for (int c = 0; c < 2; c++)
+    for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = 8'h0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // An empty hop
+    send_frame();
+    wait_hop_end();
+    if (hop_done_count != 1 || sched_hop_cycles > 8) fail("empty hop");
+
+    dma_slot_valid = 3'b001;
+    send_bind(0, 0, 0, 0);
+    test_geometry();
+    test_checks();
+    test_binds();
+    test_overrun();
+
+    $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d", hop_done_count,
+             model_errors, bind_errors, overruns);
+    if (errors == 0) $display("PASS sched_unit");
+    else $display("FAIL sched_unit (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

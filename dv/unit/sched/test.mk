@@ -1,0 +1,3 @@
+TESTS += test-sched
+test-sched:
+	@$(RUN_TEST) sched_unit bash dv/unit/sched/run.sh

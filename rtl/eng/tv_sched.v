@@ -1,0 +1,564 @@
+// A frame from tv_mel starts a hop, or counts as an overrun while a hop still
+// runs. At the hop start we apply the due binds and run model 0 and model 1 in
+// turn: check the header and every layer descriptor, copy the features into
+// buffer 0, hand the layers to tv_loop and tv_post one at a time and ask
+// tv_det for the decision. The engine clock stays open for the whole hop.
+module tv_sched (
+    input  wire         clk,
+    input  wire         rst_n,
+    // Frames and feature rings
+    input  wire         mel_frame_valid,
+    input  wire [ 31:0] mel_frame_hop,
+    output reg          sched_frame_ack,
+    output reg          sched_copy_hold,
+    output wire         sched_ring_rd_valid,
+    output wire         sched_ring_rd_chan,
+    output wire [  5:0] sched_ring_rd_band,
+    input  wire         mel_ring_rd_ready,
+    input  wire         mel_ring_rvalid,
+    input  wire [511:0] mel_ring_rdata,
+    // Binds and status
+    input  wire         reg_bind_valid,
+    input  wire         reg_bind_model,
+    input  wire [  1:0] reg_bind_slot,
+    input  wire         reg_bind_chan,
+    input  wire [ 31:0] reg_bind_at_hop,
+    input  wire [  2:0] dma_slot_valid,
+    output wire [  1:0] sched_bound,
+    output wire [  1:0] sched_pending,
+    output wire [  3:0] sched_model_slot,
+    output wire [  2:0] sched_slot_busy,
+    output wire         sched_busy,
+    output reg          sched_hop_done,
+    output reg  [ 31:0] sched_hop_cycles,
+    output reg          sched_err_overrun,
+    output reg          sched_err_model,
+    output reg          sched_err_bind,
+    // Slot reads
+    output reg  [  1:0] sched_slot_sel,
+    output wire         sched_slot_req,
+    output wire [  9:0] sched_slot_addr,
+    input  wire         dma_slot_gnt,
+    input  wire         dma_slot_rvalid,
+    input  wire [255:0] dma_slot_rdata,
+    // Feature copy writes
+    output wire         sched_copy_wr_valid,
+    output wire [  9:0] sched_copy_wr_word,
+    output wire [511:0] sched_copy_wr_data,
+    output reg          sched_eng_clk_en,
+    // Layer configuration
+    output wire         sched_lcfg_valid,
+    input  wire         loop_lcfg_ready,
+    input  wire         post_lcfg_ready,
+    output wire [  3:0] sched_lcfg_kind,
+    output wire [  2:0] sched_lcfg_kh,
+    output wire [  2:0] sched_lcfg_kw,
+    output wire         sched_lcfg_sy2,
+    output wire         sched_lcfg_sx2,
+    output wire [  2:0] sched_lcfg_pad_y,
+    output wire [  2:0] sched_lcfg_pad_x,
+    output wire [  1:0] sched_lcfg_clamp,
+    output wire [  7:0] sched_lcfg_relu6_max,
+    output wire [  8:0] sched_lcfg_in_ch,
+    output wire [  8:0] sched_lcfg_out_ch,
+    output wire [ 15:0] sched_lcfg_w_offset,
+    output wire [ 15:0] sched_lcfg_p_offset,
+    output wire         sched_lcfg_in_buf,
+    output wire [  1:0] sched_lcfg_in_ly,
+    output wire [  1:0] sched_lcfg_in_lx,
+    output wire [  1:0] sched_lcfg_out_ly,
+    output wire [  1:0] sched_lcfg_out_lx,
+    output wire [  5:0] sched_lcfg_sub_rows,
+    output wire [  2:0] sched_lcfg_pitch_log2,
+    output wire [  5:0] sched_lcfg_sub_words,
+    output wire [  9:0] sched_lcfg_in_plane_words,
+    output wire [  9:0] sched_lcfg_out_plane_words,
+    output wire         sched_lcfg_in_vector,
+    output wire         sched_lcfg_out_vector,
+    output wire         sched_lcfg_last,
+    output reg          sched_lcfg_model,
+    // Read watermark
+    input  wire         post_tile_done,
+    input  wire         post_layer_done,
+    output reg  [  9:0] sched_rd_wm_tiles,
+    output wire         sched_rd_wm_all,
+    // Detection
+    output reg          sched_det_start,
+    output reg          sched_det_model,
+    output reg  [  4:0] sched_det_nclass,
+    output reg  [ 31:0] sched_det_hop,
+    output reg  [  1:0] sched_det_clear,
+    input  wire         det_done
+);
+
+  `include "tv_defs.vh"
+  `include "tv_sched_defs.vh"
+
+  reg  [TV_SCHED_ST_W-1:0] state;
+  reg                      hop_active;
+  reg                      model;
+  reg  [              4:0] layer;
+  reg  [              5:0] layers_done;
+
+  // Frame handshake
+  wire                     frame_seen = mel_frame_valid && !sched_frame_ack;
+  wire                     hop_start = frame_seen && !hop_active;
+  wire                     completion;
+
+  assign sched_busy = hop_active;
+
+  // Binds
+  reg     [TV_MODELS-1:0] bound;
+  reg     [TV_MODELS-1:0] bound_chan;
+  reg     [TV_SLOT_W-1:0] bound_slot [0:TV_MODELS-1];
+  reg     [TV_MODELS-1:0] pend;
+  reg     [TV_MODELS-1:0] pend_chan;
+  reg     [TV_SLOT_W-1:0] pend_slot  [0:TV_MODELS-1];
+  reg     [ TV_HOP_W-1:0] pend_hop   [0:TV_MODELS-1];
+  reg                     bind_error;
+  reg     [TV_MODELS-1:0] bind_clear;
+  integer                 i;
+  integer                 m;
+
+  always @(*) begin
+    bind_error = 1'b0;
+    bind_clear = {TV_MODELS{1'b0}};
+    for (i = 0; i < TV_MODELS; i = i + 1) begin
+      if (hop_start && pend[i] && (mel_frame_hop >= pend_hop[i]) &&
+          !(reg_bind_valid && (reg_bind_model == i[0])) && (pend_slot[i] != TV_SLOT_NONE)) begin
+        if (dma_slot_valid[pend_slot[i]]) begin
+          bind_clear[i] = 1'b1;
+        end else begin
+          bind_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound <= {TV_MODELS{1'b0}};
+      bound_chan <= {TV_MODELS{1'b0}};
+      pend <= {TV_MODELS{1'b0}};
+      pend_chan <= {TV_MODELS{1'b0}};
+      for (m = 0; m < TV_MODELS; m = m + 1) begin
+        bound_slot[m] <= TV_SLOT_NONE;
+        pend_slot[m]  <= TV_SLOT_NONE;
+        pend_hop[m]   <= {TV_HOP_W{1'b0}};
+      end
+    end else begin
+      for (m = 0; m < TV_MODELS; m = m + 1) begin
+        if (reg_bind_valid && (reg_bind_model == m[0])) begin
+          pend[m] <= 1'b1;
+          pend_chan[m] <= reg_bind_chan;
+          pend_slot[m] <= reg_bind_slot;
+          pend_hop[m] <= reg_bind_at_hop;
+        end else if (hop_start && pend[m] && (mel_frame_hop >= pend_hop[m])) begin
+          pend[m] <= 1'b0;
+          if (pend_slot[m] == TV_SLOT_NONE) begin
+            bound[m] <= 1'b0;
+            bound_slot[m] <= TV_SLOT_NONE;
+          end else if (bind_clear[m]) begin
+            bound[m] <= 1'b1;
+            bound_slot[m] <= pend_slot[m];
+            bound_chan[m] <= pend_chan[m];
+          end
+        end
+      end
+    end
+  end
+
+  assign sched_bound = bound;
+  assign sched_pending = pend;
+  assign sched_model_slot = {bound_slot[1], bound_slot[0]};
+
+  // Slots in use
+  wire model_active = (state != TV_SCHED_IDLE) && (state != TV_SCHED_SELECT) &&
+      (state != TV_SCHED_HOP_END);
+  genvar s;
+  generate
+    for (s = 0; s < TV_SLOTS; s = s + 1) begin : g_slot_busy
+      assign sched_slot_busy[s] = (bound[0] && (bound_slot[0] == s)) ||
+          (bound[1] && (bound_slot[1] == s)) || (pend[0] && (pend_slot[0] == s)) ||
+          (pend[1] && (pend_slot[1] == s)) || (model_active && (sched_slot_sel == s));
+    end
+  endgenerate
+
+  // Hop bookkeeping
+  reg [TV_HOP_W-1:0] hop_number;
+  reg [        31:0] cycle_count;
+  reg [        31:0] decision_cycles;
+  reg                decided;
+  reg [         1:0] clock_tail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_frame_ack <= 1'b0;
+      sched_err_overrun <= 1'b0;
+      sched_err_bind <= 1'b0;
+      sched_det_clear <= {TV_MODELS{1'b0}};
+      hop_active <= 1'b0;
+      hop_number <= {TV_HOP_W{1'b0}};
+      cycle_count <= 32'd0;
+      decision_cycles <= 32'd0;
+      decided <= 1'b0;
+      sched_hop_done <= 1'b0;
+      sched_hop_cycles <= 32'd0;
+      clock_tail <= 2'd0;
+      sched_eng_clk_en <= 1'b0;
+    end else begin
+      sched_frame_ack <= frame_seen;
+      sched_err_overrun <= frame_seen && hop_active;
+      sched_err_bind <= bind_error;
+      sched_det_clear <= bind_clear;
+
+      if (hop_start) begin
+        hop_active  <= 1'b1;
+        hop_number  <= mel_frame_hop;
+        cycle_count <= 32'd0;
+        decided     <= 1'b0;
+      end else begin
+        if (completion) begin
+          hop_active <= 1'b0;
+        end
+        cycle_count <= cycle_count + 1'b1;
+      end
+
+      // The hop is timed to its last decision, even if the engine drains later
+      if (hop_active && det_done) begin
+        decision_cycles <= cycle_count;
+        decided <= 1'b1;
+      end
+      sched_hop_done <= completion;
+      if (completion) begin
+        sched_hop_cycles <= det_done ? cycle_count : (decided ? decision_cycles : cycle_count);
+      end
+
+      // The gate stays open a few cycles past the hop so tv_post's last pulses settle
+      if (completion) begin
+        clock_tail <= TV_SCHED_CLK_TAIL;
+      end else if (clock_tail != 2'd0) begin
+        clock_tail <= clock_tail - 1'b1;
+      end
+      sched_eng_clk_en <= hop_active || (clock_tail != 2'd0);
+    end
+  end
+
+  // Descriptor decoder
+  reg read_issued;
+  wire                     read_state = (state == TV_SCHED_HDR_READ) ||
+      (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_RUN_READ);
+  wire word_arrives = read_state && read_issued && dma_slot_rvalid;
+  wire result_valid;
+  wire result_ok;
+  wire [5:0] n_layers;
+  wire [4:0] n_classes;
+  wire [1:0] ly0;
+  wire [1:0] lx0;
+  wire desc_restart;
+  wire last_layer = ({1'b0, layer} == n_layers - 1'b1);
+
+  assign sched_slot_req = read_state && !read_issued;
+  assign sched_slot_addr = (state == TV_SCHED_HDR_READ) ? TV_SCHED_HEADER_WORD :
+      {5'd0, layer} + 10'd1;
+
+  tv_sched_desc u_desc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart        (desc_restart),
+      .word_valid     (word_arrives),
+      .word_header    (state == TV_SCHED_HDR_READ),
+      .word_last      (last_layer),
+      .word           (dma_slot_rdata),
+      .result_valid   (result_valid),
+      .result_ok      (result_ok),
+      .n_layers       (n_layers),
+      .n_classes      (n_classes),
+      .ly0            (ly0),
+      .lx0            (lx0),
+      .sub_rows       (sched_lcfg_sub_rows),
+      .pitch_log2     (sched_lcfg_pitch_log2),
+      .sub_words      (sched_lcfg_sub_words),
+      .kind           (sched_lcfg_kind),
+      .kh             (sched_lcfg_kh),
+      .kw             (sched_lcfg_kw),
+      .sy2            (sched_lcfg_sy2),
+      .sx2            (sched_lcfg_sx2),
+      .pad_y          (sched_lcfg_pad_y),
+      .pad_x          (sched_lcfg_pad_x),
+      .clamp          (sched_lcfg_clamp),
+      .relu6_max      (sched_lcfg_relu6_max),
+      .in_ch          (sched_lcfg_in_ch),
+      .out_ch         (sched_lcfg_out_ch),
+      .w_offset       (sched_lcfg_w_offset),
+      .p_offset       (sched_lcfg_p_offset),
+      .in_buf         (sched_lcfg_in_buf),
+      .in_ly          (sched_lcfg_in_ly),
+      .in_lx          (sched_lcfg_in_lx),
+      .out_ly         (sched_lcfg_out_ly),
+      .out_lx         (sched_lcfg_out_lx),
+      .in_plane_words (sched_lcfg_in_plane_words),
+      .out_plane_words(sched_lcfg_out_plane_words),
+      .in_vector      (sched_lcfg_in_vector),
+      .out_vector     (sched_lcfg_out_vector),
+      .last           (sched_lcfg_last)
+  );
+
+  // Feature copy
+  wire copy_start = (state == TV_SCHED_HDR_CHECK) && result_valid && result_ok;
+  wire copy_rows_done;
+  wire copy_busy;
+
+  tv_sched_copy u_copy (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (copy_start),
+      .ly0          (ly0),
+      .lx0          (lx0),
+      .sub_rows     (sched_lcfg_sub_rows),
+      .sub_words    (sched_lcfg_sub_words),
+      .chan         (bound_chan[model]),
+      .ring_rd_valid(sched_ring_rd_valid),
+      .ring_rd_ready(mel_ring_rd_ready),
+      .ring_rd_chan (sched_ring_rd_chan),
+      .ring_rd_band (sched_ring_rd_band),
+      .ring_rvalid  (mel_ring_rvalid),
+      .ring_rdata   (mel_ring_rdata),
+      .wr_valid     (sched_copy_wr_valid),
+      .wr_word      (sched_copy_wr_word),
+      .wr_data      (sched_copy_wr_data),
+      .rows_done    (copy_rows_done),
+      .busy         (copy_busy)
+  );
+
+  assign sched_rd_wm_all = !copy_busy;
+
+  // Layer hand-off
+  reg  loop_taken;
+  reg  post_taken;
+  wire loop_ok = loop_taken || loop_lcfg_ready;
+  wire post_ok = post_taken || post_lcfg_ready;
+  wire hand_done = (state == TV_SCHED_RUN_HAND) && loop_ok && post_ok;
+
+  assign sched_lcfg_valid = (state == TV_SCHED_RUN_HAND);
+
+  // Detection hand-off
+  reg  det_pending;
+  reg  det_outstanding;
+  wire det_idle = !det_outstanding || det_done;
+  wire det_want = det_pending || (hand_done && sched_lcfg_last);
+
+  assign completion = (state == TV_SCHED_HOP_END) && !det_pending && det_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_pending <= 1'b0;
+      det_outstanding <= 1'b0;
+      sched_det_start <= 1'b0;
+      sched_det_model <= 1'b0;
+      sched_det_nclass <= 5'd0;
+      sched_det_hop <= {TV_HOP_W{1'b0}};
+    end else begin
+      sched_det_start <= det_want && det_idle;
+      if (hand_done && sched_lcfg_last) begin
+        sched_det_model <= model;
+        sched_det_nclass <= n_classes;
+        sched_det_hop <= hop_number;
+      end
+      if (det_want && det_idle) begin
+        det_pending <= 1'b0;
+        det_outstanding <= 1'b1;
+      end else begin
+        if (hand_done && sched_lcfg_last) begin
+          det_pending <= 1'b1;
+        end
+        if (det_done) begin
+          det_outstanding <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Model sequencer
+  wire later_bound = !model && bound[1];
+  wire copy_owned = (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_CHK_CHECK) ||
+      (state == TV_SCHED_ABORT) || (state == TV_SCHED_RUN_READ) ||
+      (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_WAIT) ||
+      (state == TV_SCHED_RUN_HAND) || (state == TV_SCHED_DRAIN);
+
+  assign desc_restart = copy_start ||
+      ((state == TV_SCHED_CHK_CHECK) && result_valid && result_ok && last_layer);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= TV_SCHED_IDLE;
+      model <= 1'b0;
+      layer <= 5'd0;
+      layers_done <= 6'd0;
+      read_issued <= 1'b0;
+      loop_taken <= 1'b0;
+      post_taken <= 1'b0;
+      sched_slot_sel <= {TV_SLOT_W{1'b0}};
+      sched_lcfg_model <= 1'b0;
+      sched_err_model <= 1'b0;
+      sched_copy_hold <= 1'b0;
+      sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
+    end else begin
+      sched_err_model <= 1'b0;
+
+      // Slot read in flight
+      if (sched_slot_req && dma_slot_gnt) begin
+        read_issued <= 1'b1;
+      end else if (word_arrives) begin
+        read_issued <= 1'b0;
+      end
+
+      // Layer completions and the tile watermark
+      if (post_layer_done) begin
+        layers_done <= layers_done + 1'b1;
+        sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
+      end else if (post_tile_done && (sched_rd_wm_tiles != {TV_TILE_W{1'b1}})) begin
+        sched_rd_wm_tiles <= sched_rd_wm_tiles + 1'b1;
+      end
+
+      // Copy hold ends once no further ring row will be read in this hop
+      if (hop_start) begin
+        sched_copy_hold <= 1'b1;
+      end else if (((state == TV_SCHED_SELECT) && !bound[model] && !later_bound) ||
+                   ((state == TV_SCHED_HDR_CHECK) && result_valid && !result_ok && !later_bound) ||
+                   (copy_owned && copy_rows_done && !later_bound) ||
+                   (state == TV_SCHED_HOP_END)) begin
+        sched_copy_hold <= 1'b0;
+      end
+
+      case (state)
+        TV_SCHED_IDLE: begin
+          if (hop_start) begin
+            state <= TV_SCHED_SELECT;
+            model <= 1'b0;
+          end
+        end
+
+        TV_SCHED_SELECT: begin
+          layers_done <= 6'd0;
+          if (bound[model]) begin
+            sched_slot_sel <= bound_slot[model];
+            sched_lcfg_model <= model;
+            state <= TV_SCHED_HDR_READ;
+          end else if (!model) begin
+            model <= 1'b1;
+          end else begin
+            state <= TV_SCHED_HOP_END;
+          end
+        end
+
+        TV_SCHED_HDR_READ: begin
+          if (word_arrives) begin
+            state <= TV_SCHED_HDR_CHECK;
+          end
+        end
+
+        TV_SCHED_HDR_CHECK: begin
+          if (result_valid) begin
+            layer <= 5'd0;
+            if (result_ok) begin
+              state <= TV_SCHED_CHK_READ;
+            end else begin
+              sched_err_model <= 1'b1;
+              state <= TV_SCHED_NEXT;
+            end
+          end
+        end
+
+        TV_SCHED_CHK_READ: begin
+          if (word_arrives) begin
+            state <= TV_SCHED_CHK_CHECK;
+          end
+        end
+
+        TV_SCHED_CHK_CHECK: begin
+          if (result_valid) begin
+            if (!result_ok) begin
+              state <= TV_SCHED_ABORT;
+            end else if (last_layer) begin
+              layer <= 5'd0;
+              state <= TV_SCHED_RUN_READ;
+            end else begin
+              layer <= layer + 1'b1;
+              state <= TV_SCHED_CHK_READ;
+            end
+          end
+        end
+
+        // A bad model still lets its copy finish, so the ring read order holds
+        TV_SCHED_ABORT: begin
+          if (!copy_busy) begin
+            sched_err_model <= 1'b1;
+            state <= TV_SCHED_NEXT;
+          end
+        end
+
+        TV_SCHED_RUN_READ: begin
+          if (word_arrives) begin
+            state <= TV_SCHED_RUN_DERIVE;
+          end
+        end
+
+        TV_SCHED_RUN_DERIVE: begin
+          if (result_valid) begin
+            state <= TV_SCHED_RUN_WAIT;
+          end
+        end
+
+        TV_SCHED_RUN_WAIT: begin
+          if ((layer == 5'd0) || (layers_done == {1'b0, layer})) begin
+            loop_taken <= 1'b0;
+            post_taken <= 1'b0;
+            state <= TV_SCHED_RUN_HAND;
+          end
+        end
+
+        TV_SCHED_RUN_HAND: begin
+          if (loop_lcfg_ready) begin
+            loop_taken <= 1'b1;
+          end
+          if (post_lcfg_ready) begin
+            post_taken <= 1'b1;
+          end
+          if (hand_done) begin
+            if (sched_lcfg_last) begin
+              state <= TV_SCHED_DRAIN;
+            end else begin
+              layer <= layer + 1'b1;
+              state <= TV_SCHED_RUN_READ;
+            end
+          end
+        end
+
+        TV_SCHED_DRAIN: begin
+          if (layers_done == n_layers) begin
+            state <= TV_SCHED_NEXT;
+          end
+        end
+
+        TV_SCHED_NEXT: begin
+          if (!model) begin
+            model <= 1'b1;
+            state <= TV_SCHED_SELECT;
+          end else begin
+            state <= TV_SCHED_HOP_END;
+          end
+        end
+
+        TV_SCHED_HOP_END: begin
+          if (completion) begin
+            state <= TV_SCHED_IDLE;
+          end
+        end
+
+        default: state <= TV_SCHED_IDLE;
+      endcase
+    end
+  end
+
+endmodule

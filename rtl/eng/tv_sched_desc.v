@@ -1,0 +1,329 @@
+// Header and layer descriptor decoder of tv_sched. A slot word is registered,
+// decoded into levels, plane sizes and image offsets, then compared against
+// the limits. For layer words we keep the running level, channel count and
+// buffer, so the same logic serves the check pass and the hand-off pass.
+module tv_sched_desc (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         restart,
+    input  wire         word_valid,
+    input  wire         word_header,
+    input  wire         word_last,
+    input  wire [255:0] word,
+    output reg          result_valid,
+    output reg          result_ok,
+    // Header
+    output reg  [  5:0] n_layers,
+    output reg  [  4:0] n_classes,
+    output reg  [  1:0] ly0,
+    output reg  [  1:0] lx0,
+    output reg  [  5:0] sub_rows,
+    output reg  [  2:0] pitch_log2,
+    output reg  [  5:0] sub_words,
+    // Layer configuration
+    output reg  [  3:0] kind,
+    output reg  [  2:0] kh,
+    output reg  [  2:0] kw,
+    output reg          sy2,
+    output reg          sx2,
+    output reg  [  2:0] pad_y,
+    output reg  [  2:0] pad_x,
+    output reg  [  1:0] clamp,
+    output reg  [  7:0] relu6_max,
+    output reg  [  8:0] in_ch,
+    output reg  [  8:0] out_ch,
+    output reg  [ 15:0] w_offset,
+    output reg  [ 15:0] p_offset,
+    output reg          in_buf,
+    output reg  [  1:0] in_ly,
+    output reg  [  1:0] in_lx,
+    output reg  [  1:0] out_ly,
+    output reg  [  1:0] out_lx,
+    output reg  [  9:0] in_plane_words,
+    output reg  [  9:0] out_plane_words,
+    output reg          in_vector,
+    output reg          out_vector,
+    output reg          last
+);
+
+  `include "tv_defs.vh"
+  `include "tv_sched_defs.vh"
+
+  // Registered slot word
+  reg                      valid_s1;
+  reg                      header_s1;
+  reg                      last_s1;
+  reg [TV_SLOT_WORD_W-1:0] word_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1  <= 1'b0;
+      header_s1 <= 1'b0;
+      last_s1   <= 1'b0;
+      word_s1   <= {TV_SLOT_WORD_W{1'b0}};
+    end else begin
+      valid_s1 <= word_valid;
+      if (word_valid) begin
+        header_s1 <= word_header;
+        last_s1   <= word_last;
+        word_s1   <= word;
+      end
+    end
+  end
+
+  // Image limit kept from the header
+  reg [TV_BYTES_W-1:0] image_limit;
+
+  // Running state of the layer walk
+  reg [TV_LEVEL_W-1:0] run_ly;
+  reg [TV_LEVEL_W-1:0] run_lx;
+  reg [TV_CH_W-1:0] run_ch;
+  reg run_vector;
+  reg run_buf;
+
+  // Header fields
+  wire [31:0] h_magic = word_s1[TV_IMG_MAGIC_LSB+:32];
+  wire [7:0] h_layers = word_s1[TV_IMG_NLAYERS_LSB+:8];
+  wire [7:0] h_classes = word_s1[TV_IMG_NCLASSES_LSB+:8];
+  wire [3:0] h_ly0 = word_s1[TV_IMG_LY0_LSB+:4];
+  wire [3:0] h_lx0 = word_s1[TV_IMG_LX0_LSB+:4];
+  wire [TV_BYTES_W-1:0] h_bytes = word_s1[TV_IMG_BYTES_LSB+:TV_BYTES_W];
+  wire [2:0] h_level_sum = h_ly0[2:0] + h_lx0[2:0];
+  wire [TV_SCHED_SUM_W-1:0] h_table_end = {4'd0, h_layers + 8'd1, 5'd0} + 17'd8;
+
+  // Layer fields
+  wire [TV_KIND_W-1:0] d_kind = word_s1[TV_LD_KIND_LSB+:TV_KIND_W];
+  wire [TV_K_W-1:0] d_kh = word_s1[TV_LD_KH_LSB+:TV_K_W];
+  wire [TV_K_W-1:0] d_kw = word_s1[TV_LD_KW_LSB+:TV_K_W];
+  wire d_sy2 = word_s1[TV_LD_SY2];
+  wire d_sx2 = word_s1[TV_LD_SX2];
+  wire [TV_PAD_W-1:0] d_pad_y = word_s1[TV_LD_PADY_LSB+:TV_PAD_W];
+  wire [TV_PAD_W-1:0] d_pad_x = word_s1[TV_LD_PADX_LSB+:TV_PAD_W];
+  wire [1:0] d_clamp = word_s1[TV_LD_CLAMP_LSB+:2];
+  wire [TV_CH_W-1:0] d_in_ch = {1'b0, word_s1[TV_LD_INCH_LSB+:8]} + 1'b1;
+  wire [TV_CH_W-1:0] d_out_ch = {1'b0, word_s1[TV_LD_OUTCH_LSB+:8]} + 1'b1;
+  wire [TV_BYTES_W-1:0] d_w_offset = word_s1[TV_LD_WOFF_LSB+:TV_BYTES_W];
+  wire [TV_BYTES_W-1:0] d_w_bytes = word_s1[TV_LD_WBYTES_LSB+:TV_BYTES_W];
+  wire [TV_BYTES_W-1:0] d_p_offset = word_s1[TV_LD_POFF_LSB+:TV_BYTES_W];
+
+  wire d_is_conv = (d_kind == TV_KIND_CONV) || (d_kind == TV_KIND_DWCONV) ||
+      (d_kind == TV_KIND_PWCONV);
+  wire d_is_fc = (d_kind == TV_KIND_FC);
+  wire d_out_vector = (d_kind == TV_KIND_GAPOOL) || d_is_fc;
+  wire d_same_ch = (d_kind == TV_KIND_DWCONV) || (d_kind == TV_KIND_AVGPOOL) ||
+      (d_kind == TV_KIND_GAPOOL);
+  wire [TV_LEVEL_W-1:0] d_out_ly = run_ly - {1'b0, d_sy2 && !d_out_vector};
+  wire [TV_LEVEL_W-1:0] d_out_lx = run_lx - {1'b0, d_sx2 && !d_out_vector};
+  wire [2:0] d_in_level = run_ly + run_lx;
+  wire [2:0] d_out_level = d_out_ly + d_out_lx;
+  wire [2:0] d_in_groups = d_in_ch[8:6] + {2'd0, |d_in_ch[5:0]};
+  wire [2:0] d_out_groups = d_out_ch[8:6] + {2'd0, |d_out_ch[5:0]};
+  wire [11:0] d_dense_words = d_out_groups * d_in_ch;
+
+  // Decoded layer, second stage
+  reg valid_s2;
+  reg header_s2;
+  reg last_s2;
+  reg header_ok_s2;
+  reg fields_ok_s2;
+  reg [TV_KIND_W-1:0] kind_s2;
+  reg [TV_LD_POFF_LSB+TV_BYTES_W-1:0] raw_s2;
+  reg [TV_CH_W-1:0] in_ch_s2;
+  reg [TV_CH_W-1:0] out_ch_s2;
+  reg [TV_ACT_ADDR_W-1:0] in_words_s2;
+  reg [TV_ACT_ADDR_W-1:0] out_words_s2;
+  reg out_vector_s2;
+  reg weights_s2;
+  reg [TV_LEVEL_W-1:0] out_ly_s2;
+  reg [TV_LEVEL_W-1:0] out_lx_s2;
+  reg [TV_SCHED_SUM_W-1:0] w_end_s2;
+  reg [TV_SCHED_SUM_W-1:0] p_end_s2;
+  reg [TV_SCHED_SUM_W-1:0] dense_bytes_s2;
+  reg [TV_BYTES_W-1:0] w_bytes_s2;
+  reg [2:0] header_level_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      header_s2 <= 1'b0;
+      last_s2 <= 1'b0;
+      header_ok_s2 <= 1'b0;
+      fields_ok_s2 <= 1'b0;
+      kind_s2 <= {TV_KIND_W{1'b0}};
+      raw_s2 <= {(TV_LD_POFF_LSB + TV_BYTES_W) {1'b0}};
+      in_ch_s2 <= {TV_CH_W{1'b0}};
+      out_ch_s2 <= {TV_CH_W{1'b0}};
+      in_words_s2 <= {TV_ACT_ADDR_W{1'b0}};
+      out_words_s2 <= {TV_ACT_ADDR_W{1'b0}};
+      out_vector_s2 <= 1'b0;
+      weights_s2 <= 1'b0;
+      out_ly_s2 <= {TV_LEVEL_W{1'b0}};
+      out_lx_s2 <= {TV_LEVEL_W{1'b0}};
+      w_end_s2 <= {TV_SCHED_SUM_W{1'b0}};
+      p_end_s2 <= {TV_SCHED_SUM_W{1'b0}};
+      dense_bytes_s2 <= {TV_SCHED_SUM_W{1'b0}};
+      w_bytes_s2 <= {TV_BYTES_W{1'b0}};
+      header_level_s2 <= 3'd0;
+    end else begin
+      valid_s2 <= valid_s1;
+      if (valid_s1) begin
+        header_s2 <= header_s1;
+        last_s2 <= last_s1;
+        raw_s2 <= word_s1[TV_LD_POFF_LSB+TV_BYTES_W-1:0];
+
+        // Header rules
+        header_ok_s2 <= (h_magic == TV_IMG_MAGIC) && (h_layers >= 8'd1) &&
+            (h_layers <= TV_MAX_LAYERS[7:0]) && (h_classes >= 8'd1) &&
+            (h_classes <= TV_MAX_CLASSES[7:0]) && (h_ly0 <= TV_LEVEL_MAX[3:0]) &&
+            (h_lx0 <= TV_LEVEL_MAX[3:0]) && (h_bytes[2:0] == 3'd0) &&
+            (h_bytes >= TV_IMAGE_MIN_BYTES[TV_BYTES_W-1:0]) &&
+            ({1'b0, h_bytes} <= TV_IMAGE_MAX_BYTES[TV_BYTES_W:0]) &&
+            (h_table_end <= {1'b0, h_bytes});
+        header_level_s2 <= h_level_sum;
+
+        // Layer rules that need no arithmetic
+        fields_ok_s2 <= (d_kind <= TV_KIND_FC) && (d_kh >= 3'd1) && (d_kh <= TV_K_MAX[2:0]) &&
+            (d_kw >= 3'd1) && (d_kw <= TV_K_MAX[2:0]) && (d_pad_y <= 3'd4) && (d_pad_x <= 3'd4) &&
+            (d_clamp != 2'd3) && (d_in_ch == run_ch) &&
+            ((d_kind != TV_KIND_PWCONV) ||
+             ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) && (d_pad_x == 3'd0))) &&
+            (!d_same_ch || (d_in_ch == d_out_ch)) &&
+            (d_is_fc ? (run_vector && (d_kh == 3'd1) && (d_kw == 3'd1)) : !run_vector) &&
+            (d_out_vector ? (!d_sy2 && !d_sx2) :
+             ((!d_sy2 || (run_ly != 2'd0)) && (!d_sx2 || (run_lx != 2'd0)))) &&
+            (d_p_offset[2:0] == 3'd0) && (!d_is_fc || (d_w_offset[4:0] == 5'd0)) &&
+            (!last_s1 || (d_out_vector && (d_out_ch == {4'd0, n_classes})));
+        kind_s2 <= d_kind;
+        in_ch_s2 <= d_in_ch;
+        out_ch_s2 <= d_out_ch;
+        in_words_s2 <= run_vector ? {7'd0, d_in_groups} : {4'd0, sub_words} << d_in_level;
+        out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : {4'd0, sub_words} << d_out_level;
+        out_vector_s2 <= d_out_vector;
+        weights_s2 <= d_is_conv || d_is_fc;
+        out_ly_s2 <= d_out_ly;
+        out_lx_s2 <= d_out_lx;
+        w_end_s2 <= {1'b0, d_w_offset} + {1'b0, d_w_bytes};
+        p_end_s2 <= {1'b0, d_p_offset} + {5'd0, d_out_ch, 3'd0};
+        dense_bytes_s2 <= {d_dense_words, 5'd0};
+        w_bytes_s2 <= d_w_bytes;
+      end
+    end
+  end
+
+  // Capacity and offset rules
+  wire [TV_SCHED_CAP_W-1:0] in_fill = in_ch_s2 * in_words_s2[6:0];
+  wire [TV_SCHED_CAP_W-1:0] out_fill = out_ch_s2 * out_words_s2[6:0];
+  wire [TV_SCHED_SUM_W-1:0] limit_wide = {1'b0, image_limit};
+  wire in_fits = run_vector || (in_fill <= TV_SCHED_CAPACITY);
+  wire out_fits = out_vector_s2 || (out_fill <= TV_SCHED_CAPACITY);
+  wire p_fits = (p_end_s2 <= limit_wide);
+  wire w_fits = !weights_s2 || (w_end_s2 <= limit_wide);
+  wire dense_fits = (kind_s2 != TV_KIND_FC) || ({1'b0, w_bytes_s2} >= dense_bytes_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_ok <= 1'b0;
+      image_limit <= {TV_BYTES_W{1'b0}};
+      n_layers <= 6'd0;
+      n_classes <= 5'd0;
+      ly0 <= 2'd0;
+      lx0 <= 2'd0;
+      sub_rows <= 6'd0;
+      pitch_log2 <= 3'd0;
+      sub_words <= 6'd0;
+      kind <= {TV_KIND_W{1'b0}};
+      kh <= 3'd0;
+      kw <= 3'd0;
+      sy2 <= 1'b0;
+      sx2 <= 1'b0;
+      pad_y <= 3'd0;
+      pad_x <= 3'd0;
+      clamp <= 2'd0;
+      relu6_max <= 8'd0;
+      in_ch <= 9'd0;
+      out_ch <= 9'd0;
+      w_offset <= 16'd0;
+      p_offset <= 16'd0;
+      in_buf <= 1'b0;
+      in_ly <= 2'd0;
+      in_lx <= 2'd0;
+      out_ly <= 2'd0;
+      out_lx <= 2'd0;
+      in_plane_words <= 10'd0;
+      out_plane_words <= 10'd0;
+      in_vector <= 1'b0;
+      out_vector <= 1'b0;
+      last <= 1'b0;
+      run_ly <= 2'd0;
+      run_lx <= 2'd0;
+      run_ch <= 9'd1;
+      run_vector <= 1'b0;
+      run_buf <= 1'b0;
+    end else begin
+      result_valid <= valid_s2;
+
+      if (restart) begin
+        run_ly <= ly0;
+        run_lx <= lx0;
+        run_ch <= 9'd1;
+        run_vector <= 1'b0;
+        run_buf <= 1'b0;
+      end else if (valid_s2 && !header_s2) begin
+        run_ly <= out_ly_s2;
+        run_lx <= out_lx_s2;
+        run_ch <= out_ch_s2;
+        run_vector <= out_vector_s2;
+        run_buf <= !run_buf;
+      end
+
+      if (valid_s2 && header_s2) begin
+        result_ok <= header_ok_s2;
+        image_limit <= raw_s2[TV_IMG_BYTES_LSB+:TV_BYTES_W] - 16'd8;
+        n_layers <= raw_s2[TV_IMG_NLAYERS_LSB+:6];
+        n_classes <= raw_s2[TV_IMG_NCLASSES_LSB+:5];
+        ly0 <= raw_s2[TV_IMG_LY0_LSB+:2];
+        lx0 <= raw_s2[TV_IMG_LX0_LSB+:2];
+        sub_rows <= 6'd40 >> raw_s2[TV_IMG_LY0_LSB+:2];
+        pitch_log2 <= 3'd6 - {1'b0, raw_s2[TV_IMG_LX0_LSB+:2]};
+        case (header_level_s2)
+          3'd0: sub_words <= 6'd40;
+          3'd1: sub_words <= 6'd20;
+          3'd2: sub_words <= 6'd10;
+          3'd3: sub_words <= 6'd5;
+          3'd4: sub_words <= 6'd3;
+          3'd5: sub_words <= 6'd2;
+          default: sub_words <= 6'd1;
+        endcase
+      end
+
+      if (valid_s2 && !header_s2) begin
+        result_ok <= fields_ok_s2 && in_fits && out_fits && p_fits && w_fits && dense_fits;
+        kind <= kind_s2;
+        kh <= raw_s2[TV_LD_KH_LSB+:TV_K_W];
+        kw <= raw_s2[TV_LD_KW_LSB+:TV_K_W];
+        sy2 <= raw_s2[TV_LD_SY2];
+        sx2 <= raw_s2[TV_LD_SX2];
+        pad_y <= raw_s2[TV_LD_PADY_LSB+:TV_PAD_W];
+        pad_x <= raw_s2[TV_LD_PADX_LSB+:TV_PAD_W];
+        clamp <= raw_s2[TV_LD_CLAMP_LSB+:2];
+        relu6_max <= raw_s2[TV_LD_RELU6_LSB+:TV_ACT_W];
+        in_ch <= in_ch_s2;
+        out_ch <= out_ch_s2;
+        w_offset <= raw_s2[TV_LD_WOFF_LSB+:TV_BYTES_W];
+        p_offset <= raw_s2[TV_LD_POFF_LSB+:TV_BYTES_W];
+        in_buf <= run_buf;
+        in_ly <= run_ly;
+        in_lx <= run_lx;
+        out_ly <= out_ly_s2;
+        out_lx <= out_lx_s2;
+        in_plane_words <= in_words_s2;
+        out_plane_words <= out_words_s2;
+        in_vector <= run_vector;
+        out_vector <= out_vector_s2;
+        last <= last_s2;
+      end
+    end
+  end
+
+endmodule

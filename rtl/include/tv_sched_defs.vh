@@ -1,0 +1,37 @@
+// tv_sched local constants
+// Every module includes the whole file and uses only some of it
+/* verilator lint_off UNUSEDPARAM */
+
+// Slot words
+localparam [TV_SLOT_ADDR_W-1:0] TV_SCHED_HEADER_WORD = 10'd0;
+
+// Activation capacity per buffer in words
+localparam integer TV_SCHED_CAP_W = 15;
+localparam [TV_SCHED_CAP_W-1:0] TV_SCHED_CAPACITY = 15'd768;
+
+// Image offsets and sums
+localparam integer TV_SCHED_SUM_W = 17;
+
+// Feature copy staging: up to eight words of 64 bytes
+localparam integer TV_SCHED_STAGE_WORDS = 8;
+
+// Engine clock kept on after the hop ends
+localparam [1:0] TV_SCHED_CLK_TAIL = 2'd3;
+
+// Model sequencer states
+localparam integer TV_SCHED_ST_W = 4;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_IDLE = 4'd0;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_SELECT = 4'd1;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HDR_READ = 4'd2;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HDR_CHECK = 4'd3;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_CHK_READ = 4'd4;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_CHK_CHECK = 4'd5;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_ABORT = 4'd6;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_READ = 4'd7;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_DERIVE = 4'd8;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_WAIT = 4'd9;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_HAND = 4'd10;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_DRAIN = 4'd11;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_NEXT = 4'd12;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HOP_END = 4'd13;
+/* verilator lint_on UNUSEDPARAM */
