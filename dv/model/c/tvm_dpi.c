@@ -1,0 +1,736 @@
+/* DPI-C glue between the top-level testbench and the engine model */
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "tv_regs.h"
+#include "tvm_eng.h"
+#ifdef TVM_DPI_FE
+#include "tvm_fe.h"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define IMAGES 16
+#define RUNS_PER_HOP 2
+#define HOPS_KEPT 4096
+#define REPORT_LIMIT 20
+
+typedef struct {
+  uint8_t *bytes;
+  size_t size;
+  char path[256];
+  tvm_eng_model *model;
+  int status;
+} image_entry;
+
+typedef struct {
+  int image;   /* -1 when unbound */
+  int chan;
+} binding;
+
+typedef struct {
+  int model, image, chan, aborted;
+  uint32_t hop;
+  const tvm_eng_model *eng;
+  tvm_eng_result *result;
+  tvm_eng_result *dry;        /* term passes, computed before the copy arrives */
+
+  int copy_words, copy_expected;
+  uint8_t copy[TVM_ENG_WORDS][TVM_ENG_WORD_BYTES];
+  int computed;
+
+  int write_layer, write_index;
+  int term_layer, term_pass, term_index;
+  int logit_index;
+  int8_t rtl_logits[TVM_ENG_MAX_CLASSES];
+
+  uint64_t retired;
+  int retire_layer;
+  uint64_t layer_retired[TVM_ENG_MAX_LAYERS];
+  long long first_retire[TVM_ENG_MAX_LAYERS], last_retire[TVM_ENG_MAX_LAYERS];
+  long long first_cycle, last_cycle;
+} model_run;
+
+static image_entry images[IMAGES];
+static binding bound[TVM_ENG_MODELS], pending[TVM_ENG_MODELS];
+static int pending_valid[TVM_ENG_MODELS];
+static uint32_t pending_hop[TVM_ENG_MODELS];
+static tvm_eng_det det;
+
+static model_run runs[RUNS_PER_HOP];
+static int run_count, copy_run, write_run, term_run, logit_run, retire_run;
+static uint32_t current_hop;
+static int hop_active;
+static int det_model = -1, det_expected_events;
+
+static int8_t ring[2][HOPS_KEPT][TVM_ENG_BANDS];
+static uint8_t ring_written[2][HOPS_KEPT];
+
+static int errors, feature_errors, aborted_runs;
+static int fe_check;
+
+/* Cover counts */
+static struct {
+  long lone_eop, empty_first, empty_eop, minus8, dense_two_digit, passes, terms, writes, copies;
+} cover;
+static int reported;
+static int runs_checked;
+static FILE *dump;
+
+static void error(const char *format, ...)
+{
+  errors++;
+  if (reported++ >= REPORT_LIMIT)
+    return;
+  va_list args;
+  va_start(args, format);
+  printf("ERROR model: ");
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+}
+
+static void bits_to_bytes(const svBitVecVal *data, uint8_t *bytes, int count)
+{
+  for (int b = 0; b < count; b++)
+    bytes[b] = (uint8_t)(data[b / 4] >> (8 * (b % 4)));
+}
+
+/* Images */
+
+int tvm_dpi_image_load(int id, const char *path)
+{
+  if (id < 0 || id >= IMAGES)
+    return -1;
+  FILE *file = fopen(path, "rb");
+  if (!file) {
+    error("cannot open image %s", path);
+    return -1;
+  }
+  image_entry *entry = &images[id];
+  free(entry->bytes);
+  entry->bytes = (uint8_t *)malloc(TVM_ENG_IMAGE_MAX + 8);
+  entry->size = fread(entry->bytes, 1, TVM_ENG_IMAGE_MAX + 8, file);
+  fclose(file);
+  snprintf(entry->path, sizeof entry->path, "%s", path);
+  if (!entry->model)
+    entry->model = (tvm_eng_model *)malloc(sizeof(tvm_eng_model));
+  else
+    tvm_eng_free(entry->model);
+  entry->status = tvm_eng_parse(entry->model, entry->bytes, entry->size);
+  if (tvm_eng_check_crc(entry->bytes, entry->size) || entry->status)
+    printf("NOTE model: image %s does not pass the checks (%s)\n", path, entry->model->error);
+  return (int)entry->size;
+}
+
+int tvm_dpi_image_byte(int id, int index)
+{
+  if (id < 0 || id >= IMAGES || !images[id].bytes || index < 0 || (size_t)index >= images[id].size)
+    return 0;
+  return images[id].bytes[index];
+}
+
+/* Flip one bit of a loaded image in memory only, for CRC tests */
+void tvm_dpi_image_corrupt(int id, int index)
+{
+  if (id >= 0 && id < IMAGES && images[id].bytes && (size_t)index < images[id].size)
+    images[id].bytes[index] ^= 0x40;
+}
+
+/* Descriptors, built with the register header's helpers */
+
+static void put_desc(tv_desc_t desc, svBitVecVal *words)
+{
+  for (int k = 0; k < 4; k++)
+    words[k] = desc.word[k];
+}
+
+void tvm_dpi_desc_load(int slot, int src, int bytes, int irq, svBitVecVal *words)
+{
+  put_desc(tv_desc_load((unsigned)slot, (uint32_t)src, (uint32_t)bytes, irq), words);
+}
+
+void tvm_dpi_desc_bind(int model, int slot, int chan, int replace, int at_hop, int irq,
+                       svBitVecVal *words)
+{
+  put_desc(tv_desc_bind((unsigned)model, (unsigned)slot, (unsigned)chan, replace,
+                        (uint32_t)at_hop, irq),
+           words);
+}
+
+void tvm_dpi_desc_thresh(int model, int cls, int on, int off, int refractory, int irq,
+                         svBitVecVal *words)
+{
+  put_desc(tv_desc_thresh((unsigned)model, (unsigned)cls, (unsigned)on, (unsigned)off,
+                          (unsigned)refractory, irq),
+           words);
+}
+
+/* Control mirror */
+
+void tvm_dpi_reset(void)
+{
+  for (int m = 0; m < TVM_ENG_MODELS; m++) {
+    bound[m].image = -1;
+    pending_valid[m] = 0;
+  }
+  tvm_eng_det_reset(&det);
+  for (int r = 0; r < RUNS_PER_HOP; r++) {
+    tvm_eng_result_free(runs[r].result);
+    tvm_eng_result_free(runs[r].dry);
+    runs[r].result = runs[r].dry = NULL;
+  }
+  run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
+  hop_active = 0;
+  det_model = -1;
+  memset(ring_written, 0, sizeof ring_written);
+}
+
+void tvm_dpi_bind(int model, int image, int chan, int at_hop)
+{
+  pending[model].image = image;
+  pending[model].chan = chan;
+  pending_hop[model] = (uint32_t)at_hop;
+  pending_valid[model] = 1;
+}
+
+void tvm_dpi_thresh(int model, int cls, int on, int off, int refractory)
+{
+  tvm_eng_det_thresh(&det, model, cls, on, off, refractory);
+}
+
+void tvm_dpi_det_cfg(int value) { det.det_cfg = (uint32_t)value; }
+
+/* Feature rings, from the feature write observation point */
+
+void tvm_dpi_feature(int chan, int band, int hop, int value)
+{
+  if (band < 0 || band >= TVM_ENG_BANDS) {
+    error("feature write to band %d", band);
+    return;
+  }
+  ring[chan & 1][hop % HOPS_KEPT][band] = (int8_t)value;
+  ring_written[chan & 1][hop % HOPS_KEPT] = 1;
+}
+
+static void ring_map(int chan, uint32_t hop, int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES])
+{
+  memset(map, 0, TVM_ENG_BANDS * TVM_ENG_FRAMES);
+  for (int x = 0; x < TVM_ENG_FRAMES; x++) {
+    int64_t frame = (int64_t)hop - (TVM_ENG_FRAMES - 1) + x;
+    if (frame < 0 || !ring_written[chan][frame % HOPS_KEPT])
+      continue;
+    for (int band = 0; band < TVM_ENG_BANDS; band++)
+      map[band][x] = ring[chan][frame % HOPS_KEPT][band];
+  }
+}
+
+/* Front-end model, when it is built in */
+
+#ifdef TVM_DPI_FE
+static tvm_fe *fe;
+static int8_t fe_ring[2][HOPS_KEPT][TVM_ENG_BANDS];
+static uint8_t fe_written[2][HOPS_KEPT];
+
+static void fe_ring_map(int chan, uint32_t hop, int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES])
+{
+  memset(map, 0, TVM_ENG_BANDS * TVM_ENG_FRAMES);
+  for (int x = 0; x < TVM_ENG_FRAMES; x++) {
+    int64_t frame = (int64_t)hop - (TVM_ENG_FRAMES - 1) + x;
+    if (frame < 0 || !fe_written[chan][frame % HOPS_KEPT])
+      continue;
+    for (int band = 0; band < TVM_ENG_BANDS; band++)
+      map[band][x] = fe_ring[chan][frame % HOPS_KEPT][band];
+  }
+}
+#endif
+
+void tvm_dpi_fe_check(int on) { fe_check = on; }
+
+int tvm_dpi_fe_present(void)
+{
+#ifdef TVM_DPI_FE
+  return 1;
+#else
+  return 0;
+#endif
+}
+
+void tvm_dpi_fe_reset(void)
+{
+#ifdef TVM_DPI_FE
+  if (!fe)
+    fe = tvm_fe_new();
+  tvm_fe_reset(fe);
+  memset(fe_written, 0, sizeof fe_written);
+#endif
+}
+
+void tvm_dpi_fe_reg(int offset, int value)
+{
+#ifdef TVM_DPI_FE
+  if (!fe)
+    tvm_dpi_fe_reset();
+  tvm_fe_write_reg(fe, (uint32_t)offset, (uint32_t)value);
+#else
+  (void)offset;
+  (void)value;
+#endif
+}
+
+void tvm_dpi_pcm(int ch0, int ch1)
+{
+#ifdef TVM_DPI_FE
+  tvm_fe_frame frame;
+  if (!fe)
+    tvm_dpi_fe_reset();
+  if (tvm_fe_push(fe, (int16_t)ch0, (int16_t)ch1, &frame))
+    for (int c = 0; c < 2; c++) {
+      memcpy(fe_ring[c][frame.hop % HOPS_KEPT], frame.feature[c], TVM_ENG_BANDS);
+      fe_written[c][frame.hop % HOPS_KEPT] = 1;
+    }
+#else
+  (void)ch0;
+  (void)ch1;
+#endif
+}
+
+/* Hop start: apply due binds and queue the runs */
+
+int tvm_dpi_hop_start(int hop)
+{
+  while (write_run < run_count && runs[write_run].aborted)
+    write_run++;
+  if (run_count && write_run < run_count)
+    error("hop %d starts while hop %u still has %d unchecked runs", hop, current_hop,
+          run_count - write_run);
+  current_hop = (uint32_t)hop;
+  for (int m = 0; m < TVM_ENG_MODELS; m++)
+    if (pending_valid[m] && (uint32_t)hop >= pending_hop[m]) {
+      bound[m] = pending[m];
+      pending_valid[m] = 0;
+      tvm_eng_det_clear(&det, m);
+    }
+
+  for (int r = 0; r < RUNS_PER_HOP; r++) {
+    tvm_eng_result_free(runs[r].result);
+    tvm_eng_result_free(runs[r].dry);
+  }
+  memset(runs, 0, sizeof runs);
+  run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
+  int mask = 0;
+  for (int m = 0; m < TVM_ENG_MODELS; m++) {
+    if (bound[m].image < 0)
+      continue;
+    mask |= 1 << m;
+    image_entry *entry = &images[bound[m].image];
+    if (!entry->model->header_ok) {
+      aborted_runs++;
+      continue;
+    }
+    model_run *run = &runs[run_count++];
+    run->model = m;
+    run->image = bound[m].image;
+    run->chan = bound[m].chan;
+    run->hop = (uint32_t)hop;
+    run->eng = entry->model;
+    run->copy_expected = tvm_eng_plane_words(entry->model, entry->model->ly0, entry->model->lx0);
+    run->dry = tvm_eng_result_new();
+    run->aborted = entry->status != TVM_ENG_OK;
+    aborted_runs += run->aborted;
+    int8_t zero[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
+    if (!run->aborted)
+      tvm_eng_run(entry->model, zero, run->dry);
+    run->first_cycle = -1;
+  }
+  hop_active = 1;
+  return mask;
+}
+
+void tvm_dpi_check_bound(int rtl_bound)
+{
+  int mask = 0;
+  for (int r = 0; r < run_count; r++)
+    mask |= 1 << runs[r].model;
+  if (mask != rtl_bound)
+    error("hop %u: block has models 0x%x bound, want 0x%x", current_hop, rtl_bound, mask);
+}
+
+/* Feature copy into buffer 0 */
+
+void tvm_dpi_copy_word(int word, const svBitVecVal *data)
+{
+  if (copy_run >= run_count) {
+    error("copy write to word %d with no model due", word);
+    return;
+  }
+  model_run *run = &runs[copy_run];
+  if (word < 0 || word >= run->copy_expected) {
+    error("model %d: copy write to word %d of %d", run->model, word, run->copy_expected);
+    return;
+  }
+  bits_to_bytes(data, run->copy[word], TVM_ENG_WORD_BYTES);
+  if (++run->copy_words < run->copy_expected)
+    return;
+
+  int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES], expected[TVM_ENG_BANDS][TVM_ENG_FRAMES];
+  tvm_eng_words_to_plane(run->eng, run->eng->ly0, run->eng->lx0, &run->copy[0][0], &map[0][0]);
+  ring_map(run->chan, run->hop, expected);
+  int differ = 0;
+  for (int band = 0; band < TVM_ENG_BANDS; band++)
+    for (int x = 0; x < TVM_ENG_FRAMES; x++)
+      differ += map[band][x] != expected[band][x];
+  if (differ)
+    error("hop %u model %d: %d copied feature bytes differ from the ring writes (e.g. band 0 "
+          "frame 63: %d, want %d)",
+          run->hop, run->model, differ, map[0][63], expected[0][63]);
+
+#ifdef TVM_DPI_FE
+  if (fe_check)
+    fe_ring_map(run->chan, run->hop, expected);
+  else
+    memcpy(expected, map, sizeof expected);
+  differ = 0;
+  for (int band = 0; band < TVM_ENG_BANDS; band++)
+    for (int x = 0; x < TVM_ENG_FRAMES; x++)
+      differ += map[band][x] != expected[band][x];
+  if (differ) {
+    feature_errors++;
+    error("hop %u model %d: %d copied feature bytes differ from the front-end model (band 0 "
+          "frame 63: %d, want %d)",
+          run->hop, run->model, differ, map[0][63], expected[0][63]);
+  }
+#endif
+
+  run->computed = 1;
+  cover.copies++;
+  if (run->aborted) {
+    copy_run++;
+    return;
+  }
+  run->result = tvm_eng_result_new();
+  tvm_eng_run(run->eng, map, run->result);
+  if (dump) {
+    fprintf(dump, "%u %d %s ", run->hop, run->model, images[run->image].path);
+    for (int band = 0; band < TVM_ENG_BANDS; band++)
+      for (int x = 0; x < TVM_ENG_FRAMES; x++)
+        fprintf(dump, "%02x", (uint8_t)map[band][x]);
+    fprintf(dump, " ");
+    for (int c = 0; c < run->result->n_classes; c++)
+      fprintf(dump, "%d%s", run->result->logits[c], c + 1 < run->result->n_classes ? "," : "\n");
+  }
+  copy_run++;
+}
+
+/* Layer outputs */
+
+static int layer_done(model_run *run)
+{
+  while (run->write_layer < run->eng->n_layers &&
+         run->write_index >= run->result->layer[run->write_layer].words) {
+    run->write_layer++;
+    run->write_index = 0;
+  }
+  return run->write_layer >= run->eng->n_layers;
+}
+
+void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data)
+{
+  while (write_run < run_count && runs[write_run].aborted)
+    write_run++;
+  if (write_run >= run_count || !runs[write_run].computed) {
+    error("post write buf %d word %d before its model's copy completed", buf, word);
+    return;
+  }
+  model_run *run = &runs[write_run];
+  const tvm_eng_layer_out *out = &run->result->layer[run->write_layer];
+  uint8_t bytes[TVM_ENG_WORD_BYTES];
+  bits_to_bytes(data, bytes, TVM_ENG_WORD_BYTES);
+  int k = run->write_index;
+
+  if (buf != out->buf)
+    error("hop %u model %d layer %d: write %d to buffer %d, want %d", run->hop, run->model,
+          run->write_layer, k, buf, out->buf);
+  if (word != out->word[k]) {
+    error("hop %u model %d layer %d: write %d to word %d, want word %d", run->hop, run->model,
+          run->write_layer, k, word, out->word[k]);
+  } else if (memcmp(bytes, out->data[k], TVM_ENG_WORD_BYTES)) {
+    int lane = 0;
+    while (bytes[lane] == out->data[k][lane])
+      lane++;
+    error("hop %u model %d layer %d word %d: lane %d is %d, want %d", run->hop, run->model,
+          run->write_layer, word, lane, (int8_t)bytes[lane], (int8_t)out->data[k][lane]);
+  }
+  run->write_index++;
+  cover.writes++;
+  if (layer_done(run)) {
+    runs_checked++;
+    write_run++;
+  }
+}
+
+/* Term stream, checked against the pass of the current layer */
+
+static const tvm_eng_layer_out *next_pass_layer(model_run *run)
+{
+  if (run->aborted)
+    return NULL;
+  while (run->term_layer < run->eng->n_layers) {
+    const tvm_eng_layer *layer = &run->eng->layer[run->term_layer];
+    const tvm_eng_layer_out *out = &run->dry->layer[run->term_layer];
+    int passes = layer->kind == TVM_ENG_KIND_FC ? 1 : layer->tiles;
+    if (out->pass && run->term_pass < passes)
+      return out;
+    run->term_layer++;
+    run->term_pass = 0;
+    run->term_index = 0;
+  }
+  return NULL;
+}
+
+void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
+                  int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
+                  const svBitVecVal *lane_shift)
+{
+  while (term_run < run_count && !next_pass_layer(&runs[term_run]))
+    term_run++;
+  if (term_run >= run_count) {
+    error("term with no pass due (eop %d oc %d)", eop, oc);
+    return;
+  }
+  model_run *run = &runs[term_run];
+  const tvm_eng_layer_out *out = next_pass_layer(run);
+  const tvm_eng_term *t = &out->pass[run->term_index];
+  int bad = eop != t->eop;
+  if (!bad && !eop) {
+    bad |= first != t->first || last != t->last || oc != t->oc || dense != t->dense;
+    bad |= ic != t->ic;
+    if (t->first)
+      bad |= empty != t->empty;
+    if (dense) {
+      uint64_t nz = (uint64_t)lane_nz[0] | ((uint64_t)lane_nz[1] << 32);
+      uint64_t ng = (uint64_t)lane_neg[0] | ((uint64_t)lane_neg[1] << 32);
+      bad |= nz != t->lane_nz || (ng & nz) != t->lane_neg;
+      for (int lane = 0; lane < TVM_ENG_LANES; lane++)
+        if ((nz >> lane) & 1)
+          bad |= (int)((lane_shift[lane / 16] >> (2 * (lane % 16))) & 3) != t->lane_shift[lane];
+    } else {
+      bad |= neg != t->neg || shift != t->shift || tap != t->tap;
+    }
+  } else if (!bad) {
+    bad |= empty != t->empty;
+  }
+  cover.terms++;
+  if (eop) {
+    cover.passes++;
+    cover.empty_eop += empty > 0;
+    cover.lone_eop += run->term_index == 0;
+  } else {
+    cover.empty_first += first && empty > 0;
+    cover.minus8 += !dense && neg && shift == 3;
+    if (dense && run->term_index > 0) {
+      const tvm_eng_term *previous = &out->pass[run->term_index - 1];
+      cover.dense_two_digit += !previous->eop && previous->ic == t->ic && previous->oc == t->oc;
+    }
+  }
+  if (bad)
+    error("hop %u model %d layer %d pass %d term %d: got eop %d neg %d shift %d first %d last %d "
+          "oc %d ic %d tap %d empty %d, want eop %d neg %d shift %d first %d last %d oc %d ic %d "
+          "tap %d empty %d",
+          run->hop, run->model, run->term_layer, run->term_pass, run->term_index, eop, neg, shift,
+          first, last, oc, ic, tap, empty, t->eop, t->neg, t->shift, t->first, t->last, t->oc,
+          t->ic, t->tap, t->empty);
+  if (++run->term_index >= out->pass_terms) {
+    run->term_index = 0;
+    run->term_pass++;
+  }
+}
+
+/* Column retire, attributed to layers in order */
+
+void tvm_dpi_retire(long long cycle)
+{
+  while (retire_run < run_count && runs[retire_run].retired >= runs[retire_run].dry->terms)
+    retire_run++;
+  if (retire_run >= run_count) {
+    error("column retired a term with none due (cycle %lld)", cycle);
+    return;
+  }
+  model_run *run = &runs[retire_run];
+  while (run->layer_retired[run->retire_layer] >= run->dry->layer[run->retire_layer].terms)
+    run->retire_layer++;
+  int l = run->retire_layer;
+  if (run->layer_retired[l] == 0)
+    run->first_retire[l] = cycle;
+  run->last_retire[l] = cycle;
+  run->layer_retired[l]++;
+  run->retired++;
+}
+
+/* Logits and decisions */
+
+void tvm_dpi_logit(int cls, int value, int last)
+{
+  while (logit_run < run_count && (runs[logit_run].aborted ||
+                                   runs[logit_run].logit_index >= runs[logit_run].eng->n_classes))
+    logit_run++;
+  if (logit_run >= run_count || !runs[logit_run].computed) {
+    error("logit %d with no model due", cls);
+    return;
+  }
+  model_run *run = &runs[logit_run];
+  int k = run->logit_index++;
+  run->rtl_logits[k] = (int8_t)value;
+  if (cls != k || (int8_t)value != run->result->logits[k] || last != (k == run->eng->n_classes - 1))
+    error("hop %u model %d: logit %d class %d value %d last %d, want class %d value %d last %d",
+          run->hop, run->model, k, cls, (int8_t)value, last, k, run->result->logits[k],
+          k == run->eng->n_classes - 1);
+}
+
+void tvm_dpi_det_start(int model, int nclass, int hop)
+{
+  int found = -1;
+  for (int r = 0; r < run_count; r++)
+    if (runs[r].model == model && !runs[r].aborted)
+      found = r;
+  if (found < 0) {
+    error("det start for model %d, which is not running", model);
+    det_model = -1;
+    return;
+  }
+  if (nclass != runs[found].eng->n_classes || (uint32_t)hop != runs[found].hop)
+    error("det start model %d: %d classes hop %d, want %d classes hop %u", model, nclass, hop,
+          runs[found].eng->n_classes, runs[found].hop);
+  det_model = found;
+}
+
+/* Called at det_done with the number of events the block pushed for this decision */
+void tvm_dpi_det_done(int pushes, long long cycle)
+{
+  if (det_model < 0) {
+    error("det done without a start");
+    return;
+  }
+  model_run *run = &runs[det_model];
+  if (!run->computed) {
+    error("det done for model %d before its copy", run->model);
+    return;
+  }
+  int n = run->eng->n_classes;
+  uint8_t posterior[TVM_ENG_MAX_CLASSES], smoothed[TVM_ENG_MAX_CLASSES];
+  tvm_eng_det_model before = det.model[run->model];
+  tvm_eng_softmax(run->result->logits, n, posterior);
+  tvm_eng_det_smooth(&det, run->model, n, posterior, smoothed);
+  int events = tvm_eng_det_hysteresis(&det, run->model, n, run->hop, smoothed);
+  if (pushes != events) {
+    error("hop %u model %d: %d events pushed, want %d", run->hop, run->model, pushes, events);
+    for (int c = 0; c < n; c++)
+      printf("  class %2d: logit %4d posterior %3d smoothed %3d on %d refr %3d ON %3d OFF %3d\n", c,
+             run->result->logits[c], posterior[c], smoothed[c], before.on[c], before.refr[c],
+             before.on_thr[c], before.off_thr[c]);
+  }
+  run->last_cycle = cycle;
+  det_expected_events += events;
+  det_model = -1;
+}
+
+int tvm_dpi_event_pop(int *hop, int *info)
+{
+  tvm_eng_event event;
+  if (!tvm_eng_det_pop(&det, &event))
+    return 0;
+  *hop = (int)event.hop;
+  *info = event.score | event.cls << 8 | event.model << 12 | 1 << 31;
+  return 1;
+}
+
+int tvm_dpi_event_count(void) { return det.fifo_count; }
+
+int tvm_dpi_event_overflows(void) { return det.overflows; }
+
+/* Status and reports */
+
+int tvm_dpi_errors(void) { return errors; }
+
+void tvm_dpi_error(const char *message) { error("%s", message); }
+
+int tvm_dpi_runs_checked(void) { return runs_checked; }
+
+int tvm_dpi_runs_open(void)
+{
+  while (write_run < run_count && runs[write_run].aborted && runs[write_run].computed)
+    write_run++;
+  return run_count - write_run;
+}
+
+int tvm_dpi_feature_errors(void) { return feature_errors; }
+
+int tvm_dpi_aborted_runs(void) { return aborted_runs; }
+
+long long tvm_dpi_hop_terms(void)
+{
+  long long terms = 0;
+  for (int r = 0; r < run_count; r++)
+    terms += (long long)runs[r].dry->terms;
+  return terms;
+}
+
+/* Per-layer busy figures of the last hop; returns the number of layers under target */
+int tvm_dpi_busy_report(int enforce)
+{
+  static const char *names[] = {"conv", "dwconv", "pwconv", "avgpool", "gapool", "fc"};
+  int missed = 0;
+  for (int r = 0; r < run_count; r++) {
+    const model_run *run = &runs[r];
+    if (run->aborted)
+      continue;
+    printf("hop %u model %d: %llu terms\n", run->hop, run->model,
+           (unsigned long long)run->dry->terms);
+    printf("  layer kind     terms   window   busy  target\n");
+    for (int l = 0; l < run->eng->n_layers; l++) {
+      int kind = run->eng->layer[l].kind;
+      uint64_t terms = run->layer_retired[l];
+      long long window = terms ? run->last_retire[l] - run->first_retire[l] + 1 : 0;
+      double busy = window ? 100.0 * (double)terms / (double)window : 0.0;
+      double target = kind == TVM_ENG_KIND_DWCONV ? 70.0
+                      : kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV ? 92.0
+                                                                                : 0.0;
+      int miss = target > 0 && busy < target;
+      missed += miss;
+      printf("  %5d %-7s %7llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
+             (unsigned long long)terms, window, busy, target, miss ? "  MISSED" : "");
+    }
+  }
+  return enforce ? missed : 0;
+}
+
+void tvm_dpi_cover_report(void)
+{
+  printf("cover: %ld copies, %ld writes, %ld terms, %ld passes, %ld lone EOP, %ld EOP with empty, "
+         "%ld first terms with empty, %ld -8 digits, %ld second dense digits\n",
+         cover.copies, cover.writes, cover.terms, cover.passes, cover.lone_eop, cover.empty_eop,
+         cover.empty_first, cover.minus8, cover.dense_two_digit);
+}
+
+void tvm_dpi_dump_open(const char *path)
+{
+  if (dump)
+    fclose(dump);
+  dump = fopen(path, "w");
+}
+
+void tvm_dpi_dump_close(void)
+{
+  if (dump)
+    fclose(dump);
+  dump = NULL;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,743 @@
+/* Tarvisio-KWS engine and detection reference model */
+#include "tvm_eng.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static uint32_t read16(const uint8_t *p) { return (uint32_t)p[0] | ((uint32_t)p[1] << 8); }
+
+static uint32_t read32(const uint8_t *p) { return read16(p) | (read16(p + 2) << 16); }
+
+static uint64_t read64(const uint8_t *p) { return (uint64_t)read32(p) | ((uint64_t)read32(p + 4) << 32); }
+
+static int fail(tvm_eng_model *model, int code, const char *format, ...)
+{
+  va_list args;
+  va_start(args, format);
+  vsnprintf(model->error, sizeof model->error, format, args);
+  va_end(args);
+  return code;
+}
+
+/* CRC-32 (IEEE 802.3, reflected) */
+
+uint32_t tvm_eng_crc32(const uint8_t *data, size_t bytes)
+{
+  uint32_t crc = 0xFFFFFFFFu;
+  for (size_t i = 0; i < bytes; i++) {
+    crc ^= data[i];
+    for (int bit = 0; bit < 8; bit++)
+      crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+int tvm_eng_check_crc(const uint8_t *image, size_t bytes)
+{
+  if (bytes < TVM_ENG_IMAGE_MIN || bytes > TVM_ENG_IMAGE_MAX || (bytes & 7))
+    return TVM_ENG_ERR_LOAD_CRC;
+  if (read32(image + bytes - 8) != tvm_eng_crc32(image, bytes - 8))
+    return TVM_ENG_ERR_LOAD_CRC;
+  return TVM_ENG_OK;
+}
+
+/* CSD recode, larger digit first */
+
+int tvm_eng_csd(int weight, int neg[2], int shift[2])
+{
+  static const signed char table[16][2] = {
+      {0, 0},  {1, 0},  {2, 0},  {4, -1}, {4, 0},  {4, 1},   {8, -2},  {8, -1},
+      {-8, 0}, {-8, 1}, {-8, 2}, {-4, -1}, {-4, 0}, {-4, 1}, {-2, 0},  {-1, 0}};
+  int count = 0;
+  for (int k = 0; k < 2; k++) {
+    int digit = table[weight & 15][k];
+    if (digit == 0)
+      continue;
+    int magnitude = digit < 0 ? -digit : digit;
+    neg[count] = digit < 0;
+    shift[count] = magnitude == 1 ? 0 : magnitude == 2 ? 1 : magnitude == 4 ? 2 : 3;
+    count++;
+  }
+  return count;
+}
+
+/* Requantization */
+
+int tvm_eng_requant(int64_t acc, int32_t bias, uint32_t mult, int shift, int clamp, int relu6_max)
+{
+  int64_t value = acc + bias;
+  int64_t product = value * (int64_t)mult;
+  int64_t result = shift == 0 ? product : (product + ((int64_t)1 << (shift - 1))) >> shift;
+  int64_t low = clamp == TVM_ENG_CLAMP_NONE ? -128 : 0;
+  int64_t high = clamp == TVM_ENG_CLAMP_RELU6 ? relu6_max : 127;
+  if (result < low)
+    result = low;
+  if (result > high)
+    result = high;
+  return (int)result;
+}
+
+/* Layout */
+
+int tvm_eng_plane_words(const tvm_eng_model *model, int ly, int lx)
+{
+  return (1 << (ly + lx)) * model->sub_words;
+}
+
+static int plane_height(const tvm_eng_model *model, int ly) { return model->sub_rows << ly; }
+
+static int plane_width(const tvm_eng_model *model, int lx) { return model->pitch << lx; }
+
+void tvm_eng_plane_to_words(const tvm_eng_model *model, int ly, int lx, const int8_t *plane,
+                            uint8_t *words)
+{
+  int width = plane_width(model, lx);
+  int sub_bytes = model->sub_rows * model->pitch;
+  int sub_planes = 1 << (ly + lx);
+  memset(words, 0, (size_t)sub_planes * model->sub_words * TVM_ENG_WORD_BYTES);
+  for (int sp = 0; sp < sub_planes; sp++) {
+    int py = sp >> lx, px = sp & ((1 << lx) - 1);
+    uint8_t *base = words + (size_t)sp * model->sub_words * TVM_ENG_WORD_BYTES;
+    for (int b = 0; b < sub_bytes; b++) {
+      int row = b >> model->pitch_log2, col = b & (model->pitch - 1);
+      int y = (row << ly) + py, x = (col << lx) + px;
+      base[b] = (uint8_t)plane[y * width + x];
+    }
+  }
+}
+
+void tvm_eng_words_to_plane(const tvm_eng_model *model, int ly, int lx, const uint8_t *words,
+                            int8_t *plane)
+{
+  int width = plane_width(model, lx);
+  int sub_bytes = model->sub_rows * model->pitch;
+  int sub_planes = 1 << (ly + lx);
+  for (int sp = 0; sp < sub_planes; sp++) {
+    int py = sp >> lx, px = sp & ((1 << lx) - 1);
+    const uint8_t *base = words + (size_t)sp * model->sub_words * TVM_ENG_WORD_BYTES;
+    for (int b = 0; b < sub_bytes; b++) {
+      int row = b >> model->pitch_log2, col = b & (model->pitch - 1);
+      plane[((row << ly) + py) * width + (col << lx) + px] = (int8_t)base[b];
+    }
+  }
+}
+
+void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
+                           uint8_t *words)
+{
+  tvm_eng_plane_to_words(model, model->ly0, model->lx0, &map[0][0], words);
+}
+
+/* Weight stream decode */
+
+static int decode_stream(tvm_eng_model *model, int index, tvm_eng_layer *layer)
+{
+  uint32_t limit = model->bytes - 8;
+  int total = layer->out_ch * layer->filter_size;
+  uint32_t address = layer->w_offset;
+  int position = 0;
+
+  while (position < total) {
+    if (address >= limit || address >= layer->w_offset + layer->w_bytes)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: weight stream runs past W_BYTES", index);
+    uint8_t entry = model->image[address++];
+    int value = entry & 15, run = entry >> 4;
+    if (value) {
+      position += run;
+      if (position >= total)
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: weight past the last filter", index);
+      layer->weights[position++] = (int8_t)(value >= 8 ? value - 16 : value);
+    } else if (run) {
+      position += run + 1;
+    } else {
+      position = (position / layer->filter_size + 1) * layer->filter_size;
+    }
+  }
+  if (position != total)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stream overshoots the layer", index);
+  layer->stream_bytes = address - layer->w_offset;
+  return TVM_ENG_OK;
+}
+
+static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
+{
+  for (int o = 0; o < layer->out_ch; o++)
+    for (int i = 0; i < layer->in_ch; i++) {
+      int group = o >> 6, lane = o & 63;
+      uint8_t byte = model->image[layer->w_offset + 32u * (group * layer->in_ch + i) + lane / 2];
+      int value = (lane & 1) ? byte >> 4 : byte & 15;
+      layer->weights[o * layer->in_ch + i] = (int8_t)(value >= 8 ? value - 16 : value);
+    }
+}
+
+/* Header and descriptor checks */
+
+int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
+{
+  memset(model, 0, sizeof *model);
+  if (bytes < TVM_ENG_IMAGE_MIN || bytes > TVM_ENG_IMAGE_MAX || (bytes & 7))
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "image size %zu", bytes);
+  memcpy(model->image, image, bytes);
+  model->bytes = (uint32_t)bytes;
+
+  const uint8_t *header = model->image;
+  uint32_t image_bytes = read16(header + 8);
+  model->n_layers = header[4];
+  model->n_classes = header[5];
+  model->ly0 = header[6] & 15;
+  model->lx0 = header[6] >> 4;
+  if (read32(header) != TVM_ENG_MAGIC)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "magic 0x%08x", read32(header));
+  if (model->n_layers < 1 || model->n_layers > TVM_ENG_MAX_LAYERS)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "N_LAYERS %d", model->n_layers);
+  if (model->n_classes < 1 || model->n_classes > TVM_ENG_MAX_CLASSES)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "N_CLASSES %d", model->n_classes);
+  if (model->ly0 > 3 || model->lx0 > 3)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "input level (%d,%d)", model->ly0, model->lx0);
+  if (image_bytes != bytes)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "IMAGE_BYTES %u, image %zu", image_bytes, bytes);
+  if (32u * (1 + model->n_layers) > image_bytes - 8)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "descriptor table past the trailer");
+  model->header_ok = 1;
+
+  model->sub_rows = TVM_ENG_BANDS >> model->ly0;
+  model->pitch = TVM_ENG_FRAMES >> model->lx0;
+  model->pitch_log2 = 6 - model->lx0;
+  model->sub_words = (model->sub_rows * model->pitch + TVM_ENG_WORD_BYTES - 1) / TVM_ENG_WORD_BYTES;
+
+  int ly = model->ly0, lx = model->lx0, vector = 0, channels = 1;
+  uint32_t limit = image_bytes - 8;
+  for (int l = 0; l < model->n_layers; l++) {
+    tvm_eng_layer *layer = &model->layer[l];
+    const uint8_t *d = model->image + 32 * (l + 1);
+    uint32_t bits = read32(d);
+    layer->kind = bits & 15;
+    layer->kh = (bits >> 4) & 7;
+    layer->kw = (bits >> 7) & 7;
+    layer->sy2 = (bits >> 10) & 1;
+    layer->sx2 = (bits >> 11) & 1;
+    layer->pad_y = (bits >> 12) & 7;
+    layer->pad_x = (bits >> 15) & 7;
+    layer->clamp = (bits >> 18) & 3;
+    layer->relu6_max = (bits >> 20) & 255;
+    layer->in_ch = d[4] + 1;
+    layer->out_ch = d[5] + 1;
+    layer->w_offset = read16(d + 8);
+    layer->w_bytes = read16(d + 10);
+    layer->p_offset = read16(d + 12);
+    layer->in_buf = l & 1;
+    layer->last = l == model->n_layers - 1;
+
+    int kind = layer->kind;
+    if (kind > TVM_ENG_KIND_FC)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: KIND %d", l, kind);
+    if (layer->kh < 1 || layer->kh > 5 || layer->kw < 1 || layer->kw > 5)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: kernel %dx%d", l, layer->kh, layer->kw);
+    if (layer->pad_y > 4 || layer->pad_x > 4)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: padding", l);
+    if (layer->clamp == 3)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: CLAMP 3", l);
+    if (kind == TVM_ENG_KIND_PWCONV &&
+        (layer->kh != 1 || layer->kw != 1 || layer->pad_y || layer->pad_x))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: pointwise kernel", l);
+    if ((kind == TVM_ENG_KIND_DWCONV || kind == TVM_ENG_KIND_AVGPOOL ||
+         kind == TVM_ENG_KIND_GAPOOL) &&
+        layer->in_ch != layer->out_ch)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: IN_CH != OUT_CH", l);
+    if (kind == TVM_ENG_KIND_FC) {
+      if (!vector || layer->kh != 1 || layer->kw != 1 || layer->sy2 || layer->sx2)
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC shape or input", l);
+    } else if (vector) {
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: plane layer after a vector", l);
+    }
+    if ((kind == TVM_ENG_KIND_FC || kind == TVM_ENG_KIND_GAPOOL) && (layer->sy2 || layer->sx2))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stride on a pooling or FC layer", l);
+    if ((layer->sy2 && ly < 1) || (layer->sx2 && lx < 1))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stride 2 below level 0", l);
+    if (layer->in_ch != channels)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: IN_CH %d, producer has %d", l,
+                  layer->in_ch, channels);
+
+    /* levels and sizes */
+    layer->in_ly = ly;
+    layer->in_lx = lx;
+    layer->in_vector = vector;
+    if (vector)
+      layer->in_plane_words = (layer->in_ch + 63) >> 6;
+    else
+      layer->in_plane_words = tvm_eng_plane_words(model, ly, lx);
+    if (kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_FC) {
+      layer->out_vector = 1;
+      layer->out_ly = ly;
+      layer->out_lx = lx;
+      layer->out_plane_words = (layer->out_ch + 63) >> 6;
+      layer->out_words = layer->out_plane_words;
+      layer->tiles = 1;
+    } else {
+      layer->out_ly = ly - layer->sy2;
+      layer->out_lx = lx - layer->sx2;
+      layer->out_plane_words = tvm_eng_plane_words(model, layer->out_ly, layer->out_lx);
+      layer->out_words = layer->out_ch * layer->out_plane_words;
+      layer->tiles = layer->out_plane_words;
+    }
+    if (!vector && layer->in_ch * layer->in_plane_words > TVM_ENG_WORDS)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: input set exceeds a buffer", l);
+    if (layer->out_words > TVM_ENG_WORDS)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output set exceeds a buffer", l);
+
+    /* offsets */
+    if ((layer->p_offset & 7) || layer->p_offset + 8u * layer->out_ch > limit)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: P_OFFSET 0x%x", l, layer->p_offset);
+    int weighted = kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_DWCONV ||
+                   kind == TVM_ENG_KIND_PWCONV || kind == TVM_ENG_KIND_FC;
+    if (weighted && layer->w_offset + layer->w_bytes > limit)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: W_OFFSET 0x%x", l, layer->w_offset);
+    if (kind == TVM_ENG_KIND_FC &&
+        ((layer->w_offset & 31) ||
+         layer->w_bytes < 32u * layer->in_ch * (uint32_t)layer->out_plane_words))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC dense area", l);
+
+    if (layer->last &&
+        ((kind != TVM_ENG_KIND_GAPOOL && kind != TVM_ENG_KIND_FC) ||
+         layer->out_ch != model->n_classes))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "last layer must be GAPOOL or FC to N_CLASSES");
+
+    /* parameters */
+    for (int c = 0; c < layer->out_ch; c++) {
+      uint64_t record = read64(model->image + layer->p_offset + 8 * c);
+      int32_t bias = (int32_t)(record & 0xFFFFFFu);
+      layer->bias[c] = bias >= 0x800000 ? bias - 0x1000000 : bias;
+      layer->mult[c] = (uint32_t)(record >> 24);
+      layer->shift[c] = (int)((record >> 56) & 63);
+    }
+
+    /* weights */
+    int taps = layer->kh * layer->kw;
+    if (kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV)
+      layer->filter_size = layer->in_ch * taps;
+    else if (kind == TVM_ENG_KIND_DWCONV)
+      layer->filter_size = taps;
+    else if (kind == TVM_ENG_KIND_FC)
+      layer->filter_size = layer->in_ch;
+    if (weighted) {
+      layer->weights = (int8_t *)calloc((size_t)layer->out_ch * layer->filter_size, 1);
+      if (kind == TVM_ENG_KIND_FC) {
+        decode_dense(model, layer);
+      } else {
+        int status = decode_stream(model, l, layer);
+        if (status)
+          return status;
+      }
+    }
+
+    ly = layer->out_ly;
+    lx = layer->out_lx;
+    vector = layer->out_vector;
+    channels = layer->out_ch;
+  }
+  return TVM_ENG_OK;
+}
+
+void tvm_eng_free(tvm_eng_model *model)
+{
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
+    free(model->layer[l].weights);
+    model->layer[l].weights = NULL;
+  }
+}
+
+/* Term stream of one pass */
+
+static int push_term(tvm_eng_term *list, int count, const tvm_eng_term *term)
+{
+  if (list)
+    list[count] = *term;
+  return count + 1;
+}
+
+static int conv_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
+{
+  int count = 0, empty = 0, taps = layer->kh * layer->kw;
+  for (int oc = 0; oc < layer->out_ch; oc++) {
+    const int8_t *filter = layer->weights + (size_t)oc * layer->filter_size;
+    int last_position = -1;
+    for (int position = 0; position < layer->filter_size; position++)
+      if (filter[position])
+        last_position = position;
+    if (last_position < 0) {
+      empty++;
+      continue;
+    }
+    int first = 1;
+    for (int position = 0; position <= last_position; position++) {
+      int neg[2], shift[2];
+      int digits = tvm_eng_csd(filter[position], neg, shift);
+      for (int k = 0; k < digits; k++) {
+        tvm_eng_term term;
+        memset(&term, 0, sizeof term);
+        term.neg = (uint8_t)neg[k];
+        term.shift = (uint8_t)shift[k];
+        term.first = (uint8_t)first;
+        term.last = position == last_position && k == digits - 1;
+        term.oc = (uint16_t)oc;
+        term.ic = (uint16_t)(layer->kind == TVM_ENG_KIND_DWCONV ? oc : position / taps);
+        term.tap = (uint16_t)(position % taps);
+        term.empty = (uint16_t)(first ? empty : 0);
+        count = push_term(list, count, &term);
+        first = 0;
+      }
+    }
+    empty = 0;
+  }
+  tvm_eng_term eop;
+  memset(&eop, 0, sizeof eop);
+  eop.eop = 1;
+  eop.empty = (uint16_t)empty;
+  return push_term(list, count, &eop);
+}
+
+static int dense_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
+{
+  int count = 0, groups = (layer->out_ch + 63) >> 6;
+  for (int g = 0; g < groups; g++)
+    for (int i = 0; i < layer->in_ch; i++) {
+      tvm_eng_term term[2];
+      memset(term, 0, sizeof term);
+      int digits = 1;
+      for (int lane = 0; lane < 64; lane++) {
+        int o = g * 64 + lane;
+        if (o >= layer->out_ch)
+          break;
+        int neg[2], shift[2];
+        int n = tvm_eng_csd(layer->weights[o * layer->in_ch + i], neg, shift);
+        for (int k = 0; k < n; k++) {
+          term[k].lane_nz |= 1ull << lane;
+          term[k].lane_neg |= (uint64_t)neg[k] << lane;
+          term[k].lane_shift[lane] = (uint8_t)shift[k];
+        }
+        if (n > digits)
+          digits = n;
+      }
+      for (int k = 0; k < digits; k++) {
+        term[k].dense = 1;
+        term[k].oc = (uint16_t)g;
+        term[k].ic = (uint16_t)i;
+        term[k].first = i == 0 && k == 0;
+        term[k].last = i == layer->in_ch - 1 && k == digits - 1;
+        count = push_term(list, count, &term[k]);
+      }
+    }
+  tvm_eng_term eop;
+  memset(&eop, 0, sizeof eop);
+  eop.eop = 1;
+  return push_term(list, count, &eop);
+}
+
+/* Inference */
+
+tvm_eng_result *tvm_eng_result_new(void) { return (tvm_eng_result *)calloc(1, sizeof(tvm_eng_result)); }
+
+void tvm_eng_result_free(tvm_eng_result *result)
+{
+  if (!result)
+    return;
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++)
+    free(result->layer[l].pass);
+  free(result);
+}
+
+static void add_write(tvm_eng_layer_out *out, int word, const uint8_t *data)
+{
+  out->word[out->words] = (uint16_t)word;
+  memcpy(out->data[out->words], data, TVM_ENG_WORD_BYTES);
+  out->words++;
+}
+
+static int8_t input_pixel(const int8_t *plane, int height, int width, int y, int x)
+{
+  if (y < 0 || y >= height || x < 0 || x >= width)
+    return 0;
+  return plane[y * width + x];
+}
+
+int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
+                tvm_eng_result *result)
+{
+  size_t plane_max = TVM_ENG_WORDS * TVM_ENG_WORD_BYTES;
+  int8_t *input = (int8_t *)calloc(plane_max, 1), *output = (int8_t *)calloc(plane_max, 1);
+  uint8_t *words = (uint8_t *)calloc(plane_max, 1);
+  int height_in = TVM_ENG_BANDS, width_in = TVM_ENG_FRAMES;
+
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
+    free(result->layer[l].pass);
+    result->layer[l].pass = NULL;
+  }
+  result->n_layers = model->n_layers;
+  result->n_classes = model->n_classes;
+  result->terms = 0;
+  memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
+
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    tvm_eng_layer_out *out = &result->layer[l];
+    int height_out = plane_height(model, layer->out_ly), width_out = plane_width(model, layer->out_lx);
+    int taps = layer->kh * layer->kw;
+    out->buf = !layer->in_buf;
+    out->words = 0;
+    out->terms = 0;
+    out->pass_terms = 0;
+
+    switch (layer->kind) {
+    case TVM_ENG_KIND_CONV:
+    case TVM_ENG_KIND_DWCONV:
+    case TVM_ENG_KIND_PWCONV:
+    case TVM_ENG_KIND_AVGPOOL: {
+      int pool = layer->kind == TVM_ENG_KIND_AVGPOOL;
+      int stride_y = layer->sy2 ? 2 : 1, stride_x = layer->sx2 ? 2 : 1;
+      for (int oc = 0; oc < layer->out_ch; oc++)
+        for (int y = 0; y < height_out; y++)
+          for (int x = 0; x < width_out; x++) {
+            int64_t acc = 0;
+            int dense_ic = layer->kind == TVM_ENG_KIND_CONV || layer->kind == TVM_ENG_KIND_PWCONV;
+            int first_ic = dense_ic ? 0 : oc, last_ic = dense_ic ? layer->in_ch - 1 : oc;
+            for (int ic = first_ic; ic <= last_ic; ic++) {
+              const int8_t *plane = input + (size_t)ic * height_in * width_in;
+              for (int tap = 0; tap < taps; tap++) {
+                int ky = tap / layer->kw, kx = tap % layer->kw;
+                int weight = 1;
+                if (!pool) {
+                  int position = layer->kind == TVM_ENG_KIND_DWCONV ? tap : ic * taps + tap;
+                  weight = layer->weights[(size_t)oc * layer->filter_size + position];
+                }
+                acc += weight * input_pixel(plane, height_in, width_in,
+                                            stride_y * y + ky - layer->pad_y,
+                                            stride_x * x + kx - layer->pad_x);
+              }
+            }
+            output[(size_t)oc * height_out * width_out + y * width_out + x] =
+                (int8_t)tvm_eng_requant(acc, layer->bias[oc], layer->mult[oc], layer->shift[oc],
+                                        layer->clamp, layer->relu6_max);
+          }
+
+      int plane_words = layer->out_plane_words;
+      for (int oc = 0; oc < layer->out_ch; oc++)
+        tvm_eng_plane_to_words(model, layer->out_ly, layer->out_lx,
+                               output + (size_t)oc * height_out * width_out,
+                               words + (size_t)oc * plane_words * TVM_ENG_WORD_BYTES);
+      for (int t = 0; t < layer->tiles; t++)
+        for (int oc = 0; oc < layer->out_ch; oc++) {
+          int word = oc * plane_words + t;
+          add_write(out, word, words + (size_t)word * TVM_ENG_WORD_BYTES);
+        }
+
+      if (pool) {
+        out->terms = (uint64_t)layer->tiles * layer->out_ch * taps;
+      } else {
+        out->pass_terms = conv_pass(layer, NULL);
+        out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
+        conv_pass(layer, out->pass);
+        out->terms = (uint64_t)layer->tiles * (out->pass_terms - 1);
+      }
+      height_in = height_out;
+      width_in = width_out;
+      break;
+    }
+
+    case TVM_ENG_KIND_GAPOOL: {
+      int pixels = height_in * width_in;
+      for (int c = 0; c < layer->out_ch; c++) {
+        int64_t acc = 0;
+        for (int k = 0; k < pixels; k++)
+          acc += input[(size_t)c * pixels + k];
+        output[c] = (int8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
+                                            layer->clamp, layer->relu6_max);
+      }
+      out->terms = (uint64_t)layer->out_ch * layer->in_plane_words;
+      break;
+    }
+
+    case TVM_ENG_KIND_FC: {
+      for (int o = 0; o < layer->out_ch; o++) {
+        int64_t acc = 0;
+        for (int i = 0; i < layer->in_ch; i++)
+          acc += layer->weights[o * layer->in_ch + i] * input[i];
+        output[o] = (int8_t)tvm_eng_requant(acc, layer->bias[o], layer->mult[o], layer->shift[o],
+                                            layer->clamp, layer->relu6_max);
+      }
+      out->pass_terms = dense_pass(layer, NULL);
+      out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
+      dense_pass(layer, out->pass);
+      out->terms = (uint64_t)out->pass_terms - 1;
+      break;
+    }
+    }
+
+    if (layer->out_vector) {
+      for (int w = 0; w < layer->out_words; w++) {
+        uint8_t data[TVM_ENG_WORD_BYTES] = {0};
+        for (int b = 0; b < 64 && w * 64 + b < layer->out_ch; b++)
+          data[b] = (uint8_t)output[w * 64 + b];
+        add_write(out, w, data);
+      }
+    }
+    result->terms += out->terms;
+
+    int8_t *swap = input;
+    input = output;
+    output = swap;
+  }
+
+  memcpy(result->logits, input, (size_t)model->n_classes);
+  free(input);
+  free(output);
+  free(words);
+  return TVM_ENG_OK;
+}
+
+/* Detection */
+
+uint32_t tvm_eng_exp(int d)
+{
+  static uint32_t table[256];
+  static int ready;
+  if (!ready) {
+    for (int k = 0; k < 256; k++)
+      table[k] = (uint32_t)floor(32768.0 * exp(-k / 8.0) + 0.5);
+    ready = 1;
+  }
+  return table[d & 255];
+}
+
+static uint32_t recip_seed(int index) { return (uint32_t)floor(8388608.0 / (129 + 2 * index) + 0.5); }
+
+/* Reciprocal by seed table and one Newton step, no divider */
+void tvm_eng_softmax(const int8_t *logits, int n_classes, uint8_t *posterior)
+{
+  int maximum = -128;
+  for (int c = 0; c < n_classes; c++)
+    if (logits[c] > maximum)
+      maximum = logits[c];
+  uint32_t e[TVM_ENG_MAX_CLASSES], sum = 0;
+  for (int c = 0; c < n_classes; c++) {
+    e[c] = tvm_eng_exp(maximum - logits[c]);
+    sum += e[c];
+  }
+
+  int lead = 19;
+  while (!((sum >> lead) & 1))
+    lead--;
+  uint32_t mantissa = sum << (19 - lead);
+  uint32_t y0 = recip_seed((int)((mantissa >> 13) & 63));
+  uint32_t t = (uint32_t)(((uint64_t)mantissa * y0) >> 19);
+  uint32_t error_term = (1u << 17) - t;
+  uint32_t y1 = (uint32_t)(((uint64_t)y0 * error_term) >> 16);
+
+  for (int c = 0; c < n_classes; c++) {
+    uint64_t q = ((uint64_t)e[c] * y1 + (1ull << (lead + 7))) >> (lead + 8);
+    posterior[c] = (uint8_t)(q > 255 ? 255 : q);
+  }
+}
+
+void tvm_eng_det_reset(tvm_eng_det *det)
+{
+  memset(det, 0, sizeof *det);
+  for (int m = 0; m < TVM_ENG_MODELS; m++)
+    for (int c = 0; c < TVM_ENG_MAX_CLASSES; c++)
+      det->model[m].on_thr[c] = 255;
+}
+
+void tvm_eng_det_clear(tvm_eng_det *det, int model)
+{
+  tvm_eng_det_model *state = &det->model[model];
+  memset(state->on, 0, sizeof state->on);
+  memset(state->refr, 0, sizeof state->refr);
+  memset(state->history, 0, sizeof state->history);
+  state->count = 0;
+  state->head = 0;
+}
+
+void tvm_eng_det_thresh(tvm_eng_det *det, int model, int cls, int on, int off, int refractory)
+{
+  det->model[model].on_thr[cls] = (uint8_t)on;
+  det->model[model].off_thr[cls] = (uint8_t)off;
+  det->model[model].refr_len[cls] = (uint8_t)refractory;
+}
+
+int tvm_eng_det_smooth(tvm_eng_det *det, int model, int n_classes, const uint8_t *posterior,
+                       uint8_t *smoothed)
+{
+  tvm_eng_det_model *state = &det->model[model];
+  int length = (int)((det->det_cfg >> (4 * model)) & 15) + 1;
+  memcpy(state->history[state->head], posterior, (size_t)n_classes);
+  state->head = (state->head + 1) & 15;
+  if (state->count < 16)
+    state->count++;
+  int n = state->count < length ? state->count : length;
+  for (int c = 0; c < n_classes; c++) {
+    unsigned sum = 0;
+    for (int k = 1; k <= n; k++)
+      sum += state->history[(state->head - k) & 15][c];
+    uint32_t average = (65536u + (uint32_t)n - 1) / (uint32_t)n;
+    smoothed[c] = (uint8_t)((sum * average) >> 16);
+  }
+  return n;
+}
+
+static void push_event(tvm_eng_det *det, uint32_t hop, int model, int cls, int score)
+{
+  if (det->fifo_count == TVM_ENG_EVENT_DEPTH) {
+    det->overflows++;
+    return;
+  }
+  tvm_eng_event *event = &det->fifo[(det->fifo_head + det->fifo_count) % TVM_ENG_EVENT_DEPTH];
+  event->hop = hop;
+  event->model = model;
+  event->cls = cls;
+  event->score = score;
+  det->fifo_count++;
+}
+
+int tvm_eng_det_hysteresis(tvm_eng_det *det, int model, int n_classes, uint32_t hop,
+                           const uint8_t *smoothed)
+{
+  tvm_eng_det_model *state = &det->model[model];
+  int events = 0;
+  for (int c = 0; c < n_classes; c++) {
+    int s = smoothed[c];
+    if (state->refr[c] > 0) {
+      state->refr[c]--;
+      if (s < state->off_thr[c])
+        state->on[c] = 0;
+    } else if (!state->on[c] && s >= state->on_thr[c]) {
+      state->on[c] = 1;
+      push_event(det, hop, model, c, s);
+      state->refr[c] = state->refr_len[c];
+      events++;
+    } else if (state->on[c] && s < state->off_thr[c]) {
+      state->on[c] = 0;
+    }
+  }
+  return events;
+}
+
+int tvm_eng_det_decide(tvm_eng_det *det, int model, int n_classes, uint32_t hop,
+                       const int8_t *logits)
+{
+  uint8_t posterior[TVM_ENG_MAX_CLASSES], smoothed[TVM_ENG_MAX_CLASSES];
+  tvm_eng_softmax(logits, n_classes, posterior);
+  tvm_eng_det_smooth(det, model, n_classes, posterior, smoothed);
+  return tvm_eng_det_hysteresis(det, model, n_classes, hop, smoothed);
+}
+
+int tvm_eng_det_pop(tvm_eng_det *det, tvm_eng_event *event)
+{
+  if (det->fifo_count == 0)
+    return 0;
+  *event = det->fifo[det->fifo_head];
+  det->fifo_head = (det->fifo_head + 1) % TVM_ENG_EVENT_DEPTH;
+  det->fifo_count--;
+  return 1;
+}

@@ -1,0 +1,170 @@
+/* Tarvisio-KWS engine and detection reference model */
+#ifndef TVM_ENG_H
+#define TVM_ENG_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#ifdef __cplusplus
+}
+#endif
+
+#endif
+
+#define TVM_ENG_BANDS 40
+#define TVM_ENG_FRAMES 64
+#define TVM_ENG_WORDS 768
+#define TVM_ENG_WORD_BYTES 64
+#define TVM_ENG_LANES 64
+#define TVM_ENG_MAX_LAYERS 32
+#define TVM_ENG_MAX_CLASSES 16
+#define TVM_ENG_MAX_CH 256
+#define TVM_ENG_IMAGE_MAX 32768
+#define TVM_ENG_IMAGE_MIN 72
+#define TVM_ENG_MODELS 2
+#define TVM_ENG_EVENT_DEPTH 16
+
+#define TVM_ENG_MAGIC 0x4B575654u
+
+enum {
+  TVM_ENG_KIND_CONV = 0,
+  TVM_ENG_KIND_DWCONV = 1,
+  TVM_ENG_KIND_PWCONV = 2,
+  TVM_ENG_KIND_AVGPOOL = 3,
+  TVM_ENG_KIND_GAPOOL = 4,
+  TVM_ENG_KIND_FC = 5
+};
+
+enum { TVM_ENG_CLAMP_NONE = 0, TVM_ENG_CLAMP_RELU = 1, TVM_ENG_CLAMP_RELU6 = 2 };
+
+/* Error codes as in ERR_STATUS */
+enum {
+  TVM_ENG_OK = 0,
+  TVM_ENG_ERR_LOAD_CRC = 4,
+  TVM_ENG_ERR_MODEL_BAD = 8
+};
+
+typedef struct {
+  int kind, kh, kw, sy2, sx2, pad_y, pad_x, clamp, relu6_max;
+  int in_ch, out_ch;
+  uint32_t w_offset, w_bytes, p_offset;
+
+  /* derived */
+  int in_ly, in_lx, out_ly, out_lx;
+  int in_vector, out_vector;
+  int in_buf, last;
+  int in_plane_words, out_plane_words;
+  int out_words;
+  int tiles;
+  int filter_size;
+  int8_t *weights;        /* dense, [oc][filter position] or FC [oc][ic] */
+  int32_t bias[TVM_ENG_MAX_CH];
+  uint32_t mult[TVM_ENG_MAX_CH];
+  int shift[TVM_ENG_MAX_CH];
+  uint32_t stream_bytes;  /* bytes the decoder consumes for one pass */
+} tvm_eng_layer;
+
+typedef struct {
+  uint8_t image[TVM_ENG_IMAGE_MAX];
+  uint32_t bytes;
+  int n_layers, n_classes, ly0, lx0;
+  int sub_rows, pitch, pitch_log2, sub_words;
+  tvm_eng_layer layer[TVM_ENG_MAX_LAYERS];
+  int header_ok;
+  char error[200];
+} tvm_eng_model;
+
+/* One term of the wdec stream, or an end-of-pass token */
+typedef struct {
+  uint8_t eop, neg, shift, first, last, dense;
+  uint16_t oc, ic, tap, empty;
+  uint64_t lane_nz, lane_neg;
+  uint8_t lane_shift[TVM_ENG_LANES];
+} tvm_eng_term;
+
+typedef struct {
+  int buf;
+  int words;
+  uint16_t word[TVM_ENG_WORDS];   /* buffer word of each write, in write order */
+  uint8_t data[TVM_ENG_WORDS][TVM_ENG_WORD_BYTES];
+  uint64_t terms;                 /* terms the column retires in this layer */
+  int pass_terms;                 /* entries of one wdec pass incl. EOP (0 for pooling) */
+  tvm_eng_term *pass;
+} tvm_eng_layer_out;
+
+typedef struct {
+  int n_layers;
+  tvm_eng_layer_out layer[TVM_ENG_MAX_LAYERS];
+  int n_classes;
+  int8_t logits[TVM_ENG_MAX_CLASSES];
+  uint64_t terms;
+} tvm_eng_result;
+
+/* Detection state */
+typedef struct {
+  uint8_t on_thr[TVM_ENG_MAX_CLASSES], off_thr[TVM_ENG_MAX_CLASSES];
+  uint8_t refr_len[TVM_ENG_MAX_CLASSES];
+  uint8_t on[TVM_ENG_MAX_CLASSES], refr[TVM_ENG_MAX_CLASSES];
+  uint8_t history[16][TVM_ENG_MAX_CLASSES];
+  int count, head;
+} tvm_eng_det_model;
+
+typedef struct {
+  uint32_t hop;
+  int model, cls, score;
+} tvm_eng_event;
+
+typedef struct {
+  tvm_eng_det_model model[TVM_ENG_MODELS];
+  uint32_t det_cfg;
+  tvm_eng_event fifo[TVM_ENG_EVENT_DEPTH];
+  int fifo_head, fifo_count;
+  int overflows;
+} tvm_eng_det;
+
+/* Image */
+uint32_t tvm_eng_crc32(const uint8_t *data, size_t bytes);
+int tvm_eng_check_crc(const uint8_t *image, size_t bytes);
+int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes);
+void tvm_eng_free(tvm_eng_model *model);
+
+/* Arithmetic */
+int tvm_eng_csd(int weight, int neg[2], int shift[2]);
+int tvm_eng_requant(int64_t acc, int32_t bias, uint32_t mult, int shift, int clamp, int relu6_max);
+
+/* Layout */
+int tvm_eng_plane_words(const tvm_eng_model *model, int ly, int lx);
+void tvm_eng_plane_to_words(const tvm_eng_model *model, int ly, int lx, const int8_t *plane,
+                            uint8_t *words);
+void tvm_eng_words_to_plane(const tvm_eng_model *model, int ly, int lx, const uint8_t *words,
+                            int8_t *plane);
+void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
+                           uint8_t *words);
+
+/* Inference */
+tvm_eng_result *tvm_eng_result_new(void);
+void tvm_eng_result_free(tvm_eng_result *result);
+int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
+                tvm_eng_result *result);
+
+/* Detection */
+uint32_t tvm_eng_exp(int d);
+void tvm_eng_softmax(const int8_t *logits, int n_classes, uint8_t *posterior);
+void tvm_eng_det_reset(tvm_eng_det *det);
+void tvm_eng_det_clear(tvm_eng_det *det, int model);
+void tvm_eng_det_thresh(tvm_eng_det *det, int model, int cls, int on, int off, int refractory);
+int tvm_eng_det_smooth(tvm_eng_det *det, int model, int n_classes, const uint8_t *posterior,
+                       uint8_t *smoothed);
+int tvm_eng_det_hysteresis(tvm_eng_det *det, int model, int n_classes, uint32_t hop,
+                           const uint8_t *smoothed);
+int tvm_eng_det_decide(tvm_eng_det *det, int model, int n_classes, uint32_t hop,
+                       const int8_t *logits);
+int tvm_eng_det_pop(tvm_eng_det *det, tvm_eng_event *event);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

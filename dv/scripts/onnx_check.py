@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Top-class agreement between the INT8 engine and the dequantized float network."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import tv_pack  # noqa: E402
+
+ONNX_VERSION = "1.23.2"
+ONNXRUNTIME_VERSION = "1.31.1"
+TARGET = 0.97
+
+
+def float_graph(model):
+    """ONNX graph of the network with every requantization folded into a float scale."""
+    from onnx import TensorProto, helper, numpy_helper
+
+    nodes, inits = [], []
+    count = [0]
+
+    def const(array, name=None):
+        count[0] += 1
+        name = name or f"c{count[0]}"
+        inits.append(numpy_helper.from_array(np.asarray(array), name))
+        return name
+
+    def node(op, inputs, **attrs):
+        count[0] += 1
+        out = f"t{count[0]}"
+        nodes.append(helper.make_node(op, inputs, [out], **attrs))
+        return out
+
+    x = "features"
+    height, width = tv_pack.BANDS, tv_pack.FRAMES
+    for layer in model.layers:
+        scale = layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
+        bias = layer.bias.astype(np.float32)
+        if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
+            sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
+            out_h, out_w = height // sy, width // sx
+            end_y = max(0, (out_h - 1) * sy + layer.kh - height - layer.pad_y)
+            end_x = max(0, (out_w - 1) * sx + layer.kw - width - layer.pad_x)
+            pads = const(np.array([0, 0, layer.pad_y, layer.pad_x, 0, 0, end_y, end_x], np.int64))
+            padded = node("Pad", [x, pads])
+            group = 1
+            if layer.kind in (tv_pack.CONV, tv_pack.PWCONV):
+                w = layer.weights.reshape(layer.out_ch, layer.in_ch, layer.kh, layer.kw)
+            else:
+                group = layer.out_ch
+                w = (np.ones((layer.out_ch, layer.kh * layer.kw)) if layer.kind == tv_pack.AVGPOOL
+                     else layer.weights).reshape(layer.out_ch, 1, layer.kh, layer.kw)
+            conv = node("Conv", [padded, const(w.astype(np.float32))], strides=[sy, sx],
+                        group=group)
+            starts = const(np.array([0, 0], np.int64))
+            ends = const(np.array([out_h, out_w], np.int64))
+            axes = const(np.array([2, 3], np.int64))
+            acc = node("Slice", [conv, starts, ends, axes])
+            shape = (1, -1, 1, 1)
+            height, width = out_h, out_w
+        elif layer.kind == tv_pack.GAPOOL:
+            acc = node("ReduceSum", [x, const(np.array([2, 3], np.int64))], keepdims=0)
+            shape = (1, -1)
+        else:
+            acc = node("MatMul", [x, const(layer.weights.T.astype(np.float32))])
+            shape = (1, -1)
+        y = node("Add", [acc, const(bias.reshape(shape))])
+        y = node("Mul", [y, const(scale.astype(np.float32).reshape(shape))])
+        # the clamp keeps the INT8 range, as the engine's does; only the rounding differs
+        low = -128.0 if layer.clamp == tv_pack.CLAMP_NONE else 0.0
+        high = float(layer.relu6_max) if layer.clamp == tv_pack.CLAMP_RELU6 else 127.0
+        x = node("Clip", [y, const(np.float32(low)), const(np.float32(high))])
+
+    graph = helper.make_graph(
+        nodes, "tarvisio_float",
+        [helper.make_tensor_value_info("features", TensorProto.FLOAT, [1, 1, 40, 64])],
+        [helper.make_tensor_value_info(x, TensorProto.FLOAT, [1, model.layers[-1].out_ch])], inits)
+    onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
+    onnx_model.ir_version = 8
+    return onnx_model
+
+
+def read_dump(path):
+    """Lines of: hop model image hex-map logits."""
+    runs = []
+    with open(path) as handle:
+        for line in handle:
+            hop, model, image, hexmap, logits = line.split()
+            feature_map = np.frombuffer(bytes.fromhex(hexmap), dtype=np.int8).reshape(40, 64)
+            runs.append((int(hop), int(model), image, feature_map,
+                         np.array([int(v) for v in logits.split(",")])))
+    return runs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dump", help="feature maps and engine logits written by the testbench")
+    parser.add_argument("--also", action="append", default=[],
+                        help="another image to run on the same feature maps")
+    parser.add_argument("--target", type=float, default=TARGET)
+    args = parser.parse_args()
+
+    try:
+        import onnx
+        import onnxruntime
+    except ImportError as error:
+        print(f"FAIL onnx_check: {error}")
+        return 1
+    if onnx.__version__ != ONNX_VERSION or onnxruntime.__version__ != ONNXRUNTIME_VERSION:
+        print(f"FAIL onnx_check: onnx {onnx.__version__} and onnxruntime "
+              f"{onnxruntime.__version__}, want {ONNX_VERSION} and {ONNXRUNTIME_VERSION}")
+        return 1
+
+    runs = read_dump(args.dump)
+    if not runs:
+        print("FAIL onnx_check: no hops in the dump")
+        return 1
+
+    # extra images get their INT8 logits from the NumPy reference
+    for image in args.also:
+        model = tv_pack.parse(open(image, "rb").read())
+        for hop, _, _, feature_map, _ in list(runs):
+            logits = tv_pack.forward(model, feature_map)[-1][0][:model.n_classes]
+            runs.append((hop, -1, image, feature_map, logits))
+
+    sessions, images = {}, {}
+    agree = 0
+    for hop, model_index, image, feature_map, logits in runs:
+        if image not in sessions:
+            images[image] = tv_pack.parse(open(image, "rb").read())
+            graph = float_graph(images[image])
+            onnx.checker.check_model(graph)
+            sessions[image] = onnxruntime.InferenceSession(
+                graph.SerializeToString(), providers=["CPUExecutionProvider"])
+        model = images[image]
+
+        # the dump's logits come from the C model; the NumPy reference must agree
+        reference = tv_pack.forward(model, feature_map)[-1][0][:model.n_classes]
+        if not np.array_equal(reference, logits):
+            print(f"FAIL onnx_check: hop {hop} model {model_index}: NumPy logits differ")
+            return 1
+
+        session = sessions[image]
+        output = session.run(None, {"features": feature_map.astype(np.float32).reshape(1, 1, 40, 64)})
+        float_logits = np.asarray(output[0]).reshape(-1)[:model.n_classes]
+        top = int(np.argmax(float_logits))
+        # a tie among the INT8 logits counts for any of the tied classes
+        same = logits[top] == logits.max()
+        agree += int(same)
+        if not same:
+            print(f"hop {hop} model {model_index}: float top class {top}, "
+                  f"INT8 top class {int(np.argmax(logits))} (logits {logits.tolist()})")
+
+    ratio = agree / len(runs)
+    verdict = "PASS" if ratio >= args.target else "FAIL"
+    print(f"{verdict} onnx_check: top class agrees on {agree} of {len(runs)} decisions "
+          f"({100 * ratio:.1f}%, target {100 * args.target:.0f}%)")
+    return 0 if verdict == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

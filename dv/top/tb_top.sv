@@ -1,0 +1,968 @@
+// Tarvisio-KWS top-level testbench
+
+module tb_top;
+
+  `include "tv_regs.svh"
+
+  // C model
+  import "DPI-C" function int tvm_dpi_image_load(input int id, input string path);
+  import "DPI-C" function int tvm_dpi_image_byte(input int id, input int index);
+  import "DPI-C" function void tvm_dpi_image_corrupt(input int id, input int index);
+  import "DPI-C" function void tvm_dpi_reset();
+  import "DPI-C" function void tvm_dpi_bind(input int model, input int image, input int chan,
+                                            input int at_hop);
+  import "DPI-C" function void tvm_dpi_thresh(input int model, input int cls, input int on,
+                                              input int off, input int refractory);
+  import "DPI-C" function void tvm_dpi_det_cfg(input int value);
+  import "DPI-C" function void tvm_dpi_feature(input int chan, input int band, input int hop,
+                                               input int value);
+  import "DPI-C" function int tvm_dpi_hop_start(input int hop);
+  import "DPI-C" function void tvm_dpi_check_bound(input int rtl_bound);
+  import "DPI-C" function void tvm_dpi_copy_word(input int word, input bit [511:0] data);
+  import "DPI-C" function void tvm_dpi_post_write(input int buffer, input int word,
+                                                  input bit [511:0] data);
+  import "DPI-C" function void tvm_dpi_term(
+      input int eop, input int neg, input int shift, input int first, input int last,
+      input int oc, input int ic, input int tap, input int empty, input int dense,
+      input bit [63:0] lane_nz, input bit [63:0] lane_neg, input bit [127:0] lane_shift);
+  import "DPI-C" function void tvm_dpi_retire(input longint cycle);
+  import "DPI-C" function void tvm_dpi_logit(input int cls, input int value, input int last);
+  import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);
+  import "DPI-C" function void tvm_dpi_det_done(input int pushes, input longint cycle);
+  import "DPI-C" function int tvm_dpi_event_pop(output int hop, output int info);
+  import "DPI-C" function int tvm_dpi_event_count();
+  import "DPI-C" function int tvm_dpi_event_overflows();
+  import "DPI-C" function int tvm_dpi_errors();
+  import "DPI-C" function void tvm_dpi_error(input string message);
+  import "DPI-C" function int tvm_dpi_feature_errors();
+  import "DPI-C" function int tvm_dpi_aborted_runs();
+  import "DPI-C" function int tvm_dpi_runs_checked();
+  import "DPI-C" function int tvm_dpi_runs_open();
+  import "DPI-C" function longint tvm_dpi_hop_terms();
+  import "DPI-C" function int tvm_dpi_busy_report(input int enforce);
+  import "DPI-C" function void tvm_dpi_dump_open(input string path);
+  import "DPI-C" function void tvm_dpi_dump_close();
+  import "DPI-C" function void tvm_dpi_cover_report();
+  import "DPI-C" function int tvm_dpi_fe_present();
+  import "DPI-C" function void tvm_dpi_fe_check(input int on);
+  import "DPI-C" function void tvm_dpi_fe_reset();
+  import "DPI-C" function void tvm_dpi_fe_reg(input int offset, input int value);
+  import "DPI-C" function void tvm_dpi_pcm(input int ch0, input int ch1);
+  import "DPI-C" function void tvm_dpi_desc_load(input int slot, input int src, input int bytes,
+                                                 input int irq, output bit [127:0] words);
+  import "DPI-C" function void tvm_dpi_desc_bind(input int model, input int slot, input int chan,
+                                                 input int replace, input int at_hop,
+                                                 input int irq, output bit [127:0] words);
+  import "DPI-C" function void tvm_dpi_desc_thresh(input int model, input int cls, input int on,
+                                                   input int off, input int refractory,
+                                                   input int irq, output bit [127:0] words);
+
+  localparam int unsigned ImageBase = 32'h2010_0000;
+  localparam int unsigned ImageStride = 32'h0001_0000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+  always #1302 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // APB
+  logic [11:0] paddr = '0;
+  logic psel = 1'b0, penable = 1'b0, pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire pready, pslverr;
+  wire [31:0] prdata;
+
+  // AXI
+  wire arvalid, arready, arlock, rvalid, rready, rlast;
+  wire [3:0] arid, arcache, rid;
+  wire [31:0] araddr;
+  wire [7:0] arlen;
+  wire [2:0] arsize, arprot;
+  wire [1:0] arburst, rresp;
+  wire [63:0] rdata;
+
+  // PCM and interrupt
+  logic tvalid = 1'b0;
+  logic [31:0] tdata = '0;
+  wire tready, irq;
+
+  tv_top u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arlock (arlock),
+      .arcache(arcache),
+      .arprot (arprot),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .tvalid (tvalid),
+      .tready (tready),
+      .tdata  (tdata),
+      .irq    (irq)
+  );
+
+  tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arlock (arlock),
+      .arcache(arcache),
+      .arprot (arprot),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
+  );
+
+  // Testbench state
+  int errors = 0;
+  string test_name = "minimal";
+  string image_dir = "build/top/images";
+  longint watchdog_limit = 4_000_000;
+  int apb_gap_max = 3;
+  int slot_image[3] = '{-1, -1, -1};
+  int image_bytes[16];
+  int desc_done_seen = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR tb: %s (cycle %0d)", message, cycle);
+  endtask
+
+  // Port rules in reset
+  always @(posedge clk) begin
+    if (!rst_n && (tready || arvalid || rready || pready || irq))
+      fail($sformatf("port active in reset: tready %b arvalid %b rready %b pready %b irq %b",
+                     tready, arvalid, rready, pready, irq));
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("ERROR tb: watchdog expired at cycle %0d", cycle);
+      $display("FAIL tb_top %s", test_name);
+      $fatal(1);
+    end
+  end
+
+  // APB driver
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata_out,
+                            output bit error_out);
+    repeat ($urandom_range(0, apb_gap_max)) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? wdata : $urandom;
+    pstrb <= write ? strb : 4'b0000;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1'b1;
+    do @(posedge clk); while (!pready && rst_n);
+    rdata_out = prdata;
+    error_out = pslverr || !rst_n;
+    // Release the bus for one cycle before the next transfer. A setup phase
+    // driven in the same time step as this release can lose its psel in the
+    // simulator's scheduling, which then drops the next write.
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    if (write && !pslverr && rst_n && strb == 4'hF) tvm_dpi_fe_reg(int'(addr), int'(wdata));
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit error_flag;
+    apb_access(1'b1, addr, data, 4'hF, unused, error_flag);
+    if (error_flag) fail($sformatf("APB write %h -> PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    bit error_flag;
+    apb_access(1'b0, addr, 32'h0, 4'h0, data, error_flag);
+    if (error_flag) fail($sformatf("APB read %h -> PSLVERR", addr));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] value, input string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) !== (value & mask))
+      fail($sformatf("%s: register %h reads %h, want %h under mask %h", what, addr, data, value,
+                     mask));
+  endtask
+
+  // Descriptors
+
+  task automatic push_desc(input bit [127:0] desc);
+    apb_write(12'(TV_REG_DESC0), desc[31:0]);
+    apb_write(12'(TV_REG_DESC1), desc[63:32]);
+    apb_write(12'(TV_REG_DESC2), desc[95:64]);
+    apb_write(12'(TV_REG_DESC3), desc[127:96]);
+    apb_write(12'(TV_REG_DESC_PUSH), 32'h0);
+  endtask
+
+  // Waits until `count` more descriptors completed; returns the last status
+  task automatic wait_desc(input int count, output int status);
+    logic [31:0] data;
+    int target;
+    target = (desc_done_seen + count) & 16'hFFFF;
+    for (int k = 0; k < 200000; k++) begin
+      apb_read(12'(TV_REG_DESC_DONE), data);
+      if ((data & TV_DESC_DONE_COUNT_MASK) == target) begin
+        desc_done_seen = target;
+        status = int'((data & TV_DESC_DONE_STATUS_MASK) >> TV_DESC_DONE_STATUS_POS);
+        return;
+      end
+      repeat (20) @(posedge clk);
+    end
+    fail("descriptor did not complete");
+    status = -1;
+  endtask
+
+  task automatic place_image(input int id, input int unsigned base);
+    for (int b = 0; b < image_bytes[id]; b++)
+      u_mem.write_byte(base + b, 8'(tvm_dpi_image_byte(id, b)));
+  endtask
+
+  task automatic load(input int slot, input int id, input int want_status);
+    bit [127:0] desc;
+    int status;
+    int unsigned base;
+    base = ImageBase + ImageStride * id;
+    place_image(id, base);
+    tvm_dpi_desc_load(slot, int'(base), image_bytes[id], 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != want_status)
+      fail($sformatf("load of image %0d into slot %0d: status %0d, want %0d", id, slot, status,
+                     want_status));
+    if (status == 0) slot_image[slot] = id;
+    else if (want_status != int'(TV_ERR_LOAD_BUSY)) slot_image[slot] = -1;
+  endtask
+
+  task automatic bind_model(input int model, input int slot, input int chan, input int at_hop);
+    bit [127:0] desc;
+    int status;
+    tvm_dpi_desc_bind(model, slot, chan, 0, at_hop, 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != 0) fail($sformatf("bind model %0d slot %0d: status %0d", model, slot, status));
+    tvm_dpi_bind(model, slot == 3 ? -1 : slot_image[slot], chan, at_hop);
+  endtask
+
+  // Threshold writes the block must pass to tv_det, in order
+  int thresh_expected[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.reg_thresh_valid) begin
+      int seen, want;
+      seen = {u_dut.reg_thresh_model, u_dut.reg_thresh_class, u_dut.reg_thresh_on,
+              u_dut.reg_thresh_off, u_dut.reg_thresh_refr};
+      if (thresh_expected.size() == 0) fail($sformatf("unexpected threshold write %h", seen));
+      else begin
+        want = thresh_expected.pop_front();
+        if (seen != want) fail($sformatf("threshold write %h, want %h", seen, want));
+      end
+    end
+  end
+
+  task automatic thresh(input int model, input int cls, input int on, input int off,
+                        input int refractory);
+    bit [127:0] desc;
+    int status;
+    thresh_expected.push_back({1'(model), 4'(cls), 8'(on), 8'(off), 8'(refractory)});
+    tvm_dpi_desc_thresh(model, cls, on, off, refractory, 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != 0) fail($sformatf("thresh model %0d class %0d: status %0d", model, cls, status));
+    tvm_dpi_thresh(model, cls, on, off, refractory);
+  endtask
+
+  // Front end: a plain filter bank, six bins per band, absolute log level
+  task automatic configure_front_end();
+    apb_write(12'(TV_REG_CTRL), 32'h0);
+    apb_write(12'(TV_REG_MEL_TAB_ADDR), 32'h0);
+    for (int band = 0; band < 40; band++)
+      for (int k = 0; k < 6; k++)
+        apb_write(12'(TV_REG_MEL_TAB_DATA), {16'h8000, 1'b0, 6'(band), 9'(6 * band + k + 1)});
+    apb_write(12'(TV_REG_MEL_FLOOR), 32'h0010_0000);
+    apb_write(12'(TV_REG_MEL_CTRL), {8'd30, 3'd0, 1'b0, 4'd0, 6'd0, 10'd240});
+    apb_write(12'(TV_REG_MEL_SCALE), {11'd0, 5'd15, 16'd1});
+    apb_write(12'(TV_REG_PREEMPH), 32'd31785);
+    apb_write(12'(TV_REG_CTRL), TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK);
+  endtask
+
+  // PCM driver: tone plus noise on channel 0, a quieter tone on channel 1
+  bit pcm_on = 1'b0;
+  int pcm_gap_min = 64, pcm_gap_max = 200;
+  int pcm_stall_pct = 2;
+  longint pcm_sent = 0;
+  bit pcm_expect_ready = 1'b0;
+
+  function automatic logic [31:0] pcm_sample(longint n);
+    real phase0, phase1, noise;
+    int ch0, ch1;
+    phase0 = 2.0 * 3.14159265358979 * 440.0 * real'(n) / 16000.0;
+    phase1 = 2.0 * 3.14159265358979 * (1200.0 + 0.05 * real'(n % 16000)) * real'(n) / 16000.0;
+    noise = real'($urandom_range(0, 4000)) - 2000.0;
+    ch0 = int'(8000.0 * $sin(phase0) + noise);
+    ch1 = int'(2000.0 * $sin(phase1));
+    return {16'(ch1), 16'(ch0)};
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && pcm_on && !tvalid) begin
+        int gap;
+        gap = $urandom_range(pcm_gap_min, pcm_gap_max);
+        if ($urandom_range(0, 99) < pcm_stall_pct) gap += 3000;
+        repeat (gap) @(posedge clk);
+        if (rst_n && pcm_on) begin
+          tvalid <= 1'b1;
+          tdata <= pcm_sample(pcm_sent);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tvalid <= 1'b0;
+    end else if (tvalid && !tready && pcm_expect_ready) begin
+      fail("TREADY low at a spacing the specification allows");
+      pcm_expect_ready <= 1'b0;
+    end else if (tvalid && tready) begin
+      tvm_dpi_pcm(int'($signed(tdata[15:0])), int'($signed(tdata[31:16])));
+      pcm_sent <= pcm_sent + 1;
+      tvalid <= 1'b0;
+    end
+  end
+
+  // Monitors: hop start, feature copy, decisions
+
+  bit hop_running = 1'b0;
+  longint hop_start_cycle, hop_last_done;
+  int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
+  int check_bound_at = -1;
+  int det_pushes;
+  longint last_hop_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_mel.mel_feat_wr_valid)
+        tvm_dpi_feature(int'(u_dut.u_mel.mel_feat_wr_chan), int'(u_dut.u_mel.mel_feat_wr_band),
+                        int'(u_dut.u_mel.mel_feat_wr_hop), int'($signed(u_dut.u_mel.mel_feat_wr_value)));
+
+      if (u_dut.sched_frame_ack) begin
+        if (u_dut.sched_err_overrun) begin
+          overruns_seen++;
+          if (!hop_running) fail("overrun flagged with no hop running");
+        end else begin
+          if (hop_running) fail("hop started while the previous one runs");
+          void'(tvm_dpi_hop_start(int'(u_dut.mel_frame_hop)));
+          hop_running = 1'b1;
+          hop_start_cycle = cycle;
+          hops_started++;
+          check_bound_at = 2;
+        end
+      end
+      if (check_bound_at == 0) tvm_dpi_check_bound(int'(u_dut.sched_bound));
+      if (check_bound_at >= 0) check_bound_at--;
+
+      if (u_dut.sched_copy_wr_valid)
+        tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
+
+      if (u_dut.sched_err_model) model_errors_seen++;
+
+      if (u_dut.sched_det_start) begin
+        tvm_dpi_det_start(int'(u_dut.sched_det_model), int'(u_dut.sched_det_nclass),
+                          int'(u_dut.sched_det_hop));
+        det_pushes = 0;
+      end
+      if (u_dut.det_evt_push) det_pushes++;
+      if (u_dut.det_done) begin
+        tvm_dpi_det_done(det_pushes, cycle);
+        hop_last_done = cycle;
+      end
+
+      if (u_dut.sched_hop_done) begin
+        if (!hop_running) fail("hop done with no hop running");
+        hop_running = 1'b0;
+        last_hop_cycles = hop_last_done - hop_start_cycle;
+      end
+    end else begin
+      hop_running = 1'b0;
+      check_bound_at = -1;
+    end
+  end
+
+  // Monitors on the engine clock
+  always @(posedge u_dut.eclk) begin
+    if (rst_n) begin
+      if (u_dut.wdec_term_valid && u_dut.loop_term_ready)
+        tvm_dpi_term(int'(u_dut.wdec_term_eop), int'(u_dut.wdec_term_neg),
+                     int'(u_dut.wdec_term_shift), int'(u_dut.wdec_term_first),
+                     int'(u_dut.wdec_term_last), int'(u_dut.wdec_term_oc),
+                     int'(u_dut.wdec_term_ic), int'(u_dut.wdec_term_tap),
+                     int'(u_dut.wdec_term_empty), int'(u_dut.wdec_term_dense),
+                     u_dut.wdec_term_lane_nz, u_dut.wdec_term_lane_neg,
+                     u_dut.wdec_term_lane_shift);
+      if (u_dut.col_retire) tvm_dpi_retire(cycle);
+      if (u_dut.post_wr_valid)
+        tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data);
+      if (u_dut.post_logit_valid)
+        tvm_dpi_logit(int'(u_dut.post_logit_class), int'($signed(u_dut.post_logit_value)),
+                      int'(u_dut.post_logit_last));
+    end
+  end
+
+  // Sequencing helpers
+
+  task automatic reset_block(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    tvm_dpi_reset();
+    tvm_dpi_fe_reset();
+    thresh_expected.delete();
+    desc_done_seen = 0;
+    slot_image = '{-1, -1, -1};
+    pcm_sent = 0;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_hops(input int count, input longint limit);
+    int target;
+    longint start;
+    target = hops_started + count;
+    start = cycle;
+    while (hops_started < target && cycle - start < limit) @(posedge clk);
+    if (hops_started < target) fail($sformatf("only %0d of %0d hops started", hops_started, target));
+  endtask
+
+  task automatic wait_idle(input longint limit);
+    longint start;
+    start = cycle;
+    @(posedge clk);
+    while ((hop_running || tvm_dpi_runs_open() > 0) && cycle - start < limit) @(posedge clk);
+    if (hop_running) fail("hop did not finish");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Pops every event and compares it with the model's FIFO
+  task automatic check_events(output int popped);
+    logic [31:0] count, hop, info;
+    int want_hop, want_info;
+    popped = 0;
+    apb_read(12'(TV_REG_EVENT_COUNT), count);
+    if (int'(count & TV_EVENT_COUNT_MASK) != tvm_dpi_event_count())
+      fail($sformatf("EVENT_COUNT %0d, want %0d", count, tvm_dpi_event_count()));
+    while (tvm_dpi_event_pop(want_hop, want_info)) begin
+      apb_read(12'(TV_REG_EVENT_HOP), hop);
+      apb_read(12'(TV_REG_EVENT_INFO), info);
+      if (hop != want_hop || info != want_info)
+        fail($sformatf("event %0d: hop %0d info %h, want hop %0d info %h", popped, hop, info,
+                       want_hop, want_info));
+      apb_write(12'(TV_REG_EVENT_POP), 32'h0);
+      popped++;
+    end
+    expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, 0, "events left");
+    expect_reg(12'(TV_REG_EVENT_INFO), TV_EVENT_INFO_VALID, 0, "EVENT_INFO valid when empty");
+  endtask
+
+  task automatic start_stream(input int gap_min, input int gap_max);
+    pcm_gap_min = gap_min;
+    pcm_gap_max = gap_max;
+    pcm_on = 1'b1;
+  endtask
+
+  // Loads a model, binds it and sets every class to fire at `on` (none: reset thresholds)
+  task automatic setup_model(input int model, input int slot, input int id, input int chan,
+                             input int on);
+    load(slot, id, 0);
+    if (on >= 0) for (int c = 0; c < 16; c++) thresh(model, c, on, on > 10 ? on - 10 : 0, 250);
+    bind_model(model, slot, chan, 0);
+  endtask
+
+  task automatic check_perf_registers();
+    logic [31:0] data;
+    apb_read(12'(TV_REG_PERF_COL_BUSY), data);
+    if (longint'(data) != tvm_dpi_hop_terms())
+      fail($sformatf("PERF_COL_BUSY %0d, want %0d terms", data, tvm_dpi_hop_terms()));
+    apb_read(12'(TV_REG_PERF_HOP_CYCLES), data);
+    if (longint'(data) != last_hop_cycles)
+      fail($sformatf("PERF_HOP_CYCLES %0d, measured %0d", data, last_hop_cycles));
+    $display("hop cycles %0d, terms %0d, ratio %0.3f", last_hop_cycles, tvm_dpi_hop_terms(),
+             real'(last_hop_cycles) / real'(tvm_dpi_hop_terms()));
+  endtask
+
+  function automatic int load_image(input int id, input string name);
+    image_bytes[id] = tvm_dpi_image_load(id, {image_dir, "/", name, ".bin"});
+    if (image_bytes[id] <= 0) begin
+      $display("ERROR tb: image %s missing", name);
+      errors++;
+    end
+    return image_bytes[id];
+  endfunction
+
+  // Tests
+
+  task automatic test_minimal();
+    int popped;
+    logic [31:0] data;
+    void'(load_image(0, "minimal"));
+    expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID");
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+    apb_write(12'(TV_REG_DET_CFG), 32'h0000_0002);
+    tvm_dpi_det_cfg(2);
+    configure_front_end();
+    setup_model(0, 0, 0, 0, 20);
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_SLOT_VALID_MASK, 32'h1, "slot 0 valid");
+    start_stream(64, 200);
+    wait_hops(3, 600_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    check_perf_registers();
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK,
+               (1 << TV_STATUS_BOUND_POS), "model 0 bound to slot 0");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+    if (tvm_dpi_event_count() > 0) begin
+      expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_EVENT_MASK, TV_IRQ_EVENT_MASK, "EVENT interrupt status");
+      expect_reg(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_DONE_MASK | TV_IRQ_ERROR_MASK, TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK, "IRQ_ENABLE");
+      if (!irq) fail("irq low with IRQ_STATUS.EVENT and IRQ_ENABLE.EVENT set");
+    end else begin
+      fail("no event expected with ON = 20; the test needs one");
+    end
+    check_events(popped);
+    apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_EVENT_MASK);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq still high after the W1C");
+    apb_read(12'(TV_REG_HOP), data);
+    $display("hops %0d, events %0d, runs checked %0d", data, popped, tvm_dpi_runs_checked());
+    if (tvm_dpi_runs_checked() < 3) fail("fewer than three model runs checked");
+  endtask
+
+  task automatic test_corner();
+    int popped;
+    void'(load_image(1, "minimal_corner"));
+    void'(load_image(2, "reference_corner"));
+    configure_front_end();
+    setup_model(0, 0, 1, 0, 30);
+    setup_model(1, 1, 2, 1, 30);
+    start_stream(64, 120);
+    wait_hops(1, 600_000);
+    pcm_on = 1'b0;
+    wait_idle(1_500_000);
+    if (tvm_dpi_runs_checked() < 2) fail("both models must run");
+    check_events(popped);
+  endtask
+
+  // Both models on a long stream, for the float comparison
+  task automatic test_stream();
+    int hops, popped;
+    hops = 8;
+    void'($value$plusargs("hops=%d", hops));
+    void'(load_image(0, "minimal"));
+    void'(load_image(1, "minimal_b"));
+    configure_front_end();
+    setup_model(0, 0, 0, 0, 100);
+    setup_model(1, 1, 1, 1, 100);
+    start_stream(60, 90);
+    wait_hops(hops, 100_000 * longint'(hops));
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    check_events(popped);
+    if (tvm_dpi_runs_checked() < 2 * hops) fail("a model run was missed");
+  endtask
+
+  // A frame on a running hop with a bind pending and loads queued to the busy slots
+  task automatic test_overrun();
+    logic [31:0] data;
+    int status;
+    bit [127:0] desc;
+    void'(load_image(0, "minimal"));
+    void'(load_image(1, "minimal_b"));
+    configure_front_end();
+    load(1, 1, 0);
+    setup_model(0, 0, 0, 0, 60);
+    setup_model(1, 2, 1, 1, 60);
+    start_stream(60, 90);
+    wait_hops(1, 600_000);
+    apb_read(12'(TV_REG_HOP), data);
+    bind_model(0, 1, 0, int'(data) + 3);
+
+    // both loads meet a busy slot: slot 0 is bound, slot 1 has the pending bind
+    place_image(0, ImageBase);
+    tvm_dpi_desc_load(0, int'(ImageBase), image_bytes[0], 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != int'(TV_ERR_LOAD_BUSY))
+      fail($sformatf("load into the bound slot: status %0d, want LOAD_BUSY", status));
+    tvm_dpi_desc_load(1, int'(ImageBase), image_bytes[0], 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != int'(TV_ERR_LOAD_BUSY))
+      fail($sformatf("load into the pending slot: status %0d, want LOAD_BUSY", status));
+
+    // samples as fast as the block takes them, so frames land on running hops
+    start_stream(1, 4);
+    while (overruns_seen == 0 && cycle < watchdog_limit - 500_000) @(posedge clk);
+    start_stream(60, 90);
+    wait_hops(4, 800_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+
+    if (overruns_seen == 0) fail("no overrun happened");
+    expect_reg(12'(TV_REG_PERF_OVERRUNS), 32'hFFFF_FFFF, 32'(overruns_seen), "PERF_OVERRUNS");
+    expect_reg(12'(TV_REG_ERR_STATUS), (1 << TV_ERR_OVERRUN) | (1 << TV_ERR_LOAD_BUSY),
+               (1 << TV_ERR_OVERRUN) | (1 << TV_ERR_LOAD_BUSY), "OVERRUN and LOAD_BUSY");
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_MODEL0_SLOT_MASK, 1 << TV_STATUS_MODEL0_SLOT_POS,
+               "model 0 moved to slot 1");
+    $display("overruns %0d, runs checked %0d", overruns_seen, tvm_dpi_runs_checked());
+    check_events(status);
+  endtask
+
+  // Input level (2, 1), average pooling, a stride on one axis, channel 1
+  task automatic test_mixed();
+    void'(load_image(0, "mixed"));
+    configure_front_end();
+    setup_model(0, 0, 0, 1, -1);
+    start_stream(64, 160);
+    wait_hops(2, 600_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    if (tvm_dpi_runs_checked() < 2) fail("the model did not run twice");
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] data;
+    logic [31:0] unused;
+    bit error_flag;
+    int accepted;
+    expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID");
+    expect_reg(12'(TV_REG_CTRL), 32'hFFFF_FFFF, 0, "CTRL reset");
+    expect_reg(12'(TV_REG_STATUS), 32'hFFFF_FFFF,
+               (3 << TV_STATUS_MODEL0_SLOT_POS) | (3 << TV_STATUS_MODEL1_SLOT_POS), "STATUS reset");
+
+    // strobes
+    apb_write(12'(TV_REG_PREEMPH), 32'h0000_1234);
+    apb_access(1'b1, 12'(TV_REG_PREEMPH), 32'h0000_AB00, 4'b0010, unused, error_flag);
+    expect_reg(12'(TV_REG_PREEMPH), 32'h0000_FFFF, 32'h0000_AB34, "PREEMPH byte strobe");
+    apb_write(12'(TV_REG_DET_CFG), 32'h0000_0053);
+    expect_reg(12'(TV_REG_DET_CFG), 32'h0000_00FF, 32'h0000_0053, "DET_CFG");
+    apb_write(12'(TV_REG_DET_CFG), 32'h0);
+
+    // RO write ignored, unmapped address rejected
+    apb_write(12'(TV_REG_ID), 32'h0);
+    expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID after a write");
+    apb_access(1'b0, 12'h3F0, 32'h0, 4'h0, data, error_flag);
+    if (!error_flag || data != 0) fail("unmapped read must give PSLVERR and 0");
+    apb_access(1'b1, 12'h3F0, 32'hFFFF_FFFF, 4'hF, unused, error_flag);
+    if (!error_flag) fail("unmapped write must give PSLVERR");
+
+    // bad opcode
+    push_desc(128'h7);
+    begin
+      int status;
+      wait_desc(1, status);
+      if (status != int'(TV_ERR_DESC_BAD)) fail("opcode 7 must complete with DESC_BAD");
+    end
+    expect_reg(12'(TV_REG_ERR_STATUS), (1 << TV_ERR_DESC_BAD), (1 << TV_ERR_DESC_BAD),
+               "DESC_BAD sticky");
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_DESC_BAD,
+               "ERR_FIRST");
+    apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, "ERR_FIRST cleared");
+
+    // full queue: a slow load holds the head while we push
+    void'(load_image(0, "minimal"));
+    place_image(0, ImageBase);
+    u_mem.r_valid_pct = 1;
+    accepted = 0;
+    for (int k = 0; k < 12; k++) begin
+      bit [127:0] desc;
+      tvm_dpi_desc_load(k % 3, int'(ImageBase), image_bytes[0], 0, desc);
+      apb_write(12'(TV_REG_DESC0), desc[31:0]);
+      apb_write(12'(TV_REG_DESC1), desc[63:32]);
+      apb_write(12'(TV_REG_DESC2), desc[95:64]);
+      apb_write(12'(TV_REG_DESC3), desc[127:96]);
+      apb_access(1'b1, 12'(TV_REG_DESC_PUSH), 32'h0, 4'hF, unused, error_flag);
+      if (!error_flag) accepted++;
+    end
+    if (accepted != 8) fail($sformatf("%0d descriptors accepted into an 8-deep queue", accepted));
+    u_mem.r_valid_pct = 70;
+  endtask
+
+  task automatic test_load_errors();
+    int status;
+    int bursts_before;
+    void'(load_image(0, "minimal"));
+    void'(load_image(1, "minimal_b"));
+    void'(load_image(2, "minimal_b"));
+    configure_front_end();
+    setup_model(0, 0, 0, 0, 40);
+    start_stream(64, 160);
+    wait_hops(1, 600_000);
+
+    // SLVERR in the middle of a load into slot 1
+    u_mem.error_lo = ImageBase + ImageStride + 32'(image_bytes[1] / 2);
+    u_mem.error_hi = u_mem.error_lo + 8;
+    load(1, 1, int'(TV_ERR_LOAD_AXI));
+    u_mem.error_lo = 32'hFFFF_FFFF;
+    u_mem.error_hi = 32'hFFFF_FFFF;
+    if (u_mem.slverr_beats == 0) fail("no SLVERR beat was returned");
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_SLOT_VALID_MASK, 32'h1, "slot 1 invalid after SLVERR");
+    expect_reg(12'(TV_REG_ERR_STATUS), (1 << TV_ERR_LOAD_AXI), (1 << TV_ERR_LOAD_AXI),
+               "LOAD_AXI");
+
+    // CRC mismatch
+    tvm_dpi_image_corrupt(2, image_bytes[2] / 3);
+    load(2, 2, int'(TV_ERR_LOAD_CRC));
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_SLOT_VALID_MASK, 32'h1, "slot 2 invalid after CRC");
+    expect_reg(12'(TV_REG_ERR_STATUS), (1 << TV_ERR_LOAD_CRC), (1 << TV_ERR_LOAD_CRC),
+               "LOAD_CRC");
+
+    // load into the bound slot: rejected before any bus traffic
+    bursts_before = u_mem.bursts;
+    load(0, 1, int'(TV_ERR_LOAD_BUSY));
+    if (u_mem.bursts != bursts_before) fail("a rejected load issued AXI reads");
+    slot_image[0] = 0;
+
+    // bind to the invalid slot
+    begin
+      bit [127:0] desc;
+      tvm_dpi_desc_bind(1, 1, 0, 0, 0, 0, desc);
+      push_desc(desc);
+      wait_desc(1, status);
+      if (status != int'(TV_ERR_BIND_INVALID)) fail("bind to an invalid slot must fail");
+    end
+
+    // a good load, then both models
+    load(1, 1, 0);
+    for (int c = 0; c < 16; c++) thresh(1, c, 40, 30, 250);
+    bind_model(1, 1, 1, 0);
+    wait_hops(2, 600_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    if (tvm_dpi_runs_checked() < 3) fail("models did not keep running");
+    apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+    check_events(status);
+  endtask
+
+  // Reset while each port is busy, then an access in the first cycle after reset
+  task automatic test_reset(input string port);
+    logic [31:0] data;
+    void'(load_image(0, "minimal"));
+    configure_front_end();
+
+    if (port == "axi") begin
+      bit [127:0] desc;
+      int status;
+      int gap;
+      place_image(0, ImageBase);
+      u_mem.r_valid_pct = 5;
+      tvm_dpi_desc_load(0, int'(ImageBase), image_bytes[0], 0, desc);
+      push_desc(desc);
+      while (u_mem.queue.size() < 2) @(posedge clk);
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+      reset_block(3);
+      u_mem.r_valid_pct = 70;
+
+      // the load descriptor goes in from the first cycle after reset
+      gap = apb_gap_max;
+      apb_gap_max = 0;
+      push_desc(desc);
+      apb_gap_max = gap;
+      wait_desc(1, status);
+      if (status != 0) fail("load after reset failed");
+      slot_image[0] = 0;
+    end else if (port == "apb") begin
+      // the reset falls in the access phase of the write
+      logic [31:0] unused;
+      bit error_flag;
+      apb_gap_max = 0;
+      fork
+        apb_access(1'b1, 12'(TV_REG_PREEMPH), 32'h0000_7777, 4'hF, unused, error_flag);
+        begin
+          @(posedge clk);
+          @(posedge clk);
+          rst_n <= 1'b0;
+        end
+      join
+      apb_gap_max = 3;
+      reset_block(2);
+      psel <= 1'b1;
+      paddr <= 12'(TV_REG_ID);
+      pwrite <= 1'b0;
+      @(posedge clk);
+      penable <= 1'b1;
+      do @(posedge clk); while (!pready);
+      if (prdata != TV_ID_VALUE || pslverr) fail("ID read in the first cycle after reset");
+      psel <= 1'b0;
+      penable <= 1'b0;
+      expect_reg(12'(TV_REG_PREEMPH), 32'hFFFF_FFFF, 0, "PREEMPH after reset");
+    end else begin
+      setup_model(0, 0, 0, 0, -1);
+      start_stream(64, 160);
+      wait_hops(1, 600_000);
+      if (port == "engine") while (!u_dut.sched_busy) @(posedge clk);
+      else repeat (3000) @(posedge clk);
+      while (!tvalid) @(posedge clk);
+      pcm_on = 1'b0;
+      reset_block(2);
+      // tvalid stays high into the first cycle after reset; RUN is 0 so nothing is taken
+      tvalid <= 1'b1;
+      @(posedge clk);
+      if (tready) fail("tready high with RUN = 0 after reset");
+      tvalid <= 1'b0;
+    end
+
+    // everything works again
+    configure_front_end();
+    if (port == "axi") begin
+      bind_model(0, 0, 0, 0);
+    end else begin
+      setup_model(0, 0, 0, 0, -1);
+    end
+    start_stream(64, 160);
+    wait_hops(2, 600_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    if (tvm_dpi_runs_checked() < 2) fail("no model run checked after reset");
+    begin
+      int popped;
+      check_events(popped);
+    end
+    apb_read(12'(TV_REG_ERR_STATUS), data);
+    if (data != 0) fail($sformatf("ERR_STATUS %h after reset test", data));
+  endtask
+
+  // Cycles and column use of the reference model
+  task automatic test_perf(input int hops, input int models);
+    for (int m = 0; m < models; m++) begin
+      string name;
+      name = "reference_0";
+      if (m == 0) void'($value$plusargs("model0=%s", name));
+      else if (!$value$plusargs("model1=%s", name)) name = "reference_1";
+      void'(load_image(m, name));
+    end
+    configure_front_end();
+    for (int m = 0; m < models; m++) setup_model(m, m, m, m, -1);
+    // one hop at a time so no frame lands on a running hop
+    for (int h = 0; h < hops; h++) begin
+      start_stream(40, 60);
+      wait_hops(1, 800_000);
+
+      // during the hop, PCM at the minimum spacing must never see TREADY low
+      repeat (400) @(posedge clk);
+      start_stream(1800, 1900);
+      pcm_expect_ready = 1'b1;
+      wait_idle(1_000_000);
+      pcm_expect_ready = 1'b0;
+      pcm_on = 1'b0;
+      check_perf_registers();
+      if (tvm_dpi_busy_report(1) > 0) fail("column busy below target");
+      if (models == 1 && $test$plusargs("ratio") &&
+          real'(last_hop_cycles) > 1.15 * real'(tvm_dpi_hop_terms()))
+        fail($sformatf("hop took %0d cycles for %0d terms, over 1.15 x", last_hop_cycles,
+                       tvm_dpi_hop_terms()));
+      if (models == 2 && last_hop_cycles > 450000)
+        fail($sformatf("two models took %0d cycles", last_hop_cycles));
+    end
+  endtask
+
+  initial begin
+    string dump_path;
+    int seed;
+    if ($value$plusargs("test=%s", test_name)) ;
+    if ($value$plusargs("images=%s", image_dir)) ;
+    if ($value$plusargs("watchdog=%d", watchdog_limit)) ;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("dump=%s", dump_path)) tvm_dpi_dump_open(dump_path);
+    if ($test$plusargs("slow_bus")) begin
+      u_mem.ar_ready_pct = 20;
+      u_mem.r_valid_pct = 25;
+      apb_gap_max = 8;
+    end
+    // features against the front-end model only where asked, so engine tests stand alone
+    tvm_dpi_fe_check($test$plusargs("fe_check") && tvm_dpi_fe_present());
+    if ($test$plusargs("fe_check") && !tvm_dpi_fe_present()) fail("front-end model not built");
+    $display("test %s, front-end model %s", test_name, tvm_dpi_fe_present() ? "built" : "absent");
+
+    // a real edge on rst_n, so the asynchronous resets act before the first clock
+    #1 rst_n = 1'b0;
+    tvm_dpi_reset();
+    tvm_dpi_fe_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "minimal": test_minimal();
+      "stream": test_stream();
+      "overrun": test_overrun();
+      "corner": test_corner();
+      "mixed": test_mixed();
+      "registers": test_registers();
+      "load_errors": test_load_errors();
+      "reset_apb": test_reset("apb");
+      "reset_axi": test_reset("axi");
+      "reset_pcm": test_reset("pcm");
+      "reset_engine": test_reset("engine");
+      "perf": test_perf(1, 1);
+      "two_models": test_perf(1, 2);
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    tvm_dpi_dump_close();
+    if (thresh_expected.size() != 0)
+      fail($sformatf("%0d threshold writes never reached tv_det", thresh_expected.size()));
+    tvm_dpi_cover_report();
+    $display("cover: %0d AXI bursts, %0d outstanding at most, %0d SLVERR beats, %0d overruns",
+             u_mem.bursts, u_mem.peak_outstanding, u_mem.slverr_beats, overruns_seen);
+    if (u_mem.errors) fail($sformatf("%0d AXI protocol errors", u_mem.errors));
+    if (model_errors_seen != tvm_dpi_aborted_runs())
+      fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));
+    $display("model errors %0d (feature %0d), testbench errors %0d", tvm_dpi_errors(),
+             tvm_dpi_feature_errors(), errors);
+    if (errors == 0 && tvm_dpi_errors() == 0) $display("PASS tb_top %s", test_name);
+    else $display("FAIL tb_top %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,43 @@
+# Top-level tests: engine model self-test, then the testbench on tv_top
+
+TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test-top-mixed \
+	test-top-slow-bus test-top-reset-apb test-top-reset-axi test-top-reset-pcm \
+	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
+	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx
+
+test-top-model:
+	@$(RUN_TEST) top_model bash dv/top/model_test.sh
+test-top-registers:
+	@$(RUN_TEST) top_registers bash dv/top/run.sh registers
+test-top-minimal:
+	@$(RUN_TEST) top_minimal bash dv/top/run.sh minimal +fe_check
+test-top-corner:
+	@$(RUN_TEST) top_corner bash dv/top/run.sh corner
+test-top-mixed:
+	@$(RUN_TEST) top_mixed bash dv/top/run.sh mixed
+test-top-slow-bus:
+	@$(RUN_TEST) top_slow_bus env TV_SEED=7 bash dv/top/run.sh minimal +slow_bus
+test-top-reset-apb:
+	@$(RUN_TEST) top_reset_apb bash dv/top/run.sh reset_apb
+test-top-reset-axi:
+	@$(RUN_TEST) top_reset_axi bash dv/top/run.sh reset_axi
+test-top-reset-pcm:
+	@$(RUN_TEST) top_reset_pcm bash dv/top/run.sh reset_pcm
+test-top-reset-engine:
+	@$(RUN_TEST) top_reset_engine bash dv/top/run.sh reset_engine
+test-top-load-errors:
+	@$(RUN_TEST) top_load_errors bash dv/top/run.sh load_errors
+test-top-overrun:
+	@$(RUN_TEST) top_overrun bash dv/top/run.sh overrun
+test-top-perf-ref50:
+	@$(RUN_TEST) top_perf_ref50 bash dv/top/run.sh perf +model0=reference_0 +ratio
+test-top-perf-ref30:
+	@$(RUN_TEST) top_perf_ref30 bash dv/top/run.sh perf +model0=reference_30
+test-top-perf-ref80:
+	@$(RUN_TEST) top_perf_ref80 bash dv/top/run.sh perf +model0=reference_80
+test-top-perf-l0:
+	@$(RUN_TEST) top_perf_l0 bash dv/top/perf_l0.sh
+test-top-two-models:
+	@$(RUN_TEST) top_two_models bash dv/top/run.sh two_models
+test-top-onnx:
+	@$(RUN_TEST) top_onnx bash dv/top/onnx_test.sh

@@ -1,0 +1,303 @@
+/* Self-test of the engine model against the packer's NumPy reference */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "tvm_eng.h"
+
+static int failures;
+
+#define CHECK(condition, ...)                                                                      \
+  do {                                                                                             \
+    if (!(condition)) {                                                                            \
+      failures++;                                                                                  \
+      printf("FAIL ");                                                                             \
+      printf(__VA_ARGS__);                                                                         \
+      printf("\n");                                                                                \
+    }                                                                                              \
+  } while (0)
+
+static uint8_t *read_file(const char *path, size_t *bytes)
+{
+  FILE *file = fopen(path, "rb");
+  if (!file)
+    return NULL;
+  fseek(file, 0, SEEK_END);
+  long size = ftell(file);
+  fseek(file, 0, SEEK_SET);
+  uint8_t *data = malloc((size_t)size + 1);
+  *bytes = fread(data, 1, (size_t)size, file);
+  fclose(file);
+  return data;
+}
+
+static void test_crc(void)
+{
+  const uint8_t check[] = "123456789";
+  CHECK(tvm_eng_crc32(check, 9) == 0xCBF43926u, "CRC-32 check value");
+  uint8_t data[4096];
+  srand(5);
+  for (size_t i = 0; i < sizeof data; i++)
+    data[i] = (uint8_t)rand();
+  for (size_t length = 0; length < sizeof data; length = length * 3 + 1)
+    CHECK(tvm_eng_crc32(data, length) == (uint32_t)crc32(0L, data, (uInt)length),
+          "CRC-32 against zlib, %zu bytes", length);
+}
+
+static void test_csd(void)
+{
+  /* expansion as listed, larger digit first */
+  static const int expected[16][4] = {
+      {0, 0, 0, 0}, {1, 1, 0, 0}, {1, 2, 0, 0}, {2, 4, -1, 0}, {1, 4, 0, 0}, {2, 4, 1, 0},
+      {2, 8, -2, 0}, {2, 8, -1, 0}, {1, -8, 0, 0}, {2, -8, 1, 0}, {2, -8, 2, 0}, {2, -4, -1, 0},
+      {1, -4, 0, 0}, {2, -4, 1, 0}, {1, -2, 0, 0}, {1, -1, 0, 0}};
+  for (int code = 0; code < 16; code++) {
+    int weight = code >= 8 ? code - 16 : code;
+    int neg[2], shift[2];
+    int count = tvm_eng_csd(weight, neg, shift);
+    CHECK(count == expected[code][0], "CSD term count of %d", weight);
+    int sum = 0;
+    for (int k = 0; k < count; k++) {
+      int digit = (neg[k] ? -1 : 1) << shift[k];
+      CHECK(digit == expected[code][1 + k], "CSD digit %d of %d", k, weight);
+      sum += digit;
+    }
+    CHECK(sum == weight, "CSD sum of %d", weight);
+  }
+}
+
+static void test_requant(void)
+{
+  struct {
+    int64_t acc;
+    int32_t bias;
+    uint32_t mult;
+    int shift, clamp, relu6_max, expected;
+  } cases[] = {
+      {5, 0, 1, 1, 0, 0, 3},           /* 2.5 rounds up */
+      {-5, 0, 1, 1, 0, 0, -2},         /* -2.5 rounds up to -2 */
+      {-3, 0, 1, 1, 0, 0, -1},         /* -1.5 -> -1 */
+      {3, 0, 1, 1, 0, 0, 2},           /* 1.5 -> 2 */
+      {-7, 0, 1, 2, 0, 0, -2},         /* -1.75 -> -2 */
+      {1000, 24, 1, 0, 0, 0, 127},     /* saturate high */
+      {-1000, 0, 1, 0, 0, 0, -128},    /* saturate low */
+      {-9, 0, 1, 0, 1, 0, 0},          /* ReLU */
+      {90, 0, 1, 0, 2, 64, 64},        /* ReLU6 at RELU6_MAX */
+      {400, 0, 0x80000000u, 33, 0, 0, 100},
+      {8388607, -8388608, 0xFFFFFFFFu, 63, 0, 0, 0},
+      {-8388608, 0, 0xFFFFFFFFu, 63, 0, 0, 0},
+      {100, -4, 3, 2, 0, 0, 72},
+  };
+  for (size_t k = 0; k < sizeof cases / sizeof cases[0]; k++) {
+    int got = tvm_eng_requant(cases[k].acc, cases[k].bias, cases[k].mult, cases[k].shift,
+                              cases[k].clamp, cases[k].relu6_max);
+    CHECK(got == cases[k].expected, "requant case %zu: %d, want %d", k, got, cases[k].expected);
+  }
+}
+
+static void test_softmax(void)
+{
+  int8_t pair[2] = {17, 17};
+  uint8_t posterior[16];
+  tvm_eng_softmax(pair, 2, posterior);
+  CHECK(posterior[0] == 128 && posterior[1] == 128, "softmax of two equal logits: %d %d",
+        posterior[0], posterior[1]);
+  int8_t single[1] = {-100};
+  tvm_eng_softmax(single, 1, posterior);
+  CHECK(posterior[0] == 255, "softmax of one class: %d", posterior[0]);
+  CHECK(tvm_eng_exp(0) == 32768 && tvm_eng_exp(88) == 1 && tvm_eng_exp(89) == 0, "EXP_TAB ends");
+
+  /* within one step of 256 e / S */
+  srand(9);
+  int worst = 0;
+  for (int trial = 0; trial < 20000; trial++) {
+    int n = 1 + rand() % 16;
+    int8_t logits[16];
+    for (int c = 0; c < n; c++)
+      logits[c] = (int8_t)(rand() % (trial & 1 ? 256 : 40) - (trial & 1 ? 128 : 20));
+    tvm_eng_softmax(logits, n, posterior);
+    int maximum = -128;
+    double sum = 0;
+    for (int c = 0; c < n; c++)
+      maximum = logits[c] > maximum ? logits[c] : maximum;
+    for (int c = 0; c < n; c++)
+      sum += tvm_eng_exp(maximum - logits[c]);
+    for (int c = 0; c < n; c++) {
+      double ideal = 256.0 * tvm_eng_exp(maximum - logits[c]) / sum;
+      if (ideal > 255)
+        ideal = 255;
+      int distance = abs((int)posterior[c] - (int)floor(ideal + 0.5));
+      worst = distance > worst ? distance : worst;
+    }
+  }
+  CHECK(worst <= 1, "softmax differs from 256 e / S by %d", worst);
+}
+
+static void test_refractory(void)
+{
+  tvm_eng_det det;
+  tvm_eng_det_reset(&det);
+  tvm_eng_det_thresh(&det, 0, 3, 180, 120, 20);
+  int first_event = -1, second_event = -1;
+  for (uint32_t hop = 100; hop <= 130; hop++) {
+    uint8_t smoothed[4] = {0, 0, 0, 150};
+    if (hop == 100 || hop >= 112)
+      smoothed[3] = 200;
+    if (hop == 106)
+      smoothed[3] = 100;
+    if (tvm_eng_det_hysteresis(&det, 0, 4, hop, smoothed)) {
+      if (first_event < 0)
+        first_event = (int)hop;
+      else if (second_event < 0)
+        second_event = (int)hop;
+    }
+  }
+  CHECK(first_event == 100 && second_event == 121, "refractory: events at %d and %d, want 100, 121",
+        first_event, second_event);
+
+  tvm_eng_event event;
+  CHECK(tvm_eng_det_pop(&det, &event) && event.hop == 100 && event.cls == 3 && event.score == 200,
+        "first event contents");
+  CHECK(tvm_eng_det_pop(&det, &event) && event.hop == 121, "second event contents");
+  CHECK(!tvm_eng_det_pop(&det, &event), "FIFO empty");
+
+  /* 17 events into a 16-deep FIFO */
+  tvm_eng_det_reset(&det);
+  for (int c = 0; c < 16; c++)
+    tvm_eng_det_thresh(&det, 1, c, 10, 5, 0);
+  uint8_t high[16], low[16];
+  memset(high, 200, sizeof high);
+  memset(low, 0, sizeof low);
+  tvm_eng_det_hysteresis(&det, 1, 16, 1, high);
+  tvm_eng_det_hysteresis(&det, 1, 16, 2, low);
+  tvm_eng_det_hysteresis(&det, 1, 1, 3, high);
+  CHECK(det.fifo_count == 16 && det.overflows == 1, "event FIFO overflow");
+
+  /* smoothing over the hops available */
+  tvm_eng_det_reset(&det);
+  det.det_cfg = 3u << 4;
+  uint8_t smoothed[1];
+  const uint8_t posteriors[6] = {10, 20, 31, 40, 255, 0};
+  const uint8_t expected[6] = {10, 15, 20, 25, 86, 81};
+  for (int k = 0; k < 6; k++) {
+    tvm_eng_det_smooth(&det, 1, 1, &posteriors[k], smoothed);
+    CHECK(smoothed[0] == expected[k], "smoothing step %d: %d, want %d", k, smoothed[0], expected[k]);
+  }
+}
+
+/* Compare every layer's writes with the packer's NumPy reference */
+static void test_image(const char *image_path, const char *features_path, const char *expect_path)
+{
+  size_t image_bytes, feature_bytes, expect_bytes;
+  uint8_t *image = read_file(image_path, &image_bytes);
+  uint8_t *features = read_file(features_path, &feature_bytes);
+  uint8_t *expect = read_file(expect_path, &expect_bytes);
+  if (!image || !features || !expect || feature_bytes != 40 * 64) {
+    CHECK(0, "missing input for %s", image_path);
+    return;
+  }
+
+  CHECK(tvm_eng_check_crc(image, image_bytes) == 0, "%s: CRC", image_path);
+  tvm_eng_model *model = malloc(sizeof *model);
+  int status = tvm_eng_parse(model, image, image_bytes);
+  CHECK(status == 0, "%s: parse: %s", image_path, model->error);
+  if (status) {
+    free(model);
+    return;
+  }
+
+  int8_t map[40][64];
+  memcpy(map, features, sizeof map);
+  tvm_eng_result *result = tvm_eng_result_new();
+  tvm_eng_run(model, map, result);
+
+  const uint8_t *p = expect;
+  uint32_t layers;
+  memcpy(&layers, p, 4);
+  p += 4;
+  CHECK((int)layers == model->n_layers, "%s: layer count", image_path);
+  for (uint32_t l = 0; l < layers && l < (uint32_t)model->n_layers; l++) {
+    uint32_t count;
+    memcpy(&count, p, 4);
+    p += 4;
+    const tvm_eng_layer_out *out = &result->layer[l];
+    CHECK((int)count == out->words, "%s layer %u: %d writes, want %u", image_path, l, out->words,
+          count);
+    int mismatches = 0;
+    for (uint32_t k = 0; k < count; k++, p += 68) {
+      uint32_t word;
+      memcpy(&word, p, 4);
+      if ((int)k >= out->words || out->word[k] != word || memcmp(out->data[k], p + 4, 64))
+        mismatches++;
+    }
+    CHECK(mismatches == 0, "%s layer %u: %d words differ", image_path, l, mismatches);
+    CHECK(out->buf == (int)((l + 1) & 1), "%s layer %u: buffer", image_path, l);
+  }
+  CHECK(memcmp(result->logits, p, (size_t)model->n_classes) == 0, "%s: logits", image_path);
+
+  /* term stream against the dense weights */
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    const tvm_eng_layer_out *out = &result->layer[l];
+    if (!out->pass || layer->kind == TVM_ENG_KIND_FC)
+      continue;
+    int64_t *rebuilt = calloc((size_t)layer->out_ch * layer->filter_size, sizeof(int64_t));
+    int filters_seen = 0;
+    for (int k = 0; k < out->pass_terms; k++) {
+      const tvm_eng_term *term = &out->pass[k];
+      if (term->first || term->eop)
+        filters_seen += term->empty + !term->eop;
+      if (term->eop)
+        break;
+      int position = layer->kind == TVM_ENG_KIND_DWCONV
+                         ? term->tap
+                         : term->ic * layer->kh * layer->kw + term->tap;
+      rebuilt[(size_t)term->oc * layer->filter_size + position] +=
+          (term->neg ? -1 : 1) * (1 << term->shift);
+    }
+    int same = filters_seen == layer->out_ch;
+    for (int k = 0; k < layer->out_ch * layer->filter_size; k++)
+      same &= rebuilt[k] == layer->weights[k];
+    CHECK(same, "%s layer %d: term stream differs from the dense weights", image_path, l);
+    free(rebuilt);
+  }
+
+  /* image checks */
+  uint8_t *broken = malloc(image_bytes);
+  memcpy(broken, image, image_bytes);
+  broken[image_bytes / 2] ^= 0x10;
+  CHECK(tvm_eng_check_crc(broken, image_bytes) == TVM_ENG_ERR_LOAD_CRC, "%s: CRC flip", image_path);
+  memcpy(broken, image, image_bytes);
+  broken[0] ^= 1;
+  CHECK(tvm_eng_parse(model, broken, image_bytes) == TVM_ENG_ERR_MODEL_BAD, "%s: magic", image_path);
+  memcpy(broken, image, image_bytes);
+  broken[32 * model->n_layers] = (broken[32 * model->n_layers] & 0xF0) | 6;
+  tvm_eng_model *second = malloc(sizeof *second);
+  CHECK(tvm_eng_parse(second, broken, image_bytes) == TVM_ENG_ERR_MODEL_BAD, "%s: KIND 6",
+        image_path);
+  tvm_eng_free(second);
+  free(second);
+  free(broken);
+
+  tvm_eng_result_free(result);
+  tvm_eng_free(model);
+  free(model);
+  free(image);
+  free(features);
+  free(expect);
+}
+
+int main(int argc, char **argv)
+{
+  test_crc();
+  test_csd();
+  test_requant();
+  test_softmax();
+  test_refractory();
+  for (int k = 1; k + 2 < argc; k += 3)
+    test_image(argv[k], argv[k + 1], argv[k + 2]);
+  printf("tvm_eng self-test: %d failures\n", failures);
+  return failures ? 1 : 0;
+}
