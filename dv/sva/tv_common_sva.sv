@@ -16,6 +16,14 @@ module tv_fifo_sva #(
     input logic [  ADDR_W:0] level
 );
 
+  // A reset can start and end between two edges of a gated clock, where no
+  // disable iff is evaluated, so every attempt that spans it is dropped here
+  logic reset_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else reset_seen <= 1'b0;
+  end
+
   // Occupancy
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH);
@@ -28,13 +36,13 @@ module tv_fifo_sva #(
 
   // Level follows the handshakes
   a_level_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       1'b1 |=> level == $past(level) + ($past(push_valid && push_ready) ? 1 : 0)
                                       - ($past(pop_valid && pop_ready) ? 1 : 0));
 
   // Head stays put until popped
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       (pop_valid && !pop_ready) |=> pop_valid && (pop_data == $past(pop_data)));
 
   c_full : cover property (@(posedge clk) disable iff (!rst_n) level == DEPTH);
