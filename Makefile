@@ -40,6 +40,7 @@ elab:
 # Unit and top-level tests; each test.mk adds its test-* targets to TESTS
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
+include $(sort $(wildcard dv/fe/test.mk))
 include $(sort $(wildcard dv/top/test.mk))
 
 test-clean:

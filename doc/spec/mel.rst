@@ -273,7 +273,7 @@ With s = ``SCALE`` and r = ``SHIFT``:
 
 The product is exact and ``>>`` is arithmetic, so q rounds half up, and
 ``sat8`` clamps to [-128, 127]. ``SCALE`` = 1 with ``SHIFT`` = 15 gives 1/8 log2
-unit (0.75 dB) per step. ``SCALE`` = 24,660 with ``SHIFT`` = 30 gives 0.5 dB per
+unit (about 0.38 dB) per step. ``SCALE`` = 24,660 with ``SHIFT`` = 30 gives 0.5 dB per
 step.
 
 As an example, take one band with e = 0, k = 4, ``NORM_EN`` = 1, ``SCALE`` = 1
@@ -354,4 +354,5 @@ Reset
 ``rst_n`` clears the hop counter, the frame handshake, the accumulators, the
 walk and the mean state. The table RAM and the ring RAMs keep their contents,
 but no ring byte of a frame that was not written since reset is ever shown.
-The table is not cleared, so firmware rewrites it after reset.
+The table keeps its entries, but ``TAB_LEN`` in ``MEL_CTRL`` resets to 0, so
+firmware writes ``MEL_CTRL`` again before it sets ``RUN``.

@@ -61,7 +61,9 @@ not full, ``CTRL.RUN`` is 1 and ``rst_n`` is high, so it is low in reset and
 while ``RUN`` is 0. Clearing ``RUN`` only stops new beats. Samples already in
 the FIFO still go through pre-emphasis into the ring, and a frame that becomes
 complete is still sent. Setting ``RUN`` again continues the stream where it
-stopped. A beat can be accepted in the first cycle after reset.
+stopped. A beat can be accepted in the first cycle after reset if ``RUN``
+is already 1 there. At the top level ``CTRL.RUN`` resets to 0, so the first
+beat after a reset waits until firmware sets it.
 
 Samples are numbered n = 0, 1, 2, ... per channel in the order they were
 accepted since reset. Beat n carries x0[n] = ``tdata[15:0]`` and x1[n] =
