@@ -329,7 +329,7 @@ the split. For example, a full-scale Hann-windowed tone on bin 32, w[n] =
 round(131071 * hann[n] * cos(2 pi 32 n / 512)), gives about 2^-7 * 131071 *
 128 = 131,071 at k = 32 on channel 0. tv_mel removes the block exponents.
 
-The error against float64 ``numpy.fft``, |out - 2^-7 DFT| per bin and channel,
+The error against float64 ``numpy.fft``, the magnitude of out - 2^-7 DFT per bin and channel,
 must stay within two limits: at most 10 output LSB on every bin, and at most
 1.5 LSB rms over the 257 bins of a frame. In the unit test the largest error
 is 5.0 LSB and the largest frame rms 1.10 LSB. The largest errors come from

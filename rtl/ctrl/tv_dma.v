@@ -5,44 +5,79 @@
 // The last beat is the trailer, and the slot turns valid only when every beat
 // came back OKAY and the trailer matches the CRC.
 module tv_dma (
-    input  wire         clk,
-    input  wire         rst_n,
-    // AXI4 read manager
-    output wire         arvalid,
-    input  wire         arready,
-    output wire [  3:0] arid,
-    output wire [ 31:0] araddr,
-    output wire [  7:0] arlen,
-    output wire [  2:0] arsize,
-    output wire [  1:0] arburst,
-    output wire         arlock,
-    output wire [  3:0] arcache,
-    output wire [  2:0] arprot,
-    input  wire         rvalid,
-    output reg          rready,
-    input  wire [  3:0] rid,
-    input  wire [ 63:0] rdata,
-    input  wire [  1:0] rresp,
-    input  wire         rlast,
-    // Load request
-    input  wire         reg_load_valid,
-    input  wire [  1:0] reg_load_slot,
-    input  wire [ 31:0] reg_load_src,
-    input  wire [ 15:0] reg_load_bytes,
-    output reg          dma_load_done,
-    output reg  [  3:0] dma_load_status,
-    output reg  [  2:0] dma_slot_valid,
-    // Engine reads
-    input  wire [  1:0] sched_slot_sel,
-    input  wire [  2:0] rd_req,
-    input  wire [ 29:0] rd_addr,
-    output wire [  2:0] dma_rd_gnt,
-    output wire [  2:0] dma_rd_rvalid,
-    output wire [255:0] dma_rd_rdata
+    clk,
+    rst_n,
+    arvalid,
+    arready,
+    arid,
+    araddr,
+    arlen,
+    arsize,
+    arburst,
+    arlock,
+    arcache,
+    arprot,
+    rvalid,
+    rready,
+    rid,
+    rdata,
+    rresp,
+    rlast,
+    reg_load_valid,
+    reg_load_slot,
+    reg_load_src,
+    reg_load_bytes,
+    dma_load_done,
+    dma_load_status,
+    dma_slot_valid,
+    sched_slot_sel,
+    rd_req,
+    rd_addr,
+    dma_rd_gnt,
+    dma_rd_rvalid,
+    dma_rd_rdata
 );
 
   `include "tv_defs.vh"
   `include "tv_dma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 read manager
+  output wire arvalid;
+  input wire arready;
+  output wire [3:0] arid;
+  output wire [31:0] araddr;
+  output wire [7:0] arlen;
+  output wire [2:0] arsize;
+  output wire [1:0] arburst;
+  output wire arlock;
+  output wire [3:0] arcache;
+  output wire [2:0] arprot;
+  input wire rvalid;
+  output reg rready;
+  input wire [3:0] rid;
+  input wire [63:0] rdata;
+  input wire [1:0] rresp;
+  input wire rlast;
+
+  // Load request
+  input wire reg_load_valid;
+  input wire [TV_SLOT_W-1:0] reg_load_slot;
+  input wire [TV_AXI_ADDR_W-1:0] reg_load_src;
+  input wire [TV_BYTES_W-1:0] reg_load_bytes;
+  output reg dma_load_done;
+  output reg [TV_ERR_W-1:0] dma_load_status;
+  output reg [TV_SLOTS-1:0] dma_slot_valid;
+
+  // Engine reads
+  input wire [TV_SLOT_W-1:0] sched_slot_sel;
+  input wire [2:0] rd_req;
+  input wire [29:0] rd_addr;
+  output wire [TV_SLOT_READERS-1:0] dma_rd_gnt;
+  output wire [TV_SLOT_READERS-1:0] dma_rd_rvalid;
+  output wire [TV_SLOT_WORD_W-1:0] dma_rd_rdata;
 
   // Fixed address channel fields
   assign arid = TV_AXI_ID;

@@ -3,12 +3,16 @@
 // The subsets are worked out at elaboration by running the serial CRC on
 // every unit vector, so synthesis sees 32 flat XOR trees and no chain.
 module tv_dma_crc64 (
-    input  wire [31:0] crc_in,
-    input  wire [63:0] data,
-    output wire [31:0] crc_out
+    crc_in,
+    data,
+    crc_out
 );
 
   `include "tv_dma_defs.vh"
+
+  input wire [31:0] crc_in;
+  input wire [63:0] data;
+  output wire [31:0] crc_out;
 
   localparam integer INPUTS = 96;
 

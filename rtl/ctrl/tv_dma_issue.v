@@ -5,22 +5,35 @@
 // are in flight. Once stop is raised no new address is presented, but one
 // already on the bus stays there until it is accepted.
 module tv_dma_issue (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [31:0] start_addr,
-    input  wire [12:0] start_beats,
-    input  wire        stop,
-    input  wire        burst_done,
-    output wire        idle,
-    output reg         arvalid,
-    input  wire        arready,
-    output reg  [31:0] araddr,
-    output reg  [ 7:0] arlen
+    clk,
+    rst_n,
+    start,
+    start_addr,
+    start_beats,
+    stop,
+    burst_done,
+    idle,
+    arvalid,
+    arready,
+    araddr,
+    arlen
 );
 
   `include "tv_defs.vh"
   `include "tv_dma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [31:0] start_addr;
+  input wire [12:0] start_beats;
+  input wire stop;
+  input wire burst_done;
+  output wire idle;
+  output reg arvalid;
+  input wire arready;
+  output reg [31:0] araddr;
+  output reg [7:0] arlen;
 
   reg [TV_AXI_ADDR_W-1:0] next_addr;
   reg [TV_BEATS_W-1:0] beats_left;

@@ -6,23 +6,38 @@
 // A slot takes its load writes on its own port, and a read of the slot
 // being written in that cycle is held off.
 module tv_dma_slots (
-    input  wire         clk,
-    input  wire         rst_n,
-    // Load writes
-    input  wire         wr_en,
-    input  wire [  1:0] wr_slot,
-    input  wire [  9:0] wr_addr,
-    input  wire [255:0] wr_data,
-    // Engine reads
-    input  wire [  1:0] sched_slot_sel,
-    input  wire [  2:0] rd_req,
-    input  wire [ 29:0] rd_addr,
-    output wire [  2:0] dma_rd_gnt,
-    output reg  [  2:0] dma_rd_rvalid,
-    output reg  [255:0] dma_rd_rdata
+    clk,
+    rst_n,
+    wr_en,
+    wr_slot,
+    wr_addr,
+    wr_data,
+    sched_slot_sel,
+    rd_req,
+    rd_addr,
+    dma_rd_gnt,
+    dma_rd_rvalid,
+    dma_rd_rdata
 );
 
   `include "tv_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Load writes
+  input wire wr_en;
+  input wire [1:0] wr_slot;
+  input wire [9:0] wr_addr;
+  input wire [255:0] wr_data;
+
+  // Engine reads
+  input wire [TV_SLOT_W-1:0] sched_slot_sel;
+  input wire [2:0] rd_req;
+  input wire [29:0] rd_addr;
+  output wire [TV_SLOT_READERS-1:0] dma_rd_gnt;
+  output reg [TV_SLOT_READERS-1:0] dma_rd_rvalid;
+  output reg [TV_SLOT_WORD_W-1:0] dma_rd_rdata;
 
   // Arbiter
   wire blocked = wr_en && (wr_slot == sched_slot_sel);

@@ -4,80 +4,151 @@
 // clear in the same cycle. Descriptors go to tv_reg_dispatch, which runs
 // them in order against tv_dma, tv_sched and tv_det.
 module tv_reg (
-    input  wire        clk,
-    input  wire        rst_n,
-    // APB4 completer
-    input  wire [11:0] paddr,
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire        pready,
-    output reg  [31:0] prdata,
-    output wire        pslverr,
-    output reg         irq,
-    // Configuration
-    output wire        reg_run,
-    output wire        reg_preemph_en,
-    output wire [15:0] reg_preemph_coef,
-    output wire [31:0] reg_mel_floor,
-    output wire [31:0] reg_mel_ctrl,
-    output wire [31:0] reg_mel_scale,
-    output reg         reg_mtab_wr,
-    output reg         reg_mtab_rd,
-    output wire [ 8:0] reg_mtab_addr,
-    output reg  [31:0] reg_mtab_wdata,
-    input  wire [31:0] mel_mtab_rdata,
-    input  wire        mel_mtab_rvalid,
-    output wire [31:0] reg_det_cfg,
-    input  wire [31:0] mel_hop,
-    // Loads
-    output wire        reg_load_valid,
-    output wire [ 1:0] reg_load_slot,
-    output wire [31:0] reg_load_src,
-    output wire [15:0] reg_load_bytes,
-    input  wire        dma_load_done,
-    input  wire [ 3:0] dma_load_status,
-    input  wire [ 2:0] dma_slot_valid,
-    // Binds and scheduler status
-    output wire        reg_bind_valid,
-    output wire        reg_bind_model,
-    output wire [ 1:0] reg_bind_slot,
-    output wire        reg_bind_chan,
-    output wire [31:0] reg_bind_at_hop,
-    input  wire [ 1:0] sched_bound,
-    input  wire [ 1:0] sched_pending,
-    input  wire [ 3:0] sched_model_slot,
-    input  wire [ 2:0] sched_slot_busy,
-    input  wire        sched_busy,
-    input  wire        sched_hop_done,
-    input  wire [31:0] sched_hop_cycles,
-    input  wire        sched_err_overrun,
-    input  wire        sched_err_model,
-    input  wire        sched_err_bind,
-    input  wire        col_retire,
-    // Thresholds and events
-    output wire        reg_thresh_valid,
-    output wire        reg_thresh_model,
-    output wire [ 3:0] reg_thresh_class,
-    output wire [ 7:0] reg_thresh_on,
-    output wire [ 7:0] reg_thresh_off,
-    output wire [ 7:0] reg_thresh_refr,
-    input  wire        det_busy,
-    output reg         reg_evt_pop,
-    input  wire        det_evt_push,
-    input  wire        det_err_ovf,
-    input  wire [ 4:0] det_evt_count,
-    input  wire [31:0] det_evt_hop,
-    input  wire        det_evt_model,
-    input  wire [ 3:0] det_evt_class,
-    input  wire [ 7:0] det_evt_score
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    pready,
+    prdata,
+    pslverr,
+    irq,
+    reg_run,
+    reg_preemph_en,
+    reg_preemph_coef,
+    reg_mel_floor,
+    reg_mel_ctrl,
+    reg_mel_scale,
+    reg_mtab_wr,
+    reg_mtab_rd,
+    reg_mtab_addr,
+    reg_mtab_wdata,
+    mel_mtab_rdata,
+    mel_mtab_rvalid,
+    reg_det_cfg,
+    mel_hop,
+    reg_load_valid,
+    reg_load_slot,
+    reg_load_src,
+    reg_load_bytes,
+    dma_load_done,
+    dma_load_status,
+    dma_slot_valid,
+    reg_bind_valid,
+    reg_bind_model,
+    reg_bind_slot,
+    reg_bind_chan,
+    reg_bind_at_hop,
+    sched_bound,
+    sched_pending,
+    sched_model_slot,
+    sched_slot_busy,
+    sched_busy,
+    sched_hop_done,
+    sched_hop_cycles,
+    sched_err_overrun,
+    sched_err_model,
+    sched_err_bind,
+    col_retire,
+    reg_thresh_valid,
+    reg_thresh_model,
+    reg_thresh_class,
+    reg_thresh_on,
+    reg_thresh_off,
+    reg_thresh_refr,
+    det_busy,
+    reg_evt_pop,
+    det_evt_push,
+    det_err_ovf,
+    det_evt_count,
+    det_evt_hop,
+    det_evt_model,
+    det_evt_class,
+    det_evt_score
 );
 
   `include "tv_defs.vh"
   `include "tv_reg_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 completer
+  input wire [11:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire pready;
+  output reg [31:0] prdata;
+  output wire pslverr;
+  output reg irq;
+
+  // Configuration
+  output wire reg_run;
+  output wire reg_preemph_en;
+  output wire [15:0] reg_preemph_coef;
+  output wire [31:0] reg_mel_floor;
+  output wire [31:0] reg_mel_ctrl;
+  output wire [31:0] reg_mel_scale;
+  output reg reg_mtab_wr;
+  output reg reg_mtab_rd;
+  output wire [TV_MEL_TAB_ADDR_W-1:0] reg_mtab_addr;
+  output reg [31:0] reg_mtab_wdata;
+  input wire [31:0] mel_mtab_rdata;
+  input wire mel_mtab_rvalid;
+  output wire [31:0] reg_det_cfg;
+  input wire [TV_HOP_W-1:0] mel_hop;
+
+  // Loads
+  output wire reg_load_valid;
+  output wire [TV_SLOT_W-1:0] reg_load_slot;
+  output wire [TV_AXI_ADDR_W-1:0] reg_load_src;
+  output wire [TV_BYTES_W-1:0] reg_load_bytes;
+  input wire dma_load_done;
+  input wire [TV_ERR_W-1:0] dma_load_status;
+  input wire [TV_SLOTS-1:0] dma_slot_valid;
+
+  // Binds and scheduler status
+  output wire reg_bind_valid;
+  output wire reg_bind_model;
+  output wire [TV_SLOT_W-1:0] reg_bind_slot;
+  output wire reg_bind_chan;
+  output wire [TV_HOP_W-1:0] reg_bind_at_hop;
+  input wire [TV_MODELS-1:0] sched_bound;
+  input wire [TV_MODELS-1:0] sched_pending;
+  input wire [2*TV_SLOT_W-1:0] sched_model_slot;
+  input wire [TV_SLOTS-1:0] sched_slot_busy;
+  input wire sched_busy;
+  input wire sched_hop_done;
+  input wire [31:0] sched_hop_cycles;
+  input wire sched_err_overrun;
+  input wire sched_err_model;
+  input wire sched_err_bind;
+  input wire col_retire;
+
+  // Thresholds and events
+  output wire reg_thresh_valid;
+  output wire reg_thresh_model;
+  output wire [TV_CLASS_W-1:0] reg_thresh_class;
+  output wire [TV_SCORE_W-1:0] reg_thresh_on;
+  output wire [TV_SCORE_W-1:0] reg_thresh_off;
+  output wire [TV_REFR_W-1:0] reg_thresh_refr;
+  input wire det_busy;
+  output reg reg_evt_pop;
+  input wire det_evt_push;
+  input wire det_err_ovf;
+  input wire [TV_EVENT_COUNT_W-1:0] det_evt_count;
+  input wire [TV_HOP_W-1:0] det_evt_hop;
+  input wire det_evt_model;
+  input wire [TV_CLASS_W-1:0] det_evt_class;
+  input wire [TV_SCORE_W-1:0] det_evt_score;
 
   // Registers
   reg  [                  1:0] ctrl;

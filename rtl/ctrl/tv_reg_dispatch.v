@@ -5,46 +5,83 @@
 // from the head, and every request to tv_dma, tv_sched or tv_det is issued
 // from its own state, so the request strobes are flop decodes.
 module tv_reg_dispatch (
-    input  wire         clk,
-    input  wire         rst_n,
-    // Queue input
-    input  wire         push_valid,
-    output wire         push_ready,
-    input  wire [127:0] push_data,
-    output wire [  3:0] queue_level,
-    output wire         busy,
-    // Load
-    output wire         reg_load_valid,
-    output reg  [  1:0] reg_load_slot,
-    output reg  [ 31:0] reg_load_src,
-    output reg  [ 15:0] reg_load_bytes,
-    input  wire         dma_load_done,
-    input  wire [  3:0] dma_load_status,
-    input  wire [  2:0] dma_slot_valid,
-    input  wire [  2:0] sched_slot_busy,
-    // Bind
-    output wire         reg_bind_valid,
-    output reg          reg_bind_model,
-    output reg  [  1:0] reg_bind_slot,
-    output reg          reg_bind_chan,
-    output reg  [ 31:0] reg_bind_at_hop,
-    input  wire [  1:0] sched_pending,
-    // Threshold
-    output wire         reg_thresh_valid,
-    output reg          reg_thresh_model,
-    output reg  [  3:0] reg_thresh_class,
-    output reg  [  7:0] reg_thresh_on,
-    output reg  [  7:0] reg_thresh_off,
-    output reg  [  7:0] reg_thresh_refr,
-    input  wire         det_busy,
-    // Completion
-    output reg          done_valid,
-    output reg  [  3:0] done_status,
-    output reg          done_irq
+    clk,
+    rst_n,
+    push_valid,
+    push_ready,
+    push_data,
+    queue_level,
+    busy,
+    reg_load_valid,
+    reg_load_slot,
+    reg_load_src,
+    reg_load_bytes,
+    dma_load_done,
+    dma_load_status,
+    dma_slot_valid,
+    sched_slot_busy,
+    reg_bind_valid,
+    reg_bind_model,
+    reg_bind_slot,
+    reg_bind_chan,
+    reg_bind_at_hop,
+    sched_pending,
+    reg_thresh_valid,
+    reg_thresh_model,
+    reg_thresh_class,
+    reg_thresh_on,
+    reg_thresh_off,
+    reg_thresh_refr,
+    det_busy,
+    done_valid,
+    done_status,
+    done_irq
 );
 
   `include "tv_defs.vh"
   `include "tv_reg_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Queue input
+  input wire push_valid;
+  output wire push_ready;
+  input wire [127:0] push_data;
+  output wire [3:0] queue_level;
+  output wire busy;
+
+  // Load
+  output wire reg_load_valid;
+  output reg [TV_SLOT_W-1:0] reg_load_slot;
+  output reg [TV_AXI_ADDR_W-1:0] reg_load_src;
+  output reg [TV_BYTES_W-1:0] reg_load_bytes;
+  input wire dma_load_done;
+  input wire [TV_ERR_W-1:0] dma_load_status;
+  input wire [TV_SLOTS-1:0] dma_slot_valid;
+  input wire [TV_SLOTS-1:0] sched_slot_busy;
+
+  // Bind
+  output wire reg_bind_valid;
+  output reg reg_bind_model;
+  output reg [TV_SLOT_W-1:0] reg_bind_slot;
+  output reg reg_bind_chan;
+  output reg [TV_HOP_W-1:0] reg_bind_at_hop;
+  input wire [TV_MODELS-1:0] sched_pending;
+
+  // Threshold
+  output wire reg_thresh_valid;
+  output reg reg_thresh_model;
+  output reg [TV_CLASS_W-1:0] reg_thresh_class;
+  output reg [TV_SCORE_W-1:0] reg_thresh_on;
+  output reg [TV_SCORE_W-1:0] reg_thresh_off;
+  output reg [TV_REFR_W-1:0] reg_thresh_refr;
+  input wire det_busy;
+
+  // Completion
+  output reg done_valid;
+  output reg [3:0] done_status;
+  output reg done_irq;
 
   reg  [          2:0] state;
   reg  [          3:0] op;

@@ -5,35 +5,61 @@
 // requested offset (or broadcasts one byte) and applies the lane mask.
 // The whole read pipeline freezes while col_stall is high.
 module tv_act (
-    input  wire         clk,
-    input  wire         rst_n,
-    // Reads from tv_loop
-    input  wire         loop_rd_valid,
-    output wire         act_rd_ready,
-    input  wire         loop_rd_buf,
-    input  wire [  9:0] loop_rd_word,
-    input  wire [  5:0] loop_rd_offset,
-    input  wire [ 63:0] loop_rd_mask,
-    input  wire         loop_rd_bcast,
-    input  wire [289:0] loop_rd_tag,
-    // Column
-    input  wire         col_stall,
-    output reg          act_out_valid,
-    output reg  [511:0] act_out_data,
-    output reg  [289:0] act_out_tag,
-    // Writes from tv_post
-    input  wire         post_wr_valid,
-    input  wire         post_wr_buf,
-    input  wire [  9:0] post_wr_word,
-    input  wire [511:0] post_wr_data,
-    // Feature copy into buffer 0
-    input  wire         sched_copy_wr_valid,
-    input  wire [  9:0] sched_copy_wr_word,
-    input  wire [511:0] sched_copy_wr_data
+    clk,
+    rst_n,
+    loop_rd_valid,
+    act_rd_ready,
+    loop_rd_buf,
+    loop_rd_word,
+    loop_rd_offset,
+    loop_rd_mask,
+    loop_rd_bcast,
+    loop_rd_tag,
+    col_stall,
+    act_out_valid,
+    act_out_data,
+    act_out_tag,
+    post_wr_valid,
+    post_wr_buf,
+    post_wr_word,
+    post_wr_data,
+    sched_copy_wr_valid,
+    sched_copy_wr_word,
+    sched_copy_wr_data
 );
 
   `include "tv_defs.vh"
   `include "tv_act_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Reads from tv_loop
+  input wire loop_rd_valid;
+  output wire act_rd_ready;
+  input wire loop_rd_buf;
+  input wire [TV_ACT_ADDR_W-1:0] loop_rd_word;
+  input wire [TV_OFFSET_W-1:0] loop_rd_offset;
+  input wire [TV_LANES-1:0] loop_rd_mask;
+  input wire loop_rd_bcast;
+  input wire [TV_TAG_W-1:0] loop_rd_tag;
+
+  // Column
+  input wire col_stall;
+  output reg act_out_valid;
+  output reg [TV_WORD_W-1:0] act_out_data;
+  output reg [TV_TAG_W-1:0] act_out_tag;
+
+  // Writes from tv_post
+  input wire post_wr_valid;
+  input wire post_wr_buf;
+  input wire [TV_ACT_ADDR_W-1:0] post_wr_word;
+  input wire [TV_WORD_W-1:0] post_wr_data;
+
+  // Feature copy into buffer 0
+  input wire sched_copy_wr_valid;
+  input wire [TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
+  input wire [TV_WORD_W-1:0] sched_copy_wr_data;
 
   localparam integer COARSE_W = TV_ACT_COARSE_BYTES * 8;
 

@@ -5,26 +5,43 @@
 // in the other. Finished banks and end-of-pass tokens leave in arrival order
 // through a four-entry queue.
 module tv_col (
-    input  wire          clk,
-    input  wire          rst_n,
-    // Terms with activations from tv_act
-    input  wire          act_out_valid,
-    input  wire [ 511:0] act_out_data,
-    input  wire [ 289:0] act_out_tag,
-    output wire          col_stall,
-    output wire          col_retire,
-    // Finished banks to tv_post
-    output wire          col_out_valid,
-    input  wire          post_in_ready,
-    output wire          col_out_eop,
-    output wire [   7:0] col_out_oc,
-    output wire [   9:0] col_out_tile,
-    output wire [   8:0] col_out_empty,
-    output wire [1535:0] col_out_acc
+    clk,
+    rst_n,
+    act_out_valid,
+    act_out_data,
+    act_out_tag,
+    col_stall,
+    col_retire,
+    col_out_valid,
+    post_in_ready,
+    col_out_eop,
+    col_out_oc,
+    col_out_tile,
+    col_out_empty,
+    col_out_acc
 );
 
   `include "tv_defs.vh"
   `include "tv_col_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Terms with activations from tv_act
+  input wire act_out_valid;
+  input wire [TV_WORD_W-1:0] act_out_data;
+  input wire [TV_TAG_W-1:0] act_out_tag;
+  output wire col_stall;
+  output wire col_retire;
+
+  // Finished banks to tv_post
+  output wire col_out_valid;
+  input wire post_in_ready;
+  output wire col_out_eop;
+  output wire [TV_CH_IDX_W-1:0] col_out_oc;
+  output wire [TV_TILE_W-1:0] col_out_tile;
+  output wire [TV_EMPTY_W-1:0] col_out_empty;
+  output wire [TV_LANES*TV_ACC_W-1:0] col_out_acc;
 
   localparam integer TOKEN_W = 2 + TV_CH_IDX_W + TV_TILE_W + TV_EMPTY_W;
 

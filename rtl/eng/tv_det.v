@@ -3,41 +3,71 @@
 // N hops and step the per-class hysteresis and refractory state in class
 // order. A class that turns on pushes an event into the 16-entry FIFO.
 module tv_det (
-    input  wire        clk,
-    input  wire        rst_n,
-    // DET_CFG bits 31:8 are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] reg_det_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        sched_det_start,
-    input  wire        sched_det_model,
-    input  wire [ 4:0] sched_det_nclass,
-    input  wire [31:0] sched_det_hop,
-    input  wire [ 1:0] sched_det_clear,
-    input  wire        post_logit_valid,
-    input  wire [ 3:0] post_logit_class,
-    input  wire [ 7:0] post_logit_value,
-    input  wire        post_logit_last,
-    output wire        det_busy,
-    output reg         det_done,
-    input  wire        reg_thresh_valid,
-    input  wire        reg_thresh_model,
-    input  wire [ 3:0] reg_thresh_class,
-    input  wire [ 7:0] reg_thresh_on,
-    input  wire [ 7:0] reg_thresh_off,
-    input  wire [ 7:0] reg_thresh_refr,
-    input  wire        reg_evt_pop,
-    output wire        det_evt_push,
-    output wire        det_err_ovf,
-    output wire [ 4:0] det_evt_count,
-    output wire [31:0] det_evt_hop,
-    output wire        det_evt_model,
-    output wire [ 3:0] det_evt_class,
-    output wire [ 7:0] det_evt_score
+    clk,
+    rst_n,
+    reg_det_cfg,
+    sched_det_start,
+    sched_det_model,
+    sched_det_nclass,
+    sched_det_hop,
+    sched_det_clear,
+    post_logit_valid,
+    post_logit_class,
+    post_logit_value,
+    post_logit_last,
+    det_busy,
+    det_done,
+    reg_thresh_valid,
+    reg_thresh_model,
+    reg_thresh_class,
+    reg_thresh_on,
+    reg_thresh_off,
+    reg_thresh_refr,
+    reg_evt_pop,
+    det_evt_push,
+    det_err_ovf,
+    det_evt_count,
+    det_evt_hop,
+    det_evt_model,
+    det_evt_class,
+    det_evt_score
 );
 
   `include "tv_defs.vh"
   `include "tv_det_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // DET_CFG bits 31:8 are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [31:0] reg_det_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire sched_det_start;
+  input wire sched_det_model;
+  input wire [TV_CLASS_W:0] sched_det_nclass;
+  input wire [TV_HOP_W-1:0] sched_det_hop;
+  input wire [TV_MODELS-1:0] sched_det_clear;
+  input wire post_logit_valid;
+  input wire [TV_CLASS_W-1:0] post_logit_class;
+  input wire [TV_ACT_W-1:0] post_logit_value;
+  input wire post_logit_last;
+  output wire det_busy;
+  output reg det_done;
+  input wire reg_thresh_valid;
+  input wire reg_thresh_model;
+  input wire [TV_CLASS_W-1:0] reg_thresh_class;
+  input wire [TV_SCORE_W-1:0] reg_thresh_on;
+  input wire [TV_SCORE_W-1:0] reg_thresh_off;
+  input wire [TV_REFR_W-1:0] reg_thresh_refr;
+  input wire reg_evt_pop;
+  output wire det_evt_push;
+  output wire det_err_ovf;
+  output wire [TV_EVENT_COUNT_W-1:0] det_evt_count;
+  output wire [TV_HOP_W-1:0] det_evt_hop;
+  output wire det_evt_model;
+  output wire [TV_CLASS_W-1:0] det_evt_class;
+  output wire [TV_SCORE_W-1:0] det_evt_score;
 
   localparam integer STATES = TV_MODELS * TV_MAX_CLASSES;
   localparam integer SMOOTH_W = 5;

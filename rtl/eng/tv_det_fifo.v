@@ -2,19 +2,29 @@
 // Unlike tv_fifo, a push into a full FIFO is stored when a pop happens in the
 // same cycle, and a push that finds no room is reported as dropped.
 module tv_det_fifo (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        push,
-    input  wire [44:0] push_data,
-    input  wire        pop,
-    output reg         stored,
-    output reg         dropped,
-    output wire [ 4:0] count,
-    output wire [44:0] head
+    clk,
+    rst_n,
+    push,
+    push_data,
+    pop,
+    stored,
+    dropped,
+    count,
+    head
 );
 
   `include "tv_defs.vh"
   `include "tv_det_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire push;
+  input wire [44:0] push_data;
+  input wire pop;
+  output reg stored;
+  output reg dropped;
+  output wire [4:0] count;
+  output wire [44:0] head;
 
   reg [TV_DET_EVT_W-1:0] entry[0:TV_EVENT_DEPTH-1];
   reg [TV_DET_EVT_ADDR_W:0] wr_ptr;

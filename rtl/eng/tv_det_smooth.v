@@ -3,22 +3,35 @@
 // shifted by one byte with the new posterior in front, and its newest k bytes
 // are summed and scaled by a reciprocal table to the exact floor of the mean.
 module tv_det_smooth (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       model,
-    input  wire [4:0] depth,
-    input  wire       in_valid,
-    input  wire [3:0] in_class,
-    input  wire [7:0] in_value,
-    input  wire       in_last,
-    output reg        out_valid,
-    output reg  [3:0] out_class,
-    output reg  [7:0] out_score,
-    output reg        out_last
+    clk,
+    rst_n,
+    model,
+    depth,
+    in_valid,
+    in_class,
+    in_value,
+    in_last,
+    out_valid,
+    out_class,
+    out_score,
+    out_last
 );
 
   `include "tv_defs.vh"
   `include "tv_det_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire model;
+  input wire [4:0] depth;
+  input wire in_valid;
+  input wire [3:0] in_class;
+  input wire [7:0] in_value;
+  input wire in_last;
+  output reg out_valid;
+  output reg [3:0] out_class;
+  output reg [7:0] out_score;
+  output reg out_last;
 
   // Row read
   reg read_valid_h1;

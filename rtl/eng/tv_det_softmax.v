@@ -3,20 +3,31 @@
 // one Newton step. A second pass over the stored terms streams out the 8-bit
 // posteriors in class order.
 module tv_det_softmax (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire [127:0] logits,
-    input  wire [  7:0] logit_max,
-    input  wire [  4:0] nclass,
-    output reg          post_valid,
-    output reg  [  3:0] post_class,
-    output reg  [  7:0] post_value,
-    output reg          post_last
+    clk,
+    rst_n,
+    start,
+    logits,
+    logit_max,
+    nclass,
+    post_valid,
+    post_class,
+    post_value,
+    post_last
 );
 
   `include "tv_defs.vh"
   `include "tv_det_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [127:0] logits;
+  input wire [7:0] logit_max;
+  input wire [4:0] nclass;
+  output reg post_valid;
+  output reg [3:0] post_class;
+  output reg [7:0] post_value;
+  output reg post_last;
 
   // Decision inputs
   reg [TV_MAX_CLASSES*TV_ACT_W-1:0] logit_hold;

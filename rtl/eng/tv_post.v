@@ -6,54 +6,97 @@
 // per group for fully connected layers). Results are packed into whole words
 // and written to the output buffer in tile-major, channel order.
 module tv_post (
-    input  wire          clk,
-    input  wire          rst_n,
-    // Layer config
-    input  wire          sched_lcfg_valid,
-    output wire          post_lcfg_ready,
-    input  wire [   3:0] sched_lcfg_kind,
-    input  wire [   1:0] sched_lcfg_clamp,
-    input  wire [   7:0] sched_lcfg_relu6_max,
-    input  wire [   8:0] sched_lcfg_out_ch,
-    input  wire [  15:0] sched_lcfg_p_offset,
-    input  wire          sched_lcfg_in_buf,
-    input  wire [   9:0] sched_lcfg_out_plane_words,
-    input  wire          sched_lcfg_out_vector,
-    input  wire          sched_lcfg_last,
-    // Finished banks from tv_col
-    input  wire          col_out_valid,
-    output wire          post_in_ready,
-    input  wire          col_out_eop,
-    // Channel and tile follow from the order of the banks, so the tags are
-    // only checked by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   7:0] col_out_oc,
-    input  wire [   9:0] col_out_tile,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   8:0] col_out_empty,
-    input  wire [1535:0] col_out_acc,
-    // Slot read port
-    output wire          post_slot_req,
-    output wire [   9:0] post_slot_addr,
-    input  wire          dma_slot_gnt,
-    input  wire          dma_slot_rvalid,
-    input  wire [ 255:0] dma_slot_rdata,
-    // Writes to tv_act
-    output reg           post_wr_valid,
-    output reg           post_wr_buf,
-    output reg  [   9:0] post_wr_word,
-    output reg  [ 511:0] post_wr_data,
-    output reg           post_tile_done,
-    output reg           post_layer_done,
-    // Logits to tv_det
-    output reg           post_logit_valid,
-    output reg  [   3:0] post_logit_class,
-    output reg  [   7:0] post_logit_value,
-    output reg           post_logit_last
+    clk,
+    rst_n,
+    sched_lcfg_valid,
+    post_lcfg_ready,
+    sched_lcfg_kind,
+    sched_lcfg_clamp,
+    sched_lcfg_relu6_max,
+    sched_lcfg_out_ch,
+    sched_lcfg_p_offset,
+    sched_lcfg_in_buf,
+    sched_lcfg_out_plane_words,
+    sched_lcfg_out_vector,
+    sched_lcfg_last,
+    col_out_valid,
+    post_in_ready,
+    col_out_eop,
+    col_out_oc,
+    col_out_tile,
+    col_out_empty,
+    col_out_acc,
+    post_slot_req,
+    post_slot_addr,
+    dma_slot_gnt,
+    dma_slot_rvalid,
+    dma_slot_rdata,
+    post_wr_valid,
+    post_wr_buf,
+    post_wr_word,
+    post_wr_data,
+    post_tile_done,
+    post_layer_done,
+    post_logit_valid,
+    post_logit_class,
+    post_logit_value,
+    post_logit_last
 );
 
   `include "tv_defs.vh"
   `include "tv_post_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Layer config
+  input wire sched_lcfg_valid;
+  output wire post_lcfg_ready;
+  input wire [TV_KIND_W-1:0] sched_lcfg_kind;
+  input wire [1:0] sched_lcfg_clamp;
+  input wire [TV_ACT_W-1:0] sched_lcfg_relu6_max;
+  input wire [TV_CH_W-1:0] sched_lcfg_out_ch;
+  input wire [TV_BYTES_W-1:0] sched_lcfg_p_offset;
+  input wire sched_lcfg_in_buf;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  input wire sched_lcfg_out_vector;
+  input wire sched_lcfg_last;
+
+  // Finished banks from tv_col
+  input wire col_out_valid;
+  output wire post_in_ready;
+  input wire col_out_eop;
+
+  // Channel and tile follow from the order of the banks, so the tags are
+
+  // only checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TV_CH_IDX_W-1:0] col_out_oc;
+  input wire [TV_TILE_W-1:0] col_out_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TV_EMPTY_W-1:0] col_out_empty;
+  input wire [TV_LANES*TV_ACC_W-1:0] col_out_acc;
+
+  // Slot read port
+  output wire post_slot_req;
+  output wire [TV_SLOT_ADDR_W-1:0] post_slot_addr;
+  input wire dma_slot_gnt;
+  input wire dma_slot_rvalid;
+  input wire [255:0] dma_slot_rdata;
+
+  // Writes to tv_act
+  output reg post_wr_valid;
+  output reg post_wr_buf;
+  output reg [TV_ACT_ADDR_W-1:0] post_wr_word;
+  output reg [TV_WORD_W-1:0] post_wr_data;
+  output reg post_tile_done;
+  output reg post_layer_done;
+
+  // Logits to tv_det
+  output reg post_logit_valid;
+  output reg [TV_CLASS_W-1:0] post_logit_class;
+  output reg [TV_ACT_W-1:0] post_logit_value;
+  output reg post_logit_last;
 
   localparam integer HALF_W = TV_POST_LANES * TV_ACC_W;
   localparam integer BANK_W = TV_LANES * TV_ACC_W;

@@ -4,33 +4,57 @@
 // a four-word FIFO. The extractor hands out one record per pop, in channel
 // order, and starts every pass at the layer's first record.
 module tv_post_param (
-    input  wire         clk,
-    input  wire         rst_n,
-    // Layer configs: index 0 is the layer being drained
-    input  wire [  1:0] cfg_valid,
-    input  wire [ 11:0] cfg0_record_base,
-    input  wire [  8:0] cfg0_out_ch,
-    input  wire [  9:0] cfg0_passes,
-    input  wire [ 11:0] cfg1_record_base,
-    input  wire [  8:0] cfg1_out_ch,
-    input  wire [  9:0] cfg1_passes,
-    input  wire         cfg_retire,
-    // Slot read port
-    output wire         post_slot_req,
-    output wire [  9:0] post_slot_addr,
-    input  wire         dma_slot_gnt,
-    input  wire         dma_slot_rvalid,
-    input  wire [255:0] dma_slot_rdata,
-    // Records
-    output wire         rec_valid,
-    output wire [ 23:0] rec_bias,
-    output wire [ 31:0] rec_mult,
-    output wire [  5:0] rec_shift,
-    input  wire         rec_pop
+    clk,
+    rst_n,
+    cfg_valid,
+    cfg0_record_base,
+    cfg0_out_ch,
+    cfg0_passes,
+    cfg1_record_base,
+    cfg1_out_ch,
+    cfg1_passes,
+    cfg_retire,
+    post_slot_req,
+    post_slot_addr,
+    dma_slot_gnt,
+    dma_slot_rvalid,
+    dma_slot_rdata,
+    rec_valid,
+    rec_bias,
+    rec_mult,
+    rec_shift,
+    rec_pop
 );
 
   `include "tv_defs.vh"
   `include "tv_post_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Layer configs: index 0 is the layer being drained
+  input wire [1:0] cfg_valid;
+  input wire [11:0] cfg0_record_base;
+  input wire [8:0] cfg0_out_ch;
+  input wire [9:0] cfg0_passes;
+  input wire [11:0] cfg1_record_base;
+  input wire [8:0] cfg1_out_ch;
+  input wire [9:0] cfg1_passes;
+  input wire cfg_retire;
+
+  // Slot read port
+  output wire post_slot_req;
+  output wire [TV_SLOT_ADDR_W-1:0] post_slot_addr;
+  input wire dma_slot_gnt;
+  input wire dma_slot_rvalid;
+  input wire [255:0] dma_slot_rdata;
+
+  // Records
+  output wire rec_valid;
+  output wire [23:0] rec_bias;
+  output wire [31:0] rec_mult;
+  output wire [5:0] rec_shift;
+  input wire rec_pop;
 
   localparam integer RECORD_INDEX_W = 12;
   localparam integer RECORD_USED_W = TV_PR_SHIFT_LSB + TV_SHIFT_W;

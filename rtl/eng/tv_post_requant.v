@@ -3,23 +3,37 @@
 // byte-wide partial products and fold in the rounding constant, and the
 // arithmetic shift and clamp follow combinationally from stage 4.
 module tv_post_requant (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         in_valid,
-    input  wire [767:0] in_acc,
-    input  wire [ 23:0] in_bias,
-    input  wire [ 31:0] in_mult,
-    input  wire [  5:0] in_shift,
-    input  wire [  1:0] in_clamp,
-    input  wire [  7:0] in_relu6_max,
-    input  wire [ 28:0] in_ctl,
-    output wire         out_valid,
-    output wire [ 28:0] out_ctl,
-    output wire [255:0] out_bytes
+    clk,
+    rst_n,
+    in_valid,
+    in_acc,
+    in_bias,
+    in_mult,
+    in_shift,
+    in_clamp,
+    in_relu6_max,
+    in_ctl,
+    out_valid,
+    out_ctl,
+    out_bytes
 );
 
   `include "tv_defs.vh"
   `include "tv_post_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [767:0] in_acc;
+  input wire [23:0] in_bias;
+  input wire [31:0] in_mult;
+  input wire [5:0] in_shift;
+  input wire [1:0] in_clamp;
+  input wire [7:0] in_relu6_max;
+  input wire [28:0] in_ctl;
+  output wire out_valid;
+  output wire [28:0] out_ctl;
+  output wire [255:0] out_bytes;
 
   // Shared record pipeline
   reg [3:0] valid_s;

@@ -4,34 +4,57 @@
 // control signal inside the pipeline is decoded from one sample counter, and
 // nothing in the datapath needs a reset.
 module tv_fft (
-    input  wire        clk,
-    input  wire        rst_n,
-    output wire        fft_in_ready,
-    input  wire        pcm_frame_valid,
-    input  wire        pcm_frame_first,
-    // The frame length is fixed, so the sample counter marks the end. The
-    // bound checker watches this flag.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        pcm_frame_last,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [17:0] pcm_frame_re,
-    input  wire [17:0] pcm_frame_im,
-    input  wire [ 3:0] pcm_frame_exp0,
-    input  wire [ 3:0] pcm_frame_exp1,
-    output wire        fft_bin_valid,
-    input  wire        mel_bin_ready,
-    output wire [ 8:0] fft_bin_index,
-    output wire        fft_bin_last,
-    output wire [23:0] fft_bin_re0,
-    output wire [23:0] fft_bin_im0,
-    output wire [23:0] fft_bin_re1,
-    output wire [23:0] fft_bin_im1,
-    output wire [ 3:0] fft_bin_exp0,
-    output wire [ 3:0] fft_bin_exp1
+    clk,
+    rst_n,
+    fft_in_ready,
+    pcm_frame_valid,
+    pcm_frame_first,
+    pcm_frame_last,
+    pcm_frame_re,
+    pcm_frame_im,
+    pcm_frame_exp0,
+    pcm_frame_exp1,
+    fft_bin_valid,
+    mel_bin_ready,
+    fft_bin_index,
+    fft_bin_last,
+    fft_bin_re0,
+    fft_bin_im0,
+    fft_bin_re1,
+    fft_bin_im1,
+    fft_bin_exp0,
+    fft_bin_exp1
 );
 
   `include "tv_defs.vh"
   `include "tv_fft_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  output wire fft_in_ready;
+  input wire pcm_frame_valid;
+  input wire pcm_frame_first;
+
+  // The frame length is fixed, so the sample counter marks the end. The
+
+  // bound checker watches this flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire pcm_frame_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TV_FFT_IN_W-1:0] pcm_frame_re;
+  input wire [TV_FFT_IN_W-1:0] pcm_frame_im;
+  input wire [TV_EXP_W-1:0] pcm_frame_exp0;
+  input wire [TV_EXP_W-1:0] pcm_frame_exp1;
+  output wire fft_bin_valid;
+  input wire mel_bin_ready;
+  output wire [TV_BIN_W-1:0] fft_bin_index;
+  output wire fft_bin_last;
+  output wire [TV_SPEC_W-1:0] fft_bin_re0;
+  output wire [TV_SPEC_W-1:0] fft_bin_im0;
+  output wire [TV_SPEC_W-1:0] fft_bin_re1;
+  output wire [TV_SPEC_W-1:0] fft_bin_im1;
+  output wire [TV_EXP_W-1:0] fft_bin_exp0;
+  output wire [TV_EXP_W-1:0] fft_bin_exp1;
 
   localparam integer LAST_SAMPLE = TV_WINDOW - 1;
 

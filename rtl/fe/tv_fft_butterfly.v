@@ -8,18 +8,29 @@ module tv_fft_butterfly #(
     parameter integer DEPTH = 256,
     parameter integer LOG2_DEPTH = 8
 ) (
-    input  wire                clk,
-    // Only the RAM form has a control flop to reset
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                run,
-    input  wire [LOG2_DEPTH:0] position,
-    input  wire [   WIDTH-1:0] in_re,
-    input  wire [   WIDTH-1:0] in_im,
-    output reg  [     WIDTH:0] out_re,
-    output reg  [     WIDTH:0] out_im
+    clk,
+    rst_n,
+    run,
+    position,
+    in_re,
+    in_im,
+    out_re,
+    out_im
 );
+
+  input wire clk;
+
+  // Only the RAM form has a control flop to reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire run;
+  input wire [LOG2_DEPTH:0] position;
+  input wire [WIDTH-1:0] in_re;
+  input wire [WIDTH-1:0] in_im;
+  output reg [WIDTH:0] out_re;
+  output reg [WIDTH:0] out_im;
+
 
   wire second = position[LOG2_DEPTH];
   wire [WIDTH:0] in_re_x = {in_re[WIDTH-1], in_re};

@@ -7,17 +7,26 @@ module tv_fft_rotator #(
     parameter integer IN_W  = 20,
     parameter integer OUT_W = 18
 ) (
-    input  wire             clk,
-    input  wire             run,
-    input  wire             conj,
-    input  wire             minus_j,
-    input  wire [ IN_W-1:0] in_re,
-    input  wire [ IN_W-1:0] in_im,
-    output reg  [OUT_W-1:0] out_re,
-    output reg  [OUT_W-1:0] out_im
+    clk,
+    run,
+    conj,
+    minus_j,
+    in_re,
+    in_im,
+    out_re,
+    out_im
 );
 
   `include "tv_fft_defs.vh"
+
+  input wire clk;
+  input wire run;
+  input wire conj;
+  input wire minus_j;
+  input wire [IN_W-1:0] in_re;
+  input wire [IN_W-1:0] in_im;
+  output reg [OUT_W-1:0] out_re;
+  output reg [OUT_W-1:0] out_im;
 
   localparam integer PROD_W = IN_W + 8;
   localparam signed [PROD_W-1:0] HALF = 1 <<< (TV_FFT_ROT_SHIFT - 1);

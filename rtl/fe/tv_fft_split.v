@@ -3,31 +3,53 @@
 // always sit in different banks and one read of each gives a whole output
 // bin. Reads run ahead of tv_mel only as far as the output FIFO has room.
 module tv_fft_split (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        write_en,
-    input  wire [ 8:0] write_position,
-    input  wire [19:0] write_re,
-    input  wire [19:0] write_im,
-    input  wire        start,
-    input  wire [ 3:0] start_exp0,
-    input  wire [ 3:0] start_exp1,
-    output reg         reading,
-    output wire        drained,
-    output wire        fft_bin_valid,
-    input  wire        mel_bin_ready,
-    output reg  [ 8:0] fft_bin_index,
-    output wire        fft_bin_last,
-    output wire [23:0] fft_bin_re0,
-    output wire [23:0] fft_bin_im0,
-    output wire [23:0] fft_bin_re1,
-    output wire [23:0] fft_bin_im1,
-    output reg  [ 3:0] fft_bin_exp0,
-    output reg  [ 3:0] fft_bin_exp1
+    clk,
+    rst_n,
+    write_en,
+    write_position,
+    write_re,
+    write_im,
+    start,
+    start_exp0,
+    start_exp1,
+    reading,
+    drained,
+    fft_bin_valid,
+    mel_bin_ready,
+    fft_bin_index,
+    fft_bin_last,
+    fft_bin_re0,
+    fft_bin_im0,
+    fft_bin_re1,
+    fft_bin_im1,
+    fft_bin_exp0,
+    fft_bin_exp1
 );
 
   `include "tv_defs.vh"
   `include "tv_fft_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire write_en;
+  input wire [8:0] write_position;
+  input wire [19:0] write_re;
+  input wire [19:0] write_im;
+  input wire start;
+  input wire [3:0] start_exp0;
+  input wire [3:0] start_exp1;
+  output reg reading;
+  output wire drained;
+  output wire fft_bin_valid;
+  input wire mel_bin_ready;
+  output reg [TV_BIN_W-1:0] fft_bin_index;
+  output wire fft_bin_last;
+  output wire [TV_SPEC_W-1:0] fft_bin_re0;
+  output wire [TV_SPEC_W-1:0] fft_bin_im0;
+  output wire [TV_SPEC_W-1:0] fft_bin_re1;
+  output wire [TV_SPEC_W-1:0] fft_bin_im1;
+  output reg [TV_EXP_W-1:0] fft_bin_exp0;
+  output reg [TV_EXP_W-1:0] fft_bin_exp1;
 
   localparam integer BANK_W = 2 * TV_FFT_Z_W;
   localparam integer ENTRY_W = 4 * TV_FFT_SPLIT_W;

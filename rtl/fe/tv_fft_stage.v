@@ -8,15 +8,25 @@ module tv_fft_stage #(
     parameter integer DEPTH = 256,
     parameter integer LOG2_DEPTH = 8
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                run,
-    input  wire [LOG2_DEPTH:0] position,
-    input  wire [    IN_W-1:0] in_re,
-    input  wire [    IN_W-1:0] in_im,
-    output wire [     ROT_W:0] out_re,
-    output wire [     ROT_W:0] out_im
+    clk,
+    rst_n,
+    run,
+    position,
+    in_re,
+    in_im,
+    out_re,
+    out_im
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire run;
+  input wire [LOG2_DEPTH:0] position;
+  input wire [IN_W-1:0] in_re;
+  input wire [IN_W-1:0] in_im;
+  output wire [ROT_W:0] out_re;
+  output wire [ROT_W:0] out_im;
+
 
   localparam integer POS_W = LOG2_DEPTH + 1;
   localparam integer OFS_TRIVIAL = DEPTH + 1;

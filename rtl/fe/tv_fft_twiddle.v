@@ -7,16 +7,24 @@ module tv_fft_twiddle #(
     parameter integer OUT_W = 19,
     parameter integer LOG2_SIZE = 9
 ) (
-    input  wire                 clk,
-    input  wire                 run,
-    input  wire [LOG2_SIZE-1:0] position,
-    input  wire [     IN_W-1:0] in_re,
-    input  wire [     IN_W-1:0] in_im,
-    output reg  [    OUT_W-1:0] out_re,
-    output reg  [    OUT_W-1:0] out_im
+    clk,
+    run,
+    position,
+    in_re,
+    in_im,
+    out_re,
+    out_im
 );
 
   `include "tv_fft_defs.vh"
+
+  input wire clk;
+  input wire run;
+  input wire [LOG2_SIZE-1:0] position;
+  input wire [IN_W-1:0] in_re;
+  input wire [IN_W-1:0] in_im;
+  output reg [OUT_W-1:0] out_re;
+  output reg [OUT_W-1:0] out_im;
 
   localparam integer ROM_ADDR_W = LOG2_SIZE - 2;
   localparam integer PROD_W = IN_W + TV_FFT_TW_W;

@@ -5,43 +5,77 @@
 // normalization pipeline one per cycle and are written into the rings, and
 // then the frame is announced to tv_sched with its hop number.
 module tv_mel (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         fft_bin_valid,
-    output wire         mel_bin_ready,
-    input  wire [  8:0] fft_bin_index,
-    input  wire         fft_bin_last,
-    input  wire [ 23:0] fft_bin_re0,
-    input  wire [ 23:0] fft_bin_im0,
-    input  wire [ 23:0] fft_bin_re1,
-    input  wire [ 23:0] fft_bin_im1,
-    input  wire [  3:0] fft_bin_exp0,
-    input  wire [  3:0] fft_bin_exp1,
-    input  wire         reg_run,
-    input  wire [ 31:0] reg_mel_floor,
-    input  wire [ 31:0] reg_mel_ctrl,
-    input  wire [ 31:0] reg_mel_scale,
-    input  wire         reg_mtab_wr,
-    input  wire         reg_mtab_rd,
-    input  wire [  8:0] reg_mtab_addr,
-    input  wire [ 31:0] reg_mtab_wdata,
-    output wire [ 31:0] mel_mtab_rdata,
-    output wire         mel_mtab_rvalid,
-    output reg          mel_frame_valid,
-    output reg  [ 31:0] mel_frame_hop,
-    output reg  [ 31:0] mel_hop,
-    input  wire         sched_frame_ack,
-    input  wire         sched_copy_hold,
-    input  wire         sched_ring_rd_valid,
-    input  wire         sched_ring_rd_chan,
-    input  wire [  5:0] sched_ring_rd_band,
-    output reg          mel_ring_rd_ready,
-    output wire         mel_ring_rvalid,
-    output wire [511:0] mel_ring_rdata
+    clk,
+    rst_n,
+    fft_bin_valid,
+    mel_bin_ready,
+    fft_bin_index,
+    fft_bin_last,
+    fft_bin_re0,
+    fft_bin_im0,
+    fft_bin_re1,
+    fft_bin_im1,
+    fft_bin_exp0,
+    fft_bin_exp1,
+    reg_run,
+    reg_mel_floor,
+    reg_mel_ctrl,
+    reg_mel_scale,
+    reg_mtab_wr,
+    reg_mtab_rd,
+    reg_mtab_addr,
+    reg_mtab_wdata,
+    mel_mtab_rdata,
+    mel_mtab_rvalid,
+    mel_frame_valid,
+    mel_frame_hop,
+    mel_hop,
+    sched_frame_ack,
+    sched_copy_hold,
+    sched_ring_rd_valid,
+    sched_ring_rd_chan,
+    sched_ring_rd_band,
+    mel_ring_rd_ready,
+    mel_ring_rvalid,
+    mel_ring_rdata
 );
 
   `include "tv_defs.vh"
   `include "tv_mel_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fft_bin_valid;
+  output wire mel_bin_ready;
+  input wire [TV_BIN_W-1:0] fft_bin_index;
+  input wire fft_bin_last;
+  input wire [TV_SPEC_W-1:0] fft_bin_re0;
+  input wire [TV_SPEC_W-1:0] fft_bin_im0;
+  input wire [TV_SPEC_W-1:0] fft_bin_re1;
+  input wire [TV_SPEC_W-1:0] fft_bin_im1;
+  input wire [TV_EXP_W-1:0] fft_bin_exp0;
+  input wire [TV_EXP_W-1:0] fft_bin_exp1;
+  input wire reg_run;
+  input wire [31:0] reg_mel_floor;
+  input wire [31:0] reg_mel_ctrl;
+  input wire [31:0] reg_mel_scale;
+  input wire reg_mtab_wr;
+  input wire reg_mtab_rd;
+  input wire [TV_MEL_TAB_ADDR_W-1:0] reg_mtab_addr;
+  input wire [31:0] reg_mtab_wdata;
+  output wire [31:0] mel_mtab_rdata;
+  output wire mel_mtab_rvalid;
+  output reg mel_frame_valid;
+  output reg [TV_HOP_W-1:0] mel_frame_hop;
+  output reg [TV_HOP_W-1:0] mel_hop;
+  input wire sched_frame_ack;
+  input wire sched_copy_hold;
+  input wire sched_ring_rd_valid;
+  input wire sched_ring_rd_chan;
+  input wire [TV_BAND_W-1:0] sched_ring_rd_band;
+  output reg mel_ring_rd_ready;
+  output wire mel_ring_rvalid;
+  output wire [TV_WORD_W-1:0] mel_ring_rdata;
 
   // Bin queue
   wire bin_valid;

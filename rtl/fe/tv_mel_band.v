@@ -4,28 +4,47 @@
 // before they are written back, so every band of a frame can follow its
 // neighbour without a stall.
 module tv_mel_band (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [31:0] floor_value,
-    input  wire [ 3:0] norm_shift,
-    input  wire        norm_enable,
-    input  wire [ 7:0] log_offset,
-    input  wire [15:0] scale,
-    input  wire [ 4:0] scale_shift,
-    input  wire        mean_ready,
-    input  wire        in_valid,
-    input  wire        in_chan,
-    input  wire [ 5:0] in_band,
-    input  wire [ 3:0] in_exp,
-    input  wire [56:0] in_acc,
-    output reg         out_valid,
-    output reg         out_chan,
-    output reg  [ 5:0] out_band,
-    output reg  [ 7:0] out_value
+    clk,
+    rst_n,
+    floor_value,
+    norm_shift,
+    norm_enable,
+    log_offset,
+    scale,
+    scale_shift,
+    mean_ready,
+    in_valid,
+    in_chan,
+    in_band,
+    in_exp,
+    in_acc,
+    out_valid,
+    out_chan,
+    out_band,
+    out_value
 );
 
   `include "tv_defs.vh"
   `include "tv_mel_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [31:0] floor_value;
+  input wire [3:0] norm_shift;
+  input wire norm_enable;
+  input wire [7:0] log_offset;
+  input wire [15:0] scale;
+  input wire [4:0] scale_shift;
+  input wire mean_ready;
+  input wire in_valid;
+  input wire in_chan;
+  input wire [5:0] in_band;
+  input wire [3:0] in_exp;
+  input wire [56:0] in_acc;
+  output reg out_valid;
+  output reg out_chan;
+  output reg [5:0] out_band;
+  output reg [7:0] out_value;
 
   localparam integer Stages = 10;
   localparam integer TagW = 1 + TV_BAND_W + TV_EXP_W;

@@ -1,29 +1,50 @@
 // Bin power of both channels and the eight-deep bin queue behind it
 module tv_mel_power (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        fft_bin_valid,
-    output wire        mel_bin_ready,
-    input  wire [ 8:0] fft_bin_index,
-    input  wire        fft_bin_last,
-    input  wire [23:0] fft_bin_re0,
-    input  wire [23:0] fft_bin_im0,
-    input  wire [23:0] fft_bin_re1,
-    input  wire [23:0] fft_bin_im1,
-    input  wire [ 3:0] fft_bin_exp0,
-    input  wire [ 3:0] fft_bin_exp1,
-    output wire        bin_valid,
-    input  wire        bin_pop,
-    output wire [ 8:0] bin_index,
-    output wire        bin_last,
-    output wire [ 3:0] bin_exp0,
-    output wire [ 3:0] bin_exp1,
-    output wire [47:0] bin_power0,
-    output wire [47:0] bin_power1
+    clk,
+    rst_n,
+    fft_bin_valid,
+    mel_bin_ready,
+    fft_bin_index,
+    fft_bin_last,
+    fft_bin_re0,
+    fft_bin_im0,
+    fft_bin_re1,
+    fft_bin_im1,
+    fft_bin_exp0,
+    fft_bin_exp1,
+    bin_valid,
+    bin_pop,
+    bin_index,
+    bin_last,
+    bin_exp0,
+    bin_exp1,
+    bin_power0,
+    bin_power1
 );
 
   `include "tv_defs.vh"
   `include "tv_mel_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fft_bin_valid;
+  output wire mel_bin_ready;
+  input wire [TV_BIN_W-1:0] fft_bin_index;
+  input wire fft_bin_last;
+  input wire [TV_SPEC_W-1:0] fft_bin_re0;
+  input wire [TV_SPEC_W-1:0] fft_bin_im0;
+  input wire [TV_SPEC_W-1:0] fft_bin_re1;
+  input wire [TV_SPEC_W-1:0] fft_bin_im1;
+  input wire [TV_EXP_W-1:0] fft_bin_exp0;
+  input wire [TV_EXP_W-1:0] fft_bin_exp1;
+  output wire bin_valid;
+  input wire bin_pop;
+  output wire [8:0] bin_index;
+  output wire bin_last;
+  output wire [3:0] bin_exp0;
+  output wire [3:0] bin_exp1;
+  output wire [47:0] bin_power0;
+  output wire [47:0] bin_power1;
 
   localparam integer TagW = TV_BIN_W + 1 + 2 * TV_EXP_W;
   localparam integer EntryW = TagW + 2 * TV_MEL_POWER_W;

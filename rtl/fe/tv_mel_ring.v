@@ -1,28 +1,47 @@
 // Feature rings of both channels, written a byte at a time by read-modify-write
 // and read as rotated rows for the feature copy
 module tv_mel_ring (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 31:0] hop,
-    input  wire         in_valid,
-    input  wire         in_chan,
-    input  wire [  5:0] in_band,
-    input  wire [  7:0] in_value,
-    output reg          feat_wr_valid,
-    output reg          feat_wr_chan,
-    output reg  [  5:0] feat_wr_band,
-    output wire [ 31:0] feat_wr_hop,
-    output reg  [  7:0] feat_wr_value,
-    input  wire         rd_valid,
-    input  wire         rd_ready,
-    input  wire         rd_chan,
-    input  wire [  5:0] rd_band,
-    output reg          rvalid,
-    output reg  [511:0] rdata
+    clk,
+    rst_n,
+    hop,
+    in_valid,
+    in_chan,
+    in_band,
+    in_value,
+    feat_wr_valid,
+    feat_wr_chan,
+    feat_wr_band,
+    feat_wr_hop,
+    feat_wr_value,
+    rd_valid,
+    rd_ready,
+    rd_chan,
+    rd_band,
+    rvalid,
+    rdata
 );
 
   `include "tv_defs.vh"
   `include "tv_mel_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [31:0] hop;
+  input wire in_valid;
+  input wire in_chan;
+  input wire [5:0] in_band;
+  input wire [7:0] in_value;
+  output reg feat_wr_valid;
+  output reg feat_wr_chan;
+  output reg [5:0] feat_wr_band;
+  output wire [31:0] feat_wr_hop;
+  output reg [7:0] feat_wr_value;
+  input wire rd_valid;
+  input wire rd_ready;
+  input wire rd_chan;
+  input wire [5:0] rd_band;
+  output reg rvalid;
+  output reg [511:0] rdata;
 
   wire                    rd_accept = rd_valid & rd_ready;
   wire [TV_MEL_POS_W-1:0] position = hop[TV_MEL_POS_W-1:0];

@@ -5,36 +5,63 @@
 // the truncated product into the band accumulator. When the last bin is done
 // the walk flushes and holds the frame until the band stage has read it.
 module tv_mel_walk (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        reg_run,
-    input  wire [ 9:0] table_length_field,
-    input  wire        reg_mtab_wr,
-    input  wire        reg_mtab_rd,
-    input  wire [ 8:0] reg_mtab_addr,
-    input  wire [31:0] reg_mtab_wdata,
-    output reg  [31:0] mel_mtab_rdata,
-    output reg         mel_mtab_rvalid,
-    input  wire        bin_valid,
-    output wire        bin_pop,
-    input  wire [ 8:0] bin_index,
-    input  wire        bin_last,
-    input  wire [ 3:0] bin_exp0,
-    input  wire [ 3:0] bin_exp1,
-    input  wire [47:0] bin_power0,
-    input  wire [47:0] bin_power1,
-    output wire        acc_full,
-    output reg  [ 3:0] frame_exp0,
-    output reg  [ 3:0] frame_exp1,
-    input  wire        acc_release,
-    input  wire        acc_rd_valid,
-    input  wire        acc_rd_chan,
-    input  wire [ 5:0] acc_rd_band,
-    output reg  [56:0] acc_rd_data
+    clk,
+    rst_n,
+    reg_run,
+    table_length_field,
+    reg_mtab_wr,
+    reg_mtab_rd,
+    reg_mtab_addr,
+    reg_mtab_wdata,
+    mel_mtab_rdata,
+    mel_mtab_rvalid,
+    bin_valid,
+    bin_pop,
+    bin_index,
+    bin_last,
+    bin_exp0,
+    bin_exp1,
+    bin_power0,
+    bin_power1,
+    acc_full,
+    frame_exp0,
+    frame_exp1,
+    acc_release,
+    acc_rd_valid,
+    acc_rd_chan,
+    acc_rd_band,
+    acc_rd_data
 );
 
   `include "tv_defs.vh"
   `include "tv_mel_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_run;
+  input wire [9:0] table_length_field;
+  input wire reg_mtab_wr;
+  input wire reg_mtab_rd;
+  input wire [TV_MEL_TAB_ADDR_W-1:0] reg_mtab_addr;
+  input wire [31:0] reg_mtab_wdata;
+  output reg [31:0] mel_mtab_rdata;
+  output reg mel_mtab_rvalid;
+  input wire bin_valid;
+  output wire bin_pop;
+  input wire [8:0] bin_index;
+  input wire bin_last;
+  input wire [3:0] bin_exp0;
+  input wire [3:0] bin_exp1;
+  input wire [47:0] bin_power0;
+  input wire [47:0] bin_power1;
+  output wire acc_full;
+  output reg [3:0] frame_exp0;
+  output reg [3:0] frame_exp1;
+  input wire acc_release;
+  input wire acc_rd_valid;
+  input wire acc_rd_chan;
+  input wire [5:0] acc_rd_band;
+  output reg [56:0] acc_rd_data;
 
   localparam [1:0] StateRun = 2'd0;
   localparam [1:0] StateFlush = 2'd1;

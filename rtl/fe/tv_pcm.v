@@ -4,26 +4,43 @@
 // pending with the block exponents of its window, and the readout streams the
 // 512 windowed samples to tv_fft at one per cycle.
 module tv_pcm (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        tvalid,
-    output wire        tready,
-    input  wire [31:0] tdata,
-    input  wire        reg_run,
-    input  wire        reg_preemph_en,
-    input  wire [15:0] reg_preemph_coef,
-    input  wire        fft_in_ready,
-    output reg         pcm_frame_valid,
-    output reg         pcm_frame_first,
-    output reg         pcm_frame_last,
-    output wire [17:0] pcm_frame_re,
-    output wire [17:0] pcm_frame_im,
-    output reg  [ 3:0] pcm_frame_exp0,
-    output reg  [ 3:0] pcm_frame_exp1
+    clk,
+    rst_n,
+    tvalid,
+    tready,
+    tdata,
+    reg_run,
+    reg_preemph_en,
+    reg_preemph_coef,
+    fft_in_ready,
+    pcm_frame_valid,
+    pcm_frame_first,
+    pcm_frame_last,
+    pcm_frame_re,
+    pcm_frame_im,
+    pcm_frame_exp0,
+    pcm_frame_exp1
 );
 
   `include "tv_defs.vh"
   `include "tv_pcm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire tvalid;
+  output wire tready;
+  input wire [31:0] tdata;
+  input wire reg_run;
+  input wire reg_preemph_en;
+  input wire [15:0] reg_preemph_coef;
+  input wire fft_in_ready;
+  output reg pcm_frame_valid;
+  output reg pcm_frame_first;
+  output reg pcm_frame_last;
+  output wire [TV_FFT_IN_W-1:0] pcm_frame_re;
+  output wire [TV_FFT_IN_W-1:0] pcm_frame_im;
+  output reg [TV_EXP_W-1:0] pcm_frame_exp0;
+  output reg [TV_EXP_W-1:0] pcm_frame_exp1;
 
   // Ingress FIFO
   wire fifo_push_ready;

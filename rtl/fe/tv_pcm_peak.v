@@ -1,18 +1,28 @@
 // Hop peaks and block exponents of both channels
 module tv_pcm_peak (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        in_valid,
-    input  wire        in_last,
-    input  wire [16:0] in_sample0,
-    input  wire [16:0] in_sample1,
-    output reg         exp_valid,
-    output reg  [ 3:0] exp0,
-    output reg  [ 3:0] exp1
+    clk,
+    rst_n,
+    in_valid,
+    in_last,
+    in_sample0,
+    in_sample1,
+    exp_valid,
+    exp0,
+    exp1
 );
 
   `include "tv_defs.vh"
   `include "tv_pcm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire in_last;
+  input wire [16:0] in_sample0;
+  input wire [16:0] in_sample1;
+  output reg exp_valid;
+  output reg [3:0] exp0;
+  output reg [3:0] exp1;
 
   reg                     valid_s1;
   reg                     last_s1;

@@ -1,16 +1,24 @@
 // Pre-emphasis of one channel, three pipeline stages from pop to result
 module tv_pcm_preemph (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        in_valid,
-    input  wire [15:0] in_sample,
-    input  wire        enable,
-    input  wire [15:0] coef,
-    output reg  [16:0] out_sample
+    clk,
+    rst_n,
+    in_valid,
+    in_sample,
+    enable,
+    coef,
+    out_sample
 );
 
   `include "tv_defs.vh"
   `include "tv_pcm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [15:0] in_sample;
+  input wire enable;
+  input wire [15:0] coef;
+  output reg [16:0] out_sample;
 
   reg signed [15:0] previous;
   reg signed [15:0] sample_s1;

@@ -1,14 +1,20 @@
 // Block-exponent shift and Hann multiply of one channel, three stages
 module tv_pcm_window (
-    input  wire        clk,
-    input  wire [16:0] in_sample,
-    input  wire [ 3:0] exponent,
-    input  wire [16:0] coef,
-    output reg  [17:0] out_sample
+    clk,
+    in_sample,
+    exponent,
+    coef,
+    out_sample
 );
 
   `include "tv_defs.vh"
   `include "tv_pcm_defs.vh"
+
+  input wire clk;
+  input wire [16:0] in_sample;
+  input wire [3:0] exponent;
+  input wire [16:0] coef;
+  output reg [17:0] out_sample;
 
   reg signed [16:0] shifted_s1;
   reg [TV_PCM_HANN_W-1:0] coef_s1;
