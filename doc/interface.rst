@@ -1,0 +1,837 @@
+=====================================
+Tarvisio-KWS interface specification
+=====================================
+
+Tarvisio-KWS turns two 16 kHz PCM channels into 40-band log-mel features and
+runs up to two keyword models on every new feature frame. Firmware loads model
+images over AXI4, binds each model to a weight slot and a feature channel, sets
+per-class thresholds and reads detection events, all through APB4 registers and
+a descriptor queue. This document gives everything that can be seen at the
+ports and registers, and the bit-exact arithmetic that a reference model needs
+to reproduce every feature, every layer output and every event.
+
+The block runs on one clock (``clk``, 384 MHz) and one active-low asynchronous
+reset (``rst_n``). Every port is synchronous to ``clk``. A hop is 256 samples,
+and at 24,000 cycles per sample the block has 6,144,000 cycles per hop.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 384 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. Released synchronously to ``clk`` by
+       the integrator.
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 address (byte address, bits 1:0 ignored).
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, honoured per byte on read-write registers.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection. Ignored.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready. Low in reset.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, valid with ``pready``.
+   * - ``arvalid``, ``arready``
+     - out, in
+     - 1 each
+     - AXI4 read address handshake.
+   * - ``arid``
+     - out
+     - 4
+     - Always 0.
+   * - ``araddr``
+     - out
+     - 32
+     - Burst start byte address, 8-byte aligned.
+   * - ``arlen``
+     - out
+     - 8
+     - Beats minus one, at most 15.
+   * - ``arsize``
+     - out
+     - 3
+     - Always 3 (8 bytes).
+   * - ``arburst``
+     - out
+     - 2
+     - Always INCR (1).
+   * - ``arlock``
+     - out
+     - 1
+     - Always 0.
+   * - ``arcache``
+     - out
+     - 4
+     - Always 4'b0011.
+   * - ``arprot``
+     - out
+     - 3
+     - Always 0.
+   * - ``rvalid``, ``rready``
+     - in, out
+     - 1 each
+     - AXI4 read data handshake. ``rready`` is high whenever the block is out
+       of reset.
+   * - ``rid``
+     - in
+     - 4
+     - Ignored (one ID is used).
+   * - ``rdata``
+     - in
+     - 64
+     - Read data. Byte ``i`` of the beat is ``rdata[8i+7:8i]``.
+   * - ``rresp``
+     - in
+     - 2
+     - OKAY, or SLVERR and DECERR, which fail the load.
+   * - ``rlast``
+     - in
+     - 1
+     - Last beat of a burst.
+   * - ``tvalid``, ``tready``
+     - in, out
+     - 1 each
+     - AXI4-Stream PCM handshake. ``tready`` is low in reset and while
+       ``CTRL.RUN`` is 0.
+   * - ``tdata``
+     - in
+     - 32
+     - ``tdata[15:0]`` is the beamformer sample (channel 0) and
+       ``tdata[31:16]`` the rear-microphone sample (channel 1), both signed.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``. Low in reset.
+
+Reset and clocking
+==================
+
+``rst_n`` resets every control flop in the block. While it is low, ``tready``,
+``arvalid``, ``rready``, ``pready`` and ``irq`` are low, so no port accepts a
+transfer. RAM contents survive a reset, but nothing reads them without a valid
+flag, so after reset every weight slot is invalid, no model is bound, no bind
+is pending, the descriptor queue and the event FIFO are empty, every register
+holds its reset value, the hop counter is 0, and both the PCM sample ring and
+the feature rings read as zero.
+
+A reset can cut off AXI bursts in flight. The AXI interconnect must therefore be
+reset together with ``rst_n``, and then no read data of a load started before
+the reset can reach a later load. The first cycle after ``rst_n`` rises is an
+ordinary cycle. An APB access or an AXI read of a new load may start in it. A
+PCM beat offered in it waits, because ``CTRL.RUN`` resets to 0 and holds
+``tready`` low until firmware sets it.
+
+The engine datapath (tv_loop, tv_wdec, tv_act, tv_col and tv_post) runs on a
+gated copy of ``clk``. tv_sched opens the gate at a frame-ready that starts a
+hop and closes it a few cycles after the last model's last write. The gate is
+invisible at the ports except in power.
+
+Registers
+=========
+
+Registers are 32 bits wide at the byte offsets below. An access to any other
+offset completes with ``pslverr`` high, reads 0 and changes nothing. Writes to
+read-only registers are ignored without an error. Every access completes in its
+access phase (``pready`` high) except a read of ``MEL_TAB_DATA``, which inserts
+wait states until the table answers. The C header ``sw/tv_regs.h`` gives the
+same map to software and to the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54564B31.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - [0] ``RUN``: PCM is accepted and the front end runs. [1]
+       ``PREEMPH_EN``: pre-emphasis on.
+   * - 0x008
+     - ``PREEMPH``
+     - RW
+     - [15:0] pre-emphasis coefficient ``a``, unsigned Q15.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [2:0] ``SLOT_VALID``, [3] ``ENGINE_BUSY`` (a hop runs), [7:4]
+       ``QUEUE_LEVEL`` (0 to 8), [8] ``DESC_BUSY``, [10:9] ``BOUND`` per
+       model, [12:11] ``PENDING`` per model, [14:13] ``MODEL0_SLOT``, [16:15]
+       ``MODEL1_SLOT`` (3 when unbound).
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``EVENT``, [1] ``DONE``, [2] ``ERROR``.
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``.
+   * - 0x018
+     - ``ERR_STATUS``
+     - W1C
+     - Bit *n* is set by error code *n* (1 to 9) and stays set until cleared.
+   * - 0x01C
+     - ``ERR_FIRST``
+     - RO
+     - [3:0] code of the first error raised while ``ERR_STATUS`` was zero,
+       [31] valid. Cleared when ``ERR_STATUS`` becomes zero.
+   * - 0x020 to 0x02C
+     - ``DESC0`` to ``DESC3``
+     - RW
+     - Staging of one 128-bit descriptor, ``DESC0`` holding bits 31:0.
+   * - 0x030
+     - ``DESC_PUSH``
+     - WO
+     - Any write pushes ``{DESC3, DESC2, DESC1, DESC0}`` into the queue. A
+       push into a full queue completes with ``pslverr`` and stores nothing.
+   * - 0x034
+     - ``DESC_DONE``
+     - RO
+     - [15:0] descriptors completed since reset (wrapping), [19:16] status of
+       the last one (0 for success, otherwise its error code).
+   * - 0x040
+     - ``EVENT_COUNT``
+     - RO
+     - [4:0] events in the FIFO (0 to 16).
+   * - 0x044
+     - ``EVENT_HOP``
+     - RO
+     - Hop of the head event, 0 when the FIFO is empty.
+   * - 0x048
+     - ``EVENT_INFO``
+     - RO
+     - [7:0] smoothed score, [11:8] class, [12] model, [31] valid (FIFO not
+       empty). All zero when empty.
+   * - 0x04C
+     - ``EVENT_POP``
+     - WO
+     - Any write removes the head event. No effect on an empty FIFO.
+   * - 0x050
+     - ``HOP``
+     - RO
+     - Frames delivered to the feature rings since reset.
+   * - 0x054
+     - ``PERF_HOP_CYCLES``
+     - RO
+     - Cycles from the frame-ready that started the last completed hop to its
+       last detection decision.
+   * - 0x058
+     - ``PERF_COL_BUSY``
+     - RO
+     - Cycles of the last completed hop in which the column retired a term.
+   * - 0x05C
+     - ``PERF_OVERRUNS``
+     - RO
+     - Overruns since reset.
+   * - 0x060
+     - ``MEL_FLOOR``
+     - RW
+     - Log floor, see `Mel bands and features`_.
+   * - 0x064
+     - ``MEL_CTRL``
+     - RW
+     - Mel table length and normalization, see `Mel bands and features`_.
+   * - 0x068
+     - ``MEL_SCALE``
+     - RW
+     - INT8 feature scaling, see `Mel bands and features`_.
+   * - 0x070
+     - ``MEL_TAB_ADDR``
+     - RW
+     - [8:0] mel table index. Increments after every ``MEL_TAB_DATA`` access.
+   * - 0x074
+     - ``MEL_TAB_DATA``
+     - RW
+     - Mel table entry at ``MEL_TAB_ADDR``. An access while ``CTRL.RUN`` is 1
+       completes with ``pslverr`` and has no effect.
+   * - 0x080
+     - ``DET_CFG``
+     - RW
+     - [3:0] smoothing length minus one for model 0, [7:4] for model 1.
+
+Every read-write register resets to 0 unless its section says otherwise.
+``PREEMPH``, the ``MEL_*`` registers and ``DET_CFG`` should be written while
+``CTRL.RUN`` is 0. A change while the front end runs takes effect at a sample
+or frame boundary that is not specified.
+
+Errors
+======
+
+Each error sets its bit in ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Raised when
+   * - 1
+     - ``DESC_BAD``
+     - A descriptor has an unknown opcode or a field out of range. It completes
+       with this status and the queue goes on.
+   * - 2
+     - ``LOAD_BUSY``
+     - A load names a slot that a model is bound to, that a pending bind
+       names, or that a model of the running hop reads. It is rejected before
+       any bus traffic and the slot keeps its contents and valid flag.
+   * - 3
+     - ``LOAD_AXI``
+     - A load sees SLVERR or DECERR.
+   * - 4
+     - ``LOAD_CRC``
+     - A load's CRC-32 does not match its trailer.
+   * - 5
+     - ``BIND_INVALID``
+     - A bind names a slot that is invalid when the bind executes (nothing is
+       recorded), or a pending bind falls due while its slot is invalid (it is
+       dropped and the model keeps its old slot).
+   * - 6
+     - ``BIND_PENDING``
+     - A bind without ``REPLACE`` names a model that already has a pending
+       bind. Nothing is recorded.
+   * - 7
+     - ``OVERRUN``
+     - A frame becomes ready while the previous hop still runs.
+   * - 8
+     - ``MODEL_BAD``
+     - A model's header or one of its layer descriptors breaks a rule of
+       `Layer rules`_. That model stops for this hop and the other model
+       still runs.
+   * - 9
+     - ``EVENT_OVF``
+     - An event arrives while the event FIFO holds 16. The new event is
+       dropped.
+
+Descriptors
+===========
+
+Firmware writes a 128-bit descriptor into ``DESC0`` to ``DESC3`` and pushes it
+with ``DESC_PUSH``. The queue holds eight descriptors. The block executes them
+in order and one at a time. A descriptor completes when it has taken effect or
+has been rejected. Completion increments ``DESC_DONE``, records its status, and
+sets ``IRQ_STATUS.DONE`` if the descriptor's ``IRQ`` bit is set, whether it
+succeeded or not. Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Descriptor
+     - Bits
+     - Field
+   * - every
+     - [3:0]
+     - ``OP``: 1 load, 2 bind, 3 threshold. Any other value is ``DESC_BAD``.
+   * - every
+     - [4]
+     - ``IRQ``: raise ``IRQ_STATUS.DONE`` on completion.
+   * - load
+     - [9:8]
+     - ``SLOT``, 0 to 2. 3 is ``DESC_BAD``.
+   * - load
+     - [63:32]
+     - ``SRC``, byte address of the image. Bits 2:0 must be 0.
+   * - load
+     - [79:64]
+     - ``BYTES``, image size including the trailer. A multiple of 8 from 72
+       to 32768 (0x8000).
+   * - bind
+     - [8]
+     - ``MODEL``, 0 or 1.
+   * - bind
+     - [10:9]
+     - ``SLOT``, 0 to 2, or 3 to unbind the model.
+   * - bind
+     - [11]
+     - ``CHAN``, the feature channel the model reads.
+   * - bind
+     - [12]
+     - ``REPLACE``: replace a pending bind of the same model.
+   * - bind
+     - [63:32]
+     - ``AT_HOP``, the first hop at which the bind may take effect.
+   * - threshold
+     - [8]
+     - ``MODEL``.
+   * - threshold
+     - [15:12]
+     - ``CLASS``, 0 to 15.
+   * - threshold
+     - [39:32]
+     - ``ON``, the smoothed score at which the class turns on.
+   * - threshold
+     - [47:40]
+     - ``OFF``, the score below which it turns off. ``OFF`` greater than
+       ``ON`` is ``DESC_BAD``.
+   * - threshold
+     - [55:48]
+     - ``REFRACTORY``, in hops.
+
+Load
+----
+
+A load first checks its fields (``DESC_BAD``), then the slot's use
+(``LOAD_BUSY``). It then marks the slot invalid, reads ``BYTES`` bytes from
+``SRC`` in INCR bursts of at most 16 beats that never cross a 4 KB boundary,
+with at most four bursts outstanding, and writes them into the slot. The CRC-32
+of the image is computed on the fly and compared with the trailer after the last
+beat. The slot becomes valid only when every beat has arrived with OKAY and the
+CRC matches. After SLVERR or DECERR the block issues no further bursts, still
+accepts every outstanding beat, leaves the slot invalid and completes the load
+with ``LOAD_AXI``. A CRC mismatch completes it with ``LOAD_CRC`` and the slot
+stays invalid. A load writes only its own slot, so models running from the
+other slots are untouched.
+
+Bind
+----
+
+A bind executes at once. It checks that its slot is valid (or 3), then the
+model's pending bind. Firmware that binds right after a load gets the load's
+outcome first, because descriptors execute in order, so a failed load followed
+by its bind leaves no pending bind behind and a retried load is accepted. A
+model has at most one pending bind. A second bind for the same model is
+rejected with ``BIND_PENDING`` unless it sets ``REPLACE``, which discards the
+old pending bind and with it the old slot's load protection.
+
+A pending bind takes effect at the first frame-ready that starts a hop, whose
+hop number is at least ``AT_HOP``, and that comes at least one cycle after the
+bind completed. At that point slot 3 unbinds the model, and a valid slot binds
+it to that slot and channel and clears the model's smoothing history and its
+hysteresis and refractory state. An overrun frame applies no bind.
+
+Threshold
+---------
+
+A threshold descriptor writes ``ON``, ``OFF`` and ``REFRACTORY`` of one class.
+It waits while a detection decision is in progress, so a decision never sees a
+half-written threshold, and it applies from the next decision. After reset every
+class has ``ON`` = 255, ``OFF`` = 0 and ``REFRACTORY`` = 0.
+
+Events and interrupt
+====================
+
+An event records ``{hop, model, class, smoothed score}`` when a class turns on.
+The FIFO holds 16 events. ``EVENT_HOP`` and ``EVENT_INFO`` show the head event
+and a write to ``EVENT_POP`` removes it. When an event arrives in the cycle in
+which a pop removes the head of a full FIFO, the pop takes effect first and the
+event is stored. An event that finds the FIFO full otherwise is dropped with
+``EVENT_OVF``.
+
+``IRQ_STATUS.EVENT`` is set by every stored event, ``DONE`` by the completion of
+a descriptor with ``IRQ`` set, and ``ERROR`` by every error. Each bit is cleared
+by writing 1 to it. When hardware sets a bit in the cycle in which software
+clears it, the bit stays set. ``irq`` is the OR of ``IRQ_STATUS`` bits whose
+``IRQ_ENABLE`` bit is set.
+
+Hops and scheduling
+===================
+
+tv_mel delivers a frame to the feature rings when both channels' 40 bands of it
+have been written, increments ``HOP`` and raises frame-ready. If no hop is
+running, the frame-ready starts one. tv_sched applies the pending binds that are
+due, then runs model 0 and then model 1, each if it is bound. Each model starts
+with a copy of its channel's feature map into the activation buffer, then runs
+its layers in order, and ends with a detection decision. The hop ends after the
+last decision.
+
+A frame-ready that arrives while a hop runs is an overrun. It is counted in
+``PERF_OVERRUNS``, raises ``OVERRUN``, applies no bind and runs no model. The
+feature rings keep every frame. tv_mel holds its next ring write until every
+model of the running hop has copied its features, so a model always sees the
+features of the frame that started its hop.
+
+Model image
+===========
+
+A model image is at most 32 KB and lives in one weight slot. It is byte
+addressed and little-endian. Slot word *w* holds image bytes 32 *w* to 32 *w*
++ 31, byte 0 in bits 7:0. The Python packer (``dv/scripts/tv_pack.py``) builds
+images from NumPy arrays.
+
+Header
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - ``MAGIC`` = 0x4B575654.
+   * - 4
+     - ``N_LAYERS``, 1 to 32.
+   * - 5
+     - ``N_CLASSES``, 1 to 16.
+   * - 6
+     - [3:0] ``LY0``, [7:4] ``LX0``: the input level of the model, each 0 to 3.
+   * - 8 to 9
+     - ``IMAGE_BYTES``, the image size including the trailer (0x8000 for
+       32768). It must equal the loaded size.
+   * - others
+     - Reserved, 0.
+
+Layer descriptors
+-----------------
+
+Layer *i* is described by slot word 1 + *i*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - ``KIND``: 0 standard convolution, 1 depthwise convolution, 2 pointwise
+       convolution, 3 average pooling (k x k), 4 global average pooling, 5
+       fully connected.
+   * - [6:4], [9:7]
+     - ``KH``, ``KW``: kernel height and width, 1 to 5.
+   * - [10], [11]
+     - ``SY2``, ``SX2``: stride 2 on the y or x axis.
+   * - [14:12], [17:15]
+     - ``PAD_Y``, ``PAD_X``: leading padding, 0 to 4.
+   * - [19:18]
+     - ``CLAMP``: 0 none, 1 ReLU, 2 ReLU6.
+   * - [27:20]
+     - ``RELU6_MAX``: the INT8 code of 6.0, 0 to 127.
+   * - [39:32]
+     - ``IN_CH`` minus one.
+   * - [47:40]
+     - ``OUT_CH`` minus one.
+   * - [79:64]
+     - ``W_OFFSET``: byte offset of the weight stream, or of the dense
+       weights of a fully connected layer (32-byte aligned).
+   * - [95:80]
+     - ``W_BYTES``: size of that area.
+   * - [111:96]
+     - ``P_OFFSET``: byte offset of the parameter records, 8-byte aligned.
+   * - others
+     - Reserved, 0.
+
+Weight stream
+-------------
+
+A convolution's weights are a stream of one-byte entries, [3:0] ``VALUE`` (INT4)
+and [7:4] ``RUN``. The stream visits the layer's dense weights in the order
+output channel (slowest), input channel, tap (fastest), with tap = ``ky * KW +
+kx``. A depthwise layer has no input-channel level. A position *p* starts at 0
+for every tile pass. The three kinds of entry move it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Effect
+   * - ``VALUE`` != 0
+     - *p* += ``RUN``, the weight ``VALUE`` sits at *p*, then *p* += 1.
+   * - ``VALUE`` = 0, ``RUN`` != 0
+     - Escape: *p* += ``RUN`` + 1.
+   * - ``VALUE`` = 0, ``RUN`` = 0
+     - End of filter: *p* moves to the start of the next filter. When *p* is
+       already at a filter start, that whole filter is skipped, so a lone
+       end-of-filter entry is a fully pruned filter.
+
+The pass ends when *p* reaches ``OUT_CH`` times the filter size. Runs and
+escapes may cross tap, channel and filter boundaries. The packer writes each
+filter as the escapes needed for gaps over 15, the weight entries, and one
+end-of-filter entry when the filter has a zero tail or no weight at all.
+
+A fully connected layer has dense weights instead. For output group *g* (64
+outputs) and input *i*, the 32-byte word at ``W_OFFSET + 32 * (g * IN_CH + i)``
+holds in nibble *l* the weight of output 64 *g* + *l*. Outputs past ``OUT_CH``
+have weight 0.
+
+Parameter records and trailer
+-----------------------------
+
+Output channel *c* of a layer has an 8-byte record at ``P_OFFSET + 8c``: [23:0]
+``BIAS`` (signed), [55:24] ``MULT`` (unsigned), [61:56] ``SHIFT`` (0 to 63).
+Every layer kind has them, pooling layers included.
+
+The last 8 bytes of the image are the trailer, ``CRC32`` in bytes
+``IMAGE_BYTES - 8`` to ``IMAGE_BYTES - 5`` and zero in the four bytes after.
+``CRC32`` is the IEEE 802.3 CRC (reflected, polynomial 0xEDB88320, initial value
+0xFFFFFFFF, final inversion) of bytes 0 to ``IMAGE_BYTES - 9``, the same value
+as Python's ``zlib.crc32``.
+
+Activation layout
+=================
+
+Each model starts from its channel's 40 x 64 feature map, where y is the band
+(0 to 39) and x the frame (0 oldest to 63 newest). Planes are stored so that
+every kernel tap of a 64-pixel tile is one contiguous 64-byte run of one stored
+sub-plane, at stride 1 and at stride 2 alike.
+
+The level of a plane on an axis is the number of stride-2 layers still ahead
+on that axis. The model input has level (``LY0``, ``LX0``), and every layer
+with ``SY2`` or ``SX2`` lowers the level on that axis by one. All sub-planes of
+a model share one geometry, R = 40 >> ``LY0`` rows by a pitch of P = 64 >>
+``LX0`` bytes. A sub-plane holds S = R x P bytes in Wsp = ceil(S / 64) words,
+and the unused tail bytes of its last word are written as 0. Byte *b* of a
+sub-plane is row *b* >> log2(P), column *b* & (P - 1).
+
+A plane at level (ly, lx) has (R << ly) x (P << lx) pixels in 2^(ly + lx)
+sub-planes. Sub-plane (py, px) has index (py << lx) + px and holds the pixels
+with y = (row << ly) + py and x = (col << lx) + px. A plane takes 2^(ly + lx)
+x Wsp words, and channel *c* of a layer's output starts at word *c* times that
+in its buffer. Tile *t* of an output channel is word *t* of its plane, and lane
+*j* computes byte *j* of that word.
+
+For example, the reference model has (``LY0``, ``LX0``) = (1, 1), so R = 20, P
+= 32 and Wsp = 10. The input map is four sub-planes of 10 words, and after the
+stride-2 first layer each 20 x 32 plane is one sub-plane of ten tiles.
+
+For an output sub-plane phase *p* on an axis, a tap offset *k* = kernel index
+minus padding, and a stride *s*, the input phase is (*s p* + *k*) mod
+2^l_in and the run shifts by floor((*s p* + *k*) / 2^l_in) rows or columns,
+where l_in is the output level plus 1 for a stride-2 axis. A lane whose input
+row or column falls outside its sub-plane reads zero (padding), and so does a
+lane whose output byte is a tail byte.
+
+Global average pooling and fully connected layers write the vector layout, in
+which channel *c* is byte *c* & 63 of word *c* >> 6. A fully connected layer
+reads its input in the vector layout.
+
+There are two activation buffers of 768 words of 64 bytes. The copy writes the
+model input into buffer 0, layer 0 reads buffer 0 and writes buffer 1, and the
+layers alternate from there. Each layer's output starts at word 0.
+
+Layer rules
+===========
+
+tv_sched checks the header when a model starts and each layer descriptor before
+the layer starts. A violation raises ``MODEL_BAD`` and stops that model for this
+hop. The rules are:
+
+* ``MAGIC``, ``N_LAYERS`` 1 to 32, ``N_CLASSES`` 1 to 16, ``LY0`` and ``LX0``
+  at most 3, and ``IMAGE_BYTES`` equal to the loaded size.
+* ``KIND`` at most 5, ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most
+  4, ``CLAMP`` not 3.
+* A pointwise layer has a 1 x 1 kernel and no padding. Depthwise, average
+  pooling and global average pooling layers have ``IN_CH`` = ``OUT_CH``.
+* A fully connected layer has a vector input, a 1 x 1 kernel and no stride.
+  Every other layer has a plane input.
+* A stride-2 axis needs a level of at least 1 on that axis.
+* Input and output must each fit in 768 words (channels times plane words for
+  planes, ceil(channels / 64) for vectors).
+* The weight area and the parameter records lie inside the image, before the
+  trailer.
+* The last layer is a global average pooling or fully connected layer with
+  ``OUT_CH`` = ``N_CLASSES``. Its first ``N_CLASSES`` outputs are the logits.
+
+The limits that follow are therefore: kernels up to 5 x 5, strides 1 and 2 on
+either axis, padding up to 4, 1 to 256 channels, and up to three stride-2
+layers on each axis.
+
+Engine arithmetic
+=================
+
+Canonical-signed-digit terms
+----------------------------
+
+Every nonzero INT4 weight is recoded into one or two terms of the form
++-2^s with s from 0 to 3, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - Terms
+     - Weight
+     - Terms
+   * - 1
+     - +1
+     - -1
+     - -1
+   * - 2
+     - +2
+     - -2
+     - -2
+   * - 3
+     - +4, -1
+     - -3
+     - -4, +1
+   * - 4
+     - +4
+     - -4
+     - -4
+   * - 5
+     - +4, +1
+     - -5
+     - -4, -1
+   * - 6
+     - +8, -2
+     - -6
+     - -8, +2
+   * - 7
+     - +8, -1
+     - -7
+     - -8, +1
+   * -
+     -
+     - -8
+     - -8
+
+Accumulation
+------------
+
+Each of the 64 lanes keeps a 24-bit two's-complement accumulator. The first
+term of a filter sets it to +-(a << s) and every later term adds +-(a << s),
+where a is the lane's INT8 activation (0 when the lane is masked). Pooling
+layers use synthetic +1 terms. No legal layer can overflow the accumulator,
+because an activation has a magnitude of at most 128 and a weight at most 8,
+so a 5 x 5 kernel over 256 channels sums at
+most 6,400 x 1,024 = 6,553,600 < 2^23. A global pooling sum covers at most 2,560
+pixels of magnitude 128, and a fully connected output at most 256 inputs.
+
+Requantization
+--------------
+
+Output channel *c* with record (``BIAS``, ``MULT``, ``SHIFT``) turns its
+accumulator into INT8 as follows:
+
+1. v = acc + ``BIAS`` (25-bit signed).
+2. p = v x ``MULT``, the exact 57-bit signed product with ``MULT`` unsigned.
+3. r = p when ``SHIFT`` is 0, otherwise (p + 2^(``SHIFT`` - 1)) >> ``SHIFT``
+   with an arithmetic shift (round half up).
+4. r is clamped to [-128, 127] with no clamp, to [0, 127] with ReLU, and to
+   [0, ``RELU6_MAX``] with ReLU6.
+
+A fully pruned filter has no terms, so its channel's tiles are bias-only (acc =
+0). Average pooling sums the window with padding as zero, and the channel's
+record scales the sum. Global average pooling sums every real pixel of the
+plane and requantizes that sum. A fully connected output is the sum over inputs
+of weight times input.
+
+Detection
+=========
+
+For each model, tv_det takes the ``N_CLASSES`` INT8 logits of the last layer
+(one logit LSB is 1/8 nat), forms 8-bit posteriors with a fixed-point softmax,
+averages each class over the last N hops (N = ``DET_CFG`` field + 1), and then
+applies each class's hysteresis and refractory count, in class order:
+
+1. If ``refr`` > 0, it is decremented. The class may turn off (score below
+   ``OFF``) but does not turn on in this decision.
+2. Otherwise, a class that is off turns on when the score is at least ``ON``.
+   That pushes an event and sets ``refr`` to ``REFRACTORY``.
+3. Otherwise, a class that is on turns off when the score is below ``OFF``.
+
+After an event at hop h with ``REFRACTORY`` = R, the class can therefore turn on
+again at hop h + R + 1 at the earliest. For example, with ``ON`` = 180, ``OFF``
+= 120 and R = 20, an event at hop 100, a score of 100 at hop 106 and 200 from
+hop 112 on give the next event at hop 121.
+
+The exact softmax, reciprocal and smoothing arithmetic is given in
+`Detection (tv_det)`_.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A bind falls due at the hop in which a load into its slot completes.
+     - Cannot happen. A load into a slot with a pending bind is rejected, and
+       a bind to a slot that is not valid is rejected when it executes.
+   * - A load into a bound, pending or running slot.
+     - Rejected with ``LOAD_BUSY`` before any bus traffic.
+   * - A descriptor push into a full queue.
+     - ``pslverr``, nothing stored.
+   * - An event arrives in the cycle of a pop.
+     - The pop takes effect first, then the event is stored.
+   * - A threshold descriptor while tv_det decides.
+     - The descriptor waits for the decision to finish.
+   * - A frame-ready during an overrun.
+     - Counted and reported, no bind applied, no inference.
+   * - A bind completes in the cycle of a frame-ready.
+     - The bind waits for the next frame-ready.
+   * - Software clears an ``IRQ_STATUS`` or ``ERR_STATUS`` bit in the cycle in
+       which hardware sets it.
+     - The bit stays set.
+   * - An APB access in the first cycle after reset.
+     - Completes normally with reset values.
+
+Performance figures
+===================
+
+The figures below are measured by the top-level tests and are the ones the
+targets refer to.
+
+* Terms of a model: the sum over convolution layers of tiles x the CSD terms of
+  its nonzero weights, plus one term per tap per channel per tile of an average
+  pooling layer, one per word per channel of a global pooling layer, and one or
+  two per input per group of a fully connected layer.
+* Column-busy figure of a layer: the cycles in which the column retires a term
+  of that layer, divided by the cycles from its first retired term to its last.
+* Frame-ready-to-decision window: from the frame-ready that starts a hop to the
+  last detection decision of that hop (``PERF_HOP_CYCLES``).
+* Minimum PCM sample spacing: see `PCM ingress and window`_.
+
+Unit behaviour
+==============
+
+The sections that follow give each unit's own rules and timing as far as the
+reference model and the tests need them. The front end comes first, then
+control, then the engine in the order a term flows through it.
+
+.. include:: spec/pcm.rst
+.. include:: spec/fft.rst
+.. include:: spec/mel.rst
+.. include:: spec/reg.rst
+.. include:: spec/dma.rst
+.. include:: spec/sched.rst
+.. include:: spec/loop.rst
+.. include:: spec/wdec.rst
+.. include:: spec/act.rst
+.. include:: spec/col.rst
+.. include:: spec/post.rst
+.. include:: spec/det.rst
