@@ -129,6 +129,29 @@ or ``sched_rd_wm_all`` must be high. A vector input (FC) waits for
 ``sched_rd_wm_all``. EOP tokens never wait. ``loop_rd_valid`` only rises once
 the condition holds, and the following reads queue behind it.
 
+tv_sched drives the watermark for the layer whose reads reach the port, and
+tv_loop tells it when that layer changes with ``loop_layer_next``. Every item
+carries a flag down the pipeline that marks the first term or token taken
+from a new head layer. ``loop_layer_next`` pulses for one cycle when that item
+moves into the output register. This can only happen once the last read of
+the layer before has left the port, and tv_sched switches the watermark to
+the new layer's producer in the next cycle, before the new read is checked.
+A pulse moving the watermark any earlier could hold the old layer's last reads
+against its own writes and lock up the engine. Every layer gives exactly one
+pulse, including a layer that only issues end-of-pass tokens.
+
+.. list-table:: Layer progress
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``loop_layer_next``
+     - out
+     - 1
+     - The first read of a layer enters the output register
+
 Stall and timing
 ----------------
 
@@ -182,7 +205,10 @@ each pass. For every read the testbench works out in full-plane coordinates
 which input pixel each lane needs, or zero, maps it through the polyphase
 layout and compares it with the lane's byte B + l or its mask bit. It also
 checks the tag, the pass request fields, the watermark rule under a slowly
-rising watermark, and that nothing moves while ``col_stall`` is high. At full
-rate it measures 0.999 reads per cycle. The bound checker ``tv_loop_sva``
-checks read and pass request stability, the stall freeze, EOP masks and one
-config per valid assertion.
+rising watermark, and that nothing moves while ``col_stall`` is high. The
+watermark restarts with every ``loop_layer_next``, as in tv_sched, and the
+testbench checks that each layer pulses once and that every read belongs to
+the layer of the last pulse. At full rate it measures 0.999 reads per cycle.
+The bound checker ``tv_loop_sva`` checks read and pass request stability, the
+stall freeze, EOP masks, one config per valid assertion, and that
+``loop_layer_next`` comes only in a cycle where the port is free to move.

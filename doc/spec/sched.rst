@@ -5,9 +5,10 @@ tv_sched starts a hop on every frame from tv_mel, applies pending binds, and
 runs model 0 and then model 1, each if it is bound. For each model it reads
 and checks the header and the layer descriptors from the model's slot, copies
 the feature map of the model's channel into activation buffer 0, hands the
-layers one at a time to tv_loop and tv_post, and asks tv_det for a decision
-when the last layer starts. It also owns the enable of the engine clock gate.
-tv_sched runs on ``clk``.
+layers to tv_loop and tv_post as fast as they take them, and asks tv_det for a
+decision once the last layer has been handed over. It also owns the enable of
+the engine clock gate and the read watermark that keeps a layer's reads behind
+the previous layer's writes. tv_sched runs on ``clk``.
 
 .. list-table:: Interfaces
    :header-rows: 1
@@ -33,8 +34,9 @@ tv_sched runs on ``clk``.
    * - ``sched_lcfg_*``, ``loop_lcfg_ready``, ``post_lcfg_ready``
      - tv_loop, tv_post
      - Layer configuration
-   * - ``post_tile_done``, ``post_layer_done``, ``sched_rd_wm_*``
-     - tv_post, tv_loop
+   * - ``loop_layer_next``, ``post_tile_done``, ``post_layer_done``,
+       ``sched_rd_wm_*``
+     - tv_loop, tv_post
      - Layer progress and read watermark
    * - ``sched_det_*``, ``det_done``
      - tv_det
@@ -231,12 +233,27 @@ Layer handoff
 
 A layer configuration is presented with ``sched_lcfg_valid`` and stays
 constant until both tv_loop and tv_post have accepted it (each with its own
-ready, in the same or in different cycles). Layer 0 is presented as soon as
-the check pass has passed, possibly while the copy is still running. Layer
-k > 0 is presented only after ``post_layer_done`` of layer k-1, so a layer
-never starts while the previous one is still writing. tv_sched cannot see
-when tv_loop moves from one layer to the next, so this full barrier is used
-between all layers.
+ready, in the same or in different cycles). Each unit holds the layer it works
+on and one layer ahead, and keeps its ready low while both places are full.
+Layer 0 is presented as soon as the check pass has passed, possibly while the
+copy is still running. Layer k > 0 is presented as soon as both units have
+accepted layer k-1, so tv_loop can start the first tile of a layer while
+tv_post is still writing the layer before. The read watermark keeps those
+reads behind the writes.
+
+Each unit takes at most one configuration per assertion of
+``sched_lcfg_valid``, so ``sched_lcfg_valid`` must be low for at least one
+cycle between two configurations. tv_sched reads the next descriptor from the
+slot in between, which keeps it low for longer than that anyway.
+
+For example, while tv_post drains layer 2 and holds layer 3, tv_loop can issue
+layer 3 and hold layer 4. Layer 4 has then been taken by tv_loop only, and it
+stays on the bus until tv_post retires layer 2.
+
+Models are separated by a full barrier. The first layer of a model is
+presented only after ``post_layer_done`` of the previous model's last layer,
+because the new copy overwrites buffer 0 and tv_post fetches its parameter
+records through ``sched_slot_sel``.
 
 .. list-table:: Layer configuration
    :header-rows: 1
@@ -260,24 +277,74 @@ between all layers.
      - Plane words at the input and output level, or vector words
    * - ``in_vector``, ``out_vector``
      - Input is a vector (FC), output is a vector (GAPOOL, FC)
-   * - ``last``, ``model``
-     - Last layer of the model, model index
+   * - ``last``
+     - Last layer of the model
 
 Read watermark
 ~~~~~~~~~~~~~~
 
-``sched_rd_wm_all`` is 0 while a feature copy runs, from the cycle after the
-header check passes until the cycle after the last copy write, and 1
-otherwise. Because of the barrier, layer 0 waits for the
-copy and every later layer finds its input complete. ``sched_rd_wm_tiles``
-counts the ``post_tile_done`` pulses since the last ``post_layer_done`` (or
-since reset) and saturates at 1023.
+The watermark always describes the producer of the layer that tv_loop is
+issuing. tv_loop pulses ``loop_layer_next`` when the first read of a layer
+enters its output register, and tv_sched counts these pulses, the
+``post_layer_done`` pulses and the ``post_tile_done`` pulses of the layer that
+tv_post is draining. The counts restart for every model. With L the layer that
+tv_loop issues, the producer is layer L-1, or the feature copy for L = 0.
+
+.. list-table:: Watermark for the layer tv_loop issues
+   :header-rows: 1
+
+   * - Producer
+     - ``sched_rd_wm_all``
+     - ``sched_rd_wm_tiles``
+   * - None yet (no layer of the model started)
+     - 0
+     - 0
+   * - Copy (L = 0), still running
+     - 0
+     - 0
+   * - Copy (L = 0), finished
+     - 1
+     - 0
+   * - Layer L-1, ``post_layer_done`` seen
+     - 1
+     - 0
+   * - Layer L-1, being drained by tv_post
+     - 0
+     - ``post_tile_done`` pulses of layer L-1 so far
+   * - Layer L-1, tv_post still on an earlier layer
+     - 0
+     - 0
+
+Both outputs are registers loaded from the counts including the pulses of the
+same cycle. A new layer's watermark is therefore in place in the cycle after
+its ``loop_layer_next``, which is the first cycle in which tv_loop can check
+that layer's first read, and a ``post_tile_done`` raises
+``sched_rd_wm_tiles`` in the next cycle. For layer 0 the flag follows the end
+of the copy with one extra cycle of delay. ``sched_rd_wm_all`` is 0 whenever a
+copy write is made.
+
+For example, with tv_loop on layer 3 and tv_post done with 6 of the 10 tiles of
+layer 2, ``sched_rd_wm_tiles`` is 6. tv_loop lets a read of layer 3 through
+when the second word of its pair lies below word 6 of its channel's plane. An
+FC layer reads a vector and waits for ``sched_rd_wm_all``, so it starts only
+when its GAPOOL or FC producer has finished.
+
+No read can wait on its own layer's writes. tv_loop issues in order, so every
+read of layer L-1 has left tv_loop before the first read of layer L is
+checked. tv_post also drains in order and its tile count restarts at every
+``post_layer_done``, so tiles of one layer never count for another. tv_loop
+can run two layers ahead of tv_post when a layer issues nothing but
+end-of-pass tokens (all of its filters pruned). The tiles that tv_post reports
+then belong to layer L-2, and the watermark stays at 0 until layer L-1 is
+being drained. The reverse hazard cannot occur either, because layer L+1
+writes the buffer that layer L reads only after its own reads, which come
+after every read of layer L.
 
 Detection handoff
 ~~~~~~~~~~~~~~~~~
 
 ``sched_det_start`` pulses in the cycle after the last layer's configuration
-has been accepted by both units, with ``sched_det_model``, ``sched_det_nclass``
+has been accepted by both units, possibly while earlier layers still run, with ``sched_det_model``, ``sched_det_nclass``
 (N_CLASSES) and ``sched_det_hop``. If the decision of model 0 has not yet
 answered with ``det_done``, the start of model 1 waits for it. A model is
 finished at the ``post_layer_done`` of its last layer, and the next model
@@ -291,3 +358,20 @@ its end, and 0 between hops. We keep the gate open until the hop has ended
 rather than closing it at the last write, because the transfer of the logits
 from tv_post is not visible at the tv_sched ports. The copy and every layer
 configuration lie inside this window.
+
+Verification
+------------
+
+The unit testbench (``make test-sched``) runs tv_sched with stand-ins for
+tv_mel, tv_dma, tv_loop, tv_post and tv_det, at ring latencies of 1 to 4
+cycles. The tv_loop and tv_post stand-ins hold two layers each, take configs
+at random, and pulse ``loop_layer_next``, ``post_tile_done`` and
+``post_layer_done`` as the real units do. A tile of the tv_loop stand-in waits
+on the watermark for its share of the input words, and its last tile needs
+the whole input. In every cycle the testbench compares the watermark with its
+own count of the producer's tiles, and checks every read against the words
+actually written. Deep models with a slow drain and layers that read nothing
+make tv_loop run two layers ahead of tv_post. The test fails unless it has
+seen early handoffs, layers starting two layers ahead, reads let through by
+the tile count alone, layer 0 waiting for the copy and an FC layer waiting for
+its producer.

@@ -4,6 +4,7 @@ module tv_loop_sva (
     input logic rst_n,
     input logic sched_lcfg_valid,
     input logic loop_lcfg_ready,
+    input logic loop_layer_next,
     input logic loop_pass_valid,
     input logic wdec_pass_ready,
     input logic [3:0] loop_pass_kind,
@@ -58,6 +59,10 @@ module tv_loop_sva (
   // One config per valid assertion
   a_config_once :
   assert property (sched_lcfg_valid && loop_lcfg_ready |=> !loop_lcfg_ready);
+
+  // A new layer reaches the port only after the old one has left it
+  a_layer_next_moves :
+  assert property (loop_layer_next |-> !col_stall && (!loop_rd_valid || act_rd_ready));
 
 endmodule
 

@@ -35,7 +35,10 @@ module tv_sched_sva (
     input logic [ 9:0] sched_lcfg_in_plane_words,
     input logic [ 9:0] sched_lcfg_out_plane_words,
     input logic        sched_lcfg_last,
-    input logic        sched_lcfg_model,
+    input logic        loop_layer_next,
+    input logic        post_tile_done,
+    input logic        post_layer_done,
+    input logic [ 9:0] sched_rd_wm_tiles,
     input logic        sched_rd_wm_all,
     input logic        sched_det_start,
     input logic [ 4:0] sched_det_nclass,
@@ -97,6 +100,14 @@ module tv_sched_sva (
   a_copy_wm :
   assert property (sched_copy_wr_valid |-> !sched_rd_wm_all);
 
+  // The tile watermark moves only with tile, layer or loop progress
+  a_wm_tiles_quiet :
+  assert property (!loop_layer_next && !post_tile_done && !post_layer_done |=> $stable(
+      sched_rd_wm_tiles
+  ));
+  a_wm_tiles_split :
+  assert property (sched_rd_wm_all |-> sched_rd_wm_tiles == 10'd0);
+
   // Slot reads
   a_slot_held :
   assert property (sched_slot_req && !dma_slot_gnt |=> sched_slot_req && $stable(
@@ -135,8 +146,7 @@ module tv_sched_sva (
         sched_lcfg_in_buf,
         sched_lcfg_in_plane_words,
         sched_lcfg_out_plane_words,
-        sched_lcfg_last,
-        sched_lcfg_model
+        sched_lcfg_last
       }
   ));
   a_lcfg_once :
@@ -233,7 +243,10 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_lcfg_in_plane_words (sched_lcfg_in_plane_words),
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_last           (sched_lcfg_last),
-    .sched_lcfg_model          (sched_lcfg_model),
+    .loop_layer_next           (loop_layer_next),
+    .post_tile_done            (post_tile_done),
+    .post_layer_done           (post_layer_done),
+    .sched_rd_wm_tiles         (sched_rd_wm_tiles),
     .sched_rd_wm_all           (sched_rd_wm_all),
     .sched_det_start           (sched_det_start),
     .sched_det_nclass          (sched_det_nclass),

@@ -8,6 +8,7 @@ module tv_loop (
     rst_n,
     sched_lcfg_valid,
     loop_lcfg_ready,
+    loop_layer_next,
     sched_lcfg_kind,
     sched_lcfg_kh,
     sched_lcfg_kw,
@@ -71,6 +72,7 @@ module tv_loop (
   input wire rst_n;
   input wire sched_lcfg_valid;
   output wire loop_lcfg_ready;
+  output wire loop_layer_next;
   input wire [TV_KIND_W-1:0] sched_lcfg_kind;
   input wire [TV_K_W-1:0] sched_lcfg_kh;
   input wire [TV_K_W-1:0] sched_lcfg_kw;
@@ -306,6 +308,19 @@ module tv_loop (
   assign loop_term_ready = take && !head_pool;
   assign layer_done = eop_fire && (head_fc || head_gapool || tile_last);
 
+  // First item of the head layer
+  reg head_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_started <= 1'b0;
+    end else if (layer_done) begin
+      head_started <= 1'b0;
+    end else if (src_fire) begin
+      head_started <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile    <= {TV_TILE_W{1'b0}};
@@ -402,6 +417,7 @@ module tv_loop (
       .rst_n            (rst_n),
       .item_valid       (src_valid),
       .item_ready       (item_ready),
+      .item_first       (!head_started),
       .item_mode        (item_mode),
       .item_cfg         (head_cfg),
       .item_tag         (item_tag),
@@ -414,6 +430,7 @@ module tv_loop (
       .sched_rd_wm_tiles(sched_rd_wm_tiles),
       .sched_rd_wm_all  (sched_rd_wm_all),
       .col_stall        (col_stall),
+      .layer_next       (loop_layer_next),
       .loop_rd_valid    (loop_rd_valid),
       .act_rd_ready     (act_rd_ready),
       .loop_rd_buf      (loop_rd_buf),

@@ -9,6 +9,7 @@ module tv_loop_addr (
     rst_n,
     item_valid,
     item_ready,
+    item_first,
     item_mode,
     item_cfg,
     item_tag,
@@ -21,6 +22,7 @@ module tv_loop_addr (
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     col_stall,
+    layer_next,
     loop_rd_valid,
     act_rd_ready,
     loop_rd_buf,
@@ -38,6 +40,7 @@ module tv_loop_addr (
   input wire rst_n;
   input wire item_valid;
   output wire item_ready;
+  input wire item_first;
   input wire [TV_LOOP_MODE_W-1:0] item_mode;
   input wire [TV_LC_W-1:0] item_cfg;
   input wire [TV_TAG_W-1:0] item_tag;
@@ -50,6 +53,7 @@ module tv_loop_addr (
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   input wire col_stall;
+  output wire layer_next;
   output wire loop_rd_valid;
   input wire act_rd_ready;
   output reg loop_rd_buf;
@@ -76,6 +80,7 @@ module tv_loop_addr (
 
   // Stage 1: kernel row and column of the tap
   reg s1_valid;
+  reg s1_first;
   reg [TV_LOOP_MODE_W-1:0] s1_mode;
   reg [TV_LC_W-1:0] s1_cfg;
   reg [TV_TAG_W-1:0] s1_tag;
@@ -89,8 +94,10 @@ module tv_loop_addr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_first <= 1'b0;
     end else if (advance) begin
       s1_valid <= item_valid;
+      s1_first <= item_valid && item_first;
     end
   end
 
@@ -140,6 +147,7 @@ module tv_loop_addr (
 
   // Stage 2: input phase, sub-plane shift and channel base
   reg s2_valid;
+  reg s2_first;
   reg [TV_LOOP_MODE_W-1:0] s2_mode;
   reg [TV_LC_W-1:0] s2_cfg;
   reg [TV_TAG_W-1:0] s2_tag;
@@ -154,8 +162,10 @@ module tv_loop_addr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
+      s2_first <= 1'b0;
     end else if (advance) begin
       s2_valid <= s1_valid;
+      s2_first <= s1_first;
     end
   end
 
@@ -191,6 +201,7 @@ module tv_loop_addr (
 
   // Stage 3: sub-plane base, run start and column validity
   reg s3_valid;
+  reg s3_first;
   reg [TV_LOOP_MODE_W-1:0] s3_mode;
   reg [TV_LC_W-1:0] s3_cfg;
   reg [TV_TAG_W-1:0] s3_tag;
@@ -206,8 +217,10 @@ module tv_loop_addr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
+      s3_first <= 1'b0;
     end else if (advance) begin
       s3_valid <= s2_valid;
+      s3_first <= s2_first;
     end
   end
 
@@ -263,6 +276,7 @@ module tv_loop_addr (
 
   // Stage 4: word pair, offset and lane mask
   reg s4_valid;
+  reg s4_first;
   reg [TV_LOOP_MODE_W-1:0] s4_mode;
   reg [TV_LC_W-1:0] s4_cfg;
   reg [TV_TAG_W-1:0] s4_tag;
@@ -278,8 +292,10 @@ module tv_loop_addr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid <= 1'b0;
+      s4_first <= 1'b0;
     end else if (advance) begin
       s4_valid <= s3_valid;
+      s4_first <= s3_first;
     end
   end
 
@@ -339,6 +355,11 @@ module tv_loop_addr (
       s4_tail_mask[lane] = s4_last_word && (lane >= s4_tail);
     end
   end
+
+  // The first read of a layer moves into the output register here. Every read
+  // of the layer before has left by now, so tv_sched can switch the watermark
+  // to the new layer's producer before this read is checked against it.
+  assign layer_next = advance && s4_first;
 
   // Output register
   always @(posedge clk or negedge rst_n) begin

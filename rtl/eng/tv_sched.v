@@ -1,8 +1,10 @@
 // A frame from tv_mel starts a hop, or counts as an overrun while a hop still
 // runs. At the hop start we apply the due binds and run model 0 and model 1 in
 // turn: check the header and every layer descriptor, copy the features into
-// buffer 0, hand the layers to tv_loop and tv_post one at a time and ask
-// tv_det for the decision. The engine clock stays open for the whole hop.
+// buffer 0, hand the layers to tv_loop and tv_post and ask tv_det for the
+// decision. A layer is handed over as soon as both units have taken the one
+// before, and the read watermark follows the layer tv_loop is issuing. The
+// engine clock stays open for the whole hop.
 module tv_sched (
     input  wire         clk,
     input  wire         rst_n,
@@ -76,12 +78,12 @@ module tv_sched (
     output wire         sched_lcfg_in_vector,
     output wire         sched_lcfg_out_vector,
     output wire         sched_lcfg_last,
-    output reg          sched_lcfg_model,
     // Read watermark
+    input  wire         loop_layer_next,
     input  wire         post_tile_done,
     input  wire         post_layer_done,
     output reg  [  9:0] sched_rd_wm_tiles,
-    output wire         sched_rd_wm_all,
+    output reg          sched_rd_wm_all,
     // Detection
     output reg          sched_det_start,
     output reg          sched_det_model,
@@ -99,6 +101,8 @@ module tv_sched (
   reg                      model;
   reg  [              4:0] layer;
   reg  [              5:0] layers_done;
+  reg  [              5:0] layers_issued;
+  reg  [    TV_TILE_W-1:0] drain_tiles;
 
   // Frame handshake
   wire                     frame_seen = mel_frame_valid && !sched_frame_ack;
@@ -331,7 +335,35 @@ module tv_sched (
       .busy         (copy_busy)
   );
 
-  assign sched_rd_wm_all = !copy_busy;
+  // Read watermark
+  // We register both outputs from the next counter values, so the watermark
+  // of a new layer is in place in the cycle after loop_layer_next, which is
+  // when that layer's first read reaches the tv_loop output.
+  wire model_select = (state == TV_SCHED_SELECT);
+  wire [5:0] issued_next = model_select ? 6'd0 : layers_issued + {5'd0, loop_layer_next};
+  wire [5:0] done_next = model_select ? 6'd0 : layers_done + {5'd0, post_layer_done};
+  wire tiles_full = drain_tiles == {TV_TILE_W{1'b1}};
+  wire [TV_TILE_W-1:0] drain_next = post_layer_done ? {TV_TILE_W{1'b0}} :
+      drain_tiles + {{(TV_TILE_W - 1) {1'b0}}, post_tile_done && !tiles_full};
+  wire                 producer_done = (issued_next == 6'd1) ? !copy_busy :
+      ((issued_next != 6'd0) && (done_next >= issued_next - 1'b1));
+  wire producer_draining = (issued_next >= 6'd2) && (done_next == issued_next - 6'd2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_issued <= 6'd0;
+      layers_done <= 6'd0;
+      drain_tiles <= {TV_TILE_W{1'b0}};
+      sched_rd_wm_all <= 1'b0;
+      sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
+    end else begin
+      layers_issued <= issued_next;
+      layers_done <= done_next;
+      drain_tiles <= drain_next;
+      sched_rd_wm_all <= producer_done;
+      sched_rd_wm_tiles <= (!producer_done && producer_draining) ? drain_next : {TV_TILE_W{1'b0}};
+    end
+  end
 
   // Layer hand-off
   reg  loop_taken;
@@ -383,8 +415,8 @@ module tv_sched (
   wire later_bound = !model && bound[1];
   wire copy_owned = (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_CHK_CHECK) ||
       (state == TV_SCHED_ABORT) || (state == TV_SCHED_RUN_READ) ||
-      (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_WAIT) ||
-      (state == TV_SCHED_RUN_HAND) || (state == TV_SCHED_DRAIN);
+      (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_HAND) ||
+      (state == TV_SCHED_DRAIN);
 
   assign desc_restart = copy_start ||
       ((state == TV_SCHED_CHK_CHECK) && result_valid && result_ok && last_layer);
@@ -394,15 +426,12 @@ module tv_sched (
       state <= TV_SCHED_IDLE;
       model <= 1'b0;
       layer <= 5'd0;
-      layers_done <= 6'd0;
       read_issued <= 1'b0;
       loop_taken <= 1'b0;
       post_taken <= 1'b0;
       sched_slot_sel <= {TV_SLOT_W{1'b0}};
-      sched_lcfg_model <= 1'b0;
       sched_err_model <= 1'b0;
       sched_copy_hold <= 1'b0;
-      sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
     end else begin
       sched_err_model <= 1'b0;
 
@@ -411,14 +440,6 @@ module tv_sched (
         read_issued <= 1'b1;
       end else if (word_arrives) begin
         read_issued <= 1'b0;
-      end
-
-      // Layer completions and the tile watermark
-      if (post_layer_done) begin
-        layers_done <= layers_done + 1'b1;
-        sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
-      end else if (post_tile_done && (sched_rd_wm_tiles != {TV_TILE_W{1'b1}})) begin
-        sched_rd_wm_tiles <= sched_rd_wm_tiles + 1'b1;
       end
 
       // Copy hold ends once no further ring row will be read in this hop
@@ -440,10 +461,8 @@ module tv_sched (
         end
 
         TV_SCHED_SELECT: begin
-          layers_done <= 6'd0;
           if (bound[model]) begin
             sched_slot_sel <= bound_slot[model];
-            sched_lcfg_model <= model;
             state <= TV_SCHED_HDR_READ;
           end else if (!model) begin
             model <= 1'b1;
@@ -504,14 +523,10 @@ module tv_sched (
           end
         end
 
+        // The slot read of the next layer keeps valid low for a few cycles,
+        // which both units need before they take another config
         TV_SCHED_RUN_DERIVE: begin
           if (result_valid) begin
-            state <= TV_SCHED_RUN_WAIT;
-          end
-        end
-
-        TV_SCHED_RUN_WAIT: begin
-          if ((layer == 5'd0) || (layers_done == {1'b0, layer})) begin
             loop_taken <= 1'b0;
             post_taken <= 1'b0;
             state <= TV_SCHED_RUN_HAND;

@@ -29,9 +29,8 @@ localparam [TV_SCHED_ST_W-1:0] TV_SCHED_CHK_CHECK = 4'd5;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_ABORT = 4'd6;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_READ = 4'd7;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_DERIVE = 4'd8;
-localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_WAIT = 4'd9;
-localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_HAND = 4'd10;
-localparam [TV_SCHED_ST_W-1:0] TV_SCHED_DRAIN = 4'd11;
-localparam [TV_SCHED_ST_W-1:0] TV_SCHED_NEXT = 4'd12;
-localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HOP_END = 4'd13;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_HAND = 4'd9;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_DRAIN = 4'd10;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_NEXT = 4'd11;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HOP_END = 4'd12;
 /* verilator lint_on UNUSEDPARAM */

@@ -165,7 +165,6 @@ module tv_top (
   wire                       sched_lcfg_in_vector;
   wire                       sched_lcfg_out_vector;
   wire                       sched_lcfg_last;
-  wire                       sched_lcfg_model;
   wire [     TV_TILE_W-1:0]  sched_rd_wm_tiles;
   wire                       sched_rd_wm_all;
   wire                       sched_det_start;
@@ -176,6 +175,7 @@ module tv_top (
 
   // tv_loop
   wire                       loop_lcfg_ready;
+  wire                       loop_layer_next;
   wire                       loop_pass_valid;
   wire [      TV_KIND_W-1:0] loop_pass_kind;
   wire [     TV_BYTES_W-1:0] loop_pass_w_offset;
@@ -507,7 +507,7 @@ module tv_top (
       .sched_lcfg_in_vector     (sched_lcfg_in_vector),
       .sched_lcfg_out_vector    (sched_lcfg_out_vector),
       .sched_lcfg_last          (sched_lcfg_last),
-      .sched_lcfg_model         (sched_lcfg_model),
+      .loop_layer_next          (loop_layer_next),
       .post_tile_done           (post_tile_done),
       .post_layer_done          (post_layer_done),
       .sched_rd_wm_tiles        (sched_rd_wm_tiles),
@@ -532,6 +532,7 @@ module tv_top (
       .rst_n                    (rst_n),
       .sched_lcfg_valid         (sched_lcfg_valid),
       .loop_lcfg_ready          (loop_lcfg_ready),
+      .loop_layer_next          (loop_layer_next),
       .sched_lcfg_kind          (sched_lcfg_kind),
       .sched_lcfg_kh            (sched_lcfg_kh),
       .sched_lcfg_kw            (sched_lcfg_kw),

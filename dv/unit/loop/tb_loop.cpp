@@ -138,6 +138,7 @@ struct Bench {
   int wm_tiles = 0;
   bool wm_all = false;
   int producer_layer = -1;
+  int pulses = 0;
   bool held_valid = false;
   uint64_t held_mask = 0;
   int held_word = 0, held_offset = 0;
@@ -305,7 +306,8 @@ struct Bench {
       wm_tiles = 0;
       return;
     }
-    int layer = expect.empty() ? -1 : expect.front().layer;
+    // The watermark follows the layer of the last loop_layer_next, as in tv_sched
+    int layer = pulses - 1;
     if (layer != producer_layer) {
       producer_layer = layer;
       wm_tiles = 0;
@@ -337,6 +339,7 @@ struct Bench {
                it.layer, kind_name[L.kind], it.tile, it.oc, it.ic, it.tap, it.word, field, got, want);
       fail(msg);
     };
+    if (it.layer != pulses - 1) bad("layer after the last loop_layer_next", pulses - 1, it.layer);
     if ((int)bits(tag, 0, 1) != it.eop) bad("tag eop", bits(tag, 0, 1), it.eop);
     if ((int)bits(tag, 14, 10) != it.tile) bad("tag tile", bits(tag, 14, 10), it.tile);
     if (it.eop) {
@@ -439,6 +442,11 @@ struct Bench {
       reads++;
       check_read();
     }
+    // The next read on the port must be the first of the new layer
+    if (dut->loop_layer_next) {
+      pulses++;
+      if (expect.empty() || expect.front().layer != pulses - 1) fail("loop_layer_next out of step with the reads");
+    }
     tick();
   }
 };
@@ -468,6 +476,7 @@ int main(int argc, char** argv) {
     b.next_cfg = 0;
     b.lcfg_gap = 0;
     b.producer_layer = -1;
+    b.pulses = 0;
     b.dut->rst_n = 0;
     b.dut->sched_lcfg_valid = 0;
     b.dut->wdec_term_valid = 0;
@@ -526,6 +535,10 @@ int main(int argc, char** argv) {
     printf("timeout with %zu reads outstanding\n", b.expect.size());
     b.errors++;
   }
+  if (b.pulses != (int)b.layers.size()) {
+    printf("%d loop_layer_next pulses for %zu layers\n", b.pulses, b.layers.size());
+    b.errors++;
+  }
   // Full rate: no stall, act always ready, producer finished, terms back to back
   {
     b.stall_p = 0.0;
@@ -538,11 +551,16 @@ int main(int argc, char** argv) {
     std::vector<Layer> all = b.layers;
     b.layers = batch;
     b.next_cfg = 0;
+    b.pulses = 0;
     b.build();
     long reads0 = b.reads, cycle0 = b.cycle;
     while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
     long n = b.reads - reads0, c = b.cycle - cycle0;
     printf("full rate: %ld reads in %ld cycles (%.3f reads per cycle)\n", n, c, (double)n / c);
+    if (b.pulses != (int)batch.size()) {
+      printf("%d loop_layer_next pulses for %zu layers at full rate\n", b.pulses, batch.size());
+      b.errors++;
+    }
     b.layers = all;
   }
   int by_kind[6] = {0};

@@ -73,7 +73,7 @@ module tb_sched;
   logic         sched_lcfg_in_vector;
   logic         sched_lcfg_out_vector;
   logic         sched_lcfg_last;
-  logic         sched_lcfg_model;
+  logic         loop_layer_next;
   logic         post_tile_done;
   logic         post_layer_done;
   logic [  9:0] sched_rd_wm_tiles;
@@ -430,98 +430,231 @@ module tb_sched;
   // ------------------------------------------------------------------
   // tv_loop and tv_post stand-ins with tv_act buffer 0 capture
   // ------------------------------------------------------------------
+  // A layer as the stand-ins hold it. A no-wait layer issues no read that
+  // needs its input, like a convolution whose filters are all pruned.
+  typedef struct {
+    config_t c;
+    int layer;
+    bit no_wait;
+  } job_t;
+
   config_t seen_cfg[2][$];
-  int seen_model[$];
+  job_t loop_queue[$];
+  job_t post_queue[$];
   int loop_percent = 50;
   int post_percent = 50;
+  int post_slow = 0;
+  int no_wait_percent = 0;
   bit loop_took, post_took;
-  int layer_pending = 0;
-  int layers_finished = 0;
+  int hand_layer = 0;
+  int layers_pending = 0;
   logic [511:0] buffer0[3][768];
   int writes_per_word[3][768];
   int copy_writes = 0;
+  int copy_words = 0;
   int copy_first_cycle = -1;
   int copy_read_cycle = -1;
   int copy_last_cycle = -1;
+
+  // Progress of the running model per layer, and the layer tv_loop issues
+  int loop_layer = -1;
+  int loop_in_words = 0;
+  int tiles_read[32];
+  int tiles_written[32];
+  bit layer_written[32];
+
+  // Overlap coverage
   int wm_low_reads = 0;
+  int vector_waits = 0;
+  int tile_reads = 0;
+  int overlap_handoffs = 0;
+  int overlap_starts = 0;
+  int lagging_starts = 0;
 
   always @(negedge clk) begin
-    loop_lcfg_ready <= sched_eng_clk_en && !loop_took && ($urandom_range(1, 100) <= loop_percent);
-    post_lcfg_ready <= sched_eng_clk_en && !post_took && ($urandom_range(1, 100) <= post_percent);
+    loop_lcfg_ready <= sched_eng_clk_en && !loop_took && (loop_queue.size() < 2) && ($urandom_range(
+        1, 100
+    ) <= loop_percent);
+    post_lcfg_ready <= sched_eng_clk_en && !post_took && (post_queue.size() < 2) && ($urandom_range(
+        1, 100
+    ) <= post_percent);
   end
 
   always @(posedge clk) begin
-    if (sched_lcfg_valid && loop_lcfg_ready) loop_took <= 1'b1;
-    if (sched_lcfg_valid && post_lcfg_ready) post_took <= 1'b1;
+    config_t c;
+    bit loop_take, post_take;
+    c.kind = sched_lcfg_kind;
+    c.in_ch = sched_lcfg_in_ch;
+    c.out_ch = sched_lcfg_out_ch;
+    c.in_buf = sched_lcfg_in_buf;
+    c.in_ly = sched_lcfg_in_ly;
+    c.in_lx = sched_lcfg_in_lx;
+    c.out_ly = sched_lcfg_out_ly;
+    c.out_lx = sched_lcfg_out_lx;
+    c.sub_rows = sched_lcfg_sub_rows;
+    c.pitch_log2 = sched_lcfg_pitch_log2;
+    c.sub_words = sched_lcfg_sub_words;
+    c.in_words = sched_lcfg_in_plane_words;
+    c.out_words = sched_lcfg_out_plane_words;
+    c.in_vec = sched_lcfg_in_vector;
+    c.out_vec = sched_lcfg_out_vector;
+    c.last = sched_lcfg_last;
+    loop_take = sched_lcfg_valid && loop_lcfg_ready;
+    post_take = sched_lcfg_valid && post_lcfg_ready;
+
+    // First take of a model's layer 0: the previous model must be drained
+    if ((loop_take || post_take) && !loop_took && !post_took && hand_layer == 0) begin
+      if (layers_pending != 0 || loop_queue.size() != 0 || post_queue.size() != 0)
+        fail("next model handed off before the previous one finished");
+      for (int k = 0; k < 32; k++) begin
+        tiles_read[k] = 0;
+        tiles_written[k] = 0;
+        layer_written[k] = 0;
+      end
+    end
+    if (loop_take) begin
+      loop_took <= 1'b1;
+      loop_queue.push_back(
+          '{c: c, layer: hand_layer,
+          no_wait: (hand_layer > 0) && (c.kind <= 2) && ($urandom_range(1, 100) <= no_wait_percent)
+          });
+    end
+    if (post_take) begin
+      post_took <= 1'b1;
+      post_queue.push_back('{c: c, layer: hand_layer, no_wait: 1'b0});
+    end
     if (!sched_lcfg_valid) begin
       loop_took <= 1'b0;
       post_took <= 1'b0;
     end
-    if (sched_lcfg_valid && (loop_took || loop_lcfg_ready) && (post_took || post_lcfg_ready)) begin
-      config_t c;
-      c.kind = sched_lcfg_kind;
-      c.in_ch = sched_lcfg_in_ch;
-      c.out_ch = sched_lcfg_out_ch;
-      c.in_buf = sched_lcfg_in_buf;
-      c.in_ly = sched_lcfg_in_ly;
-      c.in_lx = sched_lcfg_in_lx;
-      c.out_ly = sched_lcfg_out_ly;
-      c.out_lx = sched_lcfg_out_lx;
-      c.sub_rows = sched_lcfg_sub_rows;
-      c.pitch_log2 = sched_lcfg_pitch_log2;
-      c.sub_words = sched_lcfg_sub_words;
-      c.in_words = sched_lcfg_in_plane_words;
-      c.out_words = sched_lcfg_out_plane_words;
-      c.in_vec = sched_lcfg_in_vector;
-      c.out_vec = sched_lcfg_out_vector;
-      c.last = sched_lcfg_last;
-      seen_cfg[sched_lcfg_model].push_back(c);
+
+    if (sched_lcfg_valid && (loop_took || loop_take) && (post_took || post_take)) begin
+      seen_cfg[dut.model].push_back(c);
       if (!sched_eng_clk_en) fail("layer handed off with the engine clock off");
-      if (layer_pending != 0) fail("layer handed off before the previous one finished");
-      layer_pending = 1;
-      fork
-        run_layer(c.out_vec ? 0 : c.out_words);
-      join_none
+      if (hand_layer > 0 && !layer_written[hand_layer-1]) overlap_handoffs++;
+      layers_pending++;
+      hand_layer = c.last ? 0 : hand_layer + 1;
     end
+
+    if (sched_ring_rd_valid && mel_ring_rd_ready && sched_ring_rd_band == 6'd0) copy_words = 0;
     if (sched_copy_wr_valid) begin
       if (!sched_eng_clk_en) fail("copy write with the engine clock off");
       // The slot select tells which model's copy this is
       buffer0[sched_slot_sel][sched_copy_wr_word] = sched_copy_wr_data;
       writes_per_word[sched_slot_sel][sched_copy_wr_word]++;
       copy_writes++;
+      copy_words++;
       if (copy_first_cycle < 0) copy_first_cycle = cycle;
       copy_last_cycle = cycle;
     end
   end
 
-  // Tiles then layer done; pulses only while the engine clock runs
-  task automatic run_layer(int tiles);
-    repeat ($urandom_range(3, 30)) @(posedge clk);
-    // A layer reading the copy must see the watermark go up before it can finish
-    while (!sched_rd_wm_all) begin
-      wm_low_reads++;
-      @(posedge clk);
+  // A read of tile `need` input words deep must find them written
+  task automatic check_read(job_t j, int need);
+    if (j.layer == 0) begin
+      if (copy_words < j.c.in_words)
+        fail($sformatf("layer 0 read with %0d of %0d copy words written", copy_words, j.c.in_words
+             ));
+    end else if (!layer_written[j.layer-1] && (j.c.in_vec || tiles_written[j.layer-1] < need)) begin
+      fail($sformatf(
+           "layer %0d read %0d words deep with %0d tiles of layer %0d written",
+           j.layer,
+           need,
+           tiles_written[j.layer-1],
+           j.layer - 1
+           ));
     end
-    for (int t = 0; t < tiles; t++) begin
-      repeat ($urandom_range(1, 4)) @(posedge clk);
-      @(negedge clk);
-      post_tile_done = 1'b1;
-      @(posedge clk);
-      if (!sched_eng_clk_en) fail("tile done with the engine clock off");
-      @(negedge clk);
-      post_tile_done = 1'b0;
-      if (sched_rd_wm_tiles != t + 1)
-        fail($sformatf("watermark %0d after %0d tiles", sched_rd_wm_tiles, t + 1));
-    end
-    @(negedge clk);
-    post_layer_done = 1'b1;
-    layer_pending   = 0;
-    layers_finished++;
-    @(posedge clk);
-    if (!sched_eng_clk_en) fail("layer done with the engine clock off");
-    @(negedge clk);
-    post_layer_done = 1'b0;
   endtask
+
+  // tv_loop: pulse loop_layer_next, then read tile by tile under the watermark
+  task automatic loop_engine();
+    forever begin
+      job_t j;
+      int tiles, need;
+      while (loop_queue.size() == 0) @(posedge clk);
+      j = loop_queue[0];
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      @(negedge clk);
+      loop_layer_next = 1'b1;
+      @(posedge clk);
+      loop_layer = j.layer;
+      loop_in_words = j.c.in_words;
+      if (j.layer > 0 && !layer_written[j.layer-1]) overlap_starts++;
+      if (j.layer > 1 && !layer_written[j.layer-2]) lagging_starts++;
+      @(negedge clk);
+      loop_layer_next = 1'b0;
+      tiles = j.c.out_vec ? 1 : j.c.out_words;
+      for (int t = 0; t < tiles; t++) begin
+        // Input words reached by this tile; the last tile needs all of them
+        need = (t == tiles - 1) ? j.c.in_words + 1 : ((t + 1) * j.c.in_words + tiles - 1) / tiles;
+        while (!j.no_wait && !(sched_rd_wm_all || (!j.c.in_vec && sched_rd_wm_tiles >= need))) begin
+          if (j.layer == 0) wm_low_reads++;
+          if (j.c.in_vec) vector_waits++;
+          @(negedge clk);
+        end
+        if (!j.no_wait) begin
+          if (!sched_rd_wm_all) tile_reads++;
+          check_read(j, need);
+        end
+        tiles_read[j.layer] = t + 1;
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+      void'(loop_queue.pop_front());
+    end
+  endtask
+
+  // tv_post: tile done after the tile's reads, layer done with the last tile
+  task automatic post_engine();
+    forever begin
+      job_t j;
+      int   tiles;
+      while (post_queue.size() == 0) @(posedge clk);
+      j = post_queue[0];
+      tiles = j.c.out_vec ? 1 : j.c.out_words;
+      for (int t = 0; t < tiles; t++) begin
+        while (tiles_read[j.layer] <= t) @(posedge clk);
+        repeat ($urandom_range(1, 4 + post_slow)) @(posedge clk);
+        @(negedge clk);
+        post_tile_done  = 1'b1;
+        post_layer_done = (t == tiles - 1);
+        @(posedge clk);
+        if (!sched_eng_clk_en) fail("tile done with the engine clock off");
+        tiles_written[j.layer] = t + 1;
+        if (t == tiles - 1) begin
+          layer_written[j.layer] = 1;
+          layers_pending--;
+          if (j.c.last) loop_layer = -1;
+        end
+        @(negedge clk);
+        post_tile_done  = 1'b0;
+        post_layer_done = 1'b0;
+      end
+      void'(post_queue.pop_front());
+    end
+  endtask
+
+  // The watermark always describes the producer of tv_loop's layer
+  always @(negedge clk) begin
+    if (rst_n && loop_layer == 0) begin
+      if (sched_rd_wm_all && copy_words < loop_in_words)
+        fail("watermark open before the copy is written");
+      if (sched_rd_wm_tiles != 0) fail("tile watermark on the copy");
+    end else if (rst_n && loop_layer > 0) begin
+      bit expect_all;
+      int expect_tiles;
+      expect_all   = layer_written[loop_layer-1];
+      expect_tiles = expect_all ? 0 : tiles_written[loop_layer-1];
+      if (sched_rd_wm_all != expect_all || sched_rd_wm_tiles != expect_tiles)
+        fail($sformatf(
+             "layer %0d watermark %0d/%0d, expected %0d/%0d",
+             loop_layer,
+             sched_rd_wm_all,
+             sched_rd_wm_tiles,
+             expect_all,
+             expect_tiles
+             ));
+    end
+  end
 
   // ------------------------------------------------------------------
   // tv_det stand-in
@@ -541,7 +674,7 @@ module tb_sched;
       fork
         begin
           // The decision may end before or after the last layer's done
-          if ($urandom_range(0, 1) == 0) while (layer_pending != 0) @(posedge clk);
+          if ($urandom_range(0, 1) == 0) while (layers_pending != 0) @(posedge clk);
           repeat ($urandom_range(5, 60)) @(posedge clk);
           @(negedge clk);
           det_done = 1'b1;
@@ -984,12 +1117,54 @@ module tb_sched;
     if (sched_bound[1]) fail("bind not applied after the overrun");
   endtask
 
+  // Deep models with a slow drain and layers that read nothing, so tv_loop
+  // runs up to two layers ahead of tv_post
+  task automatic test_overlap();
+    model_t base = base_model(0, 1, 9);
+    model_t deep = base;
+    deep.n_layers = 10;
+    for (int k = 2; k < 8; k++) begin
+      deep.layer[k] = deep.layer[2];
+      deep.layer[k].in_ch = 8;
+      deep.layer[k].out_ch = (k == 7) ? 16 : 8;
+    end
+    deep.layer[8] = base.layer[3];
+    deep.layer[9] = base.layer[4];
+    for (int k = 0; k < 10; k++) deep.layer[k].p_offset = 8192 + 256 * k;
+    for (int round = 0; round < 6; round++) begin
+      no_wait_percent = (round < 4) ? 40 : 0;
+      post_slow = (round & 1) ? 12 : 0;
+      loop_percent = (round == 5) ? 100 : 50;
+      post_percent = (round == 5) ? 100 : 50;
+      run_one($sformatf("overlap round %0d", round), deep, 0, 1);
+    end
+    no_wait_percent = 0;
+    post_slow = 0;
+    loop_percent = 50;
+    post_percent = 50;
+    $display("overlap: %0d early handoffs, %0d early starts, %0d starts two layers ahead",
+             overlap_handoffs, overlap_starts, lagging_starts);
+    $display(
+        "overlap: %0d reads on the tile watermark, %0d cycles layer 0 waited, %0d cycles FC waited",
+        tile_reads, wm_low_reads, vector_waits);
+    if (overlap_handoffs == 0 || overlap_starts == 0 || lagging_starts == 0)
+      fail("no layer overlapped the previous drain");
+    if (tile_reads == 0) fail("no read went on the tile watermark");
+    if (wm_low_reads == 0) fail("layer 0 never waited for the copy");
+    if (vector_waits == 0) fail("no vector input waited for its producer");
+  endtask
+
   initial begin
     void'($urandom(32'd7411));
     if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
     post_tile_done = 1'b0;
     post_layer_done = 1'b0;
+    loop_layer_next = 1'b0;
     det_done = 1'b0;
+    fork
+      loop_engine();
+      post_engine();
+    join_none
     for (int c = 0; c < 2; c++)
     for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = 8'h0;
     repeat (4) @(posedge clk);
@@ -1007,6 +1182,7 @@ module tb_sched;
     test_checks();
     test_binds();
     test_overrun();
+    test_overlap();
 
     $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d", hop_done_count,
              model_errors, bind_errors, overruns);
