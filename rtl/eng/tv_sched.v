@@ -6,95 +6,181 @@
 // before, and the read watermark follows the layer tv_loop is issuing. The
 // engine clock stays open for the whole hop.
 module tv_sched (
-    input  wire         clk,
-    input  wire         rst_n,
-    // Frames and feature rings
-    input  wire         mel_frame_valid,
-    input  wire [ 31:0] mel_frame_hop,
-    output reg          sched_frame_ack,
-    output reg          sched_copy_hold,
-    output wire         sched_ring_rd_valid,
-    output wire         sched_ring_rd_chan,
-    output wire [  5:0] sched_ring_rd_band,
-    input  wire         mel_ring_rd_ready,
-    input  wire         mel_ring_rvalid,
-    input  wire [511:0] mel_ring_rdata,
-    // Binds and status
-    input  wire         reg_bind_valid,
-    input  wire         reg_bind_model,
-    input  wire [  1:0] reg_bind_slot,
-    input  wire         reg_bind_chan,
-    input  wire [ 31:0] reg_bind_at_hop,
-    input  wire [  2:0] dma_slot_valid,
-    output wire [  1:0] sched_bound,
-    output wire [  1:0] sched_pending,
-    output wire [  3:0] sched_model_slot,
-    output wire [  2:0] sched_slot_busy,
-    output wire         sched_busy,
-    output reg          sched_hop_done,
-    output reg  [ 31:0] sched_hop_cycles,
-    output reg          sched_err_overrun,
-    output reg          sched_err_model,
-    output reg          sched_err_bind,
-    // Slot reads
-    output reg  [  1:0] sched_slot_sel,
-    output wire         sched_slot_req,
-    output wire [  9:0] sched_slot_addr,
-    input  wire         dma_slot_gnt,
-    input  wire         dma_slot_rvalid,
-    input  wire [255:0] dma_slot_rdata,
-    // Feature copy writes
-    output wire         sched_copy_wr_valid,
-    output wire [  9:0] sched_copy_wr_word,
-    output wire [511:0] sched_copy_wr_data,
-    output reg          sched_eng_clk_en,
-    // Layer configuration
-    output wire         sched_lcfg_valid,
-    input  wire         loop_lcfg_ready,
-    input  wire         post_lcfg_ready,
-    output wire [  3:0] sched_lcfg_kind,
-    output wire [  2:0] sched_lcfg_kh,
-    output wire [  2:0] sched_lcfg_kw,
-    output wire         sched_lcfg_sy2,
-    output wire         sched_lcfg_sx2,
-    output wire [  2:0] sched_lcfg_pad_y,
-    output wire [  2:0] sched_lcfg_pad_x,
-    output wire [  1:0] sched_lcfg_clamp,
-    output wire [  7:0] sched_lcfg_relu6_max,
-    output wire [  8:0] sched_lcfg_in_ch,
-    output wire [  8:0] sched_lcfg_out_ch,
-    output wire [ 15:0] sched_lcfg_w_offset,
-    output wire [ 15:0] sched_lcfg_p_offset,
-    output wire         sched_lcfg_in_buf,
-    output wire [  1:0] sched_lcfg_in_ly,
-    output wire [  1:0] sched_lcfg_in_lx,
-    output wire [  1:0] sched_lcfg_out_ly,
-    output wire [  1:0] sched_lcfg_out_lx,
-    output wire [  5:0] sched_lcfg_sub_rows,
-    output wire [  2:0] sched_lcfg_pitch_log2,
-    output wire [  5:0] sched_lcfg_sub_words,
-    output wire [  9:0] sched_lcfg_in_plane_words,
-    output wire [  9:0] sched_lcfg_out_plane_words,
-    output wire         sched_lcfg_in_vector,
-    output wire         sched_lcfg_out_vector,
-    output wire         sched_lcfg_last,
-    // Read watermark
-    input  wire         loop_layer_next,
-    input  wire         post_tile_done,
-    input  wire         post_layer_done,
-    output reg  [  9:0] sched_rd_wm_tiles,
-    output reg          sched_rd_wm_all,
-    // Detection
-    output reg          sched_det_start,
-    output reg          sched_det_model,
-    output reg  [  4:0] sched_det_nclass,
-    output reg  [ 31:0] sched_det_hop,
-    output reg  [  1:0] sched_det_clear,
-    input  wire         det_done
+    clk,
+    rst_n,
+    mel_frame_valid,
+    mel_frame_hop,
+    sched_frame_ack,
+    sched_copy_hold,
+    sched_ring_rd_valid,
+    sched_ring_rd_chan,
+    sched_ring_rd_band,
+    mel_ring_rd_ready,
+    mel_ring_rvalid,
+    mel_ring_rdata,
+    reg_bind_valid,
+    reg_bind_model,
+    reg_bind_slot,
+    reg_bind_chan,
+    reg_bind_at_hop,
+    dma_slot_valid,
+    sched_bound,
+    sched_pending,
+    sched_model_slot,
+    sched_slot_busy,
+    sched_busy,
+    sched_hop_done,
+    sched_hop_cycles,
+    sched_err_overrun,
+    sched_err_model,
+    sched_err_bind,
+    sched_slot_sel,
+    sched_slot_req,
+    sched_slot_addr,
+    dma_slot_gnt,
+    dma_slot_rvalid,
+    dma_slot_rdata,
+    sched_copy_wr_valid,
+    sched_copy_wr_word,
+    sched_copy_wr_data,
+    sched_eng_clk_en,
+    sched_lcfg_valid,
+    loop_lcfg_ready,
+    post_lcfg_ready,
+    sched_lcfg_kind,
+    sched_lcfg_kh,
+    sched_lcfg_kw,
+    sched_lcfg_sy2,
+    sched_lcfg_sx2,
+    sched_lcfg_pad_y,
+    sched_lcfg_pad_x,
+    sched_lcfg_clamp,
+    sched_lcfg_relu6_max,
+    sched_lcfg_in_ch,
+    sched_lcfg_out_ch,
+    sched_lcfg_w_offset,
+    sched_lcfg_p_offset,
+    sched_lcfg_in_buf,
+    sched_lcfg_in_ly,
+    sched_lcfg_in_lx,
+    sched_lcfg_out_ly,
+    sched_lcfg_out_lx,
+    sched_lcfg_sub_rows,
+    sched_lcfg_pitch_log2,
+    sched_lcfg_sub_words,
+    sched_lcfg_in_plane_words,
+    sched_lcfg_out_plane_words,
+    sched_lcfg_in_vector,
+    sched_lcfg_out_vector,
+    sched_lcfg_last,
+    loop_layer_next,
+    post_tile_done,
+    post_layer_done,
+    sched_rd_wm_tiles,
+    sched_rd_wm_all,
+    sched_det_start,
+    sched_det_model,
+    sched_det_nclass,
+    sched_det_hop,
+    sched_det_clear,
+    det_done
 );
 
   `include "tv_defs.vh"
   `include "tv_sched_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Frames and feature rings
+  input wire mel_frame_valid;
+  input wire [TV_HOP_W-1:0] mel_frame_hop;
+  output reg sched_frame_ack;
+  output reg sched_copy_hold;
+  output wire sched_ring_rd_valid;
+  output wire sched_ring_rd_chan;
+  output wire [TV_BAND_W-1:0] sched_ring_rd_band;
+  input wire mel_ring_rd_ready;
+  input wire mel_ring_rvalid;
+  input wire [TV_WORD_W-1:0] mel_ring_rdata;
+
+  // Binds and status
+  input wire reg_bind_valid;
+  input wire reg_bind_model;
+  input wire [TV_SLOT_W-1:0] reg_bind_slot;
+  input wire reg_bind_chan;
+  input wire [TV_HOP_W-1:0] reg_bind_at_hop;
+  input wire [TV_SLOTS-1:0] dma_slot_valid;
+  output wire [TV_MODELS-1:0] sched_bound;
+  output wire [TV_MODELS-1:0] sched_pending;
+  output wire [2*TV_SLOT_W-1:0] sched_model_slot;
+  output wire [TV_SLOTS-1:0] sched_slot_busy;
+  output wire sched_busy;
+  output reg sched_hop_done;
+  output reg [31:0] sched_hop_cycles;
+  output reg sched_err_overrun;
+  output reg sched_err_model;
+  output reg sched_err_bind;
+
+  // Slot reads
+  output reg [TV_SLOT_W-1:0] sched_slot_sel;
+  output wire sched_slot_req;
+  output wire [TV_SLOT_ADDR_W-1:0] sched_slot_addr;
+  input wire dma_slot_gnt;
+  input wire dma_slot_rvalid;
+  input wire [255:0] dma_slot_rdata;
+
+  // Feature copy writes
+  output wire sched_copy_wr_valid;
+  output wire [TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
+  output wire [TV_WORD_W-1:0] sched_copy_wr_data;
+  output reg sched_eng_clk_en;
+
+  // Layer configuration
+  output wire sched_lcfg_valid;
+  input wire loop_lcfg_ready;
+  input wire post_lcfg_ready;
+  output wire [TV_KIND_W-1:0] sched_lcfg_kind;
+  output wire [TV_K_W-1:0] sched_lcfg_kh;
+  output wire [TV_K_W-1:0] sched_lcfg_kw;
+  output wire sched_lcfg_sy2;
+  output wire sched_lcfg_sx2;
+  output wire [TV_PAD_W-1:0] sched_lcfg_pad_y;
+  output wire [TV_PAD_W-1:0] sched_lcfg_pad_x;
+  output wire [1:0] sched_lcfg_clamp;
+  output wire [TV_ACT_W-1:0] sched_lcfg_relu6_max;
+  output wire [TV_CH_W-1:0] sched_lcfg_in_ch;
+  output wire [TV_CH_W-1:0] sched_lcfg_out_ch;
+  output wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  output wire [TV_BYTES_W-1:0] sched_lcfg_p_offset;
+  output wire sched_lcfg_in_buf;
+  output wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
+  output wire [TV_LEVEL_W-1:0] sched_lcfg_in_lx;
+  output wire [TV_LEVEL_W-1:0] sched_lcfg_out_ly;
+  output wire [TV_LEVEL_W-1:0] sched_lcfg_out_lx;
+  output wire [TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
+  output wire [TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
+  output wire [TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  output wire sched_lcfg_in_vector;
+  output wire sched_lcfg_out_vector;
+  output wire sched_lcfg_last;
+
+  // Read watermark
+  input wire loop_layer_next;
+  input wire post_tile_done;
+  input wire post_layer_done;
+  output reg [TV_TILE_W-1:0] sched_rd_wm_tiles;
+  output reg sched_rd_wm_all;
+
+  // Detection
+  output reg sched_det_start;
+  output reg sched_det_model;
+  output reg [TV_CLASS_W:0] sched_det_nclass;
+  output reg [TV_HOP_W-1:0] sched_det_hop;
+  output reg [TV_MODELS-1:0] sched_det_clear;
+  input wire det_done;
 
   reg  [TV_SCHED_ST_W-1:0] state;
   reg                      hop_active;

@@ -5,29 +5,49 @@
 // column-wise on alternate groups, so each arriving row takes exactly the
 // bytes the previous group has just written out.
 module tv_sched_copy (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire [  1:0] ly0,
-    input  wire [  1:0] lx0,
-    input  wire [  5:0] sub_rows,
-    input  wire [  5:0] sub_words,
-    input  wire         chan,
-    output wire         ring_rd_valid,
-    input  wire         ring_rd_ready,
-    output wire         ring_rd_chan,
-    output wire [  5:0] ring_rd_band,
-    input  wire         ring_rvalid,
-    input  wire [511:0] ring_rdata,
-    output reg          wr_valid,
-    output reg  [  9:0] wr_word,
-    output reg  [511:0] wr_data,
-    output wire         rows_done,
-    output wire         busy
+    clk,
+    rst_n,
+    start,
+    ly0,
+    lx0,
+    sub_rows,
+    sub_words,
+    chan,
+    ring_rd_valid,
+    ring_rd_ready,
+    ring_rd_chan,
+    ring_rd_band,
+    ring_rvalid,
+    ring_rdata,
+    wr_valid,
+    wr_word,
+    wr_data,
+    rows_done,
+    busy
 );
 
   `include "tv_defs.vh"
   `include "tv_sched_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [1:0] ly0;
+  input wire [1:0] lx0;
+  input wire [5:0] sub_rows;
+  input wire [5:0] sub_words;
+  input wire chan;
+  output wire ring_rd_valid;
+  input wire ring_rd_ready;
+  output wire ring_rd_chan;
+  output wire [5:0] ring_rd_band;
+  input wire ring_rvalid;
+  input wire [511:0] ring_rdata;
+  output reg wr_valid;
+  output reg [9:0] wr_word;
+  output reg [511:0] wr_data;
+  output wire rows_done;
+  output wire busy;
 
   localparam integer PY_W = 3;
   localparam integer Q_W = 3;

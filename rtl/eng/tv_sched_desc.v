@@ -3,51 +3,93 @@
 // the limits. For layer words we keep the running level, channel count and
 // buffer, so the same logic serves the check pass and the hand-off pass.
 module tv_sched_desc (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         restart,
-    input  wire         word_valid,
-    input  wire         word_header,
-    input  wire         word_last,
-    input  wire [255:0] word,
-    output reg          result_valid,
-    output reg          result_ok,
-    // Header
-    output reg  [  5:0] n_layers,
-    output reg  [  4:0] n_classes,
-    output reg  [  1:0] ly0,
-    output reg  [  1:0] lx0,
-    output reg  [  5:0] sub_rows,
-    output reg  [  2:0] pitch_log2,
-    output reg  [  5:0] sub_words,
-    // Layer configuration
-    output reg  [  3:0] kind,
-    output reg  [  2:0] kh,
-    output reg  [  2:0] kw,
-    output reg          sy2,
-    output reg          sx2,
-    output reg  [  2:0] pad_y,
-    output reg  [  2:0] pad_x,
-    output reg  [  1:0] clamp,
-    output reg  [  7:0] relu6_max,
-    output reg  [  8:0] in_ch,
-    output reg  [  8:0] out_ch,
-    output reg  [ 15:0] w_offset,
-    output reg  [ 15:0] p_offset,
-    output reg          in_buf,
-    output reg  [  1:0] in_ly,
-    output reg  [  1:0] in_lx,
-    output reg  [  1:0] out_ly,
-    output reg  [  1:0] out_lx,
-    output reg  [  9:0] in_plane_words,
-    output reg  [  9:0] out_plane_words,
-    output reg          in_vector,
-    output reg          out_vector,
-    output reg          last
+    clk,
+    rst_n,
+    restart,
+    word_valid,
+    word_header,
+    word_last,
+    word,
+    result_valid,
+    result_ok,
+    n_layers,
+    n_classes,
+    ly0,
+    lx0,
+    sub_rows,
+    pitch_log2,
+    sub_words,
+    kind,
+    kh,
+    kw,
+    sy2,
+    sx2,
+    pad_y,
+    pad_x,
+    clamp,
+    relu6_max,
+    in_ch,
+    out_ch,
+    w_offset,
+    p_offset,
+    in_buf,
+    in_ly,
+    in_lx,
+    out_ly,
+    out_lx,
+    in_plane_words,
+    out_plane_words,
+    in_vector,
+    out_vector,
+    last
 );
 
   `include "tv_defs.vh"
   `include "tv_sched_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire restart;
+  input wire word_valid;
+  input wire word_header;
+  input wire word_last;
+  input wire [255:0] word;
+  output reg result_valid;
+  output reg result_ok;
+
+  // Header
+  output reg [5:0] n_layers;
+  output reg [4:0] n_classes;
+  output reg [1:0] ly0;
+  output reg [1:0] lx0;
+  output reg [5:0] sub_rows;
+  output reg [2:0] pitch_log2;
+  output reg [5:0] sub_words;
+
+  // Layer configuration
+  output reg [3:0] kind;
+  output reg [2:0] kh;
+  output reg [2:0] kw;
+  output reg sy2;
+  output reg sx2;
+  output reg [2:0] pad_y;
+  output reg [2:0] pad_x;
+  output reg [1:0] clamp;
+  output reg [7:0] relu6_max;
+  output reg [8:0] in_ch;
+  output reg [8:0] out_ch;
+  output reg [15:0] w_offset;
+  output reg [15:0] p_offset;
+  output reg in_buf;
+  output reg [1:0] in_ly;
+  output reg [1:0] in_lx;
+  output reg [1:0] out_ly;
+  output reg [1:0] out_lx;
+  output reg [9:0] in_plane_words;
+  output reg [9:0] out_plane_words;
+  output reg in_vector;
+  output reg out_vector;
+  output reg last;
 
   // Registered slot word
   reg                      valid_s1;
