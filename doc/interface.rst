@@ -595,6 +595,8 @@ Every layer kind has them, pooling layers included.
 
 The last 8 bytes of the image are the trailer, ``CRC32`` in bytes
 ``IMAGE_BYTES - 8`` to ``IMAGE_BYTES - 5`` and zero in the four bytes after.
+The loader compares only the ``CRC32`` field, so those four bytes are not
+checked.
 ``CRC32`` is the IEEE 802.3 CRC (reflected, polynomial 0xEDB88320, initial value
 0xFFFFFFFF, final inversion) of bytes 0 to ``IMAGE_BYTES - 9``, the same value
 as Python's ``zlib.crc32``.
