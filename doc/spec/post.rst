@@ -107,7 +107,11 @@ Output words
      - byte ``l`` = output ``64 g + l``, bytes past ``OUT_CH`` 0
 
 Plane words are written in tile-major, channel order, and the address is kept
-as a running sum, so no multiplier is needed. A GAPOOL word is written once
+as a running sum, so no multiplier is needed. The last word of every
+sub-plane keeps only its used bytes (R x P minus 64 (Wsp - 1) of them) and
+writes the rest as 0. Those lanes read zero input, but requantization would
+otherwise give them the channel's bias. A counter of the word within the
+sub-plane follows the tiles, so no modulo is needed. A GAPOOL word is written once
 its 64th channel or the layer's last channel is done. An FC word is written
 after its 64th lane.
 
@@ -184,6 +188,10 @@ Ports
      - in
      - 1, 10, 1, 1
      - Input buffer, words per output plane (tiles), vector output, last layer
+   * - ``sched_lcfg_sub_rows``, ``_pitch_log2``, ``_sub_words``
+     - in
+     - 6, 3, 6
+     - Sub-plane geometry, for the tail bytes of each sub-plane's last word
    * - ``col_out_*``, ``post_in_ready``
      - in, out
      -

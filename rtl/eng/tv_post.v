@@ -17,6 +17,9 @@ module tv_post (
     sched_lcfg_p_offset,
     sched_lcfg_in_buf,
     sched_lcfg_out_plane_words,
+    sched_lcfg_sub_rows,
+    sched_lcfg_pitch_log2,
+    sched_lcfg_sub_words,
     sched_lcfg_out_vector,
     sched_lcfg_last,
     col_out_valid,
@@ -59,6 +62,9 @@ module tv_post (
   input wire [TV_BYTES_W-1:0] sched_lcfg_p_offset;
   input wire sched_lcfg_in_buf;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  input wire [TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
+  input wire [TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
+  input wire [TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
   input wire sched_lcfg_out_vector;
   input wire sched_lcfg_last;
 
@@ -113,7 +119,15 @@ module tv_post (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] lcfg_p_offset = sched_lcfg_p_offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Bytes used in the last word of every sub-plane (64 when it is full)
+  wire [11:0] lcfg_sub_bytes = {6'd0, sched_lcfg_sub_rows} << sched_lcfg_pitch_log2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] lcfg_tail_bytes = lcfg_sub_bytes - {sched_lcfg_sub_words - 1'b1, 6'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire [TV_POST_CFG_W-1:0] cfg_in = {
+    sched_lcfg_sub_words,
+    lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0],
     sched_lcfg_last,
     sched_lcfg_out_vector,
     sched_lcfg_out_plane_words,
@@ -186,6 +200,8 @@ module tv_post (
   wire [TV_ACT_ADDR_W-1:0] cur_plane_words = cfg0[TV_POST_CFG_OPW+:TV_ACT_ADDR_W];
   wire cur_vector = cfg0[TV_POST_CFG_VECTOR];
   wire cur_last = cfg0[TV_POST_CFG_LAST];
+  wire [TV_POST_CTL_KEEP_W-1:0] cur_tail_bytes = cfg0[TV_POST_CFG_TAIL+:TV_POST_CTL_KEEP_W];
+  wire [TV_SUBWORDS_W-1:0] cur_sub_words = cfg0[TV_POST_CFG_SUBW+:TV_SUBWORDS_W];
   wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
   wire cur_fc = (cur_kind == TV_KIND_FC);
   wire cur_plane = !cur_gap && !cur_fc;
@@ -305,6 +321,7 @@ module tv_post (
   reg [5:0] sub;
   reg [TV_CH_W-1:0] chan;
   reg [TV_TILE_W-1:0] tile;
+  reg [TV_SUBWORDS_W-1:0] sub_word;
   reg [TV_ACT_ADDR_W-1:0] plane_addr;
   reg [TV_BIAS_W-1:0] hold_bias;
   reg [TV_MULT_W-1:0] hold_mult;
@@ -322,6 +339,12 @@ module tv_post (
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
   wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
+
+  // The last word of a sub-plane keeps only its used bytes, so the tail
+  // lanes, which see zero input but still get the bias, are written as 0
+  wire sub_last_word = (sub_word == cur_sub_words - 1'b1);
+  wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_plane && sub_last_word) ? cur_tail_bytes :
+      TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0];
   wire chan_done = issue && !is_mark && sub_last;
 
   assign rec_pop = issue && need_record;
@@ -335,6 +358,7 @@ module tv_post (
       sub          <= 6'd0;
       chan         <= {TV_CH_W{1'b0}};
       tile         <= {TV_TILE_W{1'b0}};
+      sub_word     <= {TV_SUBWORDS_W{1'b0}};
       plane_addr   <= {TV_ACT_ADDR_W{1'b0}};
       head_age     <= 2'd0;
     end else begin
@@ -351,9 +375,11 @@ module tv_post (
         chan <= {TV_CH_W{1'b0}};
         if (layer_end) begin
           tile       <= {TV_TILE_W{1'b0}};
+          sub_word   <= {TV_SUBWORDS_W{1'b0}};
           plane_addr <= {TV_ACT_ADDR_W{1'b0}};
         end else begin
           tile       <= tile + 1'b1;
+          sub_word   <= sub_last_word ? {TV_SUBWORDS_W{1'b0}} : sub_word + 1'b1;
           plane_addr <= tile + 1'b1;
         end
       end
@@ -421,6 +447,7 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_LOGIT_LAST] = (logit_index == cur_out_last);
   assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark;
   assign job_ctl[TV_POST_CTL_LAYER_DONE] = is_mark && layer_end;
+  assign job_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W] = job_keep;
 
   // Requantizer
   wire                     out_valid;
@@ -479,12 +506,25 @@ module tv_post (
     end
   end
 
+  // Byte keep mask of the word being written
+  wire [TV_POST_CTL_KEEP_W-1:0] out_keep = out_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W];
+  reg [TV_WORD_W-1:0] keep_mask;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < TV_WORD_BYTES; lane = lane + 1) begin
+      keep_mask[lane*8+:8] = (lane < out_keep) ? 8'hFF : 8'h00;
+    end
+  end
+
+  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ?
+      {out_bytes, word_acc[0+:TV_WORD_W/2]} : word_merged;
+
   always @(posedge clk) begin
     if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin
-      post_wr_buf <= out_ctl[TV_POST_CTL_BUF];
+      post_wr_buf  <= out_ctl[TV_POST_CTL_BUF];
       post_wr_word <= out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W];
-      post_wr_data <= (out_kind == TV_POST_JOB_HI) ? {out_bytes, word_acc[0+:TV_WORD_W/2]} :
-          word_merged;
+      post_wr_data <= out_word & keep_mask;
     end
     if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
       post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];

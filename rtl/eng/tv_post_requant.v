@@ -30,9 +30,9 @@ module tv_post_requant (
   input wire [5:0] in_shift;
   input wire [1:0] in_clamp;
   input wire [7:0] in_relu6_max;
-  input wire [28:0] in_ctl;
+  input wire [TV_POST_CTL_W-1:0] in_ctl;
   output wire out_valid;
-  output wire [28:0] out_ctl;
+  output wire [TV_POST_CTL_W-1:0] out_ctl;
   output wire [255:0] out_bytes;
 
   // Shared record pipeline

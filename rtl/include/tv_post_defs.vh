@@ -32,7 +32,9 @@ localparam integer TV_POST_CTL_CLASS = 22;
 localparam integer TV_POST_CTL_LOGIT_LAST = 26;
 localparam integer TV_POST_CTL_TILE_DONE = 27;
 localparam integer TV_POST_CTL_LAYER_DONE = 28;
-localparam integer TV_POST_CTL_W = 29;
+localparam integer TV_POST_CTL_KEEP = 29;
+localparam integer TV_POST_CTL_KEEP_W = 7;
+localparam integer TV_POST_CTL_W = 36;
 
 // Parameter prefetch: slot words in the FIFO, four records per word
 localparam integer TV_POST_PFIFO_DEPTH = 4;
@@ -50,5 +52,7 @@ localparam integer TV_POST_CFG_INBUF = 35;
 localparam integer TV_POST_CFG_OPW = 36;
 localparam integer TV_POST_CFG_VECTOR = 46;
 localparam integer TV_POST_CFG_LAST = 47;
-localparam integer TV_POST_CFG_W = 48;
+localparam integer TV_POST_CFG_TAIL = 48;
+localparam integer TV_POST_CFG_SUBW = 55;
+localparam integer TV_POST_CFG_W = 61;
 /* verilator lint_on UNUSEDPARAM */

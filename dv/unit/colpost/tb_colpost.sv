@@ -72,6 +72,10 @@ module tb_colpost (
       .sched_lcfg_p_offset       (sched_lcfg_p_offset),
       .sched_lcfg_in_buf         (sched_lcfg_in_buf),
       .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
+      // One full word per sub-plane, so no tile has tail bytes here
+      .sched_lcfg_sub_rows       (6'd1),
+      .sched_lcfg_pitch_log2     (3'd6),
+      .sched_lcfg_sub_words      (6'd1),
       .sched_lcfg_out_vector     (sched_lcfg_out_vector),
       .sched_lcfg_last           (sched_lcfg_last),
       .col_out_valid             (col_out_valid),
