@@ -124,6 +124,11 @@ model self-test compares with the C model word by word.
      - minimal network, four weight seeds
      - 80%
      -
+   * - ``tail``
+     - CONV 3x3 stride 2 (1 to 16) at level (2, 2), DW 3x3 stride 2, PW 16
+       to 32, GAPOOL, FC 32 to 8
+     - 50%
+     - every sub-plane is 10 x 16 bytes in three words, with 32 tail bytes
 
 The reference network uses ReLU after its depthwise layers (ReLU6 with a
 limit of 96 in every second block) and no clamp after its pointwise layers.
@@ -152,7 +157,7 @@ by all tests.
      - Packer and C model self-test, no simulation
      - CRC-32 against zlib and the check value, CSD table, requantization
        rounding and clamps, softmax example values and error bound, the
-       refractory case, FIFO overflow, smoothing, image checks, and eight
+       refractory case, FIFO overflow, smoothing, image checks, and ten
        images run by both the C model and the NumPy reference word by word
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
@@ -197,6 +202,24 @@ by all tests.
        into the bound slot, a bind to an invalid slot, all while model 0 runs
      - Status 3, 4, 2 and 5, the slots stay invalid, no AXI read for the
        rejected load, model 0's outputs keep matching, then both models run
+   * - ``test-top-binds``
+     - ``minimal`` bound to slot 0 and running, ``minimal_b`` in slot 1,
+       ``mixed`` in slot 2. A bind to slot 1 for a far hop, a second bind to
+       slot 2 without ``REPLACE``, then with ``REPLACE``, and loads into the
+       slots in between. Then an SLVERR load into slot 1 with a bind of
+       model 1 to slot 1 queued behind it, and the retry
+     - Status 6 for the second bind, with slot 2 still free to load. Status
+       2 and no AXI burst for loads into the pending slot. After the
+       replacement, slot 1 loads and slot 2 is rejected, and ``STATUS``
+       shows ``PENDING`` with model 0 still on slot 0. Model 0 then runs the
+       ``mixed`` image from slot 2 and every word matches. The queued bind
+       completes with status 5 and leaves nothing pending, and the retried
+       load and bind put model 1 on slot 1
+   * - ``test-top-tail-layout``
+     - ``tail`` on model 0, three hops
+     - Two stride-2 layers on both axes from level (2, 2). Every output word
+       matches the model, tail bytes included (they must be 0), and so do
+       the copy's tail bytes
    * - ``test-top-overrun``
      - Two models, a bind pending for a later hop, then PCM as fast as
        ``TREADY`` allows, with loads into the bound and the pending slot
@@ -296,8 +319,8 @@ Design-review cases
        level
    * - 8
      - Level (2, 2) splits a tile over two sub-planes
-     - ``test-top-mixed`` runs a legal (2, 1) model. Levels with tail bytes
-       are covered by the C model and the NumPy reference only
+     - ``test-top-mixed`` runs a (2, 1) model, and ``test-top-tail-layout``
+       a (2, 2) model with 32 tail bytes in every sub-plane
    * - 9
      - PCM beats lost during a readout
      - PCM unit test, and ``test-top-two-models`` (no backpressure at the

@@ -487,7 +487,20 @@ def mixed_model(seed=1, sparsity=0.5, classes=10, **options):
     return calibrate(model, rng, calibration_maps(rng))
 
 
-BUILDERS = {"minimal": minimal_model, "reference": reference_model, "mixed": mixed_model}
+def tail_model(seed=1, sparsity=0.5, classes=8, **options):
+    """Input level (2, 2), so every sub-plane is 10 x 16 bytes with a 32-byte tail."""
+    rng = np.random.default_rng(seed)
+    layers = [conv_layer(CONV, rng, sparsity, 1, 16, stride=1)]
+    layers.append(conv_layer(DWCONV, rng, sparsity, 16, 16, stride=1))
+    layers.append(conv_layer(PWCONV, rng, sparsity, 16, 32, k=1, clamp=CLAMP_NONE))
+    layers += head_layers(rng, sparsity, 32, classes, gap_clamp=CLAMP_NONE)
+    apply_options(layers, rng, **options)
+    model = Model(layers=layers, n_classes=classes, ly0=2, lx0=2)
+    return calibrate(model, rng, calibration_maps(rng))
+
+
+BUILDERS = {"minimal": minimal_model, "reference": reference_model, "mixed": mixed_model,
+            "tail": tail_model}
 
 
 def terms_per_layer(model):

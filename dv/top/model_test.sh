@@ -12,7 +12,8 @@ cc -O2 -Wall -Wextra -Idv/model/c -o "$out/tvm_eng_test" dv/top/tvm_eng_test.c d
 args=()
 for spec in "minimal 1 0.5" "minimal 2 0.8 --empty-last --minus8" "minimal 3 0.3 --tail-escape" \
             "reference 4 0.5" "reference 5 0.8 --empty-last --minus8" "reference 6 0.3 --tail-escape" \
-            "mixed 7 0.5" "mixed 8 0.8 --empty-last"; do
+            "mixed 7 0.5" "mixed 8 0.8 --empty-last" \
+            "tail 9 0.5" "tail 10 0.8 --empty-last --minus8"; do
   set -- $spec
   name="$out/$1_$2"
   python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" "${@:4}" -o "$name.bin"

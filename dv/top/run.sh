@@ -22,6 +22,7 @@ build() {
     "reference_30 reference 12 0.3"
     "reference_80 reference 13 0.8"
     "mixed mixed 30 0.5 --empty-last --minus8"
+    "tail tail 40 0.5 --classes 8"
     "l0_21 minimal 21 0.8"
     "l0_22 minimal 22 0.8"
     "l0_23 minimal 23 0.8"

@@ -784,6 +784,149 @@ module tb_top;
     check_events(status);
   endtask
 
+  // Pushes one bind and records it in the model only when the block accepts it
+  task automatic bind_expect(input int model, input int slot, input int chan, input int replace,
+                             input int at_hop, input int want_status);
+    bit [127:0] desc;
+    int status;
+    tvm_dpi_desc_bind(model, slot, chan, replace, at_hop, 0, desc);
+    push_desc(desc);
+    wait_desc(1, status);
+    if (status != want_status)
+      fail($sformatf("bind model %0d slot %0d replace %0d: status %0d, want %0d", model, slot,
+                     replace, status, want_status));
+    if (status == 0) tvm_dpi_bind(model, slot == 3 ? -1 : slot_image[slot], chan, at_hop);
+  endtask
+
+  task automatic load_rejected(input int slot, input int id);
+    int bursts_before;
+    bursts_before = u_mem.bursts;
+    load(slot, id, int'(TV_ERR_LOAD_BUSY));
+    if (u_mem.bursts != bursts_before)
+      fail($sformatf("rejected load into slot %0d issued %0d AXI bursts", slot,
+                     u_mem.bursts - bursts_before));
+  endtask
+
+  task automatic expect_error(input int code, input string what);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << code, what);
+    apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+  endtask
+
+  // Second bind for a running model, load protection, then a failed load and its queued bind
+  task automatic test_binds();
+    logic [31:0] data;
+    int status;
+    int unsigned hop;
+    bit [127:0] desc;
+    void'(load_image(0, "minimal"));
+    void'(load_image(1, "minimal_b"));
+    void'(load_image(2, "mixed"));
+    void'(load_image(3, "minimal_corner"));
+    configure_front_end();
+    load(1, 1, 0);
+    load(2, 2, 0);
+    setup_model(0, 0, 0, 0, -1);
+    start_stream(64, 160);
+    wait_hops(1, 600_000);
+
+    // first pending bind, far ahead
+    apb_read(12'(TV_REG_HOP), data);
+    hop = data;
+    bind_expect(0, 1, 0, 0, int'(hop + 1_000_000), 0);
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_PENDING_MASK, 1 << TV_STATUS_PENDING_POS,
+               "model 0 pending");
+
+    // second bind without REPLACE leaves no trace
+    bind_expect(0, 2, 0, 0, int'(hop + 2), int'(TV_ERR_BIND_PENDING));
+    expect_error(int'(TV_ERR_BIND_PENDING), "BIND_PENDING");
+    load_rejected(1, 1);
+    expect_error(int'(TV_ERR_LOAD_BUSY), "LOAD_BUSY for the pending slot");
+    load(2, 2, 0);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "slot 2 free after BIND_PENDING");
+
+    // stop the stream so the replacing bind cannot fall due before STATUS is read
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    apb_read(12'(TV_REG_HOP), data);
+    hop = data;
+    bind_expect(0, 2, 0, 1, int'(hop + 2), 0);
+    load(1, 3, 0);
+    load_rejected(2, 2);
+    expect_error(int'(TV_ERR_LOAD_BUSY), "LOAD_BUSY for the replacing slot");
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_SLOT_VALID_MASK | TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK |
+               TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+               (7 << TV_STATUS_SLOT_VALID_POS) | (1 << TV_STATUS_BOUND_POS) |
+               (1 << TV_STATUS_PENDING_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
+               (3 << TV_STATUS_MODEL1_SLOT_POS), "replacing bind pending");
+
+    // the bind falls due and model 0 moves to the mixed image in slot 2
+    start_stream(64, 160);
+    wait_hops(4, 1_200_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK | TV_STATUS_MODEL0_SLOT_MASK,
+               (1 << TV_STATUS_BOUND_POS) | (2 << TV_STATUS_MODEL0_SLOT_POS), "model 0 on slot 2");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error after the bind");
+    if (tvm_dpi_runs_checked() < 5) fail("model 0 did not run on both images");
+
+    // SLVERR load with its bind queued right behind it
+    place_image(1, ImageBase + ImageStride);
+    u_mem.error_lo = ImageBase + ImageStride + 32'(image_bytes[1] / 2);
+    u_mem.error_hi = u_mem.error_lo + 8;
+    u_mem.r_valid_pct = 10;
+    tvm_dpi_desc_load(1, int'(ImageBase + ImageStride), image_bytes[1], 0, desc);
+    push_desc(desc);
+    tvm_dpi_desc_bind(1, 1, 1, 0, 0, 0, desc);
+    push_desc(desc);
+    apb_read(12'(TV_REG_DESC_DONE), data);
+    if ((data & TV_DESC_DONE_COUNT_MASK) != desc_done_seen)
+      fail("the load finished before its bind was queued");
+    wait_desc(2, status);
+    u_mem.r_valid_pct = 70;
+    u_mem.error_lo = 32'hFFFF_FFFF;
+    u_mem.error_hi = 32'hFFFF_FFFF;
+    slot_image[1] = -1;
+    if (status != int'(TV_ERR_BIND_INVALID))
+      fail($sformatf("bind behind a failed load: status %0d, want BIND_INVALID", status));
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF,
+               (1 << TV_ERR_LOAD_AXI) | (1 << TV_ERR_BIND_INVALID), "LOAD_AXI and BIND_INVALID");
+    apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_SLOT_VALID_MASK | TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK,
+               (5 << TV_STATUS_SLOT_VALID_POS) | (1 << TV_STATUS_BOUND_POS),
+               "slot 1 invalid, nothing pending");
+
+    // the retry goes through and model 1 runs from slot 1
+    load(1, 1, 0);
+    bind_expect(1, 1, 1, 0, 0, 0);
+    start_stream(64, 160);
+    wait_hops(2, 800_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK | TV_STATUS_MODEL0_SLOT_MASK |
+               TV_STATUS_MODEL1_SLOT_MASK,
+               (3 << TV_STATUS_BOUND_POS) | (2 << TV_STATUS_MODEL0_SLOT_POS) |
+               (1 << TV_STATUS_MODEL1_SLOT_POS), "both models bound");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error after the retry");
+    check_events(status);
+  endtask
+
+  // Input level (2, 2) with two stride-2 layers, so every sub-plane has a 32-byte tail
+  task automatic test_tail_layout();
+    void'(load_image(0, "tail"));
+    configure_front_end();
+    setup_model(0, 0, 0, 0, -1);
+    start_stream(64, 160);
+    wait_hops(3, 900_000);
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+    if (tvm_dpi_runs_checked() < 3) fail("the tail model did not run three times");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+  endtask
+
   // Reset while each port is busy, then an access in the first cycle after reset
   task automatic test_reset(input string port);
     logic [31:0] data;
@@ -940,6 +1083,8 @@ module tb_top;
       "mixed": test_mixed();
       "registers": test_registers();
       "load_errors": test_load_errors();
+      "binds": test_binds();
+      "tail_layout": test_tail_layout();
       "reset_apb": test_reset("apb");
       "reset_axi": test_reset("axi");
       "reset_pcm": test_reset("pcm");

@@ -3,7 +3,8 @@
 TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test-top-mixed \
 	test-top-slow-bus test-top-reset-apb test-top-reset-axi test-top-reset-pcm \
 	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
-	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx
+	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx \
+	test-top-binds test-top-tail-layout
 
 test-top-model:
 	@$(RUN_TEST) top_model bash dv/top/model_test.sh
@@ -27,6 +28,10 @@ test-top-reset-engine:
 	@$(RUN_TEST) top_reset_engine bash dv/top/run.sh reset_engine
 test-top-load-errors:
 	@$(RUN_TEST) top_load_errors bash dv/top/run.sh load_errors
+test-top-binds:
+	@$(RUN_TEST) top_binds bash dv/top/run.sh binds
+test-top-tail-layout:
+	@$(RUN_TEST) top_tail_layout bash dv/top/run.sh tail_layout
 test-top-overrun:
 	@$(RUN_TEST) top_overrun bash dv/top/run.sh overrun
 test-top-perf-ref50:

@@ -390,6 +390,17 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data)
           "frame 63: %d, want %d)",
           run->hop, run->model, differ, map[0][63], expected[0][63]);
 
+  /* sub-plane tails */
+  const uint8_t *copied = &run->copy[0][0];
+  int sub_bytes = run->eng->sub_rows * run->eng->pitch;
+  int sub_span = run->eng->sub_words * TVM_ENG_WORD_BYTES;
+  int tail = 0;
+  for (int sp = 0; sp < run->copy_expected / run->eng->sub_words; sp++)
+    for (int b = sub_bytes; b < sub_span; b++)
+      tail += copied[sp * sub_span + b] != 0;
+  if (tail)
+    error("hop %u model %d: %d copied tail bytes are not 0", run->hop, run->model, tail);
+
 #ifdef TVM_DPI_FE
   if (fe_check)
     fe_ring_map(run->chan, run->hop, expected);
