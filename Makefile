@@ -43,6 +43,9 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/fe/test.mk))
 include $(sort $(wildcard dv/top/test.mk))
 
+# Synthesis and static timing on ASAP7, outside CI
+include syn/synth.mk
+
 test-clean:
 	@rm -rf $(BUILD)/results
 
