@@ -1,0 +1,153 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later in the same way. Each
+finding below gives the failing case, its severity, the fix now in the design,
+and the test or run that covers it. A covering test that does not exist yet is
+marked as such.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The pi/8 rotator's angle error is not uniform. Samples multiplied by
+       conj g keep twice the error of g, and the radix-2 half mixes them with
+       exact ones. With 5+2j in stage 1, a 0 dBFS tone on channel 0 leaks into
+       channel 1 at about -38 dB.
+     - high
+     - Each stage's Gaussian integer leaves a residue below that stage's
+       rounding step, chosen with the bit-accurate NumPy model of the FFT.
+     - ``fft_unit`` (rotator choice rerun), ``fe_level_split``, ``fe_level_split_swap``, ``fe_sweep``
+   * - 2
+     - A fully pruned last filter has no next term to carry its empty-filter
+       count, so the bias-only word of channel 63 of the last tile is lost or
+       read before it is written.
+     - high
+     - End-of-filter entries and an end-of-pass token with the count of
+       trailing empty filters. A layer finishes only after tv_post has
+       written them.
+     - ``wdec_unit``, ``colpost_unit``, ``top_corner``, ``top_mixed``, with the engine checkers bound
+   * - 3
+     - An overrun frame applied a pending bind while the previous hop still
+       ran, switched a slot in mid-model, let a queued load overwrite the slot
+       being read, and let the new frame enter the ring before model 1 copied
+       it.
+     - high
+     - Binds apply only at a frame-ready that starts a hop. Loads into bound,
+       pending or running slots are rejected. tv_mel holds ring writes until
+       the running hop's copies are done.
+     - ``top_overrun``
+   * - 4
+     - The block exponent was added to the log with the wrong sign, so a -40
+       dBFS tone read 24 log2 units high.
+     - medium
+     - The log subtracts 2e.
+     - ``fe_tone_m40``, ``fe_sweep_m40``
+   * - 5
+     - One block exponent for both channels let a loud channel 0 cost a quiet
+       channel 1 its precision and move its floor from frame to frame.
+     - medium
+     - One exponent per channel, and a floor in absolute units shifted by 2e.
+     - ``fe_alternating``, ``fe_level_split``
+   * - 6
+     - At 80% sparsity the first layer has 2.76 terms per tile-channel and 13%
+       empty filters. A drain taking a tile every three cycles reaches only 84%
+       column use against a 92% target.
+     - medium
+     - tv_post accepts a tile-channel every two cycles, counting copies and
+       bias-only tiles, with two staging entries beside the column's two
+       banks.
+     - ``top_perf_l0`` (four weight seeds) and ``colpost_unit``
+   * - 7
+     - Escapes merged without bound make the weight decoder's mixed-radix step
+       a divider (a 5x5 kernel with 256 channels and a pruned filter).
+     - medium
+     - End-of-filter entries and at most one escape merged per step, so a
+       step advances at most 32 positions. Each radix level closes in one
+       cycle.
+     - ``wdec_unit`` (5x5 x 256 channels, long runs) and ``top_perf_ref50``
+   * - 8
+     - Level (2,2) makes a sub-plane 160 bytes, 2.5 words, so a whole-word
+       write overwrote half a word of the next channel.
+     - medium
+     - Superseded by second-review case 1. Each sub-plane is rounded up to a
+       whole number of words with its tail bytes written as zero and masked
+       on reads.
+     - ``sched_unit`` (geometry of every input level) and ``top_tail_layout``
+   * - 9
+     - The sample ring is one-port and the frame readout owns it for 512
+       cycles, so a beat arriving during the readout had nowhere to go.
+     - medium
+     - An eight-entry ingress FIFO. The specification gives the minimum
+       sample spacing at which ``tready`` never falls.
+     - ``pcm_unit``, ``fe_back_to_back``, ``fe_min_spacing``, ``top_two_models``
+   * - 10
+     - A reset with four bursts outstanding could deliver stale beats to the
+       first load after reset, and ``rready`` was not held low in reset.
+     - medium
+     - ``rready`` is low in reset, and the AXI interconnect is reset with
+       ``rst_n``.
+     - ``dma_unit`` and ``top_reset_axi``
+   * - 11
+     - Every pooling output was packed as a vector, but a k x k average
+       pooling layer feeds a convolution that reads planes.
+     - low
+     - Only global average pooling and fully connected layers write the
+       vector layout.
+     - ``top_mixed`` (average pooling followed by a depthwise convolution)
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With at most three halvings over both axes and sub-planes of whole
+       words, a buffer holds at most 153 channels of the smallest plane, and
+       two ordinary 2x2-stride layers are rejected although their planes fit.
+     - medium
+     - Sub-planes are rounded up to whole words with masked tail lanes. The
+       limit is three stride-2 layers per axis plus the buffer-capacity check.
+     - ``sched_unit`` (a fourth stride-2 layer accepted when it fits) and ``top_tail_layout``
+   * - 2
+     - A load that failed with SLVERR was followed by its queued bind, which
+       recorded a pending bind to the invalid slot. Every retry of the load was
+       then rejected as a load into a pending slot.
+     - medium
+     - A bind whose slot is invalid when it executes is rejected with
+       ``BIND_INVALID`` and records nothing.
+     - ``top_load_errors`` and ``reg_unit``
+   * - 3
+     - The outcome of a second bind for a model with a bind already pending
+       was undefined, and with it the load protection of the first slot.
+     - medium
+     - One pending bind per model. A second one is rejected with
+       ``BIND_PENDING`` unless it sets ``REPLACE``, which drops the first and
+       its slot's protection.
+     - ``top_binds`` and ``reg_unit``
+   * - 4
+     - A class crossing its threshold during its refractory period could
+       either be reported late or never, depending on the reading.
+     - low
+     - The refractory count blocks the off-to-on transition. After an event
+       at hop h with refractory R, the class can next turn on at hop h + R +
+       1.
+     - ``det_unit`` and ``top_model``
