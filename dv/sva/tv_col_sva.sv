@@ -17,7 +17,7 @@ module tv_col_sva (
     input logic          bank_cur,
     input logic          head_bank,
     input logic [   1:0] bank_full,
-    input logic [   2:0] queue_count,
+    input logic [   3:0] queue_count,
     input logic [   1:0] eop_count,
     input logic [1535:0] acc_bank0,
     input logic [1535:0] acc_bank1
@@ -86,7 +86,7 @@ module tv_col_sva (
   a_first_into_free_bank :
   assert property (take_term && in_first |-> !bank_full[bank_cur] || head_bank_leaves);
   a_queue_bound :
-  assert property (queue_count <= 3'd4 && eop_count <= 2'd2);
+  assert property (queue_count <= 4'd4 && eop_count <= 2'd2);
   a_retire :
   assert property (col_retire == take_term);
 
@@ -117,7 +117,7 @@ module tv_col_sva (
   c_stall_on_eop :
   cover property (act_out_valid && col_stall && in_eop);
   c_queue_full :
-  cover property (queue_count == 3'd4);
+  cover property (queue_count == 4'd4);
 
 endmodule
 

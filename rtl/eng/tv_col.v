@@ -60,10 +60,11 @@ module tv_col (
   reg bank_cur;
   reg [1:0] bank_full;
   reg [TV_EMPTY_W-1:0] bank_empty[0:1];
-  reg [TOKEN_W-1:0] queue[0:TV_COL_QUEUE_DEPTH-1];
-  reg [TV_COL_QUEUE_PTR_W-1:0] queue_head;
-  reg [TV_COL_QUEUE_PTR_W-1:0] queue_tail;
-  reg [TV_COL_QUEUE_PTR_W:0] queue_count;
+  wire [TOKEN_W-1:0] head_token;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TV_COL_QUEUE_PTR_W:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [1:0] eop_count;
 
   // Stall and retire
@@ -71,7 +72,6 @@ module tv_col (
   // fans out to every enable of the tv_act read pipeline. A bank or token
   // leaving the queue in this cycle already counts as gone.
   wire head_leaves = col_out_valid && post_in_ready;
-  wire [TOKEN_W-1:0] head_token = queue[queue_head];
   wire head_eop = head_token[TOKEN_W-1];
   wire head_bank = head_token[TOKEN_W-2];
   wire cur_leaves = head_leaves && !head_eop && (head_bank == bank_cur);
@@ -162,33 +162,35 @@ module tv_col (
   end
 
   // Hand-off queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tv_fifo #(
+      .WIDTH (TOKEN_W),
+      .DEPTH (TV_COL_QUEUE_DEPTH),
+      .ADDR_W(TV_COL_QUEUE_PTR_W)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push),
+      .push_ready(queue_room),
+      .push_data ({take_eop, bank_cur, in_oc, in_tile, take_eop ? in_empty : finish_empty}),
+      .pop_valid (col_out_valid),
+      .pop_ready (pop),
+      .pop_data  (head_token),
+      .level     (queue_count)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head  <= {TV_COL_QUEUE_PTR_W{1'b0}};
-      queue_tail  <= {TV_COL_QUEUE_PTR_W{1'b0}};
-      queue_count <= {(TV_COL_QUEUE_PTR_W + 1) {1'b0}};
-      eop_count   <= 2'd0;
+      eop_count <= 2'd0;
     end else begin
-      if (push) begin
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (pop) begin
-        queue_head <= queue_head + 1'b1;
-      end
-      queue_count <= queue_count + {{TV_COL_QUEUE_PTR_W{1'b0}}, push} -
-          {{TV_COL_QUEUE_PTR_W{1'b0}}, pop};
       eop_count <= eop_count + {1'b0, take_eop} - {1'b0, pop && head_eop};
     end
   end
 
-  always @(posedge clk) begin
-    if (push) begin
-      queue[queue_tail] <= {take_eop, bank_cur, in_oc, in_tile, take_eop ? in_empty : finish_empty};
-    end
-  end
-
   // Outputs
-  assign col_out_valid = (queue_count != {(TV_COL_QUEUE_PTR_W + 1) {1'b0}});
   assign col_out_eop = head_eop;
   assign col_out_oc = head_token[TV_TILE_W+TV_EMPTY_W+:TV_CH_IDX_W];
   assign col_out_tile = head_token[TV_EMPTY_W+:TV_TILE_W];
