@@ -1,13 +1,14 @@
 # Tarvisio-KWS build and check targets
 
 SHELL := /bin/bash
-BUILD := build
+BUILD ?= build
+export TV_BUILD := $(BUILD)
 RTL_INC := rtl/include
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
-RUN_TEST := dv/scripts/run_test.sh
+RUN_TEST = TV_TARGET=$@ dv/scripts/run_test.sh
 
 # Shipped file lists
 FILELISTS := rtl/tv_top.f
@@ -41,7 +42,7 @@ elab:
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/fe/test.mk))
-include $(sort $(wildcard dv/top/test.mk))
+include $(sort $(wildcard dv/top/*.mk))
 
 # Synthesis and static timing on ASAP7, outside CI
 include syn/synth.mk
@@ -51,7 +52,7 @@ test-clean:
 
 test: test-clean
 	@$(MAKE) --no-print-directory -k $(TESTS) || true
-	@dv/scripts/summary.sh
+	@dv/scripts/summary.sh $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-build=build/fe
+build=${TV_BUILD:-build}/fe
 python=${PYTHON:-python3}
 mkdir -p "$build"
 

@@ -1,16 +1,24 @@
 #!/usr/bin/env bash
-# Run one test command, record PASS or FAIL in build/results and never stop make.
+# Run one test command, record PASS or FAIL in the results folder and never stop make.
 # Usage: run_test.sh NAME COMMAND [ARGS...]
 set -u
 name=$1
 shift
-results=${TV_RESULTS:-build/results}
-mkdir -p "$results" build/logs
-log=build/logs/$name.log
+results=${TV_RESULTS:-${TV_BUILD:-build}/results}
+logs=${TV_BUILD:-build}/logs
+mkdir -p "$results" "$logs"
+log=$logs/$name.log
 if "$@" >"$log" 2>&1; then
-  echo "PASS $name" | tee "$results/$name"
+  verdict=PASS
 else
-  echo "FAIL $name (log: $log)" | tee "$results/$name"
+  verdict=FAIL
+fi
+# The target line lets the summary find a make target that left no result
+printf '%s %s\ntarget %s\n' "$verdict" "$name" "${TV_TARGET:-}" >"$results/$name"
+if [ "$verdict" = PASS ]; then
+  echo "PASS $name"
+else
+  echo "FAIL $name (log: $log)"
   tail -n 20 "$log" | sed 's/^/    /'
 fi
 exit 0

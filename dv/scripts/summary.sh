@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# Tally build/results. A test listed in doc/known_issues.rst may fail without
-# failing the run, and is reported as a known issue.
+# Tally the results folder. A test listed in doc/known_issues.rst may fail
+# without failing the run, and is reported as a known issue. Every make target
+# given as an argument must have left a result.
+# Usage: summary.sh [TARGET...]
 set -u
-results=${TV_RESULTS:-build/results}
+results=${TV_RESULTS:-${TV_BUILD:-build}/results}
 known=doc/known_issues.rst
 pass=0
 fail=0
@@ -20,6 +22,15 @@ for f in "$results"/*; do
     echo "failed: $name"
   fi
 done
+
+# A target that stopped before run_test.sh wrote its result
+for target in "$@"; do
+  if ! grep -qx "target $target" "$results"/* 2>/dev/null; then
+    fail=$((fail + 1))
+    echo "failed: $target left no result"
+  fi
+done
+
 if [ $((pass + fail + known_fail)) -eq 0 ]; then
   echo "no test ran"
   exit 1

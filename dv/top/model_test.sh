@@ -2,7 +2,7 @@
 # Engine model and packer self-test
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-out=build/top/model
+out=${TV_BUILD:-build}/top/model
 mkdir -p "$out"
 
 python3 dv/scripts/tv_pack.py selftest

@@ -2,7 +2,7 @@
 # Build the top-level testbench once, then run one test: run.sh TEST [plusargs]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-out=build/top
+out=${TV_BUILD:-build}/top
 images=$out/images
 obj=$out/obj
 mkdir -p "$out" "$images"
@@ -12,28 +12,13 @@ shift
 build() {
   # model images
   local pack="python3 dv/scripts/tv_pack.py build"
-  local specs=(
-    "minimal minimal 1 0.5"
-    "minimal_b minimal 2 0.5"
-    "minimal_corner minimal 3 0.8 --empty-last --minus8"
-    "reference_corner reference 4 0.5 --tail-escape --minus8"
-    "reference_0 reference 10 0.5"
-    "reference_1 reference 11 0.5"
-    "reference_30 reference 12 0.3"
-    "reference_80 reference 13 0.8"
-    "mixed mixed 30 0.5 --empty-last --minus8"
-    "tail tail 40 0.5 --classes 8"
-    "l0_21 minimal 21 0.8"
-    "l0_22 minimal 22 0.8"
-    "l0_23 minimal 23 0.8"
-    "l0_24 minimal 24 0.8"
-  )
-  for spec in "${specs[@]}"; do
-    set -- $spec
-    if [ ! -s "$images/$1.bin" ] || [ dv/scripts/tv_pack.py -nt "$images/$1.bin" ]; then
-      $pack "$2" --seed "$3" --sparsity "$4" "${@:5}" -o "$images/$1.bin"
+  while read -r name kind seed sparsity extra; do
+    case "$name" in "" | "#"*) continue ;; esac
+    if [ ! -s "$images/$name.bin" ] || [ dv/scripts/tv_pack.py -nt "$images/$name.bin" ] ||
+      [ dv/top/images.lst -nt "$images/$name.bin" ]; then
+      $pack "$kind" --seed "$seed" --sparsity "$sparsity" $extra -o "$images/$name.bin"
     fi
-  done
+  done <dv/top/images.lst
 
   # register header as SystemVerilog localparams
   gcc -dM -E -Isw sw/tv_regs.h |

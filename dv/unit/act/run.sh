@@ -2,7 +2,7 @@
 # tv_act unit test: build with Verilator into build/act and run
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/act
+out=${TV_BUILD:-build}/act
 mkdir -p "$out"
 jobs=$(nproc 2>/dev/null || echo 2)
 verilator --cc --exe --build -j "$jobs" --assert -O2 -Wno-fatal \

@@ -2,7 +2,7 @@
 # tv_col with tv_post: build with Verilator into build/colpost and run
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/colpost
+out=${TV_BUILD:-build}/colpost
 mkdir -p "$out"
 jobs=$(nproc 2>/dev/null || echo 2)
 verilator --cc --exe --build -j "$jobs" --assert -O2 -Wno-fatal \

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Wrapper self-test: FIFO and RAM wrappers against models, checkers bound
 set -euo pipefail
-out=build/common
+out=${TV_BUILD:-build}/common
 mkdir -p "$out"
 verilator --binary --assert --timing -Wall -Wno-fatal -Irtl/include \
   rtl/common/tv_fifo.v rtl/common/tv_ram_sp.v rtl/common/tv_ram_sp_array.v \

@@ -2,7 +2,7 @@
 # tv_det unit test against the testbench's own detection reference
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/det
+out=${TV_BUILD:-build}/det
 mkdir -p "$out"
 verilator --binary --assert --timing -Wall -Wno-fatal -j "$(nproc)" -Irtl/include \
   rtl/common/tv_ram_1r1w.v rtl/common/tv_ram_1r1w_array.v \

@@ -2,7 +2,7 @@
 # Build and run the tv_dma unit testbench
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/dma
+out=${TV_BUILD:-build}/dma
 mkdir -p "$out"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include --top-module tb_dma -Mdir "$out/obj" -o tb_dma \

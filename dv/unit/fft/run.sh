@@ -2,7 +2,7 @@
 # tv_fft unit test: model vectors, Verilator run, float check
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/fft
+out=${TV_BUILD:-build}/fft
 mkdir -p "$out"
 
 # Tables and rotator choice still match the model

@@ -2,7 +2,7 @@
 # Build and run the tv_loop unit testbench
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/loop
+out=${TV_BUILD:-build}/loop
 mkdir -p "$out"
 verilator --cc --exe --build -j "$(nproc)" --assert --x-assign unique --x-initial unique -O2 -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include --top-module tv_loop -Mdir "$out/obj" -o tb_loop \

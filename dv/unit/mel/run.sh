@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # tv_mel unit test
 set -euo pipefail
-out=build/mel
+out=${TV_BUILD:-build}/mel
 mkdir -p "$out"
 jobs=$(nproc 2>/dev/null || echo 2)
 python3 dv/unit/mel/mel_model.py "$out/cases"

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # tv_pcm unit test
 set -euo pipefail
-out=build/pcm
+out=${TV_BUILD:-build}/pcm
 mkdir -p "$out"
 jobs=$(nproc 2>/dev/null || echo 2)
 python3 dv/unit/pcm/pcm_model.py "$out/cases"

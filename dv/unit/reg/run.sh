@@ -2,7 +2,7 @@
 # Build and run the tv_reg unit testbench and the register header check
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/reg
+out=${TV_BUILD:-build}/reg
 mkdir -p "$out"
 python3 dv/unit/reg/check_header.py
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

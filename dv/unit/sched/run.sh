@@ -2,7 +2,7 @@
 # tv_sched unit test with behavioural neighbours
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/sched
+out=${TV_BUILD:-build}/sched
 mkdir -p "$out"
 verilator --binary --assert --timing -Wall -Wno-fatal -j "$(nproc)" -Irtl/include \
   rtl/eng/tv_sched.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_copy.v \

@@ -2,7 +2,7 @@
 # Build and run the tv_wdec unit testbench
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/wdec
+out=${TV_BUILD:-build}/wdec
 mkdir -p "$out"
 verilator --cc --exe --build -j "$(nproc)" --assert --x-assign unique --x-initial unique -O2 -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include --top-module tv_wdec -Mdir "$out/obj" -o tb_wdec \
