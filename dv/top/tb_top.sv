@@ -669,6 +669,35 @@ module tb_top;
     if (tvm_dpi_runs_checked() < 2) fail("the model did not run twice");
   endtask
 
+  // Any image on one or both models: +model0=NAME, +model1=NAME, +hops=N
+  task automatic test_net();
+    string names[2];
+    int models;
+    int hops;
+    int on;
+    hops = 2;
+    on = 20;
+    void'($value$plusargs("hops=%d", hops));
+    void'($value$plusargs("on=%d", on));
+    models = 0;
+    if ($value$plusargs("model0=%s", names[0])) models = 1;
+    if (models == 1 && $value$plusargs("model1=%s", names[1])) models = 2;
+    if (models == 0) fail("net test without +model0");
+    for (int m = 0; m < models; m++) void'(load_image(m, names[m]));
+    configure_front_end();
+    for (int m = 0; m < models; m++) setup_model(m, m, m, m, on);
+    start_stream(64, 160);
+    wait_hops(hops, 600_000 * models);
+    pcm_on = 1'b0;
+    wait_idle(400_000 * models);
+    if (tvm_dpi_runs_checked() < hops * models)
+      fail($sformatf("%0d model runs checked, want %0d", tvm_dpi_runs_checked(), hops * models));
+    begin
+      int popped;
+      check_events(popped);
+    end
+  endtask
+
   task automatic test_registers();
     logic [31:0] data;
     logic [31:0] unused;
@@ -1091,6 +1120,7 @@ module tb_top;
       "reset_engine": test_reset("engine");
       "perf": test_perf(1, 1);
       "two_models": test_perf(1, 2);
+      "net": test_net();
       default: fail({"unknown test ", test_name});
     endcase
 
