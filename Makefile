@@ -44,8 +44,12 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/fe/test.mk))
 include $(sort $(wildcard dv/top/*.mk))
 
-# Synthesis and static timing on ASAP7, outside CI
+# Closure targets: coverage, formal proofs and mutants
+include $(sort $(wildcard dv/coverage/*.mk dv/formal/*.mk dv/mutants/*.mk))
+
+# Synthesis, static timing and layout on ASAP7, outside CI
 include syn/synth.mk
+include $(sort $(wildcard syn/pnr/*.mk dv/gate/*.mk))
 
 test-clean:
 	@rm -rf $(BUILD)/results
