@@ -26,9 +26,8 @@ export WORK_HOME ?= $(TV_ROOT)/build/syn
 # Front end and corners
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Yosys proc lowers the processes, not slang
 export SYNTH_SLANG_ARGS = --no-proc
-# Processes are lowered here instead of in slang
-export SYNTH_CANONICALIZE_TCL = $(TV_ROOT)/syn/canonicalize.tcl
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -7,522 +7,547 @@ module tv_fft_twiddle_rom512 (
     output reg  [17:0] im
 );
 
+  // We split the table by addr[6], because as one ROM it exceeds the
+  // synthesis flow's 4,096-bit memory limit.
+  reg [17:0] low_re;
+  reg [17:0] low_im;
+  reg [17:0] high_re;
+  reg [17:0] high_im;
+
+  always @(*) begin
+    case (addr[5:0])
+      6'd0: begin
+        low_re = 18'h14B00;
+        low_im = 18'h376E6;
+      end
+      6'd1: begin
+        low_re = 18'h1494B;
+        low_im = 18'h372D9;
+      end
+      6'd2: begin
+        low_re = 18'h14789;
+        low_im = 18'h36ED1;
+      end
+      6'd3: begin
+        low_re = 18'h145BB;
+        low_im = 18'h36ACF;
+      end
+      6'd4: begin
+        low_re = 18'h143E0;
+        low_im = 18'h366D3;
+      end
+      6'd5: begin
+        low_re = 18'h141F8;
+        low_im = 18'h362DC;
+      end
+      6'd6: begin
+        low_re = 18'h14004;
+        low_im = 18'h35EEC;
+      end
+      6'd7: begin
+        low_re = 18'h13E04;
+        low_im = 18'h35B02;
+      end
+      6'd8: begin
+        low_re = 18'h13BF8;
+        low_im = 18'h3571E;
+      end
+      6'd9: begin
+        low_re = 18'h139DF;
+        low_im = 18'h35340;
+      end
+      6'd10: begin
+        low_re = 18'h137BA;
+        low_im = 18'h34F6A;
+      end
+      6'd11: begin
+        low_re = 18'h1358A;
+        low_im = 18'h34B9A;
+      end
+      6'd12: begin
+        low_re = 18'h1334D;
+        low_im = 18'h347D1;
+      end
+      6'd13: begin
+        low_re = 18'h13104;
+        low_im = 18'h3440F;
+      end
+      6'd14: begin
+        low_re = 18'h12EB0;
+        low_im = 18'h34054;
+      end
+      6'd15: begin
+        low_re = 18'h12C50;
+        low_im = 18'h33CA1;
+      end
+      6'd16: begin
+        low_re = 18'h129E5;
+        low_im = 18'h338F6;
+      end
+      6'd17: begin
+        low_re = 18'h1276E;
+        low_im = 18'h33552;
+      end
+      6'd18: begin
+        low_re = 18'h124EB;
+        low_im = 18'h331B5;
+      end
+      6'd19: begin
+        low_re = 18'h1225D;
+        low_im = 18'h32E21;
+      end
+      6'd20: begin
+        low_re = 18'h11FC4;
+        low_im = 18'h32A95;
+      end
+      6'd21: begin
+        low_re = 18'h11D20;
+        low_im = 18'h32711;
+      end
+      6'd22: begin
+        low_re = 18'h11A71;
+        low_im = 18'h32395;
+      end
+      6'd23: begin
+        low_re = 18'h117B8;
+        low_im = 18'h32022;
+      end
+      6'd24: begin
+        low_re = 18'h114F3;
+        low_im = 18'h31CB8;
+      end
+      6'd25: begin
+        low_re = 18'h11224;
+        low_im = 18'h31956;
+      end
+      6'd26: begin
+        low_re = 18'h10F4A;
+        low_im = 18'h315FE;
+      end
+      6'd27: begin
+        low_re = 18'h10C65;
+        low_im = 18'h312AE;
+      end
+      6'd28: begin
+        low_re = 18'h10977;
+        low_im = 18'h30F67;
+      end
+      6'd29: begin
+        low_re = 18'h1067E;
+        low_im = 18'h30C2A;
+      end
+      6'd30: begin
+        low_re = 18'h1037B;
+        low_im = 18'h308F6;
+      end
+      6'd31: begin
+        low_re = 18'h1006D;
+        low_im = 18'h305CC;
+      end
+      6'd32: begin
+        low_re = 18'h0FD56;
+        low_im = 18'h302AB;
+      end
+      6'd33: begin
+        low_re = 18'h0FA36;
+        low_im = 18'h2FF94;
+      end
+      6'd34: begin
+        low_re = 18'h0F70B;
+        low_im = 18'h2FC87;
+      end
+      6'd35: begin
+        low_re = 18'h0F3D7;
+        low_im = 18'h2F984;
+      end
+      6'd36: begin
+        low_re = 18'h0F09A;
+        low_im = 18'h2F68B;
+      end
+      6'd37: begin
+        low_re = 18'h0ED54;
+        low_im = 18'h2F39C;
+      end
+      6'd38: begin
+        low_re = 18'h0EA04;
+        low_im = 18'h2F0B8;
+      end
+      6'd39: begin
+        low_re = 18'h0E6AB;
+        low_im = 18'h2EDDE;
+      end
+      6'd40: begin
+        low_re = 18'h0E349;
+        low_im = 18'h2EB0E;
+      end
+      6'd41: begin
+        low_re = 18'h0DFDF;
+        low_im = 18'h2E84A;
+      end
+      6'd42: begin
+        low_re = 18'h0DC6C;
+        low_im = 18'h2E590;
+      end
+      6'd43: begin
+        low_re = 18'h0D8F1;
+        low_im = 18'h2E2E1;
+      end
+      6'd44: begin
+        low_re = 18'h0D56D;
+        low_im = 18'h2E03D;
+      end
+      6'd45: begin
+        low_re = 18'h0D1E0;
+        low_im = 18'h2DDA4;
+      end
+      6'd46: begin
+        low_re = 18'h0CE4C;
+        low_im = 18'h2DB16;
+      end
+      6'd47: begin
+        low_re = 18'h0CAB0;
+        low_im = 18'h2D894;
+      end
+      6'd48: begin
+        low_re = 18'h0C70C;
+        low_im = 18'h2D61D;
+      end
+      6'd49: begin
+        low_re = 18'h0C360;
+        low_im = 18'h2D3B1;
+      end
+      6'd50: begin
+        low_re = 18'h0BFAD;
+        low_im = 18'h2D151;
+      end
+      6'd51: begin
+        low_re = 18'h0BBF3;
+        low_im = 18'h2CEFD;
+      end
+      6'd52: begin
+        low_re = 18'h0B831;
+        low_im = 18'h2CCB4;
+      end
+      6'd53: begin
+        low_re = 18'h0B468;
+        low_im = 18'h2CA77;
+      end
+      6'd54: begin
+        low_re = 18'h0B098;
+        low_im = 18'h2C847;
+      end
+      6'd55: begin
+        low_re = 18'h0ACC1;
+        low_im = 18'h2C622;
+      end
+      6'd56: begin
+        low_re = 18'h0A8E4;
+        low_im = 18'h2C409;
+      end
+      6'd57: begin
+        low_re = 18'h0A500;
+        low_im = 18'h2C1FD;
+      end
+      6'd58: begin
+        low_re = 18'h0A116;
+        low_im = 18'h2BFFC;
+      end
+      6'd59: begin
+        low_re = 18'h09D25;
+        low_im = 18'h2BE09;
+      end
+      6'd60: begin
+        low_re = 18'h0992F;
+        low_im = 18'h2BC21;
+      end
+      6'd61: begin
+        low_re = 18'h09533;
+        low_im = 18'h2BA46;
+      end
+      6'd62: begin
+        low_re = 18'h09130;
+        low_im = 18'h2B878;
+      end
+      6'd63: begin
+        low_re = 18'h08D29;
+        low_im = 18'h2B6B6;
+      end
+      default: begin
+        low_re = 18'h00000;
+        low_im = 18'h00000;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    case (addr[5:0])
+      6'd0: begin
+        high_re = 18'h0891C;
+        high_im = 18'h2B501;
+      end
+      6'd1: begin
+        high_re = 18'h08509;
+        high_im = 18'h2B358;
+      end
+      6'd2: begin
+        high_re = 18'h080F1;
+        high_im = 18'h2B1BD;
+      end
+      6'd3: begin
+        high_re = 18'h07CD5;
+        high_im = 18'h2B02E;
+      end
+      6'd4: begin
+        high_re = 18'h078B3;
+        high_im = 18'h2AEAD;
+      end
+      6'd5: begin
+        high_re = 18'h0748D;
+        high_im = 18'h2AD38;
+      end
+      6'd6: begin
+        high_re = 18'h07063;
+        high_im = 18'h2ABD0;
+      end
+      6'd7: begin
+        high_re = 18'h06C34;
+        high_im = 18'h2AA76;
+      end
+      6'd8: begin
+        high_re = 18'h06801;
+        high_im = 18'h2A928;
+      end
+      6'd9: begin
+        high_re = 18'h063CA;
+        high_im = 18'h2A7E8;
+      end
+      6'd10: begin
+        high_re = 18'h05F8F;
+        high_im = 18'h2A6B5;
+      end
+      6'd11: begin
+        high_re = 18'h05B50;
+        high_im = 18'h2A590;
+      end
+      6'd12: begin
+        high_re = 18'h0570E;
+        high_im = 18'h2A478;
+      end
+      6'd13: begin
+        high_re = 18'h052C9;
+        high_im = 18'h2A36D;
+      end
+      6'd14: begin
+        high_re = 18'h04E80;
+        high_im = 18'h2A270;
+      end
+      6'd15: begin
+        high_re = 18'h04A35;
+        high_im = 18'h2A180;
+      end
+      6'd16: begin
+        high_re = 18'h045E6;
+        high_im = 18'h2A09D;
+      end
+      6'd17: begin
+        high_re = 18'h04195;
+        high_im = 18'h29FC9;
+      end
+      6'd18: begin
+        high_re = 18'h03D41;
+        high_im = 18'h29F01;
+      end
+      6'd19: begin
+        high_re = 18'h038EB;
+        high_im = 18'h29E48;
+      end
+      6'd20: begin
+        high_re = 18'h03493;
+        high_im = 18'h29D9C;
+      end
+      6'd21: begin
+        high_re = 18'h03038;
+        high_im = 18'h29CFD;
+      end
+      6'd22: begin
+        high_re = 18'h02BDC;
+        high_im = 18'h29C6D;
+      end
+      6'd23: begin
+        high_re = 18'h0277E;
+        high_im = 18'h29BEA;
+      end
+      6'd24: begin
+        high_re = 18'h0231F;
+        high_im = 18'h29B75;
+      end
+      6'd25: begin
+        high_re = 18'h01EBE;
+        high_im = 18'h29B0D;
+      end
+      6'd26: begin
+        high_re = 18'h01A5C;
+        high_im = 18'h29AB3;
+      end
+      6'd27: begin
+        high_re = 18'h015F9;
+        high_im = 18'h29A68;
+      end
+      6'd28: begin
+        high_re = 18'h01195;
+        high_im = 18'h29A29;
+      end
+      6'd29: begin
+        high_re = 18'h00D31;
+        high_im = 18'h299F9;
+      end
+      6'd30: begin
+        high_re = 18'h008CC;
+        high_im = 18'h299D7;
+      end
+      6'd31: begin
+        high_re = 18'h00466;
+        high_im = 18'h299C2;
+      end
+      6'd32: begin
+        high_re = 18'h00001;
+        high_im = 18'h299BB;
+      end
+      6'd33: begin
+        high_re = 18'h3FB9B;
+        high_im = 18'h299C2;
+      end
+      6'd34: begin
+        high_re = 18'h3F736;
+        high_im = 18'h299D6;
+      end
+      6'd35: begin
+        high_re = 18'h3F2D1;
+        high_im = 18'h299F9;
+      end
+      6'd36: begin
+        high_re = 18'h3EE6D;
+        high_im = 18'h29A29;
+      end
+      6'd37: begin
+        high_re = 18'h3EA09;
+        high_im = 18'h29A67;
+      end
+      6'd38: begin
+        high_re = 18'h3E5A6;
+        high_im = 18'h29AB3;
+      end
+      6'd39: begin
+        high_re = 18'h3E144;
+        high_im = 18'h29B0D;
+      end
+      6'd40: begin
+        high_re = 18'h3DCE3;
+        high_im = 18'h29B74;
+      end
+      6'd41: begin
+        high_re = 18'h3D884;
+        high_im = 18'h29BEA;
+      end
+      6'd42: begin
+        high_re = 18'h3D426;
+        high_im = 18'h29C6D;
+      end
+      6'd43: begin
+        high_re = 18'h3CFCA;
+        high_im = 18'h29CFD;
+      end
+      6'd44: begin
+        high_re = 18'h3CB6F;
+        high_im = 18'h29D9B;
+      end
+      6'd45: begin
+        high_re = 18'h3C717;
+        high_im = 18'h29E47;
+      end
+      6'd46: begin
+        high_re = 18'h3C2C1;
+        high_im = 18'h29F01;
+      end
+      6'd47: begin
+        high_re = 18'h3BE6D;
+        high_im = 18'h29FC8;
+      end
+      6'd48: begin
+        high_re = 18'h3BA1C;
+        high_im = 18'h2A09D;
+      end
+      6'd49: begin
+        high_re = 18'h3B5CD;
+        high_im = 18'h2A17F;
+      end
+      6'd50: begin
+        high_re = 18'h3B182;
+        high_im = 18'h2A26F;
+      end
+      6'd51: begin
+        high_re = 18'h3AD39;
+        high_im = 18'h2A36D;
+      end
+      6'd52: begin
+        high_re = 18'h3A8F3;
+        high_im = 18'h2A477;
+      end
+      6'd53: begin
+        high_re = 18'h3A4B1;
+        high_im = 18'h2A58F;
+      end
+      6'd54: begin
+        high_re = 18'h3A073;
+        high_im = 18'h2A6B5;
+      end
+      6'd55: begin
+        high_re = 18'h39C38;
+        high_im = 18'h2A7E8;
+      end
+      6'd56: begin
+        high_re = 18'h39801;
+        high_im = 18'h2A928;
+      end
+      6'd57: begin
+        high_re = 18'h393CE;
+        high_im = 18'h2AA75;
+      end
+      6'd58: begin
+        high_re = 18'h38F9F;
+        high_im = 18'h2ABD0;
+      end
+      6'd59: begin
+        high_re = 18'h38B74;
+        high_im = 18'h2AD37;
+      end
+      6'd60: begin
+        high_re = 18'h3874E;
+        high_im = 18'h2AEAC;
+      end
+      6'd61: begin
+        high_re = 18'h3832D;
+        high_im = 18'h2B02E;
+      end
+      6'd62: begin
+        high_re = 18'h37F10;
+        high_im = 18'h2B1BC;
+      end
+      6'd63: begin
+        high_re = 18'h37AF9;
+        high_im = 18'h2B358;
+      end
+      default: begin
+        high_re = 18'h00000;
+        high_im = 18'h00000;
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     if (en) begin
-      case (addr)
-        7'd0: begin
-          re <= 18'h14B00;
-          im <= 18'h376E6;
-        end
-        7'd1: begin
-          re <= 18'h1494B;
-          im <= 18'h372D9;
-        end
-        7'd2: begin
-          re <= 18'h14789;
-          im <= 18'h36ED1;
-        end
-        7'd3: begin
-          re <= 18'h145BB;
-          im <= 18'h36ACF;
-        end
-        7'd4: begin
-          re <= 18'h143E0;
-          im <= 18'h366D3;
-        end
-        7'd5: begin
-          re <= 18'h141F8;
-          im <= 18'h362DC;
-        end
-        7'd6: begin
-          re <= 18'h14004;
-          im <= 18'h35EEC;
-        end
-        7'd7: begin
-          re <= 18'h13E04;
-          im <= 18'h35B02;
-        end
-        7'd8: begin
-          re <= 18'h13BF8;
-          im <= 18'h3571E;
-        end
-        7'd9: begin
-          re <= 18'h139DF;
-          im <= 18'h35340;
-        end
-        7'd10: begin
-          re <= 18'h137BA;
-          im <= 18'h34F6A;
-        end
-        7'd11: begin
-          re <= 18'h1358A;
-          im <= 18'h34B9A;
-        end
-        7'd12: begin
-          re <= 18'h1334D;
-          im <= 18'h347D1;
-        end
-        7'd13: begin
-          re <= 18'h13104;
-          im <= 18'h3440F;
-        end
-        7'd14: begin
-          re <= 18'h12EB0;
-          im <= 18'h34054;
-        end
-        7'd15: begin
-          re <= 18'h12C50;
-          im <= 18'h33CA1;
-        end
-        7'd16: begin
-          re <= 18'h129E5;
-          im <= 18'h338F6;
-        end
-        7'd17: begin
-          re <= 18'h1276E;
-          im <= 18'h33552;
-        end
-        7'd18: begin
-          re <= 18'h124EB;
-          im <= 18'h331B5;
-        end
-        7'd19: begin
-          re <= 18'h1225D;
-          im <= 18'h32E21;
-        end
-        7'd20: begin
-          re <= 18'h11FC4;
-          im <= 18'h32A95;
-        end
-        7'd21: begin
-          re <= 18'h11D20;
-          im <= 18'h32711;
-        end
-        7'd22: begin
-          re <= 18'h11A71;
-          im <= 18'h32395;
-        end
-        7'd23: begin
-          re <= 18'h117B8;
-          im <= 18'h32022;
-        end
-        7'd24: begin
-          re <= 18'h114F3;
-          im <= 18'h31CB8;
-        end
-        7'd25: begin
-          re <= 18'h11224;
-          im <= 18'h31956;
-        end
-        7'd26: begin
-          re <= 18'h10F4A;
-          im <= 18'h315FE;
-        end
-        7'd27: begin
-          re <= 18'h10C65;
-          im <= 18'h312AE;
-        end
-        7'd28: begin
-          re <= 18'h10977;
-          im <= 18'h30F67;
-        end
-        7'd29: begin
-          re <= 18'h1067E;
-          im <= 18'h30C2A;
-        end
-        7'd30: begin
-          re <= 18'h1037B;
-          im <= 18'h308F6;
-        end
-        7'd31: begin
-          re <= 18'h1006D;
-          im <= 18'h305CC;
-        end
-        7'd32: begin
-          re <= 18'h0FD56;
-          im <= 18'h302AB;
-        end
-        7'd33: begin
-          re <= 18'h0FA36;
-          im <= 18'h2FF94;
-        end
-        7'd34: begin
-          re <= 18'h0F70B;
-          im <= 18'h2FC87;
-        end
-        7'd35: begin
-          re <= 18'h0F3D7;
-          im <= 18'h2F984;
-        end
-        7'd36: begin
-          re <= 18'h0F09A;
-          im <= 18'h2F68B;
-        end
-        7'd37: begin
-          re <= 18'h0ED54;
-          im <= 18'h2F39C;
-        end
-        7'd38: begin
-          re <= 18'h0EA04;
-          im <= 18'h2F0B8;
-        end
-        7'd39: begin
-          re <= 18'h0E6AB;
-          im <= 18'h2EDDE;
-        end
-        7'd40: begin
-          re <= 18'h0E349;
-          im <= 18'h2EB0E;
-        end
-        7'd41: begin
-          re <= 18'h0DFDF;
-          im <= 18'h2E84A;
-        end
-        7'd42: begin
-          re <= 18'h0DC6C;
-          im <= 18'h2E590;
-        end
-        7'd43: begin
-          re <= 18'h0D8F1;
-          im <= 18'h2E2E1;
-        end
-        7'd44: begin
-          re <= 18'h0D56D;
-          im <= 18'h2E03D;
-        end
-        7'd45: begin
-          re <= 18'h0D1E0;
-          im <= 18'h2DDA4;
-        end
-        7'd46: begin
-          re <= 18'h0CE4C;
-          im <= 18'h2DB16;
-        end
-        7'd47: begin
-          re <= 18'h0CAB0;
-          im <= 18'h2D894;
-        end
-        7'd48: begin
-          re <= 18'h0C70C;
-          im <= 18'h2D61D;
-        end
-        7'd49: begin
-          re <= 18'h0C360;
-          im <= 18'h2D3B1;
-        end
-        7'd50: begin
-          re <= 18'h0BFAD;
-          im <= 18'h2D151;
-        end
-        7'd51: begin
-          re <= 18'h0BBF3;
-          im <= 18'h2CEFD;
-        end
-        7'd52: begin
-          re <= 18'h0B831;
-          im <= 18'h2CCB4;
-        end
-        7'd53: begin
-          re <= 18'h0B468;
-          im <= 18'h2CA77;
-        end
-        7'd54: begin
-          re <= 18'h0B098;
-          im <= 18'h2C847;
-        end
-        7'd55: begin
-          re <= 18'h0ACC1;
-          im <= 18'h2C622;
-        end
-        7'd56: begin
-          re <= 18'h0A8E4;
-          im <= 18'h2C409;
-        end
-        7'd57: begin
-          re <= 18'h0A500;
-          im <= 18'h2C1FD;
-        end
-        7'd58: begin
-          re <= 18'h0A116;
-          im <= 18'h2BFFC;
-        end
-        7'd59: begin
-          re <= 18'h09D25;
-          im <= 18'h2BE09;
-        end
-        7'd60: begin
-          re <= 18'h0992F;
-          im <= 18'h2BC21;
-        end
-        7'd61: begin
-          re <= 18'h09533;
-          im <= 18'h2BA46;
-        end
-        7'd62: begin
-          re <= 18'h09130;
-          im <= 18'h2B878;
-        end
-        7'd63: begin
-          re <= 18'h08D29;
-          im <= 18'h2B6B6;
-        end
-        7'd64: begin
-          re <= 18'h0891C;
-          im <= 18'h2B501;
-        end
-        7'd65: begin
-          re <= 18'h08509;
-          im <= 18'h2B358;
-        end
-        7'd66: begin
-          re <= 18'h080F1;
-          im <= 18'h2B1BD;
-        end
-        7'd67: begin
-          re <= 18'h07CD5;
-          im <= 18'h2B02E;
-        end
-        7'd68: begin
-          re <= 18'h078B3;
-          im <= 18'h2AEAD;
-        end
-        7'd69: begin
-          re <= 18'h0748D;
-          im <= 18'h2AD38;
-        end
-        7'd70: begin
-          re <= 18'h07063;
-          im <= 18'h2ABD0;
-        end
-        7'd71: begin
-          re <= 18'h06C34;
-          im <= 18'h2AA76;
-        end
-        7'd72: begin
-          re <= 18'h06801;
-          im <= 18'h2A928;
-        end
-        7'd73: begin
-          re <= 18'h063CA;
-          im <= 18'h2A7E8;
-        end
-        7'd74: begin
-          re <= 18'h05F8F;
-          im <= 18'h2A6B5;
-        end
-        7'd75: begin
-          re <= 18'h05B50;
-          im <= 18'h2A590;
-        end
-        7'd76: begin
-          re <= 18'h0570E;
-          im <= 18'h2A478;
-        end
-        7'd77: begin
-          re <= 18'h052C9;
-          im <= 18'h2A36D;
-        end
-        7'd78: begin
-          re <= 18'h04E80;
-          im <= 18'h2A270;
-        end
-        7'd79: begin
-          re <= 18'h04A35;
-          im <= 18'h2A180;
-        end
-        7'd80: begin
-          re <= 18'h045E6;
-          im <= 18'h2A09D;
-        end
-        7'd81: begin
-          re <= 18'h04195;
-          im <= 18'h29FC9;
-        end
-        7'd82: begin
-          re <= 18'h03D41;
-          im <= 18'h29F01;
-        end
-        7'd83: begin
-          re <= 18'h038EB;
-          im <= 18'h29E48;
-        end
-        7'd84: begin
-          re <= 18'h03493;
-          im <= 18'h29D9C;
-        end
-        7'd85: begin
-          re <= 18'h03038;
-          im <= 18'h29CFD;
-        end
-        7'd86: begin
-          re <= 18'h02BDC;
-          im <= 18'h29C6D;
-        end
-        7'd87: begin
-          re <= 18'h0277E;
-          im <= 18'h29BEA;
-        end
-        7'd88: begin
-          re <= 18'h0231F;
-          im <= 18'h29B75;
-        end
-        7'd89: begin
-          re <= 18'h01EBE;
-          im <= 18'h29B0D;
-        end
-        7'd90: begin
-          re <= 18'h01A5C;
-          im <= 18'h29AB3;
-        end
-        7'd91: begin
-          re <= 18'h015F9;
-          im <= 18'h29A68;
-        end
-        7'd92: begin
-          re <= 18'h01195;
-          im <= 18'h29A29;
-        end
-        7'd93: begin
-          re <= 18'h00D31;
-          im <= 18'h299F9;
-        end
-        7'd94: begin
-          re <= 18'h008CC;
-          im <= 18'h299D7;
-        end
-        7'd95: begin
-          re <= 18'h00466;
-          im <= 18'h299C2;
-        end
-        7'd96: begin
-          re <= 18'h00001;
-          im <= 18'h299BB;
-        end
-        7'd97: begin
-          re <= 18'h3FB9B;
-          im <= 18'h299C2;
-        end
-        7'd98: begin
-          re <= 18'h3F736;
-          im <= 18'h299D6;
-        end
-        7'd99: begin
-          re <= 18'h3F2D1;
-          im <= 18'h299F9;
-        end
-        7'd100: begin
-          re <= 18'h3EE6D;
-          im <= 18'h29A29;
-        end
-        7'd101: begin
-          re <= 18'h3EA09;
-          im <= 18'h29A67;
-        end
-        7'd102: begin
-          re <= 18'h3E5A6;
-          im <= 18'h29AB3;
-        end
-        7'd103: begin
-          re <= 18'h3E144;
-          im <= 18'h29B0D;
-        end
-        7'd104: begin
-          re <= 18'h3DCE3;
-          im <= 18'h29B74;
-        end
-        7'd105: begin
-          re <= 18'h3D884;
-          im <= 18'h29BEA;
-        end
-        7'd106: begin
-          re <= 18'h3D426;
-          im <= 18'h29C6D;
-        end
-        7'd107: begin
-          re <= 18'h3CFCA;
-          im <= 18'h29CFD;
-        end
-        7'd108: begin
-          re <= 18'h3CB6F;
-          im <= 18'h29D9B;
-        end
-        7'd109: begin
-          re <= 18'h3C717;
-          im <= 18'h29E47;
-        end
-        7'd110: begin
-          re <= 18'h3C2C1;
-          im <= 18'h29F01;
-        end
-        7'd111: begin
-          re <= 18'h3BE6D;
-          im <= 18'h29FC8;
-        end
-        7'd112: begin
-          re <= 18'h3BA1C;
-          im <= 18'h2A09D;
-        end
-        7'd113: begin
-          re <= 18'h3B5CD;
-          im <= 18'h2A17F;
-        end
-        7'd114: begin
-          re <= 18'h3B182;
-          im <= 18'h2A26F;
-        end
-        7'd115: begin
-          re <= 18'h3AD39;
-          im <= 18'h2A36D;
-        end
-        7'd116: begin
-          re <= 18'h3A8F3;
-          im <= 18'h2A477;
-        end
-        7'd117: begin
-          re <= 18'h3A4B1;
-          im <= 18'h2A58F;
-        end
-        7'd118: begin
-          re <= 18'h3A073;
-          im <= 18'h2A6B5;
-        end
-        7'd119: begin
-          re <= 18'h39C38;
-          im <= 18'h2A7E8;
-        end
-        7'd120: begin
-          re <= 18'h39801;
-          im <= 18'h2A928;
-        end
-        7'd121: begin
-          re <= 18'h393CE;
-          im <= 18'h2AA75;
-        end
-        7'd122: begin
-          re <= 18'h38F9F;
-          im <= 18'h2ABD0;
-        end
-        7'd123: begin
-          re <= 18'h38B74;
-          im <= 18'h2AD37;
-        end
-        7'd124: begin
-          re <= 18'h3874E;
-          im <= 18'h2AEAC;
-        end
-        7'd125: begin
-          re <= 18'h3832D;
-          im <= 18'h2B02E;
-        end
-        7'd126: begin
-          re <= 18'h37F10;
-          im <= 18'h2B1BC;
-        end
-        7'd127: begin
-          re <= 18'h37AF9;
-          im <= 18'h2B358;
-        end
-      endcase
+      re <= addr[6] ? high_re : low_re;
+      im <= addr[6] ? high_im : low_im;
     end
   end
 
