@@ -32,9 +32,9 @@ exactly four advancing cycles after the request was accepted.
    * - 0
      - Request accepted, both banks of the buffer enabled
    * - 1
-     - RAM output valid
+     - RAM output valid, and copied into the hold register
    * - 2
-     - RAM output of every bank captured raw in flops
+     - Both words of the pair captured raw in flops
    * - 3
      - Pair ordered by ``w[0]`` and shifted by ``offset[5:3]`` eight-byte steps
    * - 4
@@ -46,8 +46,14 @@ travels with the request and comes out unchanged.
 
 While ``col_stall`` is 1 every stage holds and ``act_rd_ready`` is 0, so the
 column sees the same term until it takes it. A cycle with ``col_stall`` at 1
-does not count towards the four. The RAM output stays valid across the freeze
-because no new read is started.
+does not count towards the four.
+
+The RAM wrapper keeps its read data for one cycle only, and during a layer
+overlap tv_post can write the buffer being read while the column stalls. A
+stall that starts in the cycle after a read would therefore leave stage 1
+without its data. To avoid this, the pair is always copied into a hold
+register in that cycle, and stage 2 takes the copy instead of the RAM output
+when the read has waited in stage 1. This costs no cycle.
 
 Address range
 -------------
@@ -71,7 +77,8 @@ A write occupies one bank of its buffer, but a read needs both, so a write to
 buffer ``b`` forces ``act_rd_ready`` to 0 for a read of buffer ``b`` in that
 cycle. The read waits and is retried by tv_loop in a later cycle. A read of
 the other buffer proceeds in parallel. A write that lands after a read was
-accepted does not change that read's data.
+accepted does not change that read's data, even when it hits the bank that
+was read while the read is held by a stall.
 
 Reset
 -----
@@ -142,5 +149,10 @@ The unit test (``make test-act``) drives random reads with random offsets,
 masks, broadcasts and tags, addresses of 767, 1023 and above 767, random post
 and copy writes to both buffers and random stalls, and compares every result
 against a memory model. It also checks ``act_rd_ready`` every cycle and the
-four-cycle latency of every read. The bound checker asserts the exclusive
-write ports, the ready rule, the held request and output, and the latency.
+four-cycle latency of every read. Its banks use a strict RAM model with the
+same module name as the behavioural one, whose output is right only in the
+cycle after a read and inverted in every other cycle, so a stage that samples
+the RAM late fails the compare. The test requires at least 1,000 reads that
+stall in the cycle after their RAM read. The bound checker asserts the
+exclusive write ports, the ready rule, the held request and output, and the
+latency.

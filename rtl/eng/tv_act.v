@@ -3,7 +3,9 @@
 // read of words w and w+1 takes both banks of one buffer in one cycle. The RAM
 // output is captured raw, then a two-stage funnel picks the 64 bytes at the
 // requested offset (or broadcasts one byte) and applies the lane mask.
-// The whole read pipeline freezes while col_stall is high.
+// The whole read pipeline freezes while col_stall is high. The RAM output is
+// only good in the cycle after the read, so a copy of it is always kept and
+// used when a stall holds the read past that cycle.
 module tv_act (
     clk,
     rst_n,
@@ -130,6 +132,7 @@ module tv_act (
 
   // Stage 1: RAM access
   reg                   s1_valid;
+  reg                   s1_fresh;
   reg                   s1_buf;
   reg                   s1_odd;
   reg [TV_OFFSET_W-1:0] s1_offset;
@@ -140,8 +143,12 @@ module tv_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else if (advance) begin
-      s1_valid <= rd_fire;
+      s1_fresh <= 1'b0;
+    end else begin
+      if (advance) begin
+        s1_valid <= rd_fire;
+      end
+      s1_fresh <= rd_fire;
     end
   end
 
@@ -156,15 +163,34 @@ module tv_act (
     end
   end
 
-  // Stage 2: raw capture of every bank that was read
-  reg                   s2_valid;
-  reg                   s2_buf;
-  reg                   s2_odd;
-  reg [TV_OFFSET_W-1:0] s2_offset;
-  reg [   TV_LANES-1:0] s2_mask;
-  reg                   s2_bcast;
-  reg [   TV_TAG_W-1:0] s2_tag;
-  reg [  TV_WORD_W-1:0] s2_capture[0:3];
+  // Read data hold
+  // The banks promise their output for one cycle only, and a post write to the
+  // same bank during a stall may replace it. We copy the pair in that cycle
+  // whatever col_stall does and read the copy once the stall ends.
+  wire [TV_WORD_W-1:0] s1_even_ram = s1_buf ? ram_rdata[2] : ram_rdata[0];
+  wire [TV_WORD_W-1:0] s1_odd_ram = s1_buf ? ram_rdata[3] : ram_rdata[1];
+  reg  [TV_WORD_W-1:0] s1_even_hold;
+  reg  [TV_WORD_W-1:0] s1_odd_hold;
+
+  always @(posedge clk) begin
+    if (s1_fresh) begin
+      s1_even_hold <= s1_even_ram;
+      s1_odd_hold  <= s1_odd_ram;
+    end
+  end
+
+  wire [  TV_WORD_W-1:0] s1_even_word = s1_fresh ? s1_even_ram : s1_even_hold;
+  wire [  TV_WORD_W-1:0] s1_odd_word = s1_fresh ? s1_odd_ram : s1_odd_hold;
+
+  // Stage 2: raw capture of the pair
+  reg                    s2_valid;
+  reg                    s2_odd;
+  reg  [TV_OFFSET_W-1:0] s2_offset;
+  reg  [   TV_LANES-1:0] s2_mask;
+  reg                    s2_bcast;
+  reg  [   TV_TAG_W-1:0] s2_tag;
+  reg  [  TV_WORD_W-1:0] s2_even_word;
+  reg  [  TV_WORD_W-1:0] s2_odd_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,36 +202,27 @@ module tv_act (
 
   always @(posedge clk) begin
     if (advance && s1_valid) begin
-      s2_buf    <= s1_buf;
-      s2_odd    <= s1_odd;
-      s2_offset <= s1_offset;
-      s2_mask   <= s1_mask;
-      s2_bcast  <= s1_bcast;
-      s2_tag    <= s1_tag;
-    end
-  end
-
-  integer k;
-  always @(posedge clk) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      if (advance && s1_valid && (s1_buf == (k >= 2 ? 1'b1 : 1'b0))) begin
-        s2_capture[k] <= ram_rdata[k];
-      end
+      s2_odd       <= s1_odd;
+      s2_offset    <= s1_offset;
+      s2_mask      <= s1_mask;
+      s2_bcast     <= s1_bcast;
+      s2_tag       <= s1_tag;
+      s2_even_word <= s1_even_word;
+      s2_odd_word  <= s1_odd_word;
     end
   end
 
   // Stage 3: pair order and coarse shift by eight-byte steps
-  wire [  TV_WORD_W-1:0] s2_even = s2_buf ? s2_capture[2] : s2_capture[0];
-  wire [  TV_WORD_W-1:0] s2_odd_word = s2_buf ? s2_capture[3] : s2_capture[1];
-  wire [2*TV_WORD_W-1:0] s2_pair = s2_odd ? {s2_even, s2_odd_word} : {s2_odd_word, s2_even};
-  wire [   COARSE_W-1:0] s2_coarse = s2_pair[{1'b0, s2_offset[5:3], 6'd0}+:COARSE_W];
+  wire [2*TV_WORD_W-1:0] s2_pair = s2_odd ? {s2_even_word, s2_odd_word} :
+      {s2_odd_word, s2_even_word};
+  wire [COARSE_W-1:0] s2_coarse = s2_pair[{1'b0, s2_offset[5:3], 6'd0}+:COARSE_W];
 
-  reg                    s3_valid;
-  reg  [            2:0] s3_fine;
-  reg  [   TV_LANES-1:0] s3_mask;
-  reg                    s3_bcast;
-  reg  [   TV_TAG_W-1:0] s3_tag;
-  reg  [   COARSE_W-1:0] s3_bytes;
+  reg s3_valid;
+  reg [2:0] s3_fine;
+  reg [TV_LANES-1:0] s3_mask;
+  reg s3_bcast;
+  reg [TV_TAG_W-1:0] s3_tag;
+  reg [COARSE_W-1:0] s3_bytes;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -70,6 +70,8 @@ int main(int argc, char **argv) {
   long errors = 0;
   size_t resets_in_flight = 0;
   long reads = 0, writes = 0, copies = 0, blocked = 0, stalls = 0, bcasts = 0, edges = 0;
+  long late_reads = 0;
+  bool accepted_last = false;
 
   top->clk = 0;
   top->rst_n = 0;
@@ -103,6 +105,7 @@ int main(int argc, char **argv) {
       if (cycle == kResetAt) resets_in_flight = pending.size();
       pending.clear();
       req.valid = false;
+      accepted_last = false;
       top->eval();
       if (top->act_out_valid) ++errors;
       top->clk = 1;
@@ -186,6 +189,10 @@ int main(int argc, char **argv) {
     if (req.valid && write_same && !stall) ++blocked;
     if (stall) ++stalls;
 
+    // A stall right after an accept keeps the read in stage 1 past its RAM cycle
+    if (stall && accepted_last) ++late_reads;
+    accepted_last = req.valid && top->act_rd_ready;
+
     // Output check
     const bool head_due = !pending.empty() && pending.front().advances == kLatency;
     if (top->act_out_valid != head_due) {
@@ -256,8 +263,10 @@ int main(int argc, char **argv) {
   printf("reads %ld (broadcast %ld), post writes %ld, copy writes %ld, reads held by a write %ld, "
          "stall cycles %ld, left in flight %zu\n",
          reads, bcasts, writes, copies, blocked, stalls, pending.size());
+  printf("reads stalled in the cycle after their RAM read %ld\n", late_reads);
   printf("reads dropped by the reset %zu\n", resets_in_flight);
-  if (reads < 20000 || blocked < 1000 || stalls < 5000 || copies < 1000 || resets_in_flight == 0) {
+  if (reads < 20000 || blocked < 1000 || stalls < 5000 || copies < 1000 || late_reads < 1000 ||
+      resets_in_flight == 0) {
     printf("FAIL act_unit: stimulus too thin\n");
     return 1;
   }
