@@ -152,6 +152,17 @@ well, so this is what keeps tv_post from taking it twice. ``post_lcfg_ready``
 is also 0 while both places are in use. A config is retired when the marker of
 the layer's last pass issues.
 
+Reduced size
+------------
+
+The parameter ``REQUANT_LANES`` of tv_post sets the requantizer width. The
+product uses 32, and the requantizer is then most of tv_post's area. Layout can
+run tv_post alone with 4, 8 or 16 lanes. A plane tile-channel then takes
+``64 / REQUANT_LANES`` jobs, each later job reusing the record of the first,
+and the word is written with the last one. The ports and the GAPOOL and FC
+jobs do not change, but the drain no longer keeps up with the column, so only
+the product width meets the column-busy targets.
+
 Reset
 -----
 
@@ -252,6 +263,10 @@ mode.
      - column busy on every term cycle (measured)
    * - L0 80% sparse, four draws
      - column busy with random sparse filters (measured, not checked)
+   * - tail 32 pruned, tail 40
+     - sub-planes that end inside a word (10 x 16 and 13 x 8 bytes), tail bytes
+       written as 0, and pruned filters whose records (``MULT`` 1, ``SHIFT`` 0)
+       make the bias-only word equal to the bias
    * - gapool 70 channels, gapool logits
      - lane sum, two vector words, partial word, logits
    * - fc 100, fc 130, fc logits
@@ -261,7 +276,7 @@ Before the checked run the testbench starts other traffic and resets both
 units in the middle of it, with banks, staging entries and slot reads in
 flight. The checked run then starts in the first cycle after the reset.
 
-.. list-table:: Column busy, no bubbles from tv_act, slot port always granted
+.. list-table:: Column busy in ``make test-colpost``, no bubbles from tv_act, slot port always granted
    :header-rows: 1
 
    * - Layer
@@ -277,21 +292,21 @@ flight. The checked run then starts in the first cycle after the reset.
      - 0
      - 99.8%
    * - L0 at 80% sparsity (3x3, 64 channels, 10 tiles), draw 1
-     - 1480
-     - 80
-     - 94.3%
-   * - same, draw 2
-     - 1880
-     - 0
-     - 99.5%
-   * - same, draw 3
-     - 1630
-     - 10
-     - 98.8%
-   * - same, draw 4
-     - 1730
+     - 1720
      - 0
      - 99.4%
+   * - same, draw 2
+     - 1660
+     - 40
+     - 97.1%
+   * - same, draw 3
+     - 1560
+     - 70
+     - 95.1%
+   * - same, draw 4
+     - 1760
+     - 10
+     - 98.9%
 
 Busy counts the cycles in which a term retired over the cycles from the
 layer's first term to its last end-of-pass token. In the two-term layers the

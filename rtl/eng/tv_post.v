@@ -1,10 +1,13 @@
 // Drain: bias, requantization, clamp, pooling reduction and writeback.
 // A finished bank from tv_col is copied into one of two staging entries, then
 // a dispatcher turns each entry into requantizer jobs: bias-only tile-channels
-// for the pruned filters ahead of it, then the bank itself (two 32-lane halves
+// for the pruned filters ahead of it, then the bank itself (two 32-lane parts
 // for planes, one reduced sum per channel for global pooling, 64 single lanes
 // per group for fully connected layers). Results are packed into whole words
 // and written to the output buffer in tile-major, channel order.
+// REQUANT_LANES sets the requantizer width. The product uses 32. Layout runs
+// of tv_post alone may use 4, 8 or 16, and a plane tile-channel then takes
+// 64 / REQUANT_LANES jobs.
 module tv_post (
     clk,
     rst_n,
@@ -48,6 +51,8 @@ module tv_post (
 
   `include "tv_defs.vh"
   `include "tv_post_defs.vh"
+
+  parameter integer REQUANT_LANES = TV_POST_LANES;
 
   input wire clk;
   input wire rst_n;
@@ -104,8 +109,14 @@ module tv_post (
   output reg [TV_ACT_W-1:0] post_logit_value;
   output reg post_logit_last;
 
-  localparam integer HALF_W = TV_POST_LANES * TV_ACC_W;
+  localparam integer PART_W = REQUANT_LANES * TV_ACC_W;
+  localparam integer PART_BYTES_W = REQUANT_LANES * 8;
   localparam integer BANK_W = TV_LANES * TV_ACC_W;
+
+  // Requantizer jobs per plane tile-channel
+  localparam integer PARTS = TV_LANES / REQUANT_LANES;
+  localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam integer PART_LAST = PARTS - 1;
 
   // Layer configs, current and next
   reg [1:0] cfg_valid;
@@ -334,8 +345,9 @@ module tv_post (
 
   wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
   wire fc_lane_used = (fc_lane < cur_out_ch);
-  wire sub_last = cur_plane ? sub[0] : (cur_fc ? (sub == 6'd63) : 1'b1);
-  wire need_record = !is_mark && (cur_plane ? !sub[0] : (cur_fc ? fc_lane_used : 1'b1));
+  wire sub_first = (sub == 6'd0);
+  wire sub_last = cur_plane ? (sub == PART_LAST[5:0]) : (cur_fc ? (sub == 6'd63) : 1'b1);
+  wire need_record = !is_mark && (cur_plane ? sub_first : (cur_fc ? fc_lane_used : 1'b1));
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
   wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
@@ -392,7 +404,7 @@ module tv_post (
     end
   end
 
-  // Second half of a plane tile-channel reuses the record of the first
+  // Later parts of a plane tile-channel reuse the record of the first
   always @(posedge clk) begin
     if (rec_pop) begin
       hold_bias  <= rec_bias;
@@ -402,13 +414,14 @@ module tv_post (
   end
 
   // Job operands
-  reg [HALF_W-1:0] job_acc;
+  wire [PART_SEL_W-1:0] part = sub[PART_SEL_W-1:0];
+  reg [PART_W-1:0] job_acc;
 
   always @(*) begin
-    job_acc = {HALF_W{1'b0}};
+    job_acc = {PART_W{1'b0}};
     if (!bias_phase) begin
       if (cur_plane) begin
-        job_acc = sub[0] ? head_acc[HALF_W+:HALF_W] : head_acc[0+:HALF_W];
+        job_acc = head_acc[part*PART_W+:PART_W];
       end else if (cur_fc) begin
         job_acc[0+:TV_ACC_W] = head_acc[sub*TV_ACC_W+:TV_ACC_W];
       end else begin
@@ -417,7 +430,7 @@ module tv_post (
     end
   end
 
-  wire use_hold = cur_plane && sub[0];
+  wire use_hold = cur_plane && !sub_first;
   wire [TV_BIAS_W-1:0] job_bias = use_hold ? hold_bias : rec_bias;
   wire [TV_MULT_W-1:0] job_mult = use_hold ? hold_mult : rec_mult;
   wire [TV_SHIFT_W-1:0] job_shift = use_hold ? hold_shift : rec_shift;
@@ -426,10 +439,10 @@ module tv_post (
   wire [TV_CH_W-1:0] logit_index = cur_gap ? chan : fc_lane;
   wire job_logit = cur_last && !is_mark && (cur_gap || (cur_fc && fc_lane_used));
   wire [1:0] job_kind = is_mark ? TV_POST_JOB_MARK :
-      (cur_plane ? (sub[0] ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
+      (cur_plane ? (sub_last ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
   wire job_zero = cur_fc && !fc_lane_used;
-  wire job_write = !is_mark && (cur_plane ? sub[0] :
+  wire job_write = !is_mark && (cur_plane ? sub_last :
       (cur_fc ? (sub == 6'd63) : ((chan[5:0] == 6'd63) || (chan == cur_out_last))));
   wire [TV_ACT_ADDR_W-1:0] job_addr = cur_plane ? plane_addr :
       (cur_fc ? {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[1:0]} :
@@ -452,9 +465,11 @@ module tv_post (
   // Requantizer
   wire                     out_valid;
   wire [TV_POST_CTL_W-1:0] out_ctl;
-  wire [            255:0] out_bytes;
+  wire [ PART_BYTES_W-1:0] out_bytes;
 
-  tv_post_requant u_requant (
+  tv_post_requant #(
+      .LANES(REQUANT_LANES)
+  ) u_requant (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (issue),
@@ -471,15 +486,22 @@ module tv_post (
   );
 
   // Word assembly and writeback
-  wire [          1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
-  wire [          5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
-  wire [          7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
-  reg  [TV_WORD_W-1:0] word_acc;
-  reg  [TV_WORD_W-1:0] word_merged;
+  wire [           1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
+  wire [           5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
+  wire [           7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
+  wire [PART_SEL_W-1:0] out_part = out_pos[PART_SEL_W-1:0];
+  reg  [ TV_WORD_W-1:0] word_acc;
+  reg  [ TV_WORD_W-1:0] word_merged;
+  reg  [ TV_WORD_W-1:0] part_merged;
 
   always @(*) begin
     word_merged = word_acc;
     word_merged[out_pos*8+:8] = out_byte;
+  end
+
+  always @(*) begin
+    part_merged = word_acc;
+    part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -496,7 +518,7 @@ module tv_post (
       post_logit_valid <= out_valid && out_ctl[TV_POST_CTL_LOGIT];
       if (out_valid) begin
         case (out_kind)
-          TV_POST_JOB_LO: word_acc[0+:TV_WORD_W/2] <= out_bytes;
+          TV_POST_JOB_LO: word_acc <= part_merged;
           TV_POST_JOB_HI: word_acc <= {TV_WORD_W{1'b0}};
           TV_POST_JOB_BYTE:
           word_acc <= out_ctl[TV_POST_CTL_WRITE] ? {TV_WORD_W{1'b0}} : word_merged;
@@ -517,8 +539,7 @@ module tv_post (
     end
   end
 
-  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ?
-      {out_bytes, word_acc[0+:TV_WORD_W/2]} : word_merged;
+  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ? part_merged : word_merged;
 
   always @(posedge clk) begin
     if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin

@@ -1,4 +1,4 @@
-// Requantizer for 32 lanes that share one parameter record.
+// Requantizer for LANES lanes that share one parameter record.
 // Stage 1 adds the bias, stages 2 to 4 form the 25 x 32 product from four
 // byte-wide partial products and fold in the rounding constant, and the
 // arithmetic shift and clamp follow combinationally from stage 4.
@@ -21,10 +21,12 @@ module tv_post_requant (
   `include "tv_defs.vh"
   `include "tv_post_defs.vh"
 
+  parameter integer LANES = TV_POST_LANES;
+
   input wire clk;
   input wire rst_n;
   input wire in_valid;
-  input wire [767:0] in_acc;
+  input wire [LANES*TV_ACC_W-1:0] in_acc;
   input wire [23:0] in_bias;
   input wire [31:0] in_mult;
   input wire [5:0] in_shift;
@@ -33,7 +35,7 @@ module tv_post_requant (
   input wire [TV_POST_CTL_W-1:0] in_ctl;
   output wire out_valid;
   output wire [TV_POST_CTL_W-1:0] out_ctl;
-  output wire [255:0] out_bytes;
+  output wire [LANES*8-1:0] out_bytes;
 
   // Shared record pipeline
   reg [3:0] valid_s;
@@ -81,7 +83,7 @@ module tv_post_requant (
   // Lanes
   genvar lane;
   generate
-    for (lane = 0; lane < TV_POST_LANES; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       reg signed  [   TV_POST_V_W-1:0] v_s1;
       reg signed  [  TV_POST_PP_W-1:0] pp_s2                                 [0:3];
       reg signed  [TV_POST_HALF_W-1:0] half_s3                               [0:1];

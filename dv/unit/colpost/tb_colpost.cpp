@@ -57,6 +57,13 @@ struct Logit {
   bool last;
 };
 
+// Sub-plane geometry: rows, log2 of the pitch in bytes, words per sub-plane
+struct SubPlane {
+  int rows = 1;
+  int pitch_log2 = 6;
+  int words = 1;
+};
+
 struct Layer {
   std::string name;
   int kind = kConv;
@@ -66,6 +73,7 @@ struct Layer {
   int p_offset = 0;
   int in_buf = 0;
   int plane_words = 1;
+  SubPlane sub;
   bool vector = false;
   bool last = false;
   bool fast = false;  // no bubbles, slot port always granted, column busy measured
@@ -144,6 +152,14 @@ class Bench {
     return w;
   }
 
+  void put_record(const Layer &l, int c) {
+    const Record &r = l.rec[c];
+    uint64_t word = (static_cast<uint64_t>(r.bias) & 0xffffff) |
+                    (static_cast<uint64_t>(r.mult) << 24) |
+                    (static_cast<uint64_t>(r.shift) << 56) | ((rng_() & 3ULL) << 62);
+    for (int b = 0; b < 8; ++b) image_[l.p_offset + 8 * c + b] = (word >> (8 * b)) & 0xff;
+  }
+
   // Records with a few corner channels
   void make_records(Layer &l, int shift_base) {
     l.rec.resize(l.out_ch);
@@ -163,10 +179,7 @@ class Bench {
         default: break;
       }
       l.rec[c] = r;
-      uint64_t word = (static_cast<uint64_t>(r.bias) & 0xffffff) |
-                      (static_cast<uint64_t>(r.mult) << 24) |
-                      (static_cast<uint64_t>(r.shift) << 56) | ((rng_() & 3ULL) << 62);
-      for (int b = 0; b < 8; ++b) image_[l.p_offset + 8 * c + b] = (word >> (8 * b)) & 0xff;
+      put_record(l, c);
     }
   }
 
@@ -190,10 +203,12 @@ class Bench {
     l.items.push_back(it);
   }
 
-  // Standard, depthwise, pointwise or pooling layer writing planes
+  // Standard, depthwise, pointwise or pooling layer writing planes. With
+  // exact_bias the pruned channels get MULT 1 and SHIFT 0, so their words
+  // must carry the bias itself and an accumulator off by one shows.
   void plane_layer(const std::string &name, int kind, int out_ch, int tiles, int filter,
                    int sparsity, int clamp, const std::vector<int> &pruned, bool fast,
-                   int terms_per_weight) {
+                   int terms_per_weight, SubPlane sub = SubPlane(), bool exact_bias = false) {
     Layer l;
     l.name = name;
     l.kind = kind;
@@ -205,8 +220,16 @@ class Bench {
     l.fast = fast;
     l.barrier = fast;
     l.no_stall = fast && terms_per_weight == 2;
+    l.sub = sub;
     l.p_offset = alloc_records(out_ch);
     make_records(l, 30);
+    if (exact_bias) {
+      for (int oc : pruned) {
+        int bias = rand_int(1, 120);
+        l.rec[oc] = {chance(50) ? -bias : bias, 1, 0};
+        put_record(l, oc);
+      }
+    }
 
     std::vector<std::vector<int>> w(out_ch, std::vector<int>(filter));
     for (int oc = 0; oc < out_ch; ++oc) {
@@ -266,10 +289,13 @@ class Bench {
       eop.tile = t;
       eop.empty = pending_empty;
       add_item(l, eop);
+      // The last word of a sub-plane keeps only its used bytes
+      int keep = kLanes;
+      if (t % sub.words == sub.words - 1) keep = (sub.rows << sub.pitch_log2) - 64 * (sub.words - 1);
       for (int oc = 0; oc < out_ch; ++oc) {
         Write wr{out_buf, oc * tiles + t, {}};
         for (int lane = 0; lane < kLanes; ++lane)
-          wr.data[lane] = requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6);
+          wr.data[lane] = lane < keep ? requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6) : 0;
         l.writes.push_back(wr);
       }
       l.pass_ends.push_back(static_cast<int>(l.writes.size()));
@@ -535,6 +561,9 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
       top->sched_lcfg_p_offset = offer->p_offset;
       top->sched_lcfg_in_buf = offer->in_buf;
       top->sched_lcfg_out_plane_words = offer->plane_words;
+      top->sched_lcfg_sub_rows = offer->sub.rows;
+      top->sched_lcfg_pitch_log2 = offer->sub.pitch_log2;
+      top->sched_lcfg_sub_words = offer->sub.words;
       top->sched_lcfg_out_vector = offer->vector;
       top->sched_lcfg_last = offer->last;
     }
@@ -737,12 +766,19 @@ int main(int argc, char **argv) {
   for (int draw = 1; draw <= 4; ++draw)
     bench.plane_layer("L0 80% sparse, draw " + std::to_string(draw), kConv, 64, 10, 9, 80, kRelu,
                       {}, true, 0);
+  // Sub-planes ending inside a word: level (2, 2) gives 10 rows of 16 bytes,
+  // three words with 32 tail bytes, and 13 rows of 8 bytes leave 40. Pruned
+  // first, middle and last filters write their bias exactly.
+  bench.plane_layer("tail 32, pruned", kConv, 10, 12, 9, 60, kNone, {0, 4, 9}, false, 0,
+                    SubPlane{10, 4, 3}, true);
+  bench.plane_layer("tail 40", kDwconv, 6, 8, 9, 20, kNone, {2, 5}, false, 0,
+                    SubPlane{13, 3, 2}, true);
   bench.gap_layer("gapool 70 ch", 70, 5, 20, false);
   bench.fc_layer("fc 100 out", 100, 70, 50, kNone, false);
   bench.fc_layer("fc 130 out", 130, 20, 30, kRelu, false);
   bench.fc_layer("fc logits", 12, 40, 40, kNone, true);
   bench.gap_layer("gapool logits", 10, 40, 64, true);
-  bench.late_configs({1, 5, 15, 17, 19});
+  bench.late_configs({1, 5, 15, 17, 19, 21});
   int status = bench.run(top.get());
   top->final();
   return status;
