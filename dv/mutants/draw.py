@@ -235,22 +235,31 @@ def candidates(commit):
     return pools
 
 
+LEFT = re.compile(r"^# (m\d+) left the table \(([^)]*)\): (\S+):(\d+) (.*)$")
+
+
 def read_table(path):
-    rows = []
+    """Header comments, rows, and the ids and lines of rows that left."""
     if not os.path.exists(path):
-        return rows
+        return [], [], {}
     with open(path) as handle:
-        body = [line for line in handle if not line.startswith("#")]
-    for row in csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE):
-        rows.append(row)
-    return rows
+        lines = handle.read().splitlines()
+    header = [line for line in lines if line.startswith("#")]
+    body = [line for line in lines if not line.startswith("#")]
+    rows = list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
+    left = {match.group(1): (match.group(3), match.group(5))
+            for match in map(LEFT.match, header) if match}
+    return header, rows, left
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--control", type=int, default=15, help="control rows to add")
-    parser.add_argument("--data", type=int, default=15, help="other rows to add")
+    parser.add_argument("--control", type=int, help="control rows to add (15 for a new table)")
+    parser.add_argument("--data", type=int, help="other rows to add (15 for a new table)")
+    parser.add_argument("--drop", action="append", default=[], metavar="ID",
+                        help="take a row out before drawing")
+    parser.add_argument("--reason", default="line gone", choices=["line gone", "no build"])
     parser.add_argument("--commit", default="HEAD", help="RTL to draw from")
     parser.add_argument("--list", action="store_true", help="print the candidate counts only")
     args = parser.parse_args()
@@ -262,12 +271,36 @@ def main():
             print(f"{kind}: {len(pool)} lines")
         return 0
 
-    rows = read_table(args.table)
-    taken = {(row["file"], row["old"]) for row in rows}
-    number = max([int(row["id"][1:]) for row in rows] or [0])
-    wanted = {"control": args.control, "data": args.data}
+    header, rows, left = read_table(args.table)
+    if not header:
+        header = [
+            "# Deliberate faults for checking the tests. Each row is planted only in a",
+            "# throwaway copy of the tree by dv/mutants/run.py, never in the product.",
+            f"# Rows come from dv/mutants/draw.py with shuf seeded by \"{SEED}\",",
+            f"# drawn from the RTL of commit {commit}.",
+        ]
+    fresh = not rows and not left
+    wanted = {
+        "control": args.control if args.control is not None else (15 if fresh else 0),
+        "data": args.data if args.data is not None else (15 if fresh else 0),
+    }
 
-    # Later draws keep the order of the first and skip lines already in the table
+    # A row that leaves is kept as a comment, so no later draw takes its line again
+    for identifier in args.drop:
+        row = next((row for row in rows if row["id"] == identifier), None)
+        if row is None:
+            print(f"no row {identifier}", file=sys.stderr)
+            return 1
+        rows.remove(row)
+        header.append(f"# {identifier} left the table ({args.reason}): "
+                      f"{row['file']}:{row['line']} {row['old']}")
+        left[identifier] = (row["file"], row["old"])
+
+    taken = {(row["file"], row["old"]) for row in rows} | set(left.values())
+    number = max([int(row["id"][1:]) for row in rows] + [int(key[1:]) for key in left] + [0])
+    added = []
+
+    # Later draws keep the order of the first and skip lines already taken
     for kind in ("control", "data"):
         pool = pools[kind]
         for key in shuf(sorted(pool), f"{SEED}/{kind}"):
@@ -286,23 +319,20 @@ def main():
                 "operator": operator, "old": line.strip(), "new": new.strip(),
                 "target": target_for(path), "result": "not run",
             })
+            added.append(f"m{number:02d}")
             taken.add((path, line.strip()))
             wanted[kind] -= 1
 
     if any(wanted.values()):
         print(f"not enough candidate lines: {wanted}", file=sys.stderr)
         return 1
-    write_table(args.table, rows, commit)
+    if added and not fresh:
+        header.append(f"# {', '.join(added)} drawn from the RTL of commit {commit}.")
+    write_table(args.table, header, rows)
     return 0
 
 
-def write_table(path, rows, commit):
-    header = [
-        "# Deliberate faults for checking the tests. Each row is planted only in a",
-        "# throwaway copy of the tree by dv/mutants/run.py, never in the product.",
-        f"# Rows come from dv/mutants/draw.py with shuf seeded by \"{SEED}\",",
-        f"# drawn from the RTL of commit {commit}.",
-    ]
+def write_table(path, header, rows):
     with open(path, "w") as handle:
         handle.write("\n".join(header) + "\n")
         handle.write("\t".join(COLUMNS) + "\n")
