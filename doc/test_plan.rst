@@ -129,12 +129,121 @@ model self-test compares with the C model word by word.
        to 32, GAPOOL, FC 32 to 8
      - 50%
      - every sub-plane is 10 x 16 bytes in three words, with 32 tail bytes
+   * - ``conv5_s11``, ``conv5_s21``, ``conv5_s12``, ``conv5_s22``
+     - CONV 5x5 with padding 2 (1 to 8) at strides (1, 1), (2, 1), (1, 2)
+       and (2, 2), then 5x5 DW layers (see below), PW to 16, GAPOOL, FC 16
+       to 12
+     - 50%
+     - every stride pair on CONV and on DW, DW padding 0, 1 and 4 at every
+       stride pair
+   * - ``pool``
+     - CONV 3x3 (1 to 12) at level (2, 2), AVGPOOL 2x2 stride 2, AVGPOOL
+       5x5 padding 2, DW 3x3, AVGPOOL 2x2 stride 2 padding 1, AVGPOOL 5x5
+       padding 4, PW 12 to 24, GAPOOL, FC 24 to 256, FC 256 to 16
+     - 50%
+     - FC after FC, four output groups, 256 inputs to 16 classes
+   * - ``wide``
+     - CONV 3x3 stride 2 (1 to 16) at level (2, 2), PW 16 to 64, DW 3x3
+       stride 2, PW 64 to 256, DW 5x5 over 256 channels, PW 256 to 64,
+       GAPOOL, FC 64 to 12
+     - 50%
+     - 64 planes of 12 words and 256 planes of 3 words, each exactly 768
+       words
+   * - ``acc``
+     - CONV 5x5 stride 2 (1 to 16) at level (2, 2), DW 3x3 stride 2, PW 16
+       to 256, CONV 5x5 256 to 4, GAPOOL, FC 4 to 4
+     - 50%, PW 100%, CONV 5x5 0%
+     - the largest legal sum, see below
+   * - ``dense``, ``pruned``
+     - CONV 3x3 stride 2 (1 to 16) at level (1, 1), DW 3x3, AVGPOOL 3x3, PW
+       16 to 32, CONV 3x3 32 to 16, GAPOOL, FC 16 to 32, FC 32 to 10
+     - 0%, 100%
+     - ``pruned`` is bias-only from end to end, with a gain of one in the
+       records of its weight layers, so every word holds the biases
+   * - ``random_101`` to ``random_114``
+     - drawn by the packer from the seed (see below)
+     - 0 to 100% per layer
+     -
 
 The reference network uses ReLU after its depthwise layers (ReLU6 with a
 limit of 96 in every second block) and no clamp after its pointwise layers.
 We keep the pointwise layers linear because with a ReLU there the rounding
 error of a random network doubles with every block, and the float comparison
 below would measure noise rather than the engine.
+
+Strides are written as (y, x) here. The 5x5 depthwise layers of the four
+``conv5`` images are listed below as ((y stride, x stride), padding), and
+they are placed so that the three paddings meet all four stride pairs. In
+``conv5_s12`` a PW layer feeds the DW layer with a stride on x only.
+
+.. list-table:: Depthwise layers of the conv5 images
+   :header-rows: 1
+
+   * - Image
+     - Input level
+     - DW layers
+   * - ``conv5_s11``
+     - (0, 1)
+     - ((1, 2), 0), ((1, 1), 0), ((1, 1), 1), ((1, 1), 4)
+   * - ``conv5_s21``
+     - (3, 1)
+     - ((2, 1), 0), ((2, 2), 1), ((1, 1), 4)
+   * - ``conv5_s12``
+     - (2, 3)
+     - ((2, 1), 4), PW 8 to 12, ((1, 2), 1), ((2, 2), 0)
+   * - ``conv5_s22``
+     - (3, 3)
+     - ((2, 2), 4), ((2, 1), 1), ((1, 2), 4)
+
+In ``acc`` the PW layer has every filter pruned and records that give -128
+for every output, so the CONV 5x5 reads 256 channels of -128. Every one of its
+weights is -8, so an interior pixel sums 25 x 256 x 8 x 128 = 6,553,600, the
+bound given under Accumulation in the interface specification. Its four
+records add a bias of 100 - 6,553,600, of -6,553,600, of 0 with a scale of
+127 / 6,553,600, and of 200 - 6,553,600, so an interior pixel of channel 0
+reads 100 only if the sum is exact, and an overflow turns it into -128.
+
+A random network starts at a random input level and has two to seven layers
+drawn from CONV (60% while the map has one channel, 25% after), DWCONV,
+PWCONV and AVGPOOL. Each axis has a kernel of 1 to 5, padding of half the
+kernel or a random 0 to 4, and a stride of 2 with probability 0.4 where the
+level allows it. CONV and PWCONV draw 2 to 256 output channels on a log scale,
+cut to what the buffer holds. The clamp is none, ReLU or ReLU6 (limit 127, 96,
+64 or random). Each weight layer's sparsity is 0 or the image's value with
+probability 0.15 each, and uniform between them otherwise. A layer that would
+take the model past 60,000 column terms or 20,000 stream bytes is drawn again.
+GAPOOL, an optional hidden FC (30%) and an FC to 1 to 16 classes close the
+network. The packer refuses to write an image that breaks a layer rule, and
+``tv_pack.py show`` prints the layers of any image.
+
+Five images break exactly one layer rule each and keep a valid CRC. They are
+meant for the MODEL_BAD test. ``tv_pack.py check`` names the rule, and the
+model test checks that the C model rejects each image at the same layer.
+
+.. list-table:: Images that break one rule
+   :header-rows: 1
+
+   * - Image
+     - Built from
+     - Broken layer and rule
+   * - ``bad_kind``
+     - ``mixed``
+     - layer 1 (AVGPOOL) has KIND 6
+   * - ``bad_kernel``
+     - ``mixed``
+     - layer 2 (DW) has KH 6
+   * - ``bad_channels``
+     - ``mixed``
+     - layer 3 (PW) has IN_CH 17 after a producer of 16
+   * - ``bad_capacity``
+     - ``wide``
+     - layer 1 (PW 16 to 65) writes 780 words
+   * - ``bad_level``
+     - ``conv5_s21``
+     - layer 3 (DW) is a fourth stride-2 layer on y from LY0 = 3
+
+The channel fields hold the count minus one in 8 bits, so a count over 256
+cannot be written, and ``bad_channels`` breaks the producer rule instead.
 
 Tests
 =====
@@ -157,8 +266,12 @@ by all tests.
      - Packer and C model self-test, no simulation
      - CRC-32 against zlib and the check value, CSD table, requantization
        rounding and clamps, softmax example values and error bound, the
-       refractory case, FIFO overflow, smoothing, image checks, and ten
-       images run by both the C model and the NumPy reference word by word
+       refractory case, FIFO overflow, smoothing, image checks, and 27
+       images (every network, the random one on eight seeds) run by both the
+       C model and the NumPy reference word by word. The C model's image
+       checks, loaded with ``ctypes``, must agree with the packer's own
+       rule checks on those images, on the five images that break a rule
+       and on 12 random field changes of each
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
        bad opcode, pushes into a full queue
@@ -244,6 +357,32 @@ by all tests.
      - ``dv/scripts/onnx_check.py``: top-class agreement of at least 97%
        between the engine and the float network on those maps, for those
        two images and for ``reference_0`` and ``reference_1``
+   * - ``test-top-net-conv5-a``, ``-conv5-b``
+     - ``conv5_s11`` with ``conv5_s21``, and ``conv5_s12`` with
+       ``conv5_s22``, two models in one hop
+     - Every monitor at every layer boundary, 5x5 CONV and DW at all four
+       stride pairs, DW padding 0, 1 and 4, a PW-fed DW with a stride on x
+       only
+   * - ``test-top-net-pool``
+     - ``pool`` on model 0 and ``pruned`` on model 1, one hop
+     - AVGPOOL 2x2 stride 2 and 5x5 with padding, FC after FC with 256
+       outputs and then 256 inputs to 16 classes, and a network of passes
+       that are lone end-of-pass tokens, every word bias-only
+   * - ``test-top-net-wide``
+     - ``wide`` on model 0, one hop
+     - PW 64 to 256 and 256 to 64, DW over 256 channels, output sets of
+       exactly 768 words
+   * - ``test-top-net-acc``
+     - ``acc`` on model 0 and ``dense`` on model 1, one hop
+     - The largest legal accumulator sum held exactly, a PW with every
+       filter pruned over 256 channels (an end-of-pass token with ``empty``
+       256), and every weight layer kind at 0% sparsity
+   * - ``test-top-net-random-101`` to ``-108``
+     - ``random_101`` to ``random_108`` on model 0, two hops each
+     - Every monitor at every layer boundary
+   * - ``test-top-net-random-109-110``, ``-111-112``, ``-113-114``
+     - Two random networks in one hop
+     - As above
 
 Performance figures
 ===================

@@ -2,6 +2,7 @@
 """Tarvisio-KWS model image packer and NumPy integer reference."""
 
 import argparse
+import re
 import struct
 import sys
 import zlib
@@ -12,6 +13,7 @@ import numpy as np
 MAGIC = 0x4B575654
 BANDS, FRAMES = 40, 64
 WORDS, WORD_BYTES = 768, 64
+IMAGE_MAX = 32768
 CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC = range(6)
 CLAMP_NONE, CLAMP_RELU, CLAMP_RELU6 = range(3)
 KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc"]
@@ -50,6 +52,7 @@ class Layer:
     mult: np.ndarray = None
     shift: np.ndarray = None
     tail_escape: bool = False
+    fixed: bool = False
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
@@ -377,6 +380,10 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
     xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, FRAMES) for m in maps]
     for layer in model.layers:
         accs = [layer_acc(layer, x) for x in xs]
+        if layer.fixed:
+            xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
+                  for a in accs]
+            continue
         stacked = np.stack([a.reshape(layer.out_ch, -1) for a in accs], axis=1)
         stacked = stacked.reshape(layer.out_ch, -1)
         spread = np.maximum(np.abs(stacked).max(axis=1), 1).astype(np.float64)
@@ -471,13 +478,13 @@ def reference_model(seed=1, sparsity=0.5, classes=12, blocks=5, **options):
     return calibrate(model, rng, calibration_maps(rng))
 
 
-def mixed_model(seed=1, sparsity=0.5, classes=10, **options):
+def mixed_model(seed=1, sparsity=0.5, classes=12, **options):
     """Input level (2, 1), average pooling and a stride on one axis only."""
     rng = np.random.default_rng(seed)
     layers = [conv_layer(CONV, rng, sparsity, 1, 16, stride=1)]
     layers.append(Layer(kind=AVGPOOL, in_ch=16, out_ch=16, kh=3, kw=3, pad_y=1, pad_x=1,
                         clamp=CLAMP_RELU))
-    depthwise = conv_layer(DWCONV, rng, sparsity, 16, 16)
+    depthwise = conv_layer(DWCONV, rng, sparsity, 16, 16, stride=1)
     depthwise.sx2 = 0
     layers.append(depthwise)
     layers.append(conv_layer(PWCONV, rng, sparsity, 16, 32, k=1, clamp=CLAMP_NONE))
@@ -499,8 +506,355 @@ def tail_model(seed=1, sparsity=0.5, classes=8, **options):
     return calibrate(model, rng, calibration_maps(rng))
 
 
+def make_layer(rng, kind, in_ch, out_ch, kernel=(1, 1), stride=(1, 1), pad=(0, 0),
+               clamp=CLAMP_RELU, relu6_max=0, sparsity=0.5):
+    layer = Layer(kind=kind, in_ch=in_ch, out_ch=out_ch, kh=kernel[0], kw=kernel[1],
+                  sy2=int(stride[0] == 2), sx2=int(stride[1] == 2), pad_y=pad[0], pad_x=pad[1],
+                  clamp=clamp, relu6_max=relu6_max)
+    if layer.weighted:
+        layer.weights = random_weights(rng, (out_ch, layer.filter_size), sparsity)
+    return layer
+
+
+def finish(layers, rng, classes, ly0, lx0, **options):
+    apply_options(layers, rng, **options)
+    model = Model(layers=layers, n_classes=classes, ly0=ly0, lx0=lx0)
+    return calibrate(model, rng, calibration_maps(rng))
+
+
+# Input level, then (stride, padding) of each 5x5 depthwise layer after the first
+# layer. The four plans give every padding of 0, 1 and 4 at every stride pair.
+CONV5_PLANS = {
+    (1, 1): ((0, 1), [((1, 2), 0), ((1, 1), 0), ((1, 1), 1), ((1, 1), 4)]),
+    (2, 1): ((3, 1), [((2, 1), 0), ((2, 2), 1), ((1, 1), 4)]),
+    (1, 2): ((2, 3), [((2, 1), 4), None, ((1, 2), 1), ((2, 2), 0)]),
+    (2, 2): ((3, 3), [((2, 2), 4), ((2, 1), 1), ((1, 2), 4)]),
+}
+
+
+def conv5_model(stride, seed=1, sparsity=0.5, classes=None, **options):
+    """5x5 CONV with padding 2 from the map, then 5x5 DWCONV layers."""
+    rng = np.random.default_rng(seed)
+    (ly0, lx0), plan = CONV5_PLANS[stride]
+    channels = 8
+    layers = [make_layer(rng, CONV, 1, channels, (5, 5), stride, (2, 2), sparsity=sparsity)]
+    for index, step in enumerate(plan):
+        if step is None:
+            # pointwise layer feeding the next depthwise one
+            layers.append(make_layer(rng, PWCONV, channels, 12, clamp=CLAMP_NONE,
+                                     sparsity=sparsity))
+            channels = 12
+            continue
+        dw_stride, pad = step
+        clamp, limit = [(CLAMP_RELU, 0), (CLAMP_RELU6, 80), (CLAMP_NONE, 0)][index % 3]
+        layers.append(make_layer(rng, DWCONV, channels, channels, (5, 5), dw_stride, (pad, pad),
+                                 clamp=clamp, relu6_max=limit, sparsity=sparsity))
+    layers.append(make_layer(rng, PWCONV, channels, 16, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers += head_layers(rng, sparsity, 16, classes or 12, gap_clamp=CLAMP_NONE)
+    return finish(layers, rng, classes or 12, ly0, lx0, **options)
+
+
+def pool_model(seed=1, sparsity=0.5, classes=None, **options):
+    """AVGPOOL 2x2 stride 2 and 5x5 with padding, then FC 24 to 256 and FC 256 to 16."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 16
+    layers = [make_layer(rng, CONV, 1, 12, (3, 3), (1, 1), (1, 1), sparsity=sparsity)]
+    layers.append(make_layer(rng, AVGPOOL, 12, 12, (2, 2), (2, 2)))
+    layers.append(make_layer(rng, AVGPOOL, 12, 12, (5, 5), (1, 1), (2, 2), clamp=CLAMP_NONE))
+    layers.append(make_layer(rng, DWCONV, 12, 12, (3, 3), (1, 1), (1, 1), sparsity=sparsity))
+    layers.append(make_layer(rng, AVGPOOL, 12, 12, (2, 2), (2, 2), (1, 1), clamp=CLAMP_RELU6,
+                             relu6_max=100))
+    layers.append(make_layer(rng, AVGPOOL, 12, 12, (5, 5), (1, 1), (4, 4)))
+    layers.append(make_layer(rng, PWCONV, 12, 24, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers.append(make_layer(rng, GAPOOL, 24, 24, clamp=CLAMP_NONE))
+    layers.append(make_layer(rng, FC, 24, 256, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers.append(make_layer(rng, FC, 256, classes, clamp=CLAMP_NONE, sparsity=sparsity))
+    return finish(layers, rng, classes, 2, 2, **options)
+
+
+def wide_model(seed=1, sparsity=0.5, classes=None, bad_capacity=False, **options):
+    """Level (2, 2), so planes of 12 and 3 words fill a buffer at 64 and 256 channels."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    width = 65 if bad_capacity else 64
+    layers = [make_layer(rng, CONV, 1, 16, (3, 3), (2, 2), (1, 1), sparsity=sparsity)]
+    layers.append(make_layer(rng, PWCONV, 16, width, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers.append(make_layer(rng, DWCONV, width, width, (3, 3), (2, 2), (1, 1),
+                             sparsity=sparsity))
+    layers.append(make_layer(rng, PWCONV, width, 256, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers.append(make_layer(rng, DWCONV, 256, 256, (5, 5), (1, 1), (2, 2), clamp=CLAMP_RELU6,
+                             relu6_max=127, sparsity=sparsity))
+    layers.append(make_layer(rng, PWCONV, 256, 64, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers += head_layers(rng, sparsity, 64, classes, gap_clamp=CLAMP_NONE)
+    return finish(layers, rng, classes, 2, 2, **options)
+
+
+ACC_WORST = 25 * 256 * 8 * 128
+
+
+def acc_model(seed=1, sparsity=0.5, classes=None, **options):
+    """5x5 CONV over 256 channels of -128 with every weight -8, the largest legal sum."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 4
+    layers = [make_layer(rng, CONV, 1, 16, (5, 5), (2, 2), (2, 2), sparsity=sparsity)]
+    layers.append(make_layer(rng, DWCONV, 16, 16, (3, 3), (2, 2), (1, 1), sparsity=sparsity))
+
+    # every output is its bias, -128
+    fill = make_layer(rng, PWCONV, 16, 256, clamp=CLAMP_NONE, sparsity=1.0)
+    fill.bias = np.full(256, -128, dtype=np.int64)
+    fill.mult = np.ones(256, dtype=np.int64)
+    fill.shift = np.zeros(256, dtype=np.int64)
+    fill.fixed = True
+    layers.append(fill)
+
+    # Records that make an interior pixel's word show the sum to the LSB: the sum itself
+    # offset to 100 and to 0, scaled to 127, and offset past the top.
+    worst = make_layer(rng, CONV, 256, 4, (5, 5), (1, 1), (2, 2), clamp=CLAMP_NONE, sparsity=0.0)
+    worst.weights[:] = -8
+    worst.bias = np.array([100 - ACC_WORST, -ACC_WORST, 0, 200 - ACC_WORST], dtype=np.int64)
+    mult, shift = split_multiplier(127 / ACC_WORST)
+    worst.mult = np.array([1, 1, mult, 1], dtype=np.int64)
+    worst.shift = np.array([0, 0, shift, 0], dtype=np.int64)
+    worst.fixed = True
+    layers.append(worst)
+    layers += head_layers(rng, sparsity, 4, classes, gap_clamp=CLAMP_NONE)
+    return finish(layers, rng, classes, 2, 2, **options)
+
+
+def uniform_model(seed=1, sparsity=0.5, classes=None, **options):
+    """One layer of every kind, every weight layer at the same sparsity."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 10
+    layers = [make_layer(rng, CONV, 1, 16, (3, 3), (2, 2), (1, 1), sparsity=sparsity)]
+    layers.append(make_layer(rng, DWCONV, 16, 16, (3, 3), (1, 1), (1, 1), sparsity=sparsity))
+    layers.append(make_layer(rng, AVGPOOL, 16, 16, (3, 3), (1, 1), (1, 1)))
+    layers.append(make_layer(rng, PWCONV, 16, 32, clamp=CLAMP_NONE, sparsity=sparsity))
+    layers.append(make_layer(rng, CONV, 32, 16, (3, 3), (1, 1), (1, 1), sparsity=sparsity))
+    layers.append(make_layer(rng, GAPOOL, 16, 16, clamp=CLAMP_NONE))
+    layers.append(make_layer(rng, FC, 16, 32, sparsity=sparsity))
+    layers.append(make_layer(rng, FC, 32, classes, clamp=CLAMP_NONE, sparsity=sparsity))
+
+    # Bias-only words at a gain of one, so an accumulator that is not 0 moves the byte.
+    if sparsity >= 1:
+        for layer in layers:
+            if layer.weighted:
+                low = -100 if layer.clamp == CLAMP_NONE else 1
+                layer.bias = rng.integers(low, 101, layer.out_ch)
+                layer.mult = np.ones(layer.out_ch, dtype=np.int64)
+                layer.shift = np.zeros(layer.out_ch, dtype=np.int64)
+                layer.fixed = True
+    return finish(layers, rng, classes, 1, 1, **options)
+
+
+# Random legal networks
+
+TERM_BUDGET = 60000
+WEIGHT_BYTES_BUDGET = 20000
+
+
+def draw_sparsity(rng, limit):
+    pick = rng.random()
+    if pick < 0.15:
+        return 0.0
+    if pick < 0.3:
+        return limit
+    return float(rng.uniform(0, limit))
+
+
+def draw_clamp(rng):
+    clamp = int(rng.integers(3))
+    if clamp != CLAMP_RELU6:
+        return clamp, 0
+    return clamp, int(rng.choice([127, 96, 64, int(rng.integers(1, 128))]))
+
+
+def layer_cost(model, layer, ly, lx):
+    """Column terms and stream bytes of one plane layer at output level (ly, lx)."""
+    _, _, sub_words = geometry(model)
+    tiles = sub_words << (ly + lx)
+    if layer.kind == AVGPOOL:
+        return tiles * layer.out_ch * layer.taps, 0
+    nonzero = np.count_nonzero(layer.weights)
+    return tiles * nonzero * 3 // 2, nonzero + nonzero // 15 + layer.out_ch
+
+
+def random_model(seed=1, sparsity=1.0, classes=None, **options):
+    """A legal network drawn from the seed; each layer's sparsity lies in [0, sparsity]."""
+    rng = np.random.default_rng(seed)
+    model = Model(layers=[], n_classes=0, ly0=int(rng.integers(4)), lx0=int(rng.integers(4)))
+    _, _, sub_words = geometry(model)
+    ly, lx, channels = model.ly0, model.lx0, 1
+    terms = weight_bytes = 0
+    kinds = [CONV, DWCONV, PWCONV, AVGPOOL]
+    for _ in range(int(rng.integers(2, 8))):
+        for _attempt in range(20):
+            kind = kinds[int(rng.choice(4, p=[0.6, 0.1, 0.2, 0.1] if channels == 1
+                                        else [0.25, 0.3, 0.3, 0.15]))]
+            sy2 = int(ly > 0 and rng.random() < 0.4)
+            sx2 = int(lx > 0 and rng.random() < 0.4)
+            plane = sub_words << (ly - sy2 + lx - sx2)
+            if kind in (CONV, PWCONV):
+                most = min(256, WORDS // plane)
+                out_ch = int(min(most, round(2 ** rng.uniform(1, 8))))
+            else:
+                out_ch = channels
+            kernel = (1, 1) if kind == PWCONV else tuple(int(k) for k in rng.integers(1, 6, 2))
+            if kind == PWCONV:
+                pad = (0, 0)
+            elif rng.random() < 0.5:
+                pad = (kernel[0] // 2, kernel[1] // 2)
+            else:
+                pad = tuple(int(p) for p in rng.integers(0, 5, 2))
+            clamp, limit = draw_clamp(rng)
+            layer = make_layer(rng, kind, channels, out_ch, kernel, (1 + sy2, 1 + sx2), pad,
+                               clamp, limit, draw_sparsity(rng, sparsity))
+            cost, size = layer_cost(model, layer, ly - sy2, lx - sx2)
+            if terms + cost <= TERM_BUDGET and weight_bytes + size <= WEIGHT_BYTES_BUDGET:
+                break
+        else:
+            break
+        model.layers.append(layer)
+        terms += cost
+        weight_bytes += size
+        ly, lx, channels = ly - sy2, lx - sx2, out_ch
+
+    if not model.layers:
+        model.layers.append(make_layer(rng, AVGPOOL, 1, 1, (3, 3), (1, 1), (1, 1)))
+    clamp, limit = draw_clamp(rng)
+    model.layers.append(make_layer(rng, GAPOOL, channels, channels, clamp=clamp,
+                                   relu6_max=limit))
+    classes = classes or int(rng.integers(1, 17))
+    if rng.random() < 0.3:
+        hidden = int(rng.integers(1, 257))
+        clamp, limit = draw_clamp(rng)
+        model.layers.append(make_layer(rng, FC, channels, hidden, clamp=clamp, relu6_max=limit,
+                                       sparsity=draw_sparsity(rng, sparsity)))
+        channels = hidden
+    model.layers.append(make_layer(rng, FC, channels, classes, clamp=CLAMP_NONE,
+                                   sparsity=draw_sparsity(rng, sparsity)))
+    model.n_classes = classes
+    apply_options(model.layers, rng, **options)
+    return calibrate(model, rng, calibration_maps(rng))
+
+
 BUILDERS = {"minimal": minimal_model, "reference": reference_model, "mixed": mixed_model,
-            "tail": tail_model}
+            "tail": tail_model, "pool": pool_model, "wide": wide_model, "acc": acc_model,
+            "uniform": uniform_model, "random": random_model}
+for _stride in CONV5_PLANS:
+    BUILDERS["conv5_s%d%d" % _stride] = (
+        lambda stride: lambda **args: conv5_model(stride, **args))(_stride)
+
+
+# Layer rules, as tv_sched checks them
+
+def check_rules(image):
+    """First broken rule as (layer, text), layer -1 for the header, or None for a legal image."""
+    size = len(image)
+    magic, n_layers, n_classes, levels, _, image_bytes = struct.unpack_from("<IBBBBH", image, 0)
+    ly, lx = levels & 15, levels >> 4
+    if magic != MAGIC:
+        return -1, "MAGIC"
+    if not 1 <= n_layers <= 32 or not 1 <= n_classes <= 16:
+        return -1, "N_LAYERS or N_CLASSES"
+    if ly > 3 or lx > 3:
+        return -1, "input level"
+    if image_bytes != size or image_bytes % 8 or not 72 <= image_bytes <= IMAGE_MAX:
+        return -1, "IMAGE_BYTES"
+    if 32 * (n_layers + 1) > image_bytes - 8:
+        return -1, "descriptor table"
+    limit = image_bytes - 8
+    sub_words = -(-(BANDS >> ly) * (FRAMES >> lx) // 64)
+    vector, channels = False, 1
+    for index in range(n_layers):
+        bits, in_m1, out_m1 = struct.unpack_from("<IBB", image, 32 * (index + 1))
+        w_offset, w_bytes, p_offset = struct.unpack_from("<HHH", image, 32 * (index + 1) + 8)
+        kind, kh, kw = bits & 15, bits >> 4 & 7, bits >> 7 & 7
+        sy2, sx2, pad_y, pad_x = bits >> 10 & 1, bits >> 11 & 1, bits >> 12 & 7, bits >> 15 & 7
+        clamp = bits >> 18 & 3
+        in_ch, out_ch = in_m1 + 1, out_m1 + 1
+        if kind > FC:
+            return index, "KIND"
+        if not (1 <= kh <= 5 and 1 <= kw <= 5):
+            return index, "kernel size"
+        if pad_y > 4 or pad_x > 4:
+            return index, "padding"
+        if clamp == 3:
+            return index, "CLAMP"
+        if in_ch != channels:
+            return index, "IN_CH differs from the producer"
+        if kind == PWCONV and (kh != 1 or kw != 1 or pad_y or pad_x):
+            return index, "pointwise kernel"
+        if kind in (DWCONV, AVGPOOL, GAPOOL) and in_ch != out_ch:
+            return index, "IN_CH differs from OUT_CH"
+        if (kind == FC) != vector:
+            return index, "input shape"
+        if kind == FC and (kh != 1 or kw != 1):
+            return index, "FC kernel"
+        if kind in (GAPOOL, FC) and (sy2 or sx2):
+            return index, "stride on GAPOOL or FC"
+        if (sy2 and ly < 1) or (sx2 and lx < 1):
+            return index, "stride 2 below level 1"
+        out_ly, out_lx = ly - sy2, lx - sx2
+        if not vector and in_ch * (sub_words << (ly + lx)) > WORDS:
+            return index, "input over buffer capacity"
+        if kind not in (GAPOOL, FC) and out_ch * (sub_words << (out_ly + out_lx)) > WORDS:
+            return index, "output over buffer capacity"
+        if p_offset % 8 or p_offset + 8 * out_ch > limit:
+            return index, "P_OFFSET"
+        if kind in (CONV, DWCONV, PWCONV, FC) and w_offset + w_bytes > limit:
+            return index, "weight area"
+        if kind == FC and (w_offset % 32 or w_bytes < 32 * ((out_ch + 63) // 64) * in_ch):
+            return index, "FC dense area"
+        if index == n_layers - 1 and (kind not in (GAPOOL, FC) or out_ch != n_classes):
+            return index, "last layer"
+        ly, lx, channels, vector = out_ly, out_lx, out_ch, kind in (GAPOOL, FC)
+    return None
+
+
+# Images that break one layer rule
+
+def set_descriptor(image, index, bits=None, in_ch=None):
+    data = bytearray(image[:-8])
+    base = 32 * (index + 1)
+    if bits is not None:
+        struct.pack_into("<I", data, base, bits)
+    if in_ch is not None:
+        data[base + 4] = in_ch - 1
+    return bytes(data) + struct.pack("<II", zlib.crc32(bytes(data)), 0)
+
+
+BAD_RULES = {"kind": "KIND", "kernel": "kernel size", "channels": "IN_CH differs from the producer",
+             "capacity": "output over buffer capacity", "level": "stride 2 below level 1"}
+
+
+def break_rule(model, image, rule):
+    """Break one rule in a packed image. The capacity break is built by the wide network."""
+    layers = model.layers
+    later = range(1, len(layers) - 1)
+    if rule == "capacity":
+        return image
+    if rule == "channels":
+        index = next(i for i in later if layers[i].kind == PWCONV)
+        return set_descriptor(image, index, in_ch=layers[index].in_ch + 1)
+    if rule == "level":
+        # a stride-2 layer on y once the y level is used up
+        ly = model.ly0
+        for index, layer in enumerate(layers):
+            if index and ly == 0 and layer.kind not in (GAPOOL, FC) and not layer.sy2:
+                break
+            ly -= layer.sy2
+        else:
+            raise ValueError("no layer left at level 0 on y")
+        field = 1 << 10
+    elif rule == "kind":
+        index = next(i for i in later if layers[i].kind in (AVGPOOL, DWCONV))
+        field = 6
+    else:
+        index = next(i for i in later if layers[i].kind == DWCONV)
+        field = 6 << 4
+    bits = struct.unpack_from("<I", image, 32 * (index + 1))[0]
+    mask = {"level": 1 << 10, "kind": 15, "kernel": 7 << 4}[rule]
+    return set_descriptor(image, index, bits=(bits & ~mask) | field)
 
 
 def terms_per_layer(model):
@@ -591,8 +945,143 @@ def selftest():
             outputs = forward(back, calibration_maps(np.random.default_rng(11), 1)[0])
             spread = [int(np.abs(y).max()) for y, _ in outputs]
             check(min(spread[:-1]) >= 16, f"{name} activations use the INT8 range {spread}")
+    # new networks: round trip and the layer rules
+    originals = ("minimal", "reference", "mixed", "tail")
+    for name in sorted(set(BUILDERS) - set(originals)):
+        for seed in (3, 4) if name == "random" else (3,):
+            model = BUILDERS[name](seed=seed)
+            image = pack(model)
+            back = parse(image)
+            same = all(np.array_equal(a.weights, b.weights) for a, b in
+                       zip(model.layers, back.layers) if a.weighted)
+            check(same, f"{name} weights round trip")
+            check(check_rules(image) is None, f"{name} breaks {check_rules(image)}")
+
+    # the accumulator bound is reached in the interior
+    model = acc_model(seed=3)
+    outputs = forward(model, calibration_maps(np.random.default_rng(11), 1)[0], keep_acc=True)
+    check(int(outputs[3][1].max()) == ACC_WORST, "acc network reaches the worst sum")
+    check(int(outputs[3][0][0].max()) == 100, "acc network record offsets the worst sum")
+
+    # one broken rule per image, at the expected layer
+    expected = {"kind": ("mixed", 1), "kernel": ("mixed", 2), "channels": ("mixed", 3),
+                "capacity": ("wide", 1), "level": ("conv5_s21", 3)}
+    for rule, (name, index) in expected.items():
+        extra = {"bad_capacity": True} if rule == "capacity" else {}
+        model = BUILDERS[name](seed=3, **extra)
+        image = break_rule(model, pack(model), rule)
+        check(check_rules(image) == (index, BAD_RULES[rule]),
+              f"--bad {rule}: {check_rules(image)}")
+        check(struct.unpack_from("<I", image, len(image) - 8)[0] == zlib.crc32(image[:-8]),
+              f"--bad {rule} keeps the CRC")
     print(f"tv_pack self-test: {failures} failures")
     return failures == 0
+
+
+def mutate(image, rng):
+    """One random descriptor or header field set to a random value, CRC kept valid."""
+    data = bytearray(image[:-8])
+    n_layers = data[4]
+    pick = int(rng.integers(12))
+    if pick == 0:
+        data[4 + int(rng.integers(3))] = int(rng.integers(256))
+    else:
+        base = 32 * (1 + int(rng.integers(n_layers)))
+        if pick < 6:
+            lsb, width = [(0, 4), (4, 3), (7, 3), (10, 2), (12, 6)][pick - 1]
+            bits = struct.unpack_from("<I", data, base)[0]
+            value = int(rng.integers(1 << width))
+            struct.pack_into("<I", data, base, (bits & ~(((1 << width) - 1) << lsb)) | value << lsb)
+        elif pick < 8:
+            data[base + 4 + pick - 6] = int(rng.integers(256))
+        else:
+            offset = base + 8 + 2 * int(rng.integers(3))
+            value = struct.unpack_from("<H", data, offset)[0] + int(rng.integers(-64, 65))
+            struct.pack_into("<H", data, offset, value & 0xFFFF)
+    return bytes(data) + struct.pack("<II", zlib.crc32(bytes(data)), 0)
+
+
+def crosscheck(library, paths, mutations=0):
+    """Compare the C model's image checks (a shared build of tvm_eng.c) with check_rules."""
+    import ctypes
+    engine = ctypes.CDLL(library)
+    engine.tvm_eng_parse.argtypes = [ctypes.c_void_p, ctypes.c_char_p, ctypes.c_size_t]
+    engine.tvm_eng_free.argtypes = [ctypes.c_void_p]
+    model = ctypes.create_string_buffer(1 << 19)
+    failures = streams = 0
+    rng = np.random.default_rng(1)
+    cases = [(path, open(path, "rb").read()) for path in paths]
+    for path, image in list(cases):
+        cases += [(f"{path} mutant {k}", mutate(image, rng)) for k in range(mutations)]
+    for path, image in cases:
+        code = engine.tvm_eng_parse(model, image, len(image))
+        # the error text is the last field of the model
+        message = ""
+        if code:
+            pattern = (rb"(layer (\d+): |last layer|magic|N_LAYERS|N_CLASSES|input level"
+                       rb"|IMAGE_BYTES|descriptor table|image size)[^\0]*")
+            found = list(re.finditer(pattern, model.raw[IMAGE_MAX:]))
+            message = found[-1].group(0).decode() if found else "?"
+        engine.tvm_eng_free(model)
+        verdict = check_rules(image)
+        named = re.match(r"layer (\d+): ", message)
+        named = int(named.group(1)) if named else -1
+        if message.startswith("last layer"):
+            named = image[4] - 1
+        # The model also rejects a weight stream it cannot decode, which no layer rule covers.
+        stream = "stream" in message or "weight past" in message
+        if verdict is None:
+            agree = code == 0
+        else:
+            agree = code == 8 and (named == verdict[0] or stream and named < verdict[0])
+        if stream and not agree:
+            streams += 1
+            print(f"stream {path}: C model {code} ({message}), rules legal")
+            continue
+        failures += not agree
+        if agree and "mutant" in path:
+            continue
+        print(f"{'agree' if agree else 'DIFFER'} {path}: C model {code} ({message}), "
+              f"rules {'legal' if verdict is None else verdict}")
+    print(f"crosscheck: {len(cases)} images, {failures} differ, {streams} rejected by the"
+          " model's stream decode alone")
+    return failures == 0
+
+
+def build_image(args):
+    options = dict(seed=args.seed, sparsity=args.sparsity, empty_last=args.empty_last,
+                   minus8=args.minus8, tail_escape=args.tail_escape)
+    if args.classes is not None:
+        options["classes"] = args.classes
+    if args.bad == "capacity":
+        if args.model != "wide":
+            raise ValueError("--bad capacity needs the wide network")
+        options["bad_capacity"] = True
+    model = BUILDERS[args.model](**options)
+    image = pack(model)
+    if args.bad:
+        image = break_rule(model, image, args.bad)
+    verdict = check_rules(image)
+    if args.bad and (verdict is None or verdict[1] != BAD_RULES[args.bad]):
+        raise ValueError(f"--bad {args.bad} gave {verdict}")
+    if not args.bad and verdict is not None:
+        raise ValueError(f"illegal network: layer {verdict[0]}, {verdict[1]}")
+    return model, image
+
+
+def show(model):
+    names = ["CONV", "DWCONV", "PWCONV", "AVGPOOL", "GAPOOL", "FC"]
+    clamps = ["none", "ReLU", "ReLU6"]
+    print(f"level ({model.ly0}, {model.lx0}), {model.n_classes} classes")
+    for index, layer in enumerate(model.layers):
+        clamp = clamps[layer.clamp] + (f" {layer.relu6_max}" if layer.clamp == CLAMP_RELU6 else "")
+        text = f"{index:2d} {names[layer.kind]:7s} {layer.in_ch:3d} -> {layer.out_ch:3d}"
+        if layer.kind in (CONV, DWCONV, AVGPOOL, PWCONV):
+            text += (f" {layer.kh}x{layer.kw} stride ({1 + layer.sy2},{1 + layer.sx2})"
+                     f" pad ({layer.pad_y},{layer.pad_x})")
+        if layer.weighted:
+            text += f" sparsity {1 - np.count_nonzero(layer.weights) / layer.weights.size:.2f}"
+        print(text + f" {clamp}")
 
 
 def main():
@@ -603,25 +1092,33 @@ def main():
     build.add_argument("-o", "--output", required=True)
     build.add_argument("--seed", type=int, default=1)
     build.add_argument("--sparsity", type=float, default=0.5)
-    build.add_argument("--classes", type=int, default=12)
+    build.add_argument("--classes", type=int)
     build.add_argument("--empty-last", action="store_true")
     build.add_argument("--minus8", action="store_true")
     build.add_argument("--tail-escape", action="store_true")
+    build.add_argument("--bad", choices=sorted(BAD_RULES),
+                       help="break one layer rule, keeping the CRC valid")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")
     expect.add_argument("-o", "--output", required=True)
     terms = sub.add_parser("terms", help="print column terms per layer")
     terms.add_argument("image")
+    check = sub.add_parser("check", help="print the first broken layer rule of an image")
+    check.add_argument("image")
+    compare = sub.add_parser("crosscheck", help="image checks of the C model against ours")
+    compare.add_argument("library", help="shared build of tvm_eng.c")
+    compare.add_argument("images", nargs="+")
+    compare.add_argument("--mutants", type=int, default=0, help="random field changes per image")
+    describe = sub.add_parser("show", help="print the layers of an image")
+    describe.add_argument("image")
     sub.add_parser("selftest")
     args = parser.parse_args()
 
     if args.command == "build":
-        model = BUILDERS[args.model](seed=args.seed, sparsity=args.sparsity, classes=args.classes,
-                                     empty_last=args.empty_last, minus8=args.minus8,
-                                     tail_escape=args.tail_escape)
+        _, image = build_image(args)
         with open(args.output, "wb") as handle:
-            handle.write(pack(model))
+            handle.write(image)
         return 0
     if args.command == "expect":
         model = parse(open(args.image, "rb").read())
@@ -633,6 +1130,15 @@ def main():
         for index, count in enumerate(counts):
             print(index, count)
         print("total", sum(counts))
+        return 0
+    if args.command == "check":
+        verdict = check_rules(open(args.image, "rb").read())
+        print("legal" if verdict is None else f"layer {verdict[0]}: {verdict[1]}")
+        return 0
+    if args.command == "crosscheck":
+        return 0 if crosscheck(args.library, args.images, args.mutants) else 1
+    if args.command == "show":
+        show(parse(open(args.image, "rb").read()))
         return 0
     return 0 if selftest() else 1
 
