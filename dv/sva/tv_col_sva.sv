@@ -112,6 +112,57 @@ module tv_col_sva (
       act_out_data
   ));
 
+  // A bank is never written while tv_post owns it
+  a_no_write_owned :
+  assert property (take_term |-> !bank_full[bank_cur] || head_bank_leaves);
+  a_owned_bank0_held :
+  assert property (bank_full[0] && !(col_out_valid && post_in_ready && !col_out_eop && !head_bank)
+      |=> $stable(acc_bank0));
+  a_owned_bank1_held :
+  assert property (bank_full[1] && !(col_out_valid && post_in_ready && !col_out_eop && head_bank)
+      |=> $stable(acc_bank1));
+
+  // Every finished bank and end-of-pass token leaves once, in finishing order
+  typedef struct packed {
+    logic       eop;
+    logic [7:0] oc;
+    logic [9:0] tile;
+    logic [8:0] empty;
+  } item_t;
+
+  item_t model[$];
+  item_t model_head;
+  int model_size;
+  logic [8:0] filter_empty;
+  wire take_eop = take && in_eop;
+  wire finish = take_term && in_last;
+  wire [8:0] in_empty = act_out_tag[32:24];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+      filter_empty <= '0;
+    end else begin
+      if (take_term && in_first) filter_empty <= in_empty;
+      if (col_out_valid && post_in_ready && model.size() != 0) void'(model.pop_front());
+      if (finish || take_eop)
+        model.push_back('{eop: take_eop, oc: act_out_tag[13:6], tile: act_out_tag[23:14],
+                          empty: (take_eop || in_first) ? in_empty : filter_empty});
+    end
+  end
+
+  always_comb begin
+    model_size = model.size();
+    model_head = (model.size() != 0) ? model[0] : '0;
+  end
+
+  a_out_exact :
+  assert property (col_out_valid == (model_size != 0));
+  a_out_order :
+  assert property (col_out_valid |-> col_out_eop == model_head.eop &&
+      col_out_empty == model_head.empty &&
+      (col_out_eop || (col_out_oc == model_head.oc && col_out_tile == model_head.tile)));
+
   c_stall_on_bank :
   cover property (act_out_valid && col_stall && !in_eop);
   c_stall_on_eop :

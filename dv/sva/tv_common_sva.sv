@@ -45,6 +45,37 @@ module tv_fifo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       (pop_valid && !pop_ready) |=> pop_valid && (pop_data == $past(pop_data)));
 
+  // Reference queue: order kept, nothing lost or duplicated
+  logic [WIDTH-1:0] model[$];
+  logic [WIDTH-1:0] model_head;
+  int model_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+    end else begin
+      if (pop_valid && pop_ready && model.size() != 0) void'(model.pop_front());
+      if (push_valid && push_ready) model.push_back(push_data);
+    end
+  end
+
+  always_comb begin
+    model_level = model.size();
+    model_head  = (model.size() != 0) ? model[0] : '0;
+  end
+
+  a_level_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) int'(level) == model_level);
+  a_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      push_ready == (model_level != DEPTH));
+  a_valid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pop_valid == (model_level != 0));
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pop_valid |-> pop_data == model_head);
+
   c_full : cover property (@(posedge clk) disable iff (!rst_n) level == DEPTH);
 
 endmodule

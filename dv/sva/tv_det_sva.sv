@@ -86,3 +86,50 @@ bind tv_det tv_det_sva u_det_sva (
     .det_evt_count   (det_evt_count),
     .reg_evt_pop     (reg_evt_pop)
 );
+
+// Event FIFO against a reference queue: order kept, nothing lost or
+// duplicated, and a push meets a full FIFO only when no pop frees a place
+module tv_det_fifo_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        push,
+    input logic [44:0] push_data,
+    input logic        pop,
+    input logic        stored,
+    input logic        dropped,
+    input logic [ 4:0] count,
+    input logic [44:0] head
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [44:0] model[$];
+  logic [44:0] model_head;
+  int model_count;
+  wire pop_taken = pop && (model_count != 0);
+  wire accept = push && ((model_count != 16) || pop_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+    end else begin
+      if (pop_taken) void'(model.pop_front());
+      if (accept) model.push_back(push_data);
+    end
+  end
+
+  always_comb begin
+    model_count = model.size();
+    model_head  = (model.size() != 0) ? model[0] : '0;
+  end
+
+  a_count_exact : assert property (int'(count) == model_count);
+  a_head_order : assert property (count != 0 |-> head == model_head);
+  a_stored_exact : assert property (1'b1 |=> stored == $past(accept));
+  a_dropped_exact : assert property (1'b1 |=> dropped == $past(push && !accept));
+
+endmodule
+
+bind tv_det_fifo tv_det_fifo_sva u_det_fifo_sva (.*);

@@ -20,7 +20,12 @@ module tv_dma_sva (
     input logic [  1:0] slot,
     input logic [  2:0] rd_req,
     input logic [  2:0] dma_rd_gnt,
-    input logic [  2:0] dma_rd_rvalid
+    input logic [  2:0] dma_rd_rvalid,
+    input logic [  1:0] reg_load_slot,
+    input logic [ 31:0] reg_load_src,
+    input logic [ 15:0] reg_load_bytes,
+    input logic [ 63:0] rdata,
+    input logic [  1:0] rresp
 );
 
   // Address channel
@@ -77,6 +82,74 @@ module tv_dma_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (dma_slot_valid & ~$past(dma_slot_valid)) != 3'd0 |->
       dma_load_done && dma_load_status == 4'd0);
+
+  // Expected outcome of each load, with a serial CRC-32 of every beat but
+  // the trailer
+  logic [ 1:0] load_slot;
+  logic [31:0] load_src;
+  logic [12:0] load_beats;
+  logic [12:0] beats_issued;
+  logic [12:0] beats_seen;
+  logic        all_okay;
+  logic        trailer_ok;
+  logic [31:0] crc;
+
+  function automatic logic [31:0] crc_beat(input logic [31:0] state, input logic [63:0] data);
+    crc_beat = state;
+    for (int i = 0; i < 64; i++) begin
+      crc_beat = (crc_beat >> 1) ^ ((crc_beat[0] ^ data[i]) ? 32'hEDB8_8320 : 32'd0);
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_slot <= 2'd0;
+      load_src <= 32'd0;
+      load_beats <= 13'd0;
+      beats_issued <= 13'd0;
+      beats_seen <= 13'd0;
+      all_okay <= 1'b1;
+      trailer_ok <= 1'b0;
+      crc <= 32'hFFFF_FFFF;
+    end else if (reg_load_valid && !loading) begin
+      load_slot <= reg_load_slot;
+      load_src <= reg_load_src;
+      load_beats <= reg_load_bytes[15:3];
+      beats_issued <= 13'd0;
+      beats_seen <= 13'd0;
+      all_okay <= 1'b1;
+      trailer_ok <= 1'b0;
+      crc <= 32'hFFFF_FFFF;
+    end else begin
+      if (arvalid && arready) beats_issued <= beats_issued + 13'(arlen) + 13'd1;
+      if (rvalid && rready) begin
+        beats_seen <= beats_seen + 13'd1;
+        if (rresp[1]) all_okay <= 1'b0;
+        if (beats_seen == load_beats - 13'd1) trailer_ok <= (rdata[31:0] == ~crc);
+        else crc <= crc_beat(crc, rdata);
+      end
+    end
+  end
+
+  wire load_good = all_okay && trailer_ok && (beats_seen == load_beats);
+
+  a_addr_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> araddr == load_src + {16'd0, beats_issued, 3'b000});
+  a_addr_in_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> beats_issued + 13'(arlen) + 13'd1 <= load_beats);
+  a_valid_clean_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_load_done |-> dma_slot_valid[load_slot] == load_good &&
+      (dma_load_status == 4'd0) == load_good);
+  a_invalid_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loading && !dma_load_done |-> !dma_slot_valid[load_slot]);
+  a_other_slots_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loading && $past(loading) |-> ((dma_slot_valid ^ $past(dma_slot_valid)) &
+                                      ~(3'd1 << load_slot)) == 3'd0);
 
   // Slot arbiter
   a_gnt_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dma_rd_gnt));

@@ -27,7 +27,16 @@ module tv_loop_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // The engine clock stops while rst_n is low, and a disable iff is only
+  // evaluated at clock edges. We hold the checks off for a few edges after
+  // any reset to drop attempts that started before it.
+  logic [2:0] settle;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle <= 3'd0;
+    else if (settle != 3'd7) settle <= settle + 3'd1;
+  end
+  default disable iff (!rst_n || settle != 3'd7);
 
   // Read port holds until taken
   property p_read_hold;

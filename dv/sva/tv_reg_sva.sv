@@ -87,8 +87,29 @@ module tv_reg_queue_sva (
     input logic       done_valid,
     input logic       reg_load_valid,
     input logic       reg_bind_valid,
-    input logic       reg_thresh_valid
+    input logic       reg_thresh_valid,
+    input logic [127:0] push_data,
+    input logic       head_valid,
+    input logic [127:0] head,
+    input logic [2:0] state,
+    input logic [3:0] op,
+    input logic       bind_replace,
+    input logic [31:0] reg_load_src,
+    input logic [15:0] reg_load_bytes,
+    input logic [1:0] reg_load_slot,
+    input logic       reg_bind_model,
+    input logic [1:0] reg_bind_slot,
+    input logic [1:0] sched_pending,
+    input logic [2:0] sched_slot_busy,
+    input logic       dma_load_done,
+    input logic       det_busy
 );
+
+  localparam logic [2:0] Idle = 3'd0;
+  localparam logic [2:0] Check = 3'd1;
+  localparam logic [2:0] LoadWait = 3'd3;
+  localparam logic [2:0] Thresh = 3'd5;
+  localparam logic [2:0] Settle = 3'd7;
 
   a_level_bound : assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 4'd8);
 
@@ -107,6 +128,59 @@ module tv_reg_queue_sva (
       reg_load_valid || reg_bind_valid || reg_thresh_valid |-> busy);
 
   a_done_after_pop : assert property (@(posedge clk) disable iff (!rst_n) pop |=> done_valid);
+
+  // Descriptors leave in push order
+  logic [127:0] model[$];
+  logic [127:0] model_head;
+  int model_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+    end else begin
+      if (pop && model.size() != 0) void'(model.pop_front());
+      if (push_valid && push_ready) model.push_back(push_data);
+    end
+  end
+
+  always_comb begin
+    model_level = model.size();
+    model_head  = (model.size() != 0) ? model[0] : '0;
+  end
+
+  a_full_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ready == (model_level != 8));
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head == model_head);
+
+  // The running descriptor is the head, with its own fields
+  wire running = (state != Idle) && (state != Settle);
+  a_running_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> head_valid && op == head[3:0] && reg_load_src == head[63:32] &&
+      reg_load_bytes == head[79:64] && reg_load_slot == head[9:8] && reg_bind_slot == head[10:9]);
+
+  // A head descriptor starts in the next cycle and takes at most four cycles
+  // of its own besides waiting for tv_dma or tv_det
+  logic [3:0] own_cycles;
+  wire unit_wait = (state == LoadWait && !dma_load_done) || (state == Thresh && det_busy);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_cycles <= 4'd0;
+    else if (state == Idle) own_cycles <= 4'd0;
+    else if (running && !unit_wait && own_cycles != 4'hF) own_cycles <= own_cycles + 4'd1;
+  end
+
+  a_head_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) state == Idle && head_valid |=> state == Check);
+  a_own_cycles : assert property (@(posedge clk) disable iff (!rst_n) own_cycles <= 4'd4);
+
+  // Slot protection and one pending bind per model
+  a_load_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_load_valid |-> !sched_slot_busy[reg_load_slot]);
+  a_bind_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_bind_valid && sched_pending[reg_bind_model] |-> bind_replace);
 
 endmodule
 

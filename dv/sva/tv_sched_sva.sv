@@ -265,3 +265,60 @@ bind tv_sched_copy tv_sched_copy_sva u_copy_sva (
     .ring_rvalid(ring_rvalid),
     .rows_done  (rows_done)
 );
+
+// Slot protection: a running model reads its own bound slot, and every slot
+// in use shows in sched_slot_busy
+module tv_sched_slots_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] sched_bound,
+    input logic [1:0] sched_pending,
+    input logic [3:0] sched_model_slot,
+    input logic [2:0] sched_slot_busy,
+    input logic       sched_busy,
+    input logic [1:0] sched_slot_sel,
+    input logic       sched_slot_req,
+    input logic       model_active,
+    input logic       model,
+    input logic [1:0] pend_slot0,
+    input logic [1:0] pend_slot1
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [1:0] run_slot = model ? sched_model_slot[3:2] : sched_model_slot[1:0];
+
+  a_running_bound :
+  assert property (model_active |-> sched_busy && sched_bound[model] && sched_slot_sel == run_slot);
+  a_read_running :
+  assert property (sched_slot_req |-> model_active);
+  a_bound_busy0 :
+  assert property (sched_bound[0] && sched_model_slot[1:0] != 2'd3 |->
+      sched_slot_busy[sched_model_slot[1:0]]);
+  a_bound_busy1 :
+  assert property (sched_bound[1] && sched_model_slot[3:2] != 2'd3 |->
+      sched_slot_busy[sched_model_slot[3:2]]);
+  a_pending_busy0 :
+  assert property (sched_pending[0] && pend_slot0 != 2'd3 |-> sched_slot_busy[pend_slot0]);
+  a_pending_busy1 :
+  assert property (sched_pending[1] && pend_slot1 != 2'd3 |-> sched_slot_busy[pend_slot1]);
+
+endmodule
+
+bind tv_sched tv_sched_slots_sva u_sched_slots_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sched_bound     (sched_bound),
+    .sched_pending   (sched_pending),
+    .sched_model_slot(sched_model_slot),
+    .sched_slot_busy (sched_slot_busy),
+    .sched_busy      (sched_busy),
+    .sched_slot_sel  (sched_slot_sel),
+    .sched_slot_req  (sched_slot_req),
+    .model_active    (model_active),
+    .model           (model),
+    .pend_slot0      (pend_slot[0]),
+    .pend_slot1      (pend_slot[1])
+);

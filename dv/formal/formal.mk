@@ -1,0 +1,9 @@
+# SymbiYosys proofs, run in parallel with a time limit each
+FORMAL_PROOFS := fifo det_fifo reg_queue col col_cover dma dma_cover sched_slots \
+  sched_slots_cover
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 300
+
+.PHONY: formal
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash dv/formal/run.sh $(FORMAL_PROOFS)

@@ -1,0 +1,104 @@
+// Formal harness for the tv_det event FIFO at its real size
+module tv_det_fifo_formal (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        push,
+    input logic [44:0] push_data,
+    input logic        pop,
+    input logic        track_pick
+);
+
+  localparam integer DEPTH = 16;
+
+  logic stored;
+  logic dropped;
+  logic [4:0] count;
+  logic [44:0] head;
+
+  tv_det_fifo dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_data),
+      .pop      (pop),
+      .stored   (stored),
+      .dropped  (dropped),
+      .count    (count),
+      .head     (head)
+  );
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (!rst_n);
+
+  // Expected acceptance: a pop frees room in the same cycle
+  logic [4:0] shadow_count;
+  wire pop_taken = pop && (shadow_count != 0);
+  wire accept = push && ((shadow_count != DEPTH) || pop_taken);
+
+  logic accept_past;
+  logic drop_past;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count <= '0;
+      accept_past <= 1'b0;
+      drop_past <= 1'b0;
+    end else begin
+      shadow_count <= shadow_count + accept - pop_taken;
+      accept_past <= accept;
+      drop_past <= push && !accept;
+    end
+  end
+
+  // Tracked event
+  logic tracking;
+  logic tracked_out;
+  logic [44:0] track_data;
+  logic [4:0] track_ahead;
+  wire track_head = tracking && (track_ahead == '0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+      tracked_out <= 1'b0;
+      track_data <= '0;
+      track_ahead <= '0;
+    end else if (!tracking && !tracked_out) begin
+      if (accept && track_pick) begin
+        tracking <= 1'b1;
+        track_data <= push_data;
+        track_ahead <= shadow_count - pop_taken;
+      end
+    end else if (tracking && pop_taken) begin
+      if (track_head) begin
+        tracking <= 1'b0;
+        tracked_out <= 1'b1;
+      end else begin
+        track_ahead <= track_ahead - 1'b1;
+      end
+    end
+  end
+
+  wire [3:0] track_index = dut.rd_ptr[3:0] + track_ahead[3:0];
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      // Count, stored and dropped exact
+      assert (count == shadow_count);
+      assert (shadow_count <= DEPTH);
+      assert (stored == accept_past);
+      assert (dropped == drop_past);
+      assert (!(stored && dropped));
+
+      // Order kept, nothing lost or duplicated
+      assert (!tracking || track_ahead < shadow_count);
+      assert (!track_head || head == track_data);
+
+      // Stored copy of the tracked event, needed for induction
+      assert (!tracking || dut.entry[track_index] == track_data);
+    end
+  end
+
+endmodule
