@@ -134,6 +134,16 @@ module tb_mel;
     if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, text);
   endtask
 
+  // Handshake outputs stay low in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2) begin
+      if (mel_ring_rd_ready) error("mel_ring_rd_ready high in reset");
+      if (mel_ring_rvalid) error("mel_ring_rvalid high in reset");
+      if (mel_frame_valid) error("mel_frame_valid high in reset");
+      if (mel_mtab_rvalid) error("mel_mtab_rvalid high in reset");
+    end
+  end
+
   function automatic logic [511:0] expected_row(input int chan, input int band);
     logic [511:0] row = '0;
     for (int x = 0; x < 64; x++) begin

@@ -98,6 +98,15 @@ module tb_pcm;
     if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, text);
   endtask
 
+  // Watchdog, about three times the whole run, so that a hang fails
+  always @(posedge clk) begin
+    if (cycle == 64'd10_000_000) begin
+      error("watchdog expired");
+      $display("FAIL tb_pcm (%0d errors)", errors);
+      $finish;
+    end
+  end
+
   task automatic load_case(input string name);
     $readmemh({case_dir, "/", name, ".in"}, beats);
     $readmemh({case_dir, "/", name, ".exp"}, expected);

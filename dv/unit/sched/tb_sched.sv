@@ -721,6 +721,21 @@ module tb_sched;
     end
   end
 
+  // Descriptor results
+  // A check result follows its slot word by exactly three cycles, also in
+  // the first cycles after a reset.
+  logic [2:0] desc_words;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      desc_words <= 3'b000;
+    end else begin
+      if (dut.u_desc.result_valid && !desc_words[2]) fail("descriptor result without a slot word");
+      if (!dut.u_desc.result_valid && desc_words[2]) fail("slot word without a descriptor result");
+      desc_words <= {desc_words[1:0], dut.u_desc.word_valid};
+    end
+  end
+
   // ------------------------------------------------------------------
   // Stimulus helpers
   // ------------------------------------------------------------------
