@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutant table.
-
-Candidate lines are the RTL lines of rtl/ctrl, rtl/fe, rtl/eng and rtl/common
-that carry logic one of the operators below can change. GNU shuf with a fixed
-random source orders the control lines and the other lines, and the first
-lines of each order become rows. Each row's operator is picked by shuf too.
-"""
+"""Draw one-line RTL faults for the mutant table."""
 
 import argparse
 import csv
@@ -20,7 +14,7 @@ UNIT_DIRS = ["rtl/ctrl", "rtl/fe", "rtl/eng", "rtl/common"]
 # A line is control logic when one of its identifiers contains one of these
 CONTROL_WORDS = ("state", "ptr", "count", "valid", "ready", "busy", "done")
 
-# Unit test for each file prefix, longest prefix first
+# Unit test for each file prefix
 TARGETS = [
     ("tv_reg", "test-reg"),
     ("tv_dma", "test-dma"),
