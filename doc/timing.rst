@@ -9,6 +9,8 @@ at both corners. Memory arrays above 4,096 bits are mapped to the platform's
 fakeram and fakeregfile macros by the RAM wrappers when ``TV_ASAP7_MACROS`` is
 defined, and the engine clock gate ``u_eng_gate`` becomes one
 ``ICGx1_ASAP7_75t_R`` cell. Placement and routing are not part of this run.
+They run unit by unit (see `Layout`_), and the synthesized netlist is also
+simulated at the gate level (see `Gate-level simulation`_).
 
 Running it
 ==========
@@ -37,16 +39,13 @@ synthesis.
      - flow configuration, including the macro LEF and Liberty files
    * - ``syn/constraint.sdc``
      - clock and port constraints, shared with placement and routing
-   * - ``syn/canonicalize.tcl``
-     - process lowering without ROM inference (see below)
    * - ``syn/timing.tcl``
      - OpenSTA script, one corner per run
    * - ``syn/synth.mk``
      - the ``synth``, ``synth-timing`` and ``synth-clean`` targets
 
-The behavioural macro models (the platform's fakeram Verilog and
-``rtl/asap7/fakeregfile_128x64.v``) are for netlist simulation only and are
-never in the synthesis file list. The flow takes the macros as black boxes from
+The project's behavioural macro models in ``dv/gate`` are for netlist
+simulation only and are never in the synthesis file list. The flow takes the macros as black boxes from
 their Liberty views.
 
 Every result lands in ``build/syn``. The netlist is
@@ -147,13 +146,14 @@ script adds one exception of its own:
 
 Three flow settings are worth knowing:
 
-* ``syn/canonicalize.tcl`` lowers processes with ``proc -norom``, and slang
-  runs with ``--no-proc`` so that this lowering is the only one. Read as ROMs,
-  the case tables of ``tv_hann_rom`` (512 x 17 = 8,704 bits) and
-  ``tv_fft_twiddle_rom512`` (128 x 35 = 4,480 bits) exceed the flow's
-  4,096-bit memory limit and stop synthesis, although they are constants.
-  As plain logic they synthesize to the same function, and the limit still
-  catches any RAM array that is not behind a macro.
+* The Hann window and the 512th-root twiddle table are split into case
+  tables of at most 4,096 bits each, so the flow reads them as ROMs within
+  its memory limit, and slang runs with ``--no-proc`` so that Yosys lowers
+  the processes. The synthesis figures on this page were measured before
+  that split, when the flow lowered processes without ROM inference, and
+  ``make synth`` has not been repeated since. The split was checked with the
+  flow's synthesis step on tv_pcm and tv_fft alone and with a Yosys run of
+  the whole design up to its memory check.
 * ``ADDER_MAP_FILE`` is empty, so adders keep the flow's Kogge-Stone map.
 * ``NUM_CORES`` is ``nproc`` capped at 4.
 
@@ -387,15 +387,438 @@ All 46 hold failures are the write address and write data pins of the
 (``u_fft.u_stage1.u_second.g_ram.u_line``). The macro asks for 50 ps of hold
 and a flop drives each pin directly with a clock-to-output delay of 48 ps, so
 the slack is -2 ps. Some of these flops are the ``write_addr`` register of
-stage 2, which synthesis merged with the identical counter of stage 1. Hold is
-fixed by the flow's hold repair after clock tree synthesis, and no RTL change
-is needed.
+stage 2, which synthesis merged with the identical counter of stage 1. We expect
+the flow's hold repair after clock tree synthesis to fix them without an RTL
+change. The layout run that holds this macro (``tv_fft_stage1``, see below)
+has not been made yet, so this is not confirmed.
+
+Layout
+======
+
+At 631,042 cells the block is far past what one layout run can take here
+(about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so we lay
+it out unit by unit. Every run uses the same flow configuration,
+``syn/pnr/config.mk``, and the synthesis SDC, ``syn/constraint.sdc``, so each
+unit sees the block's clock and the 30% budgets on all of its own ports. A
+unit of up to about 40,000 cells runs whole. A larger unit runs split into
+its submodules, and the requantizer runs at 4 of its 32 lanes through the
+``LANES`` parameter of ``tv_post_requant``. The lanes are identical, so four
+of them stand for all 32 except in the fanout of the shared operand (see
+`Paths between units`_).
+
+Plan
+----
+
+The hierarchy column repeats the hierarchical synthesis above. The run column
+is the run's own synthesis (``make pnr-synth-<run>``), which is smaller for
+most units because ABC sees the unit alone. A dash means that the count has
+not been taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 12 12 20
+
+   * - Run
+     - Module and parameters
+     - Cells (hierarchy)
+     - Cells (run)
+     - Kind
+   * - ``tv_reg``
+     - ``tv_reg``
+     - 9,142
+     - 6,196
+     - whole
+   * - ``tv_dma``
+     - ``tv_dma``
+     - 10,362
+     - 10,057
+     - whole
+   * - ``tv_loop``
+     - ``tv_loop``
+     - 10,934
+     - 10,555
+     - whole
+   * - ``tv_pcm``
+     - ``tv_pcm``
+     - 11,959
+     - -
+     - whole
+   * - ``tv_wdec``
+     - ``tv_wdec``
+     - 27,226
+     - -
+     - whole
+   * - ``tv_act``
+     - ``tv_act``
+     - 34,026
+     - -
+     - whole
+   * - ``tv_col``
+     - ``tv_col``
+     - 37,472
+     - -
+     - whole
+   * - ``tv_sched``
+     - ``tv_sched``
+     - 40,942
+     - -
+     - whole, 2% past the limit
+   * - ``tv_det_softmax``, ``tv_det_smooth``, ``tv_det_fifo``
+     - the three submodules of ``tv_det``
+     - 43,744 with the top level
+     - -
+     - split
+   * - ``tv_fft_stage1``
+     - ``tv_fft_stage``, ``IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8``
+     - -
+     - 20,674
+     - split
+   * - ``tv_fft_twiddle1``
+     - ``tv_fft_twiddle``, ``IN_W=19 OUT_W=19 LOG2_SIZE=9``
+     - about 10,000
+     - 10,996
+     - split
+   * - ``tv_fft_stage2``
+     - ``tv_fft_stage``, ``IN_W=19 ROT_W=19 DEPTH=32 LOG2_DEPTH=5``
+     - -
+     - -
+     - split
+   * - ``tv_fft_twiddle2``
+     - ``tv_fft_twiddle``, ``IN_W=20 OUT_W=19 LOG2_SIZE=6``
+     - about 10,000
+     - -
+     - split
+   * - ``tv_fft_stage3``
+     - ``tv_fft_stage``, ``IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2``
+     - -
+     - -
+     - split
+   * - ``tv_fft_split``
+     - ``tv_fft_split``
+     - -
+     - -
+     - split
+   * - ``tv_mel_power``, ``tv_mel_band``, ``tv_mel_ring``
+     - submodules of ``tv_mel``
+     - 52,264 with the top level
+     - -
+     - split
+   * - ``tv_mel_walk``
+     - ``tv_mel_walk``
+     - 49,628
+     - -
+     - split, but still past the limit
+   * - ``tv_post_requant4``
+     - ``tv_post_requant``, ``LANES=4``
+     - 231,331 at 32 lanes
+     - 30,941
+     - reduced
+   * - ``tv_post_param``
+     - ``tv_post_param``
+     - -
+     - -
+     - split
+
+The parameters of the FFT runs are those of the instances in ``tv_fft``.
+``tv_mel_walk`` has no size parameter, so it must run alone on the machine.
+Splitting leaves the glue of each split unit out of layout. For ``tv_det``,
+``tv_fft`` and ``tv_mel`` that is handshakes and a few registers, but the top
+level of ``tv_post`` (staging, pooling reduction, vector packing and
+writeback) is about 45,000 cells in the hierarchical synthesis. It cannot be
+laid out until those parts move into modules of their own, since ``tv_post``
+at ``REQUANT_LANES=4`` would still have about 74,000 cells.
+
+Running it
+----------
+
+``make pnr`` runs the flow for every run in ``TV_UNITS`` in turn, checks each
+one and prints one line per run. It goes on after a failed run and fails at
+the end if any run failed. ``make pnr TV_UNITS="tv_reg tv_loop"`` runs a
+chosen list, and ``make pnr-tv_reg`` runs one. A split or reduced run is
+defined in ``syn/pnr/pnr.mk`` by its module and parameters, for example
+
+.. code-block:: make
+
+   PNR_MODULE_tv_post_requant4 := tv_post_requant
+   PNR_PARAMS_tv_post_requant4 := LANES=4
+
+Results go to ``build/pnr`` with the flow's ``logs``, ``reports`` and
+``results`` folders per run. The flow log is ``build/pnr/<run>.log`` and the
+checks are in ``build/pnr/check``. ``NUM_CORES`` (at most 4) sets the threads
+of one run. Do not start more than three runs at once on a shared 24 GB
+machine.
+
+Checks
+------
+
+After the flow, ``syn/pnr/final_timing.tcl`` times the routed design with
+its extracted parasitics and propagated clocks, in one OpenROAD session per
+corner as in synthesis, and counts the signal nets that have no wire.
+``syn/pnr/check_run.py`` then reads these reports and the flow's metrics. A
+run passes only if all of the following hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Read from
+   * - setup and hold slack of 0 ps or more and no failing endpoint, at
+       ``wc`` and at ``bc``
+     - ``check/<run>_<corner>.txt``
+   * - no signal net without a wire
+     - ``check/<run>_<corner>.txt``
+   * - no violation left by the detailed router
+     - ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+   * - the flow reached its final report
+     - ``6_report.json``
+
+A missing file, key or value fails the run too. The five worst setup and hold
+paths of each corner are kept beside the summary
+(``check/<run>_<corner>_setup.rpt`` and ``_hold.rpt``). Layout adds no timing
+exception. The reset is timed like any other input once it is buffered.
+
+Results
+-------
+
+Two runs passed and one stopped in clock tree synthesis. The flow step of
+``tv_reg`` and ``tv_loop`` was started by hand with ``syn/pnr/config.mk``,
+which is the command that ``make pnr-<run>`` issues, and their timing and
+checks come from ``make pnr-timing-<run>``. ``tv_dma`` ran under
+``make pnr-tv_dma``. All three ran at the same time on a machine with a load
+of 20 to 30, so the runtimes are long for their size. The runtime is the sum
+of the flow's steps and the memory is the peak of any step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 12 10 10 14 16
+
+   * - Run
+     - Cells (run)
+     - Instances at the end
+     - Area (um2)
+     - Use
+     - DRC
+     - Runtime (min)
+     - Peak memory (GB)
+   * - ``tv_reg``
+     - 6,196
+     - 7,505
+     - 941
+     - 50%
+     - 0
+     - 78
+     - 3.3
+   * - ``tv_loop``
+     - 10,555
+     - 11,793
+     - 1,697
+     - 49%
+     - 0
+     - 103
+     - 4.4
+   * - ``tv_dma``
+     - 10,057
+     - stopped
+     - 34,633 (mostly macros)
+     - 45%
+     - -
+     - 75 (wall clock) to the stop
+     - -
+
+Worst slack and total negative slack in ps, after routing with extracted
+parasitics. Neither passed run has an unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Setup ``wc``
+     - Hold ``wc``
+     - Setup ``bc``
+     - Hold ``bc``
+   * - ``tv_reg``
+     - 302 / 0
+     - 20 / 0
+     - 692 / 0
+     - 43 / 0
+   * - ``tv_loop``
+     - 546 / 0
+     - 25 / 0
+     - 794 / 0
+     - 39 / 0
+
+The worst setup path of ``tv_reg`` is still the APB read (``paddr[6]`` to
+``prdata[24]``), which uses both port budgets. It lost about 170 ps to wires
+and buffers against the flat synthesis. In ``tv_loop`` it is the input
+``sched_rd_wm_tiles[0]`` to the output ``loop_term_ready``, a path that
+crosses the unit and so is covered by both neighbours' budgets as well.
+
+``tv_dma`` stopped in the hold repair after clock tree synthesis. Its twelve
+weight-slot macros need a core of about 277 um on a side, and the tree that
+reaches them is long. After it is built, 1,669 endpoints miss hold by up to
+351 ps. They are the flops loaded from input ports (for example
+``u_issue.next_addr``, loaded from the load source address) and the reset
+removal checks. The SDC refers the port delays to an ideal clock at the
+port, so the whole latency of the unit's own tree counts against the 130 ps
+minimum input delay. In tv_top the sending flops sit behind a tree of
+similar latency, so most of this failure would not exist there. The repair
+gave up at the flow's buffer limit after 3,605 buffers. The tree of
+``tv_reg`` has a latency of about 140 ps, which the minimum input delay and
+the hold repair absorb. This is a limit of the unit-level constraints, not of
+the RTL, and every unit with macros (tv_pcm, tv_fft, tv_mel, tv_act) will
+meet it. It can be fixed either with a layout-only input delay that includes
+the expected tree latency, written down as an exception with this reason, or
+with a floorplan that keeps the macros near the clock entry.
+
+Paths between units
+-------------------
+
+A unit run times each port against its 30% budget, so a path that crosses two
+units is checked in two halves. A path whose two halves each take more than
+half of the period passes both runs and would still fail in the block. The
+flat synthesis timing covers these paths, with ideal clocks and no wires.
+Four cases deserve a note.
+
+* ``col_stall`` drives every enable of the tv_act and tv_loop read pipelines.
+  Each unit buffers its own share of the load, and tv_col must deliver the
+  net within its output budget. The whole load on the driver is seen only in
+  the flat synthesis, where every path into tv_loop and tv_act keeps at least
+  1474 ps.
+* The paths from ``clk`` flops in tv_sched into ``eclk`` flops in tv_loop and
+  tv_act cross from the free clock tree to the gated one. Their skew comes
+  from clock tree synthesis of both trees, which only a run holding tv_sched,
+  the clock gate and the engine units together would show. No such run
+  exists, so we measure how much skew the paths can take instead.
+  ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
+  clocks and reports the worst slack between the free and the gated flops in
+  each direction (``build/syn/timing/gated_skew_<corner>.txt``). The hold
+  slack from free to gated flops is the most the gated tree may lag the free
+  one unless the setup slack the other way is smaller, and the reverse
+  pair of slacks limits how far it may lead.
+  On the current netlist (631,260 cells), 28,917 flops and macros sit behind
+  the gate. The gated tree may lag the free one by at most 42 ps, set by the
+  hold at ``bc`` from ``u_sched.u_copy.wr_word`` into an activation macro. It
+  may lead by at most 47 ps, set by the hold at ``bc`` from
+  ``u_post.post_tile_done`` to ``u_sched.drain_tiles``. The setup side leaves
+  842 ps or more in both directions. Clock tree synthesis must therefore
+  balance the two trees within about 40 ps at the fast corner, or the hold
+  repair must add margin to these paths. A combined run is needed to show
+  either.
+* The ``mult_s1`` operand of the requantizer fans out to all 32 lanes. The
+  reduced run has only 4 lanes and does not see this load. The flat synthesis
+  keeps 449 ps on the path with 29 buffers, which placement will rebuild as a
+  tree.
+* The 46 hold failures of the flat synthesis into the stage-1 FFT delay-line
+  macro lie inside ``tv_fft_stage1``, which has not been run.
+
+Gate-level simulation
+=====================
+
+The synthesized netlist is simulated in Icarus with the PDK's cell models
+(the platform's ``*RVT*.v`` files and ``empty.v``) and with our own models of
+the memory macros in ``dv/gate``. The platform's fakeram models cannot serve
+here, because they drive X on the read data in every cycle in which the macro
+is not enabled and OR the write data into the old word. Our models follow the
+RAM wrapper contract of the interface specification instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cycle
+     - Model
+   * - read
+     - the word appears on the read data in the next cycle
+   * - write
+     - the word is replaced (on ``fakeregfile_128x64``, the bits selected by
+       the mask), and the read data becomes X
+   * - write without a read on ``fakeregfile_128x64``
+     - the read data becomes X
+   * - read and write of one word on ``fakeregfile_128x64``
+     - the read returns the old word
+   * - idle
+     - the read data holds
+   * - unknown enable, write enable or address
+     - the whole array and the read data become X
+
+An X after a write catches logic that samples a RAM later than the cycle
+after its read. The testbench ``dv/gate/tb_gate.v`` drives only the ports,
+because the flat netlist keeps none of the internal signals that the
+top-level testbench compares against the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Test
+   * - ``make gate-reset``
+     - Every flop and macro starts at X, and ``rst_n`` is X for three clock
+       edges before it is asserted for eight cycles. In the last six cycles
+       of reset ``tready``, ``arvalid``, ``rready``, ``pready`` and ``irq``
+       must be 0, and these together with ``pslverr`` and every AXI address
+       field (``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+       ``arlock``, ``arcache``, ``arprot``) must be known. They must stay
+       known through the release and for 100 idle cycles after two register
+       reads (ID and STATUS).
+   * - ``make gate-top``
+     - The same reset, then ID, CTRL and STATUS after reset, byte strobes on
+       PREEMPH, a write to a read-only register, PSLVERR on an unmapped
+       address, a descriptor with a bad opcode and its error status, first
+       error and interrupt, a load of the ``minimal`` model image into slot 0
+       and a load of a copy with one flipped byte into slot 1, which must end
+       with ``LOAD_CRC`` and leave the slot invalid.
+   * - ``make gate-rtl``
+     - Both tests on the RTL built with ``TV_ASAP7_MACROS``, so with the same
+       macro wrappers and models as the netlist.
+
+The expected values come from ``sw/tv_regs.h`` and from the packer, which
+writes the image's CRC. ``GATE_NETLIST`` names the netlist and defaults to
+the one of ``make synth`` in the same ``BUILD``. Results go to
+``build/gate`` and ``build/results``.
+
+Both tests pass on the netlist of the current RTL (631,260 cells, taken from
+``make synth``) and on the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - RTL (``make gate-rtl``)
+     - Cycles
+   * - ``make gate-reset``
+     - pass
+     - pass
+     - 120
+   * - ``make gate-top``
+     - pass
+     - pass
+     - 1,323, with 58 bursts and 906 beats
+
+Icarus compiles the netlist in about 2 minutes at a peak of 4.7 GB, and the
+longer test then runs in about 5 minutes at 2.4 GB, most of it spent loading
+the design.
+
+To see that the tests can fail, we ran them with a fault on the RTL. The
+reset test fails (13 errors) on a copy of the RTL in which ``arvalid`` in
+``tv_dma_issue`` keeps its value in reset instead of clearing. The register
+test fails when the descriptors ask for one 8-byte word less than the image,
+because both loads then end with a CRC error.
 
 What was not run
 ================
 
-Placement, clock tree synthesis and routing were not run, so there are no
-wire parasitics, no clock skew and no buffered reset. The slacks above are
-for the synthesized netlist with ideal clocks and no wire load. The
-hierarchical run served only for the cell counts per unit. Its timing was
-not examined.
+The layout runs of tv_pcm, tv_wdec, tv_act, tv_col and tv_sched and all the
+split and reduced runs were not made, because the machine time of this round
+went to the three runs above. tv_dma stopped as described. So after layout
+we have not yet checked the 46 hold failures into the FFT delay-line macro,
+the full fanout of ``mult_s1``, the skew between the free and the gated
+trees, or any unit with macros. The top level of ``tv_post`` has no run in
+the plan.
+
+At the gate level no hop has been simulated. The top-level testbench reads
+internal signals that the flat netlist does not keep, and a hop is far too
+long for Icarus on 631,260 cells, so the netlist test covers registers,
+descriptors and loads only. Verilator was not tried on the netlist.

@@ -1,6 +1,11 @@
 # OpenROAD flow configuration for layout, one unit per run (ASAP7)
-# TV_UNIT names the unit's module. TV_PARAMS, where a unit runs at a reduced
-# size, sets top-level parameters as NAME=VALUE words.
+# TV_UNIT names the module. TV_PARAMS sets its parameters as NAME=VALUE words,
+# and TV_RUN names the run where one module is laid out more than one way.
+
+# The project Makefile includes syn/pnr/*.mk. Everything below is exported to
+# the flow, so it only takes effect when the flow reads this file as its
+# design configuration, and make synth is not redirected into build/pnr.
+ifeq ($(abspath $(DESIGN_CONFIG)),$(abspath $(lastword $(MAKEFILE_LIST))))
 
 TV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 TV_UNIT ?= tv_reg
@@ -14,7 +19,7 @@ undefine tv_flist
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(TV_UNIT)
-export DESIGN_NICKNAME = $(TV_UNIT)$(if $(TV_RUN_TAG),_$(TV_RUN_TAG))
+export DESIGN_NICKNAME = $(or $(TV_RUN),$(TV_UNIT))
 
 export VERILOG_FILES = $(addprefix $(TV_ROOT)/,$(filter %.v,$(TV_SYN_FLIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(TV_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(TV_SYN_FLIST))))
@@ -28,7 +33,6 @@ export WORK_HOME ?= $(TV_ROOT)/build/pnr
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --no-proc
-export SYNTH_CANONICALIZE_TCL = $(TV_ROOT)/syn/canonicalize.tcl
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -49,3 +53,5 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 export NUM_CORES ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
+
+endif

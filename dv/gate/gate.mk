@@ -1,0 +1,24 @@
+# Netlist simulation in Icarus with the project's macro models
+
+GATE_NETLIST ?= $(BUILD)/syn/results/asap7/tv_top/base/1_2_yosys.v
+GATE_RESULT = grep -q '^PASS' $(TV_BUILD)/results/$(1)
+
+.PHONY: gate gate-reset gate-top gate-rtl
+
+gate: gate-reset gate-top
+
+# Reset from X, with every control output known in and after reset
+gate-reset:
+	@$(RUN_TEST) gate_reset bash dv/gate/run.sh reset $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_reset)
+
+# Registers, descriptors and two model loads through the ports
+gate-top:
+	@$(RUN_TEST) gate_registers bash dv/gate/run.sh registers $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_registers)
+
+# The same tests on the RTL built with the macro wrappers
+gate-rtl:
+	@$(RUN_TEST) gate_rtl_reset bash dv/gate/run.sh reset rtl
+	@$(RUN_TEST) gate_rtl_registers bash dv/gate/run.sh registers rtl
+	@$(call GATE_RESULT,gate_rtl_reset) && $(call GATE_RESULT,gate_rtl_registers)

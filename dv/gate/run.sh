@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+out=${TV_BUILD:-build}/gate
+test=$1
+source=$2
+mkdir -p "$out"
+
+# Model image of the top-level tests, as 64-bit words for $readmemh
+read -r name kind seed sparsity extra < <(grep '^minimal ' dv/top/images.lst)
+python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
+  -o "$out/$name.bin"
+python3 - "$out/$name.bin" >"$out/$name.hex" <<'PY'
+import sys
+data = open(sys.argv[1], "rb").read()
+data += bytes(-len(data) % 8)
+for at in range(0, len(data), 8):
+    print(data[at:at + 8][::-1].hex())
+PY
+bytes=$(stat -c %s "$out/$name.bin")
+
+# Design: the RTL with the macro wrappers, or a netlist with the cell models
+cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
+libraries=()
+for file in "$cells"/*RVT*.v "$cells"/empty.v; do
+  libraries+=(-l "$file")
+done
+models=(dv/gate/tv_gate_sram.v dv/gate/fakeram7_*.v dv/gate/fakeregfile_128x64.v)
+if [ "$source" = rtl ]; then
+  vvp_file=$out/rtl.vvp
+  design=(-DTV_ASAP7_MACROS -I rtl/include -c rtl/tv_top.f rtl/asap7/tv_ram_sp_macro.v
+    rtl/asap7/tv_ram_1r1w_macro.v)
+  inputs=(rtl)
+else
+  [ -s "$source" ] || { echo "netlist $source not found"; exit 1; }
+  vvp_file=$out/netlist.vvp
+  design=("$source")
+  inputs=("$source")
+fi
+
+# Icarus cannot model the cells' conditional timing arcs, which do not matter
+# without delays, so its "sorry" notes are dropped.
+if [ ! -s "$vvp_file" ] || [ -n "$(find "${inputs[@]}" dv/gate -newer "$vvp_file" | head -1)" ]; then
+  rm -f "$vvp_file"
+  iverilog -g2005 -o "$vvp_file" "${design[@]}" "${models[@]}" dv/gate/tb_gate.v "${libraries[@]}" \
+    2>&1 | grep -v "sorry: ifnone" || true
+  [ -s "$vvp_file" ] || exit 1
+fi
+
+log=$out/${test}_$(basename "$vvp_file" .vvp).log
+vvp -n "$vvp_file" +test="$test" +image="$out/$name.hex" +image_bytes="$bytes" | tee "$log"
+grep -q "^PASS tb_gate $test" "$log"

@@ -1,0 +1,103 @@
+# Layout of the design unit by unit on ASAP7, with the final checks of each run
+
+BUILD ?= build
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	WORK_HOME=$(PNR_WORK)
+OPENROAD ?= openroad
+
+# Runs
+# A run is named after its module. A run at a reduced size or with the
+# parameters of one instance has a name of its own and sets its module and
+# parameters below.
+PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act tv_col tv_sched
+PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
+	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
+	tv_mel_power tv_mel_walk tv_mel_band tv_mel_ring \
+	tv_post_requant4 tv_post_param
+TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT)
+
+# Instance parameters of the split tv_fft, as set in tv_fft
+PNR_MODULE_tv_fft_stage1 := tv_fft_stage
+PNR_PARAMS_tv_fft_stage1 := IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8
+PNR_MODULE_tv_fft_stage2 := tv_fft_stage
+PNR_PARAMS_tv_fft_stage2 := IN_W=19 ROT_W=19 DEPTH=32 LOG2_DEPTH=5
+PNR_MODULE_tv_fft_stage3 := tv_fft_stage
+PNR_PARAMS_tv_fft_stage3 := IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2
+PNR_MODULE_tv_fft_twiddle1 := tv_fft_twiddle
+PNR_PARAMS_tv_fft_twiddle1 := IN_W=19 OUT_W=19 LOG2_SIZE=9
+PNR_MODULE_tv_fft_twiddle2 := tv_fft_twiddle
+PNR_PARAMS_tv_fft_twiddle2 := IN_W=20 OUT_W=19 LOG2_SIZE=6
+
+# The requantizer lanes are identical, so four of the 32 stand for all
+PNR_MODULE_tv_post_requant4 := tv_post_requant
+PNR_PARAMS_tv_post_requant4 := LANES=4
+
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))"
+
+.PHONY: pnr pnr-check pnr-clean pnr-gated-skew pnr-gated-skew-wc pnr-gated-skew-bc
+
+# Every run is attempted, and the target fails if any of them missed
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@failed=""; \
+	for run in $(TV_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(BUILD) pnr-$$run \
+	    || failed="$$failed $$run"; \
+	done; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(BUILD) pnr-check; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+pnr-%:
+	@mkdir -p $(PNR_WORK)/check
+	@echo "pnr $*: $(call pnr_module,$*) $(PNR_PARAMS_$*), log $(PNR_WORK)/$*.log"
+	@$(PNR_FLOW) $(call pnr_args,$*) finish > $(PNR_WORK)/$*.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$*.log; echo "pnr $*: flow failed"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(BUILD) pnr-timing-$*
+
+# Final timing at each corner in its own session, then the check
+pnr-timing-%:
+	@mkdir -p $(PNR_WORK)/check
+	@set -e; for corner in wc bc; do \
+	  upper=$$(echo $$corner | tr a-z A-Z); \
+	  TV_RESULTS=$(PNR_WORK)/results/asap7/$*/base \
+	  TV_CORNER=$$corner \
+	  TV_REPORT=$(PNR_WORK)/check/$*_$$corner.txt \
+	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,$*) print-$${upper}_LIB_FILES | \
+	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
+	  $(OPENROAD) -no_splash -exit syn/pnr/final_timing.tcl \
+	    > $(PNR_WORK)/check/$*_$$corner.log 2>&1 \
+	    || { tail -20 $(PNR_WORK)/check/$*_$$corner.log; exit 1; }; \
+	done
+	@python3 syn/pnr/check_run.py $* $(PNR_WORK)/logs/asap7/$*/base \
+	  $(PNR_WORK)/reports/asap7/$*/base $(PNR_WORK)/check
+
+# Synthesis alone, for the cell count of a planned run
+pnr-synth-%:
+	@mkdir -p $(PNR_WORK)
+	@$(PNR_FLOW) $(call pnr_args,$*) synth > $(PNR_WORK)/$*_synth.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$*_synth.log; exit 1; }
+	@sed -n 's/^ *\([0-9]*\) *[^ ]* cells$$/$* \1 cells/p' \
+	  $(PNR_WORK)/reports/asap7/$*/base/synth_stat.txt
+
+# Margin between the free and the gated clock trees, from the flat netlist of
+# make synth. No unit run holds both trees.
+pnr-gated-skew: pnr-gated-skew-wc pnr-gated-skew-bc
+	@cat $(SYN_REPORTS)/gated_skew_wc.txt $(SYN_REPORTS)/gated_skew_bc.txt
+
+pnr-gated-skew-wc pnr-gated-skew-bc: pnr-gated-skew-%:
+	@mkdir -p $(SYN_REPORTS)
+	@TV_NETLIST=$(SYN_RESULTS)/1_2_yosys.v TV_SDC=syn/constraint.sdc TV_CORNER=$* \
+	TV_REPORT=$(SYN_REPORTS)/gated_skew_$*.txt \
+	TV_LIBS="$$($(ORFS_MAKE) print-$(subst wc,WC,$(subst bc,BC,$*))_LIB_FILES | sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
+	$(STA) -no_splash -exit syn/pnr/gated_skew.tcl > $(SYN_REPORTS)/gated_skew_$*.log 2>&1 \
+	  || { tail -20 $(SYN_REPORTS)/gated_skew_$*.log; exit 1; }
+
+# Summary of every run that has a result
+pnr-check:
+	@cat $(wildcard $(PNR_WORK)/check/*.result) /dev/null
+
+pnr-clean:
+	rm -rf $(PNR_WORK)
