@@ -818,6 +818,66 @@ targets refer to.
   last detection decision of that hop (``PERF_HOP_CYCLES``).
 * Minimum PCM sample spacing: see `PCM ingress and window`_.
 
+RAM wrappers
+============
+
+Every RAM in the block is an instance of one of two wrappers, ``tv_ram_sp``
+(one port) and ``tv_ram_1r1w`` (one read port and one write port). Both are
+synchronous on ``clk`` and have no reset. Their contents survive ``rst_n`` and
+are unknown after power-up, so a unit either reads only words it has written
+or keeps a valid flag of its own. A synthesis build with
+``TV_ASAP7_MACROS`` maps every wrapper over 4,096 bits onto the PDK's fakeram
+macros (one port) or fakeregfile macros (one read, one write), and smaller
+ones onto flops. The simulation build always uses the flop array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``en``, ``we``
+     - in
+     - 1 each
+     - ``tv_ram_sp``. A cycle with ``en`` high is a write when ``we`` is
+       high and a read when it is low.
+   * - ``addr``, ``wdata``
+     - in
+     - ``ADDR_W``, ``WIDTH``
+     - ``tv_ram_sp`` word address and write data. A write replaces the whole
+       word, since there is no write mask.
+   * - ``rdata``
+     - out
+     - ``WIDTH``
+     - ``tv_ram_sp`` read data.
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - 1, ``ADDR_W``
+     - ``tv_ram_1r1w`` read.
+   * - ``rd_data``
+     - out
+     - ``WIDTH``
+     - ``tv_ram_1r1w`` read data.
+   * - ``wr_en``, ``wr_addr``, ``wr_data``
+     - in
+     - 1, ``ADDR_W``, ``WIDTH``
+     - ``tv_ram_1r1w`` whole-word write.
+
+Read data is valid in the cycle after the read and in no other cycle. Once
+that cycle is over, the output is undefined. A later enabled cycle can put the
+written word or a corrupt word on it, as the macros do, and nothing is
+promised while the RAM is not enabled. A unit that needs the word for longer
+must register it in the cycle after the read, whatever the RAM does in that
+cycle. For example, tv_dma reads a slot word for the engine in cycle n and
+registers it at the end of cycle n + 1, even when a load writes the same slot
+in cycle n + 1.
+
+A read and a write of the same address of ``tv_ram_1r1w`` in one cycle return
+the old word. Anything the address or data inputs do in a cycle in which the
+RAM is not enabled has no effect.
+
 Unit behaviour
 ==============
 

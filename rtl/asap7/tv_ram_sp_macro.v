@@ -28,7 +28,6 @@ module tv_ram_sp_macro #(
   wire [MACRO_A-1:0] row = addr[MACRO_A-1:0];
   wire [ BANK_W-1:0] bank;
   reg  [ BANK_W-1:0] bank_read;
-  wire [  PAD_W-1:0] bank_rdata                                         [0:BANKS-1];
 
   generate
     if (BANKS > 1) begin : g_bank_sel
@@ -43,6 +42,8 @@ module tv_ram_sp_macro #(
       bank_read <= bank;
     end
   end
+
+  wire [PAD_W-1:0] bank_rdata[0:BANKS-1];
 
   genvar b, c;
   generate

@@ -5,15 +5,15 @@ module tv_fifo #(
     parameter integer DEPTH  = 4,
     parameter integer ADDR_W = 2
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              push_valid,
-    output wire              push_ready,
-    input  wire [ WIDTH-1:0] push_data,
-    output wire              pop_valid,
-    input  wire              pop_ready,
-    output wire [ WIDTH-1:0] pop_data,
-    output wire [  ADDR_W:0] level
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             push_valid,
+    output wire             push_ready,
+    input  wire [WIDTH-1:0] push_data,
+    output wire             pop_valid,
+    input  wire             pop_ready,
+    output wire [WIDTH-1:0] pop_data,
+    output wire [ ADDR_W:0] level
 );
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];

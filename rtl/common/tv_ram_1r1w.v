@@ -1,6 +1,7 @@
 // One-read-one-write RAM wrapper.
-// Read data appears on the cycle after a read and holds until the next read.
-// A read and a write of the same address in one cycle return the old data.
+// Read data is valid only in the cycle after a read, so users register it
+// there. A read and a write of the same address in one cycle return the old
+// data.
 module tv_ram_1r1w #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 256,

@@ -1,7 +1,7 @@
 // One-port RAM wrapper.
-// Read data appears on the cycle after a read and holds until the next read.
-// Synthesis with TV_ASAP7_MACROS maps arrays over 4,096 bits to fakeram
-// macros through tv_ram_sp_macro; simulation uses the array below.
+// Read data is valid only in the cycle after a read, so users register it
+// there. Synthesis with TV_ASAP7_MACROS maps arrays over 4,096 bits to fakeram
+// macros through tv_ram_sp_macro, and simulation uses the array below.
 module tv_ram_sp #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 256,
