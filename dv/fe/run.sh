@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Front-end test runner (fft | model-accuracy | case NAME | accuracy)
+# Front-end test runner (fft | model-accuracy | testbench | case NAME | accuracy)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
+source dv/scripts/verilator_build.sh
 
 build=${TV_BUILD:-build}/fe
 python=${PYTHON:-python3}
@@ -26,23 +27,27 @@ testbench() {
     echo "rtl/tv_top.f is missing, the top level cannot be built"
     exit 1
   fi
-  local command=(verilator --binary --timing --assert -O2 -Wno-fatal --timescale 1ns/1ps
-    --build-jobs "$(nproc)" -Mdir $build/obj -o tb_fe
-    -Irtl/include -f rtl/tv_top.f
+  local command=(--cc --exe --main --timing --assert -O2 -Wno-fatal --timescale 1ns/1ps
+    -o tb_fe -Irtl/include -f rtl/tv_top.f
     dv/fe/fe_feat_monitor.sv dv/fe/tb_fe.sv
     dv/fe/fe_dpi.c dv/model/c/tvm_fe.c
-    -CFLAGS "-O2 -I$PWD/dv/model/c -I$PWD/sw" -LDFLAGS -lm
+    -CFLAGS "-I$PWD/dv/model/c -I$PWD/sw" -LDFLAGS -lm
     --top-module tb_fe)
   (
     flock 9
     local stamp
-    stamp=$( (echo "${command[@]}"; grep -v -e '^ *//' -e '^+' rtl/tv_top.f | xargs cat;
-      cat rtl/include/*.vh dv/fe/*.sv dv/fe/fe_dpi.c dv/model/c/tvm_fe.[ch] sw/tv_regs.h) | sha1sum)
+    stamp=$( (echo "${command[@]}" "coverage=${TV_COVERAGE:-1}"
+      grep -v -e '^ *//' -e '^+' rtl/tv_top.f | xargs cat
+      cat rtl/include/*.vh dv/fe/*.sv dv/fe/fe_dpi.c dv/model/c/tvm_fe.[ch] sw/tv_regs.h \
+        dv/scripts/verilator_build.sh dv/coverage/tv_coverage*) | sha1sum)
     if [ -x $build/obj/tb_fe ] && [ "$(cat $build/obj/stamp 2>/dev/null)" = "$stamp" ]; then
       exit 0
     fi
     rm -f $build/obj/stamp
-    "${command[@]}" >$build/verilator.log 2>&1 || { tail -n 40 $build/verilator.log; exit 1; }
+    verilator_build $build/obj $build/verilator.log "${command[@]}" || {
+      tail -n 40 $build/verilator.log
+      exit 1
+    }
     echo "$stamp" >$build/obj/stamp
   ) 9>$build/tb.lock
 }
@@ -62,6 +67,9 @@ case ${1:-} in
     model_library
     $python dv/scripts/fe_check.py --cases dv/tests/cases --model $build/libtvm_fe.so
     ;;
+  testbench)
+    testbench
+    ;;
   case)
     testbench
     run_case dv/tests/cases "$2" $build/dumps
@@ -80,7 +88,7 @@ case ${1:-} in
     exit $status
     ;;
   *)
-    echo "usage: $0 fft | model-accuracy | case NAME | accuracy"
+    echo "usage: $0 fft | model-accuracy | testbench | case NAME | accuracy"
     exit 2
     ;;
 esac

@@ -8,13 +8,21 @@ results=${TV_RESULTS:-${TV_BUILD:-build}/results}
 logs=${TV_BUILD:-build}/logs
 mkdir -p "$results" "$logs"
 log=$logs/$name.log
+
+# Coverage of this test only, one file per simulation run
+export TV_COVERAGE_DIR=${TV_BUILD:-build}/coverage/data/$name
+rm -rf "$TV_COVERAGE_DIR"
+mkdir -p "$TV_COVERAGE_DIR"
+
+start=$SECONDS
 if "$@" >"$log" 2>&1; then
   verdict=PASS
 else
   verdict=FAIL
 fi
 # The target line lets the summary find a make target that left no result
-printf '%s %s\ntarget %s\n' "$verdict" "$name" "${TV_TARGET:-}" >"$results/$name"
+printf '%s %s\ntarget %s\nseconds %d\n' "$verdict" "$name" "${TV_TARGET:-}" $((SECONDS - start)) \
+  >"$results/$name"
 if [ "$verdict" = PASS ]; then
   echo "PASS $name"
 else

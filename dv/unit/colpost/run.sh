@@ -2,13 +2,13 @@
 # tv_col with tv_post: build with Verilator into build/colpost and run
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
+source dv/scripts/verilator_build.sh
 out=${TV_BUILD:-build}/colpost
 mkdir -p "$out"
-jobs=$(nproc 2>/dev/null || echo 2)
-verilator --cc --exe --build -j "$jobs" --assert -O2 -Wno-fatal \
-  --Mdir "$out/obj" --top-module tb_colpost -Irtl/include \
+verilator_build "$out/obj" "$out/build.log" --cc --exe --assert -O2 -Wno-fatal \
+  --top-module tb_colpost -Irtl/include \
   rtl/common/tv_fifo.v rtl/eng/tv_col.v rtl/eng/tv_post.v rtl/eng/tv_post_param.v \
   rtl/eng/tv_post_requant.v dv/sva/tv_col_sva.sv dv/sva/tv_post_sva.sv \
-  dv/unit/colpost/tb_colpost.sv dv/unit/colpost/tb_colpost.cpp -o tb_colpost \
-  >"$out/build.log" 2>&1 || { tail -n 30 "$out/build.log"; exit 1; }
+  dv/unit/colpost/tb_colpost.sv dv/unit/colpost/tb_colpost.cpp -o tb_colpost ||
+  { tail -n 30 "$out/build.log"; exit 1; }
 "$out/obj/tb_colpost"

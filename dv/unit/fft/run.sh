@@ -2,6 +2,7 @@
 # tv_fft unit test: model vectors, Verilator run, float check
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
+source dv/scripts/verilator_build.sh
 out=${TV_BUILD:-build}/fft
 mkdir -p "$out"
 
@@ -15,12 +16,12 @@ python3 dv/scripts/fft_choose_rotator.py >"$out/rotator.txt"
 python3 dv/model/fft_fixed.py --seed 1 --frames 24 --vectors "$out/fft_in.hex" "$out/fft_expected.hex"
 
 # Build and run
-verilator --binary --timing --assert -O2 -j "$(nproc)" \
+verilator_build "$out/obj" "$out/build.log" --cc --exe --main --timing --assert -O2 \
   --x-assign unique --x-initial unique \
-  -Irtl/include --top-module tb_fft -Mdir "$out/obj" \
-  rtl/common/tv_ram_1r1w.v rtl/common/tv_ram_1r1w_array.v rtl/common/tv_ram_sp.v \
-  rtl/common/tv_ram_sp_array.v rtl/common/tv_fifo.v rtl/fe/tv_fft*.v \
-  dv/sva/tv_fft_sva.sv dv/unit/fft/tb_fft.sv >"$out/build.log" 2>&1 ||
+  -Irtl/include --top-module tb_fft \
+  rtl/common/tv_ram_1r1w.v dv/unit/common/strict/tv_ram_1r1w_array.v rtl/common/tv_ram_sp.v \
+  dv/unit/common/strict/tv_ram_sp_array.v rtl/common/tv_fifo.v rtl/fe/tv_fft*.v \
+  dv/sva/tv_fft_sva.sv dv/unit/fft/tb_fft.sv ||
   { tail -n 30 "$out/build.log"; exit 1; }
 # Random initial state of every flop and RAM
 "$out/obj/Vtb_fft" +verilator+rand+reset+2 +verilator+seed+5 \

@@ -2,12 +2,13 @@
 # tv_sched unit test with behavioural neighbours
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
+source dv/scripts/verilator_build.sh
 out=${TV_BUILD:-build}/sched
 mkdir -p "$out"
-verilator --binary --assert --timing -Wall -Wno-fatal -j "$(nproc)" -Irtl/include \
-  rtl/eng/tv_sched.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_copy.v \
+verilator_build "$out/obj" "$out/build.log" --cc --exe --main --assert --timing -Wall -Wno-fatal \
+  -Irtl/include rtl/eng/tv_sched.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_copy.v \
   dv/sva/tv_sched_sva.sv dv/unit/sched/tb_sched.sv \
-  --top-module tb_sched -Mdir "$out/obj" >"$out/build.log" 2>&1 || {
+  --top-module tb_sched || {
   tail -n 30 "$out/build.log"
   exit 1
 }
@@ -18,9 +19,9 @@ for latency in 2 1 3 4; do
 done
 
 # Self-test of the engine buffer checker
-verilator --binary --assert --timing -Wall -Wno-fatal -j "$(nproc)" \
-  dv/sva/tv_engine_sva.sv dv/unit/sched/tb_engine_sva.sv \
-  --top-module tb_engine_sva -Mdir "$out/sva_obj" >"$out/sva_build.log" 2>&1 || {
+verilator_build "$out/sva_obj" "$out/sva_build.log" --cc --exe --main --assert --timing \
+  -Wall -Wno-fatal dv/sva/tv_engine_sva.sv dv/unit/sched/tb_engine_sva.sv \
+  --top-module tb_engine_sva || {
   tail -n 30 "$out/sva_build.log"
   exit 1
 }
