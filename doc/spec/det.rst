@@ -165,6 +165,14 @@ full, so the pushed event is stored. A pop of an empty FIFO is ignored.
 ``det_evt_count`` and the head fields change in the cycle after the push or
 pop.
 
+The push itself is not visible at the ports. ``det_evt_push`` or
+``det_err_ovf`` pulses in the cycle after it, together with the change of
+``det_evt_count``. A pop therefore meets the push that is reported in the
+cycle after the pop, not the one reported in the same cycle. For example,
+with the FIFO full, a pop in cycle t and a ``det_err_ovf`` pulse in cycle t
+mean that the event pushed in cycle t - 1 was dropped, and an event reported
+by ``det_evt_push`` in cycle t + 1 was stored in the room the pop made.
+
 Decision timing
 ---------------
 

@@ -28,8 +28,12 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_retire(input longint cycle);
   import "DPI-C" function void tvm_dpi_logit(input int cls, input int value, input int last);
   import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);
-  import "DPI-C" function void tvm_dpi_det_done(input int pushes, input longint cycle);
-  import "DPI-C" function int tvm_dpi_event_pop(output int hop, output int info);
+  import "DPI-C" function void tvm_dpi_det_done(input int pushes, input int drops,
+                                                input longint cycle);
+  import "DPI-C" function void tvm_dpi_hop_end();
+  import "DPI-C" function void tvm_dpi_event_arrival(input int stored);
+  import "DPI-C" function void tvm_dpi_event_pop_pulse();
+  import "DPI-C" function int tvm_dpi_event_peek(output int hop, output int info);
   import "DPI-C" function int tvm_dpi_event_count();
   import "DPI-C" function int tvm_dpi_event_overflows();
   import "DPI-C" function int tvm_dpi_errors();
@@ -64,7 +68,8 @@ module tb_top;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   longint cycle = 0;
-  always #1302 clk = ~clk;
+  localparam time ClockPeriod = 2604;
+  always #(ClockPeriod / 2) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   // APB
@@ -152,6 +157,8 @@ module tb_top;
   string image_dir = "build/top/images";
   longint watchdog_limit = 4_000_000;
   int apb_gap_max = 3;
+  int apb_transfers = 0, apb_back_to_back = 0;
+  time apb_last_edge = 0;
   int slot_image[3] = '{-1, -1, -1};
   int image_bytes[16];
   int desc_done_seen = 0;
@@ -166,6 +173,20 @@ module tb_top;
     if (!rst_n && (tready || arvalid || rready || pready || irq))
       fail($sformatf("port active in reset: tready %b arvalid %b rready %b pready %b irq %b",
                      tready, arvalid, rready, pready, irq));
+  end
+
+  // Bus trace for debugging (+apb_trace), event port lines in the monitor below
+  bit apb_trace = 1'b0;
+  always @(posedge clk) begin
+    if (apb_trace && psel)
+      $display("apb %0d %s %s %h w %h r %h ready %b err %b", cycle, penable ? "access" : "setup ",
+               pwrite ? "W" : "R", paddr, pwdata, prdata, pready, pslverr);
+  end
+
+  // prdata outside the access phase of a read
+  always @(posedge clk) begin
+    if (rst_n && !(psel && penable && !pwrite) && prdata !== 32'h0)
+      fail($sformatf("prdata %h outside the access phase of a read", prdata));
   end
 
   // Watchdog
@@ -183,25 +204,31 @@ module tb_top;
                             input logic [3:0] strb, output logic [31:0] rdata_out,
                             output bit error_out);
     repeat ($urandom_range(0, apb_gap_max)) @(posedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : $urandom;
-    pstrb <= write ? strb : 4'b0000;
-    pprot <= 3'($urandom);
+
+    // The bus is driven with blocking assignments 1 ps after the edge. With
+    // nonblocking ones, a release and the next setup phase in one time step
+    // were committed out of order by Verilator, which dropped the transfer.
+    #1;
+    apb_transfers++;
+    if ($time - apb_last_edge < ClockPeriod) apb_back_to_back++;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? wdata : $urandom;
+    pstrb = write ? strb : 4'b0000;
+    pprot = 3'($urandom);
     @(posedge clk);
-    penable <= 1'b1;
+    #1;
+    penable = 1'b1;
     do @(posedge clk); while (!pready && rst_n);
     rdata_out = prdata;
     error_out = pslverr || !rst_n;
-    // Release the bus for one cycle before the next transfer. A setup phase
-    // driven in the same time step as this release can lose its psel in the
-    // simulator's scheduling, which then drops the next write.
-    psel <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk);
-    if (write && !pslverr && rst_n && strb == 4'hF) tvm_dpi_fe_reg(int'(addr), int'(wdata));
+    apb_last_edge = $time;
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    if (write && !error_out && strb == 4'hF) tvm_dpi_fe_reg(int'(addr), int'(wdata));
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
@@ -380,7 +407,9 @@ module tb_top;
   longint hop_start_cycle, hop_last_done;
   int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
   int check_bound_at = -1;
-  int det_pushes;
+  int det_pushes, det_drops, drops_seen = 0;
+  int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
+  bit pop_before = 1'b0;
   longint last_hop_cycles;
 
   always @(posedge clk) begin
@@ -414,15 +443,40 @@ module tb_top;
         tvm_dpi_det_start(int'(u_dut.sched_det_model), int'(u_dut.sched_det_nclass),
                           int'(u_dut.sched_det_hop));
         det_pushes = 0;
+        det_drops = 0;
+        decisions_started++;
       end
-      if (u_dut.det_evt_push) det_pushes++;
+
+      if (apb_trace && (u_dut.reg_evt_pop || u_dut.det_evt_push || u_dut.det_err_ovf))
+        $display("event port %0d pop %b push %b drop %b count %0d", cycle, u_dut.reg_evt_pop,
+                 u_dut.det_evt_push, u_dut.det_err_ovf, u_dut.det_evt_count);
+
+      // Push reports come one cycle after the push. The pop of the previous
+      // cycle has already acted on the FIFO, and this cycle's pop acts after
+      // the reported arrival.
+      if ((u_dut.det_evt_push || u_dut.det_err_ovf) && pop_before) pops_meeting_arrivals++;
+      if (u_dut.det_evt_push) begin
+        det_pushes++;
+        tvm_dpi_event_arrival(1);
+      end
+      if (u_dut.det_err_ovf) begin
+        det_drops++;
+        drops_seen++;
+        tvm_dpi_event_arrival(0);
+      end
+      if (u_dut.reg_evt_pop) begin
+        tvm_dpi_event_pop_pulse();
+        pops_seen++;
+      end
+      pop_before = u_dut.reg_evt_pop;
       if (u_dut.det_done) begin
-        tvm_dpi_det_done(det_pushes, cycle);
+        tvm_dpi_det_done(det_pushes, det_drops, cycle);
         hop_last_done = cycle;
       end
 
       if (u_dut.sched_hop_done) begin
         if (!hop_running) fail("hop done with no hop running");
+        tvm_dpi_hop_end();
         hop_running = 1'b0;
         last_hop_cycles = hop_last_done - hop_start_cycle;
       end
@@ -446,6 +500,7 @@ module tb_top;
       if (u_dut.col_retire) tvm_dpi_retire(cycle);
       if (u_dut.post_wr_valid)
         tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data);
+      if (u_dut.post_logit_valid && u_dut.post_logit_last) last_logits_seen++;
       if (u_dut.post_logit_valid)
         tvm_dpi_logit(int'(u_dut.post_logit_class), int'($signed(u_dut.post_logit_value)),
                       int'(u_dut.post_logit_last));
@@ -461,6 +516,7 @@ module tb_top;
     tvm_dpi_fe_reset();
     thresh_expected.delete();
     desc_done_seen = 0;
+    drops_seen = 0;
     slot_image = '{-1, -1, -1};
     pcm_sent = 0;
     rst_n <= 1'b1;
@@ -481,7 +537,27 @@ module tb_top;
     @(posedge clk);
     while ((hop_running || tvm_dpi_runs_open() > 0) && cycle - start < limit) @(posedge clk);
     if (hop_running) fail("hop did not finish");
+    else if (tvm_dpi_runs_open() > 0)
+      fail($sformatf("%0d model runs never delivered their writes", tvm_dpi_runs_open()));
     repeat (20) @(posedge clk);
+  endtask
+
+  // Reads the head event, compares it with the model and pops it
+  task automatic pop_event(input int index);
+    logic [31:0] hop, info;
+    int want_hop, want_info;
+    apb_read(12'(TV_REG_EVENT_HOP), hop);
+    apb_read(12'(TV_REG_EVENT_INFO), info);
+    if (tvm_dpi_event_peek(want_hop, want_info) < 0)
+      fail($sformatf("event %0d read before its decision ended", index));
+    else if (hop != want_hop || info != want_info)
+      fail($sformatf("event %0d: hop %0d info %h, want hop %0d info %h", index, hop, info,
+                     want_hop, want_info));
+    apb_write(12'(TV_REG_EVENT_POP), 32'h0);
+
+    // the pop pulse reaches the model in the cycle after the access
+    @(posedge clk);
+    #1;
   endtask
 
   // Pops every event and compares it with the model's FIFO
@@ -489,16 +565,13 @@ module tb_top;
     logic [31:0] count, hop, info;
     int want_hop, want_info;
     popped = 0;
+    // EVENT_COUNT against the model would race with a decision in flight
+    if (hop_running) fail("events popped while a hop runs");
     apb_read(12'(TV_REG_EVENT_COUNT), count);
     if (int'(count & TV_EVENT_COUNT_MASK) != tvm_dpi_event_count())
       fail($sformatf("EVENT_COUNT %0d, want %0d", count, tvm_dpi_event_count()));
-    while (tvm_dpi_event_pop(want_hop, want_info)) begin
-      apb_read(12'(TV_REG_EVENT_HOP), hop);
-      apb_read(12'(TV_REG_EVENT_INFO), info);
-      if (hop != want_hop || info != want_info)
-        fail($sformatf("event %0d: hop %0d info %h, want hop %0d info %h", popped, hop, info,
-                       want_hop, want_info));
-      apb_write(12'(TV_REG_EVENT_POP), 32'h0);
+    while (tvm_dpi_event_count() > 0) begin
+      pop_event(popped);
       popped++;
     end
     expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, 0, "events left");
@@ -696,6 +769,300 @@ module tb_top;
       int popped;
       check_events(popped);
     end
+  endtask
+
+  // One stretch of PCM that starts `count` hops, then a quiet engine
+  task automatic run_hops(input int count);
+    start_stream(64, 160);
+    wait_hops(count, 600_000 * longint'(count));
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+  endtask
+
+  task automatic expect_irq(input bit level, input string what);
+    repeat (2) @(posedge clk);
+    if (irq !== level) fail($sformatf("%s: irq %b, want %b", what, irq, level));
+  endtask
+
+  // Events pile up over several hops with nothing popped, then drain and flow again. With
+  // pop_during_decision, pops from the full FIFO also meet the next decision's events.
+  task automatic test_event_overflow(input bit pop_during_decision);
+    int popped;
+    int drops_before, pops_before, logits_before, gap;
+    void'(load_image(0, "minimal"));
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    load(0, 0, 0);
+    for (int c = 0; c < 16; c++) thresh(0, c, 0, 0, 0);
+    bind_model(0, 0, 0, 0);
+
+    // With ON = 0 every class turns on at the first decision after a bind, and the
+    // bind clears the hysteresis, so we rebind before each round to get a full set again.
+    for (int round = 0; round < 3; round++) begin
+      if (round > 0) bind_model(0, 0, 0, 0);
+      run_hops(1);
+      expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, tvm_dpi_event_count(),
+                 $sformatf("events held after round %0d", round));
+      if (round == 0) begin
+        if (tvm_dpi_event_count() == 0 || tvm_dpi_event_overflows() != 0)
+          fail("the first round must leave the FIFO part full");
+        expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error below the FIFO depth");
+        expect_irq(1'b0, "events alone with only ERROR enabled");
+      end
+    end
+    if (tvm_dpi_event_count() != 16 || tvm_dpi_event_overflows() == 0)
+      fail($sformatf("model FIFO holds %0d events after %0d drops, the test needs it full",
+                     tvm_dpi_event_count(), tvm_dpi_event_overflows()));
+    if (drops_seen != tvm_dpi_event_overflows())
+      fail($sformatf("%0d events dropped, want %0d", drops_seen, tvm_dpi_event_overflows()));
+
+    // sticky error, interrupt, then the kept events oldest first
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_EVENT_OVF, "EVENT_OVF");
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_EVENT_OVF,
+               "ERR_FIRST after the overflow");
+    expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK, TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK,
+               "IRQ_STATUS after the overflow");
+    expect_irq(1'b1, "overflow with ERROR enabled");
+
+    // pops from the full FIFO while the next decision's events arrive
+    if (pop_during_decision) begin
+      pops_before = pops_seen;
+      bind_model(0, 0, 0, 0);
+      start_stream(64, 160);
+
+      // the decision runs once the last logit is in, so the pops start there
+      logits_before = last_logits_seen;
+      while (last_logits_seen == logits_before && cycle < watchdog_limit) @(posedge clk);
+      gap = apb_gap_max;
+      apb_gap_max = 0;
+      for (int k = 0; k < 8; k++) pop_event(k);
+      apb_gap_max = gap;
+      pcm_on = 1'b0;
+      wait_idle(400_000);
+      if (pops_seen - pops_before != 8) fail($sformatf("%0d pops reached tv_det, want 8",
+                                                        pops_seen - pops_before));
+      if (pops_meeting_arrivals == 0) fail("no pop met an arriving event");
+    end
+
+    // what is left comes out oldest first
+    check_events(popped);
+    if (popped == 0) fail("no event left to pop");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_EVENT_OVF,
+               "EVENT_OVF stays set after the pops");
+
+    apb_write(12'(TV_REG_ERR_STATUS), 1 << TV_ERR_EVENT_OVF);
+    apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "EVENT_OVF cleared");
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, "ERR_FIRST cleared");
+    expect_irq(1'b0, "after the clears");
+
+    // the drained FIFO takes events again
+    drops_before = tvm_dpi_event_overflows();
+    bind_model(0, 0, 0, 0);
+    run_hops(1);
+    if (tvm_dpi_event_count() == 0 || tvm_dpi_event_overflows() != drops_before)
+      fail("the last round must store events without a drop");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no overflow after the pops");
+    expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK, TV_IRQ_EVENT_MASK,
+               "EVENT set again, no ERROR");
+    expect_irq(1'b0, "new events with only ERROR enabled");
+    check_events(popped);
+    $display("events: %0d dropped, %0d stored in the last round, %0d pops met an arrival",
+             drops_seen, popped, pops_meeting_arrivals);
+  endtask
+
+  // Images that fail the descriptor checks run as model 1 beside a good model 0
+  task automatic test_model_bad();
+    string names[5];
+    int slot;
+    int popped;
+    names = '{"bad_kind", "bad_kernel", "bad_channels", "bad_capacity", "bad_level"};
+    watchdog_limit = 12_000_000;
+    void'(load_image(0, "minimal"));
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    setup_model(0, 0, 0, 0, 20);
+    slot = 1;
+    foreach (names[i]) begin
+      int runs_before, errors_before;
+      if (load_image(i + 1, names[i]) <= 0) continue;
+
+      // slots 1 and 2 take turns, since the slot of the last bad image is still bound
+      load(slot, i + 1, 0);
+      bind_model(1, slot, 1, 0);
+      runs_before = tvm_dpi_runs_checked();
+      errors_before = model_errors_seen;
+      run_hops(2);
+      if (model_errors_seen - errors_before != 2)
+        fail($sformatf("%s: %0d MODEL_BAD pulses in two hops", names[i],
+                       model_errors_seen - errors_before));
+      if (tvm_dpi_runs_checked() - runs_before != 2)
+        fail($sformatf("%s: model 0 ran %0d times in two hops", names[i],
+                       tvm_dpi_runs_checked() - runs_before));
+
+      expect_reg(12'(TV_REG_STATUS),
+                 TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+                 (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
+                 (slot << TV_STATUS_MODEL1_SLOT_POS), {names[i], ": both models stay bound"});
+      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
+                 {names[i], ": MODEL_BAD"});
+      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
+                 {names[i], ": ERR_FIRST"});
+      expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
+                 {names[i], ": IRQ_STATUS.ERROR"});
+      expect_irq(1'b1, {names[i], ": MODEL_BAD with ERROR enabled"});
+      apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+      apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+      expect_irq(1'b0, {names[i], ": after the clears"});
+      check_events(popped);
+      slot = 3 - slot;
+    end
+  endtask
+
+  // Transfers with no idle cycle between them, each read right behind the access it observes
+  task automatic test_apb_back_to_back();
+    logic [31:0] data, unused;
+    bit error_flag;
+    bit [127:0] desc;
+    int status, want_hop, want_info, popped;
+    apb_gap_max = 0;
+    void'(load_image(0, "minimal"));
+
+    // write then read of one register
+    expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID");
+    apb_write(12'(TV_REG_DET_CFG), 32'h0000_00A5);
+    expect_reg(12'(TV_REG_DET_CFG), 32'hFFFF_FFFF, 32'h0000_00A5, "DET_CFG behind its write");
+    apb_write(12'(TV_REG_PREEMPH), 32'h0000_1234);
+    apb_access(1'b1, 12'(TV_REG_PREEMPH), 32'h0000_AB00, 4'b0010, unused, error_flag);
+    expect_reg(12'(TV_REG_PREEMPH), 32'hFFFF_FFFF, 32'h0000_AB34, "PREEMPH strobe behind a write");
+    apb_write(12'(TV_REG_DET_CFG), 32'h0);
+
+    // refused accesses between good ones
+    apb_access(1'b0, 12'h3F0, 32'h0, 4'h0, data, error_flag);
+    if (!error_flag || data != 0) fail("unmapped read must give PSLVERR and 0");
+    expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID behind an unmapped read");
+    apb_access(1'b1, 12'(TV_REG_PREEMPH + 2), 32'h0000_5555, 4'hF, unused, error_flag);
+    if (!error_flag) fail("unaligned write must give PSLVERR");
+    expect_reg(12'(TV_REG_PREEMPH), 32'hFFFF_FFFF, 32'h0000_AB34, "PREEMPH behind an unaligned write");
+
+    // mel table index steps behind each data access
+    apb_write(12'(TV_REG_MEL_TAB_ADDR), 32'd5);
+    apb_write(12'(TV_REG_MEL_TAB_DATA), 32'h4000_0A14);
+    expect_reg(12'(TV_REG_MEL_TAB_ADDR), 32'hFFFF_FFFF, 32'd6, "MEL_TAB_ADDR behind a table write");
+    apb_write(12'(TV_REG_MEL_TAB_ADDR), 32'd5);
+    expect_reg(12'(TV_REG_MEL_TAB_DATA), 32'hFFFF_FFFF, 32'h4000_0A14, "table entry read back");
+    expect_reg(12'(TV_REG_MEL_TAB_ADDR), 32'hFFFF_FFFF, 32'd6, "MEL_TAB_ADDR behind a table read");
+
+    // a rejected descriptor with STATUS read right behind its push
+    push_desc(128'h7);
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_QUEUE_LEVEL_MASK, 1 << TV_STATUS_QUEUE_LEVEL_POS,
+               "QUEUE_LEVEL behind a push");
+    wait_desc(1, status);
+    if (status != int'(TV_ERR_DESC_BAD)) fail("opcode 7 must complete with DESC_BAD");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_DESC_BAD, "DESC_BAD");
+    apb_write(12'(TV_REG_ERR_STATUS), 1 << TV_ERR_DESC_BAD);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "ERR_STATUS behind its clear");
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, "ERR_FIRST behind the clear");
+    apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+    expect_reg(12'(TV_REG_IRQ_STATUS), 32'hFFFF_FFFF, 0, "IRQ_STATUS behind its clear");
+
+    // a load that gets no read data holds the head while the queue fills
+    configure_front_end();
+    place_image(0, ImageBase);
+    u_mem.r_valid_pct = 0;
+    tvm_dpi_desc_load(0, int'(ImageBase), image_bytes[0], 0, desc);
+    push_desc(desc);
+    apb_read(12'(TV_REG_DESC_DONE), data);
+    if ((data & TV_DESC_DONE_COUNT_MASK) != desc_done_seen)
+      fail("DESC_DONE moved right behind a push");
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_QUEUE_LEVEL_MASK, 1 << TV_STATUS_QUEUE_LEVEL_POS,
+               "QUEUE_LEVEL with the load running");
+    for (int k = 0; k < 8; k++) begin
+      int want;
+      tvm_dpi_desc_thresh(0, k, 0, 0, 0, 0, desc);
+      apb_write(12'(TV_REG_DESC0), desc[31:0]);
+      apb_write(12'(TV_REG_DESC1), desc[63:32]);
+      apb_write(12'(TV_REG_DESC2), desc[95:64]);
+      apb_write(12'(TV_REG_DESC3), desc[127:96]);
+      apb_access(1'b1, 12'(TV_REG_DESC_PUSH), 32'h0, 4'hF, unused, error_flag);
+      apb_read(12'(TV_REG_STATUS), data);
+      if (k < 7) begin
+        if (error_flag) fail($sformatf("push %0d refused with %0d queued", k + 2, k + 1));
+        thresh_expected.push_back({1'b0, 4'(k), 8'd0, 8'd0, 8'd0});
+        want = k + 2;
+      end else begin
+        if (!error_flag) fail("a push into a full queue was accepted");
+        want = 8;
+      end
+      if (int'((data & TV_STATUS_QUEUE_LEVEL_MASK) >> TV_STATUS_QUEUE_LEVEL_POS) != want)
+        fail($sformatf("QUEUE_LEVEL %0d behind push %0d, want %0d",
+                       (data & TV_STATUS_QUEUE_LEVEL_MASK) >> TV_STATUS_QUEUE_LEVEL_POS, k + 2,
+                       want));
+    end
+    u_mem.r_valid_pct = 70;
+    wait_desc(8, status);
+    if (status != 0) fail($sformatf("last queued threshold: status %0d", status));
+    slot_image[0] = 0;
+    for (int k = 0; k < 7; k++) tvm_dpi_thresh(0, k, 0, 0, 0);
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_SLOT_VALID_MASK | TV_STATUS_QUEUE_LEVEL_MASK, 32'h1,
+               "slot 0 valid, queue empty");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error from the queued descriptors");
+
+    // STATUS polled without a gap while a hop runs
+    bind_model(0, 0, 0, 0);
+    start_stream(64, 160);
+    wait_hops(1, 600_000);
+    for (int k = 0; k < 2000 && hop_running; k++)
+      expect_reg(12'(TV_REG_STATUS),
+                 TV_STATUS_SLOT_VALID_MASK | TV_STATUS_QUEUE_LEVEL_MASK | TV_STATUS_BOUND_MASK |
+                 TV_STATUS_PENDING_MASK | TV_STATUS_MODEL0_SLOT_MASK,
+                 32'h1 | (1 << TV_STATUS_BOUND_POS), "STATUS during a hop");
+    pcm_on = 1'b0;
+    wait_idle(400_000);
+
+    // each pop followed directly by reads of the new head
+    if (tvm_dpi_event_count() < 2) fail("the test needs at least two events");
+    expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, tvm_dpi_event_count(), "EVENT_COUNT");
+    popped = 0;
+    while (tvm_dpi_event_count() > 0) begin
+      logic [31:0] head_hop, head_info, count;
+      apb_read(12'(TV_REG_EVENT_HOP), head_hop);
+      apb_read(12'(TV_REG_EVENT_INFO), head_info);
+      void'(tvm_dpi_event_peek(want_hop, want_info));
+      if (head_hop != want_hop || head_info != want_info)
+        fail($sformatf("event %0d: hop %0d info %h, want hop %0d info %h", popped, head_hop,
+                       head_info, want_hop, want_info));
+      apb_write(12'(TV_REG_EVENT_POP), 32'h0);
+
+      // The model sees the pop one cycle after the access, before the first read ends
+      if (popped % 2 == 0) begin
+        apb_read(12'(TV_REG_EVENT_COUNT), count);
+        apb_read(12'(TV_REG_EVENT_INFO), head_info);
+        void'(tvm_dpi_event_peek(want_hop, want_info));
+        if (int'(count & TV_EVENT_COUNT_MASK) != tvm_dpi_event_count())
+          fail($sformatf("EVENT_COUNT %0d behind pop %0d, want %0d", count & TV_EVENT_COUNT_MASK,
+                         popped, tvm_dpi_event_count()));
+        if (head_info != want_info)
+          fail($sformatf("EVENT_INFO %h behind pop %0d, want %h", head_info, popped, want_info));
+      end else begin
+        apb_read(12'(TV_REG_EVENT_INFO), head_info);
+        apb_read(12'(TV_REG_EVENT_HOP), head_hop);
+        void'(tvm_dpi_event_peek(want_hop, want_info));
+        if (head_info != want_info || head_hop != want_hop)
+          fail($sformatf("EVENT_INFO %h EVENT_HOP %0d behind pop %0d, want %h and %0d", head_info,
+                         head_hop, popped, want_info, want_hop));
+      end
+      popped++;
+    end
+    expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, 0, "events left");
+    apb_write(12'(TV_REG_EVENT_POP), 32'h0);
+    expect_reg(12'(TV_REG_EVENT_COUNT), TV_EVENT_COUNT_MASK, 0, "pop of an empty FIFO");
+    apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_EVENT_MASK);
+    expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_EVENT_MASK, 0, "EVENT behind its clear");
+
+    if (apb_back_to_back < 100)
+      fail($sformatf("only %0d of %0d transfers were back to back", apb_back_to_back,
+                     apb_transfers));
   endtask
 
   task automatic test_registers();
@@ -987,6 +1354,8 @@ module tb_top;
       // the reset falls in the access phase of the write
       logic [31:0] unused;
       bit error_flag;
+      int gap;
+      gap = apb_gap_max;
       apb_gap_max = 0;
       fork
         apb_access(1'b1, 12'(TV_REG_PREEMPH), 32'h0000_7777, 4'hF, unused, error_flag);
@@ -996,25 +1365,37 @@ module tb_top;
           rst_n <= 1'b0;
         end
       join
-      apb_gap_max = 3;
+      apb_gap_max = gap;
       reset_block(2);
-      psel <= 1'b1;
-      paddr <= 12'(TV_REG_ID);
-      pwrite <= 1'b0;
+      #1;
+      psel = 1'b1;
+      paddr = 12'(TV_REG_ID);
+      pwrite = 1'b0;
       @(posedge clk);
-      penable <= 1'b1;
+      #1;
+      penable = 1'b1;
       do @(posedge clk); while (!pready);
       if (prdata != TV_ID_VALUE || pslverr) fail("ID read in the first cycle after reset");
-      psel <= 1'b0;
-      penable <= 1'b0;
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
       expect_reg(12'(TV_REG_PREEMPH), 32'hFFFF_FFFF, 0, "PREEMPH after reset");
     end else begin
       setup_model(0, 0, 0, 0, -1);
       start_stream(64, 160);
       wait_hops(1, 600_000);
-      if (port == "engine") while (!u_dut.sched_busy) @(posedge clk);
-      else repeat (3000) @(posedge clk);
-      while (!tvalid) @(posedge clk);
+      // early in the hop with a PCM beat offered (engine), or inside layer 0 (layer)
+      if (port == "engine") begin
+        while (!u_dut.sched_busy) @(posedge clk);
+        while (!tvalid) @(posedge clk);
+      end else if (port == "layer") begin
+        while (!u_dut.sched_busy) @(posedge clk);
+        repeat ($urandom_range(100, 400)) @(posedge clk);
+      end else begin
+        repeat (3000) @(posedge clk);
+        while (!tvalid) @(posedge clk);
+      end
+      if (port != "pcm" && !u_dut.sched_busy) fail("the hop ended before the reset");
       pcm_on = 1'b0;
       reset_block(2);
       // tvalid stays high into the first cycle after reset; RUN is 0 so nothing is taken
@@ -1068,6 +1449,8 @@ module tb_top;
       pcm_expect_ready = 1'b0;
       pcm_on = 1'b0;
       check_perf_registers();
+      if (tvm_dpi_runs_checked() < (h + 1) * models)
+        fail($sformatf("%0d model runs checked after %0d hops", tvm_dpi_runs_checked(), h + 1));
       if (tvm_dpi_busy_report(1) > 0) fail("column busy below target");
       if (models == 1 && $test$plusargs("ratio") &&
           real'(last_hop_cycles) > 1.15 * real'(tvm_dpi_hop_terms()))
@@ -1091,6 +1474,8 @@ module tb_top;
       u_mem.r_valid_pct = 25;
       apb_gap_max = 8;
     end
+    if ($value$plusargs("apb_gap_max=%d", apb_gap_max)) ;
+    apb_trace = $test$plusargs("apb_trace");
     // features against the front-end model only where asked, so engine tests stand alone
     tvm_dpi_fe_check($test$plusargs("fe_check") && tvm_dpi_fe_present());
     if ($test$plusargs("fe_check") && !tvm_dpi_fe_present()) fail("front-end model not built");
@@ -1118,9 +1503,14 @@ module tb_top;
       "reset_axi": test_reset("axi");
       "reset_pcm": test_reset("pcm");
       "reset_engine": test_reset("engine");
+      "reset_layer": test_reset("layer");
       "perf": test_perf(1, 1);
       "two_models": test_perf(1, 2);
       "net": test_net();
+      "event_overflow": test_event_overflow(1'b0);
+      "event_pop_full": test_event_overflow(1'b1);
+      "model_bad": test_model_bad();
+      "apb_back_to_back": test_apb_back_to_back();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -1131,6 +1521,11 @@ module tb_top;
     $display("cover: %0d AXI bursts, %0d outstanding at most, %0d SLVERR beats, %0d overruns",
              u_mem.bursts, u_mem.peak_outstanding, u_mem.slverr_beats, overruns_seen);
     if (u_mem.errors) fail($sformatf("%0d AXI protocol errors", u_mem.errors));
+    if (drops_seen != tvm_dpi_event_overflows())
+      fail($sformatf("%0d events dropped, want %0d", drops_seen, tvm_dpi_event_overflows()));
+    $display("cover: %0d APB transfers, %0d back to back", apb_transfers, apb_back_to_back);
+    if (model_errors_seen > 0 && test_name != "model_bad")
+      fail($sformatf("%0d MODEL_BAD pulses with only good images bound", model_errors_seen));
     if (model_errors_seen != tvm_dpi_aborted_runs())
       fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));
     $display("model errors %0d (feature %0d), testbench errors %0d", tvm_dpi_errors(),

@@ -4,7 +4,8 @@ TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test
 	test-top-slow-bus test-top-reset-apb test-top-reset-axi test-top-reset-pcm \
 	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
 	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx \
-	test-top-binds test-top-tail-layout
+	test-top-binds test-top-tail-layout test-top-event-overflow test-top-model-bad \
+	test-top-apb-back-to-back test-top-reset-layer test-top-event-pop-full
 
 test-top-model:
 	@$(RUN_TEST) top_model bash dv/top/model_test.sh
@@ -26,6 +27,8 @@ test-top-reset-pcm:
 	@$(RUN_TEST) top_reset_pcm bash dv/top/run.sh reset_pcm
 test-top-reset-engine:
 	@$(RUN_TEST) top_reset_engine bash dv/top/run.sh reset_engine
+test-top-reset-layer:
+	@$(RUN_TEST) top_reset_layer bash dv/top/run.sh reset_layer
 test-top-load-errors:
 	@$(RUN_TEST) top_load_errors bash dv/top/run.sh load_errors
 test-top-binds:
@@ -33,7 +36,15 @@ test-top-binds:
 test-top-tail-layout:
 	@$(RUN_TEST) top_tail_layout bash dv/top/run.sh tail_layout
 test-top-overrun:
-	@$(RUN_TEST) top_overrun bash dv/top/run.sh overrun
+	@$(RUN_TEST) top_overrun bash dv/top/run.sh overrun +apb_gap_max=1
+test-top-event-overflow:
+	@$(RUN_TEST) top_event_overflow bash dv/top/run.sh event_overflow
+test-top-event-pop-full:
+	@$(RUN_TEST) top_event_pop_full bash dv/top/run.sh event_pop_full
+test-top-model-bad:
+	@$(RUN_TEST) top_model_bad bash dv/top/run.sh model_bad
+test-top-apb-back-to-back:
+	@$(RUN_TEST) top_apb_back_to_back bash dv/top/run.sh apb_back_to_back
 test-top-perf-ref50:
 	@$(RUN_TEST) top_perf_ref50 bash dv/top/run.sh perf +model0=reference_0 +ratio
 test-top-perf-ref30:

@@ -48,6 +48,7 @@ typedef struct {
   int term_layer, term_pass, term_index;
   int logit_index;
   int8_t rtl_logits[TVM_ENG_MAX_CLASSES];
+  int decided;
 
   uint64_t retired;
   int retire_layer;
@@ -65,8 +66,19 @@ static tvm_eng_det det;
 static model_run runs[RUNS_PER_HOP];
 static int run_count, copy_run, write_run, term_run, logit_run, retire_run;
 static uint32_t current_hop;
-static int hop_active;
+static int hop_active, bound_mask;
 static int det_model = -1, det_expected_events;
+
+/* Event FIFO, kept in cycle order from the block's arrival and pop pulses. An
+   arrival is stored as a placeholder and gets its event when the decision ends. */
+typedef struct {
+  int resolved, decision, index;
+  tvm_eng_event event;
+} fifo_entry;
+
+static fifo_entry fifo[TVM_ENG_EVENT_DEPTH];
+static int fifo_head, fifo_count, fifo_dropped;
+static int decision_seq, decision_arrivals;
 
 static int8_t ring[2][HOPS_KEPT][TVM_ENG_BANDS];
 static uint8_t ring_written[2][HOPS_KEPT];
@@ -188,6 +200,7 @@ void tvm_dpi_reset(void)
   run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
   hop_active = 0;
   det_model = -1;
+  fifo_head = fifo_count = fifo_dropped = 0;
   memset(ring_written, 0, sizeof ring_written);
 }
 
@@ -323,11 +336,11 @@ int tvm_dpi_hop_start(int hop)
   }
   memset(runs, 0, sizeof runs);
   run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
-  int mask = 0;
+  bound_mask = 0;
   for (int m = 0; m < TVM_ENG_MODELS; m++) {
     if (bound[m].image < 0)
       continue;
-    mask |= 1 << m;
+    bound_mask |= 1 << m;
     image_entry *entry = &images[bound[m].image];
     if (!entry->model->header_ok) {
       aborted_runs++;
@@ -349,16 +362,14 @@ int tvm_dpi_hop_start(int hop)
     run->first_cycle = -1;
   }
   hop_active = 1;
-  return mask;
+  return bound_mask;
 }
 
+/* A model whose header fails is still bound, it only runs nothing */
 void tvm_dpi_check_bound(int rtl_bound)
 {
-  int mask = 0;
-  for (int r = 0; r < run_count; r++)
-    mask |= 1 << runs[r].model;
-  if (mask != rtl_bound)
-    error("hop %u: block has models 0x%x bound, want 0x%x", current_hop, rtl_bound, mask);
+  if (bound_mask != rtl_bound)
+    error("hop %u: block has models 0x%x bound, want 0x%x", current_hop, rtl_bound, bound_mask);
 }
 
 /* Feature copy into buffer 0 */
@@ -618,10 +629,44 @@ void tvm_dpi_det_start(int model, int nclass, int hop)
     error("det start model %d: %d classes hop %d, want %d classes hop %u", model, nclass, hop,
           runs[found].eng->n_classes, runs[found].hop);
   det_model = found;
+  decision_seq++;
+  decision_arrivals = 0;
 }
 
-/* Called at det_done with the number of events the block pushed for this decision */
-void tvm_dpi_det_done(int pushes, long long cycle)
+/* An event the block stored (stored = 1) or dropped at the full FIFO */
+void tvm_dpi_event_arrival(int stored)
+{
+  int room = fifo_count < TVM_ENG_EVENT_DEPTH;
+  if (det_model < 0)
+    error("event %s outside a decision", stored ? "stored" : "dropped");
+  else if (stored != room)
+    error("hop %u model %d: event %d of the decision %s with %d in the FIFO", runs[det_model].hop,
+          runs[det_model].model, decision_arrivals, stored ? "stored" : "dropped", fifo_count);
+  if (room) {
+    fifo_entry *entry = &fifo[(fifo_head + fifo_count) % TVM_ENG_EVENT_DEPTH];
+    entry->resolved = 0;
+    entry->decision = decision_seq;
+    entry->index = decision_arrivals;
+    fifo_count++;
+  } else {
+    fifo_dropped++;
+  }
+  decision_arrivals++;
+}
+
+/* A pop that reached tv_det, after the arrivals reported in its cycle */
+void tvm_dpi_event_pop_pulse(void)
+{
+  if (fifo_count == 0) {
+    error("pop reached tv_det with the FIFO empty");
+    return;
+  }
+  fifo_head = (fifo_head + 1) % TVM_ENG_EVENT_DEPTH;
+  fifo_count--;
+}
+
+/* Called at det_done with the events the block stored and dropped for this decision */
+void tvm_dpi_det_done(int pushes, int drops, long long cycle)
 {
   if (det_model < 0) {
     error("det done without a start");
@@ -637,32 +682,86 @@ void tvm_dpi_det_done(int pushes, long long cycle)
   tvm_eng_det_model before = det.model[run->model];
   tvm_eng_softmax(run->result->logits, n, posterior);
   tvm_eng_det_smooth(&det, run->model, n, posterior, smoothed);
+
+  /* The engine model's own FIFO only collects this decision's events in class order */
+  det.fifo_head = det.fifo_count = 0;
   int events = tvm_eng_det_hysteresis(&det, run->model, n, run->hop, smoothed);
-  if (pushes != events) {
-    error("hop %u model %d: %d events pushed, want %d", run->hop, run->model, pushes, events);
+  if (pushes + drops != events || decision_arrivals != events) {
+    error("hop %u model %d: %d events stored and %d dropped, want %d in all", run->hop,
+          run->model, pushes, drops, events);
     for (int c = 0; c < n; c++)
       printf("  class %2d: logit %4d posterior %3d smoothed %3d on %d refr %3d ON %3d OFF %3d\n", c,
              run->result->logits[c], posterior[c], smoothed[c], before.on[c], before.refr[c],
              before.on_thr[c], before.off_thr[c]);
   }
+  for (int k = 0; k < fifo_count; k++) {
+    fifo_entry *entry = &fifo[(fifo_head + k) % TVM_ENG_EVENT_DEPTH];
+    if (entry->resolved || entry->decision != decision_seq)
+      continue;
+    if (entry->index < events) {
+      entry->event = det.fifo[entry->index];
+      entry->resolved = 1;
+    }
+  }
+  det.fifo_count = 0;
+  run->decided = 1;
   run->last_cycle = cycle;
   det_expected_events += events;
   det_model = -1;
 }
 
-int tvm_dpi_event_pop(int *hop, int *info)
+/* At the end of a hop, every model that ran must have delivered all of its work */
+void tvm_dpi_hop_end(void)
 {
-  tvm_eng_event event;
-  if (!tvm_eng_det_pop(&det, &event))
+  while (write_run < run_count && runs[write_run].aborted && runs[write_run].computed)
+    write_run++;
+  for (int r = 0; r < run_count; r++) {
+    model_run *run = &runs[r];
+    if (!run->computed) {
+      error("hop %u model %d: hop ended after %d of %d copy words", run->hop, run->model,
+            run->copy_words, run->copy_expected);
+      continue;
+    }
+    if (run->aborted)
+      continue;
+    if (!layer_done(run))
+      error("hop %u model %d: hop ended at layer %d write %d", run->hop, run->model,
+            run->write_layer, run->write_index);
+    if (next_pass_layer(run))
+      error("hop %u model %d: hop ended at layer %d pass %d term %d", run->hop, run->model,
+            run->term_layer, run->term_pass, run->term_index);
+    if (run->retired != run->dry->terms)
+      error("hop %u model %d: column retired %llu terms, want %llu", run->hop, run->model,
+            (unsigned long long)run->retired, (unsigned long long)run->dry->terms);
+    if (run->logit_index != run->eng->n_classes)
+      error("hop %u model %d: %d logits, want %d", run->hop, run->model, run->logit_index,
+            run->eng->n_classes);
+    if (!run->decided)
+      error("hop %u model %d: no detection decision", run->hop, run->model);
+  }
+  if (det_model >= 0)
+    error("hop %u: a decision is still open at the end of the hop", current_hop);
+  hop_active = 0;
+}
+
+/* Head of the FIFO: 1 when there is one, -1 when its decision has not ended */
+int tvm_dpi_event_peek(int *hop, int *info)
+{
+  *hop = 0;
+  *info = 0;
+  if (fifo_count == 0)
     return 0;
-  *hop = (int)event.hop;
-  *info = event.score | event.cls << 8 | event.model << 12 | 1 << 31;
+  const fifo_entry *entry = &fifo[fifo_head];
+  if (!entry->resolved)
+    return -1;
+  *hop = (int)entry->event.hop;
+  *info = entry->event.score | entry->event.cls << 8 | entry->event.model << 12 | (int)(1u << 31);
   return 1;
 }
 
-int tvm_dpi_event_count(void) { return det.fifo_count; }
+int tvm_dpi_event_count(void) { return fifo_count; }
 
-int tvm_dpi_event_overflows(void) { return det.overflows; }
+int tvm_dpi_event_overflows(void) { return fifo_dropped; }
 
 /* Status and reports */
 
