@@ -19,7 +19,9 @@ module tv_fft_sva (
     input logic [ 3:0] fft_bin_exp0,
     input logic [ 3:0] fft_bin_exp1,
     input logic        split_issue,
-    input logic        split_write
+    input logic        split_write,
+    input logic        split_reading,
+    input logic [ 8:0] split_read_bin
 );
 
   wire frame_start = pcm_frame_valid && pcm_frame_first;
@@ -103,6 +105,13 @@ module tv_fft_sva (
   a_no_read_during_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(split_issue && split_write));
 
+  // The read pointer stops one past bin 256, and at rest it is either fresh or there
+  a_read_bin_range :
+  assert property (@(posedge clk) disable iff (!rst_n) split_read_bin <= 9'd257);
+  a_read_bin_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !split_reading |-> split_read_bin == 9'd0 || split_read_bin == 9'd257);
+
   c_bin_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) fft_bin_valid && !mel_bin_ready);
 
@@ -131,5 +140,7 @@ bind tv_fft tv_fft_sva u_tv_fft_sva (
     .fft_bin_exp0   (fft_bin_exp0),
     .fft_bin_exp1   (fft_bin_exp1),
     .split_issue    (u_split.issue),
-    .split_write    (u_split.write_en)
+    .split_write    (u_split.write_en),
+    .split_reading  (u_split.reading),
+    .split_read_bin (u_split.read_bin)
 );

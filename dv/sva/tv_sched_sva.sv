@@ -191,7 +191,9 @@ module tv_sched_copy_sva (
     input logic job_active,
     input logic wr_valid,
     input logic ring_rvalid,
-    input logic rows_done
+    input logic rows_done,
+    input logic issue_active,
+    input logic [2:0] issue_q
 );
 
   default clocking cb @(posedge clk);
@@ -205,6 +207,10 @@ module tv_sched_copy_sva (
   assert property (rows_done |-> !ring_rvalid);
   a_write_follows_job :
   assert property (wr_valid |-> $past(job_active));
+
+  // An idle issue walker sits at the start of a group, after reset and after every copy
+  a_issue_rest :
+  assert property (!issue_active |-> issue_q == 3'd0);
 
 endmodule
 
@@ -255,15 +261,17 @@ bind tv_sched tv_sched_sva u_sched_sva (
 );
 
 bind tv_sched_copy tv_sched_copy_sva u_copy_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .new_job    (new_job),
-    .load_wait  (load_wait),
-    .wait_valid (wait_valid),
-    .job_active (job_active),
-    .wr_valid   (wr_valid),
-    .ring_rvalid(ring_rvalid),
-    .rows_done  (rows_done)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .new_job     (new_job),
+    .load_wait   (load_wait),
+    .wait_valid  (wait_valid),
+    .job_active  (job_active),
+    .wr_valid    (wr_valid),
+    .ring_rvalid (ring_rvalid),
+    .rows_done   (rows_done),
+    .issue_active(issue_active),
+    .issue_q     (issue_q)
 );
 
 // Slot protection: a running model reads its own bound slot, and every slot
