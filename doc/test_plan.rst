@@ -14,7 +14,8 @@ Top-level testbench
 The testbench (``dv/top/tb_top.sv``) is plain SystemVerilog for Verilator,
 with no class library. It contains:
 
-* an APB4 driver with random idle cycles between accesses and random
+* an APB4 driver with random gaps of 0 to 3 idle cycles between accesses
+  (``+apb_gap_max=N``), so that many transfers are back to back, and random
   ``PPROT``, using the register offsets and fields of ``sw/tv_regs.h`` (the
   build turns the header into SystemVerilog localparams, and descriptors are
   built by the header's own helper functions over DPI);
@@ -71,9 +72,16 @@ tv_mel marks on its observation signals, and the two must agree. With
    * - ``col_retire``
      - Counts terms per layer in order and records each layer's first and
        last retire cycle.
+   * - ``reg_evt_pop``, ``det_evt_push``, ``det_err_ovf``
+     - The model's event FIFO in cycle order. A push is reported in the cycle
+       after it, so a pop acts on the FIFO after the arrival reported in its
+       own cycle. Each arrival must be stored or dropped as the model says.
    * - ``sched_hop_done``
      - Hop length from the starting acknowledge to the last ``det_done``,
-       which ``PERF_HOP_CYCLES`` must show.
+       which ``PERF_HOP_CYCLES`` must show. Every model of the hop must have
+       delivered its copy, writes, terms, logits and decision by then.
+   * - ``prdata``
+     - 0 outside the access phase of a read.
    * - ``tready``, ``arvalid``, ``rready``, ``pready``, ``irq``
      - All low while ``rst_n`` is low.
 
@@ -308,7 +316,10 @@ by all tests.
        reset
      - ``TREADY`` low with ``RUN`` = 0, then the block runs correctly
    * - ``test-top-reset-engine``
-     - Reset while a hop runs
+     - Reset early in a hop with a PCM beat offered, the hop still running
+     - As above
+   * - ``test-top-reset-layer``
+     - Reset 100 to 400 cycles into a hop, inside layer 0
      - As above
    * - ``test-top-load-errors``
      - SLVERR in the middle of a load, a load with one flipped bit, a load
@@ -335,7 +346,8 @@ by all tests.
        the copy's tail bytes
    * - ``test-top-overrun``
      - Two models, a bind pending for a later hop, then PCM as fast as
-       ``TREADY`` allows, with loads into the bound and the pending slot
+       ``TREADY`` allows, with loads into the bound and the pending slot,
+       and APB gaps of 0 or 1 cycle (``+apb_gap_max=1``)
      - Overruns counted in ``PERF_OVERRUNS`` and flagged, no bind applied at
        an overrun, both loads rejected, every model run matches, model 0
        ends on its new slot
@@ -383,6 +395,35 @@ by all tests.
    * - ``test-top-net-random-109-110``, ``-111-112``, ``-113-114``
      - Two random networks in one hop
      - As above
+   * - ``test-top-event-overflow``
+     - ``minimal`` with every class at ON = 0, rebound before each of three
+       hops, so 36 events meet the 16-entry FIFO with no pop. A fourth hop
+       follows after the FIFO is drained
+     - Events stored and dropped against the model. ``EVENT_OVF`` is the
+       only bit in ``ERR_STATUS`` and ``ERR_FIRST``, ``irq`` rises with only
+       ERROR enabled, the 16 kept events come out in order, the bit stays set
+       until cleared, and the fourth hop stores its events without a drop
+   * - ``test-top-event-pop-full``
+     - As above, plus eight back-to-back pops from the cycle of the next
+       hop's last logit
+     - Each arriving event is stored or dropped as the model decides in cycle
+       order, and the kept events come out in order
+   * - ``test-top-model-bad``
+     - ``minimal`` as model 0, with ``bad_kind``, ``bad_kernel``,
+       ``bad_channels``, ``bad_capacity`` and ``bad_level`` in turn as model
+       1, two hops each
+     - One ``MODEL_BAD`` per hop, ``ERR_FIRST``, ``IRQ_STATUS.ERROR`` and
+       ``irq``. Both models stay bound. The bad model does its feature copy
+       and nothing after it, and model 0 matches the C model in the same hops
+   * - ``test-top-apb-back-to-back``
+     - Every transfer back to back: register writes and reads, unmapped and
+       unaligned accesses, mel table accesses, a rejected descriptor, eight
+       pushes behind a load that gets no read data with a refused ninth,
+       ``STATUS`` polled during a hop, and event pops
+     - Each read right behind the access it observes (``QUEUE_LEVEL`` after
+       a push, ``MEL_TAB_ADDR`` after a table access, status registers after
+       a clear, the event registers after a pop), ``pslverr`` only where
+       specified, and thresholds reach tv_det in order
 
 Performance figures
 ===================
@@ -474,15 +515,197 @@ Design-review cases
 Cover points
 ============
 
-The tests above are built to reach these points, and the monitors report the
-counts in each log.
+Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``.
+``make coverage`` reads the counts from the merged coverage data of the test
+run and fails if any of them is zero or missing.
 
-* A pass that is a lone end-of-pass token, and a first term with ``empty`` of
-  at least one.
-* A term of weight -8, and a dense term with a two-digit lane.
-* An escape that ends exactly at the end of a tile pass.
-* Every clamp mode, including a ReLU6 output at ``RELU6_MAX``.
-* Four AXI bursts outstanding, an SLVERR beat, a load rejected before any
-  read.
-* A full descriptor queue, an event popped, an overrun frame.
-* Reset with each port busy, and an access in the first cycle after reset.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Property (bound to)
+   * - A pass that is a lone end-of-pass token
+     - ``c_lone_eop`` (tv_top, a term handshake with no term since the last
+       end-of-pass token)
+   * - A first term with ``empty`` of at least one
+     - ``c_first_empty`` (tv_top)
+   * - A term of weight -8
+     - ``c_minus8`` (tv_top, not dense, ``neg`` with ``shift`` 3)
+   * - A dense term with a two-digit lane
+     - ``c_dense_two_digit`` (tv_top, two dense terms in a row for the same
+       output and input channel)
+   * - An escape that ends exactly at the end of a tile pass
+     - ``c_escape_pass_end`` (tv_wdec_decode)
+   * - Every clamp mode, and a ReLU6 output at ``RELU6_MAX``
+     - ``c_clamp_none``, ``c_clamp_relu``, ``c_clamp_relu6`` and
+       ``c_relu6_at_max`` (tv_post_requant)
+   * - Four AXI bursts outstanding, an SLVERR beat
+     - ``c_four_bursts``, ``c_slverr_beat`` (tv_top)
+   * - A load rejected before any read
+     - ``c_load_rejected`` (tv_reg_dispatch)
+   * - A full descriptor queue
+     - ``c_push_full`` (tv_reg, a write to ``DESC_PUSH`` while the queue is
+       full)
+   * - An event popped, an overrun frame
+     - ``c_event_popped``, ``c_overrun`` (tv_top)
+   * - Reset with each port busy
+     - ``c_reset_apb_busy``, ``c_reset_axi_busy``, ``c_reset_pcm_busy``,
+       ``c_reset_engine_busy`` (tv_top, the first edge in reset with the port
+       busy in the cycle before)
+   * - An access in the first cycle after reset
+     - ``c_apb_first_cycle``, ``c_pcm_first_cycle`` (tv_top)
+
+Line and branch coverage
+========================
+
+Every testbench is built with Verilator line and branch coverage, and
+``make coverage`` merges the data that the last ``make test`` left, so the
+suite is not run twice. The report covers the files under ``rtl`` only and
+gives each unit apart. The target is 90% of lines and 90% of branches for the
+design as a whole. Every exclusion is in ``dv/coverage/exclusions.txt`` with
+its reason, and an exclusion whose line no longer matches fails the report.
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, four at a time
+with a limit of 300 seconds each. It prints one line per proof with its mode,
+depth and verdict. Only a PASS from sby counts, so a failed, undecided
+(UNKNOWN) or timed-out proof fails the target unless it is listed as a known
+issue. With two jobs the target takes about two minutes.
+
+Each harness instantiates the unit and leaves its inputs free, apart from the
+interface rules in the table. It reads internal state only for the invariants
+that induction needs. Order and loss are proved with a tracked item. The
+harness picks any one accepted entry and counts the entries ahead of it. It
+then checks that this entry is at the head, with its own data, exactly when
+that count reaches zero. Every property is also a concurrent assertion in the
+unit's bound checker in ``dv/sva``, with a reference queue in place of the
+tracked item, and runs in the unit and top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 16 36 24
+
+   * - Proof
+     - Mode
+     - Design
+     - Properties
+     - Assumptions
+   * - ``formal_fifo``
+     - prove, k = 8
+     - tv_fifo, DEPTH 4, WIDTH 4
+     - level, ``push_ready`` and ``pop_valid`` exact; order kept, nothing lost
+       or duplicated
+     - none
+   * - ``formal_det_fifo``
+     - prove, k = 6
+     - tv_det_fifo, 16 x 45
+     - count, ``stored`` and ``dropped`` exact, a pop frees room for a push in
+       the same cycle; order
+     - none
+   * - ``formal_reg_queue``
+     - prove, k = 8
+     - tv_reg_dispatch, eight entries
+     - a push into a full queue is refused and changes nothing; descriptors
+       run in push order with their own fields; the head starts in the cycle
+       after the dispatcher is idle, and a descriptor takes at most 4 cycles
+       besides waiting for tv_dma or tv_det
+     - ``dma_load_done`` only for a load that was sent
+   * - ``formal_col``
+     - prove, k = 8
+     - tv_col
+     - no term is written into a bank that tv_post owns; at most two banks
+       and two tokens are queued; every finished bank and token leaves once,
+       in finishing order, with its tag, ``empty`` and lane-0 sum
+     - filters never interleave, tokens come between filters, an item held
+       by a stall does not change
+   * - ``formal_dma``
+     - bmc, depth 18
+     - tv_dma, slot RAMs with free read data, CRC update replaced by rotate
+       and XOR
+     - at most four bursts in flight; no burst crosses 4 KB; addresses run up
+       from SRC inside the image; the CRC starts at its initial value and
+       folds each beat except the trailer once, in order; a slot turns valid
+       only on completion of a load with all beats OKAY and a matching
+       trailer; a failed load leaves it invalid; other slots are untouched;
+       all flags clear after reset
+     - one AXI ID, ``rlast`` on the last beat, no EXOKAY, interconnect reset
+       with the block; one legal load at a time
+   * - ``formal_sched_slots``
+     - prove, k = 4
+     - tv_reg_dispatch with tv_sched and a loader model
+     - no load is accepted into a bound, pending or running slot, and the
+       slot stays free until the load completes; a second bind for a model
+       with a pending bind only with REPLACE; a running model reads its bound
+       slot
+     - the loader completes only a load it was sent
+
+``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18) and
+``formal_sched_slots_cover`` (depth 20) show that the cases above are reached.
+They reach a full hand-off queue and a bank refilled as it leaves, a clean and
+a failed load completing, and a load or a replacing bind while a model is
+bound. The tv_dma proof is bounded. Depth 18 holds a reset and one 9-beat
+load, the smallest legal image, to its completion. The CRC-32 function itself
+is checked in simulation.
+
+Mutants
+=======
+
+``make mutants`` checks the tests themselves. Each row of
+``dv/mutants/mutants.tsv`` is a one-line RTL fault with the cheapest test
+that runs its line, and that test must fail once the fault is planted.
+Faults are planted only in copies of the tree, never in the product.
+
+The rows were drawn once by ``dv/mutants/draw.py`` from the RTL lines of
+``rtl/ctrl``, ``rtl/fe``, ``rtl/eng`` and ``rtl/common`` that carry logic,
+leaving out generated tables, comments, declarations, parameters, port
+connections and the ``TV_ASAP7_MACROS`` branches. A line is control logic
+when one of its identifiers contains ``state``, ``ptr``, ``count``,
+``valid``, ``ready``, ``busy`` or ``done``. GNU ``shuf`` with a fixed random
+source orders each class, the first 15 lines of each become rows, and
+``shuf`` also picks the fault from those the line allows:
+
+* ``==`` and ``!=`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``
+* ``+`` and ``-``, ``&`` and ``|``, ``&&`` and ``||`` swapped
+* a constant or a constant bit index changed by one
+* an ``if`` condition negated
+* a registered right-hand side replaced by the register's reset value
+
+Line numbers are those of the commit named in the table header. A row leaves
+only when its line is gone or it does not build, and it stays in the header
+as a comment. ``draw.py --drop ID --data 1`` (or ``--control 1``) then adds
+a replacement from the same order.
+
+For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
+the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,
+replaces the old text (it must appear exactly once on its line, or once in
+the file if the line has moved), lints ``tv_top`` with Verilator and runs
+the row's make target in the copy with its own build folder. The unmutated
+targets run first and must pass. ``MUTANT_JOBS`` tests run at a time, each
+on its own share of the cores.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test failed: a FAIL result, an assertion, a data mismatch or the
+       testbench's cycle watchdog
+   * - survived
+     - the test passed
+   * - no build
+     - lint or the test build reported an error
+   * - timeout
+     - the test ran past the wall-clock limit (600 s for a unit test)
+   * - line gone
+     - the old text is no longer in the file
+
+The target fails on any row that is not killed, unless the table waives
+that survivor with a reason (two rows at most).
+
+In the last run 29 of the 30 rows were killed, and m24 is waived because its
+two accumulator banks are symmetric, so no test or checker can tell a start
+in bank 1 from a start in bank 0 (``make mutants``).
