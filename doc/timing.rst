@@ -397,8 +397,8 @@ Layout
 
 At 631,042 cells the block is far past what one layout run can take here
 (about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so we lay
-it out unit by unit. Every run uses the same flow configuration,
-``syn/pnr/config.mk``, and the synthesis SDC, ``syn/constraint.sdc``, so each
+it out unit by unit. Every run uses the synthesis flow configuration,
+``syn/config.mk``, with the unit as its top, and the synthesis SDC, ``syn/constraint.sdc``, so each
 unit sees the block's clock and the 30% budgets on all of its own ports. A
 unit of up to about 40,000 cells runs whole. A larger unit runs split into
 its submodules, and the requantizer runs at 4 of its 32 lanes through the
@@ -582,8 +582,9 @@ Results
 -------
 
 Two runs passed and one stopped in clock tree synthesis. The flow step of
-``tv_reg`` and ``tv_loop`` was started by hand with ``syn/pnr/config.mk``,
-which is the command that ``make pnr-<run>`` issues, and their timing and
+``tv_reg`` and ``tv_loop`` was started by hand with a layout copy of the
+flow configuration that has since been merged into ``syn/config.mk`` with the
+same settings. That is the command that ``make pnr-<run>`` issues, and their timing and
 checks come from ``make pnr-timing-<run>``. ``tv_dma`` ran under
 ``make pnr-tv_dma``. All three ran at the same time on a machine with a load
 of 20 to 30, so the runtimes are long for their size. The runtime is the sum

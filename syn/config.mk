@@ -1,6 +1,10 @@
-# OpenROAD flow configuration of tv_top for ASAP7
+# OpenROAD flow configuration for ASAP7, of tv_top or of one unit
+# TV_UNIT names the module (tv_top by default). TV_PARAMS sets its parameters
+# as NAME=VALUE words, and TV_RUN names a layout run where one module is laid
+# out more than one way.
 
 TV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+TV_UNIT ?= tv_top
 
 # Synthesis file list
 # Nested "-f" lists are expanded here because the flow takes plain file names.
@@ -13,12 +17,13 @@ undefine tv_flist_words
 undefine tv_flist
 
 export PLATFORM = asap7
-export DESIGN_NAME = tv_top
-export DESIGN_NICKNAME = tv_top
+export DESIGN_NAME = $(TV_UNIT)
+export DESIGN_NICKNAME = $(or $(TV_RUN),$(TV_UNIT))
 
 export VERILOG_FILES = $(addprefix $(TV_ROOT)/,$(filter %.v,$(TV_SYN_FLIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(TV_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(TV_SYN_FLIST))))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(TV_SYN_FLIST)))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(TV_PARAMS))
 export SDC_FILE = $(TV_ROOT)/syn/constraint.sdc
 
 export WORK_HOME ?= $(TV_ROOT)/build/syn
@@ -43,6 +48,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(TV_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(TV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Floorplan of the layout runs
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
 
 # Share the machine with simulations
 export NUM_CORES ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)

@@ -2,7 +2,7 @@
 
 BUILD ?= build
 PNR_WORK = $(abspath $(BUILD))/pnr
-PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_CONFIG := $(abspath syn/config.mk)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	WORK_HOME=$(PNR_WORK)
 OPENROAD ?= openroad
