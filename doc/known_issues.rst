@@ -15,11 +15,12 @@ Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block. Layout
-  passed for ``tv_reg`` and ``tv_loop`` only, with 20 ps of hold slack at
-  the slow corner as the tightest figure. ``make synth`` meets 2604 ps for
-  setup at both corners before layout (459 ps of slack at the slow corner),
-  and at the fast corner 46 endpoints into the first FFT stage's delay-line
-  macro miss hold by 2 ps, which layout has not yet checked.
+  passed for ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` only, with 20
+  ps of hold slack at the slow corner as the tightest figure. ``make synth``
+  meets 2604 ps for setup at both corners before layout (459 ps of slack at
+  the slow corner), and at the fast corner 46 endpoints into the first FFT
+  stage's delay-line macro miss hold by 2 ps, which layout has not yet
+  checked.
 - ``pnr_dma``: ``make pnr-tv_dma`` stops in the hold repair after clock tree
   synthesis with 1,669 endpoints failing hold by up to 351 ps. The unit SDC
   refers the port delays to an ideal clock, and the long tree to the twelve
@@ -28,16 +29,14 @@ Missed targets and open figures
   that includes the tree latency, or a tighter macro floorplan.
 - ``pnr_runs``: the layout runs of ``tv_pcm``, ``tv_wdec``, ``tv_act``,
   ``tv_col``, ``tv_sched`` and of every split and reduced unit (``tv_det``,
-  ``tv_fft``, ``tv_mel``, ``tv_post``) have not been made. The top level of
-  ``tv_post`` (about 45,000 cells) has no run in the plan until its staging,
-  pooling and packing move into modules of their own.
+  ``tv_fft`` apart from ``tv_fft_twiddle1``, ``tv_mel``, ``tv_post``) have
+  not been made. The top level of ``tv_post`` (about 45,000 cells) has no
+  run in the plan until its staging, pooling and packing move into modules
+  of their own.
 - ``gated_clock_skew``: no layout run holds both the free and the gated
   clock tree. On the flat netlist the gated tree may lag the free one by at
   most 42 ps and lead it by at most 47 ps before hold fails at the fast
   corner (``make pnr-gated-skew``), and that balance is unchecked.
-- ``ci_time``: ``make check`` takes about 15 minutes on 8 cores against an
-  aim of 10. Most of it is the Verilator build of the two top-level
-  testbenches.
 
 Weaknesses
 ==========

@@ -581,14 +581,16 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Two runs passed and one stopped in clock tree synthesis. The flow step of
+Three runs passed and one stopped in clock tree synthesis. The flow step of
 ``tv_reg`` and ``tv_loop`` was started by hand with a layout copy of the
 flow configuration that has since been merged into ``syn/config.mk`` with the
 same settings. That is the command that ``make pnr-<run>`` issues, and their timing and
 checks come from ``make pnr-timing-<run>``. ``tv_dma`` ran under
 ``make pnr-tv_dma``. All three ran at the same time on a machine with a load
-of 20 to 30, so the runtimes are long for their size. The runtime is the sum
-of the flow's steps and the memory is the peak of any step.
+of 20 to 30, so the runtimes are long for their size. ``tv_fft_twiddle1``
+ran later under ``make pnr-tv_fft_twiddle1`` on three cores of a quieter
+machine. The runtime is the sum of the flow's steps and the memory is the
+peak of any step.
 
 .. list-table::
    :header-rows: 1
@@ -618,6 +620,14 @@ of the flow's steps and the memory is the peak of any step.
      - 0
      - 103
      - 4.4
+   * - ``tv_fft_twiddle1``
+     - 11,076
+     - 11,369
+     - 1,348
+     - 46%
+     - 0
+     - 28
+     - 3.8
    * - ``tv_dma``
      - 10,057
      - stopped
@@ -628,7 +638,7 @@ of the flow's steps and the memory is the peak of any step.
      - -
 
 Worst slack and total negative slack in ps, after routing with extracted
-parasitics. Neither passed run has an unrouted net.
+parasitics. No passed run has an unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +658,11 @@ parasitics. Neither passed run has an unrouted net.
      - 25 / 0
      - 794 / 0
      - 39 / 0
+   * - ``tv_fft_twiddle1``
+     - 413 / 0
+     - 83 / 0
+     - 1150 / 0
+     - 50 / 0
 
 The worst setup path of ``tv_reg`` is still the APB read (``paddr[6]`` to
 ``prdata[24]``), which uses both port budgets. It lost about 170 ps to wires

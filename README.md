@@ -63,21 +63,50 @@ per-class thresholds and reads detection events through APB4 registers.
 | `sw/tv_regs.h` | C register header |
 | `dv/` | testbenches, bound checkers, C reference model, scripts and test inputs |
 | `doc/` | specification (`interface.rst`), design review, test plan, known issues |
-| `syn/` | elaboration script, ASAP7 synthesis and timing flow |
+| `syn/` | elaboration script, ASAP7 synthesis, timing and layout flow |
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible
-and Python 3.11 with NumPy. The test command is
+The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+SymbiYosys, Verible, Icarus Verilog 13 and Python 3.11 with NumPy. The test
+command is
 
 ```
 make check
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on `rtl/tv_top.f`),
-`make elab` (Yosys elaboration that fails on latches, combinational loops,
-undriven and multiply driven nets) and `make test` (every unit and top-level
-test, closing with a line of the form `N passed, N failed`).
+which runs, in this order:
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on `rtl/tv_top.f` and on the synthesis list `rtl/tv_top_syn.f` (with port stubs of the PDK macros), then a Verible format check of every RTL file |
+| `make elab` | Yosys elaboration that fails on latches, combinational loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test, closing with a line of the form `N passed, N failed` |
+| `make coverage` | line and branch coverage of `rtl/` merged from the runs of `make test` (the suite is not run twice), per unit and for the design, and the test plan's cover points |
+| `make formal` | the SymbiYosys proofs in `dv/formal` |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test |
+
+Synthesis, layout and the gate-level tests run outside CI. `make synth`
+synthesizes and times the whole block, `make pnr` lays it out unit by unit
+and checks each run's reports, and `make gate` runs the reset test from X and
+a port-level test on the synthesized netlist in Icarus. They need the
+OpenROAD flow scripts (`FLOW_HOME`), and `make synth` takes about 50 minutes.
+
+At 631,042 cells after synthesis the block is far past what one layout run
+can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
+flow configuration (`syn/config.mk`, with the unit as its top) and the
+synthesis SDC. The cell
+counts are those of the hierarchical synthesis.
+
+| Form | Units |
+| --- | --- |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, table walk (49,628), bands and rings |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`REQUANT_LANES`, 30,941 cells in its own synthesis against 231,331 at 32 lanes), and tv_post_param |
+
+Only tv_reg, tv_loop and the first twiddle multiplier of tv_fft have been
+laid out so far. See `doc/timing.rst` and
+the known-issues list for the runs still to be made.
 
 ## Measured results
 
@@ -95,14 +124,23 @@ of the 384 MHz clock.
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 459 ps and 766 ps | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 459 ps and 766 ps (before the ROM tables were split) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | tv_reg: setup 302 and 692 ps, hold 20 and 43 ps, clean. tv_loop: setup 546 and 794 ps, hold 25 and 39 ps, clean. tv_fft_twiddle1 (the 512th-root twiddle multiplier of tv_fft): setup 413 and 1150 ps, hold 83 and 50 ps, clean. No other unit laid out yet | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_fft_twiddle1` |
+| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,036 of 4,042), 99.8% of branches (2,094 of 2,098), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 15 reached | `coverage` |
+| SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
+| One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
+| `.ci/run` on 8 cores | at most 30 minutes | 8.8 minutes (`make check` 528 s) | `check` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 24.1 minutes (`make check` 1,448 s) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. `make synth` needs the OpenROAD
-flow scripts (`FLOW_HOME`) and takes about 50 minutes. No layout has been run,
-so the timing figures are before placement. `make check` takes about 15
-minutes on 8 cores.
+`make fe-accuracy` measures the RTL directly. The synthesis slack was
+measured before the Hann and twiddle tables were split into smaller ROMs, and
+`make synth` has not been repeated since. Only three runs have been through
+layout, so the block as a whole is not signed off at 384 MHz (see the
+known-issues list).
 
 ## Known issues
 
