@@ -712,7 +712,7 @@ Four cases deserve a note.
   slack from free to gated flops is the most the gated tree may lag the free
   one unless the setup slack the other way is smaller, and the reverse
   pair of slacks limits how far it may lead.
-  On the current netlist (631,260 cells), 28,917 flops and macros sit behind
+  On that netlist (631,260 cells, see `Gate-level simulation`_), 28,917 flops and macros sit behind
   the gate. The gated tree may lag the free one by at most 42 ps, set by the
   hold at ``bc`` from ``u_sched.u_copy.wr_word`` into an activation macro. It
   may lead by at most 47 ps, set by the hold at ``bc`` from
@@ -794,8 +794,11 @@ writes the image's CRC. ``GATE_NETLIST`` names the netlist and defaults to
 the one of ``make synth`` in the same ``BUILD``. Results go to
 ``build/gate`` and ``build/results``.
 
-Both tests pass on the netlist of the current RTL (631,260 cells, taken from
-``make synth``) and on the RTL:
+Both tests pass on the RTL and on a netlist from ``make synth`` (631,260
+cells). That netlist was synthesized from the RTL as it stood before three
+later changes (the read-pair copy in tv_act, the lane parameter of tv_post
+and the split of the Hann and twiddle tables), and it has not been made
+again since:
 
 .. list-table::
    :header-rows: 1

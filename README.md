@@ -126,7 +126,7 @@ of the 384 MHz clock.
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 459 ps and 766 ps (before the ROM tables were split) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | tv_reg: setup 302 and 692 ps, hold 20 and 43 ps, clean. tv_loop: setup 546 and 794 ps, hold 25 and 39 ps, clean. tv_fft_twiddle1 (the 512th-root twiddle multiplier of tv_fft): setup 413 and 1150 ps, hold 83 and 50 ps, clean. No other unit laid out yet | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_fft_twiddle1` |
-| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
+| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required, on a netlist synthesized before the last RTL changes (`doc/timing.rst`) | `gate-reset` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,036 of 4,042), 99.8% of branches (2,094 of 2,098), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
