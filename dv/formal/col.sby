@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -I include tv_fifo.v tv_col.v tv_col_formal.sv --top tv_col_formal
+read_slang -I include tv_fifo.v tv_col.v tv_formal_track.sv tv_col_formal.sv --top tv_col_formal
 prep -top tv_col_formal
 
 [files]
@@ -14,3 +14,4 @@ prep -top tv_col_formal
 ../../rtl/common/tv_fifo.v
 ../../rtl/eng/tv_col.v
 tv_col_formal.sv
+tv_formal_track.sv

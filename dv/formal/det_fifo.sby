@@ -6,10 +6,11 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -I include tv_det_fifo.v tv_det_fifo_formal.sv --top tv_det_fifo_formal
+read_slang -I include tv_det_fifo.v tv_formal_track.sv tv_det_fifo_formal.sv --top tv_det_fifo_formal
 prep -top tv_det_fifo_formal
 
 [files]
 ../../rtl/include
 ../../rtl/eng/tv_det_fifo.v
 tv_det_fifo_formal.sv
+tv_formal_track.sv

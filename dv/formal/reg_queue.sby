@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -I include tv_fifo.v tv_reg_dispatch.v tv_reg_queue_formal.sv --top tv_reg_queue_formal
+read_slang -I include tv_fifo.v tv_reg_dispatch.v tv_formal_track.sv tv_reg_queue_formal.sv --top tv_reg_queue_formal
 prep -top tv_reg_queue_formal
 
 [files]
@@ -14,3 +14,4 @@ prep -top tv_reg_queue_formal
 ../../rtl/common/tv_fifo.v
 ../../rtl/ctrl/tv_reg_dispatch.v
 tv_reg_queue_formal.sv
+tv_formal_track.sv

@@ -119,8 +119,9 @@ module tv_col_formal (
   wire frees_bank1 = leave_bank && leave_parity;
 
   // Tracked item: a finished bank or an end-of-pass token
+  localparam integer TRACK_W = 2 + TV_CH_IDX_W + TV_TILE_W + TV_EMPTY_W + TV_ACC_W;
   logic tracking;
-  logic tracked_out;
+  logic track_head;
   logic track_eop;
   logic track_bank;
   logic [TV_CH_IDX_W-1:0] track_oc;
@@ -128,40 +129,25 @@ module tv_col_formal (
   logic [TV_EMPTY_W-1:0] track_empty;
   logic [TV_ACC_W-1:0] track_acc;
   logic [3:0] track_ahead;
-  wire track_head = tracking && (track_ahead == 4'd0);
   wire [TV_ACC_W-1:0] lane0_next = dut.acc_next[TV_ACC_W-1:0];
+  wire [TV_EMPTY_W-1:0] push_empty = take_eop ? in_empty : (in_first ? in_empty : filter_empty);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      tracked_out <= 1'b0;
-      track_eop <= 1'b0;
-      track_bank <= 1'b0;
-      track_oc <= '0;
-      track_tile <= '0;
-      track_empty <= '0;
-      track_acc <= '0;
-      track_ahead <= 4'd0;
-    end else if (!tracking && !tracked_out) begin
-      if (push && track_pick) begin
-        tracking <= 1'b1;
-        track_eop <= take_eop;
-        track_bank <= build_bank;
-        track_oc <= in_oc;
-        track_tile <= in_tile;
-        track_empty <= take_eop ? in_empty : (in_first ? in_empty : filter_empty);
-        track_acc <= lane0_next;
-        track_ahead <= queued - leave;
-      end
-    end else if (tracking && leave) begin
-      if (track_head) begin
-        tracking <= 1'b0;
-        tracked_out <= 1'b1;
-      end else begin
-        track_ahead <= track_ahead - 1'b1;
-      end
-    end
-  end
+  tv_formal_track #(
+      .DATA_W (TRACK_W),
+      .AHEAD_W(4)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (track_pick),
+      .push     (push),
+      .push_data({take_eop, build_bank, in_oc, in_tile, push_empty, lane0_next}),
+      .pop      (leave),
+      .count    (queued),
+      .tracking (tracking),
+      .head     (track_head),
+      .data     ({track_eop, track_bank, track_oc, track_tile, track_empty, track_acc}),
+      .ahead    (track_ahead)
+  );
 
   // Kind and bank of every queued item in order
   logic [3:0] order_eop;

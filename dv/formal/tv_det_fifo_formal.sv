@@ -54,32 +54,26 @@ module tv_det_fifo_formal (
 
   // Tracked event
   logic tracking;
-  logic tracked_out;
+  logic track_head;
   logic [44:0] track_data;
   logic [4:0] track_ahead;
-  wire track_head = tracking && (track_ahead == '0);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      tracked_out <= 1'b0;
-      track_data <= '0;
-      track_ahead <= '0;
-    end else if (!tracking && !tracked_out) begin
-      if (accept && track_pick) begin
-        tracking <= 1'b1;
-        track_data <= push_data;
-        track_ahead <= shadow_count - pop_taken;
-      end
-    end else if (tracking && pop_taken) begin
-      if (track_head) begin
-        tracking <= 1'b0;
-        tracked_out <= 1'b1;
-      end else begin
-        track_ahead <= track_ahead - 1'b1;
-      end
-    end
-  end
+  tv_formal_track #(
+      .DATA_W (45),
+      .AHEAD_W(5)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (track_pick),
+      .push     (accept),
+      .push_data(push_data),
+      .pop      (pop_taken),
+      .count    (shadow_count),
+      .tracking (tracking),
+      .head     (track_head),
+      .data     (track_data),
+      .ahead    (track_ahead)
+  );
 
   wire [3:0] track_index = dut.rd_ptr[3:0] + track_ahead[3:0];
 

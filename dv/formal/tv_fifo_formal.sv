@@ -50,32 +50,26 @@ module tv_fifo_formal #(
 
   // Tracked item, picked at any push
   logic tracking;
-  logic tracked_out;
+  logic track_head;
   logic [WIDTH-1:0] track_data;
   logic [ADDR_W:0] track_ahead;
-  wire track_head = tracking && (track_ahead == '0);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      tracked_out <= 1'b0;
-      track_data <= '0;
-      track_ahead <= '0;
-    end else if (!tracking && !tracked_out) begin
-      if (push_fire && track_pick) begin
-        tracking <= 1'b1;
-        track_data <= push_data;
-        track_ahead <= count - pop_fire;
-      end
-    end else if (tracking && pop_fire) begin
-      if (track_head) begin
-        tracking <= 1'b0;
-        tracked_out <= 1'b1;
-      end else begin
-        track_ahead <= track_ahead - 1'b1;
-      end
-    end
-  end
+  tv_formal_track #(
+      .DATA_W (WIDTH),
+      .AHEAD_W(ADDR_W + 1)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (track_pick),
+      .push     (push_fire),
+      .push_data(push_data),
+      .pop      (pop_fire),
+      .count    (count),
+      .tracking (tracking),
+      .head     (track_head),
+      .data     (track_data),
+      .ahead    (track_ahead)
+  );
 
   wire [ADDR_W-1:0] track_index = dut.rd_ptr[ADDR_W-1:0] + track_ahead[ADDR_W-1:0];
 

@@ -101,32 +101,26 @@ module tv_reg_queue_formal (
 
   // Tracked descriptor
   logic tracking;
-  logic tracked_out;
+  logic track_head;
   logic [127:0] track_data;
   logic [3:0] track_ahead;
-  wire track_head = tracking && (track_ahead == 4'd0);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      tracked_out <= 1'b0;
-      track_data <= '0;
-      track_ahead <= 4'd0;
-    end else if (!tracking && !tracked_out) begin
-      if (accept && track_pick) begin
-        tracking <= 1'b1;
-        track_data <= push_data;
-        track_ahead <= count - pop;
-      end
-    end else if (tracking && pop) begin
-      if (track_head) begin
-        tracking <= 1'b0;
-        tracked_out <= 1'b1;
-      end else begin
-        track_ahead <= track_ahead - 1'b1;
-      end
-    end
-  end
+  tv_formal_track #(
+      .DATA_W (128),
+      .AHEAD_W(4)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (track_pick),
+      .push     (accept),
+      .push_data(push_data),
+      .pop      (pop),
+      .count    (count),
+      .tracking (tracking),
+      .head     (track_head),
+      .data     (track_data),
+      .ahead    (track_ahead)
+  );
 
   wire [2:0] track_index = dut.u_queue.rd_ptr[2:0] + track_ahead[2:0];
 
