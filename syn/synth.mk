@@ -5,7 +5,8 @@ SYN_BUILD := $(BUILD)/syn
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_RESULTS := $(SYN_BUILD)/results/asap7/tv_top/base
 SYN_REPORTS := $(SYN_BUILD)/timing
-ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
+ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
+	WORK_HOME=$(abspath $(SYN_BUILD))
 STA ?= sta
 
 .PHONY: synth synth-timing synth-timing-wc synth-timing-bc synth-clean
