@@ -57,13 +57,17 @@ pnr-%:
 	  || { tail -20 $(PNR_WORK)/$*.log; echo "pnr $*: flow failed"; exit 1; }
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(BUILD) pnr-timing-$*
 
-# Final timing at each corner in its own session, then the check
+# Final timing at each corner in its own session, then the check.
+# PNR_SDC=syn/constraint.sdc times a finished run against the SDC of the tree
+# instead of the one the run wrote.
+PNR_SDC ?=
 pnr-timing-%:
 	@mkdir -p $(PNR_WORK)/check
 	@set -e; for corner in wc bc; do \
 	  upper=$$(echo $$corner | tr a-z A-Z); \
 	  TV_RESULTS=$(PNR_WORK)/results/asap7/$*/base \
 	  TV_CORNER=$$corner \
+	  TV_SDC=$(PNR_SDC) \
 	  TV_REPORT=$(PNR_WORK)/check/$*_$$corner.txt \
 	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,$*) print-$${upper}_LIB_FILES | \
 	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
