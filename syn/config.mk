@@ -20,7 +20,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(TV_UNIT)
 export DESIGN_NICKNAME = $(or $(TV_RUN),$(TV_UNIT))
 
-export VERILOG_FILES = $(addprefix $(TV_ROOT)/,$(filter %.v,$(TV_SYN_FLIST)))
+# TV_EXTRA_FILES adds the layout harness of a run that needs one
+export VERILOG_FILES = $(addprefix $(TV_ROOT)/,$(filter %.v,$(TV_SYN_FLIST)) $(TV_EXTRA_FILES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(TV_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(TV_SYN_FLIST))))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(TV_SYN_FLIST)))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(TV_PARAMS))

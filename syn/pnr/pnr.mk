@@ -12,11 +12,12 @@ OPENROAD ?= openroad
 # parameters of one instance has a name of its own and sets its module and
 # parameters below.
 PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act tv_col tv_sched
+PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_walk tv_mel_band tv_mel_ring \
 	tv_post_requant4 tv_post_param
-TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT)
+TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
 PNR_MODULE_tv_fft_stage1 := tv_fft_stage
@@ -34,8 +35,14 @@ PNR_PARAMS_tv_fft_twiddle2 := IN_W=20 OUT_W=19 LOG2_SIZE=6
 PNR_MODULE_tv_post_requant4 := tv_post_requant
 PNR_PARAMS_tv_post_requant4 := LANES=4
 
+# The free and the gated clock tree in one run: tv_loop on the gated clock
+# behind the clock gate, with flops on the free clock on the tv_sched side
+PNR_MODULE_tv_loop_gated := tv_pnr_loop_gated
+PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
+
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
-pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))"
+pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \
+	TV_EXTRA_FILES="$(PNR_FILES_$(1))"
 
 .PHONY: pnr pnr-check pnr-clean pnr-gated-skew pnr-gated-skew-wc pnr-gated-skew-bc
 

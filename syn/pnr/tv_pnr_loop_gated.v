@@ -1,0 +1,280 @@
+// Layout harness for the balance of the free and the gated clock trees.
+// tv_loop runs on the gated clock as in tv_top, and its configuration and
+// read-window inputs come from flops on the free clock, as they do from
+// tv_sched. Its two answers to tv_sched are taken by flops on the free
+// clock. The other ports meet gated units in tv_top and stay ports here.
+module tv_pnr_loop_gated (
+    clk,
+    rst_n,
+    eng_clk_en,
+    sched_lcfg_valid,
+    loop_lcfg_ready,
+    loop_layer_next,
+    sched_lcfg_kind,
+    sched_lcfg_kh,
+    sched_lcfg_kw,
+    sched_lcfg_sy2,
+    sched_lcfg_sx2,
+    sched_lcfg_pad_y,
+    sched_lcfg_pad_x,
+    sched_lcfg_in_ch,
+    sched_lcfg_out_ch,
+    sched_lcfg_w_offset,
+    sched_lcfg_in_buf,
+    sched_lcfg_in_ly,
+    sched_lcfg_in_lx,
+    sched_lcfg_out_ly,
+    sched_lcfg_out_lx,
+    sched_lcfg_sub_rows,
+    sched_lcfg_pitch_log2,
+    sched_lcfg_sub_words,
+    sched_lcfg_in_plane_words,
+    sched_lcfg_out_plane_words,
+    sched_lcfg_in_vector,
+    sched_rd_wm_tiles,
+    sched_rd_wm_all,
+    loop_pass_valid,
+    wdec_pass_ready,
+    loop_pass_kind,
+    loop_pass_w_offset,
+    loop_pass_taps,
+    loop_pass_in_ch,
+    loop_pass_out_ch,
+    wdec_term_valid,
+    loop_term_ready,
+    wdec_term_eop,
+    wdec_term_neg,
+    wdec_term_shift,
+    wdec_term_first,
+    wdec_term_last,
+    wdec_term_oc,
+    wdec_term_ic,
+    wdec_term_tap,
+    wdec_term_empty,
+    wdec_term_dense,
+    wdec_term_lane_nz,
+    wdec_term_lane_neg,
+    wdec_term_lane_shift,
+    col_stall,
+    loop_rd_valid,
+    act_rd_ready,
+    loop_rd_buf,
+    loop_rd_word,
+    loop_rd_offset,
+    loop_rd_mask,
+    loop_rd_bcast,
+    loop_rd_tag
+);
+
+  `include "tv_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clk_en;
+  input wire sched_lcfg_valid;
+  output reg loop_lcfg_ready;
+  output reg loop_layer_next;
+  input wire [TV_KIND_W-1:0] sched_lcfg_kind;
+  input wire [TV_K_W-1:0] sched_lcfg_kh;
+  input wire [TV_K_W-1:0] sched_lcfg_kw;
+  input wire sched_lcfg_sy2;
+  input wire sched_lcfg_sx2;
+  input wire [TV_PAD_W-1:0] sched_lcfg_pad_y;
+  input wire [TV_PAD_W-1:0] sched_lcfg_pad_x;
+  input wire [TV_CH_W-1:0] sched_lcfg_in_ch;
+  input wire [TV_CH_W-1:0] sched_lcfg_out_ch;
+  input wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  input wire sched_lcfg_in_buf;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_in_lx;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_out_ly;
+  input wire [TV_LEVEL_W-1:0] sched_lcfg_out_lx;
+  input wire [TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
+  input wire [TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
+  input wire [TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  input wire sched_lcfg_in_vector;
+  input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
+  input wire sched_rd_wm_all;
+  output wire loop_pass_valid;
+  input wire wdec_pass_ready;
+  output wire [TV_KIND_W-1:0] loop_pass_kind;
+  output wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  output wire [TV_TAPS_W-1:0] loop_pass_taps;
+  output wire [TV_CH_W-1:0] loop_pass_in_ch;
+  output wire [TV_CH_W-1:0] loop_pass_out_ch;
+  input wire wdec_term_valid;
+  output wire loop_term_ready;
+  input wire wdec_term_eop;
+  input wire wdec_term_neg;
+  input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
+  input wire wdec_term_first;
+  input wire wdec_term_last;
+  input wire [TV_CH_IDX_W-1:0] wdec_term_oc;
+  input wire [TV_CH_IDX_W-1:0] wdec_term_ic;
+  input wire [TV_TAPS_W-1:0] wdec_term_tap;
+  input wire [TV_EMPTY_W-1:0] wdec_term_empty;
+  input wire wdec_term_dense;
+  input wire [TV_LANES-1:0] wdec_term_lane_nz;
+  input wire [TV_LANES-1:0] wdec_term_lane_neg;
+  input wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  input wire col_stall;
+  output wire loop_rd_valid;
+  input wire act_rd_ready;
+  output wire loop_rd_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_rd_word;
+  output wire [TV_OFFSET_W-1:0] loop_rd_offset;
+  output wire [TV_LANES-1:0] loop_rd_mask;
+  output wire loop_rd_bcast;
+  output wire [TV_TAG_W-1:0] loop_rd_tag;
+
+  // Engine clock
+  reg  eng_clk_en_q;
+  wire eclk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_clk_en_q <= 1'b0;
+    end else begin
+      eng_clk_en_q <= eng_clk_en;
+    end
+  end
+
+  tv_clock_gate u_eng_gate (
+      .clk    (clk),
+      .enable (eng_clk_en_q),
+      .test_en(1'b0),
+      .gclk   (eclk)
+  );
+
+  // Scheduler side on the free clock
+  reg                        lcfg_valid_q;
+  reg  [      TV_KIND_W-1:0] lcfg_kind_q;
+  reg  [         TV_K_W-1:0] lcfg_kh_q;
+  reg  [         TV_K_W-1:0] lcfg_kw_q;
+  reg                        lcfg_sy2_q;
+  reg                        lcfg_sx2_q;
+  reg  [       TV_PAD_W-1:0] lcfg_pad_y_q;
+  reg  [       TV_PAD_W-1:0] lcfg_pad_x_q;
+  reg  [        TV_CH_W-1:0] lcfg_in_ch_q;
+  reg  [        TV_CH_W-1:0] lcfg_out_ch_q;
+  reg  [     TV_BYTES_W-1:0] lcfg_w_offset_q;
+  reg                        lcfg_in_buf_q;
+  reg  [     TV_LEVEL_W-1:0] lcfg_in_ly_q;
+  reg  [     TV_LEVEL_W-1:0] lcfg_in_lx_q;
+  reg  [     TV_LEVEL_W-1:0] lcfg_out_ly_q;
+  reg  [     TV_LEVEL_W-1:0] lcfg_out_lx_q;
+  reg  [   TV_SUBROWS_W-1:0] lcfg_sub_rows_q;
+  reg  [TV_PITCH_LOG2_W-1:0] lcfg_pitch_log2_q;
+  reg  [  TV_SUBWORDS_W-1:0] lcfg_sub_words_q;
+  reg  [  TV_ACT_ADDR_W-1:0] lcfg_in_plane_words_q;
+  reg  [  TV_ACT_ADDR_W-1:0] lcfg_out_plane_words_q;
+  reg                        lcfg_in_vector_q;
+  reg  [      TV_TILE_W-1:0] rd_wm_tiles_q;
+  reg                        rd_wm_all_q;
+  wire                       lcfg_ready;
+  wire                       layer_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lcfg_valid_q    <= 1'b0;
+      loop_lcfg_ready <= 1'b0;
+      loop_layer_next <= 1'b0;
+    end else begin
+      lcfg_valid_q    <= sched_lcfg_valid;
+      loop_lcfg_ready <= lcfg_ready;
+      loop_layer_next <= layer_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    lcfg_kind_q            <= sched_lcfg_kind;
+    lcfg_kh_q              <= sched_lcfg_kh;
+    lcfg_kw_q              <= sched_lcfg_kw;
+    lcfg_sy2_q             <= sched_lcfg_sy2;
+    lcfg_sx2_q             <= sched_lcfg_sx2;
+    lcfg_pad_y_q           <= sched_lcfg_pad_y;
+    lcfg_pad_x_q           <= sched_lcfg_pad_x;
+    lcfg_in_ch_q           <= sched_lcfg_in_ch;
+    lcfg_out_ch_q          <= sched_lcfg_out_ch;
+    lcfg_w_offset_q        <= sched_lcfg_w_offset;
+    lcfg_in_buf_q          <= sched_lcfg_in_buf;
+    lcfg_in_ly_q           <= sched_lcfg_in_ly;
+    lcfg_in_lx_q           <= sched_lcfg_in_lx;
+    lcfg_out_ly_q          <= sched_lcfg_out_ly;
+    lcfg_out_lx_q          <= sched_lcfg_out_lx;
+    lcfg_sub_rows_q        <= sched_lcfg_sub_rows;
+    lcfg_pitch_log2_q      <= sched_lcfg_pitch_log2;
+    lcfg_sub_words_q       <= sched_lcfg_sub_words;
+    lcfg_in_plane_words_q  <= sched_lcfg_in_plane_words;
+    lcfg_out_plane_words_q <= sched_lcfg_out_plane_words;
+    lcfg_in_vector_q       <= sched_lcfg_in_vector;
+    rd_wm_tiles_q          <= sched_rd_wm_tiles;
+    rd_wm_all_q            <= sched_rd_wm_all;
+  end
+
+  // Loop on the engine clock
+  tv_loop u_loop (
+      .clk                       (eclk),
+      .rst_n                     (rst_n),
+      .sched_lcfg_valid          (lcfg_valid_q),
+      .loop_lcfg_ready           (lcfg_ready),
+      .loop_layer_next           (layer_next),
+      .sched_lcfg_kind           (lcfg_kind_q),
+      .sched_lcfg_kh             (lcfg_kh_q),
+      .sched_lcfg_kw             (lcfg_kw_q),
+      .sched_lcfg_sy2            (lcfg_sy2_q),
+      .sched_lcfg_sx2            (lcfg_sx2_q),
+      .sched_lcfg_pad_y          (lcfg_pad_y_q),
+      .sched_lcfg_pad_x          (lcfg_pad_x_q),
+      .sched_lcfg_in_ch          (lcfg_in_ch_q),
+      .sched_lcfg_out_ch         (lcfg_out_ch_q),
+      .sched_lcfg_w_offset       (lcfg_w_offset_q),
+      .sched_lcfg_in_buf         (lcfg_in_buf_q),
+      .sched_lcfg_in_ly          (lcfg_in_ly_q),
+      .sched_lcfg_in_lx          (lcfg_in_lx_q),
+      .sched_lcfg_out_ly         (lcfg_out_ly_q),
+      .sched_lcfg_out_lx         (lcfg_out_lx_q),
+      .sched_lcfg_sub_rows       (lcfg_sub_rows_q),
+      .sched_lcfg_pitch_log2     (lcfg_pitch_log2_q),
+      .sched_lcfg_sub_words      (lcfg_sub_words_q),
+      .sched_lcfg_in_plane_words (lcfg_in_plane_words_q),
+      .sched_lcfg_out_plane_words(lcfg_out_plane_words_q),
+      .sched_lcfg_in_vector      (lcfg_in_vector_q),
+      .sched_rd_wm_tiles         (rd_wm_tiles_q),
+      .sched_rd_wm_all           (rd_wm_all_q),
+      .loop_pass_valid           (loop_pass_valid),
+      .wdec_pass_ready           (wdec_pass_ready),
+      .loop_pass_kind            (loop_pass_kind),
+      .loop_pass_w_offset        (loop_pass_w_offset),
+      .loop_pass_taps            (loop_pass_taps),
+      .loop_pass_in_ch           (loop_pass_in_ch),
+      .loop_pass_out_ch          (loop_pass_out_ch),
+      .wdec_term_valid           (wdec_term_valid),
+      .loop_term_ready           (loop_term_ready),
+      .wdec_term_eop             (wdec_term_eop),
+      .wdec_term_neg             (wdec_term_neg),
+      .wdec_term_shift           (wdec_term_shift),
+      .wdec_term_first           (wdec_term_first),
+      .wdec_term_last            (wdec_term_last),
+      .wdec_term_oc              (wdec_term_oc),
+      .wdec_term_ic              (wdec_term_ic),
+      .wdec_term_tap             (wdec_term_tap),
+      .wdec_term_empty           (wdec_term_empty),
+      .wdec_term_dense           (wdec_term_dense),
+      .wdec_term_lane_nz         (wdec_term_lane_nz),
+      .wdec_term_lane_neg        (wdec_term_lane_neg),
+      .wdec_term_lane_shift      (wdec_term_lane_shift),
+      .col_stall                 (col_stall),
+      .loop_rd_valid             (loop_rd_valid),
+      .act_rd_ready              (act_rd_ready),
+      .loop_rd_buf               (loop_rd_buf),
+      .loop_rd_word              (loop_rd_word),
+      .loop_rd_offset            (loop_rd_offset),
+      .loop_rd_mask              (loop_rd_mask),
+      .loop_rd_bcast             (loop_rd_bcast),
+      .loop_rd_tag               (loop_rd_tag)
+  );
+
+endmodule
