@@ -24,8 +24,11 @@ rtl/eng/tv_det_softmax.v
 rtl/eng/tv_loop.v
 rtl/eng/tv_loop_addr.v
 rtl/eng/tv_post.v
+rtl/eng/tv_post_stage.v
+rtl/eng/tv_post_pool.v
 rtl/eng/tv_post_param.v
 rtl/eng/tv_post_requant.v
+rtl/eng/tv_post_pack.v
 rtl/eng/tv_sched.v
 rtl/eng/tv_sched_copy.v
 rtl/eng/tv_sched_desc.v

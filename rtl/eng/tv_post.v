@@ -96,18 +96,18 @@ module tv_post (
   input wire [255:0] dma_slot_rdata;
 
   // Writes to tv_act
-  output reg post_wr_valid;
-  output reg post_wr_buf;
-  output reg [TV_ACT_ADDR_W-1:0] post_wr_word;
-  output reg [TV_WORD_W-1:0] post_wr_data;
-  output reg post_tile_done;
-  output reg post_layer_done;
+  output wire post_wr_valid;
+  output wire post_wr_buf;
+  output wire [TV_ACT_ADDR_W-1:0] post_wr_word;
+  output wire [TV_WORD_W-1:0] post_wr_data;
+  output wire post_tile_done;
+  output wire post_layer_done;
 
   // Logits to tv_det
-  output reg post_logit_valid;
-  output reg [TV_CLASS_W-1:0] post_logit_class;
-  output reg [TV_ACT_W-1:0] post_logit_value;
-  output reg post_logit_last;
+  output wire post_logit_valid;
+  output wire [TV_CLASS_W-1:0] post_logit_class;
+  output wire [TV_ACT_W-1:0] post_logit_value;
+  output wire post_logit_last;
 
   localparam integer PART_W = REQUANT_LANES * TV_ACC_W;
   localparam integer PART_BYTES_W = REQUANT_LANES * 8;
@@ -256,75 +256,46 @@ module tv_post (
   );
 
   // Staging entries
-  reg  [           1:0] stage_valid;
-  reg                   stage_head;
-  reg                   stage_tail;
-  reg                   stage_eop                             [0:1];
-  reg  [TV_EMPTY_W-1:0] stage_empty                           [0:1];
-  reg  [    BANK_W-1:0] stage_acc                             [0:1];
+  wire [           1:0] stage_valid;
+  wire                  stage_head;
+  wire                  stage_tail;
+  wire                  head_eop;
+  wire [TV_EMPTY_W-1:0] head_empty;
+  wire [    BANK_W-1:0] head_acc;
 
   wire                  copy = col_out_valid && post_in_ready;
   wire                  item_done;
+  wire                  head_valid = stage_valid[stage_head];
 
   assign post_in_ready = !stage_valid[stage_tail];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid <= 2'b00;
-      stage_head  <= 1'b0;
-      stage_tail  <= 1'b0;
-    end else begin
-      if (copy) begin
-        stage_tail <= !stage_tail;
-      end
-      if (item_done) begin
-        stage_head <= !stage_head;
-      end
-      if (copy) begin
-        stage_valid[stage_tail] <= 1'b1;
-      end
-      if (item_done) begin
-        stage_valid[stage_head] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (copy) begin
-      stage_eop[stage_tail]   <= col_out_eop;
-      stage_empty[stage_tail] <= col_out_empty;
-      stage_acc[stage_tail]   <= col_out_acc;
-    end
-  end
-
-  wire                     head_valid = stage_valid[stage_head];
-  wire                     head_eop = stage_eop[stage_head];
-  wire    [TV_EMPTY_W-1:0] head_empty = stage_empty[stage_head];
-  wire    [    BANK_W-1:0] head_acc = stage_acc[stage_head];
+  tv_post_stage u_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .copy         (copy),
+      .item_done    (item_done),
+      .col_out_eop  (col_out_eop),
+      .col_out_empty(col_out_empty),
+      .col_out_acc  (col_out_acc),
+      .stage_valid  (stage_valid),
+      .stage_head   (stage_head),
+      .stage_tail   (stage_tail),
+      .head_eop     (head_eop),
+      .head_empty   (head_empty),
+      .head_acc     (head_acc)
+  );
 
   // Lane sum for global pooling
-  // The sum is taken from the head entry over three registered stages of
-  // four-input adds, so a pooled channel issues three cycles after its entry
-  // reaches the head.
-  reg     [  TV_ACC_W-1:0] tree_quad                            [0:15];
-  reg     [  TV_ACC_W-1:0] tree_part                            [ 0:3];
-  reg     [  TV_ACC_W-1:0] tree_sum;
-  reg     [           1:0] head_age;
+  // A pooled channel issues three cycles after its entry reaches the head,
+  // once the sum has passed the three stages of the tree.
+  wire [TV_ACC_W-1:0] tree_sum;
 
-  integer                  p;
-  always @(posedge clk) begin
-    if (gap_active) begin
-      for (p = 0; p < 16; p = p + 1) begin
-        tree_quad[p] <= head_acc[(4*p)*TV_ACC_W+:TV_ACC_W] +
-            head_acc[(4*p+1)*TV_ACC_W+:TV_ACC_W] + head_acc[(4*p+2)*TV_ACC_W+:TV_ACC_W] +
-            head_acc[(4*p+3)*TV_ACC_W+:TV_ACC_W];
-      end
-      for (p = 0; p < 4; p = p + 1) begin
-        tree_part[p] <= tree_quad[4*p] + tree_quad[4*p+1] + tree_quad[4*p+2] + tree_quad[4*p+3];
-      end
-      tree_sum <= tree_part[0] + tree_part[1] + tree_part[2] + tree_part[3];
-    end
-  end
+  tv_post_pool u_pool (
+      .clk       (clk),
+      .gap_active(gap_active),
+      .head_acc  (head_acc),
+      .tree_sum  (tree_sum)
+  );
 
   // Dispatcher state
   reg item_started;
@@ -337,6 +308,7 @@ module tv_post (
   reg [TV_BIAS_W-1:0] hold_bias;
   reg [TV_MULT_W-1:0] hold_mult;
   reg [TV_SHIFT_W-1:0] hold_shift;
+  reg [1:0] head_age;
 
   wire [TV_EMPTY_W-1:0] bias_now = item_started ? bias_left : head_empty;
   wire bias_phase = (bias_now != {TV_EMPTY_W{1'b0}});
@@ -486,72 +458,24 @@ module tv_post (
   );
 
   // Word assembly and writeback
-  wire [           1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
-  wire [           5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
-  wire [           7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
-  wire [PART_SEL_W-1:0] out_part = out_pos[PART_SEL_W-1:0];
-  reg  [ TV_WORD_W-1:0] word_acc;
-  reg  [ TV_WORD_W-1:0] word_merged;
-  reg  [ TV_WORD_W-1:0] part_merged;
-
-  always @(*) begin
-    word_merged = word_acc;
-    word_merged[out_pos*8+:8] = out_byte;
-  end
-
-  always @(*) begin
-    part_merged = word_acc;
-    part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_acc         <= {TV_WORD_W{1'b0}};
-      post_wr_valid    <= 1'b0;
-      post_tile_done   <= 1'b0;
-      post_layer_done  <= 1'b0;
-      post_logit_valid <= 1'b0;
-    end else begin
-      post_wr_valid    <= out_valid && out_ctl[TV_POST_CTL_WRITE];
-      post_tile_done   <= out_valid && out_ctl[TV_POST_CTL_TILE_DONE];
-      post_layer_done  <= out_valid && out_ctl[TV_POST_CTL_LAYER_DONE];
-      post_logit_valid <= out_valid && out_ctl[TV_POST_CTL_LOGIT];
-      if (out_valid) begin
-        case (out_kind)
-          TV_POST_JOB_LO: word_acc <= part_merged;
-          TV_POST_JOB_HI: word_acc <= {TV_WORD_W{1'b0}};
-          TV_POST_JOB_BYTE:
-          word_acc <= out_ctl[TV_POST_CTL_WRITE] ? {TV_WORD_W{1'b0}} : word_merged;
-          default: word_acc <= word_acc;
-        endcase
-      end
-    end
-  end
-
-  // Byte keep mask of the word being written
-  wire [TV_POST_CTL_KEEP_W-1:0] out_keep = out_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W];
-  reg [TV_WORD_W-1:0] keep_mask;
-  integer lane;
-
-  always @(*) begin
-    for (lane = 0; lane < TV_WORD_BYTES; lane = lane + 1) begin
-      keep_mask[lane*8+:8] = (lane < out_keep) ? 8'hFF : 8'h00;
-    end
-  end
-
-  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ? part_merged : word_merged;
-
-  always @(posedge clk) begin
-    if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin
-      post_wr_buf  <= out_ctl[TV_POST_CTL_BUF];
-      post_wr_word <= out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W];
-      post_wr_data <= out_word & keep_mask;
-    end
-    if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
-      post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];
-      post_logit_value <= out_byte;
-      post_logit_last  <= out_ctl[TV_POST_CTL_LOGIT_LAST];
-    end
-  end
+  tv_post_pack #(
+      .LANES(REQUANT_LANES)
+  ) u_pack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .out_valid       (out_valid),
+      .out_ctl         (out_ctl),
+      .out_bytes       (out_bytes),
+      .post_wr_valid   (post_wr_valid),
+      .post_wr_buf     (post_wr_buf),
+      .post_wr_word    (post_wr_word),
+      .post_wr_data    (post_wr_data),
+      .post_tile_done  (post_tile_done),
+      .post_layer_done (post_layer_done),
+      .post_logit_valid(post_logit_valid),
+      .post_logit_class(post_logit_class),
+      .post_logit_value(post_logit_value),
+      .post_logit_last (post_logit_last)
+  );
 
 endmodule

@@ -1,0 +1,125 @@
+// Word assembly and writeback.
+// Requantizer results are merged into one 64-byte word, a part of LANES bytes
+// at a time for planes or one byte at a time for vector outputs, and the
+// word is written with the bytes past its keep count cleared. Logits of the
+// last layer leave from the same results.
+module tv_post_pack (
+    clk,
+    rst_n,
+    out_valid,
+    out_ctl,
+    out_bytes,
+    post_wr_valid,
+    post_wr_buf,
+    post_wr_word,
+    post_wr_data,
+    post_tile_done,
+    post_layer_done,
+    post_logit_valid,
+    post_logit_class,
+    post_logit_value,
+    post_logit_last
+);
+
+  `include "tv_defs.vh"
+  `include "tv_post_defs.vh"
+
+  parameter integer LANES = TV_POST_LANES;
+
+  localparam integer PART_BYTES_W = LANES * 8;
+  localparam integer PARTS = TV_LANES / LANES;
+  localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Requantizer results
+  input wire out_valid;
+  input wire [TV_POST_CTL_W-1:0] out_ctl;
+  input wire [PART_BYTES_W-1:0] out_bytes;
+
+  // Writes to tv_act
+  output reg post_wr_valid;
+  output reg post_wr_buf;
+  output reg [TV_ACT_ADDR_W-1:0] post_wr_word;
+  output reg [TV_WORD_W-1:0] post_wr_data;
+  output reg post_tile_done;
+  output reg post_layer_done;
+
+  // Logits to tv_det
+  output reg post_logit_valid;
+  output reg [TV_CLASS_W-1:0] post_logit_class;
+  output reg [TV_ACT_W-1:0] post_logit_value;
+  output reg post_logit_last;
+
+  // Word assembly
+  wire [           1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
+  wire [           5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
+  wire [           7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
+  wire [PART_SEL_W-1:0] out_part = out_pos[PART_SEL_W-1:0];
+  reg  [ TV_WORD_W-1:0] word_acc;
+  reg  [ TV_WORD_W-1:0] word_merged;
+  reg  [ TV_WORD_W-1:0] part_merged;
+
+  always @(*) begin
+    word_merged = word_acc;
+    word_merged[out_pos*8+:8] = out_byte;
+  end
+
+  always @(*) begin
+    part_merged = word_acc;
+    part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_acc         <= {TV_WORD_W{1'b0}};
+      post_wr_valid    <= 1'b0;
+      post_tile_done   <= 1'b0;
+      post_layer_done  <= 1'b0;
+      post_logit_valid <= 1'b0;
+    end else begin
+      post_wr_valid    <= out_valid && out_ctl[TV_POST_CTL_WRITE];
+      post_tile_done   <= out_valid && out_ctl[TV_POST_CTL_TILE_DONE];
+      post_layer_done  <= out_valid && out_ctl[TV_POST_CTL_LAYER_DONE];
+      post_logit_valid <= out_valid && out_ctl[TV_POST_CTL_LOGIT];
+      if (out_valid) begin
+        case (out_kind)
+          TV_POST_JOB_LO: word_acc <= part_merged;
+          TV_POST_JOB_HI: word_acc <= {TV_WORD_W{1'b0}};
+          TV_POST_JOB_BYTE:
+          word_acc <= out_ctl[TV_POST_CTL_WRITE] ? {TV_WORD_W{1'b0}} : word_merged;
+          default: word_acc <= word_acc;
+        endcase
+      end
+    end
+  end
+
+  // Byte keep mask of the word being written
+  wire [TV_POST_CTL_KEEP_W-1:0] out_keep = out_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W];
+  reg [TV_WORD_W-1:0] keep_mask;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < TV_WORD_BYTES; lane = lane + 1) begin
+      keep_mask[lane*8+:8] = (lane < out_keep) ? 8'hFF : 8'h00;
+    end
+  end
+
+  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ? part_merged : word_merged;
+
+  // Writeback
+  always @(posedge clk) begin
+    if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin
+      post_wr_buf  <= out_ctl[TV_POST_CTL_BUF];
+      post_wr_word <= out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W];
+      post_wr_data <= out_word & keep_mask;
+    end
+    if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
+      post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];
+      post_logit_value <= out_byte;
+      post_logit_last  <= out_ctl[TV_POST_CTL_LOGIT_LAST];
+    end
+  end
+
+endmodule
