@@ -226,4 +226,14 @@ bind tv_top tv_cover_top_sva u_cover_top_sva (.*);
 bind tv_reg tv_cover_reg_sva u_cover_reg_sva (.*);
 bind tv_reg_dispatch tv_cover_dispatch_sva u_cover_dispatch_sva (.*);
 bind tv_wdec_decode tv_cover_decode_sva u_cover_decode_sva (.*);
-bind tv_post_requant tv_cover_requant_sva #(.LANES(LANES)) u_cover_requant_sva (.*);
+// Every group of four lanes has its own copy of the stage-4 operands
+bind tv_post_requant tv_cover_requant_sva #(
+    .LANES(LANES)
+) u_cover_requant_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .out_valid(out_valid),
+    .clamp_s4 (group_clamp_s4[1:0]),
+    .relu6_s4 (group_relu6_s4[TV_ACT_W-1:0]),
+    .out_bytes(out_bytes)
+);

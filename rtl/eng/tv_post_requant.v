@@ -23,6 +23,9 @@ module tv_post_requant (
 
   parameter integer LANES = TV_POST_LANES;
 
+  localparam integer GROUP_LANES = 4;
+  localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
   input wire clk;
   input wire rst_n;
   input wire in_valid;
@@ -40,10 +43,9 @@ module tv_post_requant (
   // Shared record pipeline
   reg [3:0] valid_s;
   reg [TV_POST_CTL_W-1:0] ctl_s1, ctl_s2, ctl_s3, ctl_s4;
-  reg [TV_MULT_W-1:0] mult_s1;
-  reg [TV_SHIFT_W-1:0] shift_s1, shift_s2, shift_s3, shift_s4;
-  reg [1:0] clamp_s1, clamp_s2, clamp_s3, clamp_s4;
-  reg [TV_ACT_W-1:0] relu6_s1, relu6_s2, relu6_s3, relu6_s4;
+  reg [TV_SHIFT_W-1:0] shift_s1, shift_s2, shift_s3;
+  reg [1:0] clamp_s1, clamp_s2, clamp_s3;
+  reg [TV_ACT_W-1:0] relu6_s1, relu6_s2, relu6_s3;
   reg [TV_POST_Q_W-1:0] round_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -61,7 +63,6 @@ module tv_post_requant (
 
   always @(posedge clk) begin
     ctl_s1   <= in_ctl;
-    mult_s1  <= in_mult;
     shift_s1 <= in_shift;
     clamp_s1 <= in_clamp;
     relu6_s1 <= in_relu6_max;
@@ -75,22 +76,60 @@ module tv_post_requant (
     relu6_s3 <= relu6_s2;
     round_s3 <= round_const;
     ctl_s4   <= ctl_s3;
-    shift_s4 <= shift_s3;
-    clamp_s4 <= clamp_s3;
-    relu6_s4 <= relu6_s3;
   end
+
+  // Operand copies
+  // We keep one copy of the multiplier and of the stage-4 shift, clamp and
+  // ReLU6 limit per four lanes, so that every copy drives the same load as the
+  // single copy of a four-lane layout run. Synthesis would merge the identical
+  // flops back into one, so their processes are marked keep.
+  wire [GROUPS*TV_MULT_W-1:0] group_mult_s1;
+  wire [GROUPS*TV_SHIFT_W-1:0] group_shift_s4;
+  wire [GROUPS*2-1:0] group_clamp_s4;
+  wire [GROUPS*TV_ACT_W-1:0] group_relu6_s4;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [TV_MULT_W-1:0] mult_s1;
+      reg [TV_SHIFT_W-1:0] shift_s4;
+      reg [1:0] clamp_s4;
+      reg [TV_ACT_W-1:0] relu6_s4;
+
+      (* keep *)
+      always @(posedge clk) begin
+        mult_s1 <= in_mult;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        shift_s4 <= shift_s3;
+        clamp_s4 <= clamp_s3;
+        relu6_s4 <= relu6_s3;
+      end
+
+      assign group_mult_s1[group*TV_MULT_W+:TV_MULT_W] = mult_s1;
+      assign group_shift_s4[group*TV_SHIFT_W+:TV_SHIFT_W] = shift_s4;
+      assign group_clamp_s4[group*2+:2] = clamp_s4;
+      assign group_relu6_s4[group*TV_ACT_W+:TV_ACT_W] = relu6_s4;
+    end
+  endgenerate
 
   // Lanes
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg signed  [   TV_POST_V_W-1:0] v_s1;
-      reg signed  [  TV_POST_PP_W-1:0] pp_s2                                 [0:3];
-      reg signed  [TV_POST_HALF_W-1:0] half_s3                               [0:1];
-      reg signed  [   TV_POST_Q_W-1:0] q_s4;
+      reg signed [TV_POST_V_W-1:0] v_s1;
+      reg signed [TV_POST_PP_W-1:0] pp_s2[0:3];
+      reg signed [TV_POST_HALF_W-1:0] half_s3[0:1];
+      reg signed [TV_POST_Q_W-1:0] q_s4;
 
-      wire signed [      TV_ACC_W-1:0] acc = in_acc[lane*TV_ACC_W+:TV_ACC_W];
-      wire signed [     TV_BIAS_W-1:0] bias = in_bias;
+      wire signed [TV_ACC_W-1:0] acc = in_acc[lane*TV_ACC_W+:TV_ACC_W];
+      wire signed [TV_BIAS_W-1:0] bias = in_bias;
+      wire [TV_MULT_W-1:0] mult_s1 = group_mult_s1[(lane/GROUP_LANES)*TV_MULT_W+:TV_MULT_W];
+      wire [TV_SHIFT_W-1:0] shift_s4 = group_shift_s4[(lane/GROUP_LANES)*TV_SHIFT_W+:TV_SHIFT_W];
+      wire [1:0] clamp_s4 = group_clamp_s4[(lane/GROUP_LANES)*2+:2];
+      wire [TV_ACT_W-1:0] relu6_s4 = group_relu6_s4[(lane/GROUP_LANES)*TV_ACT_W+:TV_ACT_W];
 
       always @(posedge clk) begin
         v_s1 <= {acc[TV_ACC_W-1], acc} + {bias[TV_BIAS_W-1], bias};
