@@ -16,7 +16,7 @@ PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_walk tv_mel_band tv_mel_ring \
-	tv_post_requant4 tv_post_param
+	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
@@ -40,11 +40,15 @@ PNR_PARAMS_tv_post_requant4 := LANES=4
 PNR_MODULE_tv_loop_gated := tv_pnr_loop_gated
 PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
 
+# tv_post_stage has about 3,100 ports (a 1,536-bit bank in and one out), which
+# need a larger core than the default use gives
+PNR_UTIL_tv_post_stage := 35
+
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \
-	TV_EXTRA_FILES="$(PNR_FILES_$(1))"
+	TV_EXTRA_FILES="$(PNR_FILES_$(1))" $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1)))
 
-.PHONY: pnr pnr-check pnr-clean pnr-gated-skew pnr-gated-skew-wc pnr-gated-skew-bc
+.PHONY: pnr pnr-check pnr-clean pnr-gated-skew pnr-gated-skew-wc pnr-gated-skew-bc pnr-gated-run
 
 # Every run is attempted, and the target fails if any of them missed
 pnr:
@@ -84,6 +88,23 @@ pnr-timing-%:
 	done
 	@python3 syn/pnr/check_run.py $* $(PNR_WORK)/logs/asap7/$*/base \
 	  $(PNR_WORK)/reports/asap7/$*/base $(PNR_WORK)/check
+
+# Paths between the free and the gated clock tree of the harness run, after
+# layout
+pnr-gated-run:
+	@mkdir -p $(PNR_WORK)/check
+	@set -e; for corner in wc bc; do \
+	  upper=$$(echo $$corner | tr a-z A-Z); \
+	  TV_RESULTS=$(PNR_WORK)/results/asap7/tv_loop_gated/base \
+	  TV_CORNER=$$corner \
+	  TV_REPORT=$(PNR_WORK)/check/tv_loop_gated_trees_$$corner.txt \
+	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,tv_loop_gated) print-$${upper}_LIB_FILES | \
+	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
+	  $(OPENROAD) -no_splash -exit syn/pnr/gated_run.tcl \
+	    > $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.log 2>&1 \
+	    || { tail -20 $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.log; exit 1; }; \
+	  cat $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.txt; \
+	done
 
 # Synthesis alone, for the cell count of a planned run
 pnr-synth-%:
