@@ -3,9 +3,9 @@
 GATE_NETLIST ?= $(BUILD)/syn/results/asap7/tv_top/base/1_2_yosys.v
 GATE_RESULT = grep -q '^PASS' $(TV_BUILD)/results/$(1)
 
-.PHONY: gate gate-reset gate-top gate-rtl
+.PHONY: gate gate-reset gate-top gate-hop gate-rtl gate-rtl-hop
 
-gate: gate-reset gate-top
+gate: gate-reset gate-top gate-hop
 
 # Reset from X, with every control output known in and after reset
 gate-reset:
@@ -17,8 +17,17 @@ gate-top:
 	@$(RUN_TEST) gate_registers bash dv/gate/run.sh registers $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_registers)
 
+# One hop of both models from PCM to events, against the C models
+gate-hop:
+	@$(RUN_TEST) gate_hop bash dv/gate/run.sh hop $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_hop)
+
 # The same tests on the RTL built with the macro wrappers
 gate-rtl:
 	@$(RUN_TEST) gate_rtl_reset bash dv/gate/run.sh reset rtl
 	@$(RUN_TEST) gate_rtl_registers bash dv/gate/run.sh registers rtl
 	@$(call GATE_RESULT,gate_rtl_reset) && $(call GATE_RESULT,gate_rtl_registers)
+
+gate-rtl-hop:
+	@$(RUN_TEST) gate_rtl_hop bash dv/gate/run.sh hop rtl
+	@$(call GATE_RESULT,gate_rtl_hop)

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
+# The hop test takes GATE_HOPS (frames streamed, 1) and GATE_MODELS (models bound, 2).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 out=${TV_BUILD:-build}/gate
@@ -7,18 +8,34 @@ test=$1
 source=$2
 mkdir -p "$out"
 
-# Model image of the top-level tests, as 64-bit words for $readmemh
-read -r name kind seed sparsity extra < <(grep '^minimal ' dv/top/images.lst)
-python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
-  -o "$out/$name.bin"
-python3 - "$out/$name.bin" >"$out/$name.hex" <<'PY'
+# Model images of the top-level tests, as 64-bit words for $readmemh
+image() {
+  local name kind seed sparsity extra
+  read -r name kind seed sparsity extra < <(grep "^$1 " dv/top/images.lst)
+  python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
+    -o "$out/$name.bin"
+  python3 - "$out/$name.bin" >"$out/$name.hex" <<'PY'
 import sys
 data = open(sys.argv[1], "rb").read()
 data += bytes(-len(data) % 8)
 for at in range(0, len(data), 8):
     print(data[at:at + 8][::-1].hex())
 PY
-bytes=$(stat -c %s "$out/$name.bin")
+}
+image minimal
+arguments=(+test="$test" +image="$out/minimal.hex" +image_bytes="$(stat -c %s "$out/minimal.bin")")
+
+# The hop test's script and PCM, from the C models
+if [ "$test" = hop ]; then
+  image minimal_b
+  gcc -O2 -Wall -Idv/model/c -Isw -o "$out/hop_script" dv/gate/hop_script.c dv/model/c/tvm_fe.c \
+    dv/model/c/tvm_eng.c -lm
+  "$out/hop_script" "$out/minimal.bin" "$out/minimal_b.bin" "${GATE_HOPS:-1}" "${GATE_MODELS:-2}" \
+    "$out/hop.script" "$out/hop.pcm"
+  arguments+=(+image1="$out/minimal_b.hex" +image1_bytes="$(stat -c %s "$out/minimal_b.bin")"
+    +script="$out/hop.script" +script_lines="$(wc -l <"$out/hop.script")" +pcm="$out/hop.pcm"
+    +pcm_lines="$(wc -l <"$out/hop.pcm")" +watchdog=100000)
+fi
 
 # Design: the RTL with the macro wrappers, or a netlist with the cell models
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -49,5 +66,5 @@ if [ ! -s "$vvp_file" ] || [ -n "$(find "${inputs[@]}" dv/gate -newer "$vvp_file
 fi
 
 log=$out/${test}_$(basename "$vvp_file" .vvp).log
-vvp -n "$vvp_file" +test="$test" +image="$out/$name.hex" +image_bytes="$bytes" | tee "$log"
+vvp -n "$vvp_file" "${arguments[@]}" | tee "$log"
 grep -q "^PASS tb_gate $test" "$log"

@@ -6,7 +6,7 @@ module tb_gate;
   localparam integer PERIOD = 2604;
   localparam integer IMAGE_WORDS = 4096;
   localparam [31:0] IMAGE_BASE = 32'h0001_0000;
-  localparam [31:0] CORRUPT_BASE = 32'h0002_0000;
+  localparam [31:0] IMAGE1_BASE = 32'h0002_0000;
 
   // Register map and codes of sw/tv_regs.h
   localparam [11:0] REG_ID = 12'h000;
@@ -58,6 +58,7 @@ module tb_gate;
   reg  [ 1:0] rresp = 2'b00;
   reg         rlast;
   reg         tvalid = 1'b0;
+  reg  [31:0] tdata = 32'h0;
   wire        tready;
   wire        irq;
 
@@ -94,7 +95,7 @@ module tb_gate;
       .rlast  (rlast),
       .tvalid (tvalid),
       .tready (tready),
-      .tdata  (32'h0),
+      .tdata  (tdata),
       .irq    (irq)
   );
 
@@ -102,6 +103,11 @@ module tb_gate;
   integer cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Progress of long netlist runs
+  always @(posedge clk) begin
+    if (cycle % 2000 == 0 && cycle != 0) $display("cycle %0d", cycle);
+  end
 
   task fail;
     input [8*96-1:0] what;
@@ -148,14 +154,33 @@ module tb_gate;
     begin
       if (addr >= IMAGE_BASE && addr < IMAGE_BASE + 8 * IMAGE_WORDS)
         memory_word = memory[(addr-IMAGE_BASE)>>3];
-      else if (addr >= CORRUPT_BASE && addr < CORRUPT_BASE + 8 * IMAGE_WORDS)
-        memory_word = memory[IMAGE_WORDS+((addr-CORRUPT_BASE)>>3)];
+      else if (addr >= IMAGE1_BASE && addr < IMAGE1_BASE + 8 * IMAGE_WORDS)
+        memory_word = memory[IMAGE_WORDS+((addr-IMAGE1_BASE)>>3)];
       else memory_word = 64'h0;
     end
   endfunction
 
-  wire address_taken = arvalid === 1'b1 && arready;
-  wire beat_taken = rvalid && rready === 1'b1;
+  // The outputs as they stand before each rising edge. The netlist's flops
+  // switch in the active region of the edge, so a read at the edge would race.
+  reg        arvalid_early;
+  reg        rready_early;
+  reg [31:0] araddr_early;
+  reg [ 7:0] arlen_early;
+  reg [ 2:0] arsize_early;
+  reg [ 1:0] arburst_early;
+
+  always @(negedge clk) begin
+    #(PERIOD / 4);
+    arvalid_early = arvalid;
+    rready_early  = rready;
+    araddr_early  = araddr;
+    arlen_early   = arlen;
+    arsize_early  = arsize;
+    arburst_early = arburst;
+  end
+
+  wire address_taken = arvalid_early === 1'b1 && arready;
+  wire beat_taken = rvalid && rready_early === 1'b1;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -167,10 +192,10 @@ module tb_gate;
       stall <= 1'b0;
     end else begin
       if (address_taken) begin
-        if (arsize !== 3'd3 || arburst !== 2'b01 || araddr[2:0] !== 3'd0)
+        if (arsize_early !== 3'd3 || arburst_early !== 2'b01 || araddr_early[2:0] !== 3'd0)
           fail("AXI burst is not INCR of aligned 8-byte beats");
-        burst_addr[burst_tail] <= araddr;
-        burst_len[burst_tail] <= arlen;
+        burst_addr[burst_tail] <= araddr_early;
+        burst_len[burst_tail] <= arlen_early;
         burst_tail <= burst_tail + 2'd1;
         ar_accepted = ar_accepted + 1;
       end
@@ -216,14 +241,18 @@ module tb_gate;
       pstrb = write ? strb : 4'h0;
       @(negedge clk);
       penable = 1'b1;
-      @(posedge clk);
+      #(PERIOD / 4);
       while (pready !== 1'b1) begin
         if (pready !== 1'b0) fail("pready unknown in the access phase");
-        @(posedge clk);
+        @(negedge clk);
+        #(PERIOD / 4);
       end
       rdata_out = prdata;
       error_out = pslverr;
-      @(negedge clk);
+
+      // A following access starts its setup phase at the next falling edge
+      @(posedge clk);
+      #(PERIOD / 4);
       psel = 1'b0;
       penable = 1'b0;
     end
@@ -309,7 +338,9 @@ module tb_gate;
   reg error_flag;
   reg [8*16-1:0] test_name;
   reg [8*256-1:0] image_file;
+  reg [8*256-1:0] image1_file;
   integer image_bytes;
+  integer image1_bytes;
   integer word;
 
   task test_reset;
@@ -359,7 +390,7 @@ module tb_gate;
       push_desc(load_desc(2'd0, IMAGE_BASE, image_bytes[15:0]));
       wait_desc(0, 2000);
       expect_reg(REG_STATUS, STATUS_SLOT_VALID_MASK, 32'h1, "slot 0 valid after a load");
-      push_desc(load_desc(2'd1, CORRUPT_BASE, image_bytes[15:0]));
+      push_desc(load_desc(2'd1, IMAGE1_BASE, image_bytes[15:0]));
       wait_desc(ERR_LOAD_CRC, 2000);
       expect_reg(REG_STATUS, STATUS_SLOT_VALID_MASK, 32'h1, "slot 1 invalid after a CRC error");
       expect_reg(REG_ERR_STATUS, 32'h1 << ERR_LOAD_CRC, 32'h1 << ERR_LOAD_CRC, "LOAD_CRC sticky");
@@ -369,15 +400,164 @@ module tb_gate;
     end
   endtask
 
+  // Hop test
+  // The script and the PCM beats come from the C models (hop_script.c).
+  localparam integer SCRIPT_DEPTH = 1024;
+  localparam integer PCM_DEPTH = 65536;
+  localparam [3:0] OP_WRITE = 4'd0;
+  localparam [3:0] OP_DESC = 4'd1;
+  localparam [3:0] OP_READ = 4'd2;
+  localparam [3:0] OP_POLL = 4'd3;
+  localparam [3:0] OP_STREAM = 4'd4;
+  localparam [3:0] OP_IRQ = 4'd5;
+  localparam [3:0] OP_WINDOW = 4'd6;
+  localparam [3:0] OP_END = 4'd15;
+  localparam integer POLL_GAP = 32;
+
+  reg     [     79:0] script               [0:SCRIPT_DEPTH-1];
+  reg     [     31:0] pcm                  [   0:PCM_DEPTH-1];
+  reg     [8*256-1:0] script_file;
+  reg     [8*256-1:0] pcm_file;
+  reg                 watch_outputs = 1'b0;
+  integer             output_errors = 0;
+  integer             step = 0;
+  integer             beats = 0;
+  integer             last_beat_cycle = 0;
+  integer             script_lines;
+  integer             pcm_lines;
+
+  // Every control output stays known from reset on
+  always @(negedge clk) begin
+    if (watch_outputs && (^control === 1'bx || ^axi_attr === 1'bx)) begin
+      if (output_errors < 10) check_known("hop");
+      else errors = errors + 1;
+      output_errors = output_errors + 1;
+    end
+  end
+
+  task send_beats;
+    input integer count;
+    input integer gap;
+    integer sent;
+    begin
+      for (sent = 0; sent < count; sent = sent + 1) begin
+        @(negedge clk);
+        repeat (gap) @(negedge clk);
+        tvalid = 1'b1;
+        tdata  = pcm[beats];
+        #(PERIOD / 4);
+        while (tready !== 1'b1) begin
+          if (tready !== 1'b0) fail("tready unknown");
+          @(negedge clk);
+          #(PERIOD / 4);
+        end
+        @(posedge clk);
+        last_beat_cycle = cycle;
+        beats = beats + 1;
+        #(PERIOD / 4);
+        tvalid = 1'b0;
+      end
+    end
+  endtask
+
+  task run_step;
+    input [79:0] entry;
+    reg [3:0] op;
+    reg [11:0] addr;
+    reg [31:0] mask;
+    reg [31:0] value;
+    integer polls;
+    begin
+      {op, addr, mask, value} = entry;
+      case (op)
+        OP_WRITE:  apb_write(addr, value);
+        OP_DESC: begin
+          apb_write(addr, 32'h0);
+          wait_desc(value, 2000);
+        end
+        OP_READ: begin
+          apb_access(1'b0, addr, 32'h0, 4'h0, data, error_flag);
+          if (error_flag !== 1'b0 || (data & mask) !== (value & mask)) begin
+            $display(
+                "ERROR cycle %0d: step %0d: register %h reads %h (pslverr %b), want %h under mask %h",
+                cycle, step, addr, data, error_flag, value, mask);
+            errors = errors + 1;
+          end
+        end
+        OP_POLL: begin
+          data  = ~value;
+          polls = 0;
+          while ((data & mask) !== (value & mask) && polls < 100000 / POLL_GAP) begin
+            repeat (POLL_GAP) @(posedge clk);
+            apb_access(1'b0, addr, 32'h0, 4'h0, data, error_flag);
+            polls = polls + 1;
+          end
+          if ((data & mask) !== (value & mask)) begin
+            $display("ERROR cycle %0d: step %0d: register %h still reads %h, want %h under mask %h",
+                     cycle, step, addr, data, value, mask);
+            errors = errors + 1;
+          end
+        end
+        OP_STREAM: send_beats(value, mask);
+        OP_IRQ: begin
+          @(negedge clk);
+          if (irq !== value[0]) begin
+            $display("ERROR cycle %0d: step %0d: irq %b, want %b", cycle, step, irq, value[0]);
+            errors = errors + 1;
+          end
+        end
+        OP_WINDOW: begin
+          apb_access(1'b0, addr, 32'h0, 4'h0, data, error_flag);
+          if (error_flag !== 1'b0 || data < mask || data > cycle - last_beat_cycle) begin
+            $display("ERROR cycle %0d: step %0d: register %h reads %0d, want %0d to %0d", cycle,
+                     step, addr, data, mask, cycle - last_beat_cycle);
+            errors = errors + 1;
+          end
+        end
+        default:   fail("unknown script operation");
+      endcase
+    end
+  endtask
+
+  task test_hop;
+    begin
+      for (word = 0; word < SCRIPT_DEPTH; word = word + 1) script[word] = {OP_END, 76'h0};
+      $readmemh(script_file, script, 0, script_lines - 1);
+      $readmemh(pcm_file, pcm, 0, pcm_lines - 1);
+      watch_outputs = 1'b1;
+      step = 0;
+      while (script[step][79:76] !== OP_END && step < SCRIPT_DEPTH) begin
+        run_step(script[step]);
+        step = step + 1;
+      end
+      if (step == 0) fail("empty script");
+      if (ar_accepted == 0 || beats == 0) fail("no load or no PCM");
+      $display("%0d script steps, %0d PCM beats, hop window from the last beat %0d cycles", step,
+               beats, cycle - last_beat_cycle);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset";
     if (!$value$plusargs("image=%s", image_file)) image_file = "";
     if (!$value$plusargs("image_bytes=%d", image_bytes)) image_bytes = 0;
+    if (!$value$plusargs("image1=%s", image1_file)) image1_file = "";
+    if (!$value$plusargs("image1_bytes=%d", image1_bytes)) image1_bytes = 0;
+    if (!$value$plusargs("script=%s", script_file)) script_file = "";
+    if (!$value$plusargs("pcm=%s", pcm_file)) pcm_file = "";
+    if (!$value$plusargs("script_lines=%d", script_lines)) script_lines = 1;
+    if (!$value$plusargs("pcm_lines=%d", pcm_lines)) pcm_lines = 1;
     for (word = 0; word < 2 * IMAGE_WORDS; word = word + 1) memory[word] = 64'h0;
     if (image_bytes != 0) begin
       $readmemh(image_file, memory, 0, (image_bytes + 7) / 8 - 1);
-      for (word = 0; word < IMAGE_WORDS; word = word + 1) memory[IMAGE_WORDS+word] = memory[word];
-      memory[IMAGE_WORDS+image_bytes/16] = memory[IMAGE_WORDS+image_bytes/16] ^ 64'h0000_0100;
+
+      // The second region holds the other model, or a copy with a flipped byte
+      if (image1_bytes != 0) begin
+        $readmemh(image1_file, memory, IMAGE_WORDS, IMAGE_WORDS + (image1_bytes + 7) / 8 - 1);
+      end else begin
+        for (word = 0; word < IMAGE_WORDS; word = word + 1) memory[IMAGE_WORDS+word] = memory[word];
+        memory[IMAGE_WORDS+image_bytes/16] = memory[IMAGE_WORDS+image_bytes/16] ^ 64'h0000_0100;
+      end
     end
 
     // Every flop and macro starts at X. rst_n stays unknown for a few edges
@@ -402,6 +582,9 @@ module tb_gate;
     else if (test_name == "registers") begin
       if (image_bytes == 0) fail("no model image given");
       else test_registers;
+    end else if (test_name == "hop") begin
+      if (image_bytes == 0 || image1_bytes == 0) fail("two model images are needed");
+      else test_hop;
     end else fail("unknown test");
 
     $display("%0d cycles, %0d bursts, %0d beats", cycle, ar_accepted, beats_sent);
@@ -411,8 +594,11 @@ module tb_gate;
   end
 
   // Cycle watchdog
+  integer watchdog_cycles;
+
   initial begin
-    #(PERIOD * 200000);
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 200000;
+    wait (cycle >= watchdog_cycles);
     fail("watchdog");
     $display("FAIL tb_gate %0s, watchdog", test_name);
     $finish;

@@ -1,0 +1,247 @@
+/* Stimulus and expected values of the gate-level hop test, from the C models */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tv_regs.h"
+#include "tvm_eng.h"
+#include "tvm_fe.h"
+
+/* Script operations, one 80-bit record each: {op, addr, mask, value} */
+enum {
+  OP_WRITE = 0,     /* APB write, no PSLVERR */
+  OP_DESC = 1,      /* DESC_PUSH, then wait for completion with status `value` */
+  OP_READ = 2,      /* APB read, (data & mask) == value */
+  OP_POLL = 3,      /* read until (data & mask) == value */
+  OP_STREAM = 4,    /* send `value` PCM beats, `mask` idle cycles before each */
+  OP_IRQ = 5,       /* irq == value */
+  OP_WINDOW = 6,    /* read, mask <= data <= cycles since the last PCM beat */
+  OP_END = 15
+};
+
+#define IMAGE0_BASE 0x00010000u
+#define IMAGE1_BASE 0x00020000u
+#define ON_THRESHOLD 22
+#define OFF_THRESHOLD 12
+#define REFRACTORY 250
+#define DET_CFG 0x00000021u
+
+static FILE *script;
+static tvm_fe *fe;
+static tvm_eng_det det;
+
+static void record(int op, uint32_t addr, uint32_t mask, uint32_t value)
+{
+  fprintf(script, "%01x%03x%08x%08x\n", op, addr & 0xFFFu, mask, value);
+}
+
+static void write_reg(uint32_t addr, uint32_t value)
+{
+  record(OP_WRITE, addr, 0, value);
+  tvm_fe_write_reg(fe, addr, value);
+}
+
+static void push(tv_desc_t desc)
+{
+  for (int k = 0; k < 4; k++)
+    record(OP_WRITE, TV_REG_DESC0 + 4u * (uint32_t)k, 0, desc.word[k]);
+  record(OP_DESC, TV_REG_DESC_PUSH, 0, TV_ERR_NONE);
+}
+
+static void expect(uint32_t addr, uint32_t mask, uint32_t value)
+{
+  record(OP_READ, addr, mask, value);
+}
+
+static uint8_t *read_image(const char *path, size_t *bytes, tvm_eng_model *model)
+{
+  FILE *file = fopen(path, "rb");
+  if (!file) {
+    fprintf(stderr, "cannot open %s\n", path);
+    exit(1);
+  }
+  uint8_t *data = malloc(TVM_ENG_IMAGE_MAX + 8);
+  *bytes = fread(data, 1, TVM_ENG_IMAGE_MAX + 8, file);
+  fclose(file);
+  if (tvm_eng_check_crc(data, *bytes) || tvm_eng_parse(model, data, *bytes) || !model->header_ok) {
+    fprintf(stderr, "%s is not a legal image: %s\n", path, model->error);
+    exit(1);
+  }
+  return data;
+}
+
+/* Tone and noise on channel 0, a quieter chirp on channel 1 */
+static uint32_t pcm_sample(long n, uint32_t *noise)
+{
+  double phase0 = 2.0 * M_PI * 440.0 * (double)n / 16000.0;
+  double phase1 = 2.0 * M_PI * (1200.0 + 0.05 * (double)(n % 16000)) * (double)n / 16000.0;
+  *noise = *noise * 1664525u + 1013904223u;
+  int ch0 = (int)lrint(8000.0 * sin(phase0)) + (int)(*noise >> 20) % 4001 - 2000;
+  int ch1 = (int)lrint(2000.0 * sin(phase1));
+  return ((uint32_t)(uint16_t)ch1 << 16) | (uint16_t)ch0;
+}
+
+int main(int argc, char **argv)
+{
+  if (argc != 7) {
+    fprintf(stderr, "usage: %s IMAGE0 IMAGE1 HOPS MODELS SCRIPT PCM\n", argv[0]);
+    return 2;
+  }
+  int hops = atoi(argv[3]);
+  int models = atoi(argv[4]);
+  if (hops < 1 || hops > 64 || models < 1 || models > 2) {
+    fprintf(stderr, "HOPS must be 1 to 64 and MODELS 1 or 2\n");
+    return 2;
+  }
+  static tvm_eng_model model[2];
+  size_t bytes[2];
+  read_image(argv[1], &bytes[0], &model[0]);
+  read_image(argv[2], &bytes[1], &model[1]);
+  script = fopen(argv[5], "w");
+  FILE *pcm = fopen(argv[6], "w");
+  if (!script || !pcm) {
+    fprintf(stderr, "cannot write the script or the PCM file\n");
+    return 1;
+  }
+  fe = tvm_fe_new();
+  tvm_fe_reset(fe);
+  tvm_eng_det_reset(&det);
+
+  /* Interrupts and detection */
+  expect(TV_REG_ID, 0xFFFFFFFFu, TV_ID_VALUE);
+  write_reg(TV_REG_IRQ_ENABLE, TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+  write_reg(TV_REG_DET_CFG, DET_CFG);
+  det.det_cfg = DET_CFG;
+
+  /* Front end: six bins per band, absolute log level */
+  write_reg(TV_REG_CTRL, 0);
+  write_reg(TV_REG_MEL_TAB_ADDR, 0);
+  for (uint32_t band = 0; band < 40; band++)
+    for (uint32_t k = 0; k < 6; k++)
+      write_reg(TV_REG_MEL_TAB_DATA, 0x80000000u | band << 9 | (6 * band + k + 1));
+  write_reg(TV_REG_MEL_FLOOR, 0x00100000u);
+  write_reg(TV_REG_MEL_CTRL, 30u << 24 | 240u);
+  write_reg(TV_REG_MEL_SCALE, 15u << 16 | 1u);
+  write_reg(TV_REG_PREEMPH, 31785u);
+  write_reg(TV_REG_CTRL, TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK);
+
+  /* Models: loads, thresholds, and binds that fall due at the last hop. The
+     last bind asks for a completion interrupt, which IRQ_ENABLE leaves off.
+     With one model, model 1 stays unbound. */
+  push(tv_desc_load(0, IMAGE0_BASE, (uint32_t)bytes[0], 0));
+  push(tv_desc_load(1, IMAGE1_BASE, (uint32_t)bytes[1], 0));
+  for (int m = 0; m < 2; m++)
+    for (int c = 0; c < model[m].n_classes; c++) {
+      push(tv_desc_thresh((unsigned)m, (unsigned)c, ON_THRESHOLD, OFF_THRESHOLD, REFRACTORY, 0));
+      tvm_eng_det_thresh(&det, m, c, ON_THRESHOLD, OFF_THRESHOLD, REFRACTORY);
+    }
+  push(tv_desc_bind(0, 0, 0, 0, (uint32_t)hops, models == 1));
+  if (models == 2)
+    push(tv_desc_bind(1, 1, 1, 0, (uint32_t)hops, 1));
+  int descriptors = 2 + models + model[0].n_classes + model[1].n_classes;
+  uint32_t bound = models == 2 ? 3u : 1u;
+  expect(TV_REG_STATUS, 0xFFFFFFFFu,
+         3u << TV_STATUS_SLOT_VALID_POS | bound << TV_STATUS_PENDING_POS |
+             3u << TV_STATUS_MODEL0_SLOT_POS | 3u << TV_STATUS_MODEL1_SLOT_POS);
+
+  /* PCM up to the frame of the last hop */
+  static int8_t ring[2][64][TVM_ENG_BANDS];
+  uint32_t noise = 1;
+  long samples = 0;
+  int frames = 0;
+  while (frames < hops) {
+    tvm_fe_frame frame;
+    uint32_t beat = pcm_sample(samples++, &noise);
+    fprintf(pcm, "%08x\n", beat);
+    if (tvm_fe_push(fe, (int16_t)(beat & 0xFFFFu), (int16_t)(beat >> 16), &frame)) {
+      frames++;
+      if (frame.hop != (uint32_t)frames) {
+        fprintf(stderr, "front-end model gave hop %u for frame %d\n", frame.hop, frames);
+        return 1;
+      }
+      for (int c = 0; c < 2; c++)
+        memcpy(ring[c][(frame.hop - 1) % 64], frame.feature[c], TVM_ENG_BANDS);
+    }
+  }
+  record(OP_STREAM, 0, 0, (uint32_t)samples);
+
+  /* The hop: model 0 on channel 0, then model 1 on channel 1 */
+  uint64_t terms = 0;
+  int events_per_model[2] = {0, 0};
+  for (int m = 0; m < models; m++) {
+    int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES];
+    memset(map, 0, sizeof map);
+    for (int x = 0; x < TVM_ENG_FRAMES; x++) {
+      int hop = hops - (TVM_ENG_FRAMES - 1) + x;
+      if (hop >= 1)
+        for (int band = 0; band < TVM_ENG_BANDS; band++)
+          map[band][x] = ring[m][(hop - 1) % 64][band];
+    }
+    tvm_eng_result *result = tvm_eng_result_new();
+    if (tvm_eng_run(&model[m], map, result)) {
+      fprintf(stderr, "engine model rejected model %d\n", m);
+      return 1;
+    }
+    terms += result->terms;
+    events_per_model[m] =
+        tvm_eng_det_decide(&det, m, model[m].n_classes, (uint32_t)hops, result->logits);
+    tvm_eng_result_free(result);
+  }
+  if (det.overflows || !events_per_model[0] || (models == 2 && !events_per_model[1])) {
+    fprintf(stderr, "the thresholds give %d and %d events and %d overflows; each model needs one\n",
+            events_per_model[0], events_per_model[1], det.overflows);
+    return 1;
+  }
+
+  /* Wait for the hop's end. The last model's decision has an event, so the
+     full event count marks it even after earlier empty hops. */
+  int events = det.fifo_count;
+  record(OP_POLL, TV_REG_HOP, 0xFFFFFFFFu, (uint32_t)hops);
+  record(OP_POLL, TV_REG_EVENT_COUNT, 0xFFFFFFFFu, (uint32_t)events);
+  record(OP_POLL, TV_REG_STATUS, TV_STATUS_ENGINE_BUSY, 0);
+
+  /* Registers after the hop */
+  expect(TV_REG_HOP, 0xFFFFFFFFu, (uint32_t)hops);
+  expect(TV_REG_STATUS, 0xFFFFFFFFu,
+         3u << TV_STATUS_SLOT_VALID_POS | bound << TV_STATUS_BOUND_POS |
+             0u << TV_STATUS_MODEL0_SLOT_POS |
+             (models == 2 ? 1u : 3u) << TV_STATUS_MODEL1_SLOT_POS);
+  expect(TV_REG_ERR_STATUS, 0xFFFFFFFFu, 0);
+  expect(TV_REG_ERR_FIRST, 0xFFFFFFFFu, 0);
+  expect(TV_REG_PERF_OVERRUNS, 0xFFFFFFFFu, 0);
+  expect(TV_REG_PERF_COL_BUSY, 0xFFFFFFFFu, (uint32_t)terms);
+  record(OP_WINDOW, TV_REG_PERF_HOP_CYCLES, (uint32_t)terms, 0);
+  expect(TV_REG_DESC_DONE, 0xFFFFFFFFu, (uint32_t)descriptors);
+  expect(TV_REG_IRQ_STATUS, 0xFFFFFFFFu, TV_IRQ_EVENT_MASK | TV_IRQ_DONE_MASK);
+  record(OP_IRQ, 0, 0, 1);
+
+  /* Events in FIFO order */
+  expect(TV_REG_EVENT_COUNT, 0xFFFFFFFFu, (uint32_t)events);
+  tvm_eng_event event;
+  while (tvm_eng_det_pop(&det, &event)) {
+    expect(TV_REG_EVENT_HOP, 0xFFFFFFFFu, event.hop);
+    expect(TV_REG_EVENT_INFO, 0xFFFFFFFFu,
+           TV_EVENT_INFO_VALID | (uint32_t)event.model << TV_EVENT_INFO_MODEL_POS |
+               (uint32_t)event.cls << TV_EVENT_INFO_CLASS_POS | (uint32_t)event.score);
+    record(OP_WRITE, TV_REG_EVENT_POP, 0, 0);
+  }
+  expect(TV_REG_EVENT_COUNT, 0xFFFFFFFFu, 0);
+  expect(TV_REG_EVENT_HOP, 0xFFFFFFFFu, 0);
+  expect(TV_REG_EVENT_INFO, 0xFFFFFFFFu, 0);
+
+  /* The event interrupt clears, the disabled DONE bit stays */
+  record(OP_WRITE, TV_REG_IRQ_STATUS, 0, TV_IRQ_EVENT_MASK);
+  expect(TV_REG_IRQ_STATUS, 0xFFFFFFFFu, TV_IRQ_DONE_MASK);
+  record(OP_IRQ, 0, 0, 0);
+  record(OP_END, 0, 0, 0);
+
+  fclose(script);
+  fclose(pcm);
+  printf("hop script: %d hops, %d models, %ld PCM beats, %d descriptors, %llu terms, events %d + "
+         "%d\n",
+         hops, models, samples, descriptors, (unsigned long long)terms, events_per_model[0],
+         events_per_model[1]);
+  tvm_fe_free(fe);
+  return 0;
+}
