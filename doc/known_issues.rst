@@ -14,29 +14,49 @@ None.
 Missed targets and open figures
 ===============================
 
-- ``timing``: the 384 MHz clock is not signed off for the block. Layout
-  passed for ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` only, with 20
-  ps of hold slack at the slow corner as the tightest figure. ``make synth``
-  meets 2604 ps for setup at both corners before layout (459 ps of slack at
-  the slow corner), and at the fast corner 46 endpoints into the first FFT
-  stage's delay-line macro miss hold by 2 ps, which layout has not yet
-  checked.
-- ``pnr_dma``: ``make pnr-tv_dma`` stops in the hold repair after clock tree
-  synthesis with 1,669 endpoints failing hold by up to 351 ps. The unit SDC
-  refers the port delays to an ideal clock, and the long tree to the twelve
-  slot macros counts fully against the 130 ps minimum input delay. Every
-  unit with macros will meet this until the layout runs get an input delay
-  that includes the tree latency, or a tighter macro floorplan.
-- ``pnr_runs``: the layout runs of ``tv_pcm``, ``tv_wdec``, ``tv_act``,
-  ``tv_col``, ``tv_sched`` and of every split and reduced unit (``tv_det``,
-  ``tv_fft`` apart from ``tv_fft_twiddle1``, ``tv_mel``, ``tv_post``) have
-  not been made. The top level of ``tv_post`` (about 45,000 cells) has no
-  run in the plan until its staging, pooling and packing move into modules
-  of their own.
-- ``gated_clock_skew``: no layout run holds both the free and the gated
-  clock tree. On the flat netlist the gated tree may lag the free one by at
-  most 42 ps and lead it by at most 47 ps before hold fails at the fast
-  corner (``make pnr-gated-skew``), and that balance is unchecked.
+- ``timing``: the 384 MHz clock is not signed off for the block, because not
+  every unit has been through layout. Eight runs passed at both corners, with
+  18 ps of hold slack at the fast corner as the tightest figure (``tv_pcm``).
+  ``make synth`` meets 2604 ps for setup at both corners before layout.
+- ``pnr_fft_stage1``: ``make pnr-tv_fft_stage1`` ends with one endpoint
+  failing hold at the fast corner by 0.3 ps, the write data bit 28 of the
+  first delay line's ``fakeregfile_128x64`` (clock-to-output 51.8 ps against
+  the macro's 50 ps hold time and 4.6 ps of skew). The other paths into the
+  delay-line macros, which fail by 2 ps in the flat synthesis, were fixed by
+  the hold repair. The flow repairs hold with no margin, so the next attempt
+  should set a hold margin for the repair (the flow's ``HOLD_SLACK_MARGIN``).
+  Setup, routing and DRC are clean. One attempt so far.
+- ``pnr_dma``: two attempts at ``make pnr-tv_dma`` have failed. The first
+  stopped in the hold repair after clock tree synthesis, with 1,669 endpoints
+  failing hold by up to 351 ps, because the port delays counted from the
+  clock port. With the port delays counted from a flop's clock, the second
+  attempt left 8 endpoints after clock tree synthesis, which 7 hold buffers
+  fixed. Its global router then still had overflow after 19 of its 30 extra
+  iterations and 77 minutes, and the run was stopped before it wrote its
+  congestion report. We expect that the twelve slot macros on a 281 um die
+  leave too few tracks near their pins, but this was not confirmed. Placement and
+  clock tree synthesis are the best result so far, with no routed timing. A
+  larger macro halo or a placement of the macros by hand is the next step.
+- ``pnr_col``: ``make pnr-tv_col`` was stopped by hand in the first
+  iteration of detailed routing after 50 minutes at 9.9 GB, to free the
+  machine's memory for the other runs. No attempt has finished.
+- ``pnr_requant4``: the only run of ``tv_post_requant4`` so far (from before
+  the operand copies) was killed by the kernel for lack of memory in detailed
+  routing at 8.8 GB, while other runs shared the machine. It must run alone.
+- ``pnr_runs``: the layout runs of ``tv_wdec``, ``tv_act``, ``tv_sched``,
+  ``tv_det_softmax``, ``tv_det_smooth``, ``tv_det_fifo``, ``tv_fft_stage2``,
+  ``tv_fft_stage3``, ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_walk``,
+  ``tv_mel_band``, ``tv_mel_ring`` and ``tv_post_stage`` have not been
+  started, and ``tv_post_param`` was stopped by hand in detailed routing to
+  free the machine. The glue at the top of each split unit (for example
+  the 7,708 cells of tv_post's dispatcher) has no run.
+- ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
+  synthesis balancing a free and a gated tree across the clock gate, with 30
+  ps of hold slack from free to gated flops at the fast corner after routing.
+  The block's gated tree (29,253 flops and macros) has never been built
+  together with the free flops of tv_sched, where the flat netlist allows the
+  gated tree to lag by at most 44 ps and lead by at most 47 ps
+  (``make pnr-gated-skew``).
 
 Weaknesses
 ==========
@@ -68,14 +88,18 @@ Weaknesses
   check, so the scheduler runs the model. The C model rejects such an image
   as a bad model, and what the block does with it is not specified. The
   packer never writes such a stream.
+- ``unit_port_skew``: a unit run counts its port delays from the clock at
+  one of its own flops, so it assumes that the neighbour's tree has the same
+  latency. The skew between the trees of two units is not checked by any
+  run.
+- ``requant_bias_fanout``: the bias operand of the requantizer comes from one
+  register in tv_post and reaches all 32 lanes. The 4-lane layout run holds
+  only an eighth of that load, unlike the multiplier, shift, clamp and ReLU6
+  operands, which have a copy per four lanes.
+- ``gate_hop_features``: the gate-level hop sees the features only through
+  the two networks, on one frame. A single feature of that frame off by one
+  LSB changes no event, and one off by four changes an event in about half
+  of the bands. The features are compared exactly only by the RTL tests.
 - ``model_bad_header_top``: every image of ``test-top-model-bad`` breaks a
   layer rule. No image with a bad header runs at the top level, where only
   the tv_sched unit test checks the header rules.
-
-Not built
-=========
-
-- ``gate_hop``: no hop runs on the synthesized netlist. The top-level
-  testbench reads internal signals that the flat netlist does not keep, so
-  ``make gate-top`` covers registers, descriptors and model loads through the
-  ports only.

@@ -108,7 +108,19 @@ Constraints
 The negative minimum output delay stands for the hold time of the external
 capture flop, so an output must stay stable for 26 ps after the edge. The
 clock is ideal, as is normal before clock tree synthesis, and there is no
-clock uncertainty. The gated clock ``eclk`` needs no constraint of its own,
+clock uncertainty.
+
+The port delays count from the clock at one flop of the design (the first
+register clock pin in name order, ``-reference_pin`` in the SDC), not from the
+clock port. Before clock tree synthesis that pin sees the clock at time 0, so
+synthesis timing is the same either way. After clock tree synthesis the tree
+latency then appears on both sides of a port path, as it does in the chip,
+where the flops on the far side of a port sit behind a tree of their own. With
+the delays counted from the clock port, a unit laid out alone would see its
+whole tree latency against the 130 ps minimum input delay. ``tv_dma``, whose
+twelve weight-slot macros make its tree long, failed hold on 1,669 endpoints
+by up to 351 ps that way. What a unit run cannot check is the skew between
+its own tree and its neighbour's. The gated clock ``eclk`` needs no constraint of its own,
 because OpenSTA propagates ``clk`` through the integrated clock gate.
 
 The corners are the flow's own:
@@ -195,12 +207,14 @@ one-port wrapper picks the 256-bit macro for any width above 34.
 Results
 =======
 
-The run reported here synthesized the full design, flat. It has 631,042
-cells, of which 43 are memory macros and one is the clock gate. An earlier run
-of the same design with 631,641 cells had 63,827 flops (11,376 with
+The run reported here synthesized the full design, flat, from the RTL as it
+is in this repository. It has 630,719 cells, of which 43 are memory macros
+and one is the clock gate, and took 59 minutes in Yosys at a peak of 2.5 GB.
+An earlier run of the design with 631,641 cells had 63,827 flops (11,376 with
 asynchronous reset) and a total area of 172,578 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros. The per-unit paths further down come
-from that earlier run and differ from the final one by a few picoseconds.
+from that earlier run and differ from the final one by a few picoseconds,
+except in ``u_post`` (see the notes below the table).
 
 .. list-table::
    :header-rows: 1
@@ -210,11 +224,11 @@ from that earlier run and differ from the final one by a few picoseconds.
      - Worst hold slack
      - Failing endpoints
    * - ``wc``
-     - 459 ps
+     - 463 ps
      - 48 ps
      - none
    * - ``bc``
-     - 766 ps
+     - 768 ps
      - -2 ps
      - 46 (hold)
 
@@ -291,11 +305,11 @@ placement will rebuild as a tree, not at deep logic.
      - Depth
      - Buffers
      - Startpoint and endpoint
-   * - ``u_post``
-     - 449
-     - 14
-     - 29
-     - ``u_requant.mult_s1[30]`` to ``u_requant.g_lane[31].pp_s2[3][31]``
+   * - ``u_post`` (final run)
+     - 464
+     - 41
+     - 4
+     - ``u_requant.round_s3[4]`` to ``u_requant.g_lane[3].q_s4[56]``
    * - ``u_mel``
      - 467
      - 41
@@ -361,10 +375,11 @@ placement will rebuild as a tree, not at deep logic.
 
 A few notes for the unit designers:
 
-* ``u_post``: the worst path is the shared ``mult_s1`` operand, which fans
-  out to all 32 lanes of the requantizer. Its logic is only 14 cells, and 29
-  buffers carry the fanout. The next paths (``v_s1`` to ``pp_s2`` and
-  ``round_s3`` to ``q_s4``, 467 ps and 491 ps) are real logic of 40 cells.
+* ``u_post``: in the earlier run the worst path was the shared ``mult_s1``
+  operand, which fanned out to all 32 lanes of the requantizer through 29
+  buffers. Each group of four lanes now has its own copy, and in the final
+  run the worst paths are real logic of about 41 cells: ``round_s3`` to
+  ``q_s4`` with 464 ps and a ``mult_s1`` copy to ``pp_s2`` with 477 ps.
 * ``u_mel``: ``u_band.high_s8``, ``u_walk.high0_m1`` and ``u_walk.low0_m1``
   are multiplier stages of about 41 cells. The worst one starts at the
   register field ``reg_mel_scale``.
@@ -511,22 +526,48 @@ not been taken.
    * - ``tv_post_requant4``
      - ``tv_post_requant``, ``LANES=4``
      - 231,331 at 32 lanes
-     - 30,941
+     - 30,806
      - reduced
    * - ``tv_post_param``
      - ``tv_post_param``
      - -
-     - -
+     - 5,661
      - split
+   * - ``tv_post_stage``
+     - ``tv_post_stage``, core use 35%
+     - -
+     - 13,755
+     - split
+   * - ``tv_post_pool``
+     - ``tv_post_pool``
+     - -
+     - 8,141
+     - split
+   * - ``tv_post_pack``
+     - ``tv_post_pack``
+     - -
+     - 6,874
+     - split
+   * - ``tv_loop_gated``
+     - ``tv_pnr_loop_gated`` (``syn/pnr``), tv_loop behind the clock gate
+     - -
+     - 10,868
+     - harness
 
 The parameters of the FFT runs are those of the instances in ``tv_fft``.
 ``tv_mel_walk`` has no size parameter, so it must run alone on the machine.
 Splitting leaves the glue of each split unit out of layout. For ``tv_det``,
-``tv_fft`` and ``tv_mel`` that is handshakes and a few registers, but the top
-level of ``tv_post`` (staging, pooling reduction, vector packing and
-writeback) is about 45,000 cells in the hierarchical synthesis. It cannot be
-laid out until those parts move into modules of their own, since ``tv_post``
-at ``REQUANT_LANES=4`` would still have about 74,000 cells.
+``tv_fft`` and ``tv_mel`` that is handshakes and a few registers. For
+``tv_post`` it is the dispatcher and the job operand selection, 7,708 cells in
+the flow's synthesis with the five submodules as black boxes. The staging
+entries, the lane-sum tree and the word assembly are modules of their own for
+this reason. ``tv_post_stage`` has about 3,100 ports, and IO placement needs
+a core use of 35% to find slots for them.
+
+``tv_loop_gated`` is a layout harness, not a unit. It places tv_loop behind
+the integrated clock gate, feeds its layer configuration and read window from
+flops on the free clock as tv_sched does, and takes tv_loop's two answers to
+tv_sched on free flops. It is the only run that holds both clock trees.
 
 Running it
 ----------
@@ -541,6 +582,11 @@ defined in ``syn/pnr/pnr.mk`` by its module and parameters, for example
 
    PNR_MODULE_tv_post_requant4 := tv_post_requant
    PNR_PARAMS_tv_post_requant4 := LANES=4
+
+``make pnr-gated-run`` times the paths between the two clock trees of the
+harness run, and ``PNR_SDC=syn/constraint.sdc`` on ``make pnr-timing-<run>``
+times a finished run against the present SDC instead of the one it was laid
+out with.
 
 Results go to ``build/pnr`` with the flow's ``logs``, ``reports`` and
 ``results`` folders per run. The flow log is ``build/pnr/<run>.log`` and the
@@ -581,16 +627,18 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Three runs passed and one stopped in clock tree synthesis. The flow step of
-``tv_reg`` and ``tv_loop`` was started by hand with a layout copy of the
-flow configuration that has since been merged into ``syn/config.mk`` with the
-same settings. That is the command that ``make pnr-<run>`` issues, and their timing and
-checks come from ``make pnr-timing-<run>``. ``tv_dma`` ran under
-``make pnr-tv_dma``. All three ran at the same time on a machine with a load
-of 20 to 30, so the runtimes are long for their size. ``tv_fft_twiddle1``
-ran later under ``make pnr-tv_fft_twiddle1`` on three cores of a quieter
-machine. The runtime is the sum of the flow's steps and the memory is the
-peak of any step.
+Eight runs passed, and ``tv_fft_stage1`` reached the end of the flow but
+failed hold at the fast corner by 0.3 ps on one endpoint.
+``tv_reg`` and ``tv_loop`` were laid out under an earlier copy of the flow
+configuration with the same settings, and ``tv_reg``, ``tv_loop`` and
+``tv_fft_twiddle1`` were laid out before the port delays counted from a
+flop's clock. Their figures below are those of ``make pnr-timing-<run>
+PNR_SDC=syn/constraint.sdc``, which times the routed design against the
+present SDC, and their RTL has not changed since apart from formatting and
+comments. The other runs ran under ``make pnr-<run>``, two or three at a
+time on an eight-core machine, so the runtimes are long for their size. The
+runtime is the sum of the flow's steps and the memory is the peak of any
+step.
 
 .. list-table::
    :header-rows: 1
@@ -628,17 +676,57 @@ peak of any step.
      - 0
      - 28
      - 3.8
-   * - ``tv_dma``
-     - 10,057
-     - stopped
-     - 34,633 (mostly macros)
-     - 45%
-     - -
-     - 75 (wall clock) to the stop
-     - -
+   * - ``tv_fft_twiddle2``
+     - 10,373
+     - 10,730
+     - 1,273
+     - 46%
+     - 0
+     - 36
+     - 3.6
+   * - ``tv_pcm``
+     - 12,096
+     - 12,880
+     - 3,061
+     - 46%
+     - 0
+     - 39
+     - 4.7
+   * - ``tv_post_pool``
+     - 8,141
+     - 10,114
+     - 1,266
+     - 51%
+     - 0
+     - 27
+     - 3.3
+   * - ``tv_post_pack``
+     - 6,874
+     - 8,160
+     - 1,043
+     - 50%
+     - 0
+     - 51
+     - 3.9
+   * - ``tv_loop_gated``
+     - 10,868
+     - 11,835
+     - 1,734
+     - 48%
+     - 0
+     - 79
+     - 3.9
+   * - ``tv_fft_stage1``
+     - 20,053
+     - 20,457
+     - 3,566
+     - 46%
+     - 0
+     - 83
+     - 6.5
 
 Worst slack and total negative slack in ps, after routing with extracted
-parasitics. No passed run has an unrouted net.
+parasitics. No run has an unrouted net or a router violation.
 
 .. list-table::
    :header-rows: 1
@@ -649,43 +737,108 @@ parasitics. No passed run has an unrouted net.
      - Setup ``bc``
      - Hold ``bc``
    * - ``tv_reg``
-     - 302 / 0
-     - 20 / 0
-     - 692 / 0
-     - 43 / 0
+     - 302/0
+     - 91/0
+     - 692/0
+     - 37/0
    * - ``tv_loop``
-     - 546 / 0
-     - 25 / 0
-     - 794 / 0
-     - 39 / 0
+     - 546/0
+     - 82/0
+     - 794/0
+     - 36/0
    * - ``tv_fft_twiddle1``
-     - 413 / 0
-     - 83 / 0
-     - 1150 / 0
-     - 50 / 0
+     - 291/0
+     - 100/0
+     - 1077/0
+     - 40/0
+   * - ``tv_fft_twiddle2``
+     - 267/0
+     - 103/0
+     - 1063/0
+     - 35/0
+   * - ``tv_pcm``
+     - 284/0
+     - 60/0
+     - 949/0
+     - 18/0
+   * - ``tv_post_pool``
+     - 806/0
+     - 104/0
+     - 1334/0
+     - 42/0
+   * - ``tv_post_pack``
+     - 983/0
+     - 83/0
+     - 1412/0
+     - 35/0
+   * - ``tv_loop_gated``
+     - 780/0
+     - 65/0
+     - 919/0
+     - 30/0
+   * - ``tv_fft_stage1``
+     - 622/0
+     - 53/0
+     - 1205/0
+     - -0/-0
 
-The worst setup path of ``tv_reg`` is still the APB read (``paddr[6]`` to
-``prdata[24]``), which uses both port budgets. It lost about 170 ps to wires
-and buffers against the flat synthesis. In ``tv_loop`` it is the input
-``sched_rd_wm_tiles[0]`` to the output ``loop_term_ready``, a path that
-crosses the unit and so is covered by both neighbours' budgets as well.
 
-``tv_dma`` stopped in the hold repair after clock tree synthesis. Its twelve
-weight-slot macros need a core of about 277 um on a side, and the tree that
-reaches them is long. After it is built, 1,669 endpoints miss hold by up to
-351 ps. They are the flops loaded from input ports (for example
-``u_issue.next_addr``, loaded from the load source address) and the reset
-removal checks. The SDC refers the port delays to an ideal clock at the
-port, so the whole latency of the unit's own tree counts against the 130 ps
-minimum input delay. In tv_top the sending flops sit behind a tree of
-similar latency, so most of this failure would not exist there. The repair
-gave up at the flow's buffer limit after 3,605 buffers. The tree of
-``tv_reg`` has a latency of about 140 ps, which the minimum input delay and
-the hold repair absorb. This is a limit of the unit-level constraints, not of
-the RTL, and every unit with macros (tv_pcm, tv_fft, tv_mel, tv_act) will
-meet it. It can be fixed either with a layout-only input delay that includes
-the expected tree latency, written down as an exception with this reason, or
-with a floorplan that keeps the macros near the clock entry.
+Counting the port delays from a flop's clock moved the figures of the three
+older runs in both directions. Hold at the slow corner grew (from 20 to
+91 ps in ``tv_reg``), and the setup slack of paths from an input port fell
+by the tree latency (from 413 to 291 ps in ``tv_fft_twiddle1``, whose worst
+path runs from ``in_re`` into the first multiplier stage). The worst setup
+path of ``tv_reg`` is still the APB read (``paddr`` to ``prdata``), which
+uses both port budgets.
+
+``tv_pcm`` is the first unit with macros to pass (its sample ring). In
+``tv_fft_stage1`` the hold repair after clock tree synthesis fixed 63
+endpoints with 130 buffers, among them the paths into the delay-line macros
+that fail by 2 ps in the flat synthesis, and the repair after global routing
+fixed 8 more. After detailed routing and extraction one endpoint is left, the
+write data bit 28 of the first delay line's ``fakeregfile_128x64``: the
+flop's clock-to-output delay of 51.8 ps does not cover the macro's 50 ps
+hold time plus 4.6 ps of clock skew. The flow repairs hold with no margin
+(``-hold_margin 0``), so the small change from the estimated to the
+extracted parasitics is enough to leave it. In the
+first ``tv_dma`` run, 1,669 endpoints failed hold by up to 351 ps after
+clock tree synthesis, because the whole latency of the tree to its twelve
+slot macros counted against the 130 ps minimum input delay. With the port
+delays counted from a flop's clock, 8 endpoints were left, and 7 hold
+buffers fixed them. That run then stopped in global routing, which still
+had overflow after 19 of its 30 extra iterations and 77 minutes. It was
+stopped before it wrote its congestion report. We expect that the twelve slot
+macros on a 281 um die leave too few tracks near their pins, but this was not
+confirmed.
+
+The following runs did not finish:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - State
+   * - ``tv_dma``
+     - stopped in global routing, as above (second attempt)
+   * - ``tv_col``
+     - stopped by hand in the first iteration of detailed routing after 50
+       minutes at 9.9 GB, to free memory for the other runs
+   * - ``tv_post_requant4``
+     - killed by the kernel for lack of memory in detailed routing at 8.8 GB,
+       in a run from before the operand copies, while three other runs shared
+       the machine
+   * - ``tv_fft_stage1``
+     - failed hold by 0.3 ps on one endpoint at the fast corner, as above
+       (first attempt)
+   * - ``tv_post_param``
+     - stopped by hand in detailed routing to free the machine for the final
+       checks
+   * - ``tv_wdec``, ``tv_act``, ``tv_sched``, ``tv_det_softmax``,
+       ``tv_det_smooth``, ``tv_det_fifo``, ``tv_fft_stage2``,
+       ``tv_fft_stage3``, ``tv_fft_split``, ``tv_mel_power``,
+       ``tv_mel_walk``, ``tv_mel_band``, ``tv_mel_ring``, ``tv_post_stage``
+     - not started
 
 Paths between units
 -------------------
@@ -702,31 +855,56 @@ Four cases deserve a note.
   the flat synthesis, where every path into tv_loop and tv_act keeps at least
   1474 ps.
 * The paths from ``clk`` flops in tv_sched into ``eclk`` flops in tv_loop and
-  tv_act cross from the free clock tree to the gated one. Their skew comes
-  from clock tree synthesis of both trees, which only a run holding tv_sched,
-  the clock gate and the engine units together would show. No such run
-  exists, so we measure how much skew the paths can take instead.
-  ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
-  clocks and reports the worst slack between the free and the gated flops in
-  each direction (``build/syn/timing/gated_skew_<corner>.txt``). The hold
-  slack from free to gated flops is the most the gated tree may lag the free
-  one unless the setup slack the other way is smaller, and the reverse
-  pair of slacks limits how far it may lead.
-  On that netlist (631,260 cells, see `Gate-level simulation`_), 28,917 flops and macros sit behind
-  the gate. The gated tree may lag the free one by at most 42 ps, set by the
-  hold at ``bc`` from ``u_sched.u_copy.wr_word`` into an activation macro. It
-  may lead by at most 47 ps, set by the hold at ``bc`` from
-  ``u_post.post_tile_done`` to ``u_sched.drain_tiles``. The setup side leaves
-  842 ps or more in both directions. Clock tree synthesis must therefore
-  balance the two trees within about 40 ps at the fast corner, or the hold
-  repair must add margin to these paths. A combined run is needed to show
-  either.
-* The ``mult_s1`` operand of the requantizer fans out to all 32 lanes. The
-  reduced run has only 4 lanes and does not see this load. The flat synthesis
-  keeps 449 ps on the path with 29 buffers, which placement will rebuild as a
-  tree.
+  tv_act cross from the free clock tree to the gated one, so their skew comes
+  from clock tree synthesis of both trees. ``make pnr-gated-skew`` first
+  measures how much skew the paths can take. It times the flat netlist of
+  ``make synth`` with ideal clocks and reports the worst slack between the
+  free and the gated flops in each direction
+  (``build/syn/timing/gated_skew_<corner>.txt``). The hold slack from free to
+  gated flops is the most the gated tree may lag the free one, and the hold
+  slack the other way is the most it may lead. On the final netlist of
+  630,719 cells, 29,253 flops and macros sit behind the gate. The gated tree
+  may lag by at most 44 ps, set by the hold at ``bc`` from
+  ``u_sched.u_copy.wr_word`` into an activation macro, and lead by at most
+  47 ps, set by the hold at ``bc`` from ``u_post.u_pack.post_tile_done`` to
+  ``u_sched.drain_tiles``. The setup side leaves 825 ps or more in both
+  directions.
+
+  The harness run ``tv_loop_gated`` then shows what clock tree synthesis does
+  with the two trees. It balances their latency across the gate by adding
+  five delay buffers ahead of the free flops, which leaves the free flops at
+  124 ps and the gated flops at 138 ps at the fast corner on the worst path.
+  After routing, ``make pnr-gated-run`` reports (``check/tv_loop_gated_trees_<corner>.txt``):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Corner
+       - Free to gated, setup
+       - Free to gated, hold
+       - Gated to free, setup
+       - Gated to free, hold
+     * - ``wc``
+       - 1400 ps
+       - 65 ps
+       - 1852 ps
+       - 93 ps
+     * - ``bc``
+       - 2001 ps
+       - 30 ps
+       - 2229 ps
+       - 44 ps
+
+  The harness holds 2,230 gated and 109 free flops. In tv_top the gated tree
+  is more than ten times larger, and no run holds it together with tv_sched.
+* The requantizer's multiplier operand and its stage-4 shift, clamp and ReLU6
+  limit have one copy per group of four lanes, so each copy drives exactly the
+  load it drives in the 4-lane run ``tv_post_requant4``. The copies are marked
+  keep so that synthesis does not merge them. The bias input still reaches all
+  32 lanes from one register in tv_post, a fanout that the 4-lane run does not
+  hold.
 * The 46 hold failures of the flat synthesis into the stage-1 FFT delay-line
-  macro lie inside ``tv_fft_stage1``, which has not been run.
+  macro lie inside ``tv_fft_stage1``.
 
 Gate-level simulation
 =====================
@@ -785,59 +963,89 @@ top-level testbench compares against the C model.
        error and interrupt, a load of the ``minimal`` model image into slot 0
        and a load of a copy with one flipped byte into slot 1, which must end
        with ``LOAD_CRC`` and leave the slot invalid.
-   * - ``make gate-rtl``
-     - Both tests on the RTL built with ``TV_ASAP7_MACROS``, so with the same
-       macro wrappers and models as the netlist.
+   * - ``make gate-hop``
+     - One hop of both models from PCM to events. The ``minimal`` and
+       ``minimal_b`` images are loaded into slots 0 and 1 and bound to
+       channels 0 and 1, and 256 PCM beats are streamed as fast as ``tready``
+       allows. Every event, the status, error, performance and interrupt
+       registers and ``irq`` must match the C models run on the same stimulus
+       (``dv/gate/hop_script.c``), and every control output must stay known
+       in every cycle. ``PERF_HOP_CYCLES`` has no C-model value and must lie
+       between the term count and the cycles since the last beat.
+       ``GATE_MODELS=1`` binds only model 0.
+   * - ``make gate-rtl``, ``make gate-rtl-hop``
+     - The same tests on the RTL built with ``TV_ASAP7_MACROS``, so with the
+       same macro wrappers and models as the netlist.
 
 The expected values come from ``sw/tv_regs.h`` and from the packer, which
 writes the image's CRC. ``GATE_NETLIST`` names the netlist and defaults to
 the one of ``make synth`` in the same ``BUILD``. Results go to
 ``build/gate`` and ``build/results``.
 
-Both tests pass on the RTL and on a netlist from ``make synth`` (631,260
-cells). That netlist was synthesized from the RTL as it stood before three
-later changes (the read-pair copy in tv_act, the lane parameter of tv_post
-and the split of the Hann and twiddle tables), and it has not been made
-again since:
+The testbench samples the outputs a quarter period before the rising edge,
+because the netlist's flops have no delay and switch on the edge itself.
+The results, with the netlist each was run on:
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Netlist
-     - RTL (``make gate-rtl``)
+     - Result
+     - RTL (``make gate-rtl``, ``gate-rtl-hop``)
      - Cycles
    * - ``make gate-reset``
+     - 630,719 cells, the RTL of this repository
      - pass
      - pass
      - 120
    * - ``make gate-top``
+     - 630,719 cells, the RTL of this repository
      - pass
      - pass
      - 1,323, with 58 bursts and 906 beats
+   * - ``make gate-hop``
+     - 631,260 cells, RTL from before the tv_act read-pair copy, the tv_post
+       split and the requantizer operand copies
+     - pass
+     - pass
+     - 15,152
+   * - ``make gate-hop GATE_MODELS=1``
+     - 630,073 cells, RTL from before the tv_post split and the requantizer
+       operand copies
+     - pass
+     - pass
+     - 9,768
 
-Icarus compiles the netlist in about 2 minutes at a peak of 4.7 GB, and the
-longer test then runs in about 5 minutes at 2.4 GB, most of it spent loading
-the design.
+The tv_post split changes the hierarchy only, and a Yosys equivalence check
+(``equiv_make``, ``equiv_struct``, ``equiv_induct``) of the old and the new
+tv_post with the requantizer and parameter reader cut out proved all 10,262
+equivalence cells. The operand copies were compared against the single
+registers in simulation (200,000 random cycles at 32 lanes, no difference,
+and a forced fault on one copy was seen). The hop of both models has not run
+on the final netlist, because Icarus takes about 80 minutes for it. It
+compiles the netlist in about 2 minutes at a peak of 4.7 GB and then runs at
+about 2.5 cycles per second during the hop, at 2.4 GB. Verilator had not
+finished converting the netlist with the PDK cell models after 30 minutes at
+6.3 GB, so the gate-level tests stay in Icarus. None of these targets is part
+of ``make check``, because CI does not build the netlist.
 
 To see that the tests can fail, we ran them with a fault on the RTL. The
 reset test fails (13 errors) on a copy of the RTL in which ``arvalid`` in
 ``tv_dma_issue`` keeps its value in reset instead of clearing. The register
 test fails when the descriptors ask for one 8-byte word less than the image,
-because both loads then end with a CRC error.
+because both loads then end with a CRC error. The hop test fails (1 error)
+when one expected event's class is changed in a copy of its script, and
+(3 errors) on a copy of the RTL in which one feature bit of ``tv_mel_ring``
+is flipped.
 
 What was not run
 ================
 
-The layout runs of tv_pcm, tv_wdec, tv_act, tv_col and tv_sched and all the
-split and reduced runs were not made, because the machine time of this round
-went to the three runs above. tv_dma stopped as described. So after layout
-we have not yet checked the 46 hold failures into the FFT delay-line macro,
-the full fanout of ``mult_s1``, the skew between the free and the gated
-trees, or any unit with macros. The top level of ``tv_post`` has no run in
-the plan.
-
-At the gate level no hop has been simulated. The top-level testbench reads
-internal signals that the flat netlist does not keep, and a hop is far too
-long for Icarus on 631,260 cells, so the netlist test covers registers,
-descriptors and loads only. Verilator was not tried on the netlist.
+The layout runs listed above as unfinished or not started leave tv_wdec,
+tv_act, tv_col, tv_sched, tv_dma and parts of tv_det, tv_fft, tv_mel and
+tv_post without routed timing, so the block is not signed off at 384 MHz. The full load of ``col_stall`` on tv_col's driver,
+the 46 hold paths into the stage-1 FFT delay-line macro after routing, the
+bias fanout of the requantizer and the skew between the trees of different
+units are not checked after layout. The hop of both models has not run on
+the final netlist.

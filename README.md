@@ -88,25 +88,31 @@ which runs, in this order:
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit
-and checks each run's reports, and `make gate` runs the reset test from X and
-a port-level test on the synthesized netlist in Icarus. They need the
-OpenROAD flow scripts (`FLOW_HOME`), and `make synth` takes about 50 minutes.
+and checks each run's reports, and `make gate` runs the reset test from X, a
+register and load test and one hop of both models on the synthesized netlist
+in Icarus, checked through the ports against the C models. They need the
+OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes about 75 minutes on
+one core, and `make gate-hop` about 80 minutes.
 
-At 631,042 cells after synthesis the block is far past what one layout run
+At 630,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
 flow configuration (`syn/config.mk`, with the unit as its top) and the
-synthesis SDC. The cell
-counts are those of the hierarchical synthesis.
+synthesis SDC. The cell counts are those of the hierarchical synthesis,
+except for the tv_post parts, which are those of their own runs.
 
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, table walk (49,628), bands and rings |
-| reduced | the requantizer of tv_post at 4 of its 32 lanes (`REQUANT_LANES`, 30,941 cells in its own synthesis against 231,331 at 32 lanes), and tv_post_param |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, table walk (49,628), bands and rings; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (5,661) |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,806 cells against 235,970 at 32 lanes), with a copy of every shared operand but the bias per four lanes |
+| harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Only tv_reg, tv_loop and the first twiddle multiplier of tv_fft have been
-laid out so far. See `doc/timing.rst` and
-the known-issues list for the runs still to be made.
+Eight runs have passed layout so far: tv_reg, tv_loop, tv_pcm, both twiddle
+multipliers of tv_fft, the lane-sum tree and the word assembly of tv_post, and
+the harness. tv_fft_stage1 misses hold by 0.3 ps on one endpoint, tv_dma has
+failed twice (hold after clock tree synthesis, then global routing), and the
+other runs have not finished or not started.
+See `doc/timing.rst` and the known-issues list for the runs still to be made.
 
 ## Measured results
 
@@ -124,9 +130,12 @@ of the 384 MHz clock.
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 459 ps and 766 ps (before the ROM tables were split) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | tv_reg: setup 302 and 692 ps, hold 20 and 43 ps, clean. tv_loop: setup 546 and 794 ps, hold 25 and 39 ps, clean. tv_fft_twiddle1 (the 512th-root twiddle multiplier of tv_fft): setup 413 and 1150 ps, hold 83 and 50 ps, clean. No other unit laid out yet | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_fft_twiddle1` |
-| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required, on a netlist synthesized before the last RTL changes (`doc/timing.rst`) | `gate-reset` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 463 ps and 768 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 8 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 18 ps (tv_pcm, fast corner), no DRC violation, none unrouted. tv_fft_stage1 misses hold by 0.3 ps on one endpoint; tv_dma failed twice; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_twiddle2`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated`, `pnr-tv_fft_stage1` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
+| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
+| Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
+| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last three RTL changes, and with one model on a netlist from before the last two (not yet run on the final netlist) | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,036 of 4,042), 99.8% of branches (2,094 of 2,098), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
@@ -136,11 +145,9 @@ of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis slack was
-measured before the Hann and twiddle tables were split into smaller ROMs, and
-`make synth` has not been repeated since. Only three runs have been through
-layout, so the block as a whole is not signed off at 384 MHz (see the
-known-issues list).
+`make fe-accuracy` measures the RTL directly. Not every unit has been through
+layout, so the block as a whole is not signed off at 384 MHz, and this is not
+yet a release (see the known-issues list).
 
 ## Known issues
 
