@@ -5,14 +5,7 @@ set results $::env(TV_RESULTS)
 set corner $::env(TV_CORNER)
 set report $::env(TV_REPORT)
 
-suppress_message STA 1212
-foreach lib $::env(TV_LIBS) {
-  read_liberty $lib
-}
-read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
-read_spef $results/6_final.spef
-set_propagated_clock [all_clocks]
+source [file join [file dirname [info script]] load_run.tcl]
 
 # Flops of tv_loop are gated, the harness's own flops are free
 set gated {}

@@ -68,43 +68,35 @@ pnr-%:
 	  || { tail -20 $(PNR_WORK)/$*.log; echo "pnr $*: flow failed"; exit 1; }
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(BUILD) pnr-timing-$*
 
-# Final timing at each corner in its own session, then the check.
+# A script on the routed design of run $(1), one OpenROAD session per corner,
+# with the report check/$(2)_<corner>.txt.
 # PNR_SDC=syn/constraint.sdc times a finished run against the SDC of the tree
 # instead of the one the run wrote.
 PNR_SDC ?=
-pnr-timing-%:
-	@mkdir -p $(PNR_WORK)/check
-	@set -e; for corner in wc bc; do \
+pnr_each_corner = mkdir -p $(PNR_WORK)/check; \
+	set -e; for corner in wc bc; do \
 	  upper=$$(echo $$corner | tr a-z A-Z); \
-	  TV_RESULTS=$(PNR_WORK)/results/asap7/$*/base \
+	  TV_RESULTS=$(PNR_WORK)/results/asap7/$(1)/base \
 	  TV_CORNER=$$corner \
 	  TV_SDC=$(PNR_SDC) \
-	  TV_REPORT=$(PNR_WORK)/check/$*_$$corner.txt \
-	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,$*) print-$${upper}_LIB_FILES | \
+	  TV_REPORT=$(PNR_WORK)/check/$(2)_$$corner.txt \
+	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,$(1)) print-$${upper}_LIB_FILES | \
 	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
-	  $(OPENROAD) -no_splash -exit syn/pnr/final_timing.tcl \
-	    > $(PNR_WORK)/check/$*_$$corner.log 2>&1 \
-	    || { tail -20 $(PNR_WORK)/check/$*_$$corner.log; exit 1; }; \
+	  $(OPENROAD) -no_splash -exit $(3) > $(PNR_WORK)/check/$(2)_$$corner.log 2>&1 \
+	    || { tail -20 $(PNR_WORK)/check/$(2)_$$corner.log; exit 1; }; \
 	done
+
+# Final timing at each corner, then the check
+pnr-timing-%:
+	@$(call pnr_each_corner,$*,$*,syn/pnr/final_timing.tcl)
 	@python3 syn/pnr/check_run.py $* $(PNR_WORK)/logs/asap7/$*/base \
 	  $(PNR_WORK)/reports/asap7/$*/base $(PNR_WORK)/check
 
 # Paths between the free and the gated clock tree of the harness run, after
 # layout
 pnr-gated-run:
-	@mkdir -p $(PNR_WORK)/check
-	@set -e; for corner in wc bc; do \
-	  upper=$$(echo $$corner | tr a-z A-Z); \
-	  TV_RESULTS=$(PNR_WORK)/results/asap7/tv_loop_gated/base \
-	  TV_CORNER=$$corner \
-	  TV_REPORT=$(PNR_WORK)/check/tv_loop_gated_trees_$$corner.txt \
-	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,tv_loop_gated) print-$${upper}_LIB_FILES | \
-	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
-	  $(OPENROAD) -no_splash -exit syn/pnr/gated_run.tcl \
-	    > $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.log 2>&1 \
-	    || { tail -20 $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.log; exit 1; }; \
-	  cat $(PNR_WORK)/check/tv_loop_gated_trees_$$corner.txt; \
-	done
+	@$(call pnr_each_corner,tv_loop_gated,tv_loop_gated_trees,syn/pnr/gated_run.tcl)
+	@cat $(PNR_WORK)/check/tv_loop_gated_trees_wc.txt $(PNR_WORK)/check/tv_loop_gated_trees_bc.txt
 
 # Synthesis alone, for the cell count of a planned run
 pnr-synth-%:
