@@ -50,6 +50,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(TV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Hold repair aims 10 ps past zero. With no margin, a path that ends a few
+# tenths of a picosecond short after detailed routing (whose parasitics differ
+# from the global-route estimate that repair works on) fails the run.
+export HOLD_SLACK_MARGIN ?= 10
+
 # Floorplan of the layout runs
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
