@@ -40,7 +40,7 @@ set free [dict values $registers]
 proc worst {kind from to} {
   set paths [find_timing_paths -path_delay $kind -from $from -to $to -group_path_count 1]
   if {[llength $paths] == 0} {
-    return "none"
+    error "no $kind path between the free and the gated clock"
   }
   return [sta::format_time [[lindex $paths 0] slack] 1]
 }
