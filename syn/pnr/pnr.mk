@@ -40,13 +40,18 @@ PNR_PARAMS_tv_post_requant4 := LANES=4
 PNR_MODULE_tv_loop_gated := tv_pnr_loop_gated
 PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
 
+# Flow settings of one run, as NAME=VALUE words
 # tv_post_stage has about 3,100 ports (a 1,536-bit bank in and one out), which
-# need a larger core than the default use gives
-PNR_UTIL_tv_post_stage := 35
+# need a larger core than the default use gives.
+PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
+# Every pin of a weight-slot macro sits on one 84 um edge, and the global router
+# could not reach the pins of twelve macros packed 2 um apart. The run spreads
+# them with a wider halo on a larger core.
+PNR_VARS_tv_dma := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 10"
 
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \
-	TV_EXTRA_FILES="$(PNR_FILES_$(1))" $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1)))
+	TV_EXTRA_FILES="$(PNR_FILES_$(1))" $(PNR_VARS_$(1))
 
 .PHONY: pnr pnr-check pnr-clean pnr-gated-skew pnr-gated-skew-wc pnr-gated-skew-bc pnr-gated-run
 
