@@ -49,6 +49,7 @@ rtl/fe/tv_fft_twiddle_rom64.v
 rtl/fe/tv_hann_rom.v
 rtl/fe/tv_log2_rom.v
 rtl/fe/tv_mel.v
+rtl/fe/tv_mel_acc.v
 rtl/fe/tv_mel_band.v
 rtl/fe/tv_mel_power.v
 rtl/fe/tv_mel_ring.v

@@ -108,25 +108,17 @@ module tv_mel_walk (
   reg valid_a1;
   reg bypass_a1;
   reg [TV_BAND_W-1:0] band_a1;
-  reg [TV_MEL_TERM_W-1:0] term0_a1;
-  reg [TV_MEL_TERM_W-1:0] term1_a1;
-  reg [TV_MEL_ACC_W-1:0] current0_a1;
-  reg [TV_MEL_ACC_W-1:0] current1_a1;
-  reg [TV_MEL_ACC_W-1:0] last_sum0;
-  reg [TV_MEL_ACC_W-1:0] last_sum1;
-  reg [TV_MEL_ACC_W-1:0] acc0[0:TV_FEAT_BANDS-1];
-  reg [TV_MEL_ACC_W-1:0] acc1[0:TV_FEAT_BANDS-1];
+  wire [TV_MEL_ACC_W-1:0] acc_word0;
+  wire [TV_MEL_ACC_W-1:0] acc_word1;
 
   // The low product bits fall away in the Q15 truncation
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] weighted0 = {high0_m1, 24'd0} + {24'd0, low0_m1};
   wire [63:0] weighted1 = {high1_m1, 24'd0} + {24'd0, low1_m1};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TV_MEL_ACC_W-1:0] sum0 = (bypass_a1 ? last_sum0 : current0_a1) + {8'd0, term0_a1};
-  wire [TV_MEL_ACC_W-1:0] sum1 = (bypass_a1 ? last_sum1 : current1_a1) + {8'd0, term1_a1};
   wire pipe_busy = valid_m1 | valid_m2 | valid_a1;
-
-  integer band;
+  wire clear0 = acc_rd_valid & ~acc_rd_chan;
+  wire clear1 = acc_rd_valid & acc_rd_chan;
 
   // Matching
   wire running = (state == StateRun);
@@ -259,37 +251,40 @@ module tv_mel_walk (
   // Accumulator read
   always @(posedge clk) begin
     band_a1 <= band_m2;
-    term0_a1 <= term0_m2;
-    term1_a1 <= term1_m2;
-    current0_a1 <= acc0[band_m2];
-    current1_a1 <= acc1[band_m2];
   end
 
-  // Accumulate, or hand out and clear for the band stage
+  tv_mel_acc u_acc0 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .band_m2  (band_m2),
+      .term_m2  (term0_m2),
+      .valid_a1 (valid_a1),
+      .bypass_a1(bypass_a1),
+      .band_a1  (band_a1),
+      .rd_valid (clear0),
+      .rd_band  (acc_rd_band),
+      .rd_data  (acc_word0)
+  );
+
+  tv_mel_acc u_acc1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .band_m2  (band_m2),
+      .term_m2  (term1_m2),
+      .valid_a1 (valid_a1),
+      .bypass_a1(bypass_a1),
+      .band_a1  (band_a1),
+      .rd_valid (clear1),
+      .rd_band  (acc_rd_band),
+      .rd_data  (acc_word1)
+  );
+
+  // Read for the band stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (band = 0; band < TV_FEAT_BANDS; band = band + 1) begin
-        acc0[band] <= {TV_MEL_ACC_W{1'b0}};
-        acc1[band] <= {TV_MEL_ACC_W{1'b0}};
-      end
-      last_sum0   <= {TV_MEL_ACC_W{1'b0}};
-      last_sum1   <= {TV_MEL_ACC_W{1'b0}};
       acc_rd_data <= {TV_MEL_ACC_W{1'b0}};
-    end else begin
-      if (valid_a1) begin
-        acc0[band_a1] <= sum0;
-        acc1[band_a1] <= sum1;
-        last_sum0 <= sum0;
-        last_sum1 <= sum1;
-      end
-      if (acc_rd_valid) begin
-        acc_rd_data <= acc_rd_chan ? acc1[acc_rd_band] : acc0[acc_rd_band];
-        if (acc_rd_chan) begin
-          acc1[acc_rd_band] <= {TV_MEL_ACC_W{1'b0}};
-        end else begin
-          acc0[acc_rd_band] <= {TV_MEL_ACC_W{1'b0}};
-        end
-      end
+    end else if (acc_rd_valid) begin
+      acc_rd_data <= acc_rd_chan ? acc_word1 : acc_word0;
     end
   end
 
