@@ -54,6 +54,7 @@ rtl/fe/tv_mel_band.v
 rtl/fe/tv_mel_power.v
 rtl/fe/tv_mel_ring.v
 rtl/fe/tv_mel_walk.v
+rtl/fe/tv_mel_weigh.v
 rtl/fe/tv_pcm.v
 rtl/fe/tv_pcm_peak.v
 rtl/fe/tv_pcm_preemph.v

@@ -97,25 +97,16 @@ module tv_mel_walk (
   // Products and accumulation
   reg valid_m1;
   reg [TV_BAND_W-1:0] band_m1;
-  reg [TV_MEL_WPROD_W-1:0] high0_m1;
-  reg [TV_MEL_WPROD_W-1:0] low0_m1;
-  reg [TV_MEL_WPROD_W-1:0] high1_m1;
-  reg [TV_MEL_WPROD_W-1:0] low1_m1;
   reg valid_m2;
   reg [TV_BAND_W-1:0] band_m2;
-  reg [TV_MEL_TERM_W-1:0] term0_m2;
-  reg [TV_MEL_TERM_W-1:0] term1_m2;
+  wire [TV_MEL_TERM_W-1:0] term0_m2;
+  wire [TV_MEL_TERM_W-1:0] term1_m2;
   reg valid_a1;
   reg bypass_a1;
   reg [TV_BAND_W-1:0] band_a1;
   wire [TV_MEL_ACC_W-1:0] acc_word0;
   wire [TV_MEL_ACC_W-1:0] acc_word1;
 
-  // The low product bits fall away in the Q15 truncation
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] weighted0 = {high0_m1, 24'd0} + {24'd0, low0_m1};
-  wire [63:0] weighted1 = {high1_m1, 24'd0} + {24'd0, low1_m1};
-  /* verilator lint_on UNUSEDSIGNAL */
   wire pipe_busy = valid_m1 | valid_m2 | valid_a1;
   wire clear0 = acc_rd_valid & ~acc_rd_chan;
   wire clear1 = acc_rd_valid & acc_rd_chan;
@@ -235,18 +226,23 @@ module tv_mel_walk (
   end
 
   always @(posedge clk) begin
-    band_m1  <= entry_band;
-    high0_m1 <= bin_power0[47:24] * entry_weight;
-    low0_m1  <= bin_power0[23:0] * entry_weight;
-    high1_m1 <= bin_power1[47:24] * entry_weight;
-    low1_m1  <= bin_power1[23:0] * entry_weight;
+    band_m1 <= entry_band;
+    band_m2 <= band_m1;
   end
 
-  always @(posedge clk) begin
-    band_m2  <= band_m1;
-    term0_m2 <= weighted0[63:15];
-    term1_m2 <= weighted1[63:15];
-  end
+  tv_mel_weigh u_weigh0 (
+      .clk         (clk),
+      .bin_power   (bin_power0),
+      .entry_weight(entry_weight),
+      .term_m2     (term0_m2)
+  );
+
+  tv_mel_weigh u_weigh1 (
+      .clk         (clk),
+      .bin_power   (bin_power1),
+      .entry_weight(entry_weight),
+      .term_m2     (term1_m2)
+  );
 
   // Accumulator read
   always @(posedge clk) begin

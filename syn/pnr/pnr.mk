@@ -15,7 +15,7 @@ PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act tv_col tv_sched
 PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
-	tv_mel_power tv_mel_acc tv_mel_band tv_mel_ring \
+	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
 	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS)
 

@@ -11,7 +11,7 @@ verilator_build "$out/obj" "$out/build.log" --cc --exe --main --assert --timing 
   rtl/common/tv_fifo.v rtl/common/tv_ram_sp.v dv/unit/common/strict/tv_ram_sp_array.v \
   rtl/common/tv_ram_1r1w.v dv/unit/common/strict/tv_ram_1r1w_array.v \
   rtl/fe/tv_mel.v rtl/fe/tv_mel_power.v rtl/fe/tv_mel_walk.v rtl/fe/tv_mel_acc.v \
-  rtl/fe/tv_mel_band.v rtl/fe/tv_mel_ring.v rtl/fe/tv_log2_rom.v \
+  rtl/fe/tv_mel_weigh.v rtl/fe/tv_mel_band.v rtl/fe/tv_mel_ring.v rtl/fe/tv_log2_rom.v \
   dv/sva/tv_common_sva.sv dv/sva/tv_mel_sva.sv \
   dv/unit/mel/tb_mel.sv --top-module tb_mel ||
   { tail -n 30 "$out/build.log"; exit 1; }
