@@ -15,41 +15,41 @@ Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has been through layout. Eight runs passed at both corners, with
-  18 ps of hold slack at the fast corner as the tightest figure (``tv_pcm``).
-  ``make synth`` meets 2604 ps for setup at both corners before layout.
-- ``pnr_fft_stage1``: ``make pnr-tv_fft_stage1`` ends with one endpoint
-  failing hold at the fast corner by 0.3 ps, the write data bit 28 of the
-  first delay line's ``fakeregfile_128x64`` (clock-to-output 51.8 ps against
-  the macro's 50 ps hold time and 4.6 ps of skew). The other paths into the
-  delay-line macros, which fail by 2 ps in the flat synthesis, were fixed by
-  the hold repair. The flow repairs hold with no margin, so the next attempt
-  should set a hold margin for the repair (the flow's ``HOLD_SLACK_MARGIN``).
-  Setup, routing and DRC are clean. One attempt so far.
-- ``pnr_dma``: two attempts at ``make pnr-tv_dma`` have failed. The first
-  stopped in the hold repair after clock tree synthesis, with 1,669 endpoints
-  failing hold by up to 351 ps, because the port delays counted from the
-  clock port. With the port delays counted from a flop's clock, the second
-  attempt left 8 endpoints after clock tree synthesis, which 7 hold buffers
-  fixed. Its global router then still had overflow after 19 of its 30 extra
-  iterations and 77 minutes, and the run was stopped before it wrote its
-  congestion report. We expect that the twelve slot macros on a 281 um die
-  leave too few tracks near their pins, but this was not confirmed. Placement and
-  clock tree synthesis are the best result so far, with no routed timing. A
-  larger macro halo or a placement of the macros by hand is the next step.
-- ``pnr_col``: ``make pnr-tv_col`` was stopped by hand in the first
-  iteration of detailed routing after 50 minutes at 9.9 GB, to free the
-  machine's memory for the other runs. No attempt has finished.
-- ``pnr_requant4``: the only run of ``tv_post_requant4`` so far (from before
-  the operand copies) was killed by the kernel for lack of memory in detailed
-  routing at 8.8 GB, while other runs shared the machine. It must run alone.
-- ``pnr_runs``: the layout runs of ``tv_wdec``, ``tv_act``, ``tv_sched``,
-  ``tv_det_softmax``, ``tv_det_smooth``, ``tv_det_fifo``, ``tv_fft_stage2``,
-  ``tv_fft_stage3``, ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_walk``,
-  ``tv_mel_band``, ``tv_mel_ring`` and ``tv_post_stage`` have not been
-  started, and ``tv_post_param`` was stopped by hand in detailed routing to
-  free the machine. The glue at the top of each split unit (for example
-  the 7,708 cells of tv_post's dispatcher) has no run.
+  every unit has been through layout. Thirteen runs passed at both corners,
+  with 14 ps of hold slack at the fast corner as the tightest figure
+  (``tv_fft_stage1``). ``make synth`` meets 2604 ps for setup at both corners
+  before layout.
+- ``pnr_dma``: three attempts at ``make pnr-tv_dma`` have failed. The first
+  stopped in the hold repair after clock tree synthesis, because the port
+  delays counted from the clock port. The second, with the port delays
+  counted from a flop's clock, passed clock tree synthesis, but its global
+  router still had overflow after 19 of its 30 extra iterations around the
+  twelve slot macros, whose pins all sit on one 84 um edge, placed with a 2
+  um halo on a 281 um die. The third, at 30% core use and with a 10 um macro
+  halo, routed globally with no overflow and kept 127 ps of setup and 10.6
+  ps of hold slack on the global-route parasitics, which is the best result
+  so far. Its detailed routing then grew to 14.8 GB in the first tenth of
+  its first iteration and was stopped, because it would not fit the 24 GB
+  machine. A run with the macros placed by hand, or on a machine with more
+  memory, is the next step.
+- ``pnr_requant4``: no run of ``tv_post_requant4`` has finished. The first,
+  from before the operand copies, was killed by the kernel for lack of memory
+  in detailed routing at 8.8 GB while three other runs shared the machine.
+  The second, and the first run of ``tv_fft_stage2``, were stopped in
+  detailed routing (at 6.9 GB and 4.2 GB) to keep the machine from running
+  out of memory when the detailed routing of ``tv_dma`` grew past 14 GB.
+- ``pnr_mel_ring``: the first run of ``tv_mel_ring`` (15,483 cells) was
+  stopped by hand a tenth of the way into detailed routing at 8.1 GB, when
+  four detailed routings at once had left the machine with 0.2 GB.
+  ``tv_col`` needed 11.0 GB for all of its routing at 38,391 cells, so the
+  four ``fakeram7_64x256`` macros are the likely cause, as in ``tv_dma``.
+  This was not confirmed.
+- ``pnr_runs``: no run of ``tv_wdec``, ``tv_act``, ``tv_sched``,
+  ``tv_det_softmax``, ``tv_det_smooth``, ``tv_fft_split``, ``tv_mel_power``,
+  ``tv_mel_acc``, ``tv_mel_weigh``, ``tv_mel_band`` and ``tv_post_stage``
+  has finished. The glue at the top of each split unit (for example the
+  7,708 cells of tv_post's dispatcher and the 1,458 of the mel table walk)
+  has no run.
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
   synthesis balancing a free and a gated tree across the clock gate, with 30
   ps of hold slack from free to gated flops at the fast corner after routing.

@@ -208,8 +208,10 @@ Results
 =======
 
 The run reported here synthesized the full design, flat, from the RTL as it
-is in this repository. It has 630,719 cells, of which 43 are memory macros
-and one is the clock gate, and took 59 minutes in Yosys at a peak of 2.5 GB.
+is in this repository except for the later split of tv_mel_walk into three
+modules, which changes the hierarchy only (see `Gate-level simulation`_). It
+has 630,719 cells, of which 43 are memory macros and one is the clock gate,
+and took 59 minutes in Yosys at a peak of 2.5 GB.
 An earlier run of the design with 631,641 cells had 63,827 flops (11,376 with
 asynchronous reset) and a total area of 172,578 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros. The per-unit paths further down come
@@ -456,7 +458,7 @@ not been taken.
    * - ``tv_pcm``
      - ``tv_pcm``
      - 11,959
-     - -
+     - 12,096
      - whole
    * - ``tv_wdec``
      - ``tv_wdec``
@@ -471,7 +473,7 @@ not been taken.
    * - ``tv_col``
      - ``tv_col``
      - 37,472
-     - -
+     - 38,391
      - whole
    * - ``tv_sched``
      - ``tv_sched``
@@ -501,12 +503,12 @@ not been taken.
    * - ``tv_fft_twiddle2``
      - ``tv_fft_twiddle``, ``IN_W=20 OUT_W=19 LOG2_SIZE=6``
      - about 10,000
-     - -
+     - 10,373
      - split
    * - ``tv_fft_stage3``
      - ``tv_fft_stage``, ``IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2``
      - -
-     - -
+     - 6,868
      - split
    * - ``tv_fft_split``
      - ``tv_fft_split``
@@ -518,11 +520,16 @@ not been taken.
      - 52,264 with the top level
      - -
      - split
-   * - ``tv_mel_walk``
-     - ``tv_mel_walk``
-     - 49,628
+   * - ``tv_mel_acc``
+     - ``tv_mel_acc``, the band accumulators of one channel in ``tv_mel_walk``
      - -
-     - split, but still past the limit
+     - 19,004
+     - split
+   * - ``tv_mel_weigh``
+     - ``tv_mel_weigh``, the weight products of one channel in ``tv_mel_walk``
+     - -
+     - 4,574
+     - split
    * - ``tv_post_requant4``
      - ``tv_post_requant``, ``LANES=4``
      - 231,331 at 32 lanes
@@ -555,13 +562,17 @@ not been taken.
      - harness
 
 The parameters of the FFT runs are those of the instances in ``tv_fft``.
-``tv_mel_walk`` has no size parameter, so it must run alone on the machine.
-Splitting leaves the glue of each split unit out of layout. For ``tv_det``,
-``tv_fft`` and ``tv_mel`` that is handshakes and a few registers. For
-``tv_post`` it is the dispatcher and the job operand selection, 7,708 cells in
-the flow's synthesis with the five submodules as black boxes. The staging
-entries, the lane-sum tree and the word assembly are modules of their own for
-this reason. ``tv_post_stage`` has about 3,100 ports, and IO placement needs
+``tv_mel_walk`` was 49,628 cells, past the limit for one run, so each
+channel's band accumulators and weight products are modules of their own,
+and one run of each stands for both channels. Splitting leaves the glue of
+each split unit out of layout. For ``tv_det``, ``tv_fft`` and ``tv_mel`` that
+is handshakes and a few registers, and for ``tv_mel_walk`` it is the table
+port, the entry queue and the matching, 1,458 cells and the two table macros
+in the flow's synthesis with the four submodules as black boxes. For
+``tv_post`` it is the dispatcher and the job operand selection, 7,708 cells
+in the same kind of synthesis with the five submodules as black boxes. The
+staging entries, the lane-sum tree and the word assembly are modules of
+their own for this reason. ``tv_post_stage`` has about 3,100 ports, and IO placement needs
 a core use of 35% to find slots for them.
 
 ``tv_loop_gated`` is a layout harness, not a unit. It places tv_loop behind
@@ -582,6 +593,15 @@ defined in ``syn/pnr/pnr.mk`` by its module and parameters, for example
 
    PNR_MODULE_tv_post_requant4 := tv_post_requant
    PNR_PARAMS_tv_post_requant4 := LANES=4
+
+A run that needs a flow setting of its own gives it in ``PNR_VARS_<run>``.
+``tv_post_stage`` takes a core use of 35% for its ports, and ``tv_dma`` takes
+a core use of 30% and a macro halo of 10 um, because every pin of a
+weight-slot macro sits on one 84 um edge of the macro and 2 um between
+twelve such macros left the global router without the tracks to reach them.
+Every run repairs hold to 10 ps past zero (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), so that a path repaired on the global-route parasitics
+does not end a fraction of a picosecond short after detailed routing.
 
 ``make pnr-gated-run`` times the paths between the two clock trees of the
 harness run, and ``PNR_SDC=syn/constraint.sdc`` on ``make pnr-timing-<run>``
@@ -627,18 +647,18 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Eight runs passed, and ``tv_fft_stage1`` reached the end of the flow but
-failed hold at the fast corner by 0.3 ps on one endpoint.
-``tv_reg`` and ``tv_loop`` were laid out under an earlier copy of the flow
-configuration with the same settings, and ``tv_reg``, ``tv_loop`` and
-``tv_fft_twiddle1`` were laid out before the port delays counted from a
-flop's clock. Their figures below are those of ``make pnr-timing-<run>
-PNR_SDC=syn/constraint.sdc``, which times the routed design against the
-present SDC, and their RTL has not changed since apart from formatting and
-comments. The other runs ran under ``make pnr-<run>``, two or three at a
-time on an eight-core machine, so the runtimes are long for their size. The
-runtime is the sum of the flow's steps and the memory is the peak of any
-step.
+Thirteen runs passed at both corners. ``tv_reg`` and ``tv_loop`` were laid
+out under an earlier copy of the flow configuration with the same settings,
+and ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` were laid out before the
+port delays counted from a flop's clock. Their figures below are those of
+``make pnr-timing-<run> PNR_SDC=syn/constraint.sdc``, which times the routed
+design against the present SDC, and their RTL has not changed since apart
+from formatting and comments. The other runs ran under ``make pnr-<run>``,
+two to four at a time on an eight-core machine, so the runtimes are long for
+their size. ``tv_col``, ``tv_det_fifo``, ``tv_fft_stage1``,
+``tv_fft_stage3`` and ``tv_post_param`` repaired hold with the 10 ps margin,
+and the earlier runs with none. The runtime is the sum of the flow's steps
+and the memory is the peak of any step.
 
 .. list-table::
    :header-rows: 1
@@ -668,6 +688,38 @@ step.
      - 0
      - 103
      - 4.4
+   * - ``tv_pcm``
+     - 12,096
+     - 12,880
+     - 3,061
+     - 46%
+     - 0
+     - 39
+     - 4.7
+   * - ``tv_col``
+     - 38,391
+     - 40,529
+     - 4,837
+     - 47%
+     - 0
+     - 129
+     - 11.0
+   * - ``tv_det_fifo``
+     - 3,921
+     - 4,141
+     - 564
+     - 47%
+     - 0
+     - 31
+     - 1.9
+   * - ``tv_fft_stage1``
+     - 20,053
+     - 20,555
+     - 3,573
+     - 46%
+     - 0
+     - 107
+     - 6.4
    * - ``tv_fft_twiddle1``
      - 11,076
      - 11,369
@@ -684,14 +736,22 @@ step.
      - 0
      - 36
      - 3.6
-   * - ``tv_pcm``
-     - 12,096
-     - 12,880
-     - 3,061
+   * - ``tv_fft_stage3``
+     - 6,868
+     - 6,959
+     - 872
      - 46%
      - 0
-     - 39
-     - 4.7
+     - 59
+     - 2.5
+   * - ``tv_post_param``
+     - 5,661
+     - 6,264
+     - 843
+     - 48%
+     - 0
+     - 32
+     - 2.4
    * - ``tv_post_pool``
      - 8,141
      - 10,114
@@ -716,14 +776,6 @@ step.
      - 0
      - 79
      - 3.9
-   * - ``tv_fft_stage1``
-     - 20,053
-     - 20,457
-     - 3,566
-     - 46%
-     - 0
-     - 83
-     - 6.5
 
 Worst slack and total negative slack in ps, after routing with extracted
 parasitics. No run has an unrouted net or a router violation.
@@ -746,6 +798,26 @@ parasitics. No run has an unrouted net or a router violation.
      - 82/0
      - 794/0
      - 36/0
+   * - ``tv_pcm``
+     - 284/0
+     - 60/0
+     - 949/0
+     - 18/0
+   * - ``tv_col``
+     - 387/0
+     - 102/0
+     - 860/0
+     - 48/0
+   * - ``tv_det_fifo``
+     - 942/0
+     - 103/0
+     - 1392/0
+     - 36/0
+   * - ``tv_fft_stage1``
+     - 624/0
+     - 84/0
+     - 1208/0
+     - 14/0
    * - ``tv_fft_twiddle1``
      - 291/0
      - 100/0
@@ -756,11 +828,16 @@ parasitics. No run has an unrouted net or a router violation.
      - 103/0
      - 1063/0
      - 35/0
-   * - ``tv_pcm``
-     - 284/0
-     - 60/0
-     - 949/0
-     - 18/0
+   * - ``tv_fft_stage3``
+     - 845/0
+     - 102/0
+     - 1356/0
+     - 37/0
+   * - ``tv_post_param``
+     - 567/0
+     - 79/0
+     - 788/0
+     - 37/0
    * - ``tv_post_pool``
      - 806/0
      - 104/0
@@ -776,42 +853,49 @@ parasitics. No run has an unrouted net or a router violation.
      - 65/0
      - 919/0
      - 30/0
-   * - ``tv_fft_stage1``
-     - 622/0
-     - 53/0
-     - 1205/0
-     - -0/-0
-
 
 Counting the port delays from a flop's clock moved the figures of the three
-older runs in both directions. Hold at the slow corner grew (from 20 to
-91 ps in ``tv_reg``), and the setup slack of paths from an input port fell
-by the tree latency (from 413 to 291 ps in ``tv_fft_twiddle1``, whose worst
+older runs in both directions. Hold at the slow corner grew (from 20 to 91
+ps in ``tv_reg``), and the setup slack of paths from an input port fell by
+the tree latency (from 413 to 291 ps in ``tv_fft_twiddle1``, whose worst
 path runs from ``in_re`` into the first multiplier stage). The worst setup
 path of ``tv_reg`` is still the APB read (``paddr`` to ``prdata``), which
 uses both port budgets.
 
-``tv_pcm`` is the first unit with macros to pass (its sample ring). In
-``tv_fft_stage1`` the hold repair after clock tree synthesis fixed 63
-endpoints with 130 buffers, among them the paths into the delay-line macros
-that fail by 2 ps in the flat synthesis, and the repair after global routing
-fixed 8 more. After detailed routing and extraction one endpoint is left, the
-write data bit 28 of the first delay line's ``fakeregfile_128x64``: the
-flop's clock-to-output delay of 51.8 ps does not cover the macro's 50 ps
-hold time plus 4.6 ps of clock skew. The flow repairs hold with no margin
-(``-hold_margin 0``), so the small change from the estimated to the
-extracted parasitics is enough to leave it. In the
-first ``tv_dma`` run, 1,669 endpoints failed hold by up to 351 ps after
-clock tree synthesis, because the whole latency of the tree to its twelve
-slot macros counted against the 130 ps minimum input delay. With the port
-delays counted from a flop's clock, 8 endpoints were left, and 7 hold
-buffers fixed them. That run then stopped in global routing, which still
-had overflow after 19 of its 30 extra iterations and 77 minutes. It was
-stopped before it wrote its congestion report. We expect that the twelve slot
-macros on a 281 um die leave too few tracks near their pins, but this was not
-confirmed.
+``tv_pcm`` is the first unit with macros to pass (its sample ring). The
+first attempt at ``tv_fft_stage1``, with no hold margin, fixed 63 endpoints
+with 130 buffers after clock tree synthesis and 8 more after global routing,
+among them the paths into the delay-line macros that fail by 2 ps in the
+flat synthesis. After detailed routing and extraction one endpoint was left
+0.3 ps short, the write data bit 28 of the first delay line's
+``fakeregfile_128x64``, whose flop has a clock-to-output delay of 51.8 ps
+against the macro's 50 ps hold time and 4.6 ps of clock skew. With the 10 ps
+margin the repair added 194 and 42 hold buffers, and the second attempt
+keeps 14 ps of hold slack at the fast corner.
 
-The following runs did not finish:
+``tv_col`` is the largest run so far, at 38,391 cells with four threads. Its
+detailed routing took 91 minutes and 11.0 GB. The first iteration left 9,585
+violations, and six more iterations removed them.
+
+In the first ``tv_dma`` run, 1,669 endpoints failed hold by up to 351 ps
+after clock tree synthesis, because the whole latency of the tree to its
+twelve slot macros counted against the 130 ps minimum input delay. With the
+port delays counted from a flop's clock, 8 endpoints were left, and 7 hold
+buffers fixed them, but global routing still had overflow after 19 of its 30
+extra iterations and 77 minutes. Every pin of a ``fakeram7_256x256`` sits on
+one 84 um edge, and the twelve macros had a 2 um halo on a 281 um die. The
+third run, at 30% core use and with a 10 um halo on a die of about 340 um,
+routed globally with no overflow and at most 15% use of any layer, and kept
+127 ps of setup and 10.6 ps of hold slack on the global-route parasitics.
+Its detailed routing then grew to 14.8 GB within 17 minutes, a tenth of the
+way through its first iteration, and was stopped. ``tv_mel_ring`` (15,483
+cells and four ``fakeram7_64x256`` macros) likewise reached 8.1 GB a tenth
+of the way through its first iteration, where ``tv_col`` (38,391 cells, no
+macro) needed 11.0 GB for its whole detailed routing. We expect that the
+macro pins drive the router's memory, but this was not confirmed. ``tv_act``
+holds sixteen of the macros of ``tv_dma``.
+
+The following runs have not passed:
 
 .. list-table::
    :header-rows: 1
@@ -820,25 +904,28 @@ The following runs did not finish:
    * - Run
      - State
    * - ``tv_dma``
-     - stopped in global routing, as above (second attempt)
-   * - ``tv_col``
-     - stopped by hand in the first iteration of detailed routing after 50
-       minutes at 9.9 GB, to free memory for the other runs
+     - three attempts, none finished. The third (``PNR_VARS_tv_dma``), at 30%
+       core use with a 10 um macro halo, routed globally with no overflow and
+       kept 127 ps of setup and 10.6 ps of hold slack on the global-route
+       parasitics. Its detailed routing reached 14.8 GB at a tenth of its
+       first iteration and was stopped.
    * - ``tv_post_requant4``
-     - killed by the kernel for lack of memory in detailed routing at 8.8 GB,
-       in a run from before the operand copies, while three other runs shared
-       the machine
-   * - ``tv_fft_stage1``
-     - failed hold by 0.3 ps on one endpoint at the fast corner, as above
-       (first attempt)
-   * - ``tv_post_param``
-     - stopped by hand in detailed routing to free the machine for the final
-       checks
+     - two runs, neither finished. The first, from before the operand copies,
+       was killed by the kernel for lack of memory in detailed routing at 8.8
+       GB while three other runs shared the machine. The second was stopped
+       in detailed routing at 6.9 GB when the routing of tv_dma grew past 14
+       GB
+   * - ``tv_fft_stage2``
+     - stopped in detailed routing at 4.2 GB, as the second run of
+       tv_post_requant4 was
+   * - ``tv_mel_ring``
+     - stopped by hand in detailed routing at 8.1 GB, when four detailed
+       routings at once had left the machine with 0.2 GB
    * - ``tv_wdec``, ``tv_act``, ``tv_sched``, ``tv_det_softmax``,
-       ``tv_det_smooth``, ``tv_det_fifo``, ``tv_fft_stage2``,
-       ``tv_fft_stage3``, ``tv_fft_split``, ``tv_mel_power``,
-       ``tv_mel_walk``, ``tv_mel_band``, ``tv_mel_ring``, ``tv_post_stage``
-     - not started
+       ``tv_det_smooth``, ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_acc``,
+       ``tv_mel_weigh``, ``tv_mel_band`` and ``tv_post_stage``
+     - not finished or not started
+
 
 Paths between units
 -------------------
@@ -995,12 +1082,12 @@ The results, with the netlist each was run on:
      - RTL (``make gate-rtl``, ``gate-rtl-hop``)
      - Cycles
    * - ``make gate-reset``
-     - 630,719 cells, the RTL of this repository
+     - 630,719 cells, the RTL of this repository before the tv_mel_walk split
      - pass
      - pass
      - 120
    * - ``make gate-top``
-     - 630,719 cells, the RTL of this repository
+     - 630,719 cells, the RTL of this repository before the tv_mel_walk split
      - pass
      - pass
      - 1,323, with 58 bursts and 906 beats
@@ -1022,7 +1109,13 @@ The tv_post split changes the hierarchy only, and a Yosys equivalence check
 tv_post with the requantizer and parameter reader cut out proved all 10,262
 equivalence cells. The operand copies were compared against the single
 registers in simulation (200,000 random cycles at 32 lanes, no difference,
-and a forced fault on one copy was seen). The hop of both models has not run
+and a forced fault on one copy was seen). The later move of the band
+accumulators and then of the weight products out of tv_mel_walk also changes
+the hierarchy only. The same kind of check (``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct -seq 2``) proved all 22,389 and then
+all 22,699 equivalence cells of the walk before and after each move, and a
+planted change in a copy of the new walk left cells unproven each time. No
+netlist has been made since these moves. The hop of both models has not run
 on the final netlist, because Icarus takes about 80 minutes for it. It
 compiles the netlist in about 2 minutes at a peak of 4.7 GB and then runs at
 about 2.5 cycles per second during the hop, at 2.4 GB. Verilator had not

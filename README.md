@@ -98,19 +98,20 @@ At 630,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
 flow configuration (`syn/config.mk`, with the unit as its top) and the
 synthesis SDC. The cell counts are those of the hierarchical synthesis,
-except for the tv_post parts, which are those of their own runs.
+except for the tv_post and mel walk parts, which are those of their own runs.
 
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, table walk (49,628), bands and rings; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (5,661) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (5,661) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,806 cells against 235,970 at 32 lanes), with a copy of every shared operand but the bias per four lanes |
 | harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Eight runs have passed layout so far: tv_reg, tv_loop, tv_pcm, both twiddle
-multipliers of tv_fft, the lane-sum tree and the word assembly of tv_post, and
-the harness. tv_fft_stage1 misses hold by 0.3 ps on one endpoint, tv_dma has
-failed twice (hold after clock tree synthesis, then global routing), and the
+Thirteen runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_col,
+the event FIFO of tv_det, the first and third FFT stages and both twiddle
+multipliers of tv_fft, the parameter reader, lane-sum tree and word assembly
+of tv_post, and the harness. tv_dma has failed three times (hold after clock
+tree synthesis, global routing, then detailed routing past 14 GB), and the
 other runs have not finished or not started.
 See `doc/timing.rst` and the known-issues list for the runs still to be made.
 
@@ -131,7 +132,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 463 ps and 768 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 8 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 18 ps (tv_pcm, fast corner), no DRC violation, none unrouted. tv_fft_stage1 misses hold by 0.3 ps on one endpoint; tv_dma failed twice; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_twiddle2`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated`, `pnr-tv_fft_stage1` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 13 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 14 ps (tv_fft_stage1, fast corner), no DRC violation, none unrouted. tv_dma failed three times; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage3`, `pnr-tv_fft_twiddle2`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
@@ -145,9 +146,11 @@ of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. Not every unit has been through
-layout, so the block as a whole is not signed off at 384 MHz, and this is not
-yet a release (see the known-issues list).
+`make fe-accuracy` measures the RTL directly. The synthesis and gate-level
+figures come from the RTL before tv_mel_walk was split into three modules, a
+change of hierarchy only that a Yosys equivalence check proves. Not every
+unit has been through layout, so the block as a whole is not signed off at
+384 MHz, and this is not yet a release (see the known-issues list).
 
 ## Known issues
 
