@@ -137,7 +137,7 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last three RTL changes, and with one model on a netlist from before the last two (not yet run on the final netlist) | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,038 of 4,044), 99.8% of branches (2,094 of 2,098), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,031 of 4,037), 99.8% of branches (2,095 of 2,099), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
