@@ -44,8 +44,8 @@ PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
 # tv_post_stage has about 3,100 ports (a 1,536-bit bank in and one out), which
 # need a larger core than the default use gives.
 PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
-# Every pin of a weight-slot macro sits on one 84 um edge, and the global router
-# could not reach the pins of twelve macros packed 2 um apart. The run spreads
+# Every pin of a weight-slot macro sits on one 84 um edge, and with a 2 um halo
+# the global router could not reach the pins of all twelve. The run spreads
 # them with a wider halo on a larger core.
 PNR_VARS_tv_dma := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 10"
 
