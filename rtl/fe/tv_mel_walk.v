@@ -225,9 +225,11 @@ module tv_mel_walk (
     end
   end
 
+  // Band of each stage
   always @(posedge clk) begin
     band_m1 <= entry_band;
     band_m2 <= band_m1;
+    band_a1 <= band_m2;
   end
 
   tv_mel_weigh u_weigh0 (
@@ -243,11 +245,6 @@ module tv_mel_walk (
       .entry_weight(entry_weight),
       .term_m2     (term1_m2)
   );
-
-  // Accumulator read
-  always @(posedge clk) begin
-    band_a1 <= band_m2;
-  end
 
   tv_mel_acc u_acc0 (
       .clk      (clk),
