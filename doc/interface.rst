@@ -210,7 +210,7 @@ same map to software and to the testbench.
    * - 0x018
      - ``ERR_STATUS``
      - W1C
-     - Bit *n* is set by error code *n* (1 to 9) and stays set until cleared.
+     - Bit *n* is set by error code *n* (1 to 10) and stays set until cleared.
    * - 0x01C
      - ``ERR_FIRST``
      - RO
@@ -343,6 +343,11 @@ Each error sets its bit in ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``.
      - ``EVENT_OVF``
      - An event arrives while the event FIFO holds 16. The new event is
        dropped.
+   * - 10
+     - ``STREAM_BAD``
+     - A convolution's weight stream ends before its pass does, or places a
+       weight past the last filter (see `Stream errors`_). The model stops
+       after that layer for this hop and the other model still runs.
 
 Descriptors
 ===========
@@ -576,15 +581,69 @@ for every tile pass. The three kinds of entry move it as follows.
        already at a filter start, that whole filter is skipped, so a lone
        end-of-filter entry is a fully pruned filter.
 
-The pass ends when *p* reaches ``OUT_CH`` times the filter size. Runs and
-escapes may cross tap, channel and filter boundaries. The packer writes each
-filter as the escapes needed for gaps over 15, the weight entries, and one
-end-of-filter entry when the filter has a zero tail or no weight at all.
+The pass ends when *p* reaches or passes ``OUT_CH`` times the filter size
+(T below). Runs and escapes may cross tap, channel and filter boundaries, and
+an escape or end-of-filter entry may take *p* past T. Entries after the one
+that ends the pass are never read. The packer writes each filter as the
+escapes needed for gaps over 15, the weight entries, and one end-of-filter
+entry when the filter has a zero tail or no weight at all.
+
+The stream occupies bytes ``W_OFFSET`` to ``W_OFFSET + W_BYTES - 1``. The
+block never decodes a byte outside that range and never reads a slot word
+past the one that holds the stream's last byte.
 
 A fully connected layer has dense weights instead. For output group *g* (64
 outputs) and input *i*, the 32-byte word at ``W_OFFSET + 32 * (g * IN_CH + i)``
 holds in nibble *l* the weight of output 64 *g* + *l*. Outputs past ``OUT_CH``
 have weight 0.
+
+Stream errors
+~~~~~~~~~~~~~
+
+A pass has a stream error when either of the following happens before it
+ends:
+
+* it needs entry *k* (so *p* < T) and *k* >= ``W_BYTES``, which includes a
+  ``W_BYTES`` of 0;
+* a weight entry would place its weight at *p* + ``RUN`` >= T.
+
+The pass then closes as if every later filter were empty. Its terms are
+exactly those of the weights placed before the failing entry, the filter of
+the last such weight is closed by it, and the end-of-pass count of empty
+filters covers every filter after it. The failing entry places nothing.
+Because every tile pass of a layer decodes the same stream from its start,
+every pass of the layer fails at the same entry and delivers the same terms.
+
+For example, take a 3 x 3 convolution from 2 to 2 channels, so T = 36, with
+the stream ``0x05 0xF0 0xF3`` and ``W_BYTES`` = 3. The weight 5 sits at
+*p* = 0, the escape takes *p* from 1 to 17, and the weight 3 after a run of
+15 sits at 32 (filter 1, input channel 1, tap 5). The pass then needs a
+fourth entry at *p* = 33 and fails. It delivers the terms of those two
+weights, and its end-of-pass token counts no empty filter. With the
+stream ``0x05 0xF0 0xF0 0x33`` instead (``W_BYTES`` = 4), the second escape
+takes *p* to 33 and the weight 3 after a run of 3 would sit at 36 = T. The
+pass fails at that entry with the weight 5 alone, and its end-of-pass token
+counts filter 1 as empty.
+
+A stream error stops the model after the failing layer:
+
+* The failing layer runs to its end through tv_col and tv_post as usual and
+  writes its whole output plane set with the truncated terms.
+* The model runs no further layer, gives no logits and no detection decision
+  in this hop, so its smoothing history, hysteresis, refractory counts and
+  events are unchanged. ``STREAM_BAD`` is raised once for the model in this
+  hop.
+* The other model of the hop runs as it would have otherwise. It starts after
+  the failing layer has been written, as after any last layer.
+* Nothing is written outside the activation buffers that the failing model
+  uses in this hop.
+* The next hop runs the model again from its first layer, and it fails in the
+  same way until firmware loads a corrected image and binds it. We keep no
+  state of a failed stream between hops, as for ``MODEL_BAD``, so that a
+  bind never has to clear one and every hop reports the fault.
+
+A fully connected layer cannot have a stream error. Its dense area has a
+fixed size, which the layer rules check.
 
 Parameter records and trailer
 -----------------------------
@@ -651,9 +710,11 @@ the layer starts. A violation raises ``MODEL_BAD`` and stops that model for this
 hop. The rules are:
 
 * ``MAGIC``, ``N_LAYERS`` 1 to 32, ``N_CLASSES`` 1 to 16, ``LY0`` and ``LX0``
-  at most 3, and ``IMAGE_BYTES`` equal to the loaded size.
+  at most 3, and ``IMAGE_BYTES`` equal to the loaded size (the ``BYTES`` of
+  the load that made the slot valid).
 * ``KIND`` at most 5, ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most
-  4, ``CLAMP`` not 3.
+  4, ``CLAMP`` not 3, and ``RELU6_MAX`` at most 127 in every layer, whatever
+  its ``CLAMP``.
 * A pointwise layer has a 1 x 1 kernel and no padding. Depthwise, average
   pooling and global average pooling layers have ``IN_CH`` = ``OUT_CH``.
 * A fully connected layer has a vector input, a 1 x 1 kernel and no stride.
@@ -662,7 +723,8 @@ hop. The rules are:
 * Input and output must each fit in 768 words (channels times plane words for
   planes, ceil(channels / 64) for vectors).
 * The weight area and the parameter records lie inside the image, before the
-  trailer.
+  trailer. A fully connected layer's ``W_OFFSET`` is a multiple of 32 and
+  its ``W_BYTES`` is at least 32 ceil(``OUT_CH`` / 64) ``IN_CH``.
 * The last layer is a global average pooling or fully connected layer with
   ``OUT_CH`` = ``N_CLASSES``. Its first ``N_CLASSES`` outputs are the logits.
 
@@ -801,6 +863,11 @@ Where requests meet
      - The bit stays set.
    * - An APB access in the first cycle after reset.
      - Completes normally with reset values.
+   * - A stream error in layer L while tv_post still drains layer L-1.
+     - Layer L-1 and layer L both finish. Layer L+1 is never started.
+   * - A stream error in a layer of model 0 while model 1 waits.
+     - Model 1 starts after the failing layer's last write, as it would after
+       model 0's last layer.
 
 Performance figures
 ===================

@@ -85,10 +85,11 @@
 #define TV_ERR_OVERRUN      7u
 #define TV_ERR_MODEL_BAD    8u
 #define TV_ERR_EVENT_OVF    9u
-#define TV_ERR_COUNT        10u
+#define TV_ERR_STREAM_BAD   10u
+#define TV_ERR_COUNT        11u
 #define TV_ERR_W            4u
 #define TV_ERR_BIT(code)    (1u << (code))
-#define TV_ERR_STATUS_MASK  0x000003FEu
+#define TV_ERR_STATUS_MASK  0x000007FEu
 
 /* ERR_FIRST */
 #define TV_ERR_FIRST_CODE_POS  0

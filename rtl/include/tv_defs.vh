@@ -77,7 +77,8 @@ localparam [TV_ERR_W-1:0] TV_ERR_BIND_PENDING = 4'd6;
 localparam [TV_ERR_W-1:0] TV_ERR_OVERRUN = 4'd7;
 localparam [TV_ERR_W-1:0] TV_ERR_MODEL_BAD = 4'd8;
 localparam [TV_ERR_W-1:0] TV_ERR_EVENT_OVF = 4'd9;
-localparam integer TV_ERR_COUNT = 10;
+localparam [TV_ERR_W-1:0] TV_ERR_STREAM_BAD = 4'd10;
+localparam integer TV_ERR_COUNT = 11;
 
 // Descriptor queue
 localparam integer TV_DESC_W = 128;
