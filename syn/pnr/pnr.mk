@@ -44,10 +44,18 @@ PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
 # tv_post_stage has about 3,100 ports (a 1,536-bit bank in and one out), which
 # need a larger core than the default use gives.
 PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
-# Every pin of a weight-slot macro sits on one 84 um edge, and with a 2 um halo
-# the global router could not reach the pins of all twelve. The run spreads
-# them with a wider halo on a larger core.
-PNR_VARS_tv_dma := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 10"
+
+# Runs with memory macros place them with syn/pnr/macro_place.tcl, in column
+# pairs whose pin edges face a shared channel. Every signal pin of a fakeram
+# sits on one edge, and the detailed router of tv_dma ran out of memory when
+# pin edges faced the backs of other macros across the halo. Each run sets a
+# die that fits its columns with a strip above and below, and the IO pins keep
+# to those two edges, because the outer columns turn their backs to the sides.
+pnr_macro_vars = MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) CORE_UTILIZATION= \
+	PLACE_PINS_ARGS="-exclude left:* -exclude right:*" TV_MACRO_ROWS=$(1) TV_MACRO_CHANNEL=36 \
+	DIE_AREA="0 0 $(2) $(3)" CORE_AREA="2 2 $$(($(2) - 2)) $$(($(3) - 2))"
+# Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three
+PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304)
 
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \
@@ -102,6 +110,13 @@ pnr-timing-%:
 pnr-gated-run:
 	@$(call pnr_each_corner,tv_loop_gated,tv_loop_gated_trees,syn/pnr/gated_run.tcl)
 	@cat $(PNR_WORK)/check/tv_loop_gated_trees_wc.txt $(PNR_WORK)/check/tv_loop_gated_trees_bc.txt
+
+# The flow up to macro placement, to look at a floorplan before a long run
+pnr-floorplan-%:
+	@mkdir -p $(PNR_WORK)
+	@$(PNR_FLOW) $(call pnr_args,$*) floorplan > $(PNR_WORK)/$*_floorplan.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$*_floorplan.log; exit 1; }
+	@cat $(PNR_WORK)/results/asap7/$*/base/2_2_floorplan_macro.tcl
 
 # Synthesis alone, for the cell count of a planned run
 pnr-synth-%:
