@@ -56,6 +56,14 @@ pnr_macro_vars = MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) CORE_UTI
 	DIE_AREA="0 0 $(2) $(3)" CORE_AREA="2 2 $$(($(2) - 2)) $$(($(3) - 2))"
 # Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three
 PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304)
+# Four 33.25 x 46.8 um ring macros in one row, with room above and below for
+# the 512-bit read port
+PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
+# The two split buffers face each other across one channel
+PNR_VARS_tv_fft_split := $(call pnr_macro_vars,1,111,128)
+# Sixteen activation macros in four pairs of columns of two, which leaves
+# long top and bottom edges for about 1,650 IO pins
+PNR_VARS_tv_act := $(call pnr_macro_vars,2,430,216)
 
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \
