@@ -54,8 +54,12 @@ PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
 pnr_macro_vars = MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) CORE_UTILIZATION= \
 	PLACE_PINS_ARGS="-exclude left:* -exclude right:*" TV_MACRO_ROWS=$(1) TV_MACRO_CHANNEL=36 \
 	DIE_AREA="0 0 $(2) $(3)" CORE_AREA="2 2 $$(($(2) - 2)) $$(($(3) - 2))"
-# Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three
-PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304)
+# Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three.
+# The placer's congestion estimate stays above its target at the fixed pin
+# edges, where moving cells cannot help, and its routability loop ran for 50
+# minutes without an end, so tv_dma is placed without it. Global routing
+# still checks the congestion.
+PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304) GPL_ROUTABILITY_DRIVEN=0
 # Four 33.25 x 46.8 um ring macros in one row, with room above and below for
 # the 512-bit read port
 PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
