@@ -36,7 +36,11 @@ module tv_post_sva (
     input logic [   8:0] cur_out_ch,
     input logic          cur_gap,
     input logic          cur_fc,
-    input logic [  23:0] tree_sum
+    input logic [  23:0] tree_sum,
+    input logic          use_hold,
+    input logic [  23:0] hold_bias,
+    input logic [  23:0] rec_bias,
+    input logic [ 191:0] bias_copies
 );
 
   default clocking cb @(posedge clk);
@@ -86,6 +90,11 @@ module tv_post_sva (
   end
   a_pool_sum :
   assert property (issue && is_real && cur_gap |-> lane_sum == 32'(signed'(tree_sum)));
+
+  // Every bias copy of the requantizer holds the bias of the job it takes
+  wire [23:0] job_bias = use_hold ? hold_bias : rec_bias;
+  a_bias_copies :
+  assert property (issue |-> bias_copies == {8{job_bias}});
 
   // A config is taken once. tv_sched drives one valid for tv_loop and tv_post,
   // so a config still on the bus in the cycle after tv_post took it would be
@@ -180,5 +189,9 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .cur_out_ch                (cur_out_ch),
     .cur_gap                   (cur_gap),
     .cur_fc                    (cur_fc),
-    .tree_sum                  (tree_sum)
+    .tree_sum                  (tree_sum),
+    .use_hold                  (use_hold),
+    .hold_bias                 (hold_bias),
+    .rec_bias                  (rec_bias),
+    .bias_copies               (u_requant.group_bias_s0)
 );

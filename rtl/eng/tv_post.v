@@ -230,29 +230,32 @@ module tv_post (
   wire [TV_BIAS_W-1:0] rec_bias;
   wire [TV_MULT_W-1:0] rec_mult;
   wire [TV_SHIFT_W-1:0] rec_shift;
+  wire [TV_BIAS_W-1:0] rec_bias_next;
   wire rec_pop;
 
   tv_post_param u_param (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_valid       (cfg_valid),
-      .cfg0_record_base(cur_record_base),
-      .cfg0_out_ch     (cur_out_ch),
-      .cfg0_passes     (cur_passes),
-      .cfg1_record_base(next_record_base),
-      .cfg1_out_ch     (next_out_ch),
-      .cfg1_passes     (next_passes),
-      .cfg_retire      (cfg_retire),
-      .post_slot_req   (post_slot_req),
-      .post_slot_addr  (post_slot_addr),
-      .dma_slot_gnt    (dma_slot_gnt),
-      .dma_slot_rvalid (dma_slot_rvalid),
-      .dma_slot_rdata  (dma_slot_rdata),
-      .rec_valid       (rec_valid),
-      .rec_bias        (rec_bias),
-      .rec_mult        (rec_mult),
-      .rec_shift       (rec_shift),
-      .rec_pop         (rec_pop)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_valid            (cfg_valid),
+      .cfg0_record_base     (cur_record_base),
+      .cfg0_out_ch          (cur_out_ch),
+      .cfg0_passes          (cur_passes),
+      .cfg0_first_index_next(cfg0_next[TV_POST_CFG_RECORD+:2]),
+      .cfg1_record_base     (next_record_base),
+      .cfg1_out_ch          (next_out_ch),
+      .cfg1_passes          (next_passes),
+      .cfg_retire           (cfg_retire),
+      .post_slot_req        (post_slot_req),
+      .post_slot_addr       (post_slot_addr),
+      .dma_slot_gnt         (dma_slot_gnt),
+      .dma_slot_rvalid      (dma_slot_rvalid),
+      .dma_slot_rdata       (dma_slot_rdata),
+      .rec_valid            (rec_valid),
+      .rec_bias             (rec_bias),
+      .rec_mult             (rec_mult),
+      .rec_shift            (rec_shift),
+      .rec_bias_next        (rec_bias_next),
+      .rec_pop              (rec_pop)
   );
 
   // Staging entries
@@ -403,9 +406,17 @@ module tv_post (
   end
 
   wire use_hold = cur_plane && !sub_first;
-  wire [TV_BIAS_W-1:0] job_bias = use_hold ? hold_bias : rec_bias;
   wire [TV_MULT_W-1:0] job_mult = use_hold ? hold_mult : rec_mult;
   wire [TV_SHIFT_W-1:0] job_shift = use_hold ? hold_shift : rec_shift;
+
+  // The requantizer adds the bias from its own registered copies, so it
+  // takes the bias of the job one cycle ahead of the job itself.
+  wire [TV_KIND_W-1:0] kind_next = cfg0_next[TV_POST_CFG_KIND+:TV_KIND_W];
+  wire plane_next = (kind_next != TV_KIND_GAPOOL) && (kind_next != TV_KIND_FC);
+  wire [5:0] sub_next = (issue && !is_mark) ? (sub_last ? 6'd0 : sub + 1'b1) : sub;
+  wire use_hold_next = plane_next && (sub_next != 6'd0);
+  wire [TV_BIAS_W-1:0] hold_bias_next = rec_pop ? rec_bias : hold_bias;
+  wire [TV_BIAS_W-1:0] job_bias_next = use_hold_next ? hold_bias_next : rec_bias_next;
 
   // Job control
   wire [TV_CH_W-1:0] logit_index = cur_gap ? chan : fc_lane;
@@ -446,7 +457,7 @@ module tv_post (
       .rst_n       (rst_n),
       .in_valid    (issue),
       .in_acc      (job_acc),
-      .in_bias     (job_bias),
+      .in_bias_next(job_bias_next),
       .in_mult     (job_mult),
       .in_shift    (job_shift),
       .in_clamp    (cur_clamp),

@@ -10,6 +10,7 @@ module tv_post_param (
     cfg0_record_base,
     cfg0_out_ch,
     cfg0_passes,
+    cfg0_first_index_next,
     cfg1_record_base,
     cfg1_out_ch,
     cfg1_passes,
@@ -23,6 +24,7 @@ module tv_post_param (
     rec_bias,
     rec_mult,
     rec_shift,
+    rec_bias_next,
     rec_pop
 );
 
@@ -37,6 +39,7 @@ module tv_post_param (
   input wire [11:0] cfg0_record_base;
   input wire [8:0] cfg0_out_ch;
   input wire [9:0] cfg0_passes;
+  input wire [1:0] cfg0_first_index_next;
   input wire [11:0] cfg1_record_base;
   input wire [8:0] cfg1_out_ch;
   input wire [9:0] cfg1_passes;
@@ -54,6 +57,7 @@ module tv_post_param (
   output wire [23:0] rec_bias;
   output wire [31:0] rec_mult;
   output wire [5:0] rec_shift;
+  output wire [23:0] rec_bias_next;
   input wire rec_pop;
 
   localparam integer RECORD_INDEX_W = 12;
@@ -126,15 +130,28 @@ module tv_post_param (
     end
   end
 
-  // Word FIFO
-  // The request rule leaves room for every word in flight, so a returning
-  // word is always accepted and push_ready goes unused.
-  wire                      word_valid;
-  wire [TV_SLOT_WORD_W-1:0] word;
-  wire                      word_pop;
+  // Word FIFO and head word
+  // The head word has its own register in front of the FIFO, so the record
+  // of the next cycle is known a cycle early. A word that returns while the
+  // head is free goes straight into it, which keeps the timing of a
+  // show-ahead FIFO. The request rule counts the head word as a FIFO entry,
+  // so a returning word is always accepted and push_ready goes unused.
+  reg word_valid;
+  reg [TV_SLOT_WORD_W-1:0] word;
+  wire word_pop;
+  wire queue_valid;
+  wire [TV_SLOT_WORD_W-1:0] queue_word;
+  wire [TV_POST_PFIFO_ADDR_W:0] queue_level;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      fifo_push_ready;
+  wire fifo_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire head_take = !word_valid || word_pop;
+  wire head_bypass = head_take && !queue_valid;
+  wire [TV_SLOT_WORD_W-1:0] word_next = !head_take ? word :
+      (queue_valid ? queue_word : dma_slot_rdata);
+
+  assign fifo_level = queue_level + {{TV_POST_PFIFO_ADDR_W{1'b0}}, word_valid};
 
   tv_fifo #(
       .WIDTH (TV_SLOT_WORD_W),
@@ -143,14 +160,28 @@ module tv_post_param (
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(dma_slot_rvalid),
+      .push_valid(dma_slot_rvalid && !head_bypass),
       .push_ready(fifo_push_ready),
       .push_data (dma_slot_rdata),
-      .pop_valid (word_valid),
-      .pop_ready (word_pop),
-      .pop_data  (word),
-      .level     (fifo_level)
+      .pop_valid (queue_valid),
+      .pop_ready (head_take),
+      .pop_data  (queue_word),
+      .level     (queue_level)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+    end else if (head_take) begin
+      word_valid <= queue_valid || dma_slot_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_take) begin
+      word <= word_next;
+    end
+  end
 
   // Record extractor
   reg                      pass_fresh;
@@ -167,6 +198,13 @@ module tv_post_param (
   assign rec_mult  = record[TV_PR_MULT_LSB+:TV_MULT_W];
   assign rec_shift = record[TV_PR_SHIFT_LSB+:TV_SHIFT_W];
   assign word_pop  = rec_pop && (pass_end || (index_now == 2'd3));
+
+  // Bias of the next cycle
+  wire       pass_fresh_next = rec_pop ? pass_end : pass_fresh;
+  wire [1:0] record_index_next = rec_pop ? index_now + 1'b1 : record_index;
+  wire [1:0] index_next = pass_fresh_next ? cfg0_first_index_next : record_index_next;
+
+  assign rec_bias_next = word_next[index_next*TV_POST_RECORD_W+TV_PR_BIAS_LSB+:TV_BIAS_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,7 +7,7 @@ module tv_post_requant (
     rst_n,
     in_valid,
     in_acc,
-    in_bias,
+    in_bias_next,
     in_mult,
     in_shift,
     in_clamp,
@@ -30,7 +30,7 @@ module tv_post_requant (
   input wire rst_n;
   input wire in_valid;
   input wire [LANES*TV_ACC_W-1:0] in_acc;
-  input wire [23:0] in_bias;
+  input wire [23:0] in_bias_next;
   input wire [31:0] in_mult;
   input wire [5:0] in_shift;
   input wire [1:0] in_clamp;
@@ -79,10 +79,13 @@ module tv_post_requant (
   end
 
   // Operand copies
-  // We keep one copy of the multiplier and of the stage-4 shift, clamp and
-  // ReLU6 limit per four lanes, so that every copy drives the same load as the
-  // single copy of a four-lane layout run. Synthesis would merge the identical
-  // flops back into one, so their processes are marked keep.
+  // We keep one copy of the bias, the multiplier and the stage-4 shift, clamp
+  // and ReLU6 limit per four lanes, so that every copy drives the same load as
+  // the single copy of a four-lane layout run. Synthesis would merge the
+  // identical flops back into one, so their process is marked keep. The bias
+  // is added in stage 1, so its copy is loaded from in_bias_next, the bias of
+  // the job that arrives in the next cycle.
+  wire [GROUPS*TV_BIAS_W-1:0] group_bias_s0;
   wire [GROUPS*TV_MULT_W-1:0] group_mult_s1;
   wire [GROUPS*TV_SHIFT_W-1:0] group_shift_s4;
   wire [GROUPS*2-1:0] group_clamp_s4;
@@ -91,6 +94,7 @@ module tv_post_requant (
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [TV_BIAS_W-1:0] bias_s0;
       reg [TV_MULT_W-1:0] mult_s1;
       reg [TV_SHIFT_W-1:0] shift_s4;
       reg [1:0] clamp_s4;
@@ -98,16 +102,14 @@ module tv_post_requant (
 
       (* keep *)
       always @(posedge clk) begin
-        mult_s1 <= in_mult;
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
+        bias_s0  <= in_bias_next;
+        mult_s1  <= in_mult;
         shift_s4 <= shift_s3;
         clamp_s4 <= clamp_s3;
         relu6_s4 <= relu6_s3;
       end
 
+      assign group_bias_s0[group*TV_BIAS_W+:TV_BIAS_W] = bias_s0;
       assign group_mult_s1[group*TV_MULT_W+:TV_MULT_W] = mult_s1;
       assign group_shift_s4[group*TV_SHIFT_W+:TV_SHIFT_W] = shift_s4;
       assign group_clamp_s4[group*2+:2] = clamp_s4;
@@ -125,7 +127,7 @@ module tv_post_requant (
       reg signed [TV_POST_Q_W-1:0] q_s4;
 
       wire signed [TV_ACC_W-1:0] acc = in_acc[lane*TV_ACC_W+:TV_ACC_W];
-      wire signed [TV_BIAS_W-1:0] bias = in_bias;
+      wire signed [TV_BIAS_W-1:0] bias = group_bias_s0[(lane/GROUP_LANES)*TV_BIAS_W+:TV_BIAS_W];
       wire [TV_MULT_W-1:0] mult_s1 = group_mult_s1[(lane/GROUP_LANES)*TV_MULT_W+:TV_MULT_W];
       wire [TV_SHIFT_W-1:0] shift_s4 = group_shift_s4[(lane/GROUP_LANES)*TV_SHIFT_W+:TV_SHIFT_W];
       wire [1:0] clamp_s4 = group_clamp_s4[(lane/GROUP_LANES)*2+:2];
