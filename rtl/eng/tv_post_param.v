@@ -131,10 +131,10 @@ module tv_post_param (
   end
 
   // Word FIFO and head word
-  // The head word has its own register in front of the FIFO, so the record
-  // of the next cycle is known a cycle early. A word that returns while the
-  // head is free goes straight into it, which keeps the timing of a
-  // show-ahead FIFO. The request rule counts the head word as a FIFO entry,
+  // The head word has its own register in front of the FIFO, so the bias
+  // that the extractor hands out in the next cycle is known one cycle early.
+  // A word that returns while the head is free goes straight into it, which
+  // keeps the timing of a show-ahead FIFO. The request rule counts the head word as a FIFO entry,
   // so a returning word is always accepted and push_ready goes unused.
   reg word_valid;
   reg [TV_SLOT_WORD_W-1:0] word;
