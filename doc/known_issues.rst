@@ -92,10 +92,6 @@ Weaknesses
   one of its own flops, so it assumes that the neighbour's tree has the same
   latency. The skew between the trees of two units is not checked by any
   run.
-- ``requant_bias_fanout``: the bias operand of the requantizer comes from one
-  register in tv_post and reaches all 32 lanes. The 4-lane layout run holds
-  only an eighth of that load, unlike the multiplier, shift, clamp and ReLU6
-  operands, which have a copy per four lanes.
 - ``gate_hop_features``: the gate-level hop sees the features only through
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half

@@ -209,8 +209,9 @@ Results
 
 The run reported here synthesized the full design, flat, from the RTL as it
 is in this repository except for the later split of tv_mel_walk into three
-modules, which changes the hierarchy only (see `Gate-level simulation`_). It
-has 630,719 cells, of which 43 are memory macros and one is the clock gate,
+modules, which changes the hierarchy only (see `Gate-level simulation`_), and
+the later bias copies of the requantizer with the head-word register of its
+parameter reader. It has 630,719 cells, of which 43 are memory macros and one is the clock gate,
 and took 59 minutes in Yosys at a peak of 2.5 GB.
 An earlier run of the design with 631,641 cells had 63,827 flops (11,376 with
 asynchronous reset) and a total area of 172,578 um2, of which 82,600 um2 is
@@ -419,9 +420,9 @@ it out unit by unit. Every run uses the synthesis flow configuration,
 unit sees the block's clock and the 30% budgets on all of its own ports. A
 unit of up to about 40,000 cells runs whole. A larger unit runs split into
 its submodules, and the requantizer runs at 4 of its 32 lanes through the
-``LANES`` parameter of ``tv_post_requant``. The lanes are identical, so four
-of them stand for all 32 except in the fanout of the shared operand (see
-`Paths between units`_).
+``LANES`` parameter of ``tv_post_requant``. The lanes are identical and every
+shared operand has a copy per four lanes, so four of them stand for all 32
+(see `Paths between units`_).
 
 Plan
 ----
@@ -533,12 +534,12 @@ not been taken.
    * - ``tv_post_requant4``
      - ``tv_post_requant``, ``LANES=4``
      - 231,331 at 32 lanes
-     - 30,806
+     - 30,328 with the bias copies
      - reduced
    * - ``tv_post_param``
      - ``tv_post_param``
      - -
-     - 5,661
+     - 7,353 with the head-word register
      - split
    * - ``tv_post_stage``
      - ``tv_post_stage``, core use 35%
@@ -910,8 +911,8 @@ The following runs have not passed:
        parasitics. Its detailed routing reached 14.8 GB at a tenth of its
        first iteration and was stopped.
    * - ``tv_post_requant4``
-     - two runs, neither finished. The first, from before the operand copies,
-       was killed by the kernel for lack of memory in detailed routing at 8.8
+     - two runs, neither finished, both from before the bias copies. The
+       first, from before the other operand copies, was killed by the kernel for lack of memory in detailed routing at 8.8
        GB while three other runs shared the machine. The second was stopped
        in detailed routing at 6.9 GB when the routing of tv_dma grew past 14
        GB
@@ -984,12 +985,14 @@ Four cases deserve a note.
 
   The harness holds 2,230 gated and 109 free flops. In tv_top the gated tree
   is more than ten times larger, and no run holds it together with tv_sched.
-* The requantizer's multiplier operand and its stage-4 shift, clamp and ReLU6
-  limit have one copy per group of four lanes, so each copy drives exactly the
-  load it drives in the 4-lane run ``tv_post_requant4``. The copies are marked
-  keep so that synthesis does not merge them. The bias input still reaches all
-  32 lanes from one register in tv_post, a fanout that the 4-lane run does not
-  hold.
+* The requantizer's bias, its multiplier operand and its stage-4 shift, clamp
+  and ReLU6 limit have one copy per group of four lanes, so each copy drives
+  the same load as in the 4-lane run ``tv_post_requant4``. The copies are
+  marked keep so that synthesis does not merge them. The bias is added in the
+  first stage, so its copies are loaded a cycle ahead with the bias of the
+  next job (``in_bias_next``). tv_post forms that value from the next state of
+  its dispatcher and of the parameter reader, which keeps its head word in a
+  register in front of the word FIFO for this purpose.
 * The 46 hold failures of the flat synthesis into the stage-1 FFT delay-line
   macro lie inside ``tv_fft_stage1``.
 
@@ -1114,8 +1117,16 @@ accumulators and then of the weight products out of tv_mel_walk also changes
 the hierarchy only. The same kind of check (``equiv_make``,
 ``equiv_simple -seq 2``, ``equiv_induct -seq 2``) proved all 22,389 and then
 all 22,699 equivalence cells of the walk before and after each move, and a
-planted change in a copy of the new walk left cells unproven each time. No
-netlist has been made since these moves. The hop of both models has not run
+planted change in a copy of the new walk left cells unproven each time. The
+bias copies of the requantizer came last. We compared the new requantizer,
+fed each bias a cycle early, against the one that adds the bias from its
+input (250,000 random cycles at 32 lanes, no difference, with about 947,000
+lane results inside the clamp range), and a forced fault on one bias copy was
+seen at the output. The bound checker of tv_post asserts in every simulation
+that each copy holds the bias of the job that issues (``a_bias_copies``), and
+it failed in ``make test-colpost`` for each of two planted faults in the
+lookahead, a stale ``sub`` in tv_post and a stale ``pass_fresh`` in the
+parameter reader. No netlist has been made since these changes. The hop of both models has not run
 on the final netlist, because Icarus takes about 80 minutes for it. It
 compiles the netlist in about 2 minutes at a peak of 4.7 GB and then runs at
 about 2.5 cycles per second during the hop, at 2.4 GB. Verilator had not
@@ -1138,7 +1149,6 @@ What was not run
 The layout runs listed above as unfinished or not started leave tv_wdec,
 tv_act, tv_col, tv_sched, tv_dma and parts of tv_det, tv_fft, tv_mel and
 tv_post without routed timing, so the block is not signed off at 384 MHz. The full load of ``col_stall`` on tv_col's driver,
-the 46 hold paths into the stage-1 FFT delay-line macro after routing, the
-bias fanout of the requantizer and the skew between the trees of different
-units are not checked after layout. The hop of both models has not run on
+the 46 hold paths into the stage-1 FFT delay-line macro after routing and the
+skew between the trees of different units are not checked after layout. The hop of both models has not run on
 the final netlist.

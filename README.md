@@ -103,8 +103,8 @@ except for the tv_post and mel walk parts, which are those of their own runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (5,661) |
-| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,806 cells against 235,970 at 32 lanes), with a copy of every shared operand but the bias per four lanes |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,353) |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,328 cells with the bias copies, against 235,970 at 32 lanes before them), with a copy of every shared operand per four lanes |
 | harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
 Thirteen runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_col,
@@ -136,7 +136,7 @@ of the 384 MHz clock.
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
-| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last three RTL changes, and with one model on a netlist from before the last two (not yet run on the final netlist) | `gate-hop` |
+| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last four RTL changes, and with one model on a netlist from before the last three (not yet run on the final netlist) | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,031 of 4,037), 99.8% of branches (2,095 of 2,099), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
