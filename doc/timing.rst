@@ -211,8 +211,8 @@ The run reported here synthesized the full design, flat, from the RTL as it
 is in this repository except for the later split of tv_mel_walk into three
 modules, which changes the hierarchy only (see `Gate-level simulation`_), and
 the later bias copies of the requantizer with the head-word register of its
-parameter reader. It has 630,719 cells, of which 43 are memory macros and one is the clock gate,
-and took 59 minutes in Yosys at a peak of 2.5 GB.
+parameter reader. It has 630,719 cells, of which 43 are memory macros and one
+is the clock gate, and took 59 minutes in Yosys at a peak of 2.5 GB.
 An earlier run of the design with 631,641 cells had 63,827 flops (11,376 with
 asynchronous reset) and a total area of 172,578 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros. The per-unit paths further down come
@@ -534,7 +534,7 @@ not been taken.
    * - ``tv_post_requant4``
      - ``tv_post_requant``, ``LANES=4``
      - 231,331 at 32 lanes
-     - 30,328 with the bias copies
+     - 30,328 with the bias copies, 29,664 before them
      - reduced
    * - ``tv_post_param``
      - ``tv_post_param``
@@ -912,8 +912,9 @@ The following runs have not passed:
        first iteration and was stopped.
    * - ``tv_post_requant4``
      - two runs, neither finished, both from before the bias copies. The
-       first, from before the other operand copies, was killed by the kernel for lack of memory in detailed routing at 8.8
-       GB while three other runs shared the machine. The second was stopped
+       first, from before the other operand copies, was killed by the kernel
+       for lack of memory in detailed routing at 8.8 GB while three other
+       runs shared the machine. The second was stopped
        in detailed routing at 6.9 GB when the routing of tv_dma grew past 14
        GB
    * - ``tv_fft_stage2``
@@ -1117,17 +1118,21 @@ accumulators and then of the weight products out of tv_mel_walk also changes
 the hierarchy only. The same kind of check (``equiv_make``,
 ``equiv_simple -seq 2``, ``equiv_induct -seq 2``) proved all 22,389 and then
 all 22,699 equivalence cells of the walk before and after each move, and a
-planted change in a copy of the new walk left cells unproven each time. The
-bias copies of the requantizer came last. We compared the new requantizer,
-fed each bias a cycle early, against the one that adds the bias from its
-input (250,000 random cycles at 32 lanes, no difference, with about 947,000
-lane results inside the clamp range), and a forced fault on one bias copy was
-seen at the output. The bound checker of tv_post asserts in every simulation
-that each copy holds the bias of the job that issues (``a_bias_copies``), and
-it failed in ``make test-colpost`` for each of two planted faults in the
-lookahead, a stale ``sub`` in tv_post and a stale ``pass_fresh`` in the
-parameter reader. No netlist has been made since these changes. The hop of both models has not run
-on the final netlist, because Icarus takes about 80 minutes for it. It
+planted change in a copy of the new walk left cells unproven each time.
+
+The bias copies of the requantizer came last. We compared the new
+requantizer, fed each bias a cycle early, against the one that adds the bias
+from its input (250,000 random cycles at 32 lanes, no difference, with about
+947,000 lane results inside the clamp range), and a forced fault on one bias
+copy was seen at the output. The bound checker of tv_post asserts in every
+simulation that each copy holds the bias of the job that issues
+(``a_bias_copies``). It failed in ``make test-colpost`` for each of two
+planted faults in the lookahead, a stale ``sub`` in tv_post and a stale
+``pass_fresh`` in the parameter reader. With the change, every case of
+``make test-colpost`` reports the same cycles as before it.
+
+No netlist has been made since these changes. The hop of both models has
+not run on the final netlist, because Icarus takes about 80 minutes for it. It
 compiles the netlist in about 2 minutes at a peak of 4.7 GB and then runs at
 about 2.5 cycles per second during the hop, at 2.4 GB. Verilator had not
 finished converting the netlist with the PDK cell models after 30 minutes at
@@ -1148,7 +1153,8 @@ What was not run
 
 The layout runs listed above as unfinished or not started leave tv_wdec,
 tv_act, tv_col, tv_sched, tv_dma and parts of tv_det, tv_fft, tv_mel and
-tv_post without routed timing, so the block is not signed off at 384 MHz. The full load of ``col_stall`` on tv_col's driver,
-the 46 hold paths into the stage-1 FFT delay-line macro after routing and the
-skew between the trees of different units are not checked after layout. The hop of both models has not run on
-the final netlist.
+tv_post without routed timing, so the block is not signed off at 384 MHz.
+The full load of ``col_stall`` on tv_col's driver, the 46 hold paths into the
+stage-1 FFT delay-line macro after routing and the skew between the trees of
+different units are not checked after layout. The hop of both models has not
+run on the final netlist.
