@@ -658,8 +658,10 @@ from formatting and comments. The other runs ran under ``make pnr-<run>``,
 two to four at a time on an eight-core machine, so the runtimes are long for
 their size. ``tv_col``, ``tv_det_fifo``, ``tv_fft_stage1``,
 ``tv_fft_stage3`` and ``tv_post_param`` repaired hold with the 10 ps margin,
-and the earlier runs with none. The runtime is the sum of the flow's steps
-and the memory is the peak of any step.
+and the earlier runs with none. ``tv_post_param`` was laid out again after
+its head-word register was added, with ``NUM_CORES=2`` beside other jobs. The
+runtime is the sum of the flow's steps and the memory is the peak of any
+step.
 
 .. list-table::
    :header-rows: 1
@@ -746,13 +748,13 @@ and the memory is the peak of any step.
      - 59
      - 2.5
    * - ``tv_post_param``
-     - 5,661
-     - 6,264
-     - 843
-     - 48%
+     - 7,353
+     - 7,823
+     - 1,063
+     - 47%
      - 0
-     - 32
-     - 2.4
+     - 45
+     - 2.9
    * - ``tv_post_pool``
      - 8,141
      - 10,114
@@ -835,10 +837,10 @@ parasitics. No run has an unrouted net or a router violation.
      - 1356/0
      - 37/0
    * - ``tv_post_param``
-     - 567/0
-     - 79/0
-     - 788/0
-     - 37/0
+     - 320/0
+     - 82/0
+     - 676/0
+     - 38/0
    * - ``tv_post_pool``
      - 806/0
      - 104/0
