@@ -53,6 +53,8 @@ class Layer:
     shift: np.ndarray = None
     tail_escape: bool = False
     fixed: bool = False
+    stream: bytes = None  # packed in place of the encoded weights
+    stream_error: bool = False
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
@@ -120,28 +122,50 @@ def encode_stream(weights, tail_escape=False):
     return bytes(out)
 
 
-def decode_stream(data, offset, out_ch, size):
+def decode_stream(data, offset, out_ch, size, length=None):
+    """Dense weights of one pass, bytes read, and whether the pass has a stream error.
+
+    A pass that needs an entry past `length` bytes, or would place a weight at or past the
+    end of the layer, keeps the weights placed before that entry.
+    """
     weights = np.zeros(out_ch * size, dtype=np.int64)
     total = out_ch * size
+    end = len(data) if length is None else offset + length
     position = 0
     address = offset
+    failed = False
     while position < total:
+        if address >= end:
+            failed = True
+            break
         entry = data[address]
         address += 1
         value, run = entry & 15, entry >> 4
         if value:
             position += run
             if position >= total:
-                raise ValueError("weight past the end of the layer")
+                failed = True
+                break
             weights[position] = value - 16 if value >= 8 else value
             position += 1
         elif run:
             position += run + 1
         else:
             position = (position // size + 1) * size
-    if position != total:
-        raise ValueError("stream overshoots the layer")
-    return weights.reshape(out_ch, size), address - offset
+    return weights.reshape(out_ch, size), address - offset, failed
+
+
+def stream_positions(stream, size):
+    """Position before each entry of a stream that decodes without error."""
+    positions, position = [], 0
+    for entry in stream:
+        positions.append(position)
+        value, run = entry & 15, entry >> 4
+        if value or run:
+            position += run + 1
+        else:
+            position = (position // size + 1) * size
+    return positions
 
 
 def encode_dense(weights):
@@ -178,11 +202,13 @@ def pack(model):
         if layer.kind == FC:
             body.extend(b"\0" * (-len(body) % 32))
             blob = encode_dense(layer.weights)
+        elif layer.stream is not None:
+            blob = layer.stream
         elif layer.weighted:
             blob = encode_stream(layer.weights, layer.tail_escape)
         else:
             blob = b""
-        layer.w_offset = len(body) if blob else 0
+        layer.w_offset = len(body) if blob or layer.stream is not None else 0
         layer.w_bytes = len(blob)
         body.extend(blob)
     for layer in model.layers:
@@ -224,9 +250,8 @@ def parse(image):
             groups = nibbles.reshape(-1, layer.in_ch, 64)
             layer.weights = groups.transpose(0, 2, 1).reshape(-1, layer.in_ch)[:layer.out_ch]
         elif layer.weighted:
-            layer.weights, used = decode_stream(image, w_offset, layer.out_ch, layer.filter_size)
-            if used > w_bytes:
-                raise ValueError("stream longer than W_BYTES")
+            layer.weights, _, layer.stream_error = decode_stream(
+                image, w_offset, layer.out_ch, layer.filter_size, w_bytes)
         records = np.frombuffer(image, "<u8", layer.out_ch, p_offset).astype(object)
         bias = np.array([int(r) & 0xFFFFFF for r in records], dtype=np.int64)
         layer.bias = np.where(bias >= 1 << 23, bias - (1 << 24), bias)
@@ -282,7 +307,10 @@ def layer_acc(layer, x):
 
 
 def forward(model, feature_map, keep_acc=False):
-    """Run the integer network; returns per layer (output, acc)."""
+    """Run the integer network; returns per layer (output, acc).
+
+    The list ends at a layer with a stream error, since the model stops there.
+    """
     x = np.asarray(feature_map, dtype=np.int64).reshape(1, BANDS, FRAMES)
     outputs = []
     for layer in model.layers:
@@ -290,6 +318,8 @@ def forward(model, feature_map, keep_acc=False):
         y = requant(acc, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
         outputs.append((y, acc if keep_acc else None))
         x = y
+        if layer.stream_error:
+            break
     return outputs
 
 
@@ -340,8 +370,10 @@ def write_expected(path, model, feature_map):
             handle.write(struct.pack("<I", len(layer_list)))
             for word, data in layer_list:
                 handle.write(struct.pack("<I", word) + bytes(data))
-        logits = outputs[-1][0][:model.n_classes]
-        handle.write(bytes(np.asarray(logits, dtype=np.int64).astype(np.int8).tobytes()))
+        # a model stopped by a stream error has no logits
+        if len(outputs) == len(model.layers):
+            logits = outputs[-1][0][:model.n_classes]
+            handle.write(bytes(np.asarray(logits, dtype=np.int64).astype(np.int8).tobytes()))
 
 
 # Builders
@@ -857,6 +889,71 @@ def break_rule(model, image, rule):
     return set_descriptor(image, index, bits=(bits & ~mask) | field)
 
 
+# Images with a weight stream error
+
+STREAM_KINDS = ("short", "mid", "past", "zero")
+
+
+def bad_stream(stream, total, size, kind):
+    """A stream of one layer rewritten so that every pass fails as `kind` says."""
+    positions = stream_positions(stream, size)
+    if kind == "zero":
+        return b""
+    if kind == "short":
+        return stream[:-1]
+    if kind == "mid":
+        # cut right after the last escape that has a weight behind it
+        for index in range(len(stream) - 2, -1, -1):
+            if stream[index] & 15 == 0 and stream[index] >> 4 and stream[index + 1] & 15:
+                return stream[:index + 1]
+        # no such escape, so the last entry that leaves room gives way to one
+        for index in range(len(stream) - 1, -1, -1):
+            if positions[index] + 3 <= total:
+                run = min(15, total - positions[index] - 2)
+                return stream[:index] + bytes([run << 4])
+        raise ValueError("layer too small for an escape")
+    # past: the last entry gives way to escapes and a weight placed at exactly T
+    gap = total - positions[-1]
+    out = bytearray(stream[:-1])
+    while gap > 15:
+        step = min(16, gap - 1)
+        out.append((step - 1) << 4)
+        gap -= step
+    out.append(gap << 4 | (stream[-1] & 15 or 1))
+    # an entry behind the failing one, which no pass may read
+    out.append(0x07)
+    return bytes(out)
+
+
+def break_stream(model, kind, where, seed):
+    """Pack the model with one layer's stream broken. The choices marked random come from
+    a generator of their own, so the network itself is drawn as without the option."""
+    rng = np.random.default_rng((seed, 0x57))
+    streams = [i for i, layer in enumerate(model.layers) if layer.kind in (CONV, DWCONV, PWCONV)]
+    if not streams:
+        raise ValueError("the network has no weight stream")
+    if kind == "random":
+        kind = STREAM_KINDS[int(rng.integers(len(STREAM_KINDS)))]
+    if where == "first":
+        index = streams[0]
+    elif where == "last":
+        index = streams[-1]
+    elif where == "random":
+        index = streams[int(rng.integers(len(streams)))]
+    else:
+        index = int(where)
+        if index not in streams:
+            raise ValueError(f"layer {index} has no weight stream")
+    layer = model.layers[index]
+    good = encode_stream(layer.weights, layer.tail_escape)
+    layer.stream = bad_stream(good, layer.out_ch * layer.filter_size, layer.filter_size, kind)
+    image = pack(model)
+    failing = [i for i, back in enumerate(parse(image).layers) if back.stream_error]
+    if failing[:1] != [index]:
+        raise ValueError(f"--bad-stream {kind} on layer {index} fails layers {failing}")
+    return image
+
+
 def terms_per_layer(model):
     """Column terms per layer for one hop, as the engine retires them."""
     counts = []
@@ -882,6 +979,8 @@ def terms_per_layer(model):
             counts.append(tiles * layer.out_ch * layer.taps)
         else:
             counts.append(tiles * int(csd_len(layer.weights).sum()))
+        if layer.stream_error:
+            break
     return counts
 
 
@@ -925,10 +1024,26 @@ def selftest():
     weights[2, [5]] = [7]
     for tail_escape in (False, True):
         stream = encode_stream(weights, tail_escape)
-        decoded, used = decode_stream(stream, 0, 3, 40)
-        check(np.array_equal(decoded, weights) and used == len(stream),
+        decoded, used, failed = decode_stream(stream, 0, 3, 40, len(stream))
+        check(np.array_equal(decoded, weights) and used == len(stream) and not failed,
               f"stream round trip (tail escapes {tail_escape})")
     check(encode_stream(np.zeros((2, 9), dtype=np.int64)) == b"\0\0", "empty filters")
+
+    # the two stream error examples of the specification, 3 x 3 from 2 to 2 channels
+    for stream, placed in ((b"\x05\xF0\xF3", {0: 5, 32: 3}), (b"\x05\xF0\xF0\x33", {0: 5})):
+        decoded, _, failed = decode_stream(stream, 0, 2, 18, len(stream))
+        want = np.zeros(36, dtype=np.int64)
+        for position, value in placed.items():
+            want[position] = value
+        check(failed and np.array_equal(decoded.reshape(-1), want),
+              f"stream error example {stream.hex()}")
+    # an escape or end of filter that passes T ends the pass without an error
+    for stream in (b"\x05\xF0\xF0\xF0", b"\x05\xF0\x00\x00", b"\x05\x00\x00"):
+        decoded, used, failed = decode_stream(stream + b"\x11", 0, 2, 18, len(stream) + 1)
+        check(not failed and used == len(stream) and decoded[0, 0] == 5,
+              f"pass end past T, {stream.hex()}")
+    _, _, failed = decode_stream(b"\x05", 0, 2, 18, 0)
+    check(failed, "W_BYTES of 0")
 
     for name, builder in BUILDERS.items():
         for options in ({}, {"empty_last": True, "minus8": True}, {"tail_escape": True}):
@@ -974,6 +1089,33 @@ def selftest():
               f"--bad {rule}: {check_rules(image)}")
         check(struct.unpack_from("<I", image, len(image) - 8)[0] == zlib.crc32(image[:-8]),
               f"--bad {rule} keeps the CRC")
+    # stream errors keep the layer rules, the CRC and every other layer's stream
+    for name, where, kind in (("mixed", "last", "short"), ("reference", "first", "past"),
+                              ("reference", "10", "mid"), ("minimal", "first", "zero"),
+                              ("conv5_s21", "3", "mid"), ("tail", "1", "past"),
+                              ("random", "random", "random")):
+        good = BUILDERS[name](seed=3, sparsity=0.8)
+        model = BUILDERS[name](seed=3, sparsity=0.8)
+        image = break_stream(model, kind, where, 3)
+        label = f"--bad-stream {kind} --bad-layer {where} on {name}"
+        check(check_rules(image) is None, f"{label} breaks {check_rules(image)}")
+        check(struct.unpack_from("<I", image, len(image) - 8)[0] == zlib.crc32(image[:-8]),
+              f"{label} keeps the CRC")
+        back = parse(image)
+        failing = [i for i, layer in enumerate(back.layers) if layer.stream_error]
+        index = failing[0] if failing else -1
+        others = all(np.array_equal(a.weights, b.weights) for i, (a, b) in
+                     enumerate(zip(good.layers, back.layers)) if a.weighted and i != index)
+        check(len(failing) == 1 and others, f"{label}: failing layers {failing}")
+        if kind in ("short", "past", "mid") and index >= 0:
+            # the failing layer keeps a prefix of its weights in stream order
+            kept = back.layers[index].weights.reshape(-1)
+            full = good.layers[index].weights.reshape(-1)
+            cut = np.flatnonzero(kept != full)
+            check(cut.size == 0 or not np.any(kept[cut[0]:]),
+                  f"{label}: decoded weights are not a cut-off prefix")
+        outputs = forward(back, calibration_maps(np.random.default_rng(11), 1)[0])
+        check(len(outputs) == index + 1, f"{label}: {len(outputs)} layers run")
     print(f"tv_pack self-test: {failures} failures")
     return failures == 0
 
@@ -1007,6 +1149,7 @@ def crosscheck(library, paths, mutations=0):
     engine = ctypes.CDLL(library)
     engine.tvm_eng_parse.argtypes = [ctypes.c_void_p, ctypes.c_char_p, ctypes.c_size_t]
     engine.tvm_eng_free.argtypes = [ctypes.c_void_p]
+    engine.tvm_eng_stream_layer.argtypes = [ctypes.c_void_p]
     model = ctypes.create_string_buffer(1 << 19)
     failures = streams = 0
     rng = np.random.default_rng(1)
@@ -1015,6 +1158,7 @@ def crosscheck(library, paths, mutations=0):
         cases += [(f"{path} mutant {k}", mutate(image, rng)) for k in range(mutations)]
     for path, image in cases:
         code = engine.tvm_eng_parse(model, image, len(image))
+        theirs = engine.tvm_eng_stream_layer(model)
         # the error text is the last field of the model
         message = ""
         if code:
@@ -1028,23 +1172,23 @@ def crosscheck(library, paths, mutations=0):
         named = int(named.group(1)) if named else -1
         if message.startswith("last layer"):
             named = image[4] - 1
-        # The model also rejects a weight stream it cannot decode, which no layer rule covers.
-        stream = "stream" in message or "weight past" in message
+        ours = -1
         if verdict is None:
-            agree = code == 0
+            # a legal image runs, and both decoders must find the same first stream error
+            ours = next((i for i, layer in enumerate(parse(image).layers) if layer.stream_error),
+                        -1)
+            agree = code == 0 and theirs == ours
+            streams += ours >= 0
         else:
-            agree = code == 8 and (named == verdict[0] or stream and named < verdict[0])
-        if stream and not agree:
-            streams += 1
-            print(f"stream {path}: C model {code} ({message}), rules legal")
-            continue
+            agree = code == 8 and named == verdict[0]
         failures += not agree
         if agree and "mutant" in path:
             continue
+        stream = f", stream error in layer {theirs} (ours {ours})" if max(theirs, ours) >= 0 else ""
         print(f"{'agree' if agree else 'DIFFER'} {path}: C model {code} ({message}), "
-              f"rules {'legal' if verdict is None else verdict}")
-    print(f"crosscheck: {len(cases)} images, {failures} differ, {streams} rejected by the"
-          " model's stream decode alone")
+              f"rules {'legal' if verdict is None else verdict}{stream}")
+    print(f"crosscheck: {len(cases)} images, {failures} differ, {streams} legal ones with a"
+          " stream error")
     return failures == 0
 
 
@@ -1061,6 +1205,8 @@ def build_image(args):
     image = pack(model)
     if args.bad:
         image = break_rule(model, image, args.bad)
+    elif args.bad_stream:
+        image = break_stream(model, args.bad_stream, args.bad_layer, args.seed)
     verdict = check_rules(image)
     if args.bad and (verdict is None or verdict[1] != BAD_RULES[args.bad]):
         raise ValueError(f"--bad {args.bad} gave {verdict}")
@@ -1081,6 +1227,8 @@ def show(model):
                      f" pad ({layer.pad_y},{layer.pad_x})")
         if layer.weighted:
             text += f" sparsity {1 - np.count_nonzero(layer.weights) / layer.weights.size:.2f}"
+        if layer.stream_error:
+            text += f" stream error ({layer.w_bytes} bytes)"
         print(text + f" {clamp}")
 
 
@@ -1098,6 +1246,10 @@ def main():
     build.add_argument("--tail-escape", action="store_true")
     build.add_argument("--bad", choices=sorted(BAD_RULES),
                        help="break one layer rule, keeping the CRC valid")
+    build.add_argument("--bad-stream", choices=STREAM_KINDS + ("random",),
+                       help="give one layer a weight stream error, keeping the layer rules")
+    build.add_argument("--bad-layer", default="last",
+                       help="layer of --bad-stream: an index, first, last or random")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")

@@ -18,7 +18,12 @@ for spec in "minimal 1 0.5" "minimal 2 0.8 --empty-last --minus8" "minimal 3 0.3
             "conv5_s11 11 0.5" "conv5_s21 12 0.5 --empty-last" "conv5_s12 13 0.5 --minus8" \
             "conv5_s22 14 0.8" "pool 15 0.5" "wide 16 0.5" "acc 17 0.5" "uniform 18 0" \
             "uniform 19 1" "random 20 1.0" "random 21 1.0" "random 22 0.5" "random 23 1.0 --tail-escape" \
-            "random 24 1.0 --empty-last --minus8" "random 25 0.3" "random 26 1.0" "random 27 1.0"; do
+            "random 24 1.0 --empty-last --minus8" "random 25 0.3" "random 26 1.0" "random 27 1.0" \
+            "mixed 41 0.5 --bad-stream short --bad-layer last" "reference 42 0.8 --bad-stream mid" \
+            "tail 43 0.5 --bad-stream past --bad-layer first" "minimal 44 0.5 --bad-stream zero" \
+            "conv5_s21 45 0.8 --bad-stream mid --bad-layer 1" "reference 46 0.5 --bad-stream past --bad-layer 1" \
+            "random 47 1.0 --bad-stream random --bad-layer random" \
+            "random 48 1.0 --bad-stream random --bad-layer random"; do
   set -- $spec
   name="$out/$1_$2"
   python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" "${@:4}" -o "$name.bin"

@@ -187,6 +187,103 @@ static void test_refractory(void)
   }
 }
 
+/* A three-layer image with hand-written streams: PW 1 to 2, CONV 3x3 2 to 2, GAPOOL */
+static int stream_image(uint8_t *image, const uint8_t *stream, int bytes)
+{
+  const int size = 192, params = 136;
+  memset(image, 0, (size_t)size);
+  image[0] = 0x54, image[1] = 0x56, image[2] = 0x57, image[3] = 0x4B;
+  image[4] = 3, image[5] = 2, image[6] = 0x11, image[8] = (uint8_t)size;
+  static const uint32_t bits[3] = {2 | 1 << 4 | 1 << 7, 0 | 3 << 4 | 3 << 7 | 1 << 12 | 1 << 15,
+                                   4 | 1 << 4 | 1 << 7};
+  static const int in_ch[3] = {1, 2, 2};
+  static const uint16_t w_offset[3] = {128, 130, 0}, w_bytes[3] = {2, 0, 0};
+  for (int l = 0; l < 3; l++) {
+    uint8_t *d = image + 32 * (l + 1);
+    for (int k = 0; k < 4; k++)
+      d[k] = (uint8_t)(bits[l] >> (8 * k));
+    d[4] = (uint8_t)(in_ch[l] - 1);
+    d[5] = 1;
+    uint16_t p_offset = (uint16_t)(params + 16 * l), length = l == 1 ? (uint16_t)bytes : w_bytes[l];
+    d[8] = (uint8_t)w_offset[l], d[9] = (uint8_t)(w_offset[l] >> 8);
+    d[10] = (uint8_t)length, d[11] = (uint8_t)(length >> 8);
+    d[12] = (uint8_t)p_offset, d[13] = (uint8_t)(p_offset >> 8);
+    image[p_offset + 3] = image[p_offset + 11] = 1; /* MULT 1, BIAS 0, SHIFT 0 */
+  }
+  image[128] = 0x01, image[129] = 0x01;
+  memcpy(image + 130, stream, (size_t)bytes);
+  uint32_t crc = tvm_eng_crc32(image, (size_t)size - 8);
+  for (int k = 0; k < 4; k++)
+    image[size - 8 + k] = (uint8_t)(crc >> (8 * k));
+  return size;
+}
+
+/* The stream error examples of the specification, and passes that end past T without one */
+static void test_stream_errors(void)
+{
+  static const struct {
+    const char *name;
+    uint8_t stream[6];
+    int bytes, error;
+    int terms;           /* terms of the pass before its end-of-pass token */
+    int eop_empty;
+    int position[2], weight[2];
+  } cases[] = {
+      {"needs a fourth entry", {0x05, 0xF0, 0xF3}, 3, 1, 4, 0, {0, 32}, {5, 3}},
+      {"weight at T", {0x05, 0xF0, 0xF0, 0x33}, 4, 1, 2, 1, {0, -1}, {5, 0}},
+      {"W_BYTES of 0", {0x05}, 0, 1, 0, 2, {-1, -1}, {0, 0}},
+      {"escape past T", {0x05, 0xF0, 0xF0, 0xF0, 0x11}, 5, 0, 2, 1, {0, -1}, {5, 0}},
+      {"end of filter at T", {0x05, 0x00, 0x00, 0x11}, 4, 0, 2, 1, {0, -1}, {5, 0}},
+  };
+  uint8_t image[192];
+  int8_t zero[40][64] = {{0}};
+  tvm_eng_model *model = malloc(sizeof *model);
+  for (size_t k = 0; k < sizeof cases / sizeof cases[0]; k++) {
+    int size = stream_image(image, cases[k].stream, cases[k].bytes);
+    CHECK(tvm_eng_check_crc(image, (size_t)size) == 0, "%s: CRC", cases[k].name);
+    int status = tvm_eng_parse(model, image, (size_t)size);
+    CHECK(status == 0, "%s: parse %d (%s)", cases[k].name, status, model->error);
+    if (status)
+      continue;
+    CHECK(model->stream_layer == (cases[k].error ? 1 : -1), "%s: stream error in layer %d",
+          cases[k].name, model->stream_layer);
+
+    /* weights placed before the failing entry, and nothing else */
+    int8_t want[36] = {0};
+    for (int j = 0; j < 2; j++)
+      if (cases[k].position[j] >= 0)
+        want[cases[k].position[j]] = (int8_t)cases[k].weight[j];
+    CHECK(memcmp(model->layer[1].weights, want, sizeof want) == 0, "%s: decoded weights",
+          cases[k].name);
+
+    tvm_eng_result *result = tvm_eng_result_new();
+    status = tvm_eng_run(model, zero, result);
+    CHECK(status == (cases[k].error ? TVM_ENG_ERR_STREAM_BAD : TVM_ENG_OK), "%s: run status %d",
+          cases[k].name, status);
+    CHECK(result->n_layers == (cases[k].error ? 2 : 3), "%s: %d layers run", cases[k].name,
+          result->n_layers);
+    const tvm_eng_layer_out *out = &result->layer[1];
+    CHECK(out->pass_terms == cases[k].terms + 1 && out->pass[cases[k].terms].eop &&
+              out->pass[cases[k].terms].empty == cases[k].eop_empty,
+          "%s: %d pass entries, end-of-pass empty %d", cases[k].name, out->pass_terms,
+          out->pass_terms ? out->pass[out->pass_terms - 1].empty : -1);
+    CHECK(out->words == 2 * 40, "%s: %d writes of the failing layer", cases[k].name, out->words);
+    if (k == 0 && out->pass_terms == 5) {
+      /* 5 = +4 +1 in filter 0 at tap 0, 3 = +4 -1 in filter 1, input channel 1, tap 5 */
+      const tvm_eng_term *t = out->pass;
+      CHECK(t[0].first && !t[0].last && t[0].oc == 0 && t[0].ic == 0 && t[0].tap == 0 &&
+                t[0].shift == 2 && !t[0].neg && t[1].last && t[1].shift == 0 && !t[1].neg,
+            "first example: terms of the weight 5");
+      CHECK(t[2].first && t[2].oc == 1 && t[2].ic == 1 && t[2].tap == 5 && t[2].shift == 2 &&
+                !t[2].neg && t[3].last && t[3].shift == 0 && t[3].neg && t[2].empty == 0,
+            "first example: terms of the weight 3");
+    }
+    tvm_eng_result_free(result);
+    tvm_eng_free(model);
+  }
+  free(model);
+}
+
 /* Compare every layer's writes with the packer's NumPy reference */
 static void test_image(const char *image_path, const char *features_path, const char *expect_path)
 {
@@ -211,14 +308,23 @@ static void test_image(const char *image_path, const char *features_path, const 
   int8_t map[40][64];
   memcpy(map, features, sizeof map);
   tvm_eng_result *result = tvm_eng_result_new();
-  tvm_eng_run(model, map, result);
+  status = tvm_eng_run(model, map, result);
+  int stopped = model->stream_layer >= 0;
+  CHECK(status == (stopped ? TVM_ENG_ERR_STREAM_BAD : TVM_ENG_OK), "%s: run status %d", image_path,
+        status);
+  CHECK(result->stream_layer == model->stream_layer &&
+            result->n_layers == (stopped ? model->stream_layer + 1 : model->n_layers),
+        "%s: %d layers run, stream error in layer %d", image_path, result->n_layers,
+        result->stream_layer);
 
+  /* the reference lists the layers that run, and logits only when the model ran to its end */
   const uint8_t *p = expect;
   uint32_t layers;
   memcpy(&layers, p, 4);
   p += 4;
-  CHECK((int)layers == model->n_layers, "%s: layer count", image_path);
-  for (uint32_t l = 0; l < layers && l < (uint32_t)model->n_layers; l++) {
+  CHECK((int)layers == result->n_layers, "%s: layer count %u, want %d", image_path, layers,
+        result->n_layers);
+  for (uint32_t l = 0; l < layers && l < (uint32_t)result->n_layers; l++) {
     uint32_t count;
     memcpy(&count, p, 4);
     p += 4;
@@ -235,10 +341,13 @@ static void test_image(const char *image_path, const char *features_path, const 
     CHECK(mismatches == 0, "%s layer %u: %d words differ", image_path, l, mismatches);
     CHECK(out->buf == (int)((l + 1) & 1), "%s layer %u: buffer", image_path, l);
   }
-  CHECK(memcmp(result->logits, p, (size_t)model->n_classes) == 0, "%s: logits", image_path);
+  if (stopped)
+    CHECK(p == expect + expect_bytes, "%s: logits after a stream error", image_path);
+  else
+    CHECK(memcmp(result->logits, p, (size_t)model->n_classes) == 0, "%s: logits", image_path);
 
   /* term stream against the dense weights */
-  for (int l = 0; l < model->n_layers; l++) {
+  for (int l = 0; l < result->n_layers; l++) {
     const tvm_eng_layer *layer = &model->layer[l];
     const tvm_eng_layer_out *out = &result->layer[l];
     if (!out->pass || layer->kind == TVM_ENG_KIND_FC)
@@ -296,6 +405,7 @@ int main(int argc, char **argv)
   test_requant();
   test_softmax();
   test_refractory();
+  test_stream_errors();
   for (int k = 1; k + 2 < argc; k += 3)
     test_image(argv[k], argv[k + 1], argv[k + 2]);
   printf("tvm_eng self-test: %d failures\n", failures);

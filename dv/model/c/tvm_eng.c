@@ -133,22 +133,30 @@ void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_
 
 /* Weight stream decode */
 
-static int decode_stream(tvm_eng_model *model, int index, tvm_eng_layer *layer)
+/* A pass that needs an entry past W_BYTES, or would place a weight at or past
+   the end of the layer, keeps the weights placed before that entry. Every tile
+   pass decodes the same bytes, so the error is a property of the layer. */
+static void decode_stream(tvm_eng_model *model, tvm_eng_layer *layer)
 {
-  uint32_t limit = model->bytes - 8;
   int total = layer->out_ch * layer->filter_size;
+  uint32_t end = layer->w_offset + layer->w_bytes;
   uint32_t address = layer->w_offset;
   int position = 0;
 
+  layer->stream_error = 0;
   while (position < total) {
-    if (address >= limit || address >= layer->w_offset + layer->w_bytes)
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: weight stream runs past W_BYTES", index);
+    if (address >= end) {
+      layer->stream_error = 1;
+      break;
+    }
     uint8_t entry = model->image[address++];
     int value = entry & 15, run = entry >> 4;
     if (value) {
       position += run;
-      if (position >= total)
-        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: weight past the last filter", index);
+      if (position >= total) {
+        layer->stream_error = 1;
+        break;
+      }
       layer->weights[position++] = (int8_t)(value >= 8 ? value - 16 : value);
     } else if (run) {
       position += run + 1;
@@ -156,10 +164,7 @@ static int decode_stream(tvm_eng_model *model, int index, tvm_eng_layer *layer)
       position = (position / layer->filter_size + 1) * layer->filter_size;
     }
   }
-  if (position != total)
-    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stream overshoots the layer", index);
   layer->stream_bytes = address - layer->w_offset;
-  return TVM_ENG_OK;
 }
 
 static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
@@ -178,6 +183,7 @@ static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
 int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
 {
   memset(model, 0, sizeof *model);
+  model->stream_layer = -1;
   if (bytes < TVM_ENG_IMAGE_MIN || bytes > TVM_ENG_IMAGE_MAX || (bytes & 7))
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "image size %zu", bytes);
   memcpy(model->image, image, bytes);
@@ -327,9 +333,9 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       if (kind == TVM_ENG_KIND_FC) {
         decode_dense(model, layer);
       } else {
-        int status = decode_stream(model, l, layer);
-        if (status)
-          return status;
+        decode_stream(model, layer);
+        if (layer->stream_error && model->stream_layer < 0)
+          model->stream_layer = l;
       }
     }
 
@@ -340,6 +346,8 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
   }
   return TVM_ENG_OK;
 }
+
+int tvm_eng_stream_layer(const tvm_eng_model *model) { return model->stream_layer; }
 
 void tvm_eng_free(tvm_eng_model *model)
 {
@@ -474,10 +482,15 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
   for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
     free(result->layer[l].pass);
     result->layer[l].pass = NULL;
+    result->layer[l].words = 0;
+    result->layer[l].terms = 0;
+    result->layer[l].pass_terms = 0;
   }
   result->n_layers = model->n_layers;
+  result->stream_layer = -1;
   result->n_classes = model->n_classes;
   result->terms = 0;
+  memset(result->logits, 0, sizeof result->logits);
   memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
 
   for (int l = 0; l < model->n_layers; l++) {
@@ -588,13 +601,21 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     int8_t *swap = input;
     input = output;
     output = swap;
+
+    /* the model stops after the layer that failed */
+    if (layer->stream_error) {
+      result->stream_layer = l;
+      result->n_layers = l + 1;
+      break;
+    }
   }
 
-  memcpy(result->logits, input, (size_t)model->n_classes);
+  if (result->stream_layer < 0)
+    memcpy(result->logits, input, (size_t)model->n_classes);
   free(input);
   free(output);
   free(words);
-  return TVM_ENG_OK;
+  return result->stream_layer < 0 ? TVM_ENG_OK : TVM_ENG_ERR_STREAM_BAD;
 }
 
 /* Detection */

@@ -43,7 +43,8 @@ enum { TVM_ENG_CLAMP_NONE = 0, TVM_ENG_CLAMP_RELU = 1, TVM_ENG_CLAMP_RELU6 = 2 }
 enum {
   TVM_ENG_OK = 0,
   TVM_ENG_ERR_LOAD_CRC = 4,
-  TVM_ENG_ERR_MODEL_BAD = 8
+  TVM_ENG_ERR_MODEL_BAD = 8,
+  TVM_ENG_ERR_STREAM_BAD = 10
 };
 
 typedef struct {
@@ -64,6 +65,7 @@ typedef struct {
   uint32_t mult[TVM_ENG_MAX_CH];
   int shift[TVM_ENG_MAX_CH];
   uint32_t stream_bytes;  /* bytes the decoder consumes for one pass */
+  int stream_error;       /* every pass stops at a stream error */
 } tvm_eng_layer;
 
 typedef struct {
@@ -73,6 +75,7 @@ typedef struct {
   int sub_rows, pitch, pitch_log2, sub_words;
   tvm_eng_layer layer[TVM_ENG_MAX_LAYERS];
   int header_ok;
+  int stream_layer;       /* first layer with a stream error, -1 for none */
   char error[200];
 } tvm_eng_model;
 
@@ -94,8 +97,10 @@ typedef struct {
   tvm_eng_term *pass;
 } tvm_eng_layer_out;
 
+/* A run that stops at a stream error has n_layers up to the failing layer and no logits */
 typedef struct {
   int n_layers;
+  int stream_layer;
   tvm_eng_layer_out layer[TVM_ENG_MAX_LAYERS];
   int n_classes;
   int8_t logits[TVM_ENG_MAX_CLASSES];
@@ -129,6 +134,7 @@ uint32_t tvm_eng_crc32(const uint8_t *data, size_t bytes);
 int tvm_eng_check_crc(const uint8_t *image, size_t bytes);
 int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes);
 void tvm_eng_free(tvm_eng_model *model);
+int tvm_eng_stream_layer(const tvm_eng_model *model);
 
 /* Arithmetic */
 int tvm_eng_csd(int weight, int neg[2], int shift[2]);
