@@ -9,7 +9,22 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-None.
+The block does not yet stop a model at a weight stream error. It decodes
+past ``W_BYTES`` (with ``W_BYTES`` = 0 it decodes the bytes at ``W_OFFSET``),
+runs the layers after the failing one and the detection decision, and
+raises no ``STREAM_BAD``. The tests of stream errors below therefore fail
+with unexpected terms and writes after the failing layer, a decision of the
+failing model, no ``STREAM_BAD`` pulse and an ``ERR_STATUS`` of 0.
+
+- ``top_stream_short``: a short stream in the last stream layer of model 0.
+- ``top_stream_mid``: a stream that ends after an escape, in model 1.
+- ``top_stream_past``: a weight placed at T in the first layer.
+- ``top_stream_zero``: ``W_BYTES`` = 0, where the block decodes the bytes
+  that follow.
+- ``top_stream_overlap``: a stream error in the layer after a long drain.
+- ``top_stream_repeat``: the same faulty model in two hops.
+- ``top_stream_random_118_119``: a random stream error in model 0.
+- ``top_stream_random_121_124``: a random stream error in model 1.
 
 Missed targets and open figures
 ===============================
@@ -83,11 +98,6 @@ Weaknesses
   127, but no layer check rejects 128 to 255. The C model follows the
   requantization rule for those values (codes that read as negative), and
   no test loads one.
-- ``spec_stream_overrun``: a weight stream that does not decode within
-  ``W_BYTES``, or places a weight past the last filter, breaks no layer
-  check, so the scheduler runs the model. The C model rejects such an image
-  as a bad model, and what the block does with it is not specified. The
-  packer never writes such a stream.
 - ``unit_port_skew``: a unit run counts its port delays from the clock at
   one of its own flops, so it assumes that the neighbour's tree has the same
   latency. The skew between the trees of two units is not checked by any

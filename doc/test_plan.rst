@@ -33,7 +33,10 @@ descriptor checks as the scheduler, decodes the weight streams into dense
 INT4 weights, and computes every layer from the dense weights, so a wrong or
 missing CSD term also shows up as a data error. It then lays every output
 plane out in the activation layout and lists the words in the order tv_post
-writes them.
+writes them. A layer whose stream has a stream error keeps the weights placed
+before the failing entry, and the model stops after that layer with no logits
+and no decision, so the testbench expects nothing of the model after it in
+that hop.
 
 The engine is checked at layer boundaries without trusting the front end.
 When the scheduler copies a model's input into buffer 0, the testbench
@@ -54,6 +57,8 @@ tv_mel marks on its observation signals, and the two must agree. With
      - Builds the feature rings that the copy must match.
    * - ``sched_copy_wr_*``
      - Every input word of each model, then runs the model on the copied map.
+       A model's copy must not start before the model ahead of it in the hop
+       has made its last write.
    * - ``wdec_term_*`` (on a handshake)
      - Every term and end-of-pass token against the expected pass of the
        current layer, including ``first``, ``last``, ``empty`` and the dense
@@ -65,7 +70,12 @@ tv_mel marks on its observation signals, and the two must agree. With
      - Class order, value and ``last``.
    * - ``sched_det_start``, ``det_evt_push``, ``det_done``
      - Model, class count and hop of each decision, and the number of events
-       pushed, against the detection model.
+       pushed, against the detection model. A model that stopped at a stream
+       error must not start a decision.
+   * - ``u_sched.sched_err_stream``
+     - STREAM_BAD pulses of each hop, which must equal the number of models
+       that stopped at a stream error in that hop. A pulse outside a hop is
+       an error.
    * - ``reg_thresh_*``
      - Each threshold write to tv_det against the THRESH descriptors pushed,
        in order.
@@ -168,7 +178,7 @@ model self-test compares with the C model word by word.
      - 0%, 100%
      - ``pruned`` is bias-only from end to end, with a gain of one in the
        records of its weight layers, so every word holds the biases
-   * - ``random_101`` to ``random_114``
+   * - ``random_101`` to ``random_114``, ``random_119``, ``random_121``
      - drawn by the packer from the seed (see below)
      - 0 to 100% per layer
      -
@@ -253,6 +263,69 @@ model test checks that the C model rejects each image at the same layer.
 The channel fields hold the count minus one in 8 bits, so a count over 256
 cannot be written, and ``bad_channels`` breaks the producer rule instead.
 
+Images with a stream error come from ``tv_pack.py build --bad-stream KIND``.
+The network is drawn and calibrated as without the option, and then packed
+with one layer's stream rewritten, so every other image keeps its bytes.
+``--bad-layer`` picks the layer by index, or as ``first``, ``last`` (the last
+layer that has a weight stream) or ``random``. The packer refuses an image in
+which that layer does not fail, or an earlier one does, and like every image
+it must pass the layer rules with a valid CRC. Each stream the packer writes
+needs its last entry, which the kinds below rely on.
+
+.. list-table:: Stream error kinds
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Stream of the chosen layer
+   * - ``short``
+     - One byte short, so the pass needs an entry at ``W_BYTES``.
+   * - ``mid``
+     - Ends right after the last escape that has a weight entry behind it.
+       A stream without such an escape ends instead with an escape in place
+       of its last entries that leaves the position below T.
+   * - ``past``
+     - The last entry gives way to the escapes and the weight entry that
+       place a weight at exactly T (*p* + ``RUN`` = T), followed by one more
+       entry that no pass may read.
+   * - ``zero``
+     - ``W_BYTES`` = 0, with ``W_OFFSET`` where the stream would have started,
+       so every filter of the layer is empty.
+   * - ``random``
+     - One of the four, drawn from the seed by a generator of its own, as is
+       the layer with ``--bad-layer random``.
+
+.. list-table:: Images with a stream error
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Image
+     - Built from
+     - Failing layer
+   * - ``stream_short``
+     - ``mixed``, seed 30
+     - ``short`` in layer 3 (PW 16 to 32), the last layer with a stream
+   * - ``stream_mid``
+     - ``conv5_s21``, seed 62, 80%
+     - ``mid`` in layer 1 (DW 5x5), after the escape from 175 to 191 in
+       the last filter (T = 200)
+   * - ``stream_past``
+     - ``tail``, seed 40
+     - ``past`` in layer 0 (CONV 3x3), whose last weight gives way
+   * - ``stream_zero``
+     - ``minimal``, seed 5
+     - ``zero`` in layer 0, the only layer with a stream
+   * - ``stream_overlap``
+     - ``reference``, seed 10 (as ``reference_0``)
+     - ``past`` in layer 1 (DW 3x3), which follows the CONV with 10 tiles of
+       64 channels
+   * - ``stream_random_118``
+     - ``random``, seed 118
+     - ``past`` in layer 2 (DW 2x3) of four layers with a stream
+   * - ``stream_random_124``
+     - ``random``, seed 124
+     - ``mid`` in layer 1 (CONV 1x4), by the fallback escape
+
 Tests
 =====
 
@@ -274,12 +347,17 @@ by all tests.
      - Packer and C model self-test, no simulation
      - CRC-32 against zlib and the check value, CSD table, requantization
        rounding and clamps, softmax example values and error bound, the
-       refractory case, FIFO overflow, smoothing, image checks, and 27
-       images (every network, the random one on eight seeds) run by both the
-       C model and the NumPy reference word by word. The C model's image
+       refractory case, FIFO overflow, smoothing, image checks, and 35
+       images (every network, the random one on ten seeds, eight of them
+       with a stream error of each kind) run by both the C model and the
+       NumPy reference word by word, up to the failing layer where there is
+       one. Both decoders also run the two stream error examples of the
+       interface specification, W_BYTES of 0, and an escape and an
+       end-of-filter that pass T without an error. The C model's image
        checks, loaded with ``ctypes``, must agree with the packer's own
        rule checks on those images, on the five images that break a rule
-       and on 12 random field changes of each
+       and on 12 random field changes of each, and on every legal one the
+       two decoders must find the same first layer with a stream error
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
        bad opcode, pushes into a full queue
@@ -415,6 +493,46 @@ by all tests.
      - One ``MODEL_BAD`` per hop, ``ERR_FIRST``, ``IRQ_STATUS.ERROR`` and
        ``irq``. Both models stay bound. The bad model does its feature copy
        and nothing after it, and model 0 matches the C model in the same hops
+   * - ``test-top-stream-short``
+     - ``stream_short`` as model 0 and ``minimal_b`` as model 1, one hop
+     - A stream one byte short in the last layer with a stream, while
+       model 1 waits. The checks of every stream test: the failing model's
+       writes, terms and column terms up to the end of the failing layer
+       match the C model, it gives no logit and no decision, and its later
+       layers write nothing. Exactly one STREAM_BAD pulse in the hop, then
+       ``ERR_STATUS`` holding bit 10 alone, ``ERR_FIRST`` = 10 with valid,
+       ``IRQ_STATUS.ERROR`` and ``irq`` with ERROR enabled, both models
+       still bound. The other model starts its copy after the failing
+       layer's last write and matches the C model in its writes, logits,
+       decision and events, with at least one event in the test
+   * - ``test-top-stream-mid``
+     - ``minimal`` as model 0 and ``stream_mid`` as model 1, one hop
+     - A stream that ends right after an escape, in every tile pass of a
+       DW 5x5 layer, with the failing model second in the hop
+   * - ``test-top-stream-past``
+     - ``stream_past`` as model 0 and ``minimal_b`` as model 1, one hop
+     - A weight placed at exactly T in the first layer, with an entry
+       behind it that must not be read
+   * - ``test-top-stream-zero``
+     - ``stream_zero`` as model 0 and ``minimal_b`` as model 1, one hop
+     - ``W_BYTES`` = 0, so every pass is a lone end-of-pass token that
+       counts 64 empty filters and the layer writes bias-only words
+   * - ``test-top-stream-overlap``
+     - ``stream_overlap`` as model 0 and ``minimal_b`` as model 1, one hop
+       (``+overlap``)
+     - The failing DW layer retires its first term before the CONV ahead
+       of it has made its last write. Both layers finish, and no later
+       layer starts
+   * - ``test-top-stream-repeat``
+     - ``minimal`` as model 0 and ``stream_short`` as model 1, two hops
+       with the registers cleared in between
+     - The model fails again in the second hop with its own STREAM_BAD
+       pulse and register bits, and model 0's decisions and events keep
+       matching the C model
+   * - ``test-top-stream-random-118-119``, ``-121-124``
+     - ``stream_random_118`` with ``random_119``, and ``random_121`` with
+       ``stream_random_124``, one hop each
+     - As above, on kinds and layers drawn by the packer's stream error mode
    * - ``test-top-apb-back-to-back``
      - Every transfer back to back: register writes and reads, unmapped and
        unaligned accesses, mel table accesses, a rejected descriptor, eight

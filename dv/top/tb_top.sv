@@ -7,6 +7,7 @@ module tb_top;
   // C model
   import "DPI-C" function int tvm_dpi_image_load(input int id, input string path);
   import "DPI-C" function int tvm_dpi_image_byte(input int id, input int index);
+  import "DPI-C" function int tvm_dpi_image_stream_layer(input int id);
   import "DPI-C" function void tvm_dpi_image_corrupt(input int id, input int index);
   import "DPI-C" function void tvm_dpi_reset();
   import "DPI-C" function void tvm_dpi_bind(input int model, input int image, input int chan,
@@ -20,7 +21,7 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_check_bound(input int rtl_bound);
   import "DPI-C" function void tvm_dpi_copy_word(input int word, input bit [511:0] data);
   import "DPI-C" function void tvm_dpi_post_write(input int buffer, input int word,
-                                                  input bit [511:0] data);
+                                                  input bit [511:0] data, input longint cycle);
   import "DPI-C" function void tvm_dpi_term(
       input int eop, input int neg, input int shift, input int first, input int last,
       input int oc, input int ic, input int tap, input int empty, input int dense,
@@ -30,7 +31,7 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);
   import "DPI-C" function void tvm_dpi_det_done(input int pushes, input int drops,
                                                 input longint cycle);
-  import "DPI-C" function void tvm_dpi_hop_end();
+  import "DPI-C" function void tvm_dpi_hop_end(input int stream_pulses);
   import "DPI-C" function void tvm_dpi_event_arrival(input int stored);
   import "DPI-C" function void tvm_dpi_event_pop_pulse();
   import "DPI-C" function int tvm_dpi_event_peek(output int hop, output int info);
@@ -40,6 +41,8 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_error(input string message);
   import "DPI-C" function int tvm_dpi_feature_errors();
   import "DPI-C" function int tvm_dpi_aborted_runs();
+  import "DPI-C" function int tvm_dpi_stream_runs();
+  import "DPI-C" function int tvm_dpi_stream_overlaps();
   import "DPI-C" function int tvm_dpi_runs_checked();
   import "DPI-C" function int tvm_dpi_runs_open();
   import "DPI-C" function longint tvm_dpi_hop_terms();
@@ -406,6 +409,7 @@ module tb_top;
   bit hop_running = 1'b0;
   longint hop_start_cycle, hop_last_done;
   int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
+  int stream_errors_seen = 0, hop_stream_errors = 0;
   int check_bound_at = -1;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
@@ -438,6 +442,14 @@ module tb_top;
         tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
 
       if (u_dut.sched_err_model) model_errors_seen++;
+
+`ifdef TV_SCHED_ERR_STREAM
+      if (u_dut.u_sched.sched_err_stream) begin
+        stream_errors_seen++;
+        hop_stream_errors++;
+        if (!hop_running) fail("STREAM_BAD pulse outside a hop");
+      end
+`endif
 
       if (u_dut.sched_det_start) begin
         tvm_dpi_det_start(int'(u_dut.sched_det_model), int'(u_dut.sched_det_nclass),
@@ -476,12 +488,14 @@ module tb_top;
 
       if (u_dut.sched_hop_done) begin
         if (!hop_running) fail("hop done with no hop running");
-        tvm_dpi_hop_end();
+        tvm_dpi_hop_end(hop_stream_errors);
+        hop_stream_errors = 0;
         hop_running = 1'b0;
         last_hop_cycles = hop_last_done - hop_start_cycle;
       end
     end else begin
       hop_running = 1'b0;
+      hop_stream_errors = 0;
       check_bound_at = -1;
     end
   end
@@ -499,7 +513,8 @@ module tb_top;
                      u_dut.wdec_term_lane_shift);
       if (u_dut.col_retire) tvm_dpi_retire(cycle);
       if (u_dut.post_wr_valid)
-        tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data);
+        tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data,
+                           cycle);
       if (u_dut.post_logit_valid && u_dut.post_logit_last) last_logits_seen++;
       if (u_dut.post_logit_valid)
         tvm_dpi_logit(int'(u_dut.post_logit_class), int'($signed(u_dut.post_logit_value)),
@@ -917,6 +932,90 @@ module tb_top;
       check_events(popped);
       slot = 3 - slot;
     end
+  endtask
+
+  // One image with a weight stream error and one good image, +model0=NAME +model1=NAME, for
+  // +hops=N hops run one at a time. With +overlap the failing layer must retire a term before
+  // the last write of the layer ahead of it.
+  task automatic test_stream_bad();
+    string names[2];
+    int hops, on, faulty, events;
+    hops = 1;
+    on = 20;
+    events = 0;
+    void'($value$plusargs("hops=%d", hops));
+    void'($value$plusargs("on=%d", on));
+    if (!$value$plusargs("model0=%s", names[0]) || !$value$plusargs("model1=%s", names[1]))
+      fail("stream test without +model0 and +model1");
+`ifndef TV_SCHED_ERR_STREAM
+    fail("tv_sched has no sched_err_stream output, so STREAM_BAD pulses cannot be counted");
+`endif
+    faulty = 0;
+    for (int m = 0; m < 2; m++) begin
+      int layer;
+      void'(load_image(m, names[m]));
+      layer = tvm_dpi_image_stream_layer(m);
+      if (layer >= 0) faulty++;
+      $display("model %0d: %s, %s", m, names[m],
+               layer >= 0 ? $sformatf("stream error in layer %0d", layer) : "no stream error");
+    end
+    if (faulty != 1) fail($sformatf("%0d images with a stream error, the test needs one", faulty));
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int m = 0; m < 2; m++) setup_model(m, m, m, m, on);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error before the first hop");
+
+    // One hop at a time, so that no frame lands on a running hop and the
+    // registers show this hop's errors alone
+    for (int h = 0; h < hops; h++) begin
+      int hops_before, runs_before, stream_before, decisions_before, popped;
+      string what;
+      what = $sformatf("hop %0d", h);
+      hops_before = hops_started;
+      runs_before = tvm_dpi_runs_checked();
+      stream_before = stream_errors_seen;
+      decisions_before = decisions_started;
+      start_stream(64, 160);
+      wait_hops(1, 1_200_000);
+      pcm_on = 1'b0;
+      wait_idle(1_000_000);
+
+      if (hops_started - hops_before != 1)
+        fail($sformatf("%s: %0d hops ran", what, hops_started - hops_before));
+      if (tvm_dpi_runs_checked() - runs_before != 2)
+        fail($sformatf("%s: %0d model runs delivered their writes, want 2", what,
+                       tvm_dpi_runs_checked() - runs_before));
+      if (stream_errors_seen - stream_before != faulty)
+        fail($sformatf("%s: %0d STREAM_BAD pulses, want %0d", what,
+                       stream_errors_seen - stream_before, faulty));
+      if (decisions_started - decisions_before != 2 - faulty)
+        fail($sformatf("%s: %0d decisions, want %0d", what, decisions_started - decisions_before,
+                       2 - faulty));
+      expect_reg(12'(TV_REG_STATUS),
+                 TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+                 (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
+                 (1 << TV_STATUS_MODEL1_SLOT_POS), {what, ": both models stay bound"});
+      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_STREAM_BAD,
+                 {what, ": STREAM_BAD"});
+      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_STREAM_BAD,
+                 {what, ": ERR_FIRST"});
+      expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
+                 {what, ": IRQ_STATUS.ERROR"});
+      expect_irq(1'b1, {what, ": STREAM_BAD with ERROR enabled"});
+      apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+      apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, {what, ": ERR_FIRST cleared"});
+      expect_irq(1'b0, {what, ": after the clears"});
+      check_events(popped);
+      events += popped;
+    end
+
+    if ($test$plusargs("overlap") && tvm_dpi_stream_overlaps() < hops)
+      fail($sformatf("the failing layer overlapped the drain ahead of it in %0d of %0d hops",
+                     tvm_dpi_stream_overlaps(), hops));
+    if (events == 0) fail("the good model made no event, so none was compared");
+    $display("stream errors %0d, overlapped drains %0d, events %0d", stream_errors_seen,
+             tvm_dpi_stream_overlaps(), events);
   endtask
 
   // Transfers with no idle cycle between them, each read right behind the access it observes
@@ -1510,6 +1609,7 @@ module tb_top;
       "event_overflow": test_event_overflow(1'b0);
       "event_pop_full": test_event_overflow(1'b1);
       "model_bad": test_model_bad();
+      "stream_bad": test_stream_bad();
       "apb_back_to_back": test_apb_back_to_back();
       default: fail({"unknown test ", test_name});
     endcase
@@ -1528,6 +1628,8 @@ module tb_top;
       fail($sformatf("%0d MODEL_BAD pulses with only good images bound", model_errors_seen));
     if (model_errors_seen != tvm_dpi_aborted_runs())
       fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));
+    if (stream_errors_seen != tvm_dpi_stream_runs())
+      fail($sformatf("%0d STREAM_BAD pulses, want %0d", stream_errors_seen, tvm_dpi_stream_runs()));
     $display("model errors %0d (feature %0d), testbench errors %0d", tvm_dpi_errors(),
              tvm_dpi_feature_errors(), errors);
     if (errors == 0 && tvm_dpi_errors() == 0) $display("PASS tb_top %s", test_name);

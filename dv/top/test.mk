@@ -57,3 +57,29 @@ test-top-two-models:
 	@$(RUN_TEST) top_two_models bash dv/top/run.sh two_models
 test-top-onnx:
 	@$(RUN_TEST) top_onnx bash dv/top/onnx_test.sh
+
+# Weight stream errors, each image beside a good model in the same hops
+TESTS += test-top-stream-short test-top-stream-mid test-top-stream-past test-top-stream-zero \
+	test-top-stream-overlap test-top-stream-repeat test-top-stream-random-118-119 \
+	test-top-stream-random-121-124
+
+test-top-stream-short:
+	@$(RUN_TEST) top_stream_short bash dv/top/run.sh stream_bad +model0=stream_short +model1=minimal_b
+test-top-stream-mid:
+	@$(RUN_TEST) top_stream_mid bash dv/top/run.sh stream_bad +model0=minimal +model1=stream_mid
+test-top-stream-past:
+	@$(RUN_TEST) top_stream_past bash dv/top/run.sh stream_bad +model0=stream_past +model1=minimal_b
+test-top-stream-zero:
+	@$(RUN_TEST) top_stream_zero bash dv/top/run.sh stream_bad +model0=stream_zero +model1=minimal_b
+test-top-stream-overlap:
+	@$(RUN_TEST) top_stream_overlap bash dv/top/run.sh stream_bad +model0=stream_overlap \
+		+model1=minimal_b +overlap
+test-top-stream-repeat:
+	@$(RUN_TEST) top_stream_repeat bash dv/top/run.sh stream_bad +model0=minimal +model1=stream_short \
+		+hops=2
+test-top-stream-random-118-119:
+	@$(RUN_TEST) top_stream_random_118_119 bash dv/top/run.sh stream_bad +model0=stream_random_118 \
+		+model1=random_119
+test-top-stream-random-121-124:
+	@$(RUN_TEST) top_stream_random_121_124 bash dv/top/run.sh stream_bad +model0=random_121 \
+		+model1=stream_random_124

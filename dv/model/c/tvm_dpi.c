@@ -35,6 +35,7 @@ typedef struct {
 
 typedef struct {
   int model, image, chan, aborted;
+  int stream_bad;             /* stops after the layer with a stream error */
   uint32_t hop;
   const tvm_eng_model *eng;
   tvm_eng_result *result;
@@ -54,6 +55,7 @@ typedef struct {
   int retire_layer;
   uint64_t layer_retired[TVM_ENG_MAX_LAYERS];
   long long first_retire[TVM_ENG_MAX_LAYERS], last_retire[TVM_ENG_MAX_LAYERS];
+  long long last_write[TVM_ENG_MAX_LAYERS];
   long long first_cycle, last_cycle;
 } model_run;
 
@@ -83,7 +85,7 @@ static int decision_seq, decision_arrivals;
 static int8_t ring[2][HOPS_KEPT][TVM_ENG_BANDS];
 static uint8_t ring_written[2][HOPS_KEPT];
 
-static int errors, feature_errors, aborted_runs;
+static int errors, feature_errors, aborted_runs, stream_runs, stream_overlaps;
 static int fe_check;
 
 /* Cover counts */
@@ -138,6 +140,14 @@ int tvm_dpi_image_load(int id, const char *path)
   if (tvm_eng_check_crc(entry->bytes, entry->size) || entry->status)
     printf("NOTE model: image %s does not pass the checks (%s)\n", path, entry->model->error);
   return (int)entry->size;
+}
+
+/* First layer of an image whose weight stream fails, -1 for none */
+int tvm_dpi_image_stream_layer(int id)
+{
+  if (id < 0 || id >= IMAGES || !images[id].model || images[id].status)
+    return -1;
+  return images[id].model->stream_layer;
 }
 
 int tvm_dpi_image_byte(int id, int index)
@@ -356,6 +366,8 @@ int tvm_dpi_hop_start(int hop)
     run->dry = tvm_eng_result_new();
     run->aborted = entry->status != TVM_ENG_OK;
     aborted_runs += run->aborted;
+    run->stream_bad = !run->aborted && entry->model->stream_layer >= 0;
+    stream_runs += run->stream_bad;
     int8_t zero[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
     if (!run->aborted)
       tvm_eng_run(entry->model, zero, run->dry);
@@ -381,6 +393,12 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data)
     return;
   }
   model_run *run = &runs[copy_run];
+  while (write_run < copy_run && runs[write_run].aborted && runs[write_run].computed)
+    write_run++;
+  if (run->copy_words == 0 && write_run < copy_run)
+    error("hop %u model %d: copy starts while model %d still has layer %d write %d to come",
+          run->hop, run->model, runs[write_run].model, runs[write_run].write_layer,
+          runs[write_run].write_index);
   if (word < 0 || word >= run->copy_expected) {
     error("model %d: copy write to word %d of %d", run->model, word, run->copy_expected);
     return;
@@ -437,7 +455,7 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data)
   }
   run->result = tvm_eng_result_new();
   tvm_eng_run(run->eng, map, run->result);
-  if (dump) {
+  if (dump && !run->stream_bad) {
     fprintf(dump, "%u %d %s ", run->hop, run->model, images[run->image].path);
     for (int band = 0; band < TVM_ENG_BANDS; band++)
       for (int x = 0; x < TVM_ENG_FRAMES; x++)
@@ -451,21 +469,26 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data)
 
 /* Layer outputs */
 
+/* A run that stops at a stream error owes the writes up to its failing layer only */
 static int layer_done(model_run *run)
 {
-  while (run->write_layer < run->eng->n_layers &&
+  while (run->write_layer < run->result->n_layers &&
          run->write_index >= run->result->layer[run->write_layer].words) {
     run->write_layer++;
     run->write_index = 0;
   }
-  return run->write_layer >= run->eng->n_layers;
+  return run->write_layer >= run->result->n_layers;
 }
 
-void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data)
+void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cycle)
 {
   while (write_run < run_count && runs[write_run].aborted)
     write_run++;
-  if (write_run >= run_count || !runs[write_run].computed) {
+  if (write_run >= run_count) {
+    error("post write buf %d word %d with no model run owing one", buf, word);
+    return;
+  }
+  if (!runs[write_run].computed) {
     error("post write buf %d word %d before its model's copy completed", buf, word);
     return;
   }
@@ -488,6 +511,7 @@ void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data)
     error("hop %u model %d layer %d word %d: lane %d is %d, want %d", run->hop, run->model,
           run->write_layer, word, lane, (int8_t)bytes[lane], (int8_t)out->data[k][lane]);
   }
+  run->last_write[run->write_layer] = cycle;
   run->write_index++;
   cover.writes++;
   if (layer_done(run)) {
@@ -502,7 +526,7 @@ static const tvm_eng_layer_out *next_pass_layer(model_run *run)
 {
   if (run->aborted)
     return NULL;
-  while (run->term_layer < run->eng->n_layers) {
+  while (run->term_layer < run->dry->n_layers) {
     const tvm_eng_layer *layer = &run->eng->layer[run->term_layer];
     const tvm_eng_layer_out *out = &run->dry->layer[run->term_layer];
     int passes = layer->kind == TVM_ENG_KIND_FC ? 1 : layer->tiles;
@@ -598,8 +622,9 @@ void tvm_dpi_retire(long long cycle)
 
 void tvm_dpi_logit(int cls, int value, int last)
 {
-  while (logit_run < run_count && (runs[logit_run].aborted ||
-                                   runs[logit_run].logit_index >= runs[logit_run].eng->n_classes))
+  while (logit_run < run_count &&
+         (runs[logit_run].aborted || runs[logit_run].stream_bad ||
+          runs[logit_run].logit_index >= runs[logit_run].eng->n_classes))
     logit_run++;
   if (logit_run >= run_count || !runs[logit_run].computed) {
     error("logit %d with no model due", cls);
@@ -616,12 +641,19 @@ void tvm_dpi_logit(int cls, int value, int last)
 
 void tvm_dpi_det_start(int model, int nclass, int hop)
 {
-  int found = -1;
+  int found = -1, stopped = 0;
   for (int r = 0; r < run_count; r++)
-    if (runs[r].model == model && !runs[r].aborted)
-      found = r;
+    if (runs[r].model == model && !runs[r].aborted) {
+      if (runs[r].stream_bad)
+        stopped = 1;
+      else
+        found = r;
+    }
   if (found < 0) {
-    error("det start for model %d, which is not running", model);
+    if (stopped)
+      error("det start for model %d, which stopped at a stream error", model);
+    else
+      error("det start for model %d, which is not running", model);
     det_model = -1;
     return;
   }
@@ -710,9 +742,11 @@ void tvm_dpi_det_done(int pushes, int drops, long long cycle)
   det_model = -1;
 }
 
-/* At the end of a hop, every model that ran must have delivered all of its work */
-void tvm_dpi_hop_end(void)
+/* At the end of a hop, every model that ran must have delivered all of its work, and a
+   model that stopped at a stream error must have raised STREAM_BAD once */
+void tvm_dpi_hop_end(int stream_pulses)
 {
+  int stream_due = 0;
   while (write_run < run_count && runs[write_run].aborted && runs[write_run].computed)
     write_run++;
   for (int r = 0; r < run_count; r++) {
@@ -733,6 +767,17 @@ void tvm_dpi_hop_end(void)
     if (run->retired != run->dry->terms)
       error("hop %u model %d: column retired %llu terms, want %llu", run->hop, run->model,
             (unsigned long long)run->retired, (unsigned long long)run->dry->terms);
+    if (run->stream_bad) {
+      int failed = run->result->stream_layer;
+      stream_due++;
+      if (run->decided)
+        error("hop %u model %d: decision after the stream error in layer %d", run->hop,
+              run->model, failed);
+      if (failed > 0 && run->layer_retired[failed] > 0 &&
+          run->first_retire[failed] < run->last_write[failed - 1])
+        stream_overlaps++;
+      continue;
+    }
     if (run->logit_index != run->eng->n_classes)
       error("hop %u model %d: %d logits, want %d", run->hop, run->model, run->logit_index,
             run->eng->n_classes);
@@ -741,6 +786,8 @@ void tvm_dpi_hop_end(void)
   }
   if (det_model >= 0)
     error("hop %u: a decision is still open at the end of the hop", current_hop);
+  if (stream_pulses != stream_due)
+    error("hop %u: %d STREAM_BAD pulses, want %d", current_hop, stream_pulses, stream_due);
   hop_active = 0;
 }
 
@@ -782,6 +829,11 @@ int tvm_dpi_feature_errors(void) { return feature_errors; }
 
 int tvm_dpi_aborted_runs(void) { return aborted_runs; }
 
+int tvm_dpi_stream_runs(void) { return stream_runs; }
+
+/* Stream errors whose layer retired a term before the previous layer's last write */
+int tvm_dpi_stream_overlaps(void) { return stream_overlaps; }
+
 long long tvm_dpi_hop_terms(void)
 {
   long long terms = 0;
@@ -802,7 +854,7 @@ int tvm_dpi_busy_report(int enforce)
     printf("hop %u model %d: %llu terms\n", run->hop, run->model,
            (unsigned long long)run->dry->terms);
     printf("  layer kind     terms   window   busy  target\n");
-    for (int l = 0; l < run->eng->n_layers; l++) {
+    for (int l = 0; l < run->dry->n_layers; l++) {
       int kind = run->eng->layer[l].kind;
       uint64_t terms = run->layer_retired[l];
       long long window = terms ? run->last_retire[l] - run->first_retire[l] + 1 : 0;
