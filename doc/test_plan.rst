@@ -502,7 +502,8 @@ by all tests.
        layers write nothing. Exactly one STREAM_BAD pulse in the hop, then
        ``ERR_STATUS`` holding bit 10 alone, ``ERR_FIRST`` = 10 with valid,
        ``IRQ_STATUS.ERROR`` and ``irq`` with ERROR enabled, both models
-       still bound. The other model starts its copy after the failing
+       still bound. ``PERF_COL_BUSY`` counts the terms of both models up to
+       the failing layer. The other model starts its copy after the failing
        layer's last write and matches the C model in its writes, logits,
        decision and events, with at least one event in the test
    * - ``test-top-stream-mid``

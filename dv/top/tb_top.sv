@@ -979,6 +979,7 @@ module tb_top;
       wait_hops(1, 1_200_000);
       pcm_on = 1'b0;
       wait_idle(1_000_000);
+      check_perf_registers();
 
       if (hops_started - hops_before != 1)
         fail($sformatf("%s: %0d hops ran", what, hops_started - hops_before));
