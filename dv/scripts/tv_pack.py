@@ -160,6 +160,8 @@ def encode_dense(weights):
 # Image
 
 def descriptor(layer):
+    if not 0 <= layer.relu6_max <= 127:
+        raise ValueError(f"RELU6_MAX {layer.relu6_max} is outside 0 to 127")
     bits = (layer.kind | layer.kh << 4 | layer.kw << 7 | layer.sy2 << 10 | layer.sx2 << 11
             | layer.pad_y << 12 | layer.pad_x << 15 | layer.clamp << 18 | layer.relu6_max << 20)
     word = struct.pack("<IBBH", bits, layer.in_ch - 1, layer.out_ch - 1, 0)
@@ -754,8 +756,10 @@ def check_rules(image):
     ly, lx = levels & 15, levels >> 4
     if magic != MAGIC:
         return -1, "MAGIC"
-    if not 1 <= n_layers <= 32 or not 1 <= n_classes <= 16:
-        return -1, "N_LAYERS or N_CLASSES"
+    if not 1 <= n_layers <= 32:
+        return -1, "N_LAYERS"
+    if not 1 <= n_classes <= 16:
+        return -1, "N_CLASSES"
     if ly > 3 or lx > 3:
         return -1, "input level"
     if image_bytes != size or image_bytes % 8 or not 72 <= image_bytes <= IMAGE_MAX:
@@ -770,7 +774,7 @@ def check_rules(image):
         w_offset, w_bytes, p_offset = struct.unpack_from("<HHH", image, 32 * (index + 1) + 8)
         kind, kh, kw = bits & 15, bits >> 4 & 7, bits >> 7 & 7
         sy2, sx2, pad_y, pad_x = bits >> 10 & 1, bits >> 11 & 1, bits >> 12 & 7, bits >> 15 & 7
-        clamp = bits >> 18 & 3
+        clamp, relu6_max = bits >> 18 & 3, bits >> 20 & 255
         in_ch, out_ch = in_m1 + 1, out_m1 + 1
         if kind > FC:
             return index, "KIND"
@@ -780,6 +784,8 @@ def check_rules(image):
             return index, "padding"
         if clamp == 3:
             return index, "CLAMP"
+        if relu6_max > 127:
+            return index, "RELU6_MAX"
         if in_ch != channels:
             return index, "IN_CH differs from the producer"
         if kind == PWCONV and (kh != 1 or kw != 1 or pad_y or pad_x):
@@ -805,13 +811,19 @@ def check_rules(image):
             return index, "weight area"
         if kind == FC and (w_offset % 32 or w_bytes < 32 * ((out_ch + 63) // 64) * in_ch):
             return index, "FC dense area"
-        if index == n_layers - 1 and (kind not in (GAPOOL, FC) or out_ch != n_classes):
-            return index, "last layer"
+        if index == n_layers - 1 and kind not in (GAPOOL, FC):
+            return index, "last layer kind"
+        if index == n_layers - 1 and out_ch != n_classes:
+            return index, "last layer OUT_CH"
         ly, lx, channels, vector = out_ly, out_lx, out_ch, kind in (GAPOOL, FC)
     return None
 
 
-# Images that break one layer rule
+# Images that break one rule
+
+def with_trailer(data):
+    return bytes(data) + struct.pack("<II", zlib.crc32(bytes(data)), 0)
+
 
 def set_descriptor(image, index, bits=None, in_ch=None):
     data = bytearray(image[:-8])
@@ -820,19 +832,79 @@ def set_descriptor(image, index, bits=None, in_ch=None):
         struct.pack_into("<I", data, base, bits)
     if in_ch is not None:
         data[base + 4] = in_ch - 1
-    return bytes(data) + struct.pack("<II", zlib.crc32(bytes(data)), 0)
+    return with_trailer(data)
+
+
+def set_relu6_max(image, index, value):
+    bits = struct.unpack_from("<I", image, 32 * (index + 1))[0]
+    return set_descriptor(image, index, bits=(bits & ~(255 << 20)) | value << 20)
+
+
+HEADER_FIELDS = {"magic": ("<I", 0), "n_layers": ("B", 4), "n_classes": ("B", 5),
+                 "levels": ("B", 6), "image_bytes": ("<H", 8)}
+
+
+def set_header(image, **fields):
+    data = bytearray(image[:-8])
+    for name, value in fields.items():
+        form, offset = HEADER_FIELDS[name]
+        struct.pack_into(form, data, offset, value)
+    return with_trailer(data)
 
 
 BAD_RULES = {"kind": "KIND", "kernel": "kernel size", "channels": "IN_CH differs from the producer",
-             "capacity": "output over buffer capacity", "level": "stride 2 below level 1"}
+             "capacity": "output over buffer capacity", "level": "stride 2 below level 1",
+             "magic": "MAGIC", "layers_0": "N_LAYERS", "layers_33": "N_LAYERS",
+             "classes_0": "N_CLASSES", "classes_17": "N_CLASSES", "ly0": "input level",
+             "lx0": "input level", "image_bytes_low": "IMAGE_BYTES",
+             "image_bytes_high": "IMAGE_BYTES", "last_kind": "last layer kind",
+             "last_classes": "last layer OUT_CH", "relu6_128": "RELU6_MAX",
+             "relu6_255": "RELU6_MAX"}
+
+
+def break_header(model, image, rule):
+    layers = model.layers
+    if rule == "magic":
+        return set_header(image, magic=MAGIC ^ 1 << 31)
+    if rule in ("layers_0", "layers_33"):
+        return set_header(image, n_layers=int(rule[7:]))
+    if rule in ("classes_0", "classes_17"):
+        return set_header(image, n_classes=int(rule[8:]))
+    if rule == "ly0":
+        return set_header(image, levels=4 | model.lx0 << 4)
+    if rule == "lx0":
+        return set_header(image, levels=model.ly0 | 8 << 4)
+    if rule == "image_bytes_low":
+        # Eight bytes more before the trailer than IMAGE_BYTES counts, so that every area
+        # still lies inside the size the header gives.
+        return with_trailer(bytearray(image[:-8]) + bytes(8))
+    if rule == "image_bytes_high":
+        return set_header(image, image_bytes=len(image) + 8)
+    if rule == "last_kind":
+        # end the model early on a plane layer that has a legal class count
+        index = max(i for i in range(len(layers) - 1)
+                    if layers[i].kind not in (GAPOOL, FC) and layers[i].out_ch <= 16)
+        return set_header(image, n_layers=index + 1, n_classes=layers[index].out_ch)
+    if rule == "last_classes":
+        if layers[-1].out_ch >= 16:
+            raise ValueError("--bad last_classes needs fewer than 16 classes")
+        return set_header(image, n_classes=layers[-1].out_ch + 1)
+    return None
 
 
 def break_rule(model, image, rule):
     """Break one rule in a packed image. The capacity break is built by the wide network."""
+    broken = break_header(model, image, rule)
+    if broken is not None:
+        return broken
     layers = model.layers
     later = range(1, len(layers) - 1)
     if rule == "capacity":
         return image
+    if rule in ("relu6_128", "relu6_255"):
+        clamp = CLAMP_RELU6 if rule == "relu6_128" else CLAMP_NONE
+        index = next(i for i, layer in enumerate(layers) if layer.clamp == clamp)
+        return set_relu6_max(image, index, int(rule[6:]))
     if rule == "channels":
         index = next(i for i in later if layers[i].kind == PWCONV)
         return set_descriptor(image, index, in_ch=layers[index].in_ch + 1)
@@ -965,7 +1037,12 @@ def selftest():
 
     # one broken rule per image, at the expected layer
     expected = {"kind": ("mixed", 1), "kernel": ("mixed", 2), "channels": ("mixed", 3),
-                "capacity": ("wide", 1), "level": ("conv5_s21", 3)}
+                "capacity": ("wide", 1), "level": ("conv5_s21", 3), "last_kind": ("mixed", 2),
+                "last_classes": ("mixed", 5), "relu6_128": ("conv5_s21", 2),
+                "relu6_255": ("conv5_s21", 3)}
+    for rule in ("magic", "layers_0", "layers_33", "classes_0", "classes_17", "ly0", "lx0",
+                 "image_bytes_low", "image_bytes_high"):
+        expected[rule] = ("mixed", -1)
     for rule, (name, index) in expected.items():
         extra = {"bad_capacity": True} if rule == "capacity" else {}
         model = BUILDERS[name](seed=3, **extra)
@@ -974,6 +1051,18 @@ def selftest():
               f"--bad {rule}: {check_rules(image)}")
         check(struct.unpack_from("<I", image, len(image) - 8)[0] == zlib.crc32(image[:-8]),
               f"--bad {rule} keeps the CRC")
+
+    # the top of the RELU6_MAX range is legal, and the packer writes nothing above it
+    model = conv5_model((2, 1), seed=3)
+    image = set_relu6_max(pack(model), 2, 127)
+    check(check_rules(image) is None and parse(image).layers[2].relu6_max == 127,
+          f"RELU6_MAX 127: {check_rules(image)}")
+    model.layers[2].relu6_max = 128
+    try:
+        pack(model)
+        check(False, "the packer wrote RELU6_MAX 128")
+    except ValueError:
+        pass
     print(f"tv_pack self-test: {failures} failures")
     return failures == 0
 
@@ -981,19 +1070,20 @@ def selftest():
 def mutate(image, rng):
     """One random descriptor or header field set to a random value, CRC kept valid."""
     data = bytearray(image[:-8])
-    n_layers = data[4]
-    pick = int(rng.integers(12))
+    # a broken header may count no descriptor, or more than the image holds
+    n_layers = min(max(data[4], 1), len(data) // 32 - 1)
+    pick = int(rng.integers(13))
     if pick == 0:
         data[4 + int(rng.integers(3))] = int(rng.integers(256))
     else:
         base = 32 * (1 + int(rng.integers(n_layers)))
-        if pick < 6:
-            lsb, width = [(0, 4), (4, 3), (7, 3), (10, 2), (12, 6)][pick - 1]
+        if pick < 7:
+            lsb, width = [(0, 4), (4, 3), (7, 3), (10, 2), (12, 6), (18, 10)][pick - 1]
             bits = struct.unpack_from("<I", data, base)[0]
             value = int(rng.integers(1 << width))
             struct.pack_into("<I", data, base, (bits & ~(((1 << width) - 1) << lsb)) | value << lsb)
-        elif pick < 8:
-            data[base + 4 + pick - 6] = int(rng.integers(256))
+        elif pick < 9:
+            data[base + 4 + pick - 7] = int(rng.integers(256))
         else:
             offset = base + 8 + 2 * int(rng.integers(3))
             value = struct.unpack_from("<H", data, offset)[0] + int(rng.integers(-64, 65))
@@ -1059,6 +1149,9 @@ def build_image(args):
         options["bad_capacity"] = True
     model = BUILDERS[args.model](**options)
     image = pack(model)
+    if args.relu6_max is not None:
+        index = next(i for i, layer in enumerate(model.layers) if layer.clamp == CLAMP_RELU6)
+        image = set_relu6_max(image, index, args.relu6_max)
     if args.bad:
         image = break_rule(model, image, args.bad)
     verdict = check_rules(image)
@@ -1097,7 +1190,9 @@ def main():
     build.add_argument("--minus8", action="store_true")
     build.add_argument("--tail-escape", action="store_true")
     build.add_argument("--bad", choices=sorted(BAD_RULES),
-                       help="break one layer rule, keeping the CRC valid")
+                       help="break one header or layer rule, keeping the CRC valid")
+    build.add_argument("--relu6-max", type=int, choices=range(256), metavar="N",
+                       help="RELU6_MAX of the first ReLU6 layer, written after packing")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")

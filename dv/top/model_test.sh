@@ -30,8 +30,13 @@ done
 
 # images that break one rule, then the C model's checks against the packer's on every image
 # and on random field changes of each
-for rule in kind kernel channels level; do
+for rule in kind kernel channels level magic layers_0 layers_33 classes_0 classes_17 ly0 lx0 \
+  image_bytes_low image_bytes_high last_kind last_classes; do
   python3 dv/scripts/tv_pack.py build mixed --seed 30 --bad "$rule" -o "$out/bad_$rule.bin"
 done
 python3 dv/scripts/tv_pack.py build wide --seed 31 --bad capacity -o "$out/bad_capacity.bin"
+for rule in relu6_128 relu6_255; do
+  python3 dv/scripts/tv_pack.py build conv5_s21 --seed 32 --bad "$rule" -o "$out/bad_$rule.bin"
+done
+python3 dv/scripts/tv_pack.py build conv5_s21 --seed 32 --relu6-max 127 -o "$out/relu6_127.bin"
 python3 dv/scripts/tv_pack.py crosscheck "$out/libtvm_eng.so" "$out"/*.bin --mutants 12

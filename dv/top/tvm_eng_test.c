@@ -278,6 +278,17 @@ static void test_image(const char *image_path, const char *features_path, const 
   CHECK(tvm_eng_parse(second, broken, image_bytes) == TVM_ENG_ERR_MODEL_BAD, "%s: KIND 6",
         image_path);
   tvm_eng_free(second);
+
+  /* RELU6_MAX of layer 0 at the top of its range and one past it */
+  for (int limit = 127; limit <= 128; limit++) {
+    memcpy(broken, image, image_bytes);
+    broken[34] = (uint8_t)((broken[34] & 0x0F) | (limit & 15) << 4);
+    broken[35] = (uint8_t)((broken[35] & 0xF0) | limit >> 4);
+    int want = limit > 127 ? TVM_ENG_ERR_MODEL_BAD : TVM_ENG_OK;
+    CHECK(tvm_eng_parse(second, broken, image_bytes) == want, "%s: RELU6_MAX %d", image_path,
+          limit);
+    tvm_eng_free(second);
+  }
   free(second);
   free(broken);
 

@@ -240,6 +240,8 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: padding", l);
     if (layer->clamp == 3)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: CLAMP 3", l);
+    if (layer->relu6_max > 127)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RELU6_MAX %d", l, layer->relu6_max);
     if (kind == TVM_ENG_KIND_PWCONV &&
         (layer->kh != 1 || layer->kw != 1 || layer->pad_y || layer->pad_x))
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: pointwise kernel", l);
