@@ -7,6 +7,7 @@ module tb_top;
   // C model
   import "DPI-C" function int tvm_dpi_image_load(input int id, input string path);
   import "DPI-C" function int tvm_dpi_image_byte(input int id, input int index);
+  import "DPI-C" function int tvm_dpi_image_status(input int id);
   import "DPI-C" function void tvm_dpi_image_corrupt(input int id, input int index);
   import "DPI-C" function void tvm_dpi_reset();
   import "DPI-C" function void tvm_dpi_bind(input int model, input int image, input int chan,
@@ -409,6 +410,7 @@ module tb_top;
   int check_bound_at = -1;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
+  int decisions_of[2] = '{0, 0};
   bit pop_before = 1'b0;
   longint last_hop_cycles;
 
@@ -445,6 +447,7 @@ module tb_top;
         det_pushes = 0;
         det_drops = 0;
         decisions_started++;
+        decisions_of[u_dut.sched_det_model]++;
       end
 
       if (apb_trace && (u_dut.reg_evt_pop || u_dut.det_evt_push || u_dut.det_err_ovf))
@@ -871,51 +874,132 @@ module tb_top;
              drops_seen, popped, pops_meeting_arrivals);
   endtask
 
-  // Images that fail the descriptor checks run as model 1 beside a good model 0
+  // Comma-separated image names from a plusarg
+  function automatic void split_names(input string text, ref string names[$]);
+    int start;
+    start = 0;
+    for (int k = 0; k <= text.len(); k++)
+      if (k == text.len() || text[k] == ",") begin
+        if (k > start) names.push_back(text.substr(start, k - 1));
+        start = k + 1;
+      end
+  endfunction
+
+  // Thresholds of both models: the good one as in the other tests, and on the model under
+  // test classes 0 to 3 turn on at any score, so a decision it should not make shows events.
+  task automatic model_bad_thresholds(input int bad_model);
+    for (int c = 0; c < 16; c++) begin
+      thresh(1 - bad_model, c, 20, 10, 250);
+      if (c < 4) thresh(bad_model, c, 0, 0, 0);
+      else thresh(bad_model, c, 255, 0, 0);
+    end
+  endtask
+
+  // Each image runs as one model for two hops beside minimal on the other model.
+  // +bad=A,B runs bad images as model 1, +control=C good images as model 1, and
+  // +bad_first=D,E bad images as model 0. Without plusargs the five layer-rule images run.
   task automatic test_model_bad();
-    string names[5];
-    int slot;
-    int popped;
-    names = '{"bad_kind", "bad_kernel", "bad_channels", "bad_capacity", "bad_level"};
-    watchdog_limit = 12_000_000;
+    string names[$], controls[$], first[$], text;
+    string name;
+    int bad_model, good_model, slot, id, popped;
+    bit expect_bad;
+    if ($value$plusargs("bad=%s", text)) split_names(text, names);
+    if ($value$plusargs("control=%s", text)) split_names(text, controls);
+    if ($value$plusargs("bad_first=%s", text)) split_names(text, first);
+    if (names.size() + controls.size() + first.size() == 0)
+      names = '{"bad_kind", "bad_kernel", "bad_channels", "bad_capacity", "bad_level"};
+    watchdog_limit = 2_000_000 + 1_000_000 * (names.size() + controls.size() + first.size());
+
     void'(load_image(0, "minimal"));
     apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
     configure_front_end();
-    setup_model(0, 0, 0, 0, 20);
+    load(0, 0, 0);
+    good_model = -1;
     slot = 1;
-    foreach (names[i]) begin
-      int runs_before, errors_before;
-      if (load_image(i + 1, names[i]) <= 0) continue;
+    id = 1;
+    for (int k = 0; k < names.size() + controls.size() + first.size(); k++) begin
+      int runs_before, decisions_before, logits_before, hops_before, errors_before;
+      int bad_decisions_before;
+      if (k < names.size()) begin
+        name = names[k];
+        bad_model = 1;
+        expect_bad = 1'b1;
+      end else if (k < names.size() + controls.size()) begin
+        name = controls[k-names.size()];
+        bad_model = 1;
+        expect_bad = 1'b0;
+      end else begin
+        name = first[k-names.size()-controls.size()];
+        bad_model = 0;
+        expect_bad = 1'b1;
+      end
+      if (id >= 16) fail("more images than the model holds");
+      if (id >= 16 || load_image(id, name) <= 0) continue;
+      if (tvm_dpi_image_status(id) != (expect_bad ? int'(TV_ERR_MODEL_BAD) : 0))
+        fail($sformatf("%s: the C model gives status %0d", name, tvm_dpi_image_status(id)));
 
-      // slots 1 and 2 take turns, since the slot of the last bad image is still bound
-      load(slot, i + 1, 0);
-      bind_model(1, slot, 1, 0);
-      runs_before = tvm_dpi_runs_checked();
-      errors_before = model_errors_seen;
-      run_hops(2);
-      if (model_errors_seen - errors_before != 2)
-        fail($sformatf("%s: %0d MODEL_BAD pulses in two hops", names[i],
-                       model_errors_seen - errors_before));
-      if (tvm_dpi_runs_checked() - runs_before != 2)
-        fail($sformatf("%s: model 0 ran %0d times in two hops", names[i],
-                       tvm_dpi_runs_checked() - runs_before));
+      // minimal stays in slot 0, and slots 1 and 2 take turns, since the last image's
+      // slot is still bound until the new binds take effect
+      if (good_model != 1 - bad_model) begin
+        good_model = 1 - bad_model;
+        model_bad_thresholds(bad_model);
+        bind_model(good_model, 0, good_model, 0);
+      end
+      load(slot, id, 0);
+      bind_model(bad_model, slot, bad_model, 0);
 
-      expect_reg(12'(TV_REG_STATUS),
-                 TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
-                 (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
-                 (slot << TV_STATUS_MODEL1_SLOT_POS), {names[i], ": both models stay bound"});
-      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
-                 {names[i], ": MODEL_BAD"});
-      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
-                 {names[i], ": ERR_FIRST"});
-      expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
-                 {names[i], ": IRQ_STATUS.ERROR"});
-      expect_irq(1'b1, {names[i], ": MODEL_BAD with ERROR enabled"});
-      apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
-      apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
-      expect_irq(1'b0, {names[i], ": after the clears"});
-      check_events(popped);
+      for (int hop = 0; hop < 2; hop++) begin
+        string what;
+        what = $sformatf("%s as model %0d, hop %0d", name, bad_model, hop);
+        runs_before = tvm_dpi_runs_checked();
+        decisions_before = decisions_started;
+        bad_decisions_before = decisions_of[bad_model];
+        logits_before = last_logits_seen;
+        hops_before = hops_started;
+        errors_before = model_errors_seen;
+        run_hops(1);
+
+        // one MODEL_BAD, and the good model alone runs its layers, logits and decision
+        if (hops_started - hops_before != 1)
+          fail($sformatf("%s: %0d hops started", what, hops_started - hops_before));
+        if (model_errors_seen - errors_before != int'(expect_bad))
+          fail($sformatf("%s: %0d MODEL_BAD pulses", what, model_errors_seen - errors_before));
+        if (tvm_dpi_runs_checked() - runs_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d model runs checked", what, tvm_dpi_runs_checked() - runs_before));
+        if (decisions_started - decisions_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d decisions", what, decisions_started - decisions_before));
+        if (expect_bad && decisions_of[bad_model] != bad_decisions_before)
+          fail($sformatf("%s: the bad model made a decision", what));
+        if (last_logits_seen - logits_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d logit sets", what, last_logits_seen - logits_before));
+
+        expect_reg(12'(TV_REG_STATUS),
+                   TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+                   (3 << TV_STATUS_BOUND_POS) |
+                   ((bad_model == 0 ? slot : 0) << TV_STATUS_MODEL0_SLOT_POS) |
+                   ((bad_model == 1 ? slot : 0) << TV_STATUS_MODEL1_SLOT_POS),
+                   {what, ": both models stay bound"});
+        if (expect_bad) begin
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
+                     {what, ": MODEL_BAD"});
+          expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
+                     {what, ": ERR_FIRST"});
+          expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
+                     {what, ": IRQ_STATUS.ERROR"});
+          expect_irq(1'b1, {what, ": MODEL_BAD with ERROR enabled"});
+          apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+          apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": ERR_STATUS cleared"});
+          expect_irq(1'b0, {what, ": after the clears"});
+        end else begin
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": no error"});
+          expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, 0, {what, ": no ERROR"});
+          expect_irq(1'b0, {what, ": no error with ERROR enabled"});
+        end
+        check_events(popped);
+      end
       slot = 3 - slot;
+      id++;
     end
   endtask
 

@@ -5,6 +5,7 @@ TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test
 	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
 	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx \
 	test-top-binds test-top-tail-layout test-top-event-overflow test-top-model-bad \
+	test-top-model-bad-header test-top-model-bad-size test-top-model-bad-relu6 \
 	test-top-apb-back-to-back test-top-reset-layer test-top-event-pop-full
 
 test-top-model:
@@ -43,6 +44,17 @@ test-top-event-pop-full:
 	@$(RUN_TEST) top_event_pop_full bash dv/top/run.sh event_pop_full
 test-top-model-bad:
 	@$(RUN_TEST) top_model_bad bash dv/top/run.sh model_bad
+MODEL_BAD_HEADER := bad_magic,bad_layers_0,bad_layers_33,bad_classes_0,bad_classes_17,bad_ly0,bad_lx0
+MODEL_BAD_LAST := bad_last_kind,bad_last_classes
+test-top-model-bad-header:
+	@$(RUN_TEST) top_model_bad_header bash dv/top/run.sh model_bad \
+	  +bad=$(MODEL_BAD_HEADER),$(MODEL_BAD_LAST) +bad_first=bad_magic,bad_lx0,bad_last_kind
+test-top-model-bad-size:
+	@$(RUN_TEST) top_model_bad_size bash dv/top/run.sh model_bad \
+	  +bad=bad_image_bytes_low,bad_image_bytes_high +bad_first=bad_image_bytes_high,bad_image_bytes_low
+test-top-model-bad-relu6:
+	@$(RUN_TEST) top_model_bad_relu6 bash dv/top/run.sh model_bad \
+	  +bad=bad_relu6_128,bad_relu6_255 +control=relu6_127 +bad_first=bad_relu6_255
 test-top-apb-back-to-back:
 	@$(RUN_TEST) top_apb_back_to_back bash dv/top/run.sh apb_back_to_back
 test-top-perf-ref50:

@@ -147,6 +147,14 @@ int tvm_dpi_image_byte(int id, int index)
   return images[id].bytes[index];
 }
 
+/* The model's verdict on an image: 0, or the error code its checks give */
+int tvm_dpi_image_status(int id)
+{
+  if (id < 0 || id >= IMAGES || !images[id].bytes)
+    return -1;
+  return images[id].status;
+}
+
 /* Flip one bit of a loaded image in memory only, for CRC tests */
 void tvm_dpi_image_corrupt(int id, int index)
 {
