@@ -9,7 +9,14 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-None.
+- ``top_model_bad_size``: the block does not compare IMAGE_BYTES with the
+  ``BYTES`` of the load that made the slot valid. Both images pass its header
+  check and run as good models, so no ``MODEL_BAD`` is raised and the model
+  under test writes its layers, logits and decision in every hop.
+- ``top_model_bad_relu6``: no layer check rejects ``RELU6_MAX`` above 127.
+  ``bad_relu6_128`` and ``bad_relu6_255`` run as good models with no
+  ``MODEL_BAD``. The control ``relu6_127`` passes when it runs alone
+  (``dv/top/run.sh model_bad +control=relu6_127``).
 
 Missed targets and open figures
 ===============================
@@ -79,10 +86,6 @@ Weaknesses
   the serial definition (a SAT run did not finish in 200 s). The CRC is
   checked against the C reference in the tv_dma unit test and against a
   serial CRC in the bound checker.
-- ``spec_relu6_max``: the specification gives ``RELU6_MAX`` a range of 0 to
-  127, but no layer check rejects 128 to 255. The C model follows the
-  requantization rule for those values (codes that read as negative), and
-  no test loads one.
 - ``spec_stream_overrun``: a weight stream that does not decode within
   ``W_BYTES``, or places a weight past the last filter, breaks no layer
   check, so the scheduler runs the model. The C model rejects such an image
@@ -100,6 +103,3 @@ Weaknesses
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half
   of the bands. The features are compared exactly only by the RTL tests.
-- ``model_bad_header_top``: every image of ``test-top-model-bad`` breaks a
-  layer rule. No image with a bad header runs at the top level, where only
-  the tv_sched unit test checks the header rules.

@@ -224,9 +224,12 @@ GAPOOL, an optional hidden FC (30%) and an FC to 1 to 16 classes close the
 network. The packer refuses to write an image that breaks a layer rule, and
 ``tv_pack.py show`` prints the layers of any image.
 
-Five images break exactly one layer rule each and keep a valid CRC. They are
-meant for the MODEL_BAD test. ``tv_pack.py check`` names the rule, and the
-model test checks that the C model rejects each image at the same layer.
+The images below break exactly one rule each and keep a valid CRC, so their
+loads succeed. They are meant for the MODEL_BAD tests. ``tv_pack.py check``
+names the rule, and the model test checks that the C model rejects each image
+in the header or at the same layer. The header images are built from
+``mixed`` by changing header fields only, and the RELU6_MAX images from
+``conv5_s21`` by changing one descriptor field.
 
 .. list-table:: Images that break one rule
    :header-rows: 1
@@ -249,9 +252,49 @@ model test checks that the C model rejects each image at the same layer.
    * - ``bad_level``
      - ``conv5_s21``
      - layer 3 (DW) is a fourth stride-2 layer on y from LY0 = 3
+   * - ``bad_magic``
+     - ``mixed``
+     - header, MAGIC 0xCB575654 (bit 31 flipped)
+   * - ``bad_layers_0``, ``bad_layers_33``
+     - ``mixed``
+     - header, N_LAYERS 0 and 33
+   * - ``bad_classes_0``, ``bad_classes_17``
+     - ``mixed``
+     - header, N_CLASSES 0 and 17
+   * - ``bad_ly0``, ``bad_lx0``
+     - ``mixed``
+     - header, LY0 4 and LX0 8
+   * - ``bad_image_bytes_low``
+     - ``mixed``
+     - header, IMAGE_BYTES 8 below the loaded size (see below)
+   * - ``bad_image_bytes_high``
+     - ``mixed``
+     - header, IMAGE_BYTES 8 above the loaded size
+   * - ``bad_last_kind``
+     - ``mixed``
+     - N_LAYERS 3 and N_CLASSES 16, so layer 2 (DW 16 to 16) is the last
+   * - ``bad_last_classes``
+     - ``mixed``
+     - N_CLASSES 13, so layer 5 (FC to 12) does not match it
+   * - ``bad_relu6_128``
+     - ``conv5_s21``
+     - layer 2 (DW with ReLU6) has RELU6_MAX 128
+   * - ``bad_relu6_255``
+     - ``conv5_s21``
+     - layer 3 (DW with no clamp) has RELU6_MAX 255
 
 The channel fields hold the count minus one in 8 bits, so a count over 256
 cannot be written, and ``bad_channels`` breaks the producer rule instead.
+
+In both IMAGE_BYTES images the load descriptor's ``BYTES`` and the trailer
+agree with each other and not with the header. ``bad_image_bytes_low`` carries
+8 zero bytes in front of its trailer that IMAGE_BYTES does not count, so every
+weight area and parameter record still lies inside the size that the header
+gives. Only the comparison with the loaded size can reject either image.
+
+The control ``relu6_127`` is ``conv5_s21`` with RELU6_MAX 127 in layer 2
+(``--relu6-max 127``), the top of the range. On the packer's synthetic maps
+its layer 2 output reaches 127, so the clamp at that limit is exercised.
 
 Tests
 =====
@@ -274,12 +317,14 @@ by all tests.
      - Packer and C model self-test, no simulation
      - CRC-32 against zlib and the check value, CSD table, requantization
        rounding and clamps, softmax example values and error bound, the
-       refractory case, FIFO overflow, smoothing, image checks, and 27
-       images (every network, the random one on eight seeds) run by both the
-       C model and the NumPy reference word by word. The C model's image
-       checks, loaded with ``ctypes``, must agree with the packer's own
-       rule checks on those images, on the five images that break a rule
-       and on 12 random field changes of each
+       refractory case, FIFO overflow, smoothing, image checks (RELU6_MAX
+       127 and 128 in layer 0 of each image), and 27 images (every network,
+       the random one on eight seeds) run by both the C model and the NumPy
+       reference word by word. The C model's image checks, loaded with
+       ``ctypes``, must agree with the packer's own rule checks on those
+       images, on every kind of image that breaks a rule, on
+       ``relu6_127``, and on 12 random field changes of each, which also
+       reach ``CLAMP`` and ``RELU6_MAX``
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
        bad opcode, pushes into a full queue
@@ -412,9 +457,25 @@ by all tests.
      - ``minimal`` as model 0, with ``bad_kind``, ``bad_kernel``,
        ``bad_channels``, ``bad_capacity`` and ``bad_level`` in turn as model
        1, two hops each
-     - One ``MODEL_BAD`` per hop, ``ERR_FIRST``, ``IRQ_STATUS.ERROR`` and
-       ``irq``. Both models stay bound. The bad model does its feature copy
-       and nothing after it, and model 0 matches the C model in the same hops
+     - As described under `MODEL_BAD tests`_. The bad model does its feature
+       copy and nothing after it
+   * - ``test-top-model-bad-header``
+     - The seven header images and the two last-layer images in turn as
+       model 1, then ``bad_magic``, ``bad_lx0`` and ``bad_last_kind`` as
+       model 0 with ``minimal`` as model 1
+     - As above. A bad header stops the model before its feature copy, and
+       a bad last layer after the copy
+   * - ``test-top-model-bad-size``
+     - ``bad_image_bytes_low`` and ``bad_image_bytes_high`` as model 1, then
+       as model 0
+     - As above, with IMAGE_BYTES compared with the ``BYTES`` of the load
+       that made the slot valid. The model stops before its feature copy
+   * - ``test-top-model-bad-relu6``
+     - ``bad_relu6_128`` and ``bad_relu6_255`` as model 1, the control
+       ``relu6_127`` as model 1, then ``bad_relu6_255`` as model 0
+     - As above for the bad images, which do their feature copy and nothing
+       after it. The control raises no error and both models match the C
+       model in both hops
    * - ``test-top-apb-back-to-back``
      - Every transfer back to back: register writes and reads, unmapped and
        unaligned accesses, mel table accesses, a rejected descriptor, eight
@@ -424,6 +485,37 @@ by all tests.
        a push, ``MEL_TAB_ADDR`` after a table access, status registers after
        a clear, the event registers after a pop), ``pslverr`` only where
        specified, and thresholds reach tv_det in order
+
+MODEL_BAD tests
+---------------
+
+The four ``test-top-model-bad`` targets run one testbench test
+(``model_bad``) on different image lists. ``minimal`` stays in slot 0 on the
+good model, and each image under test is loaded into slot 1 or 2 in turn and
+bound to the other model, so every load meets a free slot. On the model under
+test, classes 0 to 3 have ``ON`` = 0, so any decision it made would push
+events. Each image runs for two hops, one at a time, and after each hop the
+testbench checks that:
+
+* exactly one hop started, with one ``MODEL_BAD`` pulse
+  (``sched_err_model``), or none for the control;
+* the good model's copy, terms, writes, logits and decision matched the C
+  model, and the hop had one decision and one set of logits (two for the
+  control), with no decision from the model under test;
+* ``STATUS`` shows both models bound, each to its own slot;
+* ``ERR_STATUS`` holds ``MODEL_BAD`` alone, ``ERR_FIRST`` reads
+  ``MODEL_BAD`` with its valid bit, ``IRQ_STATUS.ERROR`` is set and ``irq``
+  is high with only ERROR enabled, and ``irq`` falls once both registers are
+  cleared (for the control, no error bit and ``irq`` low);
+* every event read back matches the C model, which has none from the model
+  under test.
+
+The C model decides what each image must do, and it must reject every bad
+image and accept the control. It expects no feature copy for an image whose
+header fails and a copy followed by nothing for one that fails a layer rule,
+because tv_sched checks the header before the copy and the layer descriptors
+during it. A copy, term, write or logit that the C model does not expect is
+an error.
 
 Performance figures
 ===================
