@@ -61,6 +61,11 @@ Ports
      - in
      - 1, 4, 3
      - Load completion and slot flags.
+   * - ``reg_slot_bytes``
+     - out
+     - 48
+     - Loaded size of each slot, slot s in bits 16s+15 to 16s (see
+       `Loaded sizes`_).
    * - ``reg_bind_valid``, ``reg_bind_model``, ``reg_bind_slot``,
        ``reg_bind_chan``, ``reg_bind_at_hop``
      - out
@@ -76,10 +81,10 @@ Ports
      - 1, 32, 1
      - Performance counter inputs.
    * - ``sched_err_overrun``, ``sched_err_model``, ``sched_err_bind``,
-       ``det_err_ovf``
+       ``sched_err_stream``, ``det_err_ovf``
      - in
      - 1 each
-     - Error pulses for codes 7, 8, 5 and 9.
+     - Error pulses for codes 7, 8, 5, 10 and 9.
    * - ``reg_thresh_valid``, ``reg_thresh_model``, ``reg_thresh_class``,
        ``reg_thresh_on``, ``reg_thresh_off``, ``reg_thresh_refr``
      - out
@@ -136,7 +141,7 @@ follows.
      - Writes are ignored, without an error.
 
 Unimplemented bits read as 0 in ``CTRL`` (31:2), ``PREEMPH`` (31:16),
-``IRQ_ENABLE`` (31:3), ``ERR_STATUS`` (0 and 31:10) and ``MEL_TAB_ADDR``
+``IRQ_ENABLE`` (31:3), ``ERR_STATUS`` (0 and 31:11) and ``MEL_TAB_ADDR``
 (31:9). ``MEL_FLOOR``, ``MEL_CTRL``, ``MEL_SCALE``, ``DET_CFG`` and
 ``DESC0`` to ``DESC3`` keep all 32 bits as written. Reads of ``DESC_PUSH`` and
 ``EVENT_POP`` return 0 and do nothing.
@@ -218,6 +223,21 @@ For example, a rejected BIND that becomes the head in cycle h is latched in h,
 checked in h+1, popped in h+2, and ``DESC_DONE`` shows it from h+4. The next
 descriptor is latched in h+4.
 
+Loaded sizes
+------------
+
+tv_reg keeps, for each slot, the ``BYTES`` field of the last load that it
+started into that slot. The size is taken in the cycle of ``reg_load_valid``
+and shows on ``reg_slot_bytes`` from the next cycle. A load rejected with
+``DESC_BAD`` or ``LOAD_BUSY`` never starts, so it changes nothing. A load that
+fails later still leaves its size behind, but tv_dma has marked the slot
+invalid when the load started and keeps it invalid, so the size of a valid
+slot is always that of the image it holds. tv_sched compares it with the
+header's ``IMAGE_BYTES``. Reset sets every size to 0.
+
+For example, a load of 14336 bytes into slot 2 shows 0x3800 in bits 47:32 from
+the cycle after its request, whatever its outcome.
+
 Status, errors and interrupt
 ----------------------------
 
@@ -240,6 +260,8 @@ raised in one cycle:
      - 8
    * - ``det_err_ovf``
      - 9
+   * - ``sched_err_stream``
+     - 10
 
 Each cycle, ``ERR_STATUS`` is first reduced by the bits an APB write clears and
 then gets every raised bit, so a bit raised in the cycle of its clear stays
@@ -317,10 +339,13 @@ with a chosen status), tv_sched (a bind becomes pending one cycle after
 above. It covers reset values, byte strobes on every RW register, writes to RO
 registers, unmapped and unaligned offsets, 400 random back-to-back transfers, W1C with set against clear,
 ``ERR_FIRST`` ordering, every descriptor rejection and its status, IRQ on
-completion, a full queue with the ninth push refused and the eight executed in
+completion, ``STREAM_BAD`` in ``ERR_STATUS``, ``ERR_FIRST`` and ``irq``, a full queue with the ninth push refused and the eight executed in
 order, the threshold wait on ``det_busy``, event reads and pops, the
 performance counters, mel table wait states and locking, and a reset with a
 load running followed by an access in the first cycle after reset. The same
 run compiles ``sw/tv_regs.h`` and compares its values with ``tv_defs.vh``.
-The bound checker ``tv_reg_sva`` checks the APB rules, single-cycle strobes
-and the queue level.
+A monitor compares ``reg_slot_bytes`` in every cycle with the sizes of the
+loads the testbench has seen requested, and explicit checks follow rejected,
+failed and successful loads and a reset. The bound checker ``tv_reg_sva``
+checks the APB rules, single-cycle strobes, the queue level and the slot
+sizes.

@@ -15,6 +15,9 @@ module tv_reg_sva (
     input logic        reg_mtab_rd,
     input logic        reg_evt_pop,
     input logic        reg_load_valid,
+    input logic [ 1:0] reg_load_slot,
+    input logic [15:0] reg_load_bytes,
+    input logic [47:0] reg_slot_bytes,
     input logic        reg_bind_valid,
     input logic        reg_thresh_valid,
     input logic        det_busy,
@@ -73,6 +76,16 @@ module tv_reg_sva (
   end
 
   a_load_alone : assert property (@(posedge clk) disable iff (!rst_n) reg_load_valid |-> !load_open);
+
+  // Each slot's size changes only with a load started into that slot
+  logic [47:0] sizes_expected;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sizes_expected <= '0;
+    else if (reg_load_valid && reg_load_slot != 2'd3)
+      sizes_expected[16*reg_load_slot+:16] <= reg_load_bytes;
+  end
+
+  a_slot_sizes : assert property (@(posedge clk) disable iff (!rst_n) reg_slot_bytes == sizes_expected);
 
 endmodule
 

@@ -38,6 +38,7 @@ module tv_reg (
     dma_load_done,
     dma_load_status,
     dma_slot_valid,
+    reg_slot_bytes,
     reg_bind_valid,
     reg_bind_model,
     reg_bind_slot,
@@ -53,6 +54,7 @@ module tv_reg (
     sched_err_overrun,
     sched_err_model,
     sched_err_bind,
+    sched_err_stream,
     col_retire,
     reg_thresh_valid,
     reg_thresh_model,
@@ -114,6 +116,7 @@ module tv_reg (
   input wire dma_load_done;
   input wire [TV_ERR_W-1:0] dma_load_status;
   input wire [TV_SLOTS-1:0] dma_slot_valid;
+  output wire [TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
 
   // Binds and scheduler status
   output wire reg_bind_valid;
@@ -131,6 +134,7 @@ module tv_reg (
   input wire sched_err_overrun;
   input wire sched_err_model;
   input wire sched_err_bind;
+  input wire sched_err_stream;
   input wire col_retire;
 
   // Thresholds and events
@@ -219,7 +223,7 @@ module tv_reg (
       };
       TV_REG_IRQ_STATUS: read_value = {29'd0, irq_status};
       TV_REG_IRQ_ENABLE: read_value = {29'd0, irq_enable};
-      TV_REG_ERR_STATUS: read_value = {22'd0, err_status};
+      TV_REG_ERR_STATUS: read_value = {{(32 - TV_ERR_COUNT) {1'b0}}, err_status};
       TV_REG_ERR_FIRST: read_value = {err_first_valid, 27'd0, err_first_code};
       TV_REG_DESC0: read_value = desc_word[0];
       TV_REG_DESC1: read_value = desc_word[1];
@@ -293,6 +297,7 @@ module tv_reg (
   assign raised[TV_ERR_OVERRUN] = sched_err_overrun;
   assign raised[TV_ERR_MODEL_BAD] = sched_err_model;
   assign raised[TV_ERR_EVENT_OVF] = det_err_ovf;
+  assign raised[TV_ERR_STREAM_BAD] = sched_err_stream;
 
   // Lowest raised code
   reg [TV_ERR_W-1:0] raised_code;
@@ -425,6 +430,24 @@ module tv_reg (
       end
     end
   end
+
+  // Size of the last load started into each slot
+  // A load marks its slot invalid until it succeeds, so the size recorded
+  // here belongs to the image that a valid slot holds.
+  reg [TV_BYTES_W-1:0] slot_bytes[0:TV_SLOTS-1];
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < TV_SLOTS; slot = slot + 1) begin
+        slot_bytes[slot] <= {TV_BYTES_W{1'b0}};
+      end
+    end else if (reg_load_valid) begin
+      slot_bytes[reg_load_slot] <= reg_load_bytes;
+    end
+  end
+
+  assign reg_slot_bytes = {slot_bytes[2], slot_bytes[1], slot_bytes[0]};
 
   // Event pop
   always @(posedge clk or negedge rst_n) begin

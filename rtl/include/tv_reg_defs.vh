@@ -32,5 +32,5 @@ localparam [15:0] TV_LOAD_BYTES_MIN = 16'd72;
 localparam [15:0] TV_LOAD_BYTES_MAX = 16'h8000;
 
 // Implemented bits of ERR_STATUS (codes 1 to 9)
-localparam [31:0] TV_ERR_STATUS_MASK = 32'h0000_03FE;
+localparam [31:0] TV_ERR_STATUS_MASK = 32'h0000_07FE;
 /* verilator lint_on UNUSEDPARAM */

@@ -57,6 +57,8 @@ module tb_reg;
   logic [3:0] sched_model_slot = 4'hF;
   logic sched_busy = 1'b0, sched_hop_done = 1'b0, sched_err_overrun = 1'b0;
   logic sched_err_model = 1'b0, sched_err_bind = 1'b0, col_retire = 1'b0;
+  logic sched_err_stream = 1'b0;
+  logic [47:0] reg_slot_bytes;
   logic det_busy = 1'b0, det_evt_push = 1'b0, det_err_ovf = 1'b0, det_evt_model;
   logic [4:0] det_evt_count;
   logic [3:0] det_evt_class;
@@ -187,6 +189,26 @@ module tb_reg;
   assign det_evt_class = events.size() > 0 ? events[0].class_index : 4'd0;
   assign det_evt_score = events.size() > 0 ? events[0].score : 8'd0;
 
+  // Loaded size per slot: the BYTES of the last load started into the slot,
+  // shown from the cycle after its request
+  int slot_size[3] = '{0, 0, 0};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_size = '{0, 0, 0};
+    end else begin
+      for (int s = 0; s < 3; s++)
+        if (reg_slot_bytes[16*s+:16] != 16'(slot_size[s]))
+          fail($sformatf("slot %0d size %0d, expected %0d", s, reg_slot_bytes[16*s+:16], slot_size[s]));
+      if (reg_load_valid) slot_size[reg_load_slot] = reg_load_bytes;
+    end
+  end
+
+  task automatic expect_sizes(int s0, int s1, int s2, string what);
+    if (reg_slot_bytes != {16'(s2), 16'(s1), 16'(s0)})
+      fail($sformatf("%s: slot sizes %0d/%0d/%0d, expected %0d/%0d/%0d", what,
+                     reg_slot_bytes[15:0], reg_slot_bytes[31:16], reg_slot_bytes[47:32], s0, s1, s2));
+  endtask
+
   // Strobe checks
   logic [3:0] strobes_prev = '0;
   always @(posedge clk) begin
@@ -203,7 +225,8 @@ module tb_reg;
     HookNone,
     HookEvent,
     HookOverrun,
-    HookModel
+    HookModel,
+    HookStream
   } hook_t;
   hook_t hook = HookNone;
 
@@ -212,6 +235,7 @@ module tb_reg;
       HookEvent: det_evt_push = 1'b1;
       HookOverrun: sched_err_overrun = 1'b1;
       HookModel: sched_err_model = 1'b1;
+      HookStream: sched_err_stream = 1'b1;
       default: ;
     endcase
   endtask
@@ -221,6 +245,7 @@ module tb_reg;
     sched_err_overrun = 1'b0;
     sched_err_model = 1'b0;
     sched_err_bind = 1'b0;
+    sched_err_stream = 1'b0;
     det_err_ovf = 1'b0;
   endtask
 
@@ -383,7 +408,7 @@ module tb_reg;
 
   // Completion bookkeeping from DESC_DONE
   int done_seen = 0;
-  logic [9:0] err_model = '0;
+  logic [10:0] err_model = '0;
 
   task automatic wait_done(int count, int last_status);
     logic [31:0] data;
@@ -578,6 +603,43 @@ module tb_reg;
     expect_reg(RegErrStatus, 0);
     wr(RegIrqStatus, 32'h7);
 
+    // STREAM_BAD (code 10)
+    @(posedge clk);
+    if (irq) fail("irq high before STREAM_BAD");
+    sched_err_stream <= 1'b1;
+    @(posedge clk);
+    sched_err_stream <= 1'b0;
+    @(posedge clk);
+    if (!irq) fail("irq low after STREAM_BAD with ERROR enabled");
+    expect_reg(RegErrStatus, 32'h400, "STREAM_BAD bit");
+    expect_reg(RegErrFirst, 32'h8000_000A, "STREAM_BAD first");
+    expect_reg(RegIrqStatus, 32'h4, "ERROR after STREAM_BAD");
+    wr(RegErrStatus, 32'h400, 4'h1);
+    expect_reg(RegErrStatus, 32'h400, "STREAM_BAD clear without its strobe");
+    wr(RegErrStatus, 32'h400);
+    expect_reg(RegErrStatus, 0, "STREAM_BAD W1C");
+    expect_reg(RegErrFirst, 0, "first after STREAM_BAD clear");
+    sched_err_stream <= 1'b1;
+    sched_err_model <= 1'b1;
+    @(posedge clk);
+    sched_err_stream <= 1'b0;
+    sched_err_model <= 1'b0;
+    expect_reg(RegErrStatus, 32'h500, "STREAM_BAD with MODEL_BAD");
+    expect_reg(RegErrFirst, 32'h8000_0008, "MODEL_BAD before STREAM_BAD");
+    hook = HookStream;
+    wr(RegErrStatus, 32'h400);
+    expect_reg(RegErrStatus, 32'h500, "STREAM_BAD raise against its clear");
+    wr(RegErrStatus, 32'h100);
+    expect_reg(RegErrFirst, 32'h8000_0008, "first kept while STREAM_BAD stays");
+    hook = HookStream;
+    wr(RegErrStatus, 32'h400);
+    expect_reg(RegErrStatus, 32'h400, "STREAM_BAD raised as the status clears");
+    expect_reg(RegErrFirst, 32'h8000_000A, "STREAM_BAD first after a full clear");
+    wr(RegErrStatus, '1);
+    expect_reg(RegErrStatus, 0);
+    wr(RegIrqStatus, 32'h7);
+    expect_sizes(0, 0, 0, "after reset");
+
     // Descriptor checks, one at a time
     dma_slot_valid = 3'b011;
     sched_bound = 2'b01;
@@ -593,20 +655,24 @@ module tb_reg;
     end
     push_load(0, 32'h1000, 72);
     one(2, 0);
+    expect_sizes(0, 0, 0, "after rejected loads");
     dma_status = 0;
     wr(RegIrqStatus, 32'h7);
     push_load(2, 32'h2000, 72, 1);
     one(0, 1);
     if (issued[$].a != 2 || issued[$].b != 32'h2000 || issued[$].c != 72) fail("load fields");
+    expect_sizes(0, 0, 72, "after a load into slot 2");
     expect_reg(RegIrqStatus, 32'h2, "DONE after IRQ load");
     wr(RegIrqStatus, 32'h2);
     dma_status = 3;
     push_load(2, 32'h0002_0000, 32768);
     one(3, 1);
     if (issued[$].c != 32768) fail("32768-byte load size");
+    expect_sizes(0, 0, 32768, "after a failed 32768-byte load");
     dma_status = 4;
     push_load(1, 32'h3000, 1024);
     one(4, 1);
+    expect_sizes(0, 1024, 32768, "after a load into slot 1");
     dma_status = 0;
     push_bind(1, 2, 0, 0, 100, 1);
     one(5, 0);
@@ -617,6 +683,7 @@ module tb_reg;
       fail("bind fields");
     push_load(1, 32'h1000, 72);
     one(2, 0);
+    expect_sizes(0, 1024, 32768, "after a busy load into slot 1");
     push_bind(1, 1, 0, 0, 5);
     one(6, 0);
     push_bind(1, 3, 0, 1, 6);
@@ -639,7 +706,7 @@ module tb_reg;
       push(bad_ops[i], 0, 0, 0);
       one(1, 0);
     end
-    expect_reg(RegErrStatus, {22'd0, err_model}, "ERR_STATUS after descriptors");
+    expect_reg(RegErrStatus, {21'd0, err_model}, "ERR_STATUS after descriptors");
     expect_reg(RegErrFirst, 32'h8000_0001);
     wr(RegErrStatus, '1);
 
@@ -744,12 +811,14 @@ module tb_reg;
     rst_n <= 1'b1;
     rd(RegStatus, data);
     if (data[8:4] != 0) fail("queue not empty after reset");
+    expect_sizes(0, 0, 0, "after a reset");
     expect_reg(RegDescDone, 0);
     expect_reg(RegIrqStatus, 0);
     expect_reg(RegIrqEnable, 0);
     done_seen = 0;
     push_load(2, 32'h3000, 80);
     one(0, 1);
+    expect_sizes(0, 0, 80, "after the first load past reset");
 
     repeat (5) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
