@@ -5,8 +5,9 @@ tv_sched starts a hop on every frame from tv_mel, applies pending binds, and
 runs model 0 and then model 1, each if it is bound. For each model it reads
 and checks the header and the layer descriptors from the model's slot, copies
 the feature map of the model's channel into activation buffer 0, hands the
-layers to tv_loop and tv_post as fast as they take them, and asks tv_det for a
-decision once the last layer has been handed over. It also owns the enable of
+layers to tv_loop and tv_post as fast as they take them and as the weight
+stream checks allow, and asks tv_det for a decision once the last layer has
+been handed over. It also owns the enable of
 the engine clock gate and the read watermark that keeps a layer's reads behind
 the previous layer's writes. tv_sched runs on ``clk``.
 
@@ -22,9 +23,12 @@ the previous layer's writes. tv_sched runs on ``clk``.
    * - ``sched_ring_rd_*``, ``mel_ring_*``
      - tv_mel
      - Ring row reads (valid and ready, data a fixed latency later)
-   * - ``reg_bind_*``, ``sched_bound`` to ``sched_err_bind``
+   * - ``reg_bind_*``, ``sched_bound`` to ``sched_err_stream``
      - tv_reg
      - Binds, status, hop results and error pulses
+   * - ``reg_slot_bytes``
+     - tv_reg
+     - Loaded size of each slot, 16 bits per slot
    * - ``sched_slot_*``, ``dma_slot_*``
      - tv_dma
      - Descriptor reads from the model's slot
@@ -38,6 +42,9 @@ the previous layer's writes. tv_sched runs on ``clk``.
        ``sched_rd_wm_*``
      - tv_loop, tv_post
      - Layer progress and read watermark
+   * - ``loop_stream_done``, ``loop_stream_err``
+     - tv_loop
+     - Result of each layer's weight stream check
    * - ``sched_det_*``, ``det_done``
      - tv_det
      - Decision requests and model clears
@@ -108,8 +115,10 @@ same hop start, and then they share one ``sched_err_bind`` pulse.
        of the running hop.
    * - ``sched_busy``
      - A hop is running.
-   * - ``sched_err_overrun``, ``sched_err_model``, ``sched_err_bind``
-     - One-cycle error pulses (OVERRUN, MODEL_BAD, BIND_INVALID).
+   * - ``sched_err_overrun``, ``sched_err_model``, ``sched_err_bind``,
+       ``sched_err_stream``
+     - One-cycle error pulses (OVERRUN, MODEL_BAD, BIND_INVALID,
+       STREAM_BAD).
 
 Model processing
 ----------------
@@ -126,6 +135,9 @@ A model is processed in four steps.
 4. Otherwise each descriptor is read again, turned into a layer
    configuration and handed to tv_loop and tv_post.
 
+A model is finished after the ``post_layer_done`` of its last layer, or of
+the layer whose weight stream failed (see `Stream errors`_).
+
 ``sched_slot_sel`` holds the slot of the model being processed and changes
 only between models. Slot reads use the request and grant protocol with one
 read in flight. The request is held with its address until
@@ -141,6 +153,9 @@ The header is bad unless all of the following hold:
 * LY0 and LX0 (byte 6) are each at most 3.
 * IMAGE_BYTES is a multiple of 8 between 72 and 32768, and
   32 (N_LAYERS + 1) <= IMAGE_BYTES - 8.
+* IMAGE_BYTES equals the loaded size of the model's slot, which tv_reg shows
+  on ``reg_slot_bytes``. tv_sched registers the size of the slot that
+  ``sched_slot_sel`` selects, so the header compare starts from a flop.
 
 Layer checks
 ~~~~~~~~~~~~
@@ -151,7 +166,7 @@ channel. Layer k is bad unless all of the following hold, where IN_CH and
 OUT_CH are the descriptor fields plus one and B = IMAGE_BYTES - 8:
 
 * KIND <= 5, KH and KW are 1 to 5, PAD_Y and PAD_X are at most 4, CLAMP is
-  not 3.
+  not 3, RELU6_MAX is at most 127 (whatever CLAMP is).
 * IN_CH equals the channel count of the running input shape.
 * PWCONV has KH = KW = 1 and both pads 0.
 * DWCONV, AVGPOOL and GAPOOL have IN_CH = OUT_CH.
@@ -236,10 +251,22 @@ constant until both tv_loop and tv_post have accepted it (each with its own
 ready, in the same or in different cycles). Each unit holds the layer it works
 on and one layer ahead, and keeps its ready low while both places are full.
 Layer 0 is presented as soon as the check pass has passed, possibly while the
-copy is still running. Layer k > 0 is presented as soon as both units have
-accepted layer k-1, so tv_loop can start the first tile of a layer while
-tv_post is still writing the layer before. The read watermark keeps those
-reads behind the writes.
+copy is still running. Layer k > 0 is presented once both units have
+accepted layer k-1 and tv_loop has reported the weight stream of layer k-1 as
+good, so tv_loop can start the first tile of a layer while tv_post is still
+writing the layer before. The read watermark keeps those reads behind the
+writes.
+
+tv_loop reports the stream check of every layer it accepts with one
+``loop_stream_done`` pulse, in layer order, with ``loop_stream_err`` set when
+the stream failed. Pooling and FC layers have no stream and report
+``loop_stream_err`` = 0. The pulse can come at any time after tv_loop has
+taken the layer, before or after the tile and layer pulses of that layer and
+of the one before. A layer is therefore held back until the report of the
+previous layer, and it can be held up to the end of that layer when the
+stream check ends late. The report of the last layer must also be in before
+the model is finished, because the counts of reports restart with the next
+model.
 
 Each unit takes at most one configuration per assertion of
 ``sched_lcfg_valid``, so ``sched_lcfg_valid`` must be low for at least one
@@ -255,13 +282,33 @@ presented only after ``post_layer_done`` of the previous model's last layer,
 because the new copy overwrites buffer 0 and tv_post fetches its parameter
 records through ``sched_slot_sel``.
 
+Stream errors
+~~~~~~~~~~~~~
+
+A report with ``loop_stream_err`` = 1 for layer k stops the model. No further
+layer is presented, and tv_det gets no ``sched_det_start`` for the model,
+because the last layer is never handed over. Layer k may still be on the bus
+when its report comes (tv_loop has taken it and tv_post has not), and it then
+stays there until tv_post takes it. tv_sched then waits for the
+``post_layer_done`` of layer k, pulses ``sched_err_stream`` once and goes on
+to the next model as after a finished model. Layer k takes the place of the
+last layer everywhere: the watermark counts and the full barrier end with it,
+``sched_slot_busy`` holds the slot until then, and the hop end, the engine
+clock and ``sched_copy_hold`` behave as for a model that ended. A hop whose
+models all stopped makes no decision, so ``sched_hop_cycles`` takes c.
+
+For example, with model 0 failing in layer 2 while tv_post still drains layer
+1, layers 1 and 2 both finish, layer 3 is never presented, and model 1 reads
+its header a few cycles after the ``post_layer_done`` of layer 2. Nothing of a
+failed stream is kept, so the next hop runs the model again from its header.
+
 .. list-table:: Layer configuration
    :header-rows: 1
 
    * - Field
      - Value
    * - ``kind``, ``kh``, ``kw``, ``sy2``, ``sx2``, ``pad_y``, ``pad_x``,
-       ``clamp``, ``relu6_max``, ``w_offset``, ``p_offset``
+       ``clamp``, ``relu6_max``, ``w_offset``, ``w_bytes``, ``p_offset``
      - Descriptor fields as stored
    * - ``in_ch``, ``out_ch``
      - Channel counts, 1 to 256 (descriptor field plus one)
@@ -366,7 +413,9 @@ The unit testbench (``make test-sched``) runs tv_sched with stand-ins for
 tv_mel, tv_dma, tv_loop, tv_post and tv_det, at ring latencies of 1 to 4
 cycles. The tv_loop and tv_post stand-ins hold two layers each, take configs
 at random, and pulse ``loop_layer_next``, ``post_tile_done`` and
-``post_layer_done`` as the real units do. A tile of the tv_loop stand-in waits
+``post_layer_done`` as the real units do. The tv_loop stand-in reports each
+layer's stream a few cycles after taking it, after its first read, or after
+tv_post has written it, chosen at random per layer. A tile of the tv_loop stand-in waits
 on the watermark for its share of the input words, and its last tile needs
 the whole input. In every cycle the testbench compares the watermark with its
 own count of the producer's tiles, and checks every read against the words
@@ -375,3 +424,19 @@ make tv_loop run two layers ahead of tv_post. The test fails unless it has
 seen early handoffs, layers starting two layers ahead, reads let through by
 the tile count alone, layer 0 waiting for the copy and an FC layer waiting for
 its producer.
+
+Stream errors are planted in the first layer, in middle layers of a ten-layer
+model with a slow drain, in model 0's last stream layer while model 1 waits,
+in model 1 alone, in both models of a hop and in two hops in a row. The
+testbench checks that no layer is offered before the good report of the layer
+before it or after a failed report, that the failed model hands off exactly
+its layers up to the failing one and starts no decision, that
+``sched_err_stream`` pulses once per failed model and hop after the failing
+layer was written, that the other model runs and decides normally, and the
+hop's ``sched_hop_cycles``. It fails unless errors have landed while the
+previous layer was draining, before and after the failing layer was written,
+and with model 1 waiting. Check cases cover RELU6_MAX of 127, 128 and 255 and
+an IMAGE_BYTES equal to, smaller than and larger than the loaded size.
+The bound checker asserts that nothing is offered after a failed report
+except the failing layer still on the bus, that no decision starts, and that
+one ``sched_err_stream`` follows before the hop ends.

@@ -18,6 +18,9 @@ module tv_sched_slots_formal (
     loop_lcfg_ready,
     post_lcfg_ready,
     loop_layer_next,
+    loop_stream_done,
+    loop_stream_err,
+    slot_bytes,
     post_tile_done,
     post_layer_done,
     det_done
@@ -45,6 +48,9 @@ module tv_sched_slots_formal (
   input logic loop_lcfg_ready;
   input logic post_lcfg_ready;
   input logic loop_layer_next;
+  input logic loop_stream_done;
+  input logic loop_stream_err;
+  input logic [TV_SLOTS*TV_BYTES_W-1:0] slot_bytes;
   input logic post_tile_done;
   input logic post_layer_done;
   input logic det_done;
@@ -90,6 +96,7 @@ module tv_sched_slots_formal (
   logic sched_err_overrun;
   logic sched_err_model;
   logic sched_err_bind;
+  logic sched_err_stream;
   logic [TV_SLOT_W-1:0] sched_slot_sel;
   logic sched_slot_req;
   logic [TV_SLOT_ADDR_W-1:0] sched_slot_addr;
@@ -110,6 +117,7 @@ module tv_sched_slots_formal (
   logic [TV_CH_W-1:0] sched_lcfg_in_ch;
   logic [TV_CH_W-1:0] sched_lcfg_out_ch;
   logic [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  logic [TV_BYTES_W-1:0] sched_lcfg_w_bytes;
   logic [TV_BYTES_W-1:0] sched_lcfg_p_offset;
   logic sched_lcfg_in_buf;
   logic [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
@@ -195,6 +203,8 @@ module tv_sched_slots_formal (
       .sched_err_overrun         (sched_err_overrun),
       .sched_err_model           (sched_err_model),
       .sched_err_bind            (sched_err_bind),
+      .sched_err_stream          (sched_err_stream),
+      .reg_slot_bytes            (slot_bytes),
       .sched_slot_sel            (sched_slot_sel),
       .sched_slot_req            (sched_slot_req),
       .sched_slot_addr           (sched_slot_addr),
@@ -220,6 +230,7 @@ module tv_sched_slots_formal (
       .sched_lcfg_in_ch          (sched_lcfg_in_ch),
       .sched_lcfg_out_ch         (sched_lcfg_out_ch),
       .sched_lcfg_w_offset       (sched_lcfg_w_offset),
+      .sched_lcfg_w_bytes        (sched_lcfg_w_bytes),
       .sched_lcfg_p_offset       (sched_lcfg_p_offset),
       .sched_lcfg_in_buf         (sched_lcfg_in_buf),
       .sched_lcfg_in_ly          (sched_lcfg_in_ly),
@@ -235,6 +246,8 @@ module tv_sched_slots_formal (
       .sched_lcfg_out_vector     (sched_lcfg_out_vector),
       .sched_lcfg_last           (sched_lcfg_last),
       .loop_layer_next           (loop_layer_next),
+      .loop_stream_done          (loop_stream_done),
+      .loop_stream_err           (loop_stream_err),
       .post_tile_done            (post_tile_done),
       .post_layer_done           (post_layer_done),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),

@@ -17,6 +17,7 @@ module tv_sched_sva (
     input logic        sched_err_overrun,
     input logic        sched_err_bind,
     input logic        sched_err_model,
+    input logic        sched_err_stream,
     input logic [ 1:0] sched_slot_sel,
     input logic        sched_slot_req,
     input logic [ 9:0] sched_slot_addr,
@@ -36,6 +37,8 @@ module tv_sched_sva (
     input logic [ 9:0] sched_lcfg_out_plane_words,
     input logic        sched_lcfg_last,
     input logic        loop_layer_next,
+    input logic        loop_stream_done,
+    input logic        loop_stream_err,
     input logic        post_tile_done,
     input logic        post_layer_done,
     input logic [ 9:0] sched_rd_wm_tiles,
@@ -171,8 +174,44 @@ module tv_sched_sva (
   a_det_before_end :
   assert property (sched_hop_done |-> !det_outstanding);
 
+  // Stream errors: after the report nothing but the failing layer itself
+  // (already taken by tv_loop) stays offered, no decision starts, and
+  // STREAM_BAD follows once before the next model or the hop end
+  logic stream_stop;
+  logic stop_offer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_stop <= 1'b0;
+      stop_offer  <= 1'b0;
+    end else if (sched_err_stream) begin
+      stream_stop <= 1'b0;
+      stop_offer  <= 1'b0;
+    end else if (loop_stream_done && loop_stream_err) begin
+      stream_stop <= 1'b1;
+      stop_offer  <= sched_lcfg_valid && loop_took && !taken;
+    end else if (stop_offer && (!sched_lcfg_valid || taken)) begin
+      stop_offer <= 1'b0;
+    end
+  end
+
+  a_stream_no_offer :
+  assert property (stream_stop && !stop_offer |-> !sched_lcfg_valid);
+  a_stream_no_decision :
+  assert property (stream_stop |-> !sched_det_start);
+  a_stream_reported :
+  assert property (sched_err_stream |-> stream_stop && sched_busy);
+  a_stream_pulse :
+  assert property (sched_err_stream |=> !sched_err_stream);
+  a_stream_before_end :
+  assert property (sched_hop_done |-> !stream_stop);
+  a_stream_clock :
+  assert property (loop_stream_done |-> sched_eng_clk_en);
+
   c_overrun :
   cover property (sched_err_overrun);
+  c_stream_bad :
+  cover property (sched_err_stream);
   c_bind_error :
   cover property (sched_err_bind);
   c_model_bad :
@@ -231,6 +270,7 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_err_overrun         (sched_err_overrun),
     .sched_err_bind            (sched_err_bind),
     .sched_err_model           (sched_err_model),
+    .sched_err_stream          (sched_err_stream),
     .sched_slot_sel            (sched_slot_sel),
     .sched_slot_req            (sched_slot_req),
     .sched_slot_addr           (sched_slot_addr),
@@ -250,6 +290,8 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_last           (sched_lcfg_last),
     .loop_layer_next           (loop_layer_next),
+    .loop_stream_done          (loop_stream_done),
+    .loop_stream_err           (loop_stream_err),
     .post_tile_done            (post_tile_done),
     .post_layer_done           (post_layer_done),
     .sched_rd_wm_tiles         (sched_rd_wm_tiles),

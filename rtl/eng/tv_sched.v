@@ -2,9 +2,10 @@
 // runs. At the hop start we apply the due binds and run model 0 and model 1 in
 // turn: check the header and every layer descriptor, copy the features into
 // buffer 0, hand the layers to tv_loop and tv_post and ask tv_det for the
-// decision. A layer is handed over as soon as both units have taken the one
-// before, and the read watermark follows the layer tv_loop is issuing. The
-// engine clock stays open for the whole hop.
+// decision. A layer is handed over once both units have taken the one before
+// and tv_loop has found that layer's weight stream good. A stream error stops
+// the model after the failing layer. The read watermark follows the layer
+// tv_loop is issuing, and the engine clock stays open for the whole hop.
 module tv_sched (
     clk,
     rst_n,
@@ -34,6 +35,8 @@ module tv_sched (
     sched_err_overrun,
     sched_err_model,
     sched_err_bind,
+    sched_err_stream,
+    reg_slot_bytes,
     sched_slot_sel,
     sched_slot_req,
     sched_slot_addr,
@@ -59,6 +62,7 @@ module tv_sched (
     sched_lcfg_in_ch,
     sched_lcfg_out_ch,
     sched_lcfg_w_offset,
+    sched_lcfg_w_bytes,
     sched_lcfg_p_offset,
     sched_lcfg_in_buf,
     sched_lcfg_in_ly,
@@ -74,6 +78,8 @@ module tv_sched (
     sched_lcfg_out_vector,
     sched_lcfg_last,
     loop_layer_next,
+    loop_stream_done,
+    loop_stream_err,
     post_tile_done,
     post_layer_done,
     sched_rd_wm_tiles,
@@ -121,6 +127,8 @@ module tv_sched (
   output reg sched_err_overrun;
   output reg sched_err_model;
   output reg sched_err_bind;
+  output reg sched_err_stream;
+  input wire [TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
 
   // Slot reads
   output reg [TV_SLOT_W-1:0] sched_slot_sel;
@@ -152,6 +160,7 @@ module tv_sched (
   output wire [TV_CH_W-1:0] sched_lcfg_in_ch;
   output wire [TV_CH_W-1:0] sched_lcfg_out_ch;
   output wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  output wire [TV_BYTES_W-1:0] sched_lcfg_w_bytes;
   output wire [TV_BYTES_W-1:0] sched_lcfg_p_offset;
   output wire sched_lcfg_in_buf;
   output wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
@@ -169,6 +178,8 @@ module tv_sched (
 
   // Read watermark
   input wire loop_layer_next;
+  input wire loop_stream_done;
+  input wire loop_stream_err;
   input wire post_tile_done;
   input wire post_layer_done;
   output reg [TV_TILE_W-1:0] sched_rd_wm_tiles;
@@ -189,6 +200,10 @@ module tv_sched (
   reg  [              5:0] layers_done;
   reg  [              5:0] layers_issued;
   reg  [    TV_TILE_W-1:0] drain_tiles;
+  reg  [              5:0] streams_seen;
+  reg  [              5:0] streams_good;
+  reg                      stream_failed;
+  reg  [   TV_BYTES_W-1:0] slot_bytes;
 
   // Frame handshake
   wire                     frame_seen = mel_frame_valid && !sched_frame_ack;
@@ -334,6 +349,19 @@ module tv_sched (
     end
   end
 
+  // Loaded size of the model's slot, registered well ahead of its header
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bytes <= {TV_BYTES_W{1'b0}};
+    end else begin
+      case (sched_slot_sel)
+        2'd1: slot_bytes <= reg_slot_bytes[TV_BYTES_W+:TV_BYTES_W];
+        2'd2: slot_bytes <= reg_slot_bytes[2*TV_BYTES_W+:TV_BYTES_W];
+        default: slot_bytes <= reg_slot_bytes[0+:TV_BYTES_W];
+      endcase
+    end
+  end
+
   // Descriptor decoder
   reg read_issued;
   wire                     read_state = (state == TV_SCHED_HDR_READ) ||
@@ -360,6 +388,7 @@ module tv_sched (
       .word_header    (state == TV_SCHED_HDR_READ),
       .word_last      (last_layer),
       .word           (dma_slot_rdata),
+      .loaded_bytes   (slot_bytes),
       .result_valid   (result_valid),
       .result_ok      (result_ok),
       .n_layers       (n_layers),
@@ -381,6 +410,7 @@ module tv_sched (
       .in_ch          (sched_lcfg_in_ch),
       .out_ch         (sched_lcfg_out_ch),
       .w_offset       (sched_lcfg_w_offset),
+      .w_bytes        (sched_lcfg_w_bytes),
       .p_offset       (sched_lcfg_p_offset),
       .in_buf         (sched_lcfg_in_buf),
       .in_ly          (sched_lcfg_in_ly),
@@ -451,14 +481,38 @@ module tv_sched (
     end
   end
 
+  // Stream checks, one report per layer in layer order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streams_seen  <= 6'd0;
+      streams_good  <= 6'd0;
+      stream_failed <= 1'b0;
+    end else if (model_select) begin
+      streams_seen  <= 6'd0;
+      streams_good  <= 6'd0;
+      stream_failed <= 1'b0;
+    end else if (loop_stream_done) begin
+      streams_seen <= streams_seen + 1'b1;
+      if (loop_stream_err) begin
+        stream_failed <= 1'b1;
+      end else begin
+        streams_good <= streams_good + 1'b1;
+      end
+    end
+  end
+
   // Layer hand-off
+  // Layer k is offered only when the streams of layers 0 to k-1 were all
+  // good. After a failure the count stops, so the gate stays shut for the
+  // rest of the model.
   reg  loop_taken;
   reg  post_taken;
+  wire stream_clear = (streams_good >= {1'b0, layer});
   wire loop_ok = loop_taken || loop_lcfg_ready;
   wire post_ok = post_taken || post_lcfg_ready;
-  wire hand_done = (state == TV_SCHED_RUN_HAND) && loop_ok && post_ok;
+  wire hand_done = sched_lcfg_valid && loop_ok && post_ok;
 
-  assign sched_lcfg_valid = (state == TV_SCHED_RUN_HAND);
+  assign sched_lcfg_valid = (state == TV_SCHED_RUN_HAND) && stream_clear;
 
   // Detection hand-off
   reg  det_pending;
@@ -502,7 +556,7 @@ module tv_sched (
   wire copy_owned = (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_CHK_CHECK) ||
       (state == TV_SCHED_ABORT) || (state == TV_SCHED_RUN_READ) ||
       (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_HAND) ||
-      (state == TV_SCHED_DRAIN);
+      (state == TV_SCHED_DRAIN) || (state == TV_SCHED_STOP);
 
   assign desc_restart = copy_start ||
       ((state == TV_SCHED_CHK_CHECK) && result_valid && result_ok && last_layer);
@@ -517,9 +571,11 @@ module tv_sched (
       post_taken <= 1'b0;
       sched_slot_sel <= {TV_SLOT_W{1'b0}};
       sched_err_model <= 1'b0;
+      sched_err_stream <= 1'b0;
       sched_copy_hold <= 1'b0;
     end else begin
-      sched_err_model <= 1'b0;
+      sched_err_model  <= 1'b0;
+      sched_err_stream <= 1'b0;
 
       // Slot read in flight
       if (sched_slot_req && dma_slot_gnt) begin
@@ -620,10 +676,10 @@ module tv_sched (
         end
 
         TV_SCHED_RUN_HAND: begin
-          if (loop_lcfg_ready) begin
+          if (sched_lcfg_valid && loop_lcfg_ready) begin
             loop_taken <= 1'b1;
           end
-          if (post_lcfg_ready) begin
+          if (sched_lcfg_valid && post_lcfg_ready) begin
             post_taken <= 1'b1;
           end
           if (hand_done) begin
@@ -633,11 +689,23 @@ module tv_sched (
               layer <= layer + 1'b1;
               state <= TV_SCHED_RUN_READ;
             end
+          end else if (stream_failed && !sched_lcfg_valid) begin
+            state <= TV_SCHED_STOP;
           end
         end
 
+        // The last layer's stream report must be in before the counts restart
         TV_SCHED_DRAIN: begin
-          if (layers_done == n_layers) begin
+          if ((layers_done == n_layers) && (streams_seen == n_layers)) begin
+            state <= TV_SCHED_NEXT;
+          end
+        end
+
+        // The failing layer is the model's last, so we wait for its drain as
+        // after a last layer, then report the error
+        TV_SCHED_STOP: begin
+          if ((layers_done == {1'b0, layer}) && !copy_busy) begin
+            sched_err_stream <= 1'b1;
             state <= TV_SCHED_NEXT;
           end
         end

@@ -10,6 +10,7 @@ module tv_sched_desc (
     word_header,
     word_last,
     word,
+    loaded_bytes,
     result_valid,
     result_ok,
     n_layers,
@@ -31,6 +32,7 @@ module tv_sched_desc (
     in_ch,
     out_ch,
     w_offset,
+    w_bytes,
     p_offset,
     in_buf,
     in_ly,
@@ -54,6 +56,7 @@ module tv_sched_desc (
   input wire word_header;
   input wire word_last;
   input wire [255:0] word;
+  input wire [TV_BYTES_W-1:0] loaded_bytes;
   output reg result_valid;
   output reg result_ok;
 
@@ -79,6 +82,7 @@ module tv_sched_desc (
   output reg [8:0] in_ch;
   output reg [8:0] out_ch;
   output reg [15:0] w_offset;
+  output reg [15:0] w_bytes;
   output reg [15:0] p_offset;
   output reg in_buf;
   output reg [1:0] in_ly;
@@ -142,6 +146,7 @@ module tv_sched_desc (
   wire [TV_PAD_W-1:0] d_pad_y = word_s1[TV_LD_PADY_LSB+:TV_PAD_W];
   wire [TV_PAD_W-1:0] d_pad_x = word_s1[TV_LD_PADX_LSB+:TV_PAD_W];
   wire [1:0] d_clamp = word_s1[TV_LD_CLAMP_LSB+:2];
+  wire [TV_ACT_W-1:0] d_relu6 = word_s1[TV_LD_RELU6_LSB+:TV_ACT_W];
   wire [TV_CH_W-1:0] d_in_ch = {1'b0, word_s1[TV_LD_INCH_LSB+:8]} + 1'b1;
   wire [TV_CH_W-1:0] d_out_ch = {1'b0, word_s1[TV_LD_OUTCH_LSB+:8]} + 1'b1;
   wire [TV_BYTES_W-1:0] d_w_offset = word_s1[TV_LD_WOFF_LSB+:TV_BYTES_W];
@@ -167,6 +172,7 @@ module tv_sched_desc (
   reg header_s2;
   reg last_s2;
   reg header_ok_s2;
+  reg size_ok_s2;
   reg fields_ok_s2;
   reg [TV_KIND_W-1:0] kind_s2;
   reg [TV_LD_POFF_LSB+TV_BYTES_W-1:0] raw_s2;
@@ -190,6 +196,7 @@ module tv_sched_desc (
       header_s2 <= 1'b0;
       last_s2 <= 1'b0;
       header_ok_s2 <= 1'b0;
+      size_ok_s2 <= 1'b0;
       fields_ok_s2 <= 1'b0;
       kind_s2 <= {TV_KIND_W{1'b0}};
       raw_s2 <= {(TV_LD_POFF_LSB + TV_BYTES_W) {1'b0}};
@@ -221,12 +228,13 @@ module tv_sched_desc (
             (h_bytes >= TV_IMAGE_MIN_BYTES[TV_BYTES_W-1:0]) &&
             ({1'b0, h_bytes} <= TV_IMAGE_MAX_BYTES[TV_BYTES_W:0]) &&
             (h_table_end <= {1'b0, h_bytes});
+        size_ok_s2 <= (h_bytes == loaded_bytes);
         header_level_s2 <= h_level_sum;
 
         // Layer rules that need no arithmetic
         fields_ok_s2 <= (d_kind <= TV_KIND_FC) && (d_kh >= 3'd1) && (d_kh <= TV_K_MAX[2:0]) &&
             (d_kw >= 3'd1) && (d_kw <= TV_K_MAX[2:0]) && (d_pad_y <= 3'd4) && (d_pad_x <= 3'd4) &&
-            (d_clamp != 2'd3) && (d_in_ch == run_ch) &&
+            (d_clamp != 2'd3) && !d_relu6[TV_ACT_W-1] && (d_in_ch == run_ch) &&
             ((d_kind != TV_KIND_PWCONV) ||
              ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) && (d_pad_x == 3'd0))) &&
             (!d_same_ch || (d_in_ch == d_out_ch)) &&
@@ -286,6 +294,7 @@ module tv_sched_desc (
       in_ch <= 9'd0;
       out_ch <= 9'd0;
       w_offset <= 16'd0;
+      w_bytes <= 16'd0;
       p_offset <= 16'd0;
       in_buf <= 1'b0;
       in_ly <= 2'd0;
@@ -320,7 +329,7 @@ module tv_sched_desc (
       end
 
       if (valid_s2 && header_s2) begin
-        result_ok <= header_ok_s2;
+        result_ok <= header_ok_s2 && size_ok_s2;
         image_limit <= raw_s2[TV_IMG_BYTES_LSB+:TV_BYTES_W] - 16'd8;
         n_layers <= raw_s2[TV_IMG_NLAYERS_LSB+:6];
         n_classes <= raw_s2[TV_IMG_NCLASSES_LSB+:5];
@@ -353,6 +362,7 @@ module tv_sched_desc (
         in_ch <= in_ch_s2;
         out_ch <= out_ch_s2;
         w_offset <= raw_s2[TV_LD_WOFF_LSB+:TV_BYTES_W];
+        w_bytes <= raw_s2[TV_LD_WBYTES_LSB+:TV_BYTES_W];
         p_offset <= raw_s2[TV_LD_POFF_LSB+:TV_BYTES_W];
         in_buf <= run_buf;
         in_ly <= run_ly;

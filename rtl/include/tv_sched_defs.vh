@@ -33,4 +33,5 @@ localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_HAND = 4'd9;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_DRAIN = 4'd10;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_NEXT = 4'd11;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HOP_END = 4'd12;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_STOP = 4'd13;
 /* verilator lint_on UNUSEDPARAM */

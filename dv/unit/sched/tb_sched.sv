@@ -34,6 +34,8 @@ module tb_sched;
   logic         sched_err_overrun;
   logic         sched_err_model;
   logic         sched_err_bind;
+  logic         sched_err_stream;
+  logic [ 47:0] reg_slot_bytes = '0;
   logic [  1:0] sched_slot_sel;
   logic         sched_slot_req;
   logic [  9:0] sched_slot_addr;
@@ -59,6 +61,7 @@ module tb_sched;
   logic [  8:0] sched_lcfg_in_ch;
   logic [  8:0] sched_lcfg_out_ch;
   logic [ 15:0] sched_lcfg_w_offset;
+  logic [ 15:0] sched_lcfg_w_bytes;
   logic [ 15:0] sched_lcfg_p_offset;
   logic         sched_lcfg_in_buf;
   logic [  1:0] sched_lcfg_in_ly;
@@ -74,6 +77,8 @@ module tb_sched;
   logic         sched_lcfg_out_vector;
   logic         sched_lcfg_last;
   logic         loop_layer_next;
+  logic         loop_stream_done;
+  logic         loop_stream_err;
   logic         post_tile_done;
   logic         post_layer_done;
   logic [  9:0] sched_rd_wm_tiles;
@@ -106,8 +111,9 @@ module tb_sched;
     int in_ch, out_ch, w_offset, w_bytes, p_offset;
   } layer_t;
 
+  // loaded is the BYTES of the load that made the slot valid
   typedef struct {
-    int magic, n_layers, n_classes, ly0, lx0, image_bytes;
+    int magic, n_layers, n_classes, ly0, lx0, image_bytes, loaded;
     layer_t layer[32];
   } model_t;
 
@@ -115,6 +121,7 @@ module tb_sched;
   typedef struct {
     int kind, in_ch, out_ch, in_buf, in_ly, in_lx, out_ly, out_lx;
     int sub_rows, pitch_log2, sub_words, in_words, out_words, in_vec, out_vec, last;
+    int w_bytes, relu6;
   } config_t;
 
   logic [255:0] slot_mem[3][1024];
@@ -153,6 +160,7 @@ module tb_sched;
     for (int i = 0; i < 1024; i++) slot_mem[slot][i] = {8{$urandom()}};
     slot_mem[slot][0] = header_word(md);
     for (int i = 0; i < md.n_layers && i < 32; i++) slot_mem[slot][i+1] = layer_word(md.layer[i]);
+    reg_slot_bytes[16*slot+:16] = md.loaded;
   endtask
 
   function automatic int ceil_div(int a, int b);
@@ -166,6 +174,7 @@ module tb_sched;
     if (md.n_layers < 1 || md.n_layers > 32 || md.n_classes < 1 || md.n_classes > 16) return 0;
     if (md.ly0 > 3 || md.lx0 > 3) return 0;
     if (md.image_bytes % 8 != 0 || md.image_bytes < 72 || md.image_bytes > 32768) return 0;
+    if (md.image_bytes != md.loaded) return 0;
     if (32 * (md.n_layers + 1) > md.image_bytes - 8) return 0;
     r = 40 >> md.ly0;
     p = 64 >> md.lx0;
@@ -181,7 +190,7 @@ module tb_sched;
       int out_vec, oly, olx, in_words, out_words, weights, last;
       last = (k == md.n_layers - 1);
       if (d.kind > 5 || d.kh < 1 || d.kh > 5 || d.kw < 1 || d.kw > 5) return 0;
-      if (d.pad_y > 4 || d.pad_x > 4 || d.clamp == 3) return 0;
+      if (d.pad_y > 4 || d.pad_x > 4 || d.clamp == 3 || d.relu6 > 127) return 0;
       if (d.in_ch != ch) return 0;
       if (d.kind == 2 && (d.kh != 1 || d.kw != 1 || d.pad_y != 0 || d.pad_x != 0)) return 0;
       if ((d.kind == 1 || d.kind == 3 || d.kind == 4) && d.in_ch != d.out_ch) return 0;
@@ -222,6 +231,8 @@ module tb_sched;
       cfg[k].in_vec = vec;
       cfg[k].out_vec = out_vec;
       cfg[k].last = last;
+      cfg[k].w_bytes = d.w_bytes;
+      cfg[k].relu6 = d.relu6;
       ly = oly;
       lx = olx;
       ch = d.out_ch;
@@ -240,6 +251,7 @@ module tb_sched;
     md.ly0 = ly0;
     md.lx0 = lx0;
     md.image_bytes = 16384;
+    md.loaded = 16384;
     for (int k = 0; k < 32; k++) begin
       md.layer[k] = '{
           kind: 2,
@@ -463,6 +475,30 @@ module tb_sched;
   int tiles_written[32];
   bit layer_written[32];
 
+  // Stream reports of tv_loop: one per layer it takes, in layer order. The
+  // plan names the layer whose stream fails, per model, or -1.
+  typedef struct {
+    int layer;
+    int model;
+    bit err;
+  } stream_t;
+  stream_t stream_queue[$];
+  int fail_plan[2] = '{-1, -1};
+  int stream_mode = -1;
+  int streams_good = 0;
+  bit stream_stopped = 0;
+  bit stream_closed = 0;
+  int stop_layer = -1;
+  int stop_model = 0;
+  int stream_pulses[2] = '{0, 0};
+  int stream_errors_total = 0;
+
+  // Stream error coverage
+  int errors_in_drain = 0;
+  int errors_before_own_drain = 0;
+  int errors_after_own_drain = 0;
+  int errors_waiting_model = 0;
+
   // Overlap coverage
   int wm_low_reads = 0;
   int vector_waits = 0;
@@ -499,6 +535,8 @@ module tb_sched;
     c.in_vec = sched_lcfg_in_vector;
     c.out_vec = sched_lcfg_out_vector;
     c.last = sched_lcfg_last;
+    c.w_bytes = sched_lcfg_w_bytes;
+    c.relu6 = sched_lcfg_relu6_max;
     loop_take = sched_lcfg_valid && loop_lcfg_ready;
     post_take = sched_lcfg_valid && post_lcfg_ready;
 
@@ -506,13 +544,25 @@ module tb_sched;
     if ((loop_take || post_take) && !loop_took && !post_took && hand_layer == 0) begin
       if (layers_pending != 0 || loop_queue.size() != 0 || post_queue.size() != 0)
         fail("next model handed off before the previous one finished");
+      if (stream_stopped) fail("next model handed off before STREAM_BAD was reported");
+      streams_good  = 0;
+      stream_closed = 0;
       for (int k = 0; k < 32; k++) begin
         tiles_read[k] = 0;
         tiles_written[k] = 0;
         layer_written[k] = 0;
       end
     end
+    // A layer waits for the good stream report of every layer before it
+    if (sched_lcfg_valid && hand_layer > streams_good)
+      fail($sformatf("layer %0d offered with %0d good stream reports", hand_layer, streams_good));
+    if (sched_lcfg_valid && stream_stopped && hand_layer > stop_layer)
+      fail($sformatf("layer %0d offered after the stream error of layer %0d", hand_layer, stop_layer
+           ));
+
     if (loop_take) begin
+      stream_queue.push_back('{layer: hand_layer, model: dut.model, err: fail_plan[dut.model] == hand_layer
+                             });
       loop_took <= 1'b1;
       loop_queue.push_back(
           '{c: c, layer: hand_layer,
@@ -603,6 +653,75 @@ module tb_sched;
     end
   endtask
 
+  // tv_loop stream reports: soon after the take, after the layer's first
+  // read, or after the layer has been written, so a report can land before,
+  // between or after the tile and layer pulses of this and the previous layer
+  task automatic stream_engine();
+    forever begin
+      stream_t st;
+      int mode;
+      while (stream_queue.size() == 0) @(posedge clk);
+      st = stream_queue[0];
+      mode = (stream_mode >= 0) ? stream_mode : $urandom_range(0, 2);
+      case (mode)
+        0: repeat ($urandom_range(0, 3)) @(posedge clk);
+        1: begin
+          while (tiles_read[st.layer] == 0) @(posedge clk);
+          repeat ($urandom_range(0, 4)) @(posedge clk);
+        end
+        default: begin
+          while (!layer_written[st.layer]) @(posedge clk);
+          repeat ($urandom_range(0, 6)) @(posedge clk);
+        end
+      endcase
+      @(negedge clk);
+      loop_stream_done = 1'b1;
+      loop_stream_err  = st.err;
+      @(posedge clk);
+      if (!sched_eng_clk_en) fail("stream report with the engine clock off");
+      if (st.err) begin
+        if (st.layer > 0 && !layer_written[st.layer-1]) errors_in_drain++;
+        if (layer_written[st.layer]) errors_after_own_drain++;
+        else errors_before_own_drain++;
+        if (st.model == 0 && sched_bound[1]) errors_waiting_model++;
+      end
+      // The count moves after the edge that takes the pulse, so a layer
+      // offered in the pulse's own cycle is still caught
+      @(negedge clk);
+      loop_stream_done = 1'b0;
+      loop_stream_err  = 1'b0;
+      if (st.err) begin
+        stream_stopped = 1;
+        stop_layer = st.layer;
+        stop_model = st.model;
+        stream_errors_total++;
+      end else begin
+        streams_good++;
+      end
+      void'(stream_queue.pop_front());
+    end
+  endtask
+
+  // A failed model ends once its failing layer is written, and STREAM_BAD
+  // follows that, before the next model starts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stream_stopped && !stream_closed && layer_written[stop_layer]) begin
+        stream_closed = 1;
+        hand_layer = 0;
+        loop_layer = -1;
+      end
+      if (sched_err_stream) begin
+        if (!stream_stopped) fail("STREAM_BAD without a stream error");
+        else if (!stream_closed) fail("STREAM_BAD before the failing layer was written");
+        else begin
+          stream_pulses[stop_model]++;
+          stream_stopped = 0;
+        end
+      end
+    end
+  end
+
   // tv_post: tile done after the tile's reads, layer done with the last tile
   task automatic post_engine();
     forever begin
@@ -690,10 +809,12 @@ module tb_sched;
   // Hop timing, sampled on the clock edge
   realtime ack_time;
   realtime det_done_time;
+  realtime hop_done_time;
 
   always @(posedge clk) begin
     if (sched_frame_ack && !sched_err_overrun) ack_time = $realtime;
     if (det_done) det_done_time = $realtime;
+    if (sched_hop_done) hop_done_time = $realtime;
   end
 
   // Hop end observation
@@ -762,6 +883,10 @@ module tb_sched;
       end
     end
     repeat (6) @(posedge clk);
+    if (stream_stopped) begin
+      fail("stream error not reported by the end of the hop");
+      stream_stopped = 0;
+    end
   endtask
 
   // Expected buffer 0 word for the copy, from the specification's layout
@@ -810,6 +935,7 @@ module tb_sched;
     det_starts.delete();
     det_nclass.delete();
     det_hops.delete();
+    stream_pulses = '{0, 0};
   endtask
 
   task automatic check_configs(string name, int model, model_t md);
@@ -893,7 +1019,7 @@ module tb_sched;
   endtask
 
   // Descriptor cases: a legal base model with one change each
-  localparam int CHECK_CASES = 27;
+  localparam int CHECK_CASES = 34;
 
   function automatic void check_case(int index, output model_t md, output string name,
                                      output bit ok);
@@ -938,10 +1064,12 @@ module tb_sched;
       end
       7: begin
         md.image_bytes = 16380;
+        md.loaded = 16380;
         name = "image size";
       end
       8: begin
         md.image_bytes = 160;
+        md.loaded = 160;
         name = "table past image";
       end
       9: begin
@@ -1015,6 +1143,41 @@ module tb_sched;
         md.layer[1].w_offset = 16317;
         name = "weight range";
       end
+      // RELU6_MAX at most 127 whatever the clamp
+      26: begin
+        md.layer[1].relu6 = 127;
+        md.layer[0].relu6 = 127;
+        name = "RELU6_MAX 127";
+        ok = 1;
+      end
+      27: begin
+        md.layer[2].relu6 = 128;
+        name = "RELU6_MAX 128 without ReLU6";
+      end
+      28: begin
+        md.layer[0].relu6 = 255;
+        name = "RELU6_MAX 255";
+      end
+      // IMAGE_BYTES against the loaded size
+      29: begin
+        md.loaded = 16392;
+        name = "image smaller than the load";
+      end
+      30: begin
+        md.loaded = 16376;
+        name = "image larger than the load";
+      end
+      31: begin
+        md.image_bytes = 32768;
+        md.loaded = 32768;
+        name = "32768-byte image";
+        ok = 1;
+      end
+      32: begin
+        md.loaded = 32768;
+        name = "image of half the load";
+      end
+      // Last, because the bind tests run model 0 from the image it leaves
       default: begin
         md.layer[3].sy2 = 1;
         name = "stride on GAP";
@@ -1134,7 +1297,7 @@ module tb_sched;
 
   // Deep models with a slow drain and layers that read nothing, so tv_loop
   // runs up to two layers ahead of tv_post
-  task automatic test_overlap();
+  function automatic model_t deep_model();
     model_t base = base_model(0, 1, 9);
     model_t deep = base;
     deep.n_layers = 10;
@@ -1146,6 +1309,11 @@ module tb_sched;
     deep.layer[8] = base.layer[3];
     deep.layer[9] = base.layer[4];
     for (int k = 0; k < 10; k++) deep.layer[k].p_offset = 8192 + 256 * k;
+    return deep;
+  endfunction
+
+  task automatic test_overlap();
+    model_t deep = deep_model();
     for (int round = 0; round < 6; round++) begin
       no_wait_percent = (round < 4) ? 40 : 0;
       post_slow = (round & 1) ? 12 : 0;
@@ -1169,16 +1337,145 @@ module tb_sched;
     if (vector_waits == 0) fail("no vector input waited for its producer");
   endtask
 
+  // Layers handed off by a model that stopped at a stream error
+  task automatic check_prefix(string name, int model, model_t md, int count);
+    config_t expect_cfg[32];
+    void'(reference(md, expect_cfg));
+    if (seen_cfg[model].size() != count) begin
+      fail($sformatf(
+           "%s: model %0d handed off %0d layers, expected %0d",
+           name,
+           model,
+           seen_cfg[model].size(),
+           count
+           ));
+      return;
+    end
+    for (int k = 0; k < count; k++)
+      if (seen_cfg[model][k] != expect_cfg[k])
+        fail($sformatf("%s: model %0d layer %0d config differs", name, model, k));
+  endtask
+
+  // One hop with a stream failure plan per model (-1 for none). Model 0 runs
+  // from slot 0 on channel 0, and model 1, when bound, from slot 2 on channel 1.
+  task automatic run_stream_hop(string name, model_t m0, model_t m1, bit both, int fail0,
+                                int fail1);
+    int errs_before = model_errors;
+    int hops_before = hop_done_count;
+    int expect_cycles;
+    clear_capture();
+    load_slot(0, m0);
+    if (both) load_slot(2, m1);
+    fail_plan = '{fail0, fail1};
+    send_frame();
+    wait_hop_end();
+    fail_plan = '{-1, -1};
+    if (hop_done_count != hops_before + 1) fail($sformatf("%s: no hop done", name));
+    if (model_errors != errs_before) fail($sformatf("%s: MODEL_BAD raised", name));
+    if (sched_copy_hold) fail($sformatf("%s: copy hold still high after the hop", name));
+    for (int m = 0; m < (both ? 2 : 1); m++) begin
+      model_t md = m ? m1 : m0;
+      int plan = m ? fail1 : fail0;
+      int starts = 0;
+      foreach (det_starts[i]) if (det_starts[i] == m) starts++;
+      if (plan >= 0) begin
+        check_prefix(name, m, md, plan + 1);
+        if (stream_pulses[m] != 1)
+          fail($sformatf("%s: %0d STREAM_BAD pulses for model %0d", name, stream_pulses[m], m));
+        if (starts != 0) fail($sformatf("%s: decision started for failed model %0d", name, m));
+      end else begin
+        check_configs(name, m, md);
+        if (stream_pulses[m] != 0) fail($sformatf("%s: STREAM_BAD for good model %0d", name, m));
+        if (starts != 1) fail($sformatf("%s: %0d decisions for model %0d", name, starts, m));
+      end
+      check_copy(name, m ? 2 : 0, m, md.ly0, md.lx0);
+    end
+    if (det_starts.size() == 2 && det_starts[0] != 0) fail($sformatf("%s: decision order", name));
+
+    // PERF_HOP_CYCLES takes c when the hop made no decision
+    if (det_starts.size() != 0) expect_cycles = int'((det_done_time - ack_time) / 2.604);
+    else expect_cycles = int'((hop_done_time - ack_time) / 2.604) - 1;
+    if (sched_hop_cycles != expect_cycles)
+      fail($sformatf("%s: hop cycles %0d, expected %0d", name, sched_hop_cycles, expect_cycles));
+    $display("%s: %0d and %0d layers handed off, %0d decisions, hop %0d cycles", name,
+             seen_cfg[0].size(), seen_cfg[1].size(), det_starts.size(), sched_hop_cycles);
+  endtask
+
+  task automatic test_streams();
+    model_t a = base_model(1, 1, 12);
+    model_t b = base_model(0, 1, 4);
+    model_t deep = deep_model();
+
+    // First layer, model 0 alone, each report timing
+    for (int mode = 0; mode < 3; mode++) begin
+      stream_mode = mode;
+      run_stream_hop($sformatf("stream error in layer 0, timing %0d", mode), a, b, 0, 0, -1);
+    end
+
+    // Middle layers of a deep model with a slow drain, so that an early
+    // report lands while the layer before is still being written
+    post_slow = 12;
+    for (int round = 0; round < 8; round++) begin
+      stream_mode = (round < 4) ? 0 : -1;
+      run_stream_hop($sformatf("stream error in layer %0d, round %0d", 3 + round % 5, round),
+                     deep, b, 0, 3 + round % 5, -1);
+    end
+    post_slow = 0;
+    stream_mode = -1;
+    run_stream_hop("no stream error after failed hops", deep, b, 0, -1, -1);
+
+    // Bind model 1 from slot 2 on channel 1
+    load_slot(2, b);
+    dma_slot_valid[2] = 1'b1;
+    send_bind(1, 2, 1, 0);
+    run_stream_hop("model 1 bound", a, b, 1, -1, -1);
+    if (!sched_bound[1]) fail("model 1 not bound for the stream tests");
+
+    // Last stream layer of model 0 while model 1 waits
+    for (int mode = 0; mode < 3; mode++) begin
+      stream_mode = mode;
+      run_stream_hop($sformatf("stream error in the last stream layer, timing %0d", mode), a, b, 1,
+                     2, -1);
+    end
+    stream_mode = -1;
+    post_slow = 12;
+    run_stream_hop("stream error in deep model 0 while model 1 waits", deep, b, 1, 7, -1);
+    post_slow = 0;
+
+    // Model 1 alone fails, then both models in one hop
+    run_stream_hop("stream error in model 1", a, b, 1, -1, 1);
+    run_stream_hop("stream errors in both models", a, b, 1, 1, 0);
+    run_stream_hop("stream errors in both deep and small model", deep, b, 1, 5, 2);
+
+    // Two hops in a row fail the same way, then a good hop
+    for (int hop = 0; hop < 2; hop++) begin
+      run_stream_hop($sformatf("repeated stream error, hop %0d", hop), a, b, 1, 1, -1);
+      run_stream_hop($sformatf("repeated stream errors in both, hop %0d", hop), a, b, 1, 0, 2);
+    end
+    run_stream_hop("both models good after stream errors", a, b, 1, -1, -1);
+
+    $display("stream errors: %0d, %0d while the previous layer drained, %0d before and %0d after their own layer was written, %0d with model 1 waiting",
+             stream_errors_total, errors_in_drain, errors_before_own_drain,
+             errors_after_own_drain, errors_waiting_model);
+    if (errors_in_drain == 0) fail("no stream error landed while the previous layer drained");
+    if (errors_before_own_drain == 0 || errors_after_own_drain == 0)
+      fail("stream errors did not land on both sides of their own layer's drain");
+    if (errors_waiting_model == 0) fail("no stream error of model 0 with model 1 waiting");
+  endtask
+
   initial begin
     void'($urandom(32'd7411));
     if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
     post_tile_done = 1'b0;
     post_layer_done = 1'b0;
     loop_layer_next = 1'b0;
+    loop_stream_done = 1'b0;
+    loop_stream_err = 1'b0;
     det_done = 1'b0;
     fork
       loop_engine();
       post_engine();
+      stream_engine();
     join_none
     for (int c = 0; c < 2; c++)
     for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = 8'h0;
@@ -1198,9 +1495,10 @@ module tb_sched;
     test_binds();
     test_overrun();
     test_overlap();
+    test_streams();
 
-    $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d", hop_done_count,
-             model_errors, bind_errors, overruns);
+    $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d, stream errors %0d",
+             hop_done_count, model_errors, bind_errors, overruns, stream_errors_total);
     if (errors == 0) $display("PASS sched_unit");
     else $display("FAIL sched_unit (%0d errors)", errors);
     $finish;
