@@ -135,6 +135,8 @@ module tv_top (
   wire                                 sched_err_overrun;
   wire                                 sched_err_model;
   wire                                 sched_err_bind;
+  wire                                 sched_err_stream;
+  wire [      TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
   wire                                 sched_copy_wr_valid;
   wire [            TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
   wire [                TV_WORD_W-1:0] sched_copy_wr_data;
@@ -151,6 +153,7 @@ module tv_top (
   wire [                  TV_CH_W-1:0] sched_lcfg_in_ch;
   wire [                  TV_CH_W-1:0] sched_lcfg_out_ch;
   wire [               TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  wire [               TV_BYTES_W-1:0] sched_lcfg_w_bytes;
   wire [               TV_BYTES_W-1:0] sched_lcfg_p_offset;
   wire                                 sched_lcfg_in_buf;
   wire [               TV_LEVEL_W-1:0] sched_lcfg_in_ly;
@@ -176,9 +179,12 @@ module tv_top (
   // tv_loop
   wire                                 loop_lcfg_ready;
   wire                                 loop_layer_next;
+  wire                                 loop_stream_done;
+  wire                                 loop_stream_err;
   wire                                 loop_pass_valid;
   wire [                TV_KIND_W-1:0] loop_pass_kind;
   wire [               TV_BYTES_W-1:0] loop_pass_w_offset;
+  wire [               TV_BYTES_W-1:0] loop_pass_w_bytes;
   wire [                TV_TAPS_W-1:0] loop_pass_taps;
   wire [                  TV_CH_W-1:0] loop_pass_in_ch;
   wire [                  TV_CH_W-1:0] loop_pass_out_ch;
@@ -209,6 +215,7 @@ module tv_top (
   wire [                 TV_LANES-1:0] wdec_term_lane_nz;
   wire [                 TV_LANES-1:0] wdec_term_lane_neg;
   wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  wire                                 wdec_term_err;
 
   // tv_act
   wire                                 act_rd_ready;
@@ -290,6 +297,7 @@ module tv_top (
       .dma_load_done    (dma_load_done),
       .dma_load_status  (dma_load_status),
       .dma_slot_valid   (dma_slot_valid),
+      .reg_slot_bytes   (reg_slot_bytes),
       .reg_bind_valid   (reg_bind_valid),
       .reg_bind_model   (reg_bind_model),
       .reg_bind_slot    (reg_bind_slot),
@@ -305,6 +313,7 @@ module tv_top (
       .sched_err_overrun(sched_err_overrun),
       .sched_err_model  (sched_err_model),
       .sched_err_bind   (sched_err_bind),
+      .sched_err_stream (sched_err_stream),
       .col_retire       (col_retire),
       .reg_thresh_valid (reg_thresh_valid),
       .reg_thresh_model (reg_thresh_model),
@@ -468,6 +477,8 @@ module tv_top (
       .sched_err_overrun         (sched_err_overrun),
       .sched_err_model           (sched_err_model),
       .sched_err_bind            (sched_err_bind),
+      .sched_err_stream          (sched_err_stream),
+      .reg_slot_bytes            (reg_slot_bytes),
       .sched_slot_sel            (sched_slot_sel),
       .sched_slot_req            (sched_slot_req),
       .sched_slot_addr           (sched_slot_addr),
@@ -493,6 +504,7 @@ module tv_top (
       .sched_lcfg_in_ch          (sched_lcfg_in_ch),
       .sched_lcfg_out_ch         (sched_lcfg_out_ch),
       .sched_lcfg_w_offset       (sched_lcfg_w_offset),
+      .sched_lcfg_w_bytes        (sched_lcfg_w_bytes),
       .sched_lcfg_p_offset       (sched_lcfg_p_offset),
       .sched_lcfg_in_buf         (sched_lcfg_in_buf),
       .sched_lcfg_in_ly          (sched_lcfg_in_ly),
@@ -508,6 +520,8 @@ module tv_top (
       .sched_lcfg_out_vector     (sched_lcfg_out_vector),
       .sched_lcfg_last           (sched_lcfg_last),
       .loop_layer_next           (loop_layer_next),
+      .loop_stream_done          (loop_stream_done),
+      .loop_stream_err           (loop_stream_err),
       .post_tile_done            (post_tile_done),
       .post_layer_done           (post_layer_done),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
@@ -533,6 +547,8 @@ module tv_top (
       .sched_lcfg_valid          (sched_lcfg_valid),
       .loop_lcfg_ready           (loop_lcfg_ready),
       .loop_layer_next           (loop_layer_next),
+      .loop_stream_done          (loop_stream_done),
+      .loop_stream_err           (loop_stream_err),
       .sched_lcfg_kind           (sched_lcfg_kind),
       .sched_lcfg_kh             (sched_lcfg_kh),
       .sched_lcfg_kw             (sched_lcfg_kw),
@@ -543,6 +559,7 @@ module tv_top (
       .sched_lcfg_in_ch          (sched_lcfg_in_ch),
       .sched_lcfg_out_ch         (sched_lcfg_out_ch),
       .sched_lcfg_w_offset       (sched_lcfg_w_offset),
+      .sched_lcfg_w_bytes        (sched_lcfg_w_bytes),
       .sched_lcfg_in_buf         (sched_lcfg_in_buf),
       .sched_lcfg_in_ly          (sched_lcfg_in_ly),
       .sched_lcfg_in_lx          (sched_lcfg_in_lx),
@@ -560,6 +577,7 @@ module tv_top (
       .wdec_pass_ready           (wdec_pass_ready),
       .loop_pass_kind            (loop_pass_kind),
       .loop_pass_w_offset        (loop_pass_w_offset),
+      .loop_pass_w_bytes         (loop_pass_w_bytes),
       .loop_pass_taps            (loop_pass_taps),
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
@@ -578,6 +596,7 @@ module tv_top (
       .wdec_term_lane_nz         (wdec_term_lane_nz),
       .wdec_term_lane_neg        (wdec_term_lane_neg),
       .wdec_term_lane_shift      (wdec_term_lane_shift),
+      .wdec_term_err             (wdec_term_err),
       .col_stall                 (col_stall),
       .loop_rd_valid             (loop_rd_valid),
       .act_rd_ready              (act_rd_ready),
@@ -596,6 +615,7 @@ module tv_top (
       .wdec_pass_ready     (wdec_pass_ready),
       .loop_pass_kind      (loop_pass_kind),
       .loop_pass_w_offset  (loop_pass_w_offset),
+      .loop_pass_w_bytes   (loop_pass_w_bytes),
       .loop_pass_taps      (loop_pass_taps),
       .loop_pass_in_ch     (loop_pass_in_ch),
       .loop_pass_out_ch    (loop_pass_out_ch),
@@ -618,7 +638,8 @@ module tv_top (
       .wdec_term_dense     (wdec_term_dense),
       .wdec_term_lane_nz   (wdec_term_lane_nz),
       .wdec_term_lane_neg  (wdec_term_lane_neg),
-      .wdec_term_lane_shift(wdec_term_lane_shift)
+      .wdec_term_lane_shift(wdec_term_lane_shift),
+      .wdec_term_err       (wdec_term_err)
   );
 
   tv_act u_act (
