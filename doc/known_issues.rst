@@ -79,10 +79,6 @@ Weaknesses
   the serial definition (a SAT run did not finish in 200 s). The CRC is
   checked against the C reference in the tv_dma unit test and against a
   serial CRC in the bound checker.
-- ``spec_relu6_max``: the specification gives ``RELU6_MAX`` a range of 0 to
-  127, but no layer check rejects 128 to 255. The C model follows the
-  requantization rule for those values (codes that read as negative), and
-  no test loads one.
 - ``spec_stream_overrun``: a weight stream that does not decode within
   ``W_BYTES``, or places a weight past the last filter, breaks no layer
   check, so the scheduler runs the model. The C model rejects such an image
