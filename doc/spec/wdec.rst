@@ -30,6 +30,9 @@ counts, not counts minus one.
    * - ``loop_pass_w_offset``
      - 16
      - Byte offset of the stream in the slot (32-byte aligned for FC).
+   * - ``loop_pass_w_bytes``
+     - 16
+     - W_BYTES, the length of the stream in bytes.
    * - ``loop_pass_taps``
      - 5
      - KH * KW, 1 to 25 (1 for FC).
@@ -57,8 +60,8 @@ fastest). A depthwise layer has no input channel level. The rules are:
 * VALUE = 0 and RUN != 0 (escape): p advances by RUN + 1.
 * VALUE = 0 and RUN = 0 (end of filter): p jumps to the start of the next
   filter. If p already sits at a filter start, that whole filter is skipped.
-* The pass ends when p reaches OUT_CH times the filter size. Entries after
-  that point are never looked at.
+* The pass ends when p reaches or passes OUT_CH times the filter size (T).
+  Entries after the one that ends it are never looked at.
 
 Runs and escapes may cross tap, channel and filter boundaries.
 
@@ -81,6 +84,29 @@ the pass shows whether it is the last of its filter. Weights then wait in a
 16-entry FIFO, and the output stage sends one CSD digit per cycle from its
 head.
 
+Stream end and errors
+---------------------
+
+We decode only entries 0 to W_BYTES - 1 of the stream. Each word in the
+decoder's window carries a flag that marks the stream's last word, and a step
+compares the byte index of each entry it needs with the registered index of
+the last byte in that word. A step never waits for a word that will not come,
+and the check adds no wide adder to the step or to the digit stages.
+
+A pass fails when a step needs an entry past the end while p is still below
+T, or when a weight entry would place its weight at p + RUN >= T. An escape or
+end of filter that takes p to or past T ends the pass normally, even when a
+weight entry follows it in the same step. To tell the two cases apart, the
+tap and input channel stages carry the position after the escape alone as a
+second carry chain beside the weight position.
+
+A failed pass delivers the terms of every weight placed before the failing
+entry, gives the last of them ``last``, and closes with its one EOP with
+``wdec_term_err`` = 1 and ``empty`` counting every filter after the last one
+that had a term (OUT_CH when no weight was placed). With W_BYTES = 0 the pass
+is a lone EOP with the error flag. Every pass of the layer fails at the same
+entry. Dense mode never reports an error.
+
 Term stream
 -----------
 
@@ -96,7 +122,11 @@ holds its value.
      - Meaning
    * - ``wdec_term_eop``
      - 1
-     - End-of-pass token. Only ``wdec_term_empty`` is meaningful with it.
+     - End-of-pass token. Only ``wdec_term_empty`` and ``wdec_term_err`` are
+       meaningful with it.
+   * - ``wdec_term_err``
+     - 1
+     - On an EOP, the pass ended in a stream error. Zero on every other term.
    * - ``wdec_term_neg``
      - 1
      - Digit sign (1 = subtract).
@@ -207,9 +237,12 @@ head buffer. A pass starts from these flops, and the main fetch continues at
 the third word into a four-word prefetch FIFO. At full rate a sparse step uses
 at most three entries, so the FIFO holds more than 40 cycles of work and the
 term stream does not wait on the arbiter in normal operation. Dense mode uses
-one word per term or per two terms and needs a grant on most cycles. The
-prefetch runs past the end of the stream, and the words left over when a pass
-ends are dropped.
+one word per term or per two terms and needs a grant on most cycles.
+
+No fetch reads past the word that holds byte W_OFFSET + W_BYTES - 1. The head
+buffer takes one word when the stream fits in its first word and none when
+W_BYTES is 0. For an FC layer the layer rules make W_BYTES cover the dense
+area. Words still in the prefetch FIFO when a pass ends are dropped.
 
 Timing
 ------
@@ -226,7 +259,7 @@ term per cycle. The following cases cost cycles:
 * Between passes the decoder refills its pipeline. With only one-digit
   weights this shows as about two idle cycles per pass.
 * A dense pass starts only after the previous pass has fully drained, which
-  costs about three cycles per pass.
+  costs one or two cycles per pass.
 
 From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
@@ -239,10 +272,25 @@ The unit testbench packs random layers with its own packer written from the
 image rules, including escapes split at random and zero runs carried across
 filter boundaries, and compares every term against the CSD expansion of the
 dense weights. Each layer runs as three back-to-back passes, under random
-``loop_term_ready`` and grant delays and at full rate. The bound checker
-``tv_wdec_sva`` checks the handshakes, that first and last terms pair up, that
-an EOP only follows a closed filter and that no term appears without an open
-pass.
+``loop_term_ready`` and grant delays and at full rate.
+
+A second set of layers checks the stream end. Its reference walks the bytes
+within W_BYTES by the position rules and gives the terms and the error flag.
+For six shapes it runs a stream one byte short, a stream cut right after an
+escape whose weight follows, one cut inside the last filter, a weight exactly
+at T and one past it, W_BYTES = 0, and good streams with bytes after their
+end (random bytes, and an escape that reaches or passes T followed by a weight
+and an end of filter). The two streams of the specification's example and
+streams that end on a word boundary or cross one word boundary are added.
+These run as three passes each and then mixed with the first set, under the
+same delays. For every grant the testbench checks that the word lies in the
+stream of the running or the queued pass.
+
+The bound checker ``tv_wdec_sva`` checks the handshakes, that first and last
+terms pair up, that an EOP only follows a closed filter, that no term appears
+without an open pass, that the error flag comes only with an EOP, and that
+every head word lies in the queued pass's stream and every main word in the
+running pass's stream.
 
 .. list-table:: Cycles at full rate, three passes per layer
    :header-rows: 1
@@ -277,5 +325,5 @@ pass.
      - 16
    * - FC, 48 inputs to 130 outputs
      - 795
-     - 804
-     - 9
+     - 799
+     - 4

@@ -6,6 +6,7 @@ module tv_wdec_sva (
     input logic wdec_pass_ready,
     input logic [3:0] loop_pass_kind,
     input logic [15:0] loop_pass_w_offset,
+    input logic [15:0] loop_pass_w_bytes,
     input logic [4:0] loop_pass_taps,
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
@@ -16,6 +17,7 @@ module tv_wdec_sva (
     input logic wdec_term_valid,
     input logic loop_term_ready,
     input logic wdec_term_eop,
+    input logic wdec_term_err,
     input logic wdec_term_neg,
     input logic [1:0] wdec_term_shift,
     input logic wdec_term_first,
@@ -31,7 +33,10 @@ module tv_wdec_sva (
     input logic weight_push,
     input logic weight_room,
     input logic word_push,
-    input logic word_room
+    input logic word_room,
+    input logic pass_restart,
+    input logic grant_head,
+    input logic grant_main
 );
 
   default clocking cb @(posedge clk);
@@ -50,7 +55,7 @@ module tv_wdec_sva (
   // Term port holds while stalled
   property p_term_hold;
     wdec_term_valid && !loop_term_ready |=> wdec_term_valid && $stable(
-        {wdec_term_eop, wdec_term_neg, wdec_term_shift, wdec_term_first, wdec_term_last,
+        {wdec_term_eop, wdec_term_err, wdec_term_neg, wdec_term_shift, wdec_term_first, wdec_term_last,
                  wdec_term_oc, wdec_term_ic, wdec_term_tap, wdec_term_dense, wdec_term_lane_nz,
                  wdec_term_lane_neg, wdec_term_lane_shift}
     );
@@ -67,7 +72,7 @@ module tv_wdec_sva (
   // Pass request holds until taken
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
-      {loop_pass_kind, loop_pass_w_offset, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
+      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
   ));
 
   // Slot port
@@ -107,6 +112,41 @@ module tv_wdec_sva (
                                 !wdec_term_first && !wdec_term_last && !wdec_term_dense);
   a_sparse_lanes :
   assert property (wdec_term_valid && !wdec_term_dense |-> wdec_term_lane_nz == '0);
+  a_err_on_eop :
+  assert property (wdec_term_valid && wdec_term_err |-> wdec_term_eop);
+
+  // Slot words stay inside the stream. Head words belong to the queued pass
+  // and main words to the running one, which takes the queued stream at
+  // its restart.
+  logic [16:0] queued_first, queued_last, running_first, running_last;
+  logic queued_none, running_none;
+  wire [16:0] take_last = {1'b0, loop_pass_w_offset} + {1'b0, loop_pass_w_bytes} - 17'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_first  <= '0;
+      queued_last   <= '0;
+      queued_none   <= 1'b1;
+      running_first <= '0;
+      running_last  <= '0;
+      running_none  <= 1'b1;
+    end else if (pass_take) begin
+      queued_first <= {6'd0, loop_pass_w_offset[15:5]};
+      queued_last  <= {5'd0, take_last[16:5]};
+      queued_none  <= loop_pass_w_bytes == '0;
+    end else if (pass_restart) begin
+      running_first <= queued_first;
+      running_last  <= queued_last;
+      running_none  <= queued_none;
+    end
+  end
+
+  a_head_in_stream :
+  assert property (grant_head |-> !queued_none && {7'd0, wdec_slot_addr} >= queued_first &&
+                   {7'd0, wdec_slot_addr} <= queued_last);
+  a_main_in_stream :
+  assert property (grant_main |-> !running_none && {7'd0, wdec_slot_addr} >= running_first &&
+                   {7'd0, wdec_slot_addr} <= running_last);
 
   // Internal FIFOs are never pushed when full
   a_weight_fifo_room :
@@ -120,6 +160,9 @@ bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .*,
     .weight_push(push_valid),
     .weight_room(unused_push_ready),
-    .word_push  (u_fetch.return_main),
-    .word_room  (u_fetch.unused_push_ready)
+    .word_push(u_fetch.return_main),
+    .word_room(u_fetch.unused_push_ready),
+    .pass_restart(restart),
+    .grant_head(u_fetch.grant_head),
+    .grant_main(u_fetch.grant_main)
 );

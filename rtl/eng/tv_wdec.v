@@ -2,7 +2,9 @@
 // tv_loop queues one pass request ahead of the running one. Each pass streams
 // the layer's sparse weights from the bound slot, decodes them into weight
 // positions and sends one CSD term per cycle, closed by an end-of-pass token.
-// Fully connected layers take the dense path instead, one slot word per input.
+// A pass whose stream runs out or overshoots the last filter ends early with
+// the error flag on its token. Fully connected layers take the dense path
+// instead, one slot word per input.
 module tv_wdec (
     clk,
     rst_n,
@@ -10,6 +12,7 @@ module tv_wdec (
     wdec_pass_ready,
     loop_pass_kind,
     loop_pass_w_offset,
+    loop_pass_w_bytes,
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
@@ -21,6 +24,7 @@ module tv_wdec (
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
+    wdec_term_err,
     wdec_term_neg,
     wdec_term_shift,
     wdec_term_first,
@@ -44,6 +48,7 @@ module tv_wdec (
   output wire wdec_pass_ready;
   input wire [TV_KIND_W-1:0] loop_pass_kind;
   input wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  input wire [TV_BYTES_W-1:0] loop_pass_w_bytes;
   input wire [TV_TAPS_W-1:0] loop_pass_taps;
   input wire [TV_CH_W-1:0] loop_pass_in_ch;
   input wire [TV_CH_W-1:0] loop_pass_out_ch;
@@ -55,6 +60,7 @@ module tv_wdec (
   output wire wdec_term_valid;
   input wire loop_term_ready;
   output wire wdec_term_eop;
+  output wire wdec_term_err;
   output wire wdec_term_neg;
   output wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
   output wire wdec_term_first;
@@ -73,12 +79,21 @@ module tv_wdec (
   reg next_dense;
   reg next_depthwise;
   reg [TV_WDEC_PTR_W-1:0] next_start;
+  reg [TV_WDEC_PTR_W-1:0] next_end_ptr;
+  reg next_no_bytes;
   reg [TV_TAPS_W-1:0] next_taps;
   reg [TV_CH_W-1:0] next_in_ch;
   reg [TV_CH_W-1:0] next_out_ch;
 
   wire accept = loop_pass_valid && !next_valid;
   wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
+
+  // Last stream byte, counted from the start of the first word
+  wire [TV_BYTES_W:0] accept_last = {{(TV_BYTES_W - TV_WDEC_PTR_W + 1) {1'b0}}, loop_pass_w_offset[TV_WDEC_PTR_W-1:0]} +
+      {1'b0, loop_pass_w_bytes} - 1'b1;
+  wire accept_no_bytes = loop_pass_w_bytes == {TV_BYTES_W{1'b0}};
+  wire [TV_WDEC_SPAN_W-1:0] accept_span = accept_last[TV_BYTES_W:TV_WDEC_PTR_W];
+  wire [1:0] accept_head = accept_no_bytes ? 2'd0 : (accept_span == {TV_WDEC_SPAN_W{1'b0}}) ? 2'd1 : 2'd2;
   wire unused_push_ready;
   wire unused_first_nz;
   wire head_ready;
@@ -92,6 +107,8 @@ module tv_wdec (
       next_dense     <= 1'b0;
       next_depthwise <= 1'b0;
       next_start     <= {TV_WDEC_PTR_W{1'b0}};
+      next_end_ptr   <= {TV_WDEC_PTR_W{1'b0}};
+      next_no_bytes  <= 1'b0;
       next_taps      <= {TV_TAPS_W{1'b0}};
       next_in_ch     <= {TV_CH_W{1'b0}};
       next_out_ch    <= {TV_CH_W{1'b0}};
@@ -100,6 +117,8 @@ module tv_wdec (
       next_dense     <= loop_pass_kind == TV_KIND_FC;
       next_depthwise <= loop_pass_kind == TV_KIND_DWCONV;
       next_start     <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
+      next_end_ptr   <= accept_last[TV_WDEC_PTR_W-1:0];
+      next_no_bytes  <= accept_no_bytes;
       next_taps      <= loop_pass_taps;
       next_in_ch     <= loop_pass_in_ch;
       next_out_ch    <= loop_pass_out_ch;
@@ -136,6 +155,8 @@ module tv_wdec (
   wire [TV_SLOT_WORD_W-1:0] win_word1;
   wire win_valid0;
   wire win_valid1;
+  wire win_last0;
+  wire win_last1;
   wire sparse_pop;
   wire dense_pop;
 
@@ -144,6 +165,8 @@ module tv_wdec (
       .rst_n          (rst_n),
       .head_start     (accept),
       .head_word      (loop_pass_w_offset[TV_SLOT_ADDR_W+4:5]),
+      .head_count     (accept_head),
+      .head_span      (accept_span),
       .head_ready     (head_ready),
       .restart        (restart),
       .main_stop      (sparse_end | dense_done),
@@ -151,6 +174,8 @@ module tv_wdec (
       .win_word1      (win_word1),
       .win_valid0     (win_valid0),
       .win_valid1     (win_valid1),
+      .win_last0      (win_last0),
+      .win_last1      (win_last1),
       .win_pop        (sparse_pop | dense_pop),
       .wdec_slot_req  (wdec_slot_req),
       .wdec_slot_addr (wdec_slot_addr),
@@ -169,6 +194,8 @@ module tv_wdec (
       .rst_n         (rst_n),
       .restart       (restart && !next_dense),
       .start_ptr     (next_start),
+      .next_end_ptr  (next_end_ptr),
+      .next_no_bytes (next_no_bytes),
       .next_taps     (next_taps),
       .next_in_ch    (next_in_ch),
       .next_out_ch   (next_out_ch),
@@ -180,6 +207,8 @@ module tv_wdec (
       .win_word1     (win_word1),
       .win_valid0    (win_valid0),
       .win_valid1    (win_valid1),
+      .win_last0     (win_last0),
+      .win_last1     (win_last1),
       .win_pop       (sparse_pop),
       .fifo_level    (fifo_level),
       .push_valid    (push_valid),
@@ -294,6 +323,7 @@ module tv_wdec (
   // Term port
   assign wdec_term_valid = cur_dense ? dense_valid : sparse_valid;
   assign wdec_term_eop = cur_dense ? dense_eop : sparse_eop;
+  assign wdec_term_err = !cur_dense && sparse_eop && entry[TV_WDEC_E_ERR];
   assign wdec_term_neg = !cur_dense && !sparse_eop && sparse_neg;
   assign wdec_term_shift = (cur_dense || sparse_eop) ? {TV_DIGIT_SHIFT_W{1'b0}} : sparse_shift;
   assign wdec_term_first = cur_dense ? dense_first : sparse_first;

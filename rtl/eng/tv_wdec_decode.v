@@ -3,12 +3,16 @@
 // end-of-filter from the word window and moves the position by at most 31
 // plus one. The position is kept as tap, input channel and output channel
 // digits, each updated by its own pipeline stage, and a last stage holds one
-// weight back until the next one shows whether it closes its filter.
+// weight back until the next one shows whether it closes its filter. A step
+// that runs out of stream bytes, or a weight that lands past the last filter,
+// closes the pass with the error flag on its end-of-pass entry.
 module tv_wdec_decode (
     clk,
     rst_n,
     restart,
     start_ptr,
+    next_end_ptr,
+    next_no_bytes,
     next_taps,
     next_in_ch,
     next_out_ch,
@@ -20,6 +24,8 @@ module tv_wdec_decode (
     win_word1,
     win_valid0,
     win_valid1,
+    win_last0,
+    win_last1,
     win_pop,
     fifo_level,
     push_valid,
@@ -33,6 +39,8 @@ module tv_wdec_decode (
   input wire rst_n;
   input wire restart;
   input wire [TV_WDEC_PTR_W-1:0] start_ptr;
+  input wire [TV_WDEC_PTR_W-1:0] next_end_ptr;
+  input wire next_no_bytes;
   input wire [TV_TAPS_W-1:0] next_taps;
   input wire [TV_CH_W-1:0] next_in_ch;
   input wire [TV_CH_W-1:0] next_out_ch;
@@ -44,6 +52,8 @@ module tv_wdec_decode (
   input wire [TV_SLOT_WORD_W-1:0] win_word1;
   input wire win_valid0;
   input wire win_valid1;
+  input wire win_last0;
+  input wire win_last1;
   output wire win_pop;
   input wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
   output reg push_valid;
@@ -103,16 +113,46 @@ module tv_wdec_decode (
   wire [TV_WDEC_ENTRY_W-1:0] entry1 = window[{ptr1, 3'b000}+:TV_WDEC_ENTRY_W];
   wire [TV_WDEC_ENTRY_W-1:0] entry2 = window[{ptr2, 3'b000}+:TV_WDEC_ENTRY_W];
 
-  wire escape0 = (entry0[3:0] == 4'd0) && (entry0[7:4] != 4'd0);
+  // Stream end
+  reg [TV_WDEC_PTR_W-1:0] end_ptr;
+  reg exhausted;
+  reg starved;
+
+  // An entry exists when its byte lies at or before the stream's last byte
+  function entry_present;
+    input [TV_WDEC_PTR_W:0] position;
+    input last0;
+    input last1;
+    input [TV_WDEC_PTR_W-1:0] end_byte;
+    reg in_limit;
+    begin
+      in_limit = position[TV_WDEC_PTR_W-1:0] <= end_byte;
+      if (position[TV_WDEC_PTR_W]) begin
+        entry_present = !last0 && (!last1 || in_limit);
+      end else begin
+        entry_present = !last0 || in_limit;
+      end
+    end
+  endfunction
+
+  wire have0 = !exhausted && entry_present(ptr0, win_last0, win_last1, end_ptr);
+  wire have1 = !exhausted && entry_present(ptr1, win_last0, win_last1, end_ptr);
+  wire have2 = !exhausted && entry_present(ptr2, win_last0, win_last1, end_ptr);
+
+  wire escape0 = have0 && (entry0[3:0] == 4'd0) && (entry0[7:4] != 4'd0);
   wire [TV_WDEC_ENTRY_W-1:0] main_entry = escape0 ? entry1 : entry0;
   wire [TV_WDEC_ENTRY_W-1:0] next_entry = escape0 ? entry2 : entry1;
-  wire main_weight = main_entry[3:0] != 4'd0;
-  wire main_eof = main_entry == 8'd0;
-  wire next_eof = next_entry == 8'd0;
+  wire main_have = escape0 ? have1 : have0;
+  wire next_have = escape0 ? have2 : have1;
+  wire main_weight = main_have && (main_entry[3:0] != 4'd0);
+  wire main_eof = main_have && (main_entry == 8'd0);
+  wire next_eof = next_have && (next_entry == 8'd0);
+  wire step_missing = !main_have;
   wire [TV_WDEC_SKIP_W-1:0] escape_skip = escape0 ? {1'b0, entry0[7:4]} + 1'b1 : {TV_WDEC_SKIP_W{1'b0}};
   // A second escape counts its RUN here and its extra position through the
   // step bit, the same way a weight does, so both levels see one rule.
-  wire [TV_WDEC_SKIP_W-1:0] step_skip = main_eof ? escape_skip : escape_skip + {1'b0, main_entry[7:4]};
+  wire [TV_WDEC_SKIP_W-1:0] step_skip = (main_eof || step_missing) ? escape_skip :
+      escape_skip + {1'b0, main_entry[7:4]};
   wire step_eof = main_eof | next_eof;
   wire [1:0] step_used = 2'd1 + {1'b0, escape0} + {1'b0, !main_eof & next_eof};
 
@@ -131,11 +171,32 @@ module tv_wdec_decode (
       {1'b0, fifo_level} + {{(TV_WDEC_TFIFO_ADDR_W - 2) {1'b0}}, steps_in_flight} +
       {{TV_WDEC_TFIFO_ADDR_W{1'b0}}, 2'd2};
   wire credit_ok = credit_used <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0];
-  wire entries_ok = win_valid0 && ((ptr < 5'd30) || win_valid1);
-  wire issue = active && entries_ok && credit_ok;
+  wire entries_ok = exhausted || (win_valid0 && ((ptr < 5'd30) || win_valid1 || win_last0));
+  wire issue = active && !starved && entries_ok && credit_ok;
   wire [TV_WDEC_PTR_W:0] ptr_sum = ptr0 + {4'd0, step_used};
 
-  assign win_pop = issue && ptr_sum[TV_WDEC_PTR_W];
+  assign win_pop = issue && !step_missing && ptr_sum[TV_WDEC_PTR_W];
+
+  // Once a step has found its entry missing we issue nothing more, because
+  // that step either ends the pass or follows one that does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_ptr   <= {TV_WDEC_PTR_W{1'b0}};
+      exhausted <= 1'b0;
+      starved   <= 1'b0;
+    end else if (restart) begin
+      end_ptr   <= next_end_ptr;
+      exhausted <= next_no_bytes;
+      starved   <= 1'b0;
+    end else begin
+      if (win_pop && win_last0) begin
+        exhausted <= 1'b1;
+      end
+      if (issue && step_missing) begin
+        starved <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,26 +210,32 @@ module tv_wdec_decode (
 
   // Step register
   reg [TV_WDEC_SKIP_W-1:0] tap_skip;
+  reg [TV_WDEC_SKIP_W-1:0] tap_escape;
   reg tap_step;
   reg tap_weight;
   reg [3:0] tap_value;
   reg tap_eof;
+  reg tap_missing;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_valid  <= 1'b0;
-      tap_skip   <= {TV_WDEC_SKIP_W{1'b0}};
-      tap_step   <= 1'b0;
-      tap_weight <= 1'b0;
-      tap_value  <= 4'd0;
-      tap_eof    <= 1'b0;
+      tap_valid   <= 1'b0;
+      tap_skip    <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_escape  <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_step    <= 1'b0;
+      tap_weight  <= 1'b0;
+      tap_value   <= 4'd0;
+      tap_eof     <= 1'b0;
+      tap_missing <= 1'b0;
     end else begin
-      tap_valid  <= issue && !pass_end;
-      tap_skip   <= step_skip;
-      tap_step   <= !main_eof;
-      tap_weight <= main_weight;
-      tap_value  <= main_entry[3:0];
-      tap_eof    <= step_eof;
+      tap_valid   <= issue && !pass_end;
+      tap_skip    <= step_skip;
+      tap_escape  <= escape_skip;
+      tap_step    <= main_have && !main_eof;
+      tap_weight  <= main_weight;
+      tap_value   <= main_entry[3:0];
+      tap_eof     <= step_eof;
+      tap_missing <= step_missing;
     end
   end
 
@@ -193,6 +260,28 @@ module tv_wdec_decode (
       .b_inc    (tap_b_inc)
   );
 
+  // The position after the escape alone tells a weight past the last filter
+  // (an error) from an escape that already ended the pass, so it gets its own
+  // carry chain beside the weight position.
+  wire [TV_TAPS_W-1:0] unused_tap_e_digit;
+  wire [TV_WDEC_SKIP_W-1:0] tap_e_carry;
+  wire [TV_TAPS_W-1:0] unused_tap_e_next;
+  wire unused_tap_e_inc;
+
+  tv_wdec_radix #(
+      .DIGIT_W(TV_TAPS_W),
+      .SUM_W  (TV_WDEC_TAP_SUM_W)
+  ) u_tap_escape (
+      .digit    (tap_digit),
+      .amount   (tap_escape),
+      .step     (1'b0),
+      .multiples(tap_mults),
+      .a_digit  (unused_tap_e_digit),
+      .a_carry  (tap_e_carry),
+      .b_digit  (unused_tap_e_next),
+      .b_inc    (unused_tap_e_inc)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_digit <= {TV_TAPS_W{1'b0}};
@@ -205,28 +294,34 @@ module tv_wdec_decode (
 
   reg [TV_TAPS_W-1:0] ic_tap;
   reg [TV_WDEC_SKIP_W-1:0] ic_skip;
+  reg [TV_WDEC_SKIP_W-1:0] ic_escape;
   reg ic_step;
   reg ic_weight;
   reg [3:0] ic_value;
   reg ic_eof;
+  reg ic_missing;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_valid  <= 1'b0;
-      ic_tap    <= {TV_TAPS_W{1'b0}};
-      ic_skip   <= {TV_WDEC_SKIP_W{1'b0}};
-      ic_step   <= 1'b0;
-      ic_weight <= 1'b0;
-      ic_value  <= 4'd0;
-      ic_eof    <= 1'b0;
+      ic_valid   <= 1'b0;
+      ic_tap     <= {TV_TAPS_W{1'b0}};
+      ic_skip    <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_escape  <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_step    <= 1'b0;
+      ic_weight  <= 1'b0;
+      ic_value   <= 4'd0;
+      ic_eof     <= 1'b0;
+      ic_missing <= 1'b0;
     end else begin
-      ic_valid  <= tap_valid && !pass_end;
-      ic_tap    <= tap_a_digit;
-      ic_skip   <= tap_a_carry;
-      ic_step   <= tap_b_inc;
-      ic_weight <= tap_weight;
-      ic_value  <= tap_value;
-      ic_eof    <= tap_eof;
+      ic_valid   <= tap_valid && !pass_end;
+      ic_tap     <= tap_a_digit;
+      ic_skip    <= tap_a_carry;
+      ic_escape  <= tap_e_carry;
+      ic_step    <= tap_b_inc;
+      ic_weight  <= tap_weight;
+      ic_value   <= tap_value;
+      ic_eof     <= tap_eof;
+      ic_missing <= tap_missing;
     end
   end
 
@@ -251,6 +346,25 @@ module tv_wdec_decode (
       .b_inc    (ic_b_inc)
   );
 
+  wire [TV_CH_IDX_W-1:0] unused_ic_e_digit;
+  wire [TV_WDEC_SKIP_W-1:0] ic_e_carry;
+  wire [TV_CH_IDX_W-1:0] unused_ic_e_next;
+  wire unused_ic_e_inc;
+
+  tv_wdec_radix #(
+      .DIGIT_W(TV_CH_IDX_W),
+      .SUM_W  (TV_WDEC_IC_SUM_W)
+  ) u_ic_escape (
+      .digit    (ic_digit),
+      .amount   (ic_escape),
+      .step     (1'b0),
+      .multiples(ic_mults),
+      .a_digit  (unused_ic_e_digit),
+      .a_carry  (ic_e_carry),
+      .b_digit  (unused_ic_e_next),
+      .b_inc    (unused_ic_e_inc)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_digit <= {TV_CH_IDX_W{1'b0}};
@@ -264,41 +378,51 @@ module tv_wdec_decode (
   reg [TV_TAPS_W-1:0] oc_tap;
   reg [TV_CH_IDX_W-1:0] oc_ic;
   reg [TV_WDEC_SKIP_W-1:0] oc_skip;
+  reg [TV_WDEC_SKIP_W-1:0] oc_escape;
   reg oc_step;
   reg oc_weight;
   reg [3:0] oc_value;
   reg oc_eof;
+  reg oc_missing;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oc_valid  <= 1'b0;
-      oc_tap    <= {TV_TAPS_W{1'b0}};
-      oc_ic     <= {TV_CH_IDX_W{1'b0}};
-      oc_skip   <= {TV_WDEC_SKIP_W{1'b0}};
-      oc_step   <= 1'b0;
-      oc_weight <= 1'b0;
-      oc_value  <= 4'd0;
-      oc_eof    <= 1'b0;
+      oc_valid   <= 1'b0;
+      oc_tap     <= {TV_TAPS_W{1'b0}};
+      oc_ic      <= {TV_CH_IDX_W{1'b0}};
+      oc_skip    <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_escape  <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_step    <= 1'b0;
+      oc_weight  <= 1'b0;
+      oc_value   <= 4'd0;
+      oc_eof     <= 1'b0;
+      oc_missing <= 1'b0;
     end else begin
-      oc_valid  <= ic_valid && !pass_end;
-      oc_tap    <= ic_tap;
-      oc_ic     <= ic_a_digit;
-      oc_skip   <= ic_a_carry;
-      oc_step   <= ic_b_inc;
-      oc_weight <= ic_weight;
-      oc_value  <= ic_value;
-      oc_eof    <= ic_eof;
+      oc_valid   <= ic_valid && !pass_end;
+      oc_tap     <= ic_tap;
+      oc_ic      <= ic_a_digit;
+      oc_skip    <= ic_a_carry;
+      oc_escape  <= ic_e_carry;
+      oc_step    <= ic_b_inc;
+      oc_weight  <= ic_weight;
+      oc_value   <= ic_value;
+      oc_eof     <= ic_eof;
+      oc_missing <= ic_missing;
     end
   end
 
   // Output channel level and pass end
-  reg  [TV_WDEC_OC_W-1:0] oc_digit;
+  reg [TV_WDEC_OC_W-1:0] oc_digit;
   wire [TV_WDEC_OC_W-1:0] oc_a = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_skip};
   wire [TV_WDEC_OC_W-1:0] oc_b = oc_a + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_step};
   wire [TV_WDEC_OC_W-1:0] oc_next = oc_b + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_eof};
   wire [TV_WDEC_OC_W-1:0] oc_limit = {{(TV_WDEC_OC_W - TV_CH_W) {1'b0}}, out_ch};
+  wire [TV_WDEC_OC_W-1:0] oc_e = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_escape};
+  wire oc_over = oc_next >= oc_limit;
+  wire weight_over = oc_weight && (oc_a >= oc_limit) && (oc_e < oc_limit);
 
-  assign pass_end = oc_valid && (oc_next >= oc_limit);
+  assign pass_end = oc_valid && (oc_over || oc_missing);
+  wire pass_err = oc_valid && ((oc_missing && !oc_over) || weight_over);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,6 +437,7 @@ module tv_wdec_decode (
   // Decoded weight
   reg hold_weight;
   reg hold_end;
+  reg hold_err;
   reg [3:0] hold_value;
   reg [TV_CH_IDX_W-1:0] hold_oc;
   reg [TV_CH_IDX_W-1:0] hold_ic;
@@ -324,6 +449,7 @@ module tv_wdec_decode (
       hold_valid_step <= 1'b0;
       hold_weight     <= 1'b0;
       hold_end        <= 1'b0;
+      hold_err        <= 1'b0;
       hold_value      <= 4'd0;
       hold_oc         <= {TV_CH_IDX_W{1'b0}};
       hold_ic         <= {TV_CH_IDX_W{1'b0}};
@@ -333,6 +459,7 @@ module tv_wdec_decode (
       hold_valid_step <= oc_valid;
       hold_weight     <= oc_valid && oc_weight && (oc_a < oc_limit);
       hold_end        <= pass_end;
+      hold_err        <= pass_err;
       hold_value      <= oc_value;
       hold_oc         <= oc_a[TV_CH_IDX_W-1:0];
       hold_ic         <= depthwise ? oc_a[TV_CH_IDX_W-1:0] : oc_ic;
@@ -349,6 +476,7 @@ module tv_wdec_decode (
   reg held_first;
   reg [TV_EMPTY_W-1:0] held_empty;
   reg [TV_CH_W-1:0] flush_out_ch;
+  reg flush_err;
 
   wire new_filter = !held || (held_oc != hold_oc);
   wire [TV_EMPTY_W-1:0] gap = held ? {1'b0, hold_oc - held_oc - 1'b1} : {1'b0, hold_oc};
@@ -366,6 +494,7 @@ module tv_wdec_decode (
       held_empty   <= {TV_EMPTY_W{1'b0}};
       flush        <= 1'b0;
       flush_out_ch <= {TV_CH_W{1'b0}};
+      flush_err    <= 1'b0;
     end else begin
       if (flush) begin
         held <= 1'b0;
@@ -381,6 +510,7 @@ module tv_wdec_decode (
       flush <= hold_valid_step && hold_end;
       if (hold_valid_step && hold_end) begin
         flush_out_ch <= hold_out_ch;
+        flush_err    <= hold_err;
       end
     end
   end
@@ -398,6 +528,7 @@ module tv_wdec_decode (
     push_data[TV_WDEC_E_EMPTY+:TV_EMPTY_W] = held_empty;
     push_data[TV_WDEC_E_EOP] = flush;
     push_data[TV_WDEC_E_EOP_EMPTY+:TV_EMPTY_W] = trailing;
+    push_data[TV_WDEC_E_ERR] = flush && flush_err;
   end
 
   assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step && !held && !flush;

@@ -2,12 +2,16 @@
 // The first two words of a queued pass are fetched into a head buffer ahead
 // of time, so a pass starts from flops while the main fetch catches up behind
 // it. Main words go through a small prefetch FIFO tagged with a pass epoch,
-// and words of a finished pass are dropped at the FIFO head.
+// and words of a finished pass are dropped at the FIFO head. Neither fetch
+// reads past the word that holds the stream's last byte, and that word is
+// marked as last in the window.
 module tv_wdec_fetch (
     clk,
     rst_n,
     head_start,
     head_word,
+    head_count,
+    head_span,
     head_ready,
     restart,
     main_stop,
@@ -15,6 +19,8 @@ module tv_wdec_fetch (
     win_word1,
     win_valid0,
     win_valid1,
+    win_last0,
+    win_last1,
     win_pop,
     wdec_slot_req,
     wdec_slot_addr,
@@ -30,6 +36,8 @@ module tv_wdec_fetch (
   input wire rst_n;
   input wire head_start;
   input wire [TV_SLOT_ADDR_W-1:0] head_word;
+  input wire [1:0] head_count;
+  input wire [TV_WDEC_SPAN_W-1:0] head_span;
   output wire head_ready;
   input wire restart;
   input wire main_stop;
@@ -37,6 +45,8 @@ module tv_wdec_fetch (
   output reg [TV_SLOT_WORD_W-1:0] win_word1;
   output reg win_valid0;
   output reg win_valid1;
+  output reg win_last0;
+  output reg win_last1;
   input wire win_pop;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
@@ -44,11 +54,13 @@ module tv_wdec_fetch (
   input wire dma_slot_rvalid;
   input wire [TV_SLOT_WORD_W-1:0] dma_slot_rdata;
 
-  localparam integer FIFO_W = TV_SLOT_WORD_W + TV_WDEC_EPOCH_W;
+  localparam integer FIFO_W = TV_SLOT_WORD_W + TV_WDEC_EPOCH_W + 1;
 
   // Head buffer state
   reg head_busy;
   reg [TV_SLOT_ADDR_W-1:0] head_addr;
+  reg [1:0] head_total;
+  reg [TV_WDEC_SPAN_W-1:0] head_last;
   reg [1:0] head_issued;
   reg [1:0] head_got;
   reg [TV_SLOT_WORD_W-1:0] head_data0;
@@ -57,16 +69,20 @@ module tv_wdec_fetch (
   // Main stream state
   reg main_on;
   reg [TV_SLOT_ADDR_W-1:0] main_addr;
+  reg [TV_WDEC_SPAN_W-1:0] main_index;
+  reg [TV_WDEC_SPAN_W-1:0] main_last;
   reg [TV_WDEC_EPOCH_W-1:0] epoch;
 
   // Requests in flight, two cycles to data
   reg flight1_valid;
   reg flight1_head;
   reg flight1_index;
+  reg flight1_last;
   reg [TV_WDEC_EPOCH_W-1:0] flight1_epoch;
   reg flight2_valid;
   reg flight2_head;
   reg flight2_index;
+  reg flight2_last;
   reg [TV_WDEC_EPOCH_W-1:0] flight2_epoch;
 
   wire unused_push_ready;
@@ -76,7 +92,7 @@ module tv_wdec_fetch (
   wire [TV_WDEC_WFIFO_ADDR_W:0] fifo_level;
 
   // Request select, head words first
-  wire head_need = head_busy && (head_issued != 2'd2);
+  wire head_need = head_busy && (head_issued != head_total);
   wire [2:0] main_flight = {2'b00, flight1_valid & ~flight1_head} + {2'b00, flight2_valid & ~flight2_head};
   wire [TV_WDEC_WFIFO_ADDR_W+1:0] main_queued = {1'b0, fifo_level} + {{(TV_WDEC_WFIFO_ADDR_W - 1) {1'b0}}, main_flight};
   wire main_room = main_queued < TV_WDEC_WFIFO_DEPTH[TV_WDEC_WFIFO_ADDR_W+1:0];
@@ -87,25 +103,30 @@ module tv_wdec_fetch (
 
   wire grant_head = dma_slot_gnt && head_need;
   wire grant_main = dma_slot_gnt && !head_need && main_need;
+  wire main_final = main_index == main_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight1_valid <= 1'b0;
       flight1_head  <= 1'b0;
       flight1_index <= 1'b0;
+      flight1_last  <= 1'b0;
       flight1_epoch <= {TV_WDEC_EPOCH_W{1'b0}};
       flight2_valid <= 1'b0;
       flight2_head  <= 1'b0;
       flight2_index <= 1'b0;
+      flight2_last  <= 1'b0;
       flight2_epoch <= {TV_WDEC_EPOCH_W{1'b0}};
     end else begin
       flight1_valid <= grant_head | grant_main;
       flight1_head  <= grant_head;
       flight1_index <= head_issued[0];
+      flight1_last  <= main_final;
       flight1_epoch <= epoch;
       flight2_valid <= flight1_valid;
       flight2_head  <= flight1_head;
       flight2_index <= flight1_index;
+      flight2_last  <= flight1_last;
       flight2_epoch <= flight1_epoch;
     end
   end
@@ -118,12 +139,16 @@ module tv_wdec_fetch (
     if (!rst_n) begin
       head_busy   <= 1'b0;
       head_addr   <= {TV_SLOT_ADDR_W{1'b0}};
+      head_total  <= 2'd0;
+      head_last   <= {TV_WDEC_SPAN_W{1'b0}};
       head_issued <= 2'd0;
       head_got    <= 2'd0;
     end else begin
       if (head_start) begin
         head_busy   <= 1'b1;
         head_addr   <= head_word;
+        head_total  <= head_count;
+        head_last   <= head_span;
         head_issued <= 2'd0;
         head_got    <= 2'd0;
       end else if (restart) begin
@@ -149,25 +174,30 @@ module tv_wdec_fetch (
     end
   end
 
-  assign head_ready = head_busy && (head_got == 2'd2);
+  assign head_ready = head_busy && (head_got == head_total);
 
-  // Main stream address
+  // Main stream address, from the third word up to the stream's last
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      main_on   <= 1'b0;
-      main_addr <= {TV_SLOT_ADDR_W{1'b0}};
-      epoch     <= {TV_WDEC_EPOCH_W{1'b0}};
+      main_on    <= 1'b0;
+      main_addr  <= {TV_SLOT_ADDR_W{1'b0}};
+      main_index <= {TV_WDEC_SPAN_W{1'b0}};
+      main_last  <= {TV_WDEC_SPAN_W{1'b0}};
+      epoch      <= {TV_WDEC_EPOCH_W{1'b0}};
     end else begin
       if (restart) begin
-        main_on   <= 1'b1;
-        main_addr <= head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, 2'd2};
-        epoch     <= epoch + 1'b1;
+        main_on    <= (head_total == 2'd2) && (|head_last[TV_WDEC_SPAN_W-1:1]);
+        main_addr  <= head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, 2'd2};
+        main_index <= {{(TV_WDEC_SPAN_W - 2) {1'b0}}, 2'd2};
+        main_last  <= head_last;
+        epoch      <= epoch + 1'b1;
       end else begin
-        if (main_stop) begin
+        if (main_stop || (grant_main && main_final)) begin
           main_on <= 1'b0;
         end
         if (grant_main) begin
-          main_addr <= main_addr + 1'b1;
+          main_addr  <= main_addr + 1'b1;
+          main_index <= main_index + 1'b1;
         end
       end
     end
@@ -183,7 +213,7 @@ module tv_wdec_fetch (
       .rst_n     (rst_n),
       .push_valid(return_main),
       .push_ready(unused_push_ready),
-      .push_data ({flight2_epoch, dma_slot_rdata}),
+      .push_data ({flight2_epoch, flight2_last, dma_slot_rdata}),
       .pop_valid (fifo_pop_valid),
       .pop_ready (fifo_pop_ready),
       .pop_data  (fifo_pop_data),
@@ -193,6 +223,7 @@ module tv_wdec_fetch (
   wire fifo_current = fifo_pop_data[FIFO_W-1-:TV_WDEC_EPOCH_W] == epoch;
   wire fifo_drop = fifo_pop_valid && !fifo_current;
   wire fifo_word_valid = fifo_pop_valid && fifo_current && !restart;
+  wire fifo_last = fifo_pop_data[TV_SLOT_WORD_W];
   wire [TV_SLOT_WORD_W-1:0] fifo_word = fifo_pop_data[TV_SLOT_WORD_W-1:0];
 
   // Window of two words in front of the decoder
@@ -215,20 +246,29 @@ module tv_wdec_fetch (
     if (!rst_n) begin
       win_valid0 <= 1'b0;
       win_valid1 <= 1'b0;
+      win_last0  <= 1'b0;
+      win_last1  <= 1'b0;
     end else if (restart) begin
-      win_valid0 <= 1'b1;
-      win_valid1 <= 1'b1;
+      win_valid0 <= head_total != 2'd0;
+      win_valid1 <= head_total == 2'd2;
+      win_last0  <= head_total == 2'd1;
+      win_last1  <= (head_total == 2'd2) && !(|head_last[TV_WDEC_SPAN_W-1:1]);
     end else if (win_pop) begin
       if (win_valid1) begin
         win_valid1 <= fifo_take;
+        win_last0  <= win_last1;
+        win_last1  <= fifo_take && fifo_last;
       end else begin
         win_valid0 <= fifo_take;
+        win_last0  <= fifo_take && fifo_last;
       end
     end else if (fifo_take) begin
       if (win_valid0) begin
         win_valid1 <= 1'b1;
+        win_last1  <= fifo_last;
       end else begin
         win_valid0 <= 1'b1;
+        win_last0  <= fifo_last;
       end
     end
   end

@@ -29,6 +29,10 @@ localparam integer TV_WDEC_IC_SUM_W = 9;
 // Output channel digit, wide enough to overshoot OUT_CH by one step
 localparam integer TV_WDEC_OC_W = 10;
 
+// Index of a stream's last slot word counted from its first, over the whole
+// W_OFFSET + W_BYTES range
+localparam integer TV_WDEC_SPAN_W = 12;
+
 // Dense mode groups of 64 outputs
 localparam integer TV_WDEC_GROUP_W = 2;
 
@@ -43,6 +47,7 @@ localparam integer TV_WDEC_E_IC = 26;
 localparam integer TV_WDEC_E_OC = 34;
 localparam integer TV_WDEC_E_VALUE = 42;
 localparam integer TV_WDEC_E_WEIGHT = 46;
-localparam integer TV_WDEC_E_W = 47;
+localparam integer TV_WDEC_E_ERR = 47;
+localparam integer TV_WDEC_E_W = 48;
 
 /* verilator lint_on UNUSEDPARAM */

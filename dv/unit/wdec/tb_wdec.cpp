@@ -15,7 +15,7 @@ namespace {
 enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5 };
 
 struct Term {
-  bool eop = false, neg = false, first = false, last = false, dense = false;
+  bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0;
   uint64_t lane_nz = 0, lane_neg = 0;
   uint64_t lane_shift[2] = {0, 0};
@@ -58,9 +58,14 @@ struct Layer {
   Kind kind;
   int taps, in_ch, out_ch;
   int w_offset;               // byte offset in the slot
+  int w_bytes = -1;           // W_BYTES of the request, the stream length when negative
   std::vector<int> weights;   // dense, [oc][ic][tap] or [oc][tap] or FC [o][i]
   std::vector<uint8_t> bytes;
   int filter_size() const { return kind == DWCONV ? taps : taps * in_ch; }
+  int request_bytes() const {
+    if (w_bytes >= 0) return w_bytes;
+    return kind == FC ? (out_ch + 63) / 64 * in_ch * 32 : (int)bytes.size();
+  }
 };
 
 std::mt19937_64 rng(12345);
@@ -178,6 +183,74 @@ std::vector<Term> expect_sparse(const Layer& L) {
   return t;
 }
 
+// Reference terms from the stream bytes, by the position rules of the image
+// format, including where the stream runs out or overshoots the last filter
+struct Placed {
+  long pos;
+  int value;
+};
+
+std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_out = nullptr,
+                                std::vector<Placed>* placed_out = nullptr) {
+  long fsize = L.filter_size(), total = fsize * L.out_ch, p = 0;
+  long nbytes = L.request_bytes();
+  bool err = false;
+  std::vector<Placed> placed;
+  for (long k = 0; p < total; k++) {
+    if (k >= nbytes) {
+      err = true;
+      break;
+    }
+    uint8_t e = slot[L.w_offset + k];
+    int run = e >> 4, value = e & 15;
+    if (value) {
+      if (p + run >= total) {
+        err = true;
+        break;
+      }
+      placed.push_back({p + run, value >= 8 ? value - 16 : value});
+      p += run + 1;
+    } else if (run) {
+      p += run + 1;
+    } else {
+      p = (p / fsize + 1) * fsize;
+    }
+  }
+  std::vector<Term> t;
+  int last_oc = -1;
+  for (size_t n = 0; n < placed.size(); n++) {
+    int oc = (int)(placed[n].pos / fsize);
+    long j = placed[n].pos % fsize;
+    Digit d[2];
+    csd(placed[n].value, d);
+    for (int k = 0; k < 2; k++) {
+      if (!d[k].nz) continue;
+      Term x;
+      x.neg = d[k].neg;
+      x.shift = d[k].shift;
+      x.oc = oc;
+      x.ic = L.kind == DWCONV ? oc : (int)(j / L.taps);
+      x.tap = (int)(j % L.taps);
+      if (oc != last_oc) {
+        x.first = true;
+        x.empty = oc - last_oc - 1;
+        if (!t.empty()) t.back().last = true;
+        last_oc = oc;
+      }
+      t.push_back(x);
+    }
+  }
+  if (!t.empty()) t.back().last = true;
+  Term e;
+  e.eop = true;
+  e.err = err;
+  e.empty = L.out_ch - last_oc - 1;
+  t.push_back(e);
+  if (err_out) *err_out = err;
+  if (placed_out) *placed_out = placed;
+  return t;
+}
+
 std::vector<Term> expect_dense(const Layer& L) {
   std::vector<Term> t;
   int groups = (L.out_ch + 63) / 64;
@@ -228,15 +301,15 @@ void prune_filter(Layer& L, int oc) {
 
 std::string show(const Term& x) {
   char b[200];
-  snprintf(b, sizeof b, "eop=%d neg=%d sh=%d first=%d last=%d oc=%d ic=%d tap=%d empty=%d dense=%d nz=%016llx",
-           x.eop, x.neg, x.shift, x.first, x.last, x.oc, x.ic, x.tap, x.empty, x.dense,
+  snprintf(b, sizeof b, "eop=%d err=%d neg=%d sh=%d first=%d last=%d oc=%d ic=%d tap=%d empty=%d dense=%d nz=%016llx",
+           x.eop, x.err, x.neg, x.shift, x.first, x.last, x.oc, x.ic, x.tap, x.empty, x.dense,
            (unsigned long long)x.lane_nz);
   return b;
 }
 
 bool same(const Term& a, const Term& b) {
   if (a.eop != b.eop) return false;
-  if (a.eop) return a.empty == b.empty;
+  if (a.eop) return a.empty == b.empty && a.err == b.err;
   if (a.first != b.first || a.last != b.last || a.oc != b.oc || a.ic != b.ic || a.dense != b.dense)
     return false;
   if (a.dense)
@@ -244,6 +317,13 @@ bool same(const Term& a, const Term& b) {
            a.lane_shift[0] == b.lane_shift[0] && a.lane_shift[1] == b.lane_shift[1];
   if (a.neg != b.neg || a.shift != b.shift || a.tap != b.tap) return false;
   return !a.first || a.empty == b.empty;
+}
+
+bool same_terms(const std::vector<Term>& a, const std::vector<Term>& b) {
+  if (a.size() != b.size()) return false;
+  for (size_t k = 0; k < a.size(); k++)
+    if (!same(a[k], b[k]) || a[k].empty != b[k].empty) return false;
+  return true;
 }
 
 struct Pass {
@@ -264,6 +344,24 @@ struct Bench {
   bool flight[3] = {false, false, false};
   int flight_addr[3] = {0, 0, 0};
   long first_term_cycle = -1, last_term_cycle = -1;
+  long grants = 0;
+
+  // A granted word must belong to the stream of the running or the queued pass
+  bool in_stream(int layer, int word) const {
+    const Layer& L = layers[layer];
+    int n = L.request_bytes();
+    return n > 0 && word >= L.w_offset / 32 && word <= (L.w_offset + n - 1) / 32;
+  }
+
+  void check_grant(int word) {
+    grants++;
+    bool ok = current >= 0 && in_stream(current, word);
+    for (int layer : open) ok = ok || in_stream(layer, word);
+    if (!ok) {
+      if (errors < 10) printf("cycle %ld: slot word %d read outside every open stream\n", cycle, word);
+      errors++;
+    }
+  }
 
   void place(Layer& L, int offset) {
     L.w_offset = offset;
@@ -309,6 +407,7 @@ struct Bench {
   Term sample() {
     Term x;
     x.eop = dut->wdec_term_eop;
+    x.err = dut->wdec_term_err;
     x.neg = dut->wdec_term_neg;
     x.shift = dut->wdec_term_shift;
     x.first = dut->wdec_term_first;
@@ -335,7 +434,7 @@ struct Bench {
       current = open.front();
       open.pop_front();
       const Layer& L = layers[current];
-      expect_cur = L.kind == FC ? expect_dense(L) : expect_sparse(L);
+      expect_cur = L.kind == FC ? expect_dense(L) : expect_stream(L, slot);
       expect_pos = 0;
     }
     const Term& exp = expect_cur[expect_pos];
@@ -364,6 +463,7 @@ struct Bench {
       dut->loop_pass_valid = 1;
       dut->loop_pass_kind = L.kind;
       dut->loop_pass_w_offset = L.w_offset;
+      dut->loop_pass_w_bytes = L.request_bytes();
       dut->loop_pass_taps = L.kind == FC ? 1 : L.taps;
       dut->loop_pass_in_ch = L.in_ch;
       dut->loop_pass_out_ch = L.out_ch;
@@ -384,6 +484,7 @@ struct Bench {
     dut->eval();
     dut->dma_slot_gnt = dut->wdec_slot_req && chance(grant_p);
     dut->eval();
+    if (dut->dma_slot_gnt) check_grant(dut->wdec_slot_addr);
 
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
       open.push_back(pending.front().layer);
@@ -498,6 +599,10 @@ int main(int argc, char** argv) {
     if (L.kind == FC) offset = (offset + 31) & ~31;
     size_t need = L.kind == FC ? (size_t)((L.out_ch + 63) / 64) * L.in_ch * 32 : L.bytes.size();
     b.place(L, offset);
+    if (L.kind != FC && !same_terms(expect_stream(L, b.slot), expect_sparse(L))) {
+      printf("layer %s: stream reference disagrees with the dense weights\n", L.name.c_str());
+      return 2;
+    }
     b.layers.push_back(L);
     offset += (int)need + rnd(1, 70);
   }
@@ -548,6 +653,202 @@ int main(int argc, char** argv) {
     printf("phase %-24s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
     if (b.errors != errors_before) fails++;
   }
+  // Stream ends: truncated streams, weights at or past the last filter, empty
+  // streams and good streams with bytes after their end, each checked against
+  // the reference walk of the bytes within W_BYTES
+  {
+    size_t first_case = b.layers.size();
+    int place_at = offset;
+    auto add = [&](Layer L, bool want_err) {
+      if (place_at + (int)L.bytes.size() + 64 > (int)sizeof b.slot) {
+        printf("case %s does not fit in the slot\n", L.name.c_str());
+        exit(2);
+      }
+      b.place(L, place_at);
+      place_at += (int)L.bytes.size() + rnd(1, 40);
+      bool err = false;
+      expect_stream(L, b.slot, &err);
+      if (err != want_err) {
+        printf("case %s: the reference gives err=%d, the case was built for %d\n", L.name.c_str(), err, want_err);
+        exit(2);
+      }
+      b.layers.push_back(L);
+    };
+    // Entry walk of a good stream: position before each entry
+    auto walk = [&](const Layer& L, std::vector<long>& before) {
+      long fsize = L.filter_size(), p = 0;
+      before.clear();
+      for (size_t k = 0; k < L.bytes.size(); k++) {
+        before.push_back(p);
+        int run = L.bytes[k] >> 4, value = L.bytes[k] & 15;
+        if (value) p += run + 1;
+        else if (run) p += run + 1;
+        else p = (p / fsize + 1) * fsize;
+      }
+      before.push_back(p);
+    };
+    // Weight entry at exactly T (or past it by extra) after the stream's last
+    // entry that does not end the pass
+    auto to_end = [&](Layer L, int extra) {
+      std::vector<long> before;
+      walk(L, before);
+      long total = (long)L.filter_size() * L.out_ch;
+      size_t cut = 0;
+      while (cut < L.bytes.size() && before[cut + 1] < total) cut++;
+      L.bytes.resize(cut);
+      long gap = total - before[cut];
+      int run = (int)std::min<long>(gap, 15);
+      if (gap > 15 && gap - run < 2) run = 13;
+      if (gap > run)
+        for (int c : escape_chunks((int)(gap - run), true)) L.bytes.push_back((uint8_t)((c - 1) << 4));
+      run = std::min(15, run + extra);
+      L.bytes.push_back((uint8_t)((run << 4) | (random_weight() & 15)));
+      return L;
+    };
+    PackStyle split{0.3, 1.0};
+    const struct {
+      const char* name;
+      Kind kind;
+      int taps, in_ch, out_ch;
+    } shapes[] = {{"conv3x3 4>6", CONV, 9, 4, 6}, {"dw3x3 8", DWCONV, 9, 8, 8}, {"pw 16>8", PWCONV, 1, 16, 8},
+                  {"conv1x1 3>5", CONV, 1, 3, 5}, {"dw1x1 12", DWCONV, 1, 12, 12}, {"conv5x5 2>3", CONV, 25, 2, 3}};
+    for (const auto& sh : shapes) {
+      std::string n = sh.name;
+      Layer G = make(n, sh.kind, sh.taps, sh.in_ch, sh.out_ch, 0.6);
+      for (int j = 1; j <= std::min(20, G.filter_size()); j++) G.weights[G.weights.size() - j] = 0;
+      G.bytes = pack(G, split);
+      std::vector<long> before;
+      walk(G, before);
+      long total = (long)G.filter_size() * G.out_ch;
+      long last_start = total - G.filter_size();
+
+      Layer L = G;
+      L.name = n + " one byte short";
+      L.w_bytes = (int)G.bytes.size() - 1;
+      add(L, true);
+
+      // Cut right after an escape that a weight follows
+      for (size_t k = 0; k + 1 < G.bytes.size(); k++) {
+        if ((G.bytes[k] & 15) == 0 && (G.bytes[k] >> 4) && (G.bytes[k + 1] & 15)) {
+          L = G;
+          L.name = n + " escape without its weight";
+          L.w_bytes = (int)k + 1;
+          add(L, true);
+          break;
+        }
+      }
+
+      // Cut at an entry inside the last filter
+      for (size_t k = G.bytes.size(); k-- > 0;) {
+        if (before[k] >= last_start && before[k] < total && (G.bytes[k] & 15)) {
+          L = G;
+          L.name = n + " end inside the last filter";
+          L.w_bytes = (int)k;
+          add(L, true);
+          break;
+        }
+      }
+
+      L = to_end(G, 0);
+      L.name = n + " weight at T";
+      add(L, true);
+      L = to_end(G, 3);
+      L.name = n + " weight past T";
+      add(L, true);
+
+      L = G;
+      L.name = n + " no bytes";
+      L.w_bytes = 0;
+      add(L, true);
+
+      L = G;
+      L.name = n + " trailing bytes";
+      L.w_bytes = (int)G.bytes.size() + rnd(1, 40);
+      add(L, false);
+
+      // Escapes that land on or past T, then a weight and an end of filter
+      // that belong to no pass
+      Layer E = G;
+      size_t cut = 0;
+      while (cut < G.bytes.size() && before[cut + 1] < total) cut++;
+      E.bytes.assign(G.bytes.begin(), G.bytes.begin() + cut);
+      long gap = total - before[cut];
+      while (gap > 16) {
+        E.bytes.push_back(0xF0);
+        gap -= 16;
+      }
+      E.bytes.push_back(gap >= 2 ? (uint8_t)((gap - 1) << 4) : 0x10);
+      E.bytes.push_back(0x13);
+      E.bytes.push_back(0x00);
+      E.w_bytes = (int)E.bytes.size();
+      E.name = n + " escape to the end, junk after";
+      add(E, false);
+      E.bytes.resize(E.bytes.size() - 3);
+      E.bytes.push_back(0xF0);
+      E.bytes.push_back(0x25);
+      E.w_bytes = (int)E.bytes.size();
+      E.name = n + " escape past the end, junk after";
+      add(E, false);
+    }
+    // The two streams of the specification's example, 3x3 from 2 to 2 channels
+    {
+      Layer L = make("spec example, stream runs out", CONV, 9, 2, 2, 1.0);
+      L.bytes = {0x05, 0xF0, 0xF3};
+      add(L, true);
+      L.name = "spec example, weight at T";
+      L.bytes = {0x05, 0xF0, 0xF0, 0x33};
+      add(L, true);
+    }
+    // Streams that end on a word boundary, inside one word, and across two
+    {
+      Layer L = make("conv3x3 2>3 word end", CONV, 9, 2, 3, 0.5);
+      L.bytes = pack(L, plain);
+      place_at = ((place_at + 31) & ~31) + 64 - (int)L.bytes.size();
+      add(L, false);
+      Layer M = L;
+      M.name = "conv3x3 2>3 word end, short";
+      M.w_bytes = (int)L.bytes.size() - 1;
+      place_at = ((place_at + 31) & ~31) + 64 - (int)L.bytes.size();
+      add(M, true);
+      Layer S = make("pw 3>2 tiny", PWCONV, 1, 3, 2, 0.3);
+      S.bytes = pack(S, plain);
+      place_at = ((place_at + 31) & ~31) + 3;
+      add(S, false);
+      S.name = "pw 3>2 across two words";
+      place_at = ((place_at + 31) & ~31) + 32 - (int)S.bytes.size() / 2;
+      add(S, false);
+      S.name = "pw 3>2 across two words, short";
+      S.w_bytes = (int)S.bytes.size() - 2;
+      place_at = ((place_at + 31) & ~31) + 32 - (int)S.bytes.size() / 2;
+      add(S, true);
+    }
+    printf("%-40s %8s %8s %6s\n", "stream end case (passes x3)", "terms", "cycles", "err");
+    for (const Phase& ph : phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      for (size_t li = first_case; li < b.layers.size(); li++) {
+        long t0 = b.terms;
+        b.first_term_cycle = -1;
+        for (int k = 0; k < 3; k++) b.pending.push_back({(int)li});
+        b.run(400000);
+        if (ph.ready == 1.0 && ph.grant == 1.0) {
+          bool err = false;
+          expect_stream(b.layers[li], b.slot, &err);
+          printf("%-40s %8ld %8ld %6d\n", b.layers[li].name.c_str(), b.terms - t0,
+                 b.last_term_cycle - b.first_term_cycle + 1, err);
+        }
+      }
+      // Back to back over good and failing streams and the first layer set
+      for (int k = 0; k < 60; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
+      b.run(2000000);
+      printf("phase %-24s %s\n", (std::string("stream ends, ") + ph.name).c_str(),
+             b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+  }
+  printf("%ld slot words granted\n", b.grants);
+
   b.dut->final();
   delete b.dut;
   printf("%ld terms checked, %ld errors\n", b.terms, b.errors);
