@@ -20,7 +20,7 @@ at most one config per valid assertion and is ready again only after
 ``sched_lcfg_valid`` for at least one cycle between two configs.
 
 The fields used are the kind, KH, KW, strides, pads, channel counts (1 to 256,
-not minus one), W_OFFSET, ``in_buf``, the input and output levels, the
+not minus one), W_OFFSET, W_BYTES (``sched_lcfg_w_bytes``), ``in_buf``, the input and output levels, the
 sub-plane geometry (``sub_rows`` R, ``pitch_log2`` log2 P, ``sub_words``
 Wsp), the input and output plane sizes in words and ``in_vector``.
 
@@ -29,8 +29,8 @@ Pass requests
 
 A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
 ``out_plane_words`` in all, and a fully connected layer gets one. Pooling
-layers send none. The request carries KIND, W_OFFSET, KH * KW, IN_CH and
-OUT_CH of its layer and stays stable until ``wdec_pass_ready``. Requests run
+layers send none. The request carries KIND, W_OFFSET, W_BYTES, KH * KW, IN_CH
+and OUT_CH of its layer and stays stable until ``wdec_pass_ready``. Requests run
 ahead of the term stream by as much as tv_wdec takes, and may already belong
 to the next layer while the current one still streams.
 
@@ -152,6 +152,51 @@ pulse, including a layer that only issues end-of-pass tokens.
      - 1
      - The first read of a layer enters the output register
 
+Stream reports
+--------------
+
+tv_loop reports once for every config it accepts, in layer order, whether
+the layer's weight stream decoded cleanly. A convolution (CONV, DWCONV,
+PWCONV) reports in the cycle after tv_loop takes the EOP of the layer's first
+pass, with that token's ``wdec_term_err``. The later passes decode the same
+stream, and their flags are not looked at. AVGPOOL, GAPOOL and FC layers have
+no stream to check and report a clean stream in the cycle after their first
+term or token is taken.
+
+The report follows the head layer of the term stream, whose EOP tokens are
+counted for the tile number anyway. Pass requests of the layer ahead may sit
+in tv_wdec's queue at the same time, but their tokens only arrive once the
+head layer has finished. No report waits for a later layer, so tv_sched may
+hold back layer k + 1 until layer k has reported.
+
+.. list-table:: Stream report
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``sched_lcfg_w_bytes``
+     - in
+     - 16
+     - W_BYTES of the layer, held with the rest of the config
+   * - ``loop_pass_w_bytes``
+     - out
+     - 16
+     - W_BYTES of the pass request's layer
+   * - ``wdec_term_err``
+     - in
+     - 1
+     - Stream error of the pass, valid with an EOP token
+   * - ``loop_stream_done``
+     - out
+     - 1
+     - One-cycle pulse, one per accepted layer
+   * - ``loop_stream_err``
+     - out
+     - 1
+     - The layer's stream failed, valid with ``loop_stream_done``
+
 Stall and timing
 ----------------
 
@@ -209,6 +254,21 @@ rising watermark, and that nothing moves while ``col_stall`` is high. The
 watermark restarts with every ``loop_layer_next``, as in tv_sched, and the
 testbench checks that each layer pulses once and that every read belongs to
 the layer of the last pulse. At full rate it measures 0.999 reads per cycle.
+
+The model of tv_wdec gives the EOP of each convolution's first pass a random
+error flag, and every other EOP and term a random one, so a report taken from
+the wrong pass or the wrong layer shows up. The testbench checks one stream
+report per layer in order, its flag, that a convolution reports in the cycle
+after its first EOP is taken, and that a layer without a stream reports
+before its first read. In most runs configs are handed as soon as tv_loop
+takes them, so passes of two layers are often queued in tv_wdec together. A
+last run of 80 random layers hands each config only after the report of the
+layer before, as tv_sched may, and would hang if a report waited for a later
+layer.
+
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
 stall freeze, EOP masks, one config per valid assertion, and that
-``loop_layer_next`` comes only in a cycle where the port is free to move.
+``loop_layer_next`` comes only in a cycle where the port is free to move. It
+also checks that every stream report is owed by an accepted layer, that only
+a convolution reports an error, and that a layer's first read reaches the
+port only after the layer before it has reported.

@@ -5,10 +5,14 @@ module tv_loop_sva (
     input logic sched_lcfg_valid,
     input logic loop_lcfg_ready,
     input logic loop_layer_next,
+    input logic [3:0] sched_lcfg_kind,
+    input logic loop_stream_done,
+    input logic loop_stream_err,
     input logic loop_pass_valid,
     input logic wdec_pass_ready,
     input logic [3:0] loop_pass_kind,
     input logic [15:0] loop_pass_w_offset,
+    input logic [15:0] loop_pass_w_bytes,
     input logic [4:0] loop_pass_taps,
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
@@ -58,7 +62,7 @@ module tv_loop_sva (
   // Pass request holds until taken
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
-      {loop_pass_kind, loop_pass_w_offset, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
+      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
   ));
 
   // Tokens read nothing
@@ -72,6 +76,47 @@ module tv_loop_sva (
   // A new layer reaches the port only after the old one has left it
   a_layer_next_moves :
   assert property (loop_layer_next |-> !col_stall && (!loop_rd_valid || act_rd_ready));
+
+  // One stream report per accepted layer, in layer order. We keep the kinds
+  // of the layers not yet reported, at most the running one and the one
+  // ahead, in a small ring.
+  logic [3:0] unreported_kind[4];
+  logic [1:0] accept_slot, report_slot;
+  logic [2:0] unreported;
+  logic signed [3:0] port_lead;  // layers seen at the port minus reports
+  wire lcfg_take = sched_lcfg_valid && loop_lcfg_ready;
+  wire [3:0] report_kind = unreported_kind[report_slot];
+  wire report_has_stream = report_kind != 4'd3 && report_kind != 4'd4 && report_kind != 4'd5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_slot <= '0;
+      report_slot <= '0;
+      unreported  <= '0;
+      port_lead   <= '0;
+    end else begin
+      if (lcfg_take) begin
+        unreported_kind[accept_slot] <= sched_lcfg_kind;
+        accept_slot <= accept_slot + 2'd1;
+      end
+      if (loop_stream_done) begin
+        report_slot <= report_slot + 2'd1;
+      end
+      unreported <= unreported + lcfg_take - loop_stream_done;
+      port_lead  <= port_lead + 4'(loop_layer_next) - 4'(loop_stream_done);
+    end
+  end
+
+  a_stream_owed :
+  assert property (loop_stream_done |-> unreported != 0);
+  a_stream_err_kind :
+  assert property (loop_stream_done && loop_stream_err |-> report_has_stream);
+  a_stream_ring :
+  assert property (unreported <= 3'd2);
+  // A layer's first read reaches the port only after the layer before it
+  // has reported
+  a_stream_before_next :
+  assert property (loop_layer_next |-> port_lead <= 0);
 
 endmodule
 

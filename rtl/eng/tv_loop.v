@@ -2,7 +2,9 @@
 // tv_loop keeps the running layer and one layer ahead. For convolutions it
 // asks tv_wdec for one pass per output tile and tracks which tile the term
 // stream is on, for pooling it makes the +1 terms itself, and every term or
-// end-of-pass token then goes through the address pipeline as one read.
+// end-of-pass token then goes through the address pipeline as one read. Each
+// layer reports once whether its weight stream decoded cleanly, at the end of
+// its first pass.
 module tv_loop (
     clk,
     rst_n,
@@ -19,6 +21,7 @@ module tv_loop (
     sched_lcfg_in_ch,
     sched_lcfg_out_ch,
     sched_lcfg_w_offset,
+    sched_lcfg_w_bytes,
     sched_lcfg_in_buf,
     sched_lcfg_in_ly,
     sched_lcfg_in_lx,
@@ -32,16 +35,20 @@ module tv_loop (
     sched_lcfg_in_vector,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    loop_stream_done,
+    loop_stream_err,
     loop_pass_valid,
     wdec_pass_ready,
     loop_pass_kind,
     loop_pass_w_offset,
+    loop_pass_w_bytes,
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
+    wdec_term_err,
     wdec_term_neg,
     wdec_term_shift,
     wdec_term_first,
@@ -83,6 +90,7 @@ module tv_loop (
   input wire [TV_CH_W-1:0] sched_lcfg_in_ch;
   input wire [TV_CH_W-1:0] sched_lcfg_out_ch;
   input wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  input wire [TV_BYTES_W-1:0] sched_lcfg_w_bytes;
   input wire sched_lcfg_in_buf;
   input wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
   input wire [TV_LEVEL_W-1:0] sched_lcfg_in_lx;
@@ -96,16 +104,20 @@ module tv_loop (
   input wire sched_lcfg_in_vector;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
+  output reg loop_stream_done;
+  output reg loop_stream_err;
   output wire loop_pass_valid;
   input wire wdec_pass_ready;
   output wire [TV_KIND_W-1:0] loop_pass_kind;
   output wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  output wire [TV_BYTES_W-1:0] loop_pass_w_bytes;
   output wire [TV_TAPS_W-1:0] loop_pass_taps;
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
+  input wire wdec_term_err;
   input wire wdec_term_neg;
   input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
   input wire wdec_term_first;
@@ -166,6 +178,7 @@ module tv_loop (
     new_cfg[TV_LC_KW2+:4] = new_kw2[3:0];
     new_cfg[TV_LC_KW3+:4] = new_kw3[3:0];
     new_cfg[TV_LC_KW4+:TV_TAPS_W] = new_kw4;
+    new_cfg[TV_LC_WBYTES+:TV_BYTES_W] = sched_lcfg_w_bytes;
   end
 
   // Layer queue, head is the layer the term stream is on
@@ -228,7 +241,7 @@ module tv_loop (
   wire pass_layer_valid = pass_on_ahead ? ahead_valid : head_valid;
   wire [TV_LC_W-1:0] pass_cfg = pass_on_ahead ? ahead_cfg : head_cfg;
   wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
-  wire unused_pass_cfg = ^{pass_cfg[TV_LC_W-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
+  wire unused_pass_cfg = ^{pass_cfg[TV_LC_WBYTES-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
                            pass_cfg[TV_LC_OUTPW-1:TV_LC_INBUF], pass_cfg[TV_LC_INCH-1:TV_LC_KW]};
   wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL);
   wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
@@ -238,6 +251,7 @@ module tv_loop (
   assign loop_pass_valid = pass_layer_valid && !pass_all_sent;
   assign loop_pass_kind = pass_kind;
   assign loop_pass_w_offset = pass_cfg[TV_LC_WOFF+:TV_BYTES_W];
+  assign loop_pass_w_bytes = pass_cfg[TV_LC_WBYTES+:TV_BYTES_W];
   assign loop_pass_taps = pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
   assign loop_pass_in_ch = pass_cfg[TV_LC_INCH+:TV_CH_W];
   assign loop_pass_out_ch = pass_cfg[TV_LC_OUTCH+:TV_CH_W];
@@ -318,6 +332,23 @@ module tv_loop (
       head_started <= 1'b0;
     end else if (src_fire) begin
       head_started <= 1'b1;
+    end
+  end
+
+  // Stream result of the head layer. A convolution reports the error flag of
+  // its first pass, and the other kinds report a clean stream with their
+  // first item, so no report ever waits for a later layer.
+  wire head_stream = !head_pool && !head_fc;
+  wire stream_first_eop = eop_fire && head_stream && (tile == {TV_TILE_W{1'b0}});
+  wire plain_first = src_fire && !head_stream && !head_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_stream_done <= 1'b0;
+      loop_stream_err  <= 1'b0;
+    end else begin
+      loop_stream_done <= stream_first_eop || plain_first;
+      loop_stream_err  <= stream_first_eop && wdec_term_err;
     end
   end
 

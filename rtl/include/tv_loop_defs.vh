@@ -30,7 +30,8 @@ localparam integer TV_LC_TAIL = 99;
 localparam integer TV_LC_KW2 = 106;
 localparam integer TV_LC_KW3 = 110;
 localparam integer TV_LC_KW4 = 114;
-localparam integer TV_LC_W = 119;
+localparam integer TV_LC_WBYTES = 119;
+localparam integer TV_LC_W = 135;
 
 // Lanes valid in the last word of a sub-plane, 1..64
 localparam integer TV_LOOP_TAIL_W = 7;

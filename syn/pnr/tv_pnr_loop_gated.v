@@ -1,8 +1,7 @@
 // Layout harness for the balance of the free and the gated clock trees.
 // tv_loop runs on the gated clock as in tv_top, and its configuration and
 // read-window inputs come from flops on the free clock, as they do from
-// tv_sched. Its two answers to tv_sched are taken by flops on the free
-// clock. The other ports meet gated units in tv_top and stay ports here.
+// tv_sched. Its answers to tv_sched are taken by flops on the free clock. The other ports meet gated units in tv_top and stay ports here.
 module tv_pnr_loop_gated (
     clk,
     rst_n,
@@ -20,6 +19,7 @@ module tv_pnr_loop_gated (
     sched_lcfg_in_ch,
     sched_lcfg_out_ch,
     sched_lcfg_w_offset,
+    sched_lcfg_w_bytes,
     sched_lcfg_in_buf,
     sched_lcfg_in_ly,
     sched_lcfg_in_lx,
@@ -33,16 +33,20 @@ module tv_pnr_loop_gated (
     sched_lcfg_in_vector,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    loop_stream_done,
+    loop_stream_err,
     loop_pass_valid,
     wdec_pass_ready,
     loop_pass_kind,
     loop_pass_w_offset,
+    loop_pass_w_bytes,
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
+    wdec_term_err,
     wdec_term_neg,
     wdec_term_shift,
     wdec_term_first,
@@ -84,6 +88,7 @@ module tv_pnr_loop_gated (
   input wire [TV_CH_W-1:0] sched_lcfg_in_ch;
   input wire [TV_CH_W-1:0] sched_lcfg_out_ch;
   input wire [TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  input wire [TV_BYTES_W-1:0] sched_lcfg_w_bytes;
   input wire sched_lcfg_in_buf;
   input wire [TV_LEVEL_W-1:0] sched_lcfg_in_ly;
   input wire [TV_LEVEL_W-1:0] sched_lcfg_in_lx;
@@ -97,16 +102,20 @@ module tv_pnr_loop_gated (
   input wire sched_lcfg_in_vector;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
+  output reg loop_stream_done;
+  output reg loop_stream_err;
   output wire loop_pass_valid;
   input wire wdec_pass_ready;
   output wire [TV_KIND_W-1:0] loop_pass_kind;
   output wire [TV_BYTES_W-1:0] loop_pass_w_offset;
+  output wire [TV_BYTES_W-1:0] loop_pass_w_bytes;
   output wire [TV_TAPS_W-1:0] loop_pass_taps;
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
+  input wire wdec_term_err;
   input wire wdec_term_neg;
   input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
   input wire wdec_term_first;
@@ -160,6 +169,7 @@ module tv_pnr_loop_gated (
   reg  [        TV_CH_W-1:0] lcfg_in_ch_q;
   reg  [        TV_CH_W-1:0] lcfg_out_ch_q;
   reg  [     TV_BYTES_W-1:0] lcfg_w_offset_q;
+  reg  [     TV_BYTES_W-1:0] lcfg_w_bytes_q;
   reg                        lcfg_in_buf_q;
   reg  [     TV_LEVEL_W-1:0] lcfg_in_ly_q;
   reg  [     TV_LEVEL_W-1:0] lcfg_in_lx_q;
@@ -175,16 +185,22 @@ module tv_pnr_loop_gated (
   reg                        rd_wm_all_q;
   wire                       lcfg_ready;
   wire                       layer_next;
+  wire                       stream_done;
+  wire                       stream_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lcfg_valid_q    <= 1'b0;
       loop_lcfg_ready <= 1'b0;
       loop_layer_next <= 1'b0;
+      loop_stream_done <= 1'b0;
+      loop_stream_err <= 1'b0;
     end else begin
       lcfg_valid_q    <= sched_lcfg_valid;
       loop_lcfg_ready <= lcfg_ready;
       loop_layer_next <= layer_next;
+      loop_stream_done <= stream_done;
+      loop_stream_err <= stream_err;
     end
   end
 
@@ -199,6 +215,7 @@ module tv_pnr_loop_gated (
     lcfg_in_ch_q           <= sched_lcfg_in_ch;
     lcfg_out_ch_q          <= sched_lcfg_out_ch;
     lcfg_w_offset_q        <= sched_lcfg_w_offset;
+    lcfg_w_bytes_q         <= sched_lcfg_w_bytes;
     lcfg_in_buf_q          <= sched_lcfg_in_buf;
     lcfg_in_ly_q           <= sched_lcfg_in_ly;
     lcfg_in_lx_q           <= sched_lcfg_in_lx;
@@ -231,6 +248,7 @@ module tv_pnr_loop_gated (
       .sched_lcfg_in_ch          (lcfg_in_ch_q),
       .sched_lcfg_out_ch         (lcfg_out_ch_q),
       .sched_lcfg_w_offset       (lcfg_w_offset_q),
+      .sched_lcfg_w_bytes        (lcfg_w_bytes_q),
       .sched_lcfg_in_buf         (lcfg_in_buf_q),
       .sched_lcfg_in_ly          (lcfg_in_ly_q),
       .sched_lcfg_in_lx          (lcfg_in_lx_q),
@@ -244,16 +262,20 @@ module tv_pnr_loop_gated (
       .sched_lcfg_in_vector      (lcfg_in_vector_q),
       .sched_rd_wm_tiles         (rd_wm_tiles_q),
       .sched_rd_wm_all           (rd_wm_all_q),
+      .loop_stream_done          (stream_done),
+      .loop_stream_err           (stream_err),
       .loop_pass_valid           (loop_pass_valid),
       .wdec_pass_ready           (wdec_pass_ready),
       .loop_pass_kind            (loop_pass_kind),
       .loop_pass_w_offset        (loop_pass_w_offset),
+      .loop_pass_w_bytes         (loop_pass_w_bytes),
       .loop_pass_taps            (loop_pass_taps),
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
+      .wdec_term_err             (wdec_term_err),
       .wdec_term_neg             (wdec_term_neg),
       .wdec_term_shift           (wdec_term_shift),
       .wdec_term_first           (wdec_term_first),

@@ -19,23 +19,29 @@ std::mt19937_64 rng(2026);
 int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
 
+// Stream sizes and error flags draw from their own generator, so the layer
+// sequence of the main generator stays as it was
+std::mt19937_64 stream_rng(77);
+bool stream_chance() { return stream_rng() & 1; }
+
 struct Layer {
   Kind kind;
   int ly0, lx0;            // model input level, sets the sub-plane geometry
   int in_ly, in_lx, out_ly, out_lx;
   int kh, kw, sy2, sx2, pad_y, pad_x;
-  int in_ch, out_ch, w_offset, in_buf;
+  int in_ch, out_ch, w_offset, w_bytes, in_buf;
   int rows, pitch, pitch_log2, sub_bytes, sub_words, in_pw, out_pw;
   bool in_vector;
   int taps() const { return kh * kw; }
   bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
+  bool stream_err = false;  // error flag of the first pass's end token
   int passes() const { return conv() ? out_pw : kind == FC ? 1 : 0; }
 };
 
 struct Item {
   // What the reference expects for one read
   int layer;
-  bool eop = false, neg = false, first = false, last = false, dense = false;
+  bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0, tile = 0, word = 0;
   uint64_t lane_nz = 0, lane_neg = 0, lane_shift[2] = {0, 0};
 };
@@ -84,6 +90,7 @@ Layer random_layer() {
       if (L.kind == DWCONV || L.kind == AVGPOOL) L.in_ch = L.out_ch = std::min(L.in_ch, L.out_ch);
     }
     L.w_offset = rnd(32, 30000);
+    L.w_bytes = (int)(stream_rng() % 65536);
     L.in_buf = rnd(0, 1);
     return L;
   }
@@ -139,6 +146,12 @@ struct Bench {
   bool wm_all = false;
   int producer_layer = -1;
   int pulses = 0;
+  // Stream reports: layers reported so far, and when each layer's first end
+  // token was taken
+  int stream_reports = 0;
+  bool sched_order = false;
+  std::vector<long> first_eop_cycle;
+  std::vector<int> tokens_taken;
   bool held_valid = false;
   uint64_t held_mask = 0;
   int held_word = 0, held_offset = 0;
@@ -158,8 +171,11 @@ struct Bench {
   }
 
   void build() {
+    first_eop_cycle.assign(layers.size(), -1);
+    tokens_taken.assign(layers.size(), 0);
     for (size_t li = 0; li < layers.size(); li++) {
-      const Layer& L = layers[li];
+      Layer& L = layers[li];
+      L.stream_err = L.conv() && stream_chance();
       if (L.conv() || L.kind == FC) {
         for (int t = 0; t < L.passes(); t++) {
           Pass p{(int)li, t, {}};
@@ -173,6 +189,7 @@ struct Bench {
             it.first = chance(0.3);
             it.last = chance(0.3);
             it.empty = rnd(0, 300);
+            it.err = stream_chance();  // meaningless on a term, must be ignored
             if (L.kind == FC) {
               it.dense = true;
               it.oc = rnd(0, (L.out_ch - 1) / 64);
@@ -195,6 +212,9 @@ struct Bench {
           e.eop = true;
           e.tile = L.kind == FC ? 0 : t;
           e.empty = rnd(0, 256);
+          // Every pass of a stream fails alike in tv_wdec, but only the first
+          // one may count, so later passes carry a random flag here
+          e.err = t == 0 ? L.stream_err : L.kind != FC && stream_chance();
           p.terms.push_back(e);
           for (auto& it : p.terms) expect.push_back(it);
           pass_plan.push_back(p);
@@ -246,7 +266,7 @@ struct Bench {
       dut->sched_lcfg_valid = 0;
       return;
     }
-    if (next_cfg >= layers.size()) {
+    if (next_cfg >= layers.size() || (sched_order && stream_reports < (int)next_cfg)) {
       dut->sched_lcfg_valid = 0;
       return;
     }
@@ -262,6 +282,7 @@ struct Bench {
     dut->sched_lcfg_in_ch = L.in_ch;
     dut->sched_lcfg_out_ch = L.out_ch;
     dut->sched_lcfg_w_offset = L.w_offset;
+    dut->sched_lcfg_w_bytes = L.w_bytes;
     dut->sched_lcfg_in_buf = L.in_buf;
     dut->sched_lcfg_in_ly = L.in_ly;
     dut->sched_lcfg_in_lx = L.in_lx;
@@ -281,6 +302,7 @@ struct Bench {
     const Item& it = pass_open.front().terms[term_pos];
     dut->wdec_term_valid = 1;
     dut->wdec_term_eop = it.eop;
+    dut->wdec_term_err = it.err;
     dut->wdec_term_neg = it.neg;
     dut->wdec_term_shift = it.shift;
     dut->wdec_term_first = it.first;
@@ -340,6 +362,9 @@ struct Bench {
       fail(msg);
     };
     if (it.layer != pulses - 1) bad("layer after the last loop_layer_next", pulses - 1, it.layer);
+    // A layer without a stream reports when it starts, before its first read
+    int reports_due = L.conv() ? it.layer : it.layer + 1;
+    if (stream_reports < reports_due) bad("stream reports before this read", stream_reports, reports_due);
     if ((int)bits(tag, 0, 1) != it.eop) bad("tag eop", bits(tag, 0, 1), it.eop);
     if ((int)bits(tag, 14, 10) != it.tile) bad("tag tile", bits(tag, 14, 10), it.tile);
     if (it.eop) {
@@ -389,6 +414,36 @@ struct Bench {
     if (any && !wm_all && need_rel >= wm_tiles) bad("read above the watermark", need_rel, wm_tiles);
   }
 
+  // One report per layer in layer order. A convolution reports in the cycle
+  // after its first end token is taken, with that token's flag. The other
+  // kinds report a clean stream, an FC layer no later than that cycle.
+  void check_stream_report() {
+    if (!dut->loop_stream_done) return;
+    char msg[200];
+    int k = stream_reports++;
+    if (k >= (int)next_cfg) {
+      snprintf(msg, sizeof msg, "stream report %d with %zu layers accepted", k, next_cfg);
+      fail(msg);
+      return;
+    }
+    const Layer& L = layers[k];
+    bool want = L.conv() && L.stream_err;
+    if (dut->loop_stream_err != want) {
+      snprintf(msg, sizeof msg, "layer %d (%s) stream err %d, expected %d", k, kind_name[L.kind],
+               dut->loop_stream_err, want);
+      fail(msg);
+    }
+    if (L.conv() && first_eop_cycle[k] != cycle - 1) {
+      snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, first end token taken at %ld", k,
+               kind_name[L.kind], cycle, first_eop_cycle[k]);
+      fail(msg);
+    }
+    if (L.kind == FC && first_eop_cycle[k] >= 0 && first_eop_cycle[k] < cycle - 1) {
+      snprintf(msg, sizeof msg, "layer %d (fc) stream report after its end token", k);
+      fail(msg);
+    }
+  }
+
   void step() {
     drive_lcfg();
     drive_term();
@@ -425,13 +480,17 @@ struct Bench {
         pass_plan.pop_front();
         const Layer& L = layers[p.layer];
         if (dut->loop_pass_kind != L.kind || dut->loop_pass_w_offset != L.w_offset ||
+            dut->loop_pass_w_bytes != L.w_bytes ||
             dut->loop_pass_taps != L.taps() || dut->loop_pass_in_ch != L.in_ch ||
             dut->loop_pass_out_ch != L.out_ch)
           fail("pass request fields");
         pass_open.push_back(p);
       }
     }
+    check_stream_report();
     if (dut->wdec_term_valid && dut->loop_term_ready) {
+      const Pass& p = pass_open.front();
+      if (p.terms[term_pos].eop && tokens_taken[p.layer]++ == 0) first_eop_cycle[p.layer] = cycle;
       if (++term_pos == pass_open.front().terms.size()) {
         pass_open.pop_front();
         term_pos = 0;
@@ -477,6 +536,7 @@ int main(int argc, char** argv) {
     b.lcfg_gap = 0;
     b.producer_layer = -1;
     b.pulses = 0;
+    b.stream_reports = 0;
     b.dut->rst_n = 0;
     b.dut->sched_lcfg_valid = 0;
     b.dut->wdec_term_valid = 0;
@@ -539,6 +599,10 @@ int main(int argc, char** argv) {
     printf("%d loop_layer_next pulses for %zu layers\n", b.pulses, b.layers.size());
     b.errors++;
   }
+  if (b.stream_reports != (int)b.layers.size()) {
+    printf("%d stream reports for %zu layers\n", b.stream_reports, b.layers.size());
+    b.errors++;
+  }
   // Full rate: no stall, act always ready, producer finished, terms back to back
   {
     b.stall_p = 0.0;
@@ -552,6 +616,7 @@ int main(int argc, char** argv) {
     b.layers = batch;
     b.next_cfg = 0;
     b.pulses = 0;
+    b.stream_reports = 0;
     b.build();
     long reads0 = b.reads, cycle0 = b.cycle;
     while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
@@ -561,6 +626,44 @@ int main(int argc, char** argv) {
       printf("%d loop_layer_next pulses for %zu layers at full rate\n", b.pulses, batch.size());
       b.errors++;
     }
+    if (b.stream_reports != (int)batch.size()) {
+      printf("%d stream reports for %zu layers at full rate\n", b.stream_reports, batch.size());
+      b.errors++;
+    }
+    b.layers = all;
+  }
+  // Scheduler order: the next config only after the stream report of the one
+  // before, so a report that waited for a later layer would hang here
+  {
+    b.stall_p = 0.1;
+    b.ready_p = 0.85;
+    b.term_p = 0.9;
+    b.full_rate = false;
+    b.sched_order = true;
+    std::vector<Layer> all = b.layers;
+    std::vector<Layer> batch;
+    for (int k = 0; k < 80; k++) batch.push_back(random_layer());
+    b.layers = batch;
+    b.next_cfg = 0;
+    b.pulses = 0;
+    b.stream_reports = 0;
+    b.producer_layer = -1;
+    b.build();
+    long cycle0 = b.cycle;
+    while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle - cycle0 < limit) b.step();
+    for (int k = 0; k < 20; k++) b.step();
+    int reported[6][2] = {{0}};
+    for (auto& L : b.layers) reported[L.kind][L.conv() && L.stream_err]++;
+    printf("scheduler order: %d stream reports for %zu layers in %ld cycles", b.stream_reports, batch.size(),
+           b.cycle - cycle0);
+    for (int k = 0; k < 6; k++) printf(", %s %d+%d", kind_name[k], reported[k][0], reported[k][1]);
+    printf(" (clean+err)\n");
+    if (!b.expect.empty() || b.stream_reports != (int)batch.size() || b.pulses != (int)batch.size()) {
+      printf("scheduler order did not finish\n");
+      b.errors++;
+    }
+    b.sched_order = false;
+    all.insert(all.end(), batch.begin(), batch.end());
     b.layers = all;
   }
   int by_kind[6] = {0};
