@@ -504,9 +504,23 @@ struct Bench {
     tick();
   }
 
+  // A decoder that stops making progress ends the test at once, so a hang
+  // costs seconds and not the whole cycle budget of every later pass
   bool run(long limit) {
-    long start = cycle;
-    while ((!pending.empty() || !open.empty() || current >= 0) && cycle - start < limit) step();
+    long start = cycle, last_terms = terms, last_progress = cycle;
+    while ((!pending.empty() || !open.empty() || current >= 0) && cycle - start < limit) {
+      step();
+      if (terms != last_terms) {
+        last_terms = terms;
+        last_progress = cycle;
+      }
+      if (cycle - last_progress > 20000) {
+        printf("cycle %ld: no term for 20000 cycles, %zu passes pending, %zu open\n", cycle, pending.size(),
+               open.size());
+        printf("FAIL wdec\n");
+        exit(1);
+      }
+    }
     for (int k = 0; k < 20; k++) step();
     if (!pending.empty() || !open.empty() || current >= 0) {
       printf("timeout: %zu passes pending, %zu open\n", pending.size(), open.size());
