@@ -94,6 +94,7 @@ module tv_wdec (
   wire accept_no_bytes = loop_pass_w_bytes == {TV_BYTES_W{1'b0}};
   wire [TV_WDEC_SPAN_W-1:0] accept_span = accept_last[TV_BYTES_W:TV_WDEC_PTR_W];
   wire [1:0] accept_head = accept_no_bytes ? 2'd0 : (accept_span == {TV_WDEC_SPAN_W{1'b0}}) ? 2'd1 : 2'd2;
+
   wire unused_push_ready;
   wire unused_first_nz;
   wire head_ready;
