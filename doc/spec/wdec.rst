@@ -277,7 +277,7 @@ dense weights. Each layer runs as three back-to-back passes, under random
 A second set of layers checks the stream end. Its reference walks the bytes
 within W_BYTES by the position rules and gives the terms and the error flag.
 For six shapes it runs a stream one byte short, a stream cut right after an
-escape whose weight follows, one cut inside the last filter, a weight exactly
+escape and before its weight, one cut inside the last filter, a weight exactly
 at T and one past it, W_BYTES = 0, and good streams with bytes after their
 end (random bytes, and an escape that reaches or passes T followed by a weight
 and an end of filter). The two streams of the specification's example and
