@@ -269,6 +269,7 @@ layer.
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
 stall freeze, EOP masks, one config per valid assertion, and that
 ``loop_layer_next`` comes only in a cycle where the port is free to move. It
-also checks that every stream report is owed by an accepted layer, that only
-a convolution reports an error, and that a layer's first read reaches the
-port only after the layer before it has reported.
+also checks that every stream report is owed by an accepted layer, that the
+error flag comes only with a report, that only a convolution reports an
+error, and that a layer's first read reaches the port only after the layer
+before it has reported.

@@ -109,6 +109,8 @@ module tv_loop_sva (
 
   a_stream_owed :
   assert property (loop_stream_done |-> unreported != 0);
+  a_stream_err_with_done :
+  assert property (loop_stream_err |-> loop_stream_done);
   a_stream_err_kind :
   assert property (loop_stream_done && loop_stream_err |-> report_has_stream);
   a_stream_ring :
