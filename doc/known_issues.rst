@@ -9,14 +9,7 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-- ``top_model_bad_size``: the block does not compare IMAGE_BYTES with the
-  ``BYTES`` of the load that made the slot valid. Both images pass its header
-  check and run as good models, so no ``MODEL_BAD`` is raised and the model
-  under test writes its layers, logits and decision in every hop.
-- ``top_model_bad_relu6``: no layer check rejects ``RELU6_MAX`` above 127.
-  ``bad_relu6_128`` and ``bad_relu6_255`` run as good models with no
-  ``MODEL_BAD``. The control ``relu6_127`` passes when it runs alone
-  (``dv/top/run.sh model_bad +control=relu6_127``).
+None.
 
 Missed targets and open figures
 ===============================
