@@ -9,22 +9,7 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-The block does not yet stop a model at a weight stream error. It decodes
-past ``W_BYTES`` (with ``W_BYTES`` = 0 it decodes the bytes at ``W_OFFSET``),
-runs the layers after the failing one and the detection decision, and
-raises no ``STREAM_BAD``. The tests of stream errors below therefore fail
-with unexpected terms and writes after the failing layer, a decision of the
-failing model, no ``STREAM_BAD`` pulse and an ``ERR_STATUS`` of 0.
-
-- ``top_stream_short``: a short stream in the last stream layer of model 0.
-- ``top_stream_mid``: a stream that ends after an escape, in model 1.
-- ``top_stream_past``: a weight placed at T in the first layer.
-- ``top_stream_zero``: ``W_BYTES`` = 0, where the block decodes the bytes
-  that follow.
-- ``top_stream_overlap``: a stream error in the layer after a long drain.
-- ``top_stream_repeat``: the same faulty model in two hops.
-- ``top_stream_random_118_119``: a random stream error in model 0.
-- ``top_stream_random_121_124``: a random stream error in model 1.
+None.
 
 Missed targets and open figures
 ===============================

@@ -556,41 +556,31 @@ by all tests.
        model in both hops
    * - ``test-top-stream-short``
      - ``stream_short`` as model 0 and ``minimal_b`` as model 1, one hop
-     - A stream one byte short in the last layer with a stream, while
-       model 1 waits. The checks of every stream test: the failing model's
-       writes, terms and column terms up to the end of the failing layer
-       match the C model, it gives no logit and no decision, and its later
-       layers write nothing. Exactly one STREAM_BAD pulse in the hop, then
-       ``ERR_STATUS`` holding bit 10 alone, ``ERR_FIRST`` = 10 with valid,
-       ``IRQ_STATUS.ERROR`` and ``irq`` with ERROR enabled, both models
-       still bound. ``PERF_COL_BUSY`` counts the terms of both models up to
-       the failing layer. The other model starts its copy after the failing
-       layer's last write and matches the C model in its writes, logits,
-       decision and events, with at least one event in the test
+     - As described under `Stream error tests`_, for a stream one byte
+       short in the last layer with a stream, while model 1 waits
    * - ``test-top-stream-mid``
      - ``minimal`` as model 0 and ``stream_mid`` as model 1, one hop
-     - A stream that ends right after an escape, in every tile pass of a
-       DW 5x5 layer, with the failing model second in the hop
+     - As above, for a stream that ends right after an escape in every tile
+       pass of a DW 5x5 layer, with the failing model second in the hop
    * - ``test-top-stream-past``
      - ``stream_past`` as model 0 and ``minimal_b`` as model 1, one hop
-     - A weight placed at exactly T in the first layer, with an entry
-       behind it that must not be read
+     - As above, for a weight placed at exactly T in the first layer, with
+       an entry behind it that must not be read
    * - ``test-top-stream-zero``
      - ``stream_zero`` as model 0 and ``minimal_b`` as model 1, one hop
-     - ``W_BYTES`` = 0, so every pass is a lone end-of-pass token that
-       counts 64 empty filters and the layer writes bias-only words
+     - As above, for ``W_BYTES`` = 0, so every pass is a lone end-of-pass
+       token that counts 64 empty filters and the layer writes bias-only
+       words
    * - ``test-top-stream-overlap``
      - ``stream_overlap`` as model 0 and ``minimal_b`` as model 1, one hop
        (``+overlap``)
-     - The failing DW layer retires its first term before the CONV ahead
-       of it has made its last write. Both layers finish, and no later
-       layer starts
+     - As above, and the failing DW layer retires its first term before the
+       CONV ahead of it has made its last write
    * - ``test-top-stream-repeat``
      - ``minimal`` as model 0 and ``stream_short`` as model 1, two hops
-       with the registers cleared in between
-     - The model fails again in the second hop with its own STREAM_BAD
-       pulse and register bits, and model 0's decisions and events keep
-       matching the C model
+     - As above in each hop, so the model fails again in the second hop with
+       its own STREAM_BAD pulse and register bits, and model 0's decisions
+       and events keep matching the C model
    * - ``test-top-stream-random-118-119``, ``-121-124``
      - ``stream_random_118`` with ``random_119``, and ``random_121`` with
        ``stream_random_124``, one hop each
@@ -635,6 +625,36 @@ header fails and a copy followed by nothing for one that fails a layer rule,
 because tv_sched checks the header before the copy and the layer descriptors
 during it. A copy, term, write or logit that the C model does not expect is
 an error.
+
+Stream error tests
+------------------
+
+The ``test-top-stream`` targets run one testbench test (``stream_bad``),
+each on one image with a stream error and one good image. Both images are
+loaded into slots 0 and 1 and bound to their own model and channel, with the
+thresholds of the MODEL_BAD tests, so a decision of the failing model would
+push events. The hops run one at a time, and after each hop the testbench
+checks that:
+
+* exactly one hop started, with one STREAM_BAD pulse
+  (``u_sched.sched_err_stream``) inside it;
+* the failing model's copy, terms, column terms and writes matched the C
+  model up to the end of its failing layer, and it gave nothing after that
+  layer, no logit and no decision;
+* the good model's copy, terms, writes, logits and decision matched the C
+  model, and its copy started after the last write of the model ahead of it;
+* ``PERF_COL_BUSY`` equals the terms of both models, the failing one up to
+  its failing layer;
+* ``STATUS`` shows both models bound;
+* ``ERR_STATUS`` holds ``STREAM_BAD`` alone, ``ERR_FIRST`` reads
+  ``STREAM_BAD`` with its valid bit, ``IRQ_STATUS.ERROR`` is set and ``irq``
+  is high with only ERROR enabled, and ``irq`` falls once both registers are
+  cleared;
+* every event read back matches the C model, which has none from the
+  failing model.
+
+A test also fails when its good model made no event at all, since its events
+would then be compared with nothing.
 
 Performance figures
 ===================

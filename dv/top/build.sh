@@ -66,14 +66,7 @@ build() {
   done
   ar rcs "$out/libtvm.a" "$out"/c/*.o
 
-  # The STREAM_BAD pulse is probed only where tv_sched has the port. Without
-  # it the stream tests fail rather than build against a missing signal.
-  local defines=()
-  if grep -q "sched_err_stream" rtl/eng/tv_sched.v; then
-    defines=(-DTV_SCHED_ERR_STREAM)
-  fi
-
-  verilator_build "$obj" "$out/build.log" --cc --exe --main --timing --assert "${defines[@]}" \
+  verilator_build "$obj" "$out/build.log" --cc --exe --main --timing --assert \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -Irtl/include -I"$out" -f "$out/tv_top.f" dv/sva/*.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv \

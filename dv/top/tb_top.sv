@@ -445,13 +445,11 @@ module tb_top;
 
       if (u_dut.sched_err_model) model_errors_seen++;
 
-`ifdef TV_SCHED_ERR_STREAM
       if (u_dut.u_sched.sched_err_stream) begin
         stream_errors_seen++;
         hop_stream_errors++;
         if (!hop_running) fail("STREAM_BAD pulse outside a hop");
       end
-`endif
 
       if (u_dut.sched_det_start) begin
         tvm_dpi_det_start(int'(u_dut.sched_det_model), int'(u_dut.sched_det_nclass),
@@ -1019,46 +1017,49 @@ module tb_top;
   endtask
 
   // One image with a weight stream error and one good image, +model0=NAME +model1=NAME, for
-  // +hops=N hops run one at a time. With +overlap the failing layer must retire a term before
-  // the last write of the layer ahead of it.
+  // +hops=N hops run one at a time, with thresholds as in the MODEL_BAD tests. With +overlap
+  // the failing layer must retire a term before the last write of the layer ahead of it.
   task automatic test_stream_bad();
     string names[2];
-    int hops, on, faulty, events;
+    int hops, faulty, faulty_model, events;
     hops = 1;
-    on = 20;
     events = 0;
     void'($value$plusargs("hops=%d", hops));
-    void'($value$plusargs("on=%d", on));
     if (!$value$plusargs("model0=%s", names[0]) || !$value$plusargs("model1=%s", names[1]))
       fail("stream test without +model0 and +model1");
-`ifndef TV_SCHED_ERR_STREAM
-    fail("tv_sched has no sched_err_stream output, so STREAM_BAD pulses cannot be counted");
-`endif
     faulty = 0;
+    faulty_model = 0;
     for (int m = 0; m < 2; m++) begin
       int layer;
       void'(load_image(m, names[m]));
       layer = tvm_dpi_image_stream_layer(m);
-      if (layer >= 0) faulty++;
+      if (layer >= 0) begin
+        faulty++;
+        faulty_model = m;
+      end
       $display("model %0d: %s, %s", m, names[m],
                layer >= 0 ? $sformatf("stream error in layer %0d", layer) : "no stream error");
     end
     if (faulty != 1) fail($sformatf("%0d images with a stream error, the test needs one", faulty));
     apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
     configure_front_end();
-    for (int m = 0; m < 2; m++) setup_model(m, m, m, m, on);
+    for (int m = 0; m < 2; m++) load(m, m, 0);
+    model_bad_thresholds(faulty_model);
+    for (int m = 0; m < 2; m++) bind_model(m, m, m, 0);
     expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error before the first hop");
 
     // One hop at a time, so that no frame lands on a running hop and the
     // registers show this hop's errors alone
     for (int h = 0; h < hops; h++) begin
-      int hops_before, runs_before, stream_before, decisions_before, popped;
+      int hops_before, runs_before, stream_before, decisions_before, faulty_decisions_before;
+      int popped;
       string what;
       what = $sformatf("hop %0d", h);
       hops_before = hops_started;
       runs_before = tvm_dpi_runs_checked();
       stream_before = stream_errors_seen;
       decisions_before = decisions_started;
+      faulty_decisions_before = decisions_of[faulty_model];
       start_stream(64, 160);
       wait_hops(1, 1_200_000);
       pcm_on = 1'b0;
@@ -1076,6 +1077,8 @@ module tb_top;
       if (decisions_started - decisions_before != 2 - faulty)
         fail($sformatf("%s: %0d decisions, want %0d", what, decisions_started - decisions_before,
                        2 - faulty));
+      if (decisions_of[faulty_model] != faulty_decisions_before)
+        fail($sformatf("%s: the model with the stream error made a decision", what));
       expect_reg(12'(TV_REG_STATUS),
                  TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
                  (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
