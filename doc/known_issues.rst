@@ -79,15 +79,6 @@ Weaknesses
   the serial definition (a SAT run did not finish in 200 s). The CRC is
   checked against the C reference in the tv_dma unit test and against a
   serial CRC in the bound checker.
-- ``spec_relu6_max``: the specification gives ``RELU6_MAX`` a range of 0 to
-  127, but no layer check rejects 128 to 255. The C model follows the
-  requantization rule for those values (codes that read as negative), and
-  no test loads one.
-- ``spec_stream_overrun``: a weight stream that does not decode within
-  ``W_BYTES``, or places a weight past the last filter, breaks no layer
-  check, so the scheduler runs the model. The C model rejects such an image
-  as a bad model, and what the block does with it is not specified. The
-  packer never writes such a stream.
 - ``unit_port_skew``: a unit run counts its port delays from the clock at
   one of its own flops, so it assumes that the neighbour's tree has the same
   latency. The skew between the trees of two units is not checked by any
@@ -96,6 +87,3 @@ Weaknesses
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half
   of the bands. The features are compared exactly only by the RTL tests.
-- ``model_bad_header_top``: every image of ``test-top-model-bad`` breaks a
-  layer rule. No image with a bad header runs at the top level, where only
-  the tv_sched unit test checks the header rules.

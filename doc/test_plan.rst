@@ -33,7 +33,10 @@ descriptor checks as the scheduler, decodes the weight streams into dense
 INT4 weights, and computes every layer from the dense weights, so a wrong or
 missing CSD term also shows up as a data error. It then lays every output
 plane out in the activation layout and lists the words in the order tv_post
-writes them.
+writes them. A layer whose stream has a stream error keeps the weights placed
+before the failing entry, and the model stops after that layer with no logits
+and no decision, so the testbench expects nothing of the model after it in
+that hop.
 
 The engine is checked at layer boundaries without trusting the front end.
 When the scheduler copies a model's input into buffer 0, the testbench
@@ -54,6 +57,8 @@ tv_mel marks on its observation signals, and the two must agree. With
      - Builds the feature rings that the copy must match.
    * - ``sched_copy_wr_*``
      - Every input word of each model, then runs the model on the copied map.
+       A model's copy must not start before the model ahead of it in the hop
+       has made its last write.
    * - ``wdec_term_*`` (on a handshake)
      - Every term and end-of-pass token against the expected pass of the
        current layer, including ``first``, ``last``, ``empty`` and the dense
@@ -65,7 +70,12 @@ tv_mel marks on its observation signals, and the two must agree. With
      - Class order, value and ``last``.
    * - ``sched_det_start``, ``det_evt_push``, ``det_done``
      - Model, class count and hop of each decision, and the number of events
-       pushed, against the detection model.
+       pushed, against the detection model. A model that stopped at a stream
+       error must not start a decision.
+   * - ``u_sched.sched_err_stream``
+     - STREAM_BAD pulses of each hop, which must equal the number of models
+       that stopped at a stream error in that hop. A pulse outside a hop is
+       an error.
    * - ``reg_thresh_*``
      - Each threshold write to tv_det against the THRESH descriptors pushed,
        in order.
@@ -168,7 +178,7 @@ model self-test compares with the C model word by word.
      - 0%, 100%
      - ``pruned`` is bias-only from end to end, with a gain of one in the
        records of its weight layers, so every word holds the biases
-   * - ``random_101`` to ``random_114``
+   * - ``random_101`` to ``random_114``, ``random_119``, ``random_121``
      - drawn by the packer from the seed (see below)
      - 0 to 100% per layer
      -
@@ -224,9 +234,12 @@ GAPOOL, an optional hidden FC (30%) and an FC to 1 to 16 classes close the
 network. The packer refuses to write an image that breaks a layer rule, and
 ``tv_pack.py show`` prints the layers of any image.
 
-Five images break exactly one layer rule each and keep a valid CRC. They are
-meant for the MODEL_BAD test. ``tv_pack.py check`` names the rule, and the
-model test checks that the C model rejects each image at the same layer.
+The images below break exactly one rule each and keep a valid CRC, so their
+loads succeed. They are meant for the MODEL_BAD tests. ``tv_pack.py check``
+names the rule, and the model test checks that the C model rejects each image
+in the header or at the same layer. The header images are built from
+``mixed`` by changing header fields only, and the RELU6_MAX images from
+``conv5_s21`` by changing one descriptor field.
 
 .. list-table:: Images that break one rule
    :header-rows: 1
@@ -249,9 +262,112 @@ model test checks that the C model rejects each image at the same layer.
    * - ``bad_level``
      - ``conv5_s21``
      - layer 3 (DW) is a fourth stride-2 layer on y from LY0 = 3
+   * - ``bad_magic``
+     - ``mixed``
+     - header, MAGIC 0xCB575654 (bit 31 flipped)
+   * - ``bad_layers_0``, ``bad_layers_33``
+     - ``mixed``
+     - header, N_LAYERS 0 and 33
+   * - ``bad_classes_0``, ``bad_classes_17``
+     - ``mixed``
+     - header, N_CLASSES 0 and 17
+   * - ``bad_ly0``, ``bad_lx0``
+     - ``mixed``
+     - header, LY0 4 and LX0 8
+   * - ``bad_image_bytes_low``
+     - ``mixed``
+     - header, IMAGE_BYTES 8 below the loaded size (see below)
+   * - ``bad_image_bytes_high``
+     - ``mixed``
+     - header, IMAGE_BYTES 8 above the loaded size
+   * - ``bad_last_kind``
+     - ``mixed``
+     - N_LAYERS 3 and N_CLASSES 16, so layer 2 (DW 16 to 16) is the last
+   * - ``bad_last_classes``
+     - ``mixed``
+     - N_CLASSES 13, so layer 5 (FC to 12) does not match it
+   * - ``bad_relu6_128``
+     - ``conv5_s21``
+     - layer 2 (DW with ReLU6) has RELU6_MAX 128
+   * - ``bad_relu6_255``
+     - ``conv5_s21``
+     - layer 3 (DW with no clamp) has RELU6_MAX 255
 
 The channel fields hold the count minus one in 8 bits, so a count over 256
 cannot be written, and ``bad_channels`` breaks the producer rule instead.
+
+In both IMAGE_BYTES images the load descriptor's ``BYTES`` and the trailer
+agree with each other and not with the header. ``bad_image_bytes_low`` carries
+8 zero bytes in front of its trailer that IMAGE_BYTES does not count, so every
+weight area and parameter record still lies inside the size that the header
+gives. Only the comparison with the loaded size can reject either image.
+
+The control ``relu6_127`` is ``conv5_s21`` with RELU6_MAX 127 in layer 2
+(``--relu6-max 127``), the top of the range. On the packer's synthetic maps
+its layer 2 output reaches 127, so the clamp at that limit is exercised.
+
+Images with a stream error come from ``tv_pack.py build --bad-stream KIND``.
+The network is drawn and calibrated as without the option, and then packed
+with one layer's stream rewritten, so every other image keeps its bytes.
+``--bad-layer`` picks the layer by index, or as ``first``, ``last`` (the last
+layer that has a weight stream) or ``random``. The packer refuses an image in
+which that layer does not fail, or an earlier one does, and like every image
+it must pass the layer rules with a valid CRC. Each stream the packer writes
+needs its last entry, which the kinds below rely on.
+
+.. list-table:: Stream error kinds
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Stream of the chosen layer
+   * - ``short``
+     - One byte short, so the pass needs an entry at ``W_BYTES``.
+   * - ``mid``
+     - Ends right after the last escape that has a weight entry behind it.
+       A stream without such an escape ends instead with an escape in place
+       of its last entries that leaves the position below T.
+   * - ``past``
+     - The last entry gives way to the escapes and the weight entry that
+       place a weight at exactly T (*p* + ``RUN`` = T), followed by one more
+       entry that no pass may read.
+   * - ``zero``
+     - ``W_BYTES`` = 0, with ``W_OFFSET`` where the stream would have started,
+       so every filter of the layer is empty.
+   * - ``random``
+     - One of the four, drawn from the seed by a generator of its own, as is
+       the layer with ``--bad-layer random``.
+
+.. list-table:: Images with a stream error
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Image
+     - Built from
+     - Failing layer
+   * - ``stream_short``
+     - ``mixed``, seed 30
+     - ``short`` in layer 3 (PW 16 to 32), the last layer with a stream
+   * - ``stream_mid``
+     - ``conv5_s21``, seed 62, 80%
+     - ``mid`` in layer 1 (DW 5x5), after the escape from 175 to 191 in
+       the last filter (T = 200)
+   * - ``stream_past``
+     - ``tail``, seed 40
+     - ``past`` in layer 0 (CONV 3x3), whose last weight gives way
+   * - ``stream_zero``
+     - ``minimal``, seed 5
+     - ``zero`` in layer 0, the only layer with a stream
+   * - ``stream_overlap``
+     - ``reference``, seed 10 (as ``reference_0``)
+     - ``past`` in layer 1 (DW 3x3), which follows the CONV with 10 tiles of
+       64 channels
+   * - ``stream_random_118``
+     - ``random``, seed 118
+     - ``past`` in layer 2 (DW 2x3) of four layers with a stream
+   * - ``stream_random_124``
+     - ``random``, seed 124
+     - ``mid`` in layer 1 (CONV 1x4), by the fallback escape
 
 Tests
 =====
@@ -274,12 +390,19 @@ by all tests.
      - Packer and C model self-test, no simulation
      - CRC-32 against zlib and the check value, CSD table, requantization
        rounding and clamps, softmax example values and error bound, the
-       refractory case, FIFO overflow, smoothing, image checks, and 27
-       images (every network, the random one on eight seeds) run by both the
-       C model and the NumPy reference word by word. The C model's image
-       checks, loaded with ``ctypes``, must agree with the packer's own
-       rule checks on those images, on the five images that break a rule
-       and on 12 random field changes of each
+       refractory case, FIFO overflow, smoothing, image checks (RELU6_MAX
+       127 and 128 in layer 0 of each image), and 35 images (every network,
+       the random one on ten seeds, eight of them with a stream error of each
+       kind) run by both the C model and the NumPy reference word by word, up
+       to the failing layer where there is one. Both decoders also run the
+       two stream error examples of the interface specification, W_BYTES of
+       0, and an escape and an end-of-filter that pass T without an error.
+       The C model's image checks, loaded with ``ctypes``, must agree with
+       the packer's own rule checks on those images, on every kind of image
+       that breaks a rule, on ``relu6_127``, and on 12 random field changes
+       of each, which also reach ``CLAMP`` and ``RELU6_MAX``, and on every
+       legal one the two decoders must find the same first layer with a
+       stream error
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
        bad opcode, pushes into a full queue
@@ -412,9 +535,56 @@ by all tests.
      - ``minimal`` as model 0, with ``bad_kind``, ``bad_kernel``,
        ``bad_channels``, ``bad_capacity`` and ``bad_level`` in turn as model
        1, two hops each
-     - One ``MODEL_BAD`` per hop, ``ERR_FIRST``, ``IRQ_STATUS.ERROR`` and
-       ``irq``. Both models stay bound. The bad model does its feature copy
-       and nothing after it, and model 0 matches the C model in the same hops
+     - As described under `MODEL_BAD tests`_. The bad model does its feature
+       copy and nothing after it
+   * - ``test-top-model-bad-header``
+     - The seven header images and the two last-layer images in turn as
+       model 1, then ``bad_magic``, ``bad_lx0`` and ``bad_last_kind`` as
+       model 0 with ``minimal`` as model 1
+     - As above. A bad header stops the model before its feature copy, and
+       a bad last layer after the copy
+   * - ``test-top-model-bad-size``
+     - ``bad_image_bytes_low`` and ``bad_image_bytes_high`` as model 1, then
+       as model 0
+     - As above, with IMAGE_BYTES compared with the ``BYTES`` of the load
+       that made the slot valid. The model stops before its feature copy
+   * - ``test-top-model-bad-relu6``
+     - ``bad_relu6_128`` and ``bad_relu6_255`` as model 1, the control
+       ``relu6_127`` as model 1, then ``bad_relu6_255`` as model 0
+     - As above for the bad images, which do their feature copy and nothing
+       after it. The control raises no error and both models match the C
+       model in both hops
+   * - ``test-top-stream-short``
+     - ``stream_short`` as model 0 and ``minimal_b`` as model 1, one hop
+     - As described under `Stream error tests`_, for a stream one byte
+       short in the last layer with a stream, while model 1 waits
+   * - ``test-top-stream-mid``
+     - ``minimal`` as model 0 and ``stream_mid`` as model 1, one hop
+     - As above, for a stream that ends right after an escape in every tile
+       pass of a DW 5x5 layer, with the failing model second in the hop
+   * - ``test-top-stream-past``
+     - ``stream_past`` as model 0 and ``minimal_b`` as model 1, one hop
+     - As above, for a weight placed at exactly T in the first layer, with
+       an entry behind it that must not be read
+   * - ``test-top-stream-zero``
+     - ``stream_zero`` as model 0 and ``minimal_b`` as model 1, one hop
+     - As above, for ``W_BYTES`` = 0, so every pass is a lone end-of-pass
+       token that counts 64 empty filters and the layer writes bias-only
+       words
+   * - ``test-top-stream-overlap``
+     - ``stream_overlap`` as model 0 and ``minimal_b`` as model 1, one hop
+       (``+overlap``)
+     - As above, and the failing DW layer retires its first term before the
+       CONV ahead of it has made its last write
+   * - ``test-top-stream-repeat``
+     - ``minimal`` as model 0 and ``stream_short`` as model 1, two hops
+     - As above in each hop, so the model fails again in the second hop with
+       its own STREAM_BAD pulse and register bits, and model 0's decisions
+       and events keep matching the C model
+   * - ``test-top-stream-random-118-119``, ``-121-124``
+     - ``stream_random_118`` with ``random_119``, and ``random_121`` with
+       ``stream_random_124``, one hop each
+     - As above, on kinds and layers drawn by the packer's stream error mode
    * - ``test-top-apb-back-to-back``
      - Every transfer back to back: register writes and reads, unmapped and
        unaligned accesses, mel table accesses, a rejected descriptor, eight
@@ -424,6 +594,67 @@ by all tests.
        a push, ``MEL_TAB_ADDR`` after a table access, status registers after
        a clear, the event registers after a pop), ``pslverr`` only where
        specified, and thresholds reach tv_det in order
+
+MODEL_BAD tests
+---------------
+
+The four ``test-top-model-bad`` targets run one testbench test
+(``model_bad``) on different image lists. ``minimal`` stays in slot 0 on the
+good model, and each image under test is loaded into slot 1 or 2 in turn and
+bound to the other model, so every load meets a free slot. On the model under
+test, classes 0 to 3 have ``ON`` = 0, so any decision it made would push
+events. Each image runs for two hops, one at a time, and after each hop the
+testbench checks that:
+
+* exactly one hop started, with one ``MODEL_BAD`` pulse
+  (``sched_err_model``), or none for the control;
+* the good model's copy, terms, writes, logits and decision matched the C
+  model, and the hop had one decision and one set of logits (two for the
+  control), with no decision from the model under test;
+* ``STATUS`` shows both models bound, each to its own slot;
+* ``ERR_STATUS`` holds ``MODEL_BAD`` alone, ``ERR_FIRST`` reads
+  ``MODEL_BAD`` with its valid bit, ``IRQ_STATUS.ERROR`` is set and ``irq``
+  is high with only ERROR enabled, and ``irq`` falls once both registers are
+  cleared (for the control, no error bit and ``irq`` low);
+* every event read back matches the C model, which has none from the model
+  under test.
+
+The C model decides what each image must do, and it must reject every bad
+image and accept the control. It expects no feature copy for an image whose
+header fails and a copy followed by nothing for one that fails a layer rule,
+because tv_sched checks the header before the copy and the layer descriptors
+during it. A copy, term, write or logit that the C model does not expect is
+an error.
+
+Stream error tests
+------------------
+
+The ``test-top-stream`` targets run one testbench test (``stream_bad``),
+each on one image with a stream error and one good image. Both images are
+loaded into slots 0 and 1 and bound to their own model and channel, with the
+thresholds of the MODEL_BAD tests, so a decision of the failing model would
+push events. The hops run one at a time, and after each hop the testbench
+checks that:
+
+* exactly one hop started, with one STREAM_BAD pulse
+  (``u_sched.sched_err_stream``) inside it;
+* the failing model's copy, terms, column terms and writes matched the C
+  model up to the end of its failing layer, and it gave nothing after that
+  layer, no logit and no decision;
+* the good model's copy, terms, writes, logits and decision matched the C
+  model, and its copy started after the last write of the model ahead of it;
+* ``PERF_COL_BUSY`` equals the terms of both models, the failing one up to
+  its failing layer;
+* ``STATUS`` shows both models bound;
+* ``ERR_STATUS`` holds ``STREAM_BAD`` alone, ``ERR_FIRST`` reads
+  ``STREAM_BAD`` with its valid bit, ``IRQ_STATUS.ERROR`` is set and ``irq``
+  is high with only ERROR enabled, and ``irq`` falls once both registers are
+  cleared;
+* every event read back matches the C model, which has none from the
+  failing model.
+
+A test also fails when its good model made no event at all, since its events
+would then be compared with nothing.
 
 Performance figures
 ===================
