@@ -47,6 +47,9 @@ per-class thresholds and reads detection events through APB4 registers.
 - Run-length-encoded sparse INT4 weights recoded into canonical-signed-digit
   terms, one term per cycle, with zero runs and pruned filters at no column
   cycle.
+- Weight streams checked as they are decoded. A stream that runs out of
+  bytes or places a weight past its last filter stops its model after that
+  layer with an error code of its own, and the other model runs on.
 - Standard, depthwise and pointwise convolution (kernels up to 5x5, strides 1
   and 2, padding), average and global average pooling, and fully connected
   layers, on a 64-lane column with two 24-bit accumulator banks.
@@ -137,7 +140,7 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last four RTL changes, and with one model on a netlist from before the last three (not yet run on the final netlist) | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,031 of 4,037), 99.8% of branches (2,095 of 2,099), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,163 of 4,169), 99.8% of branches (2,153 of 2,157), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
