@@ -479,7 +479,7 @@ running, the frame-ready starts one. tv_sched applies the pending binds that are
 due, then runs model 0 and then model 1, each if it is bound. Each model starts
 with a copy of its channel's feature map into the activation buffer, then runs
 its layers in order, and ends with a detection decision. A model that breaks
-a layer rule runs no layer, and a model with a stream error stops after the
+a header or layer rule runs no layer, and a model with a stream error stops after the
 failing layer (see `Stream errors`_). Neither makes a decision in that hop.
 The hop ends when every bound model has finished or stopped.
 
