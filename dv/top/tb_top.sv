@@ -7,6 +7,8 @@ module tb_top;
   // C model
   import "DPI-C" function int tvm_dpi_image_load(input int id, input string path);
   import "DPI-C" function int tvm_dpi_image_byte(input int id, input int index);
+  import "DPI-C" function int tvm_dpi_image_status(input int id);
+  import "DPI-C" function int tvm_dpi_image_stream_layer(input int id);
   import "DPI-C" function void tvm_dpi_image_corrupt(input int id, input int index);
   import "DPI-C" function void tvm_dpi_reset();
   import "DPI-C" function void tvm_dpi_bind(input int model, input int image, input int chan,
@@ -20,7 +22,7 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_check_bound(input int rtl_bound);
   import "DPI-C" function void tvm_dpi_copy_word(input int word, input bit [511:0] data);
   import "DPI-C" function void tvm_dpi_post_write(input int buffer, input int word,
-                                                  input bit [511:0] data);
+                                                  input bit [511:0] data, input longint cycle);
   import "DPI-C" function void tvm_dpi_term(
       input int eop, input int neg, input int shift, input int first, input int last,
       input int oc, input int ic, input int tap, input int empty, input int dense,
@@ -30,7 +32,7 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);
   import "DPI-C" function void tvm_dpi_det_done(input int pushes, input int drops,
                                                 input longint cycle);
-  import "DPI-C" function void tvm_dpi_hop_end();
+  import "DPI-C" function void tvm_dpi_hop_end(input int stream_pulses);
   import "DPI-C" function void tvm_dpi_event_arrival(input int stored);
   import "DPI-C" function void tvm_dpi_event_pop_pulse();
   import "DPI-C" function int tvm_dpi_event_peek(output int hop, output int info);
@@ -40,6 +42,8 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_error(input string message);
   import "DPI-C" function int tvm_dpi_feature_errors();
   import "DPI-C" function int tvm_dpi_aborted_runs();
+  import "DPI-C" function int tvm_dpi_stream_runs();
+  import "DPI-C" function int tvm_dpi_stream_overlaps();
   import "DPI-C" function int tvm_dpi_runs_checked();
   import "DPI-C" function int tvm_dpi_runs_open();
   import "DPI-C" function longint tvm_dpi_hop_terms();
@@ -406,9 +410,11 @@ module tb_top;
   bit hop_running = 1'b0;
   longint hop_start_cycle, hop_last_done;
   int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
+  int stream_errors_seen = 0, hop_stream_errors = 0;
   int check_bound_at = -1;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
+  int decisions_of[2] = '{0, 0};
   bit pop_before = 1'b0;
   longint last_hop_cycles;
 
@@ -439,12 +445,19 @@ module tb_top;
 
       if (u_dut.sched_err_model) model_errors_seen++;
 
+      if (u_dut.u_sched.sched_err_stream) begin
+        stream_errors_seen++;
+        hop_stream_errors++;
+        if (!hop_running) fail("STREAM_BAD pulse outside a hop");
+      end
+
       if (u_dut.sched_det_start) begin
         tvm_dpi_det_start(int'(u_dut.sched_det_model), int'(u_dut.sched_det_nclass),
                           int'(u_dut.sched_det_hop));
         det_pushes = 0;
         det_drops = 0;
         decisions_started++;
+        decisions_of[u_dut.sched_det_model]++;
       end
 
       if (apb_trace && (u_dut.reg_evt_pop || u_dut.det_evt_push || u_dut.det_err_ovf))
@@ -476,12 +489,14 @@ module tb_top;
 
       if (u_dut.sched_hop_done) begin
         if (!hop_running) fail("hop done with no hop running");
-        tvm_dpi_hop_end();
+        tvm_dpi_hop_end(hop_stream_errors);
+        hop_stream_errors = 0;
         hop_running = 1'b0;
         last_hop_cycles = hop_last_done - hop_start_cycle;
       end
     end else begin
       hop_running = 1'b0;
+      hop_stream_errors = 0;
       check_bound_at = -1;
     end
   end
@@ -499,7 +514,8 @@ module tb_top;
                      u_dut.wdec_term_lane_shift);
       if (u_dut.col_retire) tvm_dpi_retire(cycle);
       if (u_dut.post_wr_valid)
-        tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data);
+        tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data,
+                           cycle);
       if (u_dut.post_logit_valid && u_dut.post_logit_last) last_logits_seen++;
       if (u_dut.post_logit_valid)
         tvm_dpi_logit(int'(u_dut.post_logit_class), int'($signed(u_dut.post_logit_value)),
@@ -871,52 +887,223 @@ module tb_top;
              drops_seen, popped, pops_meeting_arrivals);
   endtask
 
-  // Images that fail the descriptor checks run as model 1 beside a good model 0
+  // Comma-separated image names from a plusarg
+  function automatic void split_names(input string text, ref string names[$]);
+    int start;
+    start = 0;
+    for (int k = 0; k <= text.len(); k++)
+      if (k == text.len() || text[k] == ",") begin
+        if (k > start) names.push_back(text.substr(start, k - 1));
+        start = k + 1;
+      end
+  endfunction
+
+  // Thresholds of both models: the good one as in the other tests, and on the model under
+  // test classes 0 to 3 turn on at any score, so a decision it should not make shows events.
+  task automatic model_bad_thresholds(input int bad_model);
+    for (int c = 0; c < 16; c++) begin
+      thresh(1 - bad_model, c, 20, 10, 250);
+      if (c < 4) thresh(bad_model, c, 0, 0, 0);
+      else thresh(bad_model, c, 255, 0, 0);
+    end
+  endtask
+
+  // Each image runs as one model for two hops beside minimal on the other model.
+  // +bad=A,B runs bad images as model 1, +control=C good images as model 1, and
+  // +bad_first=D,E bad images as model 0. Without plusargs the five layer-rule images run.
   task automatic test_model_bad();
-    string names[5];
-    int slot;
-    int popped;
-    names = '{"bad_kind", "bad_kernel", "bad_channels", "bad_capacity", "bad_level"};
-    watchdog_limit = 12_000_000;
+    string names[$], controls[$], first[$], text;
+    string name;
+    int bad_model, good_model, slot, id, popped;
+    bit expect_bad;
+    if ($value$plusargs("bad=%s", text)) split_names(text, names);
+    if ($value$plusargs("control=%s", text)) split_names(text, controls);
+    if ($value$plusargs("bad_first=%s", text)) split_names(text, first);
+    if (names.size() + controls.size() + first.size() == 0)
+      names = '{"bad_kind", "bad_kernel", "bad_channels", "bad_capacity", "bad_level"};
+    watchdog_limit = 2_000_000 + 1_000_000 * (names.size() + controls.size() + first.size());
+
     void'(load_image(0, "minimal"));
     apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
     configure_front_end();
-    setup_model(0, 0, 0, 0, 20);
+    load(0, 0, 0);
+    good_model = -1;
     slot = 1;
-    foreach (names[i]) begin
-      int runs_before, errors_before;
-      if (load_image(i + 1, names[i]) <= 0) continue;
+    id = 1;
+    for (int k = 0; k < names.size() + controls.size() + first.size(); k++) begin
+      int runs_before, decisions_before, logits_before, hops_before, errors_before;
+      int bad_decisions_before;
+      if (k < names.size()) begin
+        name = names[k];
+        bad_model = 1;
+        expect_bad = 1'b1;
+      end else if (k < names.size() + controls.size()) begin
+        name = controls[k-names.size()];
+        bad_model = 1;
+        expect_bad = 1'b0;
+      end else begin
+        name = first[k-names.size()-controls.size()];
+        bad_model = 0;
+        expect_bad = 1'b1;
+      end
+      if (id >= 16) fail("more images than the model holds");
+      if (id >= 16 || load_image(id, name) <= 0) continue;
+      if (tvm_dpi_image_status(id) != (expect_bad ? int'(TV_ERR_MODEL_BAD) : 0))
+        fail($sformatf("%s: the C model gives status %0d", name, tvm_dpi_image_status(id)));
 
-      // slots 1 and 2 take turns, since the slot of the last bad image is still bound
-      load(slot, i + 1, 0);
-      bind_model(1, slot, 1, 0);
+      // minimal stays in slot 0, and slots 1 and 2 take turns, since the last image's
+      // slot is still bound until the new binds take effect
+      if (good_model != 1 - bad_model) begin
+        good_model = 1 - bad_model;
+        model_bad_thresholds(bad_model);
+        bind_model(good_model, 0, good_model, 0);
+      end
+      load(slot, id, 0);
+      bind_model(bad_model, slot, bad_model, 0);
+
+      for (int hop = 0; hop < 2; hop++) begin
+        string what;
+        what = $sformatf("%s as model %0d, hop %0d", name, bad_model, hop);
+        runs_before = tvm_dpi_runs_checked();
+        decisions_before = decisions_started;
+        bad_decisions_before = decisions_of[bad_model];
+        logits_before = last_logits_seen;
+        hops_before = hops_started;
+        errors_before = model_errors_seen;
+        run_hops(1);
+
+        // one MODEL_BAD, and the good model alone runs its layers, logits and decision
+        if (hops_started - hops_before != 1)
+          fail($sformatf("%s: %0d hops started", what, hops_started - hops_before));
+        if (model_errors_seen - errors_before != int'(expect_bad))
+          fail($sformatf("%s: %0d MODEL_BAD pulses", what, model_errors_seen - errors_before));
+        if (tvm_dpi_runs_checked() - runs_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d model runs checked", what, tvm_dpi_runs_checked() - runs_before));
+        if (decisions_started - decisions_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d decisions", what, decisions_started - decisions_before));
+        if (expect_bad && decisions_of[bad_model] != bad_decisions_before)
+          fail($sformatf("%s: the bad model made a decision", what));
+        if (last_logits_seen - logits_before != (expect_bad ? 1 : 2))
+          fail($sformatf("%s: %0d logit sets", what, last_logits_seen - logits_before));
+
+        expect_reg(12'(TV_REG_STATUS),
+                   TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+                   (3 << TV_STATUS_BOUND_POS) |
+                   ((bad_model == 0 ? slot : 0) << TV_STATUS_MODEL0_SLOT_POS) |
+                   ((bad_model == 1 ? slot : 0) << TV_STATUS_MODEL1_SLOT_POS),
+                   {what, ": both models stay bound"});
+        if (expect_bad) begin
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
+                     {what, ": MODEL_BAD"});
+          expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
+                     {what, ": ERR_FIRST"});
+          expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
+                     {what, ": IRQ_STATUS.ERROR"});
+          expect_irq(1'b1, {what, ": MODEL_BAD with ERROR enabled"});
+          apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+          apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": ERR_STATUS cleared"});
+          expect_irq(1'b0, {what, ": after the clears"});
+        end else begin
+          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": no error"});
+          expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, 0, {what, ": no ERROR"});
+          expect_irq(1'b0, {what, ": no error with ERROR enabled"});
+        end
+        check_events(popped);
+      end
+      slot = 3 - slot;
+      id++;
+    end
+  endtask
+
+  // One image with a weight stream error and one good image, +model0=NAME +model1=NAME, for
+  // +hops=N hops run one at a time, with thresholds as in the MODEL_BAD tests. With +overlap
+  // the failing layer must retire a term before the last write of the layer ahead of it.
+  task automatic test_stream_bad();
+    string names[2];
+    int hops, faulty, faulty_model, events;
+    hops = 1;
+    events = 0;
+    void'($value$plusargs("hops=%d", hops));
+    if (!$value$plusargs("model0=%s", names[0]) || !$value$plusargs("model1=%s", names[1]))
+      fail("stream test without +model0 and +model1");
+    faulty = 0;
+    faulty_model = 0;
+    for (int m = 0; m < 2; m++) begin
+      int layer;
+      void'(load_image(m, names[m]));
+      layer = tvm_dpi_image_stream_layer(m);
+      if (layer >= 0) begin
+        faulty++;
+        faulty_model = m;
+      end
+      $display("model %0d: %s, %s", m, names[m],
+               layer >= 0 ? $sformatf("stream error in layer %0d", layer) : "no stream error");
+    end
+    if (faulty != 1) fail($sformatf("%0d images with a stream error, the test needs one", faulty));
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int m = 0; m < 2; m++) load(m, m, 0);
+    model_bad_thresholds(faulty_model);
+    for (int m = 0; m < 2; m++) bind_model(m, m, m, 0);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error before the first hop");
+
+    // One hop at a time, so that no frame lands on a running hop and the
+    // registers show this hop's errors alone
+    for (int h = 0; h < hops; h++) begin
+      int hops_before, runs_before, stream_before, decisions_before, faulty_decisions_before;
+      int popped;
+      string what;
+      what = $sformatf("hop %0d", h);
+      hops_before = hops_started;
       runs_before = tvm_dpi_runs_checked();
-      errors_before = model_errors_seen;
-      run_hops(2);
-      if (model_errors_seen - errors_before != 2)
-        fail($sformatf("%s: %0d MODEL_BAD pulses in two hops", names[i],
-                       model_errors_seen - errors_before));
-      if (tvm_dpi_runs_checked() - runs_before != 2)
-        fail($sformatf("%s: model 0 ran %0d times in two hops", names[i],
-                       tvm_dpi_runs_checked() - runs_before));
+      stream_before = stream_errors_seen;
+      decisions_before = decisions_started;
+      faulty_decisions_before = decisions_of[faulty_model];
+      start_stream(64, 160);
+      wait_hops(1, 1_200_000);
+      pcm_on = 1'b0;
+      wait_idle(1_000_000);
+      check_perf_registers();
 
+      if (hops_started - hops_before != 1)
+        fail($sformatf("%s: %0d hops ran", what, hops_started - hops_before));
+      if (tvm_dpi_runs_checked() - runs_before != 2)
+        fail($sformatf("%s: %0d model runs delivered their writes, want 2", what,
+                       tvm_dpi_runs_checked() - runs_before));
+      if (stream_errors_seen - stream_before != faulty)
+        fail($sformatf("%s: %0d STREAM_BAD pulses, want %0d", what,
+                       stream_errors_seen - stream_before, faulty));
+      if (decisions_started - decisions_before != 2 - faulty)
+        fail($sformatf("%s: %0d decisions, want %0d", what, decisions_started - decisions_before,
+                       2 - faulty));
+      if (decisions_of[faulty_model] != faulty_decisions_before)
+        fail($sformatf("%s: the model with the stream error made a decision", what));
       expect_reg(12'(TV_REG_STATUS),
                  TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
                  (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
-                 (slot << TV_STATUS_MODEL1_SLOT_POS), {names[i], ": both models stay bound"});
-      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
-                 {names[i], ": MODEL_BAD"});
-      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
-                 {names[i], ": ERR_FIRST"});
+                 (1 << TV_STATUS_MODEL1_SLOT_POS), {what, ": both models stay bound"});
+      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_STREAM_BAD,
+                 {what, ": STREAM_BAD"});
+      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_STREAM_BAD,
+                 {what, ": ERR_FIRST"});
       expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
-                 {names[i], ": IRQ_STATUS.ERROR"});
-      expect_irq(1'b1, {names[i], ": MODEL_BAD with ERROR enabled"});
+                 {what, ": IRQ_STATUS.ERROR"});
+      expect_irq(1'b1, {what, ": STREAM_BAD with ERROR enabled"});
       apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
       apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
-      expect_irq(1'b0, {names[i], ": after the clears"});
+      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, {what, ": ERR_FIRST cleared"});
+      expect_irq(1'b0, {what, ": after the clears"});
       check_events(popped);
-      slot = 3 - slot;
+      events += popped;
     end
+
+    if ($test$plusargs("overlap") && tvm_dpi_stream_overlaps() < hops)
+      fail($sformatf("the failing layer overlapped the drain ahead of it in %0d of %0d hops",
+                     tvm_dpi_stream_overlaps(), hops));
+    if (events == 0) fail("the good model made no event, so none was compared");
+    $display("stream errors %0d, overlapped drains %0d, events %0d", stream_errors_seen,
+             tvm_dpi_stream_overlaps(), events);
   endtask
 
   // Transfers with no idle cycle between them, each read right behind the access it observes
@@ -1510,6 +1697,7 @@ module tb_top;
       "event_overflow": test_event_overflow(1'b0);
       "event_pop_full": test_event_overflow(1'b1);
       "model_bad": test_model_bad();
+      "stream_bad": test_stream_bad();
       "apb_back_to_back": test_apb_back_to_back();
       default: fail({"unknown test ", test_name});
     endcase
@@ -1528,6 +1716,8 @@ module tb_top;
       fail($sformatf("%0d MODEL_BAD pulses with only good images bound", model_errors_seen));
     if (model_errors_seen != tvm_dpi_aborted_runs())
       fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));
+    if (stream_errors_seen != tvm_dpi_stream_runs())
+      fail($sformatf("%0d STREAM_BAD pulses, want %0d", stream_errors_seen, tvm_dpi_stream_runs()));
     $display("model errors %0d (feature %0d), testbench errors %0d", tvm_dpi_errors(),
              tvm_dpi_feature_errors(), errors);
     if (errors == 0 && tvm_dpi_errors() == 0) $display("PASS tb_top %s", test_name);

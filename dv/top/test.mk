@@ -5,6 +5,7 @@ TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test
 	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
 	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx \
 	test-top-binds test-top-tail-layout test-top-event-overflow test-top-model-bad \
+	test-top-model-bad-header test-top-model-bad-size test-top-model-bad-relu6 \
 	test-top-apb-back-to-back test-top-reset-layer test-top-event-pop-full
 
 test-top-model:
@@ -43,6 +44,17 @@ test-top-event-pop-full:
 	@$(RUN_TEST) top_event_pop_full bash dv/top/run.sh event_pop_full
 test-top-model-bad:
 	@$(RUN_TEST) top_model_bad bash dv/top/run.sh model_bad
+MODEL_BAD_HEADER := bad_magic,bad_layers_0,bad_layers_33,bad_classes_0,bad_classes_17,bad_ly0,bad_lx0
+MODEL_BAD_LAST := bad_last_kind,bad_last_classes
+test-top-model-bad-header:
+	@$(RUN_TEST) top_model_bad_header bash dv/top/run.sh model_bad \
+	  +bad=$(MODEL_BAD_HEADER),$(MODEL_BAD_LAST) +bad_first=bad_magic,bad_lx0,bad_last_kind
+test-top-model-bad-size:
+	@$(RUN_TEST) top_model_bad_size bash dv/top/run.sh model_bad \
+	  +bad=bad_image_bytes_low,bad_image_bytes_high +bad_first=bad_image_bytes_high,bad_image_bytes_low
+test-top-model-bad-relu6:
+	@$(RUN_TEST) top_model_bad_relu6 bash dv/top/run.sh model_bad \
+	  +bad=bad_relu6_128,bad_relu6_255 +control=relu6_127 +bad_first=bad_relu6_255
 test-top-apb-back-to-back:
 	@$(RUN_TEST) top_apb_back_to_back bash dv/top/run.sh apb_back_to_back
 test-top-perf-ref50:
@@ -57,3 +69,29 @@ test-top-two-models:
 	@$(RUN_TEST) top_two_models bash dv/top/run.sh two_models
 test-top-onnx:
 	@$(RUN_TEST) top_onnx bash dv/top/onnx_test.sh
+
+# Weight stream errors, each image beside a good model in the same hops
+TESTS += test-top-stream-short test-top-stream-mid test-top-stream-past test-top-stream-zero \
+	test-top-stream-overlap test-top-stream-repeat test-top-stream-random-118-119 \
+	test-top-stream-random-121-124
+
+test-top-stream-short:
+	@$(RUN_TEST) top_stream_short bash dv/top/run.sh stream_bad +model0=stream_short +model1=minimal_b
+test-top-stream-mid:
+	@$(RUN_TEST) top_stream_mid bash dv/top/run.sh stream_bad +model0=minimal +model1=stream_mid
+test-top-stream-past:
+	@$(RUN_TEST) top_stream_past bash dv/top/run.sh stream_bad +model0=stream_past +model1=minimal_b
+test-top-stream-zero:
+	@$(RUN_TEST) top_stream_zero bash dv/top/run.sh stream_bad +model0=stream_zero +model1=minimal_b
+test-top-stream-overlap:
+	@$(RUN_TEST) top_stream_overlap bash dv/top/run.sh stream_bad +model0=stream_overlap \
+		+model1=minimal_b +overlap
+test-top-stream-repeat:
+	@$(RUN_TEST) top_stream_repeat bash dv/top/run.sh stream_bad +model0=minimal +model1=stream_short \
+		+hops=2
+test-top-stream-random-118-119:
+	@$(RUN_TEST) top_stream_random_118_119 bash dv/top/run.sh stream_bad +model0=stream_random_118 \
+		+model1=random_119
+test-top-stream-random-121-124:
+	@$(RUN_TEST) top_stream_random_121_124 bash dv/top/run.sh stream_bad +model0=random_121 \
+		+model1=stream_random_124
