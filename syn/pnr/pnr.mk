@@ -47,19 +47,20 @@ PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
 
 # Runs with memory macros place them with syn/pnr/macro_place.tcl, in column
 # pairs whose pin edges face a shared channel. Every signal pin of a fakeram
-# sits on one edge, and the detailed router of tv_dma ran out of memory when
+# sits on one edge, and the detailed router of tv_dma grew past 14 GB when
 # pin edges faced the backs of other macros across the halo. Each run sets a
 # die that fits its columns with a strip above and below, and the IO pins keep
 # to those two edges, because the outer columns turn their backs to the sides.
+# The placer's congestion estimate stays above its target along the fixed pin
+# edges, where moving cells cannot help, and in tv_dma its routability loop
+# ran for 50 minutes without an end. These runs place without that loop, and
+# global routing still checks the congestion.
 pnr_macro_vars = MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) CORE_UTILIZATION= \
 	PLACE_PINS_ARGS="-exclude left:* -exclude right:*" TV_MACRO_ROWS=$(1) TV_MACRO_CHANNEL=36 \
-	DIE_AREA="0 0 $(2) $(3)" CORE_AREA="2 2 $$(($(2) - 2)) $$(($(3) - 2))"
-# Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three.
-# The placer's congestion estimate stays above its target at the fixed pin
-# edges, where moving cells cannot help, and its routability loop ran for 50
-# minutes without an end, so tv_dma is placed without it. Global routing
-# still checks the congestion.
-PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304) GPL_ROUTABILITY_DRIVEN=0
+	DIE_AREA="0 0 $(2) $(3)" CORE_AREA="2 2 $$(($(2) - 2)) $$(($(3) - 2))" \
+	GPL_ROUTABILITY_DRIVEN=0
+# Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three
+PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304)
 # Four 33.25 x 46.8 um ring macros in one row, with room above and below for
 # the 512-bit read port
 PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
