@@ -15,41 +15,44 @@ Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has been through layout. Thirteen runs passed at both corners,
+  every unit has been through layout. Fifteen runs passed at both corners,
   with 14 ps of hold slack at the fast corner as the tightest figure
   (``tv_fft_stage1``). ``make synth`` meets 2604 ps for setup at both corners
   before layout.
-- ``pnr_dma``: three attempts at ``make pnr-tv_dma`` have failed. The first
-  stopped in the hold repair after clock tree synthesis, because the port
-  delays counted from the clock port. The second, with the port delays
-  counted from a flop's clock, passed clock tree synthesis, but its global
-  router still had overflow after 19 of its 30 extra iterations around the
-  twelve slot macros, whose pins all sit on one 84 um edge, placed with a 2
-  um halo on a 281 um die. The third, at 30% core use and with a 10 um macro
-  halo, routed globally with no overflow and kept 127 ps of setup and 10.6
-  ps of hold slack on the global-route parasitics, which is the best result
-  so far. Its detailed routing then grew to 14.8 GB in the first tenth of
-  its first iteration and was stopped, because it would not fit the 24 GB
-  machine. A run with the macros placed by hand, or on a machine with more
-  memory, is the next step.
+- ``pnr_dma``: no run of ``tv_dma`` has passed. The first three failed in
+  the hold repair (port delays counted from the clock port), in global
+  routing (overflow around twelve slot macros packed with a 2 um halo) and in
+  detailed routing, which grew to 14.8 GB in the first tenth of its first
+  iteration with four threads and was stopped. The macros are now placed in
+  column pairs whose pin edges face 36 um channels. The fourth run was
+  stopped after 50 minutes in the placer's routability loop, which the run
+  now skips. The fifth routed globally with no overflow and 659 ps of setup
+  slack, and its detailed routing fits the machine at a peak of 14.8 GB with
+  two threads, but it had not finished. Its first two iterations took about
+  55 minutes each and left 5,663 and then 766 violations. At that size the
+  routing leaves no room for another layout run beside it.
 - ``pnr_requant4``: no run of ``tv_post_requant4`` has finished. The first,
   from before the operand copies, was killed by the kernel for lack of memory
   in detailed routing at 8.8 GB while three other runs shared the machine.
-  The second, and the first run of ``tv_fft_stage2``, were stopped in
-  detailed routing (at 6.9 GB and 4.2 GB) to keep the machine from running
-  out of memory when the detailed routing of ``tv_dma`` grew past 14 GB.
+  The second was stopped in detailed routing at 6.9 GB to keep the machine
+  from running out of memory when the detailed routing of ``tv_dma`` grew past
+  14 GB.
 - ``pnr_mel_ring``: the first run of ``tv_mel_ring`` (15,483 cells) was
   stopped by hand a tenth of the way into detailed routing at 8.1 GB, when
   four detailed routings at once had left the machine with 0.2 GB.
   ``tv_col`` needed 11.0 GB for all of its routing at 38,391 cells, so the
   four ``fakeram7_64x256`` macros are the likely cause, as in ``tv_dma``.
-  This was not confirmed.
+  This was not confirmed. The run now places its macros in columns facing
+  shared pin channels, as ``tv_dma`` does, and that floorplan was checked up
+  to the power grid but not routed.
 - ``pnr_runs``: no run of ``tv_wdec``, ``tv_act``, ``tv_sched``,
   ``tv_det_softmax``, ``tv_det_smooth``, ``tv_fft_split``, ``tv_mel_power``,
-  ``tv_mel_acc``, ``tv_mel_weigh``, ``tv_mel_band`` and ``tv_post_stage``
-  has finished. The glue at the top of each split unit (for example the
-  7,708 cells of tv_post's dispatcher and the 1,458 of the mel table walk)
-  has no run.
+  ``tv_mel_acc``, ``tv_mel_band`` and ``tv_post_stage`` has finished. Both
+  runs of ``tv_det_softmax`` (8,187 cells) were stopped early in detailed
+  routing, at 2.6 GB and 2.2 GB, when the machine fell to 4.2 GB and then
+  3.3 GB free beside the routing of ``tv_dma``. The glue at the top of each
+  split unit (for example the 7,708 cells of tv_post's dispatcher and the
+  1,458 of the mel table walk) has no run.
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
   synthesis balancing a free and a gated tree across the clock gate, with 30
   ps of hold slack from free to gated flops at the fast corner after routing.

@@ -469,7 +469,7 @@ not been taken.
    * - ``tv_act``
      - ``tv_act``
      - 34,026
-     - -
+     - 32,332
      - whole
    * - ``tv_col``
      - ``tv_col``
@@ -484,7 +484,7 @@ not been taken.
    * - ``tv_det_softmax``, ``tv_det_smooth``, ``tv_det_fifo``
      - the three submodules of ``tv_det``
      - 43,744 with the top level
-     - -
+     - 8,187, 24,258 and 3,921
      - split
    * - ``tv_fft_stage1``
      - ``tv_fft_stage``, ``IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8``
@@ -499,7 +499,7 @@ not been taken.
    * - ``tv_fft_stage2``
      - ``tv_fft_stage``, ``IN_W=19 ROT_W=19 DEPTH=32 LOG2_DEPTH=5``
      - -
-     - -
+     - 19,410
      - split
    * - ``tv_fft_twiddle2``
      - ``tv_fft_twiddle``, ``IN_W=20 OUT_W=19 LOG2_SIZE=6``
@@ -514,12 +514,12 @@ not been taken.
    * - ``tv_fft_split``
      - ``tv_fft_split``
      - -
-     - -
+     - 4,668
      - split
    * - ``tv_mel_power``, ``tv_mel_band``, ``tv_mel_ring``
      - submodules of ``tv_mel``
      - 52,264 with the top level
-     - -
+     - 17,548, 19,284 and 15,483
      - split
    * - ``tv_mel_acc``
      - ``tv_mel_acc``, the band accumulators of one channel in ``tv_mel_walk``
@@ -596,13 +596,16 @@ defined in ``syn/pnr/pnr.mk`` by its module and parameters, for example
    PNR_PARAMS_tv_post_requant4 := LANES=4
 
 A run that needs a flow setting of its own gives it in ``PNR_VARS_<run>``.
-``tv_post_stage`` takes a core use of 35% for its ports, and ``tv_dma`` takes
-a core use of 30% and a macro halo of 10 um, because every pin of a
-weight-slot macro sits on one 84 um edge of the macro and 2 um between
-twelve such macros left the global router without the tracks to reach them.
-Every run repairs hold to 10 ps past zero (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``), so that a path repaired on the global-route parasitics
-does not end a fraction of a picosecond short after detailed routing.
+``tv_post_stage`` takes a core use of 35% for its ports, and the runs with
+many memory macros place them by script on a die of their own (see
+`Macro placement`_). Every run repairs hold to 10 ps past zero
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), so that a path repaired on the
+global-route parasitics does not end a fraction of a picosecond short after
+detailed routing.
+
+``make pnr-floorplan-<run>`` runs the flow only up to the power grid and
+prints where the macros went, which takes a minute or two. We use it to check
+a floorplan before committing hours to a run.
 
 ``make pnr-gated-run`` times the paths between the two clock trees of the
 harness run, and ``PNR_SDC=syn/constraint.sdc`` on ``make pnr-timing-<run>``
@@ -612,8 +615,63 @@ out with.
 Results go to ``build/pnr`` with the flow's ``logs``, ``reports`` and
 ``results`` folders per run. The flow log is ``build/pnr/<run>.log`` and the
 checks are in ``build/pnr/check``. ``NUM_CORES`` (at most 4) sets the threads
-of one run. Do not start more than three runs at once on a shared 24 GB
-machine.
+of one run. On a shared 24 GB machine we start at most two runs at once with
+``NUM_CORES=2``, and never two detailed routings of runs with many macros
+(``tv_dma``, ``tv_act``, ``tv_mel_ring`` and ``tv_fft_split``).
+
+Macro placement
+---------------
+
+A fakeram has every signal pin on its left edge, on M4, and its obstruction
+covers M1 to M4 over the whole macro. Routes can cross a macro on M5 and above,
+but they reach its pins only from that one edge. When the flow's macro placer
+packed the twelve weight-slot macros of ``tv_dma``, pin edges faced the backs
+of other macros across the halo, and the detailed router grew past 14 GB,
+which we put down to those pins.
+
+``syn/pnr/macro_place.tcl`` therefore places the macros of ``tv_dma``,
+``tv_act``, ``tv_mel_ring`` and ``tv_fft_split`` itself, through the flow's
+``MACRO_PLACEMENT_TCL``, and the flow's placer finds nothing left to do. The
+script takes the macros in name order, so that the banks of one memory stay
+together, and stacks them in columns of ``TV_MACRO_ROWS``. The left column of
+each pair is mirrored (``MY``), so the two columns of a pair face one channel
+of 36 um (``TV_MACRO_CHANNEL``) with their pins, and the logic that drives and
+reads them is placed in that channel. The backs of neighbouring pairs sit two
+halos (4 um) apart, and the block of columns is centred in the core. Each run
+sets its die so that a strip of rows is left above and below the columns, and
+its IO pins are placed on the top and bottom edges only (``PLACE_PINS_ARGS``),
+because the outer columns turn their backs to the sides. The channel width
+was chosen for two facing edges of 259 pins each and has not been tuned.
+These runs also place their cells without the placer's routability loop
+(``GPL_ROUTABILITY_DRIVEN=0``), for the reason given with the ``tv_dma``
+results below, and global routing checks the congestion instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Macros
+     - Columns
+     - Die (um)
+   * - ``tv_dma``
+     - 12 ``fakeram7_256x256``
+     - 4 of 3
+     - 217 x 304
+   * - ``tv_act``
+     - 16 ``fakeram7_256x256``
+     - 8 of 2
+     - 430 x 216
+   * - ``tv_mel_ring``
+     - 4 ``fakeram7_64x256``
+     - 4 of 1
+     - 217 x 111
+   * - ``tv_fft_split``
+     - 2 ``fakeram7_256x256``
+     - 2 of 1
+     - 111 x 128
+
+The core is the die less 2 um on every side. ``tv_pcm`` and
+``tv_fft_stage1`` keep the flow's macro placer for their few small macros.
 
 Checks
 ------
@@ -648,7 +706,7 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Thirteen runs passed at both corners. ``tv_reg`` and ``tv_loop`` were laid
+Fifteen runs passed at both corners. ``tv_reg`` and ``tv_loop`` were laid
 out under an earlier copy of the flow configuration with the same settings,
 and ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` were laid out before the
 port delays counted from a flop's clock. Their figures below are those of
@@ -656,8 +714,10 @@ port delays counted from a flop's clock. Their figures below are those of
 design against the present SDC, and their RTL has not changed since apart
 from formatting and comments. The other runs ran under ``make pnr-<run>``,
 two to four at a time on an eight-core machine, so the runtimes are long for
-their size. ``tv_col``, ``tv_det_fifo``, ``tv_fft_stage1``,
-``tv_fft_stage3`` and ``tv_post_param`` repaired hold with the 10 ps margin,
+their size. ``tv_mel_weigh`` ran with two threads and ``tv_fft_stage2`` with
+four, beside the ``tv_dma`` runs described below. ``tv_col``,
+``tv_det_fifo``, ``tv_fft_stage1``, ``tv_fft_stage2``, ``tv_fft_stage3``,
+``tv_mel_weigh`` and ``tv_post_param`` repaired hold with the 10 ps margin,
 and the earlier runs with none. ``tv_post_param`` was laid out again after
 its head-word register was added, with ``NUM_CORES=2`` beside other jobs. The
 runtime is the sum of the flow's steps and the memory is the peak of any
@@ -731,6 +791,14 @@ step.
      - 0
      - 28
      - 3.8
+   * - ``tv_fft_stage2``
+     - 19,410
+     - 19,482
+     - 2,653
+     - 46%
+     - 0
+     - 70
+     - 6.4
    * - ``tv_fft_twiddle2``
      - 10,373
      - 10,730
@@ -747,6 +815,14 @@ step.
      - 0
      - 59
      - 2.5
+   * - ``tv_mel_weigh``
+     - 4,574
+     - 4,912
+     - 582
+     - 47%
+     - 0
+     - 16
+     - 1.9
    * - ``tv_post_param``
      - 7,353
      - 7,823
@@ -826,6 +902,11 @@ parasitics. No run has an unrouted net or a router violation.
      - 100/0
      - 1077/0
      - 40/0
+   * - ``tv_fft_stage2``
+     - 835/0
+     - 92/0
+     - 1308/0
+     - 28/0
    * - ``tv_fft_twiddle2``
      - 267/0
      - 103/0
@@ -836,6 +917,11 @@ parasitics. No run has an unrouted net or a router violation.
      - 102/0
      - 1356/0
      - 37/0
+   * - ``tv_mel_weigh``
+     - 387/0
+     - 64/0
+     - 1132/0
+     - 31/0
    * - ``tv_post_param``
      - 320/0
      - 82/0
@@ -894,9 +980,29 @@ Its detailed routing then grew to 14.8 GB within 17 minutes, a tenth of the
 way through its first iteration, and was stopped. ``tv_mel_ring`` (15,483
 cells and four ``fakeram7_64x256`` macros) likewise reached 8.1 GB a tenth
 of the way through its first iteration, where ``tv_col`` (38,391 cells, no
-macro) needed 11.0 GB for its whole detailed routing. We expect that the
-macro pins drive the router's memory, but this was not confirmed. ``tv_act``
-holds sixteen of the macros of ``tv_dma``.
+macro) needed 11.0 GB for its whole detailed routing. ``tv_act`` holds
+sixteen of the macros of ``tv_dma``.
+
+The fourth and fifth ``tv_dma`` runs placed the macros in column pairs on a
+die of 217 x 304 um (see `Macro placement`_), with two threads. In the fourth,
+the global placer's routability loop ran for 50 minutes and 32 rounds, in
+which its congestion estimate fell only from 1.47 to 1.18, and the run was
+stopped there at 0.8 GB. The estimate stays high in the tiles along the fixed
+pin edges, where moving cells does not help, so the fifth run places without
+that loop (``GPL_ROUTABILITY_DRIVEN=0``). Its placement took 3 minutes. Clock
+tree synthesis added 1,521 hold buffers at 620 endpoints, and global routing
+took 9 minutes, ended with no overflow and at most 29% use of any layer
+(M3), and kept 659 ps of setup slack. The detailed router reached 6.2 GB a
+tenth of the way into its first iteration, 11 GB at 30% and 13.7 GB at the
+end of that iteration, which took 51 minutes and left 5,663 violations. The
+third run had reached 14.8 GB at a tenth of its first iteration with four
+threads, so the column placement and the smaller thread count together cut
+the memory at that point by more than half. We cannot say how much of that
+is due to the placement alone. The second iteration took 56 minutes, left
+766 violations and peaked at 14.8 GB, the router's own figure. At that size
+the routing leaves no room for a second layout run on a 24 GB machine shared
+with other builds, and the run had not finished when these figures were
+taken.
 
 The following runs have not passed:
 
@@ -907,11 +1013,12 @@ The following runs have not passed:
    * - Run
      - State
    * - ``tv_dma``
-     - three attempts, none finished. The third (``PNR_VARS_tv_dma``), at 30%
-       core use with a 10 um macro halo, routed globally with no overflow and
-       kept 127 ps of setup and 10.6 ps of hold slack on the global-route
-       parasitics. Its detailed routing reached 14.8 GB at a tenth of its
-       first iteration and was stopped.
+     - five runs, none finished. The first three are described above. The
+       fourth, the first with the column placement, was stopped after 50
+       minutes in the placer's routability loop at 0.8 GB. The fifth had not
+       finished when these figures were taken. Global routing had no overflow
+       and kept 659 ps of setup slack, and two iterations of detailed routing
+       had left 5,663 and then 766 violations at a peak of 14.8 GB
    * - ``tv_post_requant4``
      - two runs, neither finished, both from before the bias copies. The
        first, from before the other operand copies, was killed by the kernel
@@ -919,16 +1026,21 @@ The following runs have not passed:
        runs shared the machine. The second was stopped
        in detailed routing at 6.9 GB when the routing of tv_dma grew past 14
        GB
-   * - ``tv_fft_stage2``
-     - stopped in detailed routing at 4.2 GB, as the second run of
-       tv_post_requant4 was
    * - ``tv_mel_ring``
      - stopped by hand in detailed routing at 8.1 GB, when four detailed
-       routings at once had left the machine with 0.2 GB
-   * - ``tv_wdec``, ``tv_act``, ``tv_sched``, ``tv_det_softmax``,
-       ``tv_det_smooth``, ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_acc``,
-       ``tv_mel_weigh``, ``tv_mel_band`` and ``tv_post_stage``
-     - not finished or not started
+       routings at once had left the machine with 0.2 GB. Its column
+       placement has been checked up to the power grid only
+   * - ``tv_det_softmax``
+     - two runs, both stopped in the first iteration of detailed routing to
+       keep the routing of ``tv_dma`` alive. The first was stopped at 60% of
+       the iteration and 2.6 GB, when the machine was down to 4.2 GB free,
+       and the second at 30% and 2.2 GB, when another build took the machine
+       down to 3.3 GB free. Global routing had finished with no overflow
+   * - ``tv_wdec``, ``tv_act``, ``tv_sched``, ``tv_det_smooth``,
+       ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``
+       and ``tv_post_stage``
+     - not finished or not started. The floorplans of ``tv_act`` and
+       ``tv_fft_split`` have been checked up to the power grid
 
 
 Paths between units
