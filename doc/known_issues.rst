@@ -26,11 +26,12 @@ Missed targets and open figures
   iteration with four threads and was stopped. The macros are now placed in
   column pairs whose pin edges face 36 um channels. The fourth run was
   stopped after 50 minutes in the placer's routability loop, which the run
-  now skips. The fifth routed globally with no overflow and 659 ps of setup
-  slack, and its detailed routing fits the machine at a peak of 14.8 GB with
-  two threads, but it had not finished. Its first two iterations took about
-  55 minutes each and left 5,663 and then 766 violations. At that size the
-  routing leaves no room for another layout run beside it.
+  now skips. The fifth finished with every net routed and no router
+  violation, at a peak of 14.9 GB with two threads, and meets setup at both
+  corners. It fails hold at the fast corner on 31 endpoints by up to 15.5 ps,
+  write data pins of the slot macros whose clock arrives about 50 ps after
+  that of the ``packed_word`` flops driving them. At that size the routing
+  leaves no room for another layout run beside it.
 - ``pnr_requant4``: no run of ``tv_post_requant4`` has finished. The first,
   from before the operand copies, was killed by the kernel for lack of memory
   in detailed routing at 8.8 GB while three other runs shared the machine.

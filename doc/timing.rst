@@ -992,17 +992,23 @@ pin edges, where moving cells does not help, so the fifth run places without
 that loop (``GPL_ROUTABILITY_DRIVEN=0``). Its placement took 3 minutes. Clock
 tree synthesis added 1,521 hold buffers at 620 endpoints, and global routing
 took 9 minutes, ended with no overflow and at most 29% use of any layer
-(M3), and kept 659 ps of setup slack. The detailed router reached 6.2 GB a
-tenth of the way into its first iteration, 11 GB at 30% and 13.7 GB at the
+(M3), and kept 659 ps of setup slack. The detailed router reached 6.0 GB a
+tenth of the way into its first iteration, 10.7 GB at 30% and 13.4 GB at the
 end of that iteration, which took 51 minutes and left 5,663 violations. The
 third run had reached 14.8 GB at a tenth of its first iteration with four
 threads, so the column placement and the smaller thread count together cut
 the memory at that point by more than half. We cannot say how much of that
-is due to the placement alone. The second iteration took 56 minutes, left
-766 violations and peaked at 14.8 GB, the router's own figure. At that size
-the routing leaves no room for a second layout run on a 24 GB machine shared
-with other builds, and the run had not finished when these figures were
-taken.
+is due to the placement alone. The second iteration took 56 minutes and left
+766 violations, and three more iterations of 13, 5 and under one minute
+cleared them. Detailed routing took 2 hours 9 minutes in all, at a peak of
+14.9 GB. At that size the routing leaves no room for a second layout run on a
+24 GB machine shared with other builds. The routed run meets setup at both corners (674 ps and 864 ps)
+and hold at the slow corner (63 ps), but 31 endpoints fail hold at the fast
+corner by up to 15.5 ps (130 ps in total). The five worst are write data pins
+of the first slot macro, driven from ``packed_word`` flops whose clock arrives
+about 50 ps before the macro's, against the macro's 50 ps hold time. Hold
+repair had put one buffer on each such path, which was not enough after
+routing.
 
 The following runs have not passed:
 
@@ -1015,10 +1021,10 @@ The following runs have not passed:
    * - ``tv_dma``
      - five runs, none finished. The first three are described above. The
        fourth, the first with the column placement, was stopped after 50
-       minutes in the placer's routability loop at 0.8 GB. The fifth had not
-       finished when these figures were taken. Global routing had no overflow
-       and kept 659 ps of setup slack, and two iterations of detailed routing
-       had left 5,663 and then 766 violations at a peak of 14.8 GB
+       minutes in the placer's routability loop at 0.8 GB. The fifth finished
+       the flow in 151 minutes with every net routed and no router violation
+       at a peak of 14.9 GB, but fails hold at the fast corner on 31 macro
+       write data pins by up to 15.5 ps
    * - ``tv_post_requant4``
      - two runs, neither finished, both from before the bias copies. The
        first, from before the other operand copies, was killed by the kernel

@@ -116,10 +116,10 @@ of tv_fft, the weight products of the mel table walk, the parameter reader,
 lane-sum tree and word assembly of tv_post, and the harness. The runs with
 many memory macros (tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them
 by script in columns whose pin edges face shared channels, on dies of their
-own. tv_dma has not passed yet. Its fifth run routed globally with no
-overflow, and its detailed routing fits in 14.8 GB with two threads but had
-not finished (766 violations left after two iterations). The other runs have
-not finished or not started.
+own. tv_dma has not passed yet. Its fifth run routed every net with no
+router violation in 14.9 GB with two threads, but 31 macro write data pins
+fail hold at the fast corner by up to 15.5 ps. The other runs have not
+finished or not started.
 See `doc/timing.rst` and the known-issues list for the runs still to be made.
 
 ## Measured results
@@ -139,7 +139,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 463 ps and 768 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 15 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 14 ps (tv_fft_stage1, fast corner), no DRC violation, none unrouted. tv_dma not finished (766 router violations left after two iterations, 14.8 GB); the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_twiddle2`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 15 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 14 ps (tv_fft_stage1, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_twiddle2`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
