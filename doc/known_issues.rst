@@ -53,9 +53,9 @@ Missed targets and open figures
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
   synthesis balancing a free and a gated tree across the clock gate, with 30
   ps of hold slack from free to gated flops at the fast corner after routing.
-  The block's gated tree (29,253 flops and macros) has never been built
-  together with the free flops of tv_sched, where the flat netlist allows the
-  gated tree to lag by at most 44 ps and lead by at most 47 ps
+  The block's gated tree (29,824 flops and macros) has never been built
+  together with the free flops of tv_sched and tv_dma, where the flat netlist
+  allows the gated tree to lag by at most 42 ps and lead by at most 43 ps
   (``make pnr-gated-skew``).
 
 Weaknesses

@@ -161,11 +161,8 @@ Three flow settings are worth knowing:
 * The Hann window and the 512th-root twiddle table are split into case
   tables of at most 4,096 bits each, so the flow reads them as ROMs within
   its memory limit, and slang runs with ``--no-proc`` so that Yosys lowers
-  the processes. The synthesis figures on this page were measured before
-  that split, when the flow lowered processes without ROM inference, and
-  ``make synth`` has not been repeated since. The split was checked with the
-  flow's synthesis step on tv_pcm and tv_fft alone and with a Yosys run of
-  the whole design up to its memory check.
+  the processes. The synthesis figures on this page come from a run with
+  the split tables.
 * ``ADDER_MAP_FILE`` is empty, so adders keep the flow's Kogge-Stone map.
 * ``NUM_CORES`` is ``nproc`` capped at 4.
 
@@ -208,16 +205,13 @@ Results
 =======
 
 The run reported here synthesized the full design, flat, from the RTL as it
-is in this repository except for the later split of tv_mel_walk into three
-modules, which changes the hierarchy only (see `Gate-level simulation`_), and
-the later bias copies of the requantizer with the head-word register of its
-parameter reader. It has 630,719 cells, of which 43 are memory macros and one
-is the clock gate, and took 59 minutes in Yosys at a peak of 2.5 GB.
-An earlier run of the design with 631,641 cells had 63,827 flops (11,376 with
-asynchronous reset) and a total area of 172,578 um2, of which 82,600 um2 is
-the thirty ``fakeram7_256x256`` macros. The per-unit paths further down come
-from that earlier run and differ from the final one by a few picoseconds,
-except in ``u_post`` (see the notes below the table).
+is in this repository. It has 636,596 cells, of which 43 are memory macros
+and one is the clock gate, with 65,060 flops (11,646 with asynchronous reset)
+and a total area of 173,423 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. Yosys took 56 minutes at a peak of 2.5 GB. The
+growth over the 630,719 cells of the run before it comes from the weight
+stream check in tv_wdec and tv_sched, the bias copies of the requantizer and
+the head-word register of tv_post's parameter reader.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +221,11 @@ except in ``u_post`` (see the notes below the table).
      - Worst hold slack
      - Failing endpoints
    * - ``wc``
-     - 463 ps
+     - 396 ps
      - 48 ps
      - none
    * - ``bc``
-     - 768 ps
+     - 772 ps
      - -2 ps
      - 46 (hold)
 
@@ -308,94 +302,91 @@ placement will rebuild as a tree, not at deep logic.
      - Depth
      - Buffers
      - Startpoint and endpoint
-   * - ``u_post`` (final run)
-     - 464
-     - 41
-     - 4
-     - ``u_requant.round_s3[4]`` to ``u_requant.g_lane[3].q_s4[56]``
    * - ``u_mel``
-     - 467
-     - 41
+     - 396
+     - 43
+     - 2
+     - ``u_walk.u_entries.rd_ptr[0]`` to ``u_walk.u_weigh1.low_m1[36]``
+   * - ``u_post``
+     - 409
+     - 43
      - 3
-     - ``u_reg.reg_mel_scale[13]`` to ``u_band.high_s8[34]``
+     - ``u_requant.round_s3[1]`` to ``u_requant.g_lane[20].q_s4[56]``
    * - ports
-     - 476
+     - 475
      - 9
-     - 3
-     - ``paddr[1]`` to ``prdata[9]``
+     - 2
+     - ``paddr[9]`` to ``prdata[26]``
    * - ``u_det``
-     - 563
-     - 40
-     - 3
-     - ``dec_depth[1]`` to ``u_smooth.sum_h3[11]``
+     - 540
+     - 41
+     - 2
+     - ``dec_depth[4]`` to ``u_smooth.sum_h3[9]``
    * - ``u_fft``
-     - 714
+     - 651
      - 41
      - 2
-     - ``u_twiddle2.table_im[1]`` to ``u_twiddle2.yd_s1[35]``
+     - ``u_stage2.u_rotator.by_s1[2]`` to ``u_stage2.u_rotator.out_im[18]``
    * - ``u_pcm``
-     - 788
-     - 41
+     - 750
+     - 42
      - 1
-     - ``u_window1.shifted_s1[2]`` to ``u_window1.product_s2[32]``
-   * - ``u_sched``
-     - 840
-     - 39
-     - 2
-     - ``u_mel.mel_frame_hop[0]`` to ``sched_model_slot[2]``
+     - ``u_window1.shifted_s1[3]`` to ``u_window1.product_s2[30]``
    * - ``u_reg``
-     - 863
-     - 17
-     - 4
-     - ``paddr[1]`` to ``err_first_code[3]``
+     - 841
+     - 31
+     - 1
+     - ``u_col.u_queue.rd_ptr[0]`` to ``perf_col_busy[30]``
+   * - ``u_sched``
+     - 881
+     - 37
+     - 1
+     - ``u_mel.mel_frame_hop[0]`` to ``bound_chan[1]``
    * - ``u_col``
-     - 1064
-     - 27
-     - 6
-     - ``u_act.act_out_tag[33]`` to ``acc_bank0[431]``
-   * - ``u_dma``
-     - 1077
-     - 9
-     - 16
-     - ``u_post.u_param.u_fifo.rd_ptr[1]`` to the address of a weight slot
-       macro (``u_slots.g_slot[1]``)
+     - 1052
+     - 29
+     - 5
+     - ``u_act.act_out_tag[33]`` to ``acc_bank0[743]``
    * - ``u_wdec``
-     - 1159
+     - 1141
      - 27
      - 3
-     - ``u_decode.ic_digit[0]`` to ``u_decode.oc_ic[7]``
+     - ``u_decode.ic_digit[0]`` to ``u_decode.ic_digit[7]``
+   * - ``u_dma``
+     - 1256
+     - 8
+     - 5
+     - ``rvalid`` to ``u_issue.araddr[7]``
    * - ``u_loop``
-     - 1474
-     - 24
-     - 0
-     - ``u_sched.sched_rd_wm_tiles[0]`` to ``gen_word[8]``
+     - 1463
+     - 25
+     - 3
+     - ``u_addr.s3_cfg[64]`` to ``u_addr.s4_run_start[11]``
    * - ``u_act``
-     - 1630
-     - 18
-     - 2
-     - ``u_sched.sched_rd_wm_tiles[0]`` to the chip enable of an activation
-       macro
+     - 1590
+     - 15
+     - 6
+     - ``u_col.u_queue.rd_ptr[0]`` to the chip enable of an activation macro
 
 A few notes for the unit designers:
 
-* ``u_post``: in the earlier run the worst path was the shared ``mult_s1``
-  operand, which fanned out to all 32 lanes of the requantizer through 29
-  buffers. Each group of four lanes now has its own copy, and in the final
-  run the worst paths are real logic of about 41 cells: ``round_s3`` to
-  ``q_s4`` with 464 ps and a ``mult_s1`` copy to ``pp_s2`` with 477 ps.
-* ``u_mel``: ``u_band.high_s8``, ``u_walk.high0_m1`` and ``u_walk.low0_m1``
-  are multiplier stages of about 41 cells. The worst one starts at the
-  register field ``reg_mel_scale``.
+* ``u_mel``: the worst path of the block runs from the table walk's entry
+  queue into the weight product of the second channel, a multiplier stage of
+  about 41 cells, and the band accumulators follow at 431 ps.
+* ``u_post``: every shared requantizer operand has a copy per group of four
+  lanes, so the worst paths are real logic of about 41 cells: ``round_s3``
+  to ``q_s4`` with 409 ps, ``v_s1`` to ``pp_s2`` with 440 ps and a
+  ``mult_s1`` copy to ``pp_s2`` with 449 ps. The bias copies, which are
+  loaded one job ahead, are not among the three worst paths of the unit.
 * ``u_det``: the smoothing sum starts at ``dec_depth`` (the number of hops
-  in the average), and the softmax Newton step from ``seed_r2`` to
-  ``newton_t_r3`` keeps 623 ps.
-* The paths into ``u_loop`` and ``u_act`` start at
-  ``u_sched.sched_rd_wm_tiles`` on ``clk`` and end on ``eclk`` flops. With the
-  ideal clock they see no gate delay, and clock tree synthesis must balance
-  the two clocks.
+  in the average), and every softmax path keeps 680 ps or more.
+* The worst paths into ``u_loop``, ``u_act`` and ``u_reg`` start at the read
+  pointer of tv_col's hand-off queue, which drives ``col_stall``. The paths
+  from ``u_sched`` on ``clk`` into ``eclk`` flops see no gate delay with the
+  ideal clock, and clock tree synthesis must balance the two clocks.
 * The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
   combinational through ``u_reg`` in the access phase, so it uses both port
-  budgets of 781 ps and keeps 476 ps.
+  budgets of 781 ps and keeps 475 ps.
 
 Hold at the fast corner
 -----------------------
@@ -407,13 +398,15 @@ and a flop drives each pin directly with a clock-to-output delay of 48 ps, so
 the slack is -2 ps. Some of these flops are the ``write_addr`` register of
 stage 2, which synthesis merged with the identical counter of stage 1. We expect
 the flow's hold repair after clock tree synthesis to fix them without an RTL
-change. The layout run that holds this macro (``tv_fft_stage1``, see below)
-has not been made yet, so this is not confirmed.
+change. The run on the final RTL has the same 46 endpoints on the same
+macro, after the split of the twiddle tables. The layout run that holds this
+macro (``tv_fft_stage1``, see below) repairs them and keeps 14 ps of hold
+slack at the fast corner after routing.
 
 Layout
 ======
 
-At 631,042 cells the block is far past what one layout run can take here
+At 636,596 cells the block is far past what one layout run can take here
 (about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so we lay
 it out unit by unit. Every run uses the synthesis flow configuration,
 ``syn/config.mk``, with the unit as its top, and the synthesis SDC, ``syn/constraint.sdc``, so each
@@ -954,12 +947,12 @@ Four cases deserve a note.
   (``build/syn/timing/gated_skew_<corner>.txt``). The hold slack from free to
   gated flops is the most the gated tree may lag the free one, and the hold
   slack the other way is the most it may lead. On the final netlist of
-  630,719 cells, 29,253 flops and macros sit behind the gate. The gated tree
-  may lag by at most 44 ps, set by the hold at ``bc`` from
+  636,596 cells, 29,824 flops and macros sit behind the gate. The gated tree
+  may lag by at most 42 ps, set by the hold at ``bc`` from
   ``u_sched.u_copy.wr_word`` into an activation macro, and lead by at most
-  47 ps, set by the hold at ``bc`` from ``u_post.u_pack.post_tile_done`` to
-  ``u_sched.drain_tiles``. The setup side leaves 825 ps or more in both
-  directions.
+  43 ps, set by the hold at ``bc`` from ``u_wdec.u_fetch.main_addr`` into a
+  weight-slot macro of ``u_dma``. The setup side leaves 841 ps or more in
+  both directions.
 
   The harness run ``tv_loop_gated`` then shows what clock tree synthesis does
   with the two trees. It balances their latency across the gate by adding
@@ -1088,15 +1081,15 @@ The results, with the netlist each was run on:
      - RTL (``make gate-rtl``, ``gate-rtl-hop``)
      - Cycles
    * - ``make gate-reset``
-     - 630,719 cells, the RTL of this repository before the tv_mel_walk split
+     - 636,596 cells, the RTL of this repository
      - pass
      - pass
-     - 120
+     - 118
    * - ``make gate-top``
-     - 630,719 cells, the RTL of this repository before the tv_mel_walk split
+     - 636,596 cells, the RTL of this repository
      - pass
      - pass
-     - 1,323, with 58 bursts and 906 beats
+     - 1,290, with 58 bursts and 906 beats
    * - ``make gate-hop``
      - 631,260 cells, RTL from before the tv_act read-pair copy, the tv_post
        split and the requantizer operand copies

@@ -97,7 +97,7 @@ in Icarus, checked through the ports against the C models. They need the
 OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes about 75 minutes on
 one core, and `make gate-hop` about 80 minutes.
 
-At 630,000 cells after synthesis the block is far past what one layout run
+At 636,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
 flow configuration (`syn/config.mk`, with the unit as its top) and the
 synthesis SDC. The cell counts are those of the hierarchical synthesis,
@@ -134,7 +134,7 @@ of the 384 MHz clock.
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 463 ps and 768 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 396 ps and 772 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 13 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 14 ps (tv_fft_stage1, fast corner), no DRC violation, none unrouted. tv_dma failed three times; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage3`, `pnr-tv_fft_twiddle2`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
