@@ -100,8 +100,9 @@ one core, and `make gate-hop` about 80 minutes.
 At 636,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
 flow configuration (`syn/config.mk`, with the unit as its top) and the
-synthesis SDC. The cell counts are those of the hierarchical synthesis,
-except for the tv_post and mel walk parts, which are those of their own runs.
+synthesis SDC. The cell counts are those of a hierarchical synthesis of
+earlier RTL, before the weight stream check, except for the tv_post and mel
+walk parts, which are those of their own runs.
 
 | Form | Units |
 | --- | --- |
