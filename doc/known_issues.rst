@@ -54,6 +54,12 @@ Missed targets and open figures
   3.3 GB free beside the routing of ``tv_dma``. The glue at the top of each
   split unit (for example the 7,708 cells of tv_post's dispatcher and the
   1,458 of the mel table walk) has no run.
+- ``pnr_stale``: the passing runs of ``tv_reg``, ``tv_loop`` and
+  ``tv_loop_gated`` were made from RTL before the weight stream check.
+  tv_reg has since gained the per-slot load sizes and the ``STREAM_BAD``
+  input, and tv_loop the ``W_BYTES`` field of its layer queue and the
+  per-layer stream report. These three runs have not been made again, so
+  their figures do not stand for the RTL that ships.
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
   synthesis balancing a free and a gated tree across the clock gate, with 30
   ps of hold slack from free to gated flops at the fast corner after routing.

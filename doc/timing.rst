@@ -704,8 +704,9 @@ out under an earlier copy of the flow configuration with the same settings,
 and ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` were laid out before the
 port delays counted from a flop's clock. Their figures below are those of
 ``make pnr-timing-<run> PNR_SDC=syn/constraint.sdc``, which times the routed
-design against the present SDC, and their RTL has not changed since apart
-from formatting and comments. The other runs ran under ``make pnr-<run>``,
+design against the present SDC. The RTL of ``tv_reg`` and ``tv_loop`` has
+changed since, with the weight stream check, and neither they nor
+``tv_loop_gated`` have been laid out again. The other runs ran under ``make pnr-<run>``,
 two to four at a time on an eight-core machine, so the runtimes are long for
 their size. ``tv_mel_weigh`` ran with two threads and ``tv_fft_stage2`` with
 four, beside the ``tv_dma`` runs described below. ``tv_col``,

@@ -114,7 +114,9 @@ walk parts, which are those of their own runs.
 Fifteen runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_col,
 the event FIFO of tv_det, all three FFT stages and both twiddle multipliers
 of tv_fft, the weight products of the mel table walk, the parameter reader,
-lane-sum tree and word assembly of tv_post, and the harness. The runs with
+lane-sum tree and word assembly of tv_post, and the harness. The runs of
+tv_reg, tv_loop and the harness come from RTL before the weight stream
+check and have not been repeated. The runs with
 many memory macros (tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them
 by script in columns whose pin edges face shared channels, on dies of their
 own. tv_dma has not passed yet. Its fifth run routed every net with no
