@@ -1210,8 +1210,7 @@ The results, with the netlist each was run on:
      - pass
      - 1,290, with 58 bursts and 906 beats
    * - ``make gate-hop``
-     - 631,260 cells, RTL from before the tv_act read-pair copy, the tv_post
-       split and the requantizer operand copies
+     - 636,596 cells, the RTL of this repository
      - pass
      - pass
      - 15,152
@@ -1245,10 +1244,11 @@ planted faults in the lookahead, a stale ``sub`` in tv_post and a stale
 ``pass_fresh`` in the parameter reader. With the change, every case of
 ``make test-colpost`` reports the same cycles as before it.
 
-No netlist has been made since these changes. The hop of both models has
-not run on the final netlist, because Icarus takes about 80 minutes for it. It
-compiles the netlist in about 2 minutes at a peak of 4.7 GB and then runs at
-about 2.5 cycles per second during the hop, at 2.4 GB. Verilator had not
+The netlist of the table above was synthesized after all of these changes
+and after the weight stream check. The hop of both models took 64 minutes on
+it in Icarus. Icarus compiles the netlist in about 2 minutes at a peak of 4.7
+GB and then runs at a few cycles per second during the hop, at 2.4 GB. The
+one-model hop was not repeated on this netlist. Verilator had not
 finished converting the netlist with the PDK cell models after 30 minutes at
 6.3 GB, so the gate-level tests stay in Icarus. None of these targets is part
 of ``make check``, because CI does not build the netlist.
@@ -1270,5 +1270,4 @@ tv_act, tv_col, tv_sched, tv_dma and parts of tv_det, tv_fft, tv_mel and
 tv_post without routed timing, so the block is not signed off at 384 MHz.
 The full load of ``col_stall`` on tv_col's driver, the 46 hold paths into the
 stage-1 FFT delay-line macro after routing and the skew between the trees of
-different units are not checked after layout. The hop of both models has not
-run on the final netlist.
+different units are not checked after layout.

@@ -95,7 +95,7 @@ and checks each run's reports, and `make gate` runs the reset test from X, a
 register and load test and one hop of both models on the synthesized netlist
 in Icarus, checked through the ports against the C models. They need the
 OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes about 75 minutes on
-one core, and `make gate-hop` about 80 minutes.
+one core, and `make gate-hop` about 65 minutes.
 
 At 636,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
@@ -146,7 +146,7 @@ of the 384 MHz clock.
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
-| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on a netlist from before the last four RTL changes, and with one model on a netlist from before the last three (not yet run on the final netlist) | `gate-hop` |
+| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on the netlist of the final RTL (15,152 cycles, 64 minutes in Icarus) | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,163 of 4,169), 99.8% of branches (2,153 of 2,157), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
@@ -156,9 +156,8 @@ of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis and gate-level
-figures come from the RTL before tv_mel_walk was split into three modules, a
-change of hierarchy only that a Yosys equivalence check proves. Not every
+`make fe-accuracy` measures the RTL directly. The synthesis, gated-tree
+and gate-level figures come from the RTL of this repository. Not every
 unit has been through layout, so the block as a whole is not signed off at
 384 MHz, and this is not yet a release (see the known-issues list).
 
