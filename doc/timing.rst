@@ -1268,6 +1268,5 @@ What was not run
 The layout runs listed above as unfinished or not started leave tv_wdec,
 tv_act, tv_col, tv_sched, tv_dma and parts of tv_det, tv_fft, tv_mel and
 tv_post without routed timing, so the block is not signed off at 384 MHz.
-The full load of ``col_stall`` on tv_col's driver, the 46 hold paths into the
-stage-1 FFT delay-line macro after routing and the skew between the trees of
-different units are not checked after layout.
+The full load of ``col_stall`` on tv_col's driver and the skew between the
+trees of different units are not checked after layout.
