@@ -338,6 +338,10 @@ module tv_post (
   assign item_done = issue && (is_mark || (is_real && sub_last));
   assign cfg_retire = issue && is_mark && layer_end;
 
+  // The bias lookahead further down reads the next part index, so the
+  // register loads from the same wire
+  wire [5:0] sub_next = (issue && !is_mark) ? (sub_last ? 6'd0 : sub + 1'b1) : sub;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_started <= 1'b0;
@@ -352,8 +356,8 @@ module tv_post (
       if (issue && !is_mark) begin
         item_started <= 1'b1;
         bias_left    <= (bias_phase && sub_last) ? bias_now - 1'b1 : bias_now;
-        sub          <= sub_last ? 6'd0 : sub + 1'b1;
       end
+      sub <= sub_next;
       if (chan_done) begin
         chan       <= chan + 1'b1;
         plane_addr <= plane_addr + cur_plane_words;
@@ -380,9 +384,11 @@ module tv_post (
   end
 
   // Later parts of a plane tile-channel reuse the record of the first
+  wire [TV_BIAS_W-1:0] hold_bias_next = rec_pop ? rec_bias : hold_bias;
+
   always @(posedge clk) begin
+    hold_bias <= hold_bias_next;
     if (rec_pop) begin
-      hold_bias  <= rec_bias;
       hold_mult  <= rec_mult;
       hold_shift <= rec_shift;
     end
@@ -413,9 +419,7 @@ module tv_post (
   // takes the bias of the job one cycle ahead of the job itself.
   wire [TV_KIND_W-1:0] kind_next = cfg0_next[TV_POST_CFG_KIND+:TV_KIND_W];
   wire plane_next = (kind_next != TV_KIND_GAPOOL) && (kind_next != TV_KIND_FC);
-  wire [5:0] sub_next = (issue && !is_mark) ? (sub_last ? 6'd0 : sub + 1'b1) : sub;
   wire use_hold_next = plane_next && (sub_next != 6'd0);
-  wire [TV_BIAS_W-1:0] hold_bias_next = rec_pop ? rec_bias : hold_bias;
   wire [TV_BIAS_W-1:0] job_bias_next = use_hold_next ? hold_bias_next : rec_bias_next;
 
   // Job control

@@ -211,10 +211,12 @@ module tv_post_param (
       pass_fresh   <= 1'b1;
       record_index <= 2'd0;
       records_left <= 9'd0;
-    end else if (rec_pop) begin
-      pass_fresh   <= pass_end;
-      record_index <= index_now + 1'b1;
-      records_left <= left_now - 1'b1;
+    end else begin
+      pass_fresh   <= pass_fresh_next;
+      record_index <= record_index_next;
+      if (rec_pop) begin
+        records_left <= left_now - 1'b1;
+      end
     end
   end
 
