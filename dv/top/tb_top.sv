@@ -800,6 +800,21 @@ module tb_top;
     if (irq !== level) fail($sformatf("%s: irq %b, want %b", what, irq, level));
   endtask
 
+  // One error code alone, with ERROR enabled, then cleared by software
+  task automatic expect_error_then_clear(input int code, input string name, input string what);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << code, {what, ": ", name});
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | code,
+               {what, ": ERR_FIRST"});
+    expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
+               {what, ": IRQ_STATUS.ERROR"});
+    expect_irq(1'b1, {what, ": ", name, " with ERROR enabled"});
+    apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
+    apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": ERR_STATUS cleared"});
+    expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, {what, ": ERR_FIRST cleared"});
+    expect_irq(1'b0, {what, ": after the clears"});
+  endtask
+
   // Events pile up over several hops with nothing popped, then drain and flow again. With
   // pop_during_decision, pops from the full FIFO also meet the next decision's events.
   task automatic test_event_overflow(input bit pop_during_decision);
@@ -993,17 +1008,7 @@ module tb_top;
                    ((bad_model == 1 ? slot : 0) << TV_STATUS_MODEL1_SLOT_POS),
                    {what, ": both models stay bound"});
         if (expect_bad) begin
-          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_MODEL_BAD,
-                     {what, ": MODEL_BAD"});
-          expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_MODEL_BAD,
-                     {what, ": ERR_FIRST"});
-          expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
-                     {what, ": IRQ_STATUS.ERROR"});
-          expect_irq(1'b1, {what, ": MODEL_BAD with ERROR enabled"});
-          apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
-          apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
-          expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": ERR_STATUS cleared"});
-          expect_irq(1'b0, {what, ": after the clears"});
+          expect_error_then_clear(TV_ERR_MODEL_BAD, "MODEL_BAD", what);
         end else begin
           expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, {what, ": no error"});
           expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, 0, {what, ": no ERROR"});
@@ -1083,17 +1088,7 @@ module tb_top;
                  TV_STATUS_BOUND_MASK | TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
                  (3 << TV_STATUS_BOUND_POS) | (0 << TV_STATUS_MODEL0_SLOT_POS) |
                  (1 << TV_STATUS_MODEL1_SLOT_POS), {what, ": both models stay bound"});
-      expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 1 << TV_ERR_STREAM_BAD,
-                 {what, ": STREAM_BAD"});
-      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, TV_ERR_FIRST_VALID | TV_ERR_STREAM_BAD,
-                 {what, ": ERR_FIRST"});
-      expect_reg(12'(TV_REG_IRQ_STATUS), TV_IRQ_ERROR_MASK, TV_IRQ_ERROR_MASK,
-                 {what, ": IRQ_STATUS.ERROR"});
-      expect_irq(1'b1, {what, ": STREAM_BAD with ERROR enabled"});
-      apb_write(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF);
-      apb_write(12'(TV_REG_IRQ_STATUS), TV_IRQ_ALL_MASK);
-      expect_reg(12'(TV_REG_ERR_FIRST), 32'hFFFF_FFFF, 0, {what, ": ERR_FIRST cleared"});
-      expect_irq(1'b0, {what, ": after the clears"});
+      expect_error_then_clear(TV_ERR_STREAM_BAD, "STREAM_BAD", what);
       check_events(popped);
       events += popped;
     end
