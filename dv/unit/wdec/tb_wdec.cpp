@@ -143,6 +143,22 @@ std::vector<uint8_t> pack(const Layer& L, const PackStyle& st) {
   return out;
 }
 
+// The CSD terms of weight w at filter offset j of output channel oc
+void append_weight_terms(const Layer& L, int oc, long j, int w, std::vector<Term>& out) {
+  Digit d[2];
+  csd(w, d);
+  for (int k = 0; k < 2; k++) {
+    if (!d[k].nz) continue;
+    Term x;
+    x.neg = d[k].neg;
+    x.shift = d[k].shift;
+    x.oc = oc;
+    x.ic = L.kind == DWCONV ? oc : (int)(j / L.taps);
+    x.tap = (int)(j % L.taps);
+    out.push_back(x);
+  }
+}
+
 // Reference terms straight from the dense weights
 std::vector<Term> expect_sparse(const Layer& L) {
   std::vector<Term> t;
@@ -152,19 +168,7 @@ std::vector<Term> expect_sparse(const Layer& L) {
     std::vector<Term> f;
     for (int j = 0; j < fsize; j++) {
       int w = L.weights[(size_t)oc * fsize + j];
-      if (!w) continue;
-      Digit d[2];
-      csd(w, d);
-      for (int k = 0; k < 2; k++) {
-        if (!d[k].nz) continue;
-        Term x;
-        x.neg = d[k].neg;
-        x.shift = d[k].shift;
-        x.oc = oc;
-        x.ic = L.kind == DWCONV ? oc : j / L.taps;
-        x.tap = j % L.taps;
-        f.push_back(x);
-      }
+      if (w) append_weight_terms(L, oc, j, w, f);
     }
     if (f.empty()) {
       empty++;
@@ -220,24 +224,13 @@ std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_o
   int last_oc = -1;
   for (size_t n = 0; n < placed.size(); n++) {
     int oc = (int)(placed[n].pos / fsize);
-    long j = placed[n].pos % fsize;
-    Digit d[2];
-    csd(placed[n].value, d);
-    for (int k = 0; k < 2; k++) {
-      if (!d[k].nz) continue;
-      Term x;
-      x.neg = d[k].neg;
-      x.shift = d[k].shift;
-      x.oc = oc;
-      x.ic = L.kind == DWCONV ? oc : (int)(j / L.taps);
-      x.tap = (int)(j % L.taps);
-      if (oc != last_oc) {
-        x.first = true;
-        x.empty = oc - last_oc - 1;
-        if (!t.empty()) t.back().last = true;
-        last_oc = oc;
-      }
-      t.push_back(x);
+    size_t before = t.size();
+    append_weight_terms(L, oc, placed[n].pos % fsize, placed[n].value, t);
+    if (oc != last_oc) {
+      if (before > 0) t[before - 1].last = true;
+      t[before].first = true;
+      t[before].empty = oc - last_oc - 1;
+      last_oc = oc;
     }
   }
   if (!t.empty()) t.back().last = true;
