@@ -131,6 +131,14 @@ pnr-floorplan-%:
 	  || { tail -20 $(PNR_WORK)/$*_floorplan.log; exit 1; }
 	@cat $(PNR_WORK)/results/asap7/$*/base/2_2_floorplan_macro.tcl
 
+# The flow up to global routing. A run with many macros goes this far beside
+# other runs, and make pnr-<run> then takes its detailed routing on from here
+# with no other layout on the machine.
+pnr-grt-%:
+	@mkdir -p $(PNR_WORK)
+	@$(PNR_FLOW) $(call pnr_args,$*) grt > $(PNR_WORK)/$*_grt.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$*_grt.log; echo "pnr $*: flow failed"; exit 1; }
+
 # Synthesis alone, for the cell count of a planned run
 pnr-synth-%:
 	@mkdir -p $(PNR_WORK)
