@@ -17,7 +17,7 @@ PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
 	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack
-TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS)
+TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
 PNR_MODULE_tv_fft_stage1 := tv_fft_stage
@@ -138,6 +138,26 @@ pnr-grt-%:
 	@mkdir -p $(PNR_WORK)
 	@$(PNR_FLOW) $(call pnr_args,$*) grt > $(PNR_WORK)/$*_grt.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/$*_grt.log; echo "pnr $*: flow failed"; exit 1; }
+
+# The glue of a split unit: the unit with its children, which have runs of
+# their own, as black boxes, and the children's pins as ports
+# (syn/pnr/glue_synth.tcl). tv_top has no glue: with its units as black
+# boxes it is wires and one tie cell.
+PNR_GLUE_tv_fft := tv_fft_stage tv_fft_twiddle tv_fft_split
+PNR_GLUE_tv_det := tv_det_softmax tv_det_smooth tv_det_fifo
+PNR_GLUE_tv_mel := tv_mel_power tv_mel_band tv_mel_ring tv_mel_walk
+PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
+PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_stage tv_post_pool tv_post_pack
+# The children's pins are far more than the glue's cells need room for, and
+# these runs set a core use at which IO placement finds slots for them.
+PNR_VARS_tv_post_glue := CORE_UTILIZATION=2
+PNR_VARS_tv_mel_glue := CORE_UTILIZATION=4
+PNR_VARS_tv_fft_glue := CORE_UTILIZATION=20
+PNR_GLUE := $(patsubst PNR_GLUE_%,%_glue,$(filter PNR_GLUE_%,$(.VARIABLES)))
+$(foreach u,$(patsubst %_glue,%,$(PNR_GLUE)),\
+  $(eval PNR_MODULE_$(u)_glue := $(u))\
+  $(eval PNR_VARS_$(u)_glue += SYNTH_BLACKBOXES="$(PNR_GLUE_$(u))" \
+    SYNTH_SCRIPT=$(abspath syn/pnr/glue_synth.tcl)))
 
 # Synthesis alone, for the cell count of a planned run
 pnr-synth-%:
