@@ -66,12 +66,16 @@ if stat.is_file():
     cells = int(found.group(1)) if found else None
 seconds = 0.0
 peak_mb = 0.0
+steps = []
 for log in sorted(log_dir.glob("*.log")):
     for found in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                              r"Peak memory: (\d+)KB", log.read_text(errors="replace")):
         hours, minutes, secs, peak = found.groups()
-        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        step_seconds = int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        seconds += step_seconds
         peak_mb = max(peak_mb, int(peak) / 1024)
+        steps.append(f"{log.stem} {step_seconds / 60:.1f} min {int(peak) / 1024 / 1024:.2f} GB\n")
+(check_dir / f"{run}_steps.txt").write_text("".join(steps))
 
 
 def figure(corner, key, spec="{:.0f}"):
