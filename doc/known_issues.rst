@@ -9,15 +9,31 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-None.
+- ``gate_hop``: ``make gate-hop`` (outside ``make check``) fails on the
+  netlist of the RTL in this repository (637,480 cells). ``irq`` goes to X
+  at cycle 9,696, in the middle of the engine's work, and the hop had not
+  finished at cycle 34,000, where the simulation was stopped; on the RTL it
+  ends at cycle 15,152. ``make gate-reset`` and ``make gate-top`` pass on
+  the same netlist, and ``make gate-rtl-hop`` passes on the RTL with the
+  macro wrappers. The netlist before it (636,596 cells) passed the hop. The
+  only RTL change between the two makes tv_post and its parameter reader
+  load their part index, held bias and record pointers from the next-state
+  wires that the bias lookahead reads, which changes no behaviour: every
+  RTL test passes. A simulation of the hop with tv_post's top level and its
+  parameter reader synthesized to gates on their own, and the rest of the
+  block as RTL, also passes, so the unknown comes from the flat netlist,
+  whose logic ABC maps anew when any part changes. The cause has not been
+  found. It is either X pessimism of the flat netlist (an unknown that the
+  gates cannot mask but that could not reach an output in silicon) or
+  state that relies on its initial value, which would be a design fault.
 
 Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has been through layout. Fifteen runs passed at both corners,
-  with 14 ps of hold slack at the fast corner as the tightest figure
-  (``tv_fft_stage1``). ``make synth`` meets 2604 ps for setup at both corners
+  every unit has been through layout. Twenty runs passed at both corners,
+  with 7 ps of hold slack at the fast corner as the tightest figure
+  (``tv_mel_ring``). ``make synth`` meets 2604 ps for setup at both corners
   before layout.
 - ``pnr_dma``: no run of ``tv_dma`` has passed. The first three failed in
   the hold repair (port delays counted from the clock port), in global
@@ -32,40 +48,44 @@ Missed targets and open figures
   write data pins of the slot macros whose clock arrives about 50 ps after
   that of the ``packed_word`` flops driving them. At that size the routing
   leaves no room for another layout run beside it.
-- ``pnr_requant4``: no run of ``tv_post_requant4`` has finished. The first,
-  from before the operand copies, was killed by the kernel for lack of memory
-  in detailed routing at 8.8 GB while three other runs shared the machine.
-  The second was stopped in detailed routing at 6.9 GB to keep the machine
-  from running out of memory when the detailed routing of ``tv_dma`` grew past
-  14 GB.
-- ``pnr_mel_ring``: the first run of ``tv_mel_ring`` (15,483 cells) was
-  stopped by hand a tenth of the way into detailed routing at 8.1 GB, when
-  four detailed routings at once had left the machine with 0.2 GB.
-  ``tv_col`` needed 11.0 GB for all of its routing at 38,391 cells, so the
-  four ``fakeram7_64x256`` macros are the likely cause, as in ``tv_dma``.
-  This was not confirmed. The run now places its macros in columns facing
-  shared pin channels, as ``tv_dma`` does, and that floorplan was checked up
-  to the power grid but not routed.
-- ``pnr_runs``: no run of ``tv_wdec``, ``tv_act``, ``tv_sched``,
-  ``tv_det_softmax``, ``tv_det_smooth``, ``tv_fft_split``, ``tv_mel_power``,
-  ``tv_mel_acc``, ``tv_mel_band`` and ``tv_post_stage`` has finished. Both
-  runs of ``tv_det_softmax`` (8,187 cells) were stopped early in detailed
-  routing, at 2.6 GB and 2.2 GB, when the machine fell to 4.2 GB and then
-  3.3 GB free beside the routing of ``tv_dma``. The glue at the top of each
-  split unit (for example the 7,708 cells of tv_post's dispatcher and the
-  1,458 of the mel table walk) has no run.
-- ``pnr_stale``: the passing runs of ``tv_reg``, ``tv_loop`` and
-  ``tv_loop_gated`` were made from RTL before the weight stream check.
-  tv_reg has since gained the per-slot load sizes and the ``STREAM_BAD``
-  input, and tv_loop the ``W_BYTES`` field of its layer queue and the
-  per-layer stream report. These three runs have not been made again, so
-  their figures do not stand for the RTL that ships.
+- ``pnr_requant4``: no run of ``tv_post_requant4`` has finished, and both
+  runs were made from RTL before the bias copies. The first, from before the
+  other operand copies, was killed by the kernel for lack of memory in
+  detailed routing at 8.8 GB while three other runs shared the machine. The
+  second was stopped in detailed routing at 6.9 GB to keep the machine from
+  running out of memory when the detailed routing of ``tv_dma`` grew past
+  14 GB. These are the two attempts that a run gets, so the requantizer has
+  no layout figure.
+- ``pnr_act``: the detailed routing of ``tv_act`` (32,332 cells, sixteen
+  ``fakeram7_256x256`` macros in column pairs) has not been run. Its run
+  stands after global routing (no overflow, at most 26% use of any layer,
+  at most 1.9 GB in any step), and the routing needs the machine to itself.
+  Whether it fits in 24 GB is not known. ``tv_mel_ring`` needed 11.5 GB with
+  four smaller macros and ``tv_dma`` 14.9 GB with twelve of the same ones.
+- ``pnr_runs``: no run of ``tv_det_smooth``, ``tv_mel_power``,
+  ``tv_mel_acc``, ``tv_mel_band``, ``tv_post_stage`` and of the glue of
+  ``tv_det``, the mel table walk and ``tv_post`` has been started. The one
+  run of ``tv_sched`` (43,209 cells) went through global routing and was
+  stopped by hand at 30% of the first detailed-routing iteration, at 10.3
+  GB, because it could not finish in the time at hand and the machine was
+  down to 3.2 GB free; its global routing stands for the next attempt. Both
+  runs of ``tv_det_softmax`` (8,187 cells) were
+  stopped early in detailed routing, at 2.6 GB and 2.2 GB, when the machine
+  fell to 4.2 GB and then 3.3 GB free beside the routing of ``tv_dma``; these
+  are its two attempts.
+- ``pnr_stale``: the passing run of ``tv_loop_gated`` was made from RTL
+  before the weight stream check changed tv_loop, and the passing run of
+  ``tv_post_param`` from RTL before its registers loaded from the same
+  next-state wires as the bias lookahead of ``tv_post``. Neither has been
+  made again, so their figures do not stand for the RTL that ships.
+  ``tv_reg`` and ``tv_loop`` have been laid out again from the RTL with the
+  stream check.
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
   synthesis balancing a free and a gated tree across the clock gate, with 30
   ps of hold slack from free to gated flops at the fast corner after routing.
   The block's gated tree (29,824 flops and macros) has never been built
   together with the free flops of tv_sched and tv_dma, where the flat netlist
-  allows the gated tree to lag by at most 42 ps and lead by at most 43 ps
+  allows the gated tree to lag by at most 42 ps and lead by at most 51 ps
   (``make pnr-gated-skew``).
 
 Weaknesses

@@ -205,13 +205,15 @@ Results
 =======
 
 The run reported here synthesized the full design, flat, from the RTL as it
-is in this repository. It has 636,596 cells, of which 43 are memory macros
+is in this repository. It has 637,480 cells, of which 43 are memory macros
 and one is the clock gate, with 65,060 flops (11,646 with asynchronous reset)
-and a total area of 173,423 um2, of which 82,600 um2 is the thirty
-``fakeram7_256x256`` macros. Yosys took 56 minutes at a peak of 2.5 GB. The
-growth over the 630,719 cells of the run before it comes from the weight
-stream check in tv_wdec and tv_sched, the bias copies of the requantizer and
-the head-word register of tv_post's parameter reader.
+and a total area of 173,579 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. Yosys took 42 minutes at a peak of 2.5 GB. The
+run before it, on RTL whose tv_post bias lookahead rebuilt the next values of
+its registers beside their own update logic, had 636,596 cells and 396 ps of
+setup slack at the slow corner and 772 ps at the fast one. The RTL change
+does not change what the block does, and the difference is in how ABC
+mapped the logic.
 
 .. list-table::
    :header-rows: 1
@@ -221,11 +223,11 @@ the head-word register of tv_post's parameter reader.
      - Worst hold slack
      - Failing endpoints
    * - ``wc``
-     - 396 ps
+     - 440 ps
      - 48 ps
      - none
    * - ``bc``
-     - 772 ps
+     - 756 ps
      - -2 ps
      - 46 (hold)
 
@@ -302,91 +304,91 @@ placement will rebuild as a tree, not at deep logic.
      - Depth
      - Buffers
      - Startpoint and endpoint
-   * - ``u_mel``
-     - 396
-     - 43
-     - 2
-     - ``u_walk.u_entries.rd_ptr[0]`` to ``u_walk.u_weigh1.low_m1[36]``
-   * - ``u_post``
-     - 409
-     - 43
-     - 3
-     - ``u_requant.round_s3[1]`` to ``u_requant.g_lane[20].q_s4[56]``
    * - ports
-     - 475
+     - 440
      - 9
-     - 2
-     - ``paddr[9]`` to ``prdata[26]``
-   * - ``u_det``
-     - 540
-     - 41
-     - 2
-     - ``dec_depth[4]`` to ``u_smooth.sum_h3[9]``
-   * - ``u_fft``
-     - 651
-     - 41
-     - 2
-     - ``u_stage2.u_rotator.by_s1[2]`` to ``u_stage2.u_rotator.out_im[18]``
-   * - ``u_pcm``
-     - 750
-     - 42
-     - 1
-     - ``u_window1.shifted_s1[3]`` to ``u_window1.product_s2[30]``
-   * - ``u_reg``
-     - 841
-     - 31
-     - 1
-     - ``u_col.u_queue.rd_ptr[0]`` to ``perf_col_busy[30]``
-   * - ``u_sched``
-     - 881
-     - 37
-     - 1
-     - ``u_mel.mel_frame_hop[0]`` to ``bound_chan[1]``
-   * - ``u_col``
-     - 1052
-     - 29
-     - 5
-     - ``u_act.act_out_tag[33]`` to ``acc_bank0[743]``
-   * - ``u_wdec``
-     - 1141
-     - 27
      - 3
+     - ``paddr[1]`` to ``prdata[27]``
+   * - ``u_post``
+     - 543
+     - 40
+     - 2
+     - ``u_requant.g_lane[5].v_s1[4]`` to ``u_requant.g_lane[5].pp_s2[0][32]``
+   * - ``u_det``
+     - 549
+     - 39
+     - 3
+     - ``u_smooth.row_value_h2[0]`` to ``u_smooth.sum_h3[11]``
+   * - ``u_mel``
+     - 553
+     - 40
+     - 3
+     - ``u_walk.u_entries.rd_ptr[1]`` to ``u_walk.u_weigh1.low_m1[35]``
+   * - ``u_fft``
+     - 674
+     - 40
+     - 2
+     - ``u_twiddle2.table_im[1]`` to ``u_twiddle2.yd_s1[35]``
+   * - ``u_reg``
+     - 781
+     - 32
+     - 2
+     - ``u_col.u_queue.rd_ptr[0]`` to ``perf_col_busy[31]``
+   * - ``u_pcm``
+     - 821
+     - 39
+     - 1
+     - ``u_preemph1.previous[2]`` to ``u_preemph1.product_s1[30]``
+   * - ``u_sched``
+     - 877
+     - 38
+     - 3
+     - ``u_mel.mel_frame_hop[0]`` to ``bound_chan[0]``
+   * - ``u_col``
+     - 1079
+     - 28
+     - 4
+     - ``u_act.act_out_tag[33]`` to ``acc_bank0[1196]``
+   * - ``u_wdec``
+     - 1152
+     - 25
+     - 2
      - ``u_decode.ic_digit[0]`` to ``u_decode.ic_digit[7]``
    * - ``u_dma``
-     - 1256
-     - 8
-     - 5
-     - ``rvalid`` to ``u_issue.araddr[7]``
+     - 1263
+     - 10
+     - 1
+     - ``rvalid`` to ``beat_count[11]``
    * - ``u_loop``
-     - 1463
-     - 25
-     - 3
-     - ``u_addr.s3_cfg[64]`` to ``u_addr.s4_run_start[11]``
+     - 1397
+     - 20
+     - 6
+     - ``u_col.u_queue.rd_ptr[0]`` to ``ahead_cfg[124]``
    * - ``u_act``
-     - 1590
-     - 15
+     - 1574
+     - 16
      - 6
      - ``u_col.u_queue.rd_ptr[0]`` to the chip enable of an activation macro
 
 A few notes for the unit designers:
 
-* ``u_mel``: the worst path of the block runs from the table walk's entry
-  queue into the weight product of the second channel, a multiplier stage of
-  about 41 cells, and the band accumulators follow at 431 ps.
+* The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
+  combinational through ``u_reg`` in the access phase, so it uses both port
+  budgets of 781 ps and keeps 440 ps, the least of the block.
 * ``u_post``: every shared requantizer operand has a copy per group of four
-  lanes, so the worst paths are real logic of about 41 cells: ``round_s3``
-  to ``q_s4`` with 409 ps, ``v_s1`` to ``pp_s2`` with 440 ps and a
-  ``mult_s1`` copy to ``pp_s2`` with 449 ps. The bias copies, which are
-  loaded one job ahead, are not among the three worst paths of the unit.
-* ``u_det``: the smoothing sum starts at ``dec_depth`` (the number of hops
-  in the average), and every softmax path keeps 680 ps or more.
+  lanes, so the worst paths are real logic of about 40 cells: ``v_s1`` to
+  ``pp_s2`` with 543 ps, a ``mult_s1`` copy to ``pp_s2`` with 558 ps and
+  ``round_s3`` to ``q_s4`` with 568 ps. The bias copies, which are loaded
+  one job ahead, are not among the three worst paths of the unit.
+* ``u_det``: the smoothing sum keeps 549 ps, and every softmax path 632 ps
+  or more.
+* ``u_mel``: the worst path runs from the table walk's entry queue into the
+  weight product of the second channel, a multiplier stage of about 40
+  cells, and the band accumulators follow at 555 ps.
 * The worst paths into ``u_loop``, ``u_act`` and ``u_reg`` start at the read
   pointer of tv_col's hand-off queue, which drives ``col_stall``. The paths
   from ``u_sched`` on ``clk`` into ``eclk`` flops see no gate delay with the
   ideal clock, and clock tree synthesis must balance the two clocks.
-* The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
-  combinational through ``u_reg`` in the access phase, so it uses both port
-  budgets of 781 ps and keeps 475 ps.
 
 Hold at the fast corner
 -----------------------
@@ -406,7 +408,7 @@ slack at the fast corner after routing.
 Layout
 ======
 
-At 636,596 cells the block is far past what one layout run can take here
+At 637,480 cells the block is far past what one layout run can take here
 (about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so we lay
 it out unit by unit. Every run uses the synthesis flow configuration,
 ``syn/config.mk``, with the unit as its top, and the synthesis SDC, ``syn/constraint.sdc``, so each
@@ -437,7 +439,7 @@ not been taken.
    * - ``tv_reg``
      - ``tv_reg``
      - 9,142
-     - 6,196
+     - 6,177
      - whole
    * - ``tv_dma``
      - ``tv_dma``
@@ -457,7 +459,7 @@ not been taken.
    * - ``tv_wdec``
      - ``tv_wdec``
      - 27,226
-     - -
+     - 25,625
      - whole
    * - ``tv_act``
      - ``tv_act``
@@ -472,8 +474,8 @@ not been taken.
    * - ``tv_sched``
      - ``tv_sched``
      - 40,942
-     - -
-     - whole, 2% past the limit
+     - 43,209
+     - whole, 8% past the limit
    * - ``tv_det_softmax``, ``tv_det_smooth``, ``tv_det_fifo``
      - the three submodules of ``tv_det``
      - 43,744 with the top level
@@ -554,20 +556,60 @@ not been taken.
      - -
      - 10,868
      - harness
+   * - ``tv_det_glue``
+     - ``tv_det`` without its three submodules
+     - 7,041
+     - 7,333
+     - glue
+   * - ``tv_fft_glue``
+     - ``tv_fft`` without its six submodules, core use 20%
+     - 273
+     - 874
+     - glue
+   * - ``tv_mel_glue``
+     - ``tv_mel`` without its four submodules, core use 4%
+     - 264
+     - 1,508
+     - glue
+   * - ``tv_mel_walk_glue``
+     - ``tv_mel_walk`` without its four submodules, with the two table
+       macros
+     - 1,460
+     - 1,942
+     - glue
+   * - ``tv_post_glue``
+     - ``tv_post`` without its five submodules, core use 2%
+     - 7,036
+     - 14,126
+     - glue
 
 The parameters of the FFT runs are those of the instances in ``tv_fft``.
 ``tv_mel_walk`` was 49,628 cells, past the limit for one run, so each
 channel's band accumulators and weight products are modules of their own,
-and one run of each stands for both channels. Splitting leaves the glue of
-each split unit out of layout. For ``tv_det``, ``tv_fft`` and ``tv_mel`` that
-is handshakes and a few registers, and for ``tv_mel_walk`` it is the table
-port, the entry queue and the matching, 1,458 cells and the two table macros
-in the flow's synthesis with the four submodules as black boxes. For
-``tv_post`` it is the dispatcher and the job operand selection, 7,708 cells
-in the same kind of synthesis with the five submodules as black boxes. The
-staging entries, the lane-sum tree and the word assembly are modules of
-their own for this reason. ``tv_post_stage`` has about 3,100 ports, and IO placement needs
-a core use of 35% to find slots for them.
+and one run of each stands for both channels.
+
+Splitting leaves the glue at the top of each split unit: handshakes and a few
+registers in ``tv_fft`` and ``tv_mel``, the logit capture, decision launch and
+per-class hysteresis and refractory state of
+``tv_det``, the table port, entry queue and matching of ``tv_mel_walk`` with
+its two table macros, and the dispatcher and job operand selection of
+``tv_post``. The staging entries, the lane-sum tree and the word assembly of
+``tv_post`` are modules of their own so that this glue stays small. Each
+glue has a run of its own, ``<unit>_glue``. Its synthesis
+(``syn/pnr/glue_synth.tcl``) is the flow's, with the unit's children as
+black boxes (``SYNTH_BLACKBOXES``). It then removes the black boxes and makes
+each of their pins a port of the unit, named ``<instance>_<pin>``, except
+the children's clock pins, whose clock comes from the tree. The glue sees its
+children only through ports with the 30% budget of the synthesis SDC, as
+every unit run sees its neighbours. A pin that met another child's pin or a
+unit port directly now joins two ports, and the flow puts a buffer between
+them. These buffers are most of the difference between the hierarchy column
+(the glue alone, ``glue_stat.txt`` in the run's reports) and the run column,
+and the children's pins need a low core use so that IO placement finds slots
+for them (9,536 port bits for ``tv_post_glue``). ``tv_top`` itself has no
+glue: with its thirteen units as black boxes it is wires and one tie cell.
+``tv_post_stage`` has about 3,100 ports, and IO placement needs a core use of
+35% to find slots for them.
 
 ``tv_loop_gated`` is a layout harness, not a unit. It places tv_loop behind
 the integrated clock gate, feeds its layer configuration and read window from
@@ -600,6 +642,11 @@ detailed routing.
 prints where the macros went, which takes a minute or two. We use it to check
 a floorplan before committing hours to a run.
 
+``make pnr-grt-<run>`` runs the flow up to global routing. A run with many
+memory macros goes that far beside other runs, and ``make pnr-<run>`` then
+takes it on from there, so that its detailed routing has the machine to
+itself.
+
 ``make pnr-gated-run`` times the paths between the two clock trees of the
 harness run, and ``PNR_SDC=syn/constraint.sdc`` on ``make pnr-timing-<run>``
 times a finished run against the present SDC instead of the one it was laid
@@ -607,10 +654,13 @@ out with.
 
 Results go to ``build/pnr`` with the flow's ``logs``, ``reports`` and
 ``results`` folders per run. The flow log is ``build/pnr/<run>.log`` and the
-checks are in ``build/pnr/check``. ``NUM_CORES`` (at most 4) sets the threads
-of one run. On a shared 24 GB machine we start at most two runs at once with
-``NUM_CORES=2``, and never two detailed routings of runs with many macros
-(``tv_dma``, ``tv_act``, ``tv_mel_ring`` and ``tv_fft_split``).
+checks are in ``build/pnr/check``, with the runtime and peak memory of each
+flow step in ``check/<run>_steps.txt``. ``NUM_CORES`` sets the threads of
+one run, by default the machine's cores up to 4. On a 24 GB machine we run
+at most two layouts at once, with three or four threads each, and the
+detailed routing of a run with many macros (``tv_dma``, ``tv_act``,
+``tv_mel_ring`` and ``tv_fft_split``) with no other layout on the machine and
+six threads.
 
 Macro placement
 ---------------
@@ -699,23 +749,23 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Fifteen runs passed at both corners. ``tv_reg`` and ``tv_loop`` were laid
-out under an earlier copy of the flow configuration with the same settings,
-and ``tv_reg``, ``tv_loop`` and ``tv_fft_twiddle1`` were laid out before the
-port delays counted from a flop's clock. Their figures below are those of
-``make pnr-timing-<run> PNR_SDC=syn/constraint.sdc``, which times the routed
-design against the present SDC. The RTL of ``tv_reg`` and ``tv_loop`` has
-changed since, with the weight stream check, and neither they nor
-``tv_loop_gated`` have been laid out again. The other runs ran under ``make pnr-<run>``,
-two to four at a time on an eight-core machine, so the runtimes are long for
-their size. ``tv_mel_weigh`` ran with two threads and ``tv_fft_stage2`` with
-four, beside the ``tv_dma`` runs described below. ``tv_col``,
-``tv_det_fifo``, ``tv_fft_stage1``, ``tv_fft_stage2``, ``tv_fft_stage3``,
-``tv_mel_weigh`` and ``tv_post_param`` repaired hold with the 10 ps margin,
-and the earlier runs with none. ``tv_post_param`` was laid out again after
-its head-word register was added, with ``NUM_CORES=2`` beside other jobs. The
-runtime is the sum of the flow's steps and the memory is the peak of any
-step.
+Twenty runs passed at both corners, eighteen of them from the RTL in this
+repository. ``tv_loop_gated`` was laid out before the weight stream check
+changed tv_loop, and ``tv_post_param`` before its registers loaded from the
+same next-state wires as the bias lookahead of ``tv_post``, a change of
+structure, not of behaviour. Neither has been laid out again.
+``tv_fft_twiddle1`` was laid out before the port delays counted from a
+flop's clock, and its figures below are those of
+``make pnr-timing-tv_fft_twiddle1 PNR_SDC=syn/constraint.sdc``, which times
+the routed design against the present SDC. The other runs ran under
+``make pnr-<run>``, two to four at a time on an eight-core machine, so the
+runtimes are long for their size. ``tv_mel_weigh`` ran with two threads and
+``tv_fft_stage2`` with four, beside the ``tv_dma`` runs described below, and
+``tv_post_param`` with two beside other jobs. ``tv_pcm``,
+``tv_fft_twiddle1``, ``tv_fft_twiddle2``, ``tv_post_pool``,
+``tv_post_pack`` and ``tv_loop_gated`` repaired hold with no margin, and
+every other run with the 10 ps margin. The runtime is the sum of the flow's
+steps and the memory is the peak of any step.
 
 .. list-table::
    :header-rows: 1
@@ -730,21 +780,21 @@ step.
      - Runtime (min)
      - Peak memory (GB)
    * - ``tv_reg``
-     - 6,196
-     - 7,505
-     - 941
+     - 6,177
+     - 7,623
+     - 980
      - 50%
      - 0
-     - 78
-     - 3.3
+     - 24
+     - 3.1
    * - ``tv_loop``
-     - 10,555
-     - 11,793
-     - 1,697
-     - 49%
+     - 10,934
+     - 11,888
+     - 1,716
+     - 48%
      - 0
-     - 103
-     - 4.4
+     - 46
+     - 4.6
    * - ``tv_pcm``
      - 12,096
      - 12,880
@@ -849,6 +899,46 @@ step.
      - 0
      - 79
      - 3.9
+   * - ``tv_fft_split``
+     - 4,668
+     - 6,483
+     - 6,312
+     - 48%
+     - 0
+     - 15
+     - 3.7
+   * - ``tv_fft_glue``
+     - 874
+     - 571
+     - 57
+     - 14%
+     - 0
+     - 4
+     - 1.4
+   * - ``tv_mel_glue``
+     - 1,508
+     - 1,068
+     - 70
+     - 2%
+     - 0
+     - 9
+     - 2.8
+   * - ``tv_mel_ring``
+     - 15,483
+     - 21,482
+     - 8,717
+     - 38%
+     - 0
+     - 81
+     - 11.5
+   * - ``tv_wdec``
+     - 25,625
+     - 26,704
+     - 3,520
+     - 47%
+     - 0
+     - 90
+     - 8.5
 
 Worst slack and total negative slack in ps, after routing with extracted
 parasitics. No run has an unrouted net or a router violation.
@@ -862,14 +952,14 @@ parasitics. No run has an unrouted net or a router violation.
      - Setup ``bc``
      - Hold ``bc``
    * - ``tv_reg``
-     - 302/0
-     - 91/0
-     - 692/0
-     - 37/0
+     - 263/0
+     - 84/0
+     - 664/0
+     - 34/0
    * - ``tv_loop``
-     - 546/0
-     - 82/0
-     - 794/0
+     - 344/0
+     - 83/0
+     - 714/0
      - 36/0
    * - ``tv_pcm``
      - 284/0
@@ -936,10 +1026,36 @@ parasitics. No run has an unrouted net or a router violation.
      - 65/0
      - 919/0
      - 30/0
+   * - ``tv_fft_split``
+     - 788/0
+     - 82/0
+     - 1250/0
+     - 24/0
+   * - ``tv_fft_glue``
+     - 876/0
+     - 102/0
+     - 964/0
+     - 39/0
+   * - ``tv_mel_glue``
+     - 767/0
+     - 81/0
+     - 914/0
+     - 34/0
+   * - ``tv_mel_ring``
+     - 414/0
+     - 67/0
+     - 709/0
+     - 7/0
+   * - ``tv_wdec``
+     - 660/0
+     - 50/0
+     - 1294/0
+     - 22/0
 
 Counting the port delays from a flop's clock moved the figures of the three
-older runs in both directions. Hold at the slow corner grew (from 20 to 91
-ps in ``tv_reg``), and the setup slack of paths from an input port fell by
+runs laid out before it (``tv_reg`` and ``tv_loop``, since laid out again,
+and ``tv_fft_twiddle1``) in both directions. Hold at the slow corner grew
+(from 20 to 91 ps in the first ``tv_reg`` run), and the setup slack of paths from an input port fell by
 the tree latency (from 413 to 291 ps in ``tv_fft_twiddle1``, whose worst
 path runs from ``in_re`` into the first multiplier stage). The worst setup
 path of ``tv_reg`` is still the APB read (``paddr`` to ``prdata``), which
@@ -1004,6 +1120,39 @@ about 50 ps before the macro's, against the macro's 50 ps hold time. Hold
 repair had put one buffer on each such path, which was not enough after
 routing.
 
+The second run of ``tv_mel_ring`` and the first of ``tv_fft_split`` placed
+their macros by script (see `Macro placement`_) and routed in detail with no
+other layout on the machine. ``tv_mel_ring`` went up to global routing
+beside ``tv_act`` with three threads (``make pnr-grt-<run>``) and routed
+with six. ``tv_fft_split`` ran with three threads, alone after its first
+minutes. ``tv_mel_ring`` (15,483 cells, four ``fakeram7_64x256``)
+added 2,728 hold buffers after clock tree synthesis and 70 after global
+routing, which ended with no overflow and at most 24% use of any layer.
+Its detailed routing took 63 minutes at a peak of 11.5 GB. The iterations
+left 7,929, 1,349, 1,062, 36, 5, 5 and 0 violations. The routed run keeps
+414 ps of setup slack at the slow corner and 7 ps of hold slack at the fast
+corner, on a path between two flop stages of the row pipeline, below the
+10 ps that repair aimed at but not negative. ``tv_fft_split`` (4,668 cells,
+two ``fakeram7_256x256``) routed in 10 minutes at 3.7 GB. The peak memory of
+every flow step of these runs is in ``check/<run>_steps.txt``. Outside
+detailed routing no step of either run went past 1.3 GB.
+
+``tv_act`` (32,332 cells, sixteen ``fakeram7_256x256``) has been through
+global routing with the column placement: 1,163 hold buffers after clock
+tree synthesis, no overflow, at most 26% use of any layer (M6), and at most
+1.9 GB in any step so far (global routing, 18 minutes). Its detailed routing, which needs the machine
+to itself, has not been run.
+
+``tv_reg`` and ``tv_loop`` were laid out again from the RTL with the weight
+stream check, with three and four threads, in 24 and 46 minutes.
+``tv_wdec`` (25,625 cells) went up to global routing with three threads
+beside ``tv_sched`` and routed with four, beside the routing of
+``tv_sched`` and then of ``tv_loop``. Its
+detailed routing took 68 minutes at a peak of 8.5 GB. The glue runs
+``tv_fft_glue`` and ``tv_mel_glue`` passed with 571 and 1,068 instances at
+the end. The flow removed most of the buffers that glue synthesis had put
+between ports.
+
 The following runs have not passed:
 
 .. list-table::
@@ -1026,22 +1175,28 @@ The following runs have not passed:
        runs shared the machine. The second was stopped
        in detailed routing at 6.9 GB when the routing of tv_dma grew past 14
        GB
-   * - ``tv_mel_ring``
-     - stopped by hand in detailed routing at 8.1 GB, when four detailed
-       routings at once had left the machine with 0.2 GB. Its column
-       placement has been checked up to the power grid only
    * - ``tv_det_softmax``
      - two runs, both stopped in the first iteration of detailed routing to
        keep the routing of ``tv_dma`` alive. The first was stopped at 60% of
        the iteration and 2.6 GB, when the machine was down to 4.2 GB free,
        and the second at 30% and 2.2 GB, when another build took the machine
        down to 3.3 GB free. Global routing had finished with no overflow
-   * - ``tv_wdec``, ``tv_act``, ``tv_sched``, ``tv_det_smooth``,
-       ``tv_fft_split``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``
-       and ``tv_post_stage``
-     - not finished or not started. The floorplans of ``tv_act`` and
-       ``tv_fft_split`` have been checked up to the power grid
-
+   * - ``tv_act``
+     - after global routing, waiting for a detailed routing with the machine
+       to itself (see above)
+   * - ``tv_sched``
+     - one run, up to global routing beside other runs (no overflow, at
+       most 49% use of M2 and 46% of M3, 14 minutes, 1.5 GB at most), then
+       stopped by hand at 30% of the first detailed-routing iteration, at
+       10.3 GB, when it could not finish in the time at hand and the machine
+       had 3.2 GB left beside the routing of ``tv_wdec`` and a gate-level
+       simulation. Its global routing stands for the next attempt
+   * - ``tv_det_smooth``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``,
+       ``tv_post_stage``, ``tv_det_glue``, ``tv_mel_walk_glue`` and
+       ``tv_post_glue``
+     - not started
+   * - ``tv_loop_gated`` and ``tv_post_param``
+     - passed on earlier RTL (see above), not made again
 
 Paths between units
 -------------------
@@ -1065,13 +1220,14 @@ Four cases deserve a note.
   free and the gated flops in each direction
   (``build/syn/timing/gated_skew_<corner>.txt``). The hold slack from free to
   gated flops is the most the gated tree may lag the free one, and the hold
-  slack the other way is the most it may lead. On the final netlist of
-  636,596 cells, 29,824 flops and macros sit behind the gate. The gated tree
-  may lag by at most 42 ps, set by the hold at ``bc`` from
-  ``u_sched.u_copy.wr_word`` into an activation macro, and lead by at most
-  43 ps, set by the hold at ``bc`` from ``u_wdec.u_fetch.main_addr`` into a
-  weight-slot macro of ``u_dma``. The setup side leaves 841 ps or more in
-  both directions.
+  slack the other way is the most it may lead. On the netlist of
+  637,480 cells from the RTL of this repository, 29,824 flops and macros sit
+  behind the gate. The gated tree may lag by at most 42 ps, set by the hold
+  at ``bc`` from ``u_sched.u_desc.out_vector`` into ``u_post.cfg0``, and
+  lead by at most 51 ps, set by the hold at ``bc`` from
+  ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. The setup
+  side leaves 781 ps or more in both directions. The netlist before it (636,596
+  cells) allowed a lag of 42 ps and a lead of 43 ps.
 
   The harness run ``tv_loop_gated`` then shows what clock tree synthesis does
   with the two trees. It balances their latency across the gate by adding
@@ -1200,17 +1356,24 @@ The results, with the netlist each was run on:
      - RTL (``make gate-rtl``, ``gate-rtl-hop``)
      - Cycles
    * - ``make gate-reset``
-     - 636,596 cells, the RTL of this repository
+     - 637,480 cells, the RTL of this repository
      - pass
      - pass
      - 118
    * - ``make gate-top``
-     - 636,596 cells, the RTL of this repository
+     - 637,480 cells, the RTL of this repository
      - pass
      - pass
      - 1,290, with 58 bursts and 906 beats
    * - ``make gate-hop``
-     - 636,596 cells, the RTL of this repository
+     - 637,480 cells, the RTL of this repository
+     - fail: ``irq`` goes to X at cycle 9,696, and the hop had not finished
+       at cycle 34,000, where it was stopped (see the known-issues list)
+     - pass
+     - 15,152 on the RTL
+   * - ``make gate-hop``
+     - 636,596 cells, the RTL before tv_post and its parameter reader loaded
+       their registers from the lookahead's next-state wires
      - pass
      - pass
      - 15,152
@@ -1244,9 +1407,15 @@ planted faults in the lookahead, a stale ``sub`` in tv_post and a stale
 ``pass_fresh`` in the parameter reader. With the change, every case of
 ``make test-colpost`` reports the same cycles as before it.
 
-The netlist of the table above was synthesized after all of these changes
-and after the weight stream check. The hop of both models took 64 minutes on
-it in Icarus. Icarus compiles the netlist in about 2 minutes at a peak of 4.7
+The 636,596-cell netlist of the table above was synthesized after all of
+these changes and after the weight stream check, and the 637,480-cell one
+after tv_post and its parameter reader took their registers' next values
+from the lookahead's wires. The hop of both models took 64 minutes on the
+first in Icarus. On the second it reported ``irq`` as X from cycle 9,696
+(the testbench prints ten such errors and counts on), ran past the end of
+the hop and was stopped at cycle 34,000 after two hours beside two layout
+runs. The simulator's output into the log is buffered, so the log was read by
+flushing that buffer from a debugger attached to the running simulation. Icarus compiles the netlist in about 2 minutes at a peak of 4.7
 GB and then runs at a few cycles per second during the hop, at 2.4 GB. The
 one-model hop was not repeated on this netlist. Verilator had not
 finished converting the netlist with the PDK cell models after 30 minutes at

@@ -94,36 +94,43 @@ synthesizes and times the whole block, `make pnr` lays it out unit by unit
 and checks each run's reports, and `make gate` runs the reset test from X, a
 register and load test and one hop of both models on the synthesized netlist
 in Icarus, checked through the ports against the C models. They need the
-OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes about 75 minutes on
+OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes 50 to 75 minutes on
 one core, and `make gate-hop` about 65 minutes.
 
-At 636,000 cells after synthesis the block is far past what one layout run
+At 637,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
 flow configuration (`syn/config.mk`, with the unit as its top) and the
 synthesis SDC. The cell counts are those of a hierarchical synthesis of
 earlier RTL, before the weight stream check, except for the tv_post and mel
-walk parts, which are those of their own runs.
+walk parts and the glue, which are those of their own runs.
 
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,353) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,328 cells with the bias copies, against 235,970 at 32 lanes before them), with a copy of every shared operand per four lanes |
+| glue | what each split unit holds beside its children: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros) and tv_post (7,036), each synthesized with its children as black boxes whose pins become ports; tv_top has none (wires and one tie cell) |
 | harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Fifteen runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_col,
-the event FIFO of tv_det, all three FFT stages and both twiddle multipliers
-of tv_fft, the weight products of the mel table walk, the parameter reader,
-lane-sum tree and word assembly of tv_post, and the harness. The runs of
-tv_reg, tv_loop and the harness come from RTL before the weight stream
-check and have not been repeated. The runs with
-many memory macros (tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them
-by script in columns whose pin edges face shared channels, on dies of their
-own. tv_dma has not passed yet. Its fifth run routed every net with no
-router violation in 14.9 GB with two threads, but 31 macro write data pins
-fail hold at the fast corner by up to 15.5 ps. The other runs have not
-finished or not started.
-See `doc/timing.rst` and the known-issues list for the runs still to be made.
+Twenty runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_wdec,
+tv_col, the event FIFO of tv_det, all three FFT stages, both twiddle
+multipliers and the split of tv_fft, the feature ring of tv_mel and the
+weight products of its table walk, the parameter reader, lane-sum tree and
+word assembly of tv_post, the glue of tv_fft and of tv_mel, and the harness.
+The runs of the harness and of the parameter reader come from RTL before
+their last changes and have not been repeated. The runs with many memory macros (tv_dma, tv_act, tv_mel_ring and
+tv_fft_split) place them by script in columns whose pin edges face shared
+channels, on dies of their own, and since the last tv_dma run they route in
+detail with no other layout on the machine. tv_dma has not passed: it routed every net with no router
+violation in 14.9 GB, but 31 macro write data pins fail hold at the fast
+corner by up to 15.5 ps. tv_act stands after global routing, waiting for a
+detailed routing with the machine to itself. tv_sched was stopped in
+detailed routing for time, tv_post_requant4 and tv_det_softmax used their
+two attempts without finishing, and the smoothing of tv_det, the power,
+band and accumulator parts of tv_mel, the staging of tv_post and three glue
+runs have not been started. See `doc/timing.rst`
+and the known-issues list for each run's figures and the runs still to be
+made.
 
 ## Measured results
 
@@ -141,12 +148,12 @@ of the 384 MHz clock.
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 396 ps and 772 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 15 runs clean: worst setup 267 ps (tv_fft_twiddle2, slow corner), worst hold 14 ps (tv_fft_stage1, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_twiddle2`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_loop_gated` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stands after global routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
-| Synthesized netlist: one hop of both models, events and registers against the C models | pass | pass on the netlist of the final RTL (15,152 cycles, 64 minutes in Icarus) | `gate-hop` |
+| Synthesized netlist: one hop of both models, events and registers against the C models | pass | fails on the netlist of this RTL: `irq` goes to X at cycle 9,696 and the hop does not finish (see the known-issues list); passed (15,152 cycles) on the netlist of the RTL before the last tv_post change, which changes no behaviour | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,163 of 4,169), 99.8% of branches (2,153 of 2,157), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
@@ -156,8 +163,9 @@ of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis, gated-tree
-and gate-level figures come from the RTL of this repository. Not every
+`make fe-accuracy` measures the RTL directly. The synthesis and gated-tree
+figures and the gate-level reset and register results come from the RTL of
+this repository, and the gate-level hop fails on its netlist. Not every
 unit has been through layout, so the block as a whole is not signed off at
 384 MHz, and this is not yet a release (see the known-issues list).
 
