@@ -154,7 +154,7 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models, events and registers against the C models | pass | fails on the netlist of this RTL: `irq` goes to X at cycle 9,696 and the hop does not finish (see the known-issues list); passed (15,152 cycles) on the netlist of the RTL before the last tv_post change, which changes no behaviour | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,163 of 4,169), 99.8% of branches (2,153 of 2,157), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,164 of 4,170), 99.8% of branches (2,152 of 2,156), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
