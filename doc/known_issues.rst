@@ -58,7 +58,7 @@ Missed targets and open figures
   no layout figure.
 - ``pnr_act``: the detailed routing of ``tv_act`` (32,332 cells, sixteen
   ``fakeram7_256x256`` macros in column pairs) has not been run. Its run
-  stands after global routing (no overflow, at most 26% use of any layer,
+  has been through global routing (no overflow, at most 26% use of any layer,
   at most 1.9 GB in any step), and the routing needs the machine to itself.
   Whether it fits in 24 GB is not known. ``tv_mel_ring`` needed 11.5 GB with
   four smaller macros and ``tv_dma`` 14.9 GB with twelve of the same ones.
@@ -68,7 +68,7 @@ Missed targets and open figures
   run of ``tv_sched`` (43,209 cells) went through global routing and was
   stopped by hand at 30% of the first detailed-routing iteration, at 10.3
   GB, because it could not finish in the time at hand and the machine was
-  down to 3.2 GB free; its global routing stands for the next attempt. Both
+  down to 3.2 GB free. Both
   runs of ``tv_det_softmax`` (8,187 cells) were
   stopped early in detailed routing, at 2.6 GB and 2.2 GB, when the machine
   fell to 4.2 GB and then 3.3 GB free beside the routing of ``tv_dma``; these

@@ -1182,15 +1182,15 @@ The following runs have not passed:
        and the second at 30% and 2.2 GB, when another build took the machine
        down to 3.3 GB free. Global routing had finished with no overflow
    * - ``tv_act``
-     - after global routing, waiting for a detailed routing with the machine
-       to itself (see above)
+     - through global routing only; the detailed routing, which needs the
+       machine to itself, has not been run (see above)
    * - ``tv_sched``
      - one run, up to global routing beside other runs (no overflow, at
        most 49% use of M2 and 46% of M3, 14 minutes, 1.5 GB at most), then
        stopped by hand at 30% of the first detailed-routing iteration, at
        10.3 GB, when it could not finish in the time at hand and the machine
        had 3.2 GB left beside the routing of ``tv_wdec`` and a gate-level
-       simulation. Its global routing stands for the next attempt
+       simulation
    * - ``tv_det_smooth``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``,
        ``tv_post_stage``, ``tv_det_glue``, ``tv_mel_walk_glue`` and
        ``tv_post_glue``

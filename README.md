@@ -123,8 +123,8 @@ tv_fft_split) place them by script in columns whose pin edges face shared
 channels, on dies of their own, and since the last tv_dma run they route in
 detail with no other layout on the machine. tv_dma has not passed: it routed every net with no router
 violation in 14.9 GB, but 31 macro write data pins fail hold at the fast
-corner by up to 15.5 ps. tv_act stands after global routing, waiting for a
-detailed routing with the machine to itself. tv_sched was stopped in
+corner by up to 15.5 ps. tv_act has been through global routing, and its
+detailed routing, which needs the machine to itself, has not been run. tv_sched was stopped in
 detailed routing for time, tv_post_requant4 and tv_det_softmax used their
 two attempts without finishing, and the smoothing of tv_det, the power,
 band and accumulator parts of tv_mel, the staging of tv_post and three glue
@@ -149,7 +149,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stands after global routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act has been through global routing only; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
