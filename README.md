@@ -114,23 +114,23 @@ walk parts and the glue, which are those of their own runs.
 
 Twenty runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_wdec,
 tv_col, the event FIFO of tv_det, all three FFT stages, both twiddle
-multipliers and the split of tv_fft, the feature ring of tv_mel and the
-weight products of its table walk, the parameter reader, lane-sum tree and
-word assembly of tv_post, the glue of tv_fft and of tv_mel, and the harness.
-The runs of the harness and of the parameter reader come from RTL before
-their last changes and have not been repeated. The runs with many memory macros (tv_dma, tv_act, tv_mel_ring and
-tv_fft_split) place them by script in columns whose pin edges face shared
-channels, on dies of their own, and since the last tv_dma run they route in
-detail with no other layout on the machine. tv_dma has not passed: it routed every net with no router
-violation in 14.9 GB, but 31 macro write data pins fail hold at the fast
-corner by up to 15.5 ps. tv_act has been through global routing, and its
-detailed routing, which needs the machine to itself, has not been run. tv_sched was stopped in
-detailed routing for time, tv_post_requant4 and tv_det_softmax used their
-two attempts without finishing, and the smoothing of tv_det, the power,
-band and accumulator parts of tv_mel, the staging of tv_post and three glue
-runs have not been started. See `doc/timing.rst`
-and the known-issues list for each run's figures and the runs still to be
-made.
+multipliers and the split of tv_fft, the feature ring of tv_mel and the weight
+products of its table walk, the parameter reader, lane-sum tree and word
+assembly of tv_post, the glue of tv_fft and of tv_mel, and the harness. The
+runs of the harness and of the parameter reader come from RTL before their
+last changes and have not been repeated. The runs with many memory macros
+(tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them by script in columns
+whose pin edges face shared channels, on dies of their own, and since the last
+tv_dma run they route in detail with no other layout on the machine. tv_dma
+has not passed: it routed every net with no router violation in 14.9 GB, but
+31 macro write data pins fail hold at the fast corner by up to 15.5 ps. tv_act
+has been through global routing, and its detailed routing, which needs the
+machine to itself, has not been run. tv_sched was stopped in detailed routing
+for time, tv_post_requant4 and tv_det_softmax used their two attempts without
+finishing, and the smoothing of tv_det, the power, band and accumulator parts
+of tv_mel, the staging of tv_post and three glue runs have not been started.
+See `doc/timing.rst` and the known-issues list for each run's figures and the
+runs still to be made.
 
 ## Measured results
 
