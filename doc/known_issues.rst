@@ -22,7 +22,13 @@ Failing tests
   RTL test passes. A simulation of the hop with tv_post's top level and its
   parameter reader synthesized to gates on their own, and the rest of the
   block as RTL, also passes, so the unknown comes from the flat netlist,
-  whose logic ABC maps anew when any part changes. The cause has not been
+  whose logic ABC maps anew when any part changes. A second netlist run
+  dumped every net of the block for cycles 9,660 to 9,700, and a walk back
+  from ``irq`` through the unknown nets of that dump ends at tv_det's logit
+  registers (``logit_reg``, ``logit_max``), its softmax terms and its
+  smoothing rows, all unknown already at cycle 9,660: the logits that tv_post
+  handed to tv_det earlier in the hop were unknown in the netlist. The dump
+  does not reach back to where they became unknown, so the cause has not been
   found. It is either X pessimism of the flat netlist (an unknown that the
   gates cannot mask but that could not reach an output in silicon) or
   state that relies on its initial value, which would be a design fault.

@@ -1415,7 +1415,11 @@ first in Icarus. On the second it reported ``irq`` as X from cycle 9,696
 (the testbench prints ten such errors and counts on), ran past the end of
 the hop and was stopped at cycle 34,000 after two hours beside two layout
 runs. The simulator's output into the log is buffered, so the log was read by
-flushing that buffer from a debugger attached to the running simulation. Icarus compiles the netlist in about 2 minutes at a peak of 4.7
+flushing that buffer from a debugger attached to the running simulation. A
+second run with every net of the netlist dumped for cycles 9,660 to 9,700
+traced the unknown ``irq`` back to tv_det's logit registers, unknown already
+at cycle 9,660, so tv_post's logits were unknown when they arrived (see the
+known-issues list). Icarus compiles the netlist in about 2 minutes at a peak of 4.7
 GB and then runs at a few cycles per second during the hop, at 2.4 GB. The
 one-model hop was not repeated on this netlist. Verilator had not
 finished converting the netlist with the PDK cell models after 30 minutes at
