@@ -80,6 +80,19 @@ the other buffer proceeds in parallel. A write that lands after a read was
 accepted does not change that read's data, even when it hits the bank that
 was read while the read is held by a stall.
 
+Size
+----
+
+The parameter ``WORDS`` sets the words per buffer: an even number from 4 to
+768, 768 by default, which is what the block uses. Each bank then has
+``WORDS / 2`` rows, and every rule above holds with ``WORDS - 1`` in place of
+767 and ``WORDS / 2 - 1`` in place of 383: any address above ``WORDS - 1``
+reads or writes the last row of its bank. The ports keep their widths. Only
+the layout run ``tv_act128`` uses another size (128 words, so each bank is
+one pair of ``fakeram7_64x256`` macros and the unit holds eight instead of
+sixteen), because the detailed routing of the full size does not fit beside
+any other work in the machine's memory.
+
 Reset
 -----
 
@@ -145,8 +158,9 @@ Ports
 Verification
 ------------
 
-The unit test (``make test-act``) drives random reads with random offsets,
-masks, broadcasts and tags, addresses of 767, 1023 and above 767, random post
+The unit test (``make test-act``) runs at 768 and at 128 words per buffer. It
+drives random reads with random offsets, masks, broadcasts and tags, addresses
+of the last word, 1023 and above the last word, random post
 and copy writes to both buffers and random stalls, and compares every result
 against a memory model. It also checks ``act_rd_ready`` every cycle and the
 four-cycle latency of every read. Its banks use a strict RAM model with the

@@ -33,6 +33,10 @@ module tv_act (
   `include "tv_defs.vh"
   `include "tv_act_defs.vh"
 
+  // Words per buffer, even, from 4 to 768. The block uses the full 768; a
+  // layout run may build the unit with fewer.
+  parameter integer WORDS = TV_ACT_WORDS;
+
   input wire clk;
   input wire rst_n;
 
@@ -65,12 +69,19 @@ module tv_act (
 
   localparam integer COARSE_W = TV_ACT_COARSE_BYTES * 8;
 
+  // Bank rows, and the last row and word
+  localparam integer BANK_DEPTH = WORDS / 2;
+  localparam integer ROW_LAST_N = BANK_DEPTH - 1;
+  localparam integer WORD_LAST_N = WORDS - 1;
+  localparam [TV_ACT_BANK_ADDR_W-1:0] ROW_LAST = ROW_LAST_N[TV_ACT_BANK_ADDR_W-1:0];
+  localparam [TV_ACT_ADDR_W-1:0] WORD_LAST = WORD_LAST_N[TV_ACT_ADDR_W-1:0];
+
   // Word address to bank row, clamped
   function [TV_ACT_BANK_ADDR_W-1:0] bank_row;
     input [TV_ACT_ADDR_W-1:0] word;
     begin
-      if (word > TV_ACT_WORD_LAST) begin
-        bank_row = TV_ACT_ROW_LAST;
+      if (word > WORD_LAST) begin
+        bank_row = ROW_LAST;
       end else begin
         bank_row = word[TV_ACT_ADDR_W-1:1];
       end
@@ -117,7 +128,7 @@ module tv_act (
 
       tv_ram_sp #(
           .WIDTH (TV_WORD_W),
-          .DEPTH (TV_ACT_BANK_DEPTH),
+          .DEPTH (BANK_DEPTH),
           .ADDR_W(TV_ACT_BANK_ADDR_W)
       ) u_ram (
           .clk  (clk),

@@ -5,10 +5,6 @@
 // Read pipeline: accept, RAM output, capture, coarse funnel, fine funnel
 localparam integer TV_ACT_RD_LATENCY = 4;
 
-// Word addresses above 767 read or write the highest row of their bank
-localparam [TV_ACT_BANK_ADDR_W-1:0] TV_ACT_ROW_LAST = 9'd383;
-localparam [TV_ACT_ADDR_W-1:0] TV_ACT_WORD_LAST = 10'd767;
-
 // Coarse funnel keeps 64 bytes plus the 7 the fine stage may still skip
 localparam integer TV_ACT_COARSE_BYTES = 71;
 /* verilator lint_on UNUSEDPARAM */

@@ -11,7 +11,7 @@ OPENROAD ?= openroad
 # A run is named after its module. A run at a reduced size or with the
 # parameters of one instance has a name of its own and sets its module and
 # parameters below.
-PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act tv_col tv_sched
+PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act128 tv_col tv_sched
 PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
@@ -34,6 +34,13 @@ PNR_PARAMS_tv_fft_twiddle2 := IN_W=20 OUT_W=19 LOG2_SIZE=6
 # The requantizer lanes are identical, so four of the 32 stand for all
 PNR_MODULE_tv_post_requant4 := tv_post_requant
 PNR_PARAMS_tv_post_requant4 := LANES=4
+
+# tv_act at its full 768 words per buffer holds sixteen macros, and its
+# detailed routing reached 21 GB in its first iteration. This run builds it
+# with 128 words per buffer, eight 64 x 256 macros, with the same read funnel
+# and write ports. make pnr-tv_act still lays out the full size.
+PNR_MODULE_tv_act128 := tv_act
+PNR_PARAMS_tv_act128 := WORDS=128
 
 # The free and the gated clock tree in one run: tv_loop on the gated clock
 # behind the clock gate, with flops on the free clock on the tv_sched side
@@ -69,6 +76,9 @@ PNR_VARS_tv_fft_split := $(call pnr_macro_vars,1,111,128)
 # Sixteen activation macros in four pairs of columns of two, which leaves
 # long top and bottom edges for about 1,650 IO pins
 PNR_VARS_tv_act := $(call pnr_macro_vars,2,430,216)
+# Eight 33.25 x 46.8 um macros of the reduced tv_act in one row of four pairs,
+# on the same width for the IO pins
+PNR_VARS_tv_act128 := $(call pnr_macro_vars,1,430,111)
 
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_args = TV_RUN=$(1) TV_UNIT=$(call pnr_module,$(1)) TV_PARAMS="$(PNR_PARAMS_$(1))" \

@@ -11,7 +11,11 @@
 
 namespace {
 
-constexpr int kWords = 768;
+// Words per buffer, the WORDS parameter of the build
+#ifndef TV_ACT_TEST_WORDS
+#define TV_ACT_TEST_WORDS 768
+#endif
+constexpr int kWords = TV_ACT_TEST_WORDS;
 constexpr int kBytes = 64;
 constexpr int kLatency = 4;
 constexpr int kTagWords = 10;  // 290 bits
@@ -49,9 +53,9 @@ uint8_t get_byte(const W &wide, int i) {
   return (wide[i / 4] >> (8 * (i % 4))) & 0xff;
 }
 
-// Word address as the buffer sees it: w+1 wraps at 1024, anything above 767
-// lands in the last row of its bank
-int clamp_word(int w) { return w > 767 ? 766 + (w & 1) : w; }
+// Word address as the buffer sees it: w+1 wraps at 1024, anything above the
+// last word lands in the last row of its bank
+int clamp_word(int w) { return w > kWords - 1 ? kWords - 2 + (w & 1) : w; }
 
 }  // namespace
 
@@ -154,9 +158,9 @@ int main(int argc, char **argv) {
       if (pick < 3) {
         req.word = 1023;  // one word before the plane
       } else if (pick < 6) {
-        req.word = 767;
+        req.word = kWords - 1;
       } else if (pick < 8) {
-        req.word = 768 + rng() % 256;
+        req.word = kWords + rng() % (1024 - kWords);
       } else {
         req.word = rng() % kWords;
       }
