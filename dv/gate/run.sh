@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
 # The hop test takes GATE_HOPS (frames streamed, 1) and GATE_MODELS (models bound, 2).
+# GATE_INIT=random starts a netlist's flops without reset at random values.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 out=${TV_BUILD:-build}/gate
@@ -54,6 +55,13 @@ else
   vvp_file=$out/netlist.vvp
   design=("$source")
   inputs=("$source")
+  # GATE_INIT=random starts every flop without reset at a random value
+  # (dv/gate/asap7_dffhq_init.v), as the RTL tests do; by default they start
+  # at X with the library's model.
+  if [ "${GATE_INIT:-x}" = random ]; then
+    vvp_file=$out/netlist_init.vvp
+    models+=(dv/gate/asap7_dffhq_init.v)
+  fi
 fi
 
 # Icarus cannot model the cells' conditional timing arcs, which do not matter
