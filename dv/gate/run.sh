@@ -58,9 +58,20 @@ else
   # GATE_INIT=random starts every flop without reset at a random value
   # (dv/gate/asap7_dffhq_init.v), as the RTL tests do; by default they start
   # at X with the library's model.
+  # Icarus refuses a second definition of a library module, so the library
+  # is read without the flop that the model replaces.
   if [ "${GATE_INIT:-x}" = random ]; then
     vvp_file=$out/netlist_init.vvp
     models+=(dv/gate/asap7_dffhq_init.v)
+    libraries=()
+    for file in "$cells"/*RVT*.v "$cells"/empty.v; do
+      if grep -q "^module DFFHQx4_ASAP7_75t_R " "$file"; then
+        awk '/^module DFFHQx4_ASAP7_75t_R /{skip=1} !skip{print} skip&&/^endmodule/{skip=0}' \
+          "$file" >"$out/$(basename "$file" .v)_init.v"
+        file=$out/$(basename "$file" .v)_init.v
+      fi
+      libraries+=(-l "$file")
+    done
   fi
 fi
 
