@@ -9,29 +9,27 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-- ``gate_hop``: ``make gate-hop`` (outside ``make check``) fails on the
-  netlist of the RTL in this repository (637,480 cells). ``irq`` goes to X
-  at cycle 9,696, in the middle of the engine's work, and the hop had not
-  finished at cycle 34,000, where the simulation was stopped; on the RTL it
-  ends at cycle 15,152. ``make gate-reset`` and ``make gate-top`` pass on
-  the same netlist, and ``make gate-rtl-hop`` passes on the RTL with the
-  macro wrappers. The netlist before it (636,596 cells) passed the hop. The
-  only RTL change between the two makes tv_post and its parameter reader
-  load their part index, held bias and record pointers from the next-state
-  wires that the bias lookahead reads, which changes no behaviour: every
-  RTL test passes. A simulation of the hop with tv_post's top level and its
-  parameter reader synthesized to gates on their own, and the rest of the
-  block as RTL, also passes, so the unknown comes from the flat netlist,
-  whose logic ABC maps anew when any part changes. A second netlist run
-  dumped every net of the block for cycles 9,660 to 9,700, and a walk back
-  from ``irq`` through the unknown nets of that dump ends at tv_det's logit
-  registers (``logit_reg``, ``logit_max``), its softmax terms and its
-  smoothing rows, all unknown already at cycle 9,660: the logits that tv_post
-  handed to tv_det earlier in the hop were unknown in the netlist. The dump
-  does not reach back to where they became unknown, so the cause has not been
-  found. It is either X pessimism of the flat netlist (an unknown that the
-  gates cannot mask but that could not reach an output in silicon) or
-  state that relies on its initial value, which would be a design fault.
+- ``gate_hop_x``: ``make gate-hop-x`` (outside ``make check``), the gate-level
+  hop with every flop without reset starting at X as in the library's cell
+  model, fails on the netlist of this RTL (637,480 cells): ``irq`` goes to X
+  at cycle 9,696 and the hop had not finished at cycle 34,000, where the
+  simulation was stopped. The unknown is X pessimism of the simulation, not a
+  fault of the design, as far as the trace shows. In the first layer (cycle
+  4,434) tv_col's first term loads each accumulator with the term alone, and
+  the RTL forces the old value to 0. In the netlist, bit 22 of lane 11 of the
+  first accumulator bank comes out of the adder as ``f AND NOT f`` of a net
+  that carries the old bit of that accumulator, which is 0 whatever the old
+  bit is, but X in simulation while the old bit is still the X it started
+  with. Bits 21 and 23 of the same lane load 0. The X then passes tv_post's
+  staging and lane 11 of the requantizer into byte 11 of word 0 of buffer 1
+  (cycle 4,448), the later layers and both models' logits (cycles 9,653 to
+  9,664), and from tv_det to ``irq``. The netlist before this one (636,596
+  cells), whose logic ABC mapped anew, passed the hop from X; whether its
+  adder lacked the reconvergent net was not checked. ``make gate-hop`` starts
+  the flops without reset at random values, as the RTL tests do
+  (``dv/gate/asap7_dffhq_init.v``), and is the hop check of the netlist. The
+  trace was made with dumps of the hop and a walk back through the flat
+  netlist, which are not part of the repository.
 
 Missed targets and open figures
 ===============================
@@ -62,32 +60,42 @@ Missed targets and open figures
   running out of memory when the detailed routing of ``tv_dma`` grew past
   14 GB. These are the two attempts that a run gets, so the requantizer has
   no layout figure.
-- ``pnr_act``: the detailed routing of ``tv_act`` (32,332 cells, sixteen
-  ``fakeram7_256x256`` macros in column pairs) has not been run. Its run
-  has been through global routing (no overflow, at most 26% use of any layer,
-  at most 1.9 GB in any step), and the routing needs the machine to itself.
-  Whether it fits in 24 GB is not known. ``tv_mel_ring`` needed 11.5 GB with
-  four smaller macros and ``tv_dma`` 14.9 GB with twelve of the same ones.
+- ``pnr_act``: no layout of ``tv_act`` at its full size (32,332 cells,
+  sixteen ``fakeram7_256x256`` macros in column pairs). Its one attempt went
+  through global routing with no overflow and then routed in detail with no
+  other layout on the machine and six threads. The first iteration took 41
+  minutes, left 13,809 violations and peaked at 21.3 GB, which left 2.7 GB of
+  the machine; 23 minutes into the second iteration, at 40% of it with 10,005
+  violations, it was stopped by hand, because at that pace it needed hours
+  more with no memory left for any other work. The unit is laid out instead
+  at 128 words per buffer (``tv_act128``, parameter ``WORDS``, eight
+  ``fakeram7_64x256``), which is the least number of macros its four 512-bit
+  banks allow; ``make pnr-tv_act`` does not pass. The first run of
+  ``tv_act128`` went through global routing with no overflow and was killed
+  by the kernel for lack of memory at 60% of its first detailed-routing
+  iteration, at 17.9 GB with four threads, when a gate-level compile and a
+  Yosys check shared the machine. It has no layout figure yet, and its
+  second run needs the machine to itself.
 - ``pnr_runs``: no run of ``tv_det_smooth``, ``tv_mel_power``,
   ``tv_mel_acc``, ``tv_mel_band``, ``tv_post_stage`` and of the glue of
-  ``tv_det``, the mel table walk and ``tv_post`` has been started. The one
-  run of ``tv_sched`` (43,209 cells) went through global routing and was
-  stopped by hand at 30% of the first detailed-routing iteration, at 10.3
-  GB, because it could not finish in the time at hand and the machine was
-  down to 3.2 GB free. Both
+  ``tv_det``, the mel table walk and ``tv_post`` has finished. Both
+  attempts at ``tv_sched`` (43,209 cells) went through global routing (no
+  overflow) and were stopped by hand at 30% of the first iteration of
+  detailed routing. The first was stopped after 26 minutes at 10.3 GB, when
+  the machine was down to 3.2 GB free. The second, with four threads,
+  reached 30% in 9 minutes, made no reported progress in the next 80 while
+  it grew to 15.0 GB, and was stopped after 90 minutes. We suspect the
+  staging array of the feature copy (eight 512-bit words in 4,096 flops,
+  filled and read through a byte permutation per level), which packs many
+  crossing wires into one region; this has not been checked. A run of the
+  copy unit (``tv_sched_copy``) on its own would show it. ``make
+  pnr-tv_sched`` does not pass. Both
   runs of ``tv_det_softmax`` (8,187 cells) were
   stopped early in detailed routing, at 2.6 GB and 2.2 GB, when the machine
   fell to 4.2 GB and then 3.3 GB free beside the routing of ``tv_dma``; these
   are its two attempts.
-- ``pnr_stale``: the passing run of ``tv_loop_gated`` was made from RTL
-  before the weight stream check changed tv_loop, and the passing run of
-  ``tv_post_param`` from RTL before its registers loaded from the same
-  next-state wires as the bias lookahead of ``tv_post``. Neither has been
-  made again, so their figures do not stand for the RTL that ships.
-  ``tv_reg`` and ``tv_loop`` have been laid out again from the RTL with the
-  stream check.
 - ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
-  synthesis balancing a free and a gated tree across the clock gate, with 30
+  synthesis balancing a free and a gated tree across the clock gate, with 31
   ps of hold slack from free to gated flops at the fast corner after routing.
   The block's gated tree (29,824 flops and macros) has never been built
   together with the free flops of tv_sched and tv_dma, where the flat netlist

@@ -417,7 +417,12 @@ unit of up to about 40,000 cells runs whole. A larger unit runs split into
 its submodules, and the requantizer runs at 4 of its 32 lanes through the
 ``LANES`` parameter of ``tv_post_requant``. The lanes are identical and every
 shared operand has a copy per four lanes, so four of them stand for all 32
-(see `Paths between units`_).
+(see `Paths between units`_). ``tv_act`` runs at 128 of its 768 words per
+buffer through its ``WORDS`` parameter, with eight macros instead of
+sixteen, because its detailed routing at the full size reached 21.3 GB
+alone on the machine and was stopped (see the layout results below). Its
+read funnel, write ports and pipeline are the same at both sizes; only the
+banks are smaller.
 
 Plan
 ----
@@ -461,11 +466,11 @@ not been taken.
      - 27,226
      - 25,625
      - whole
-   * - ``tv_act``
-     - ``tv_act``
-     - 34,026
-     - 32,332
-     - whole
+   * - ``tv_act128``
+     - ``tv_act``, ``WORDS=128``
+     - 34,026 at 768 words
+     - 28,741 (32,332 at 768 words)
+     - reduced
    * - ``tv_col``
      - ``tv_col``
      - 37,472
@@ -534,7 +539,7 @@ not been taken.
    * - ``tv_post_param``
      - ``tv_post_param``
      - -
-     - 7,353 with the head-word register
+     - 7,229
      - split
    * - ``tv_post_stage``
      - ``tv_post_stage``, core use 35%
@@ -704,6 +709,10 @@ results below, and global routing checks the congestion instead.
      - 16 ``fakeram7_256x256``
      - 8 of 2
      - 430 x 216
+   * - ``tv_act128``
+     - 8 ``fakeram7_64x256``
+     - 8 of 1
+     - 430 x 111
    * - ``tv_mel_ring``
      - 4 ``fakeram7_64x256``
      - 4 of 1
@@ -749,11 +758,9 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Twenty runs passed at both corners, eighteen of them from the RTL in this
-repository. ``tv_loop_gated`` was laid out before the weight stream check
-changed tv_loop, and ``tv_post_param`` before its registers loaded from the
-same next-state wires as the bias lookahead of ``tv_post``, a change of
-structure, not of behaviour. Neither has been laid out again.
+Twenty runs passed at both corners, all of them from the RTL in this
+repository (``tv_loop_gated``, ``tv_post_param``, ``tv_reg`` and ``tv_loop``
+were laid out again after the last changes to their RTL).
 ``tv_fft_twiddle1`` was laid out before the port delays counted from a
 flop's clock, and its figures below are those of
 ``make pnr-timing-tv_fft_twiddle1 PNR_SDC=syn/constraint.sdc``, which times
@@ -761,7 +768,7 @@ the routed design against the present SDC. The other runs ran under
 ``make pnr-<run>``, two to four at a time on an eight-core machine, so the
 runtimes are long for their size. ``tv_mel_weigh`` ran with two threads and
 ``tv_fft_stage2`` with four, beside the ``tv_dma`` runs described below, and
-``tv_post_param`` with two beside other jobs. ``tv_pcm``,
+``tv_post_param`` with four beside the detailed routing of ``tv_sched``. ``tv_pcm``,
 ``tv_fft_twiddle1``, ``tv_fft_twiddle2``, ``tv_post_pool``,
 ``tv_post_pack`` and ``tv_loop_gated`` repaired hold with no margin, and
 every other run with the 10 ps margin. The runtime is the sum of the flow's
@@ -868,13 +875,13 @@ steps and the memory is the peak of any step.
      - 16
      - 1.9
    * - ``tv_post_param``
-     - 7,353
-     - 7,823
-     - 1,063
-     - 47%
+     - 7,229
+     - 7,786
+     - 1,060
+     - 48%
      - 0
-     - 45
-     - 2.9
+     - 26
+     - 3.3
    * - ``tv_post_pool``
      - 8,141
      - 10,114
@@ -892,13 +899,13 @@ steps and the memory is the peak of any step.
      - 51
      - 3.9
    * - ``tv_loop_gated``
-     - 10,868
-     - 11,835
-     - 1,734
-     - 48%
+     - 10,951
+     - 12,084
+     - 1,779
+     - 49%
      - 0
-     - 79
-     - 3.9
+     - 36
+     - 4.6
    * - ``tv_fft_split``
      - 4,668
      - 6,483
@@ -1007,10 +1014,10 @@ parasitics. No run has an unrouted net or a router violation.
      - 1132/0
      - 31/0
    * - ``tv_post_param``
-     - 320/0
-     - 82/0
-     - 676/0
-     - 38/0
+     - 275/0
+     - 83/0
+     - 662/0
+     - 39/0
    * - ``tv_post_pool``
      - 806/0
      - 104/0
@@ -1022,10 +1029,10 @@ parasitics. No run has an unrouted net or a router violation.
      - 1412/0
      - 35/0
    * - ``tv_loop_gated``
-     - 780/0
-     - 65/0
-     - 919/0
-     - 30/0
+     - 655/0
+     - 55/0
+     - 855/0
+     - 23/0
    * - ``tv_fft_split``
      - 788/0
      - 82/0
@@ -1137,11 +1144,26 @@ two ``fakeram7_256x256``) routed in 10 minutes at 3.7 GB. The peak memory of
 every flow step of these runs is in ``check/<run>_steps.txt``. Outside
 detailed routing no step of either run went past 1.3 GB.
 
-``tv_act`` (32,332 cells, sixteen ``fakeram7_256x256``) has been through
+``tv_act`` (32,332 cells, sixteen ``fakeram7_256x256``) went through
 global routing with the column placement: 1,163 hold buffers after clock
 tree synthesis, no overflow, at most 26% use of any layer (M6), and at most
-1.9 GB in any step so far (global routing, 18 minutes). Its detailed routing, which needs the machine
-to itself, has not been run.
+1.9 GB in any step (global routing, 18 minutes). Its detailed routing ran
+with six threads and no other layout on the machine. The first iteration
+took 41 minutes, left 13,809 violations and peaked at 21.3 GB, which left
+2.7 GB of the machine. Twenty-three minutes into the second iteration, at
+40% of it with 10,005 violations, we stopped it by hand: at that pace it
+needed hours more, and no other work fitted beside it. The unit is laid out
+instead at 128 words per buffer (``tv_act128``), through the ``WORDS``
+parameter of ``tv_act``, with eight ``fakeram7_64x256`` in one row of four
+column pairs on the same 430 um width. Its first run (28,741 cells, 36% core
+use) added 31 hold buffers after clock tree synthesis, and global routing
+took 32 minutes and ten extra iterations to end with no overflow, at most
+36% use of any layer (M4) and 1.7 GB. Detailed routing ran with four threads,
+beside the end of ``tv_loop_gated``'s routing and then beside a gate-level
+compile (4.7 GB) and a Yosys check. It was killed by the kernel for lack of
+memory 38 minutes in, at 60% of its first iteration with 8,044 violations
+and 17.9 GB. The detailed routing of ``tv_act128`` needs the machine to
+itself; its second run has not been made.
 
 ``tv_reg`` and ``tv_loop`` were laid out again from the RTL with the weight
 stream check, with three and four threads, in 24 and 46 minutes.
@@ -1182,21 +1204,28 @@ The following runs have not passed:
        and the second at 30% and 2.2 GB, when another build took the machine
        down to 3.3 GB free. Global routing had finished with no overflow
    * - ``tv_act``
-     - through global routing only; the detailed routing, which needs the
-       machine to itself, has not been run (see above)
+     - one run at the full size, stopped by hand in the second iteration of
+       detailed routing after a first iteration that peaked at 21.3 GB (see
+       above); laid out at 128 words per buffer as ``tv_act128`` instead
+   * - ``tv_act128``
+     - one run, through global routing with no overflow, then killed by the
+       kernel for lack of memory at 60% of the first detailed-routing
+       iteration, at 17.9 GB, when a gate-level compile and a Yosys check
+       shared the machine (see above)
    * - ``tv_sched``
-     - one run, up to global routing beside other runs (no overflow, at
-       most 49% use of M2 and 46% of M3, 14 minutes, 1.5 GB at most), then
-       stopped by hand at 30% of the first detailed-routing iteration, at
-       10.3 GB, when it could not finish in the time at hand and the machine
-       had 3.2 GB left beside the routing of ``tv_wdec`` and a gate-level
-       simulation
+     - two runs, both through global routing beside other runs (no
+       overflow, at most 49% use of M2 and 46% of M3, 14 minutes, 1.5 GB at
+       most) and both stopped by hand at 30% of the first detailed-routing
+       iteration. The first was stopped after 26 minutes at 10.3 GB, when
+       the machine had 3.2 GB left beside the routing of ``tv_wdec`` and a
+       gate-level simulation. The second, with four threads, reached 30% in
+       9 minutes at 9.9 GB with 4,554 violations, made no reported progress
+       in the next 80 minutes while it grew to 15.0 GB, and was stopped after
+       90 minutes
    * - ``tv_det_smooth``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``,
        ``tv_post_stage``, ``tv_det_glue``, ``tv_mel_walk_glue`` and
        ``tv_post_glue``
      - not started
-   * - ``tv_loop_gated`` and ``tv_post_param``
-     - passed on earlier RTL (see above), not made again
 
 Paths between units
 -------------------
@@ -1231,9 +1260,10 @@ Four cases deserve a note.
 
   The harness run ``tv_loop_gated`` then shows what clock tree synthesis does
   with the two trees. It balances their latency across the gate by adding
-  five delay buffers ahead of the free flops, which leaves the free flops at
-  124 ps and the gated flops at 138 ps at the fast corner on the worst path.
-  After routing, ``make pnr-gated-run`` reports (``check/tv_loop_gated_trees_<corner>.txt``):
+  delay buffers ahead of the free flops: five in the run before the weight
+  stream check, which left the free flops at 124 ps and the gated flops at
+  138 ps at the fast corner on the worst path, and four in the run of the
+  present RTL. After routing, ``make pnr-gated-run`` reports (``check/tv_loop_gated_trees_<corner>.txt``):
 
   .. list-table::
      :header-rows: 1
@@ -1244,17 +1274,17 @@ Four cases deserve a note.
        - Gated to free, setup
        - Gated to free, hold
      * - ``wc``
-       - 1400 ps
-       - 65 ps
-       - 1852 ps
-       - 93 ps
+       - 1327 ps
+       - 55 ps
+       - 1472 ps
+       - 70 ps
      * - ``bc``
-       - 2001 ps
-       - 30 ps
-       - 2229 ps
-       - 44 ps
+       - 1952 ps
+       - 31 ps
+       - 2011 ps
+       - 23 ps
 
-  The harness holds 2,230 gated and 109 free flops. In tv_top the gated tree
+  The harness holds 2,264 gated and 127 free flops. In tv_top the gated tree
   is more than ten times larger, and no run holds it together with tv_sched.
 * The requantizer's bias, its multiplier operand and its stage-4 shift, clamp
   and ReLU6 limit have one copy per group of four lanes, so each copy drives

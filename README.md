@@ -106,29 +106,32 @@ walk parts and the glue, which are those of their own runs.
 
 | Form | Units |
 | --- | --- |
-| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_act (34,026), tv_col (37,472), tv_sched (40,942) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,353) |
-| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,328 cells with the bias copies, against 235,970 at 32 lanes before them), with a copy of every shared operand per four lanes |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472), tv_sched (40,942) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229) |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,328 cells with the bias copies, against 235,970 at 32 lanes before them), with a copy of every shared operand per four lanes; tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells in its own synthesis and eight `fakeram7_64x256`, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
 | glue | what each split unit holds beside its children: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros) and tv_post (7,036), each synthesized with its children as black boxes whose pins become ports; tv_top has none (wires and one tie cell) |
 | harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Twenty runs have passed layout so far: tv_reg, tv_loop, tv_pcm, tv_wdec,
-tv_col, the event FIFO of tv_det, all three FFT stages, both twiddle
-multipliers and the split of tv_fft, the feature ring of tv_mel and the weight
-products of its table walk, the parameter reader, lane-sum tree and word
-assembly of tv_post, the glue of tv_fft and of tv_mel, and the harness. The
-runs of the harness and of the parameter reader come from RTL before their
-last changes and have not been repeated. The runs with many memory macros
-(tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them by script in columns
-whose pin edges face shared channels, on dies of their own, and since the last
-tv_dma run they route in detail with no other layout on the machine. tv_dma
-has not passed: it routed every net with no router violation in 14.9 GB, but
-31 macro write data pins fail hold at the fast corner by up to 15.5 ps. tv_act
-has been through global routing, and its detailed routing, which needs the
-machine to itself, has not been run. tv_sched was stopped in detailed routing
-for time, tv_post_requant4 and tv_det_softmax used their two attempts without
+Twenty runs have passed layout so far, all from the RTL of this repository:
+tv_reg, tv_loop, tv_pcm, tv_wdec, tv_col, the event FIFO of tv_det, all three
+FFT stages, both twiddle multipliers and the split of tv_fft, the feature ring
+of tv_mel and the weight products of its table walk, the parameter reader,
+lane-sum tree and word assembly of tv_post, the glue of tv_fft and of tv_mel,
+and the harness. The runs with many memory macros (tv_dma, tv_act,
+tv_mel_ring and tv_fft_split) place them by script in columns whose pin edges
+face shared channels, on dies of their own. tv_dma has not passed: it routed
+every net with no router violation in 14.9 GB, but 31 macro write data pins
+fail hold at the fast corner by up to 15.5 ps. tv_act at its full size
+peaked at 21.3 GB in its first detailed-routing iteration, alone on the
+machine, and was stopped in the second, so it is laid out at 128 words per
+buffer (`tv_act128`); `make pnr-tv_act` does not pass. The first run of
+tv_act128 was killed for lack of memory in detailed routing, at 17.9 GB,
+when other jobs shared the machine, and has not been repeated. tv_sched was stopped
+twice at 30% of its first detailed-routing iteration, the second time after
+80 minutes there at 15.0 GB, so `make pnr-tv_sched` does not pass.
+tv_post_requant4 and tv_det_softmax used their two attempts without
 finishing, and the smoothing of tv_det, the power, band and accumulator parts
-of tv_mel, the staging of tv_post and three glue runs have not been started.
+of tv_mel, the staging of tv_post and three glue runs have not been made.
 See `doc/timing.rst` and the known-issues list for each run's figures and the
 runs still to be made.
 
@@ -149,8 +152,8 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act has been through global routing only; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
-| Free and gated clock trees after layout (harness run) | no negative slack | hold 30 ps from free to gated flops and 44 ps back at the fast corner | `pnr-gated-run` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stopped in detailed routing at the full size and tv_act128 killed for lack of memory in it; tv_sched stopped twice in detailed routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models, events and registers against the C models | pass | fails on the netlist of this RTL: `irq` goes to X at cycle 9,696 and the hop does not finish (see the known-issues list); passed (15,152 cycles) on the netlist of the RTL before the last tv_post change, which changes no behaviour | `gate-hop` |
