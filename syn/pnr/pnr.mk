@@ -163,6 +163,9 @@ PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_stage tv_post_pool tv_
 PNR_VARS_tv_post_glue := CORE_UTILIZATION=2
 PNR_VARS_tv_mel_glue := CORE_UTILIZATION=4
 PNR_VARS_tv_fft_glue := CORE_UTILIZATION=20
+# The walk's glue holds its two 46 um tall table macros, which the core at
+# the default use cannot hold
+PNR_VARS_tv_mel_walk_glue := CORE_UTILIZATION=20
 PNR_GLUE := $(patsubst PNR_GLUE_%,%_glue,$(filter PNR_GLUE_%,$(.VARIABLES)))
 $(foreach u,$(patsubst %_glue,%,$(PNR_GLUE)),\
   $(eval PNR_MODULE_$(u)_glue := $(u))\
