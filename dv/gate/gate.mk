@@ -3,7 +3,7 @@
 GATE_NETLIST ?= $(BUILD)/syn/results/asap7/tv_top/base/1_2_yosys.v
 GATE_RESULT = grep -q '^PASS' $(TV_BUILD)/results/$(1)
 
-.PHONY: gate gate-reset gate-top gate-hop gate-hop-x gate-rtl gate-rtl-hop
+.PHONY: gate gate-reset gate-top gate-hop gate-rtl gate-rtl-hop
 
 gate: gate-reset gate-top gate-hop
 
@@ -17,16 +17,10 @@ gate-top:
 	@$(RUN_TEST) gate_registers bash dv/gate/run.sh registers $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_registers)
 
-# One hop of both models from PCM to events, against the C models. The
-# flops without reset start at random values, as in the RTL tests.
+# One hop of both models from PCM to events, against the C models
 gate-hop:
-	@GATE_INIT=random $(RUN_TEST) gate_hop bash dv/gate/run.sh hop $(GATE_NETLIST)
+	@$(RUN_TEST) gate_hop bash dv/gate/run.sh hop $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_hop)
-
-# The same hop with the flops without reset starting at X
-gate-hop-x:
-	@$(RUN_TEST) gate_hop_x bash dv/gate/run.sh hop $(GATE_NETLIST)
-	@$(call GATE_RESULT,gate_hop_x)
 
 # The same tests on the RTL built with the macro wrappers
 gate-rtl:

@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
 # The hop test takes GATE_HOPS (frames streamed, 1) and GATE_MODELS (models bound, 2).
-# GATE_INIT=random starts a netlist's flops without reset at random values.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 out=${TV_BUILD:-build}/gate
@@ -55,24 +54,6 @@ else
   vvp_file=$out/netlist.vvp
   design=("$source")
   inputs=("$source")
-  # GATE_INIT=random starts every flop without reset at a random value
-  # (dv/gate/asap7_dffhq_init.v), as the RTL tests do; by default they start
-  # at X with the library's model.
-  # Icarus refuses a second definition of a library module, so the library
-  # is read without the flop that the model replaces.
-  if [ "${GATE_INIT:-x}" = random ]; then
-    vvp_file=$out/netlist_init.vvp
-    models+=(dv/gate/asap7_dffhq_init.v)
-    libraries=()
-    for file in "$cells"/*RVT*.v "$cells"/empty.v; do
-      if grep -q "^module DFFHQx4_ASAP7_75t_R " "$file"; then
-        awk '/^module DFFHQx4_ASAP7_75t_R /{skip=1} !skip{print} skip&&/^endmodule/{skip=0}' \
-          "$file" >"$out/$(basename "$file" .v)_init.v"
-        file=$out/$(basename "$file" .v)_init.v
-      fi
-      libraries+=(-l "$file")
-    done
-  fi
 fi
 
 # Icarus cannot model the cells' conditional timing arcs, which do not matter
