@@ -9,33 +9,37 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-- ``gate_hop_x``: ``make gate-hop-x`` (outside ``make check``), the gate-level
-  hop with every flop without reset starting at X as in the library's cell
-  model, fails on the netlist of this RTL (637,480 cells): ``irq`` goes to X
-  at cycle 9,696 and the hop had not finished at cycle 34,000, where the
-  simulation was stopped. The unknown is X pessimism of the simulation, not a
-  fault of the design, as far as the trace shows. In the first layer (cycle
-  4,434) tv_col's first term loads each accumulator with the term alone, and
-  the RTL forces the old value to 0. In the netlist, bit 22 of lane 11 of the
-  first accumulator bank comes out of the adder as ``f AND NOT f`` of a net
-  that carries the old bit of that accumulator, which is 0 whatever the old
-  bit is, but X in simulation while the old bit is still the X it started
-  with. Bits 21 and 23 of the same lane load 0. The X then passes tv_post's
-  staging and lane 11 of the requantizer into byte 11 of word 0 of buffer 1
-  (cycle 4,448), the later layers and both models' logits (cycles 9,653 to
-  9,664), and from tv_det to ``irq``. The netlist before this one (636,596
-  cells), whose logic ABC mapped anew, passed the hop from X; whether its
-  adder lacked the reconvergent net was not checked. ``make gate-hop`` starts
-  the flops without reset at random values, as the RTL tests do
-  (``dv/gate/asap7_dffhq_init.v``), and is the hop check of the netlist. The
-  trace was made with dumps of the hop and a walk back through the flat
-  netlist, which are not part of the repository.
+- ``gate_hop``: ``make gate-hop`` (outside ``make check``) fails on the
+  netlist of this RTL (637,480 cells): ``irq`` goes to X at cycle 9,696 and
+  the hop had not finished at cycle 34,000, where the simulation was stopped.
+  ``make gate-reset`` and ``make gate-top`` pass on the same netlist, and
+  ``make gate-rtl-hop`` passes on the RTL with the macro wrappers. Dumps of
+  the hop and a walk back through the flat netlist found where the unknown
+  that reaches the written activations starts, and there it is X pessimism of
+  the simulation, not a fault of the design. In the first layer (cycle 4,434)
+  tv_col's first term loads each accumulator with the term alone, and the RTL
+  forces the old value to 0. In the netlist, bit 22 of lane 11 of the first
+  accumulator bank comes out of the adder as ``f AND NOT f`` of a net that
+  carries the old bit of that accumulator, which is 0 whatever the old bit is,
+  but X in simulation while the old bit is still the X it started with. Bits
+  21 and 23 of the same lane load 0. The X then passes tv_post's staging and
+  lane 11 of the requantizer into byte 11 of word 0 of buffer 1 (cycle 4,448),
+  the later layers and both models' logits (cycles 9,653 to 9,664), and from
+  tv_det to ``irq``. The netlist before this one (636,596 cells), whose logic
+  ABC mapped anew, passed the hop; whether its adder lacked the reconvergent
+  net was not checked. A run of the hop with a flop model of our own that
+  started every flop without reset at a random value failed the same way at
+  the same cycle. We expect that the three clock edges with an unknown
+  ``rst_n`` at the start of the test, which leave the clock gate's enable
+  unknown, made those flops X again, but this was not checked, so whether the
+  trace found the only source of the unknown is open. The model was not kept.
+  The dumps and the walk are not part of the repository.
 
 Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has been through layout. Twenty runs passed at both corners,
+  every unit has been through layout. Twenty-two runs passed at both corners,
   with 7 ps of hold slack at the fast corner as the tightest figure
   (``tv_mel_ring``). ``make synth`` meets 2604 ps for setup at both corners
   before layout.
@@ -78,7 +82,7 @@ Missed targets and open figures
   second run needs the machine to itself.
 - ``pnr_runs``: no run of ``tv_det_smooth``, ``tv_mel_power``,
   ``tv_mel_acc``, ``tv_mel_band``, ``tv_post_stage`` and of the glue of
-  ``tv_det``, the mel table walk and ``tv_post`` has finished. Both
+  ``tv_post`` has been started. Both
   attempts at ``tv_sched`` (43,209 cells) went through global routing (no
   overflow) and were stopped by hand at 30% of the first iteration of
   detailed routing. The first was stopped after 26 minutes at 10.3 GB, when

@@ -213,7 +213,13 @@ run before it, on RTL whose tv_post bias lookahead rebuilt the next values of
 its registers beside their own update logic, had 636,596 cells and 396 ps of
 setup slack at the slow corner and 772 ps at the fast one. The RTL change
 does not change what the block does, and the difference is in how ABC
-mapped the logic.
+mapped the logic. tv_act gained its ``WORDS`` parameter after this run. A
+Yosys equivalence check of tv_act before and after that change, at the
+default 768 words and with each RAM wrapper replaced in both by the same
+registered function of its inputs (``equiv_make``, ``equiv_simple``,
+``equiv_induct``), proved all 15,966 equivalence cells, and the same check
+with ``WORDS=766`` left 2,895 unproven. The netlist therefore stands for the
+RTL of this repository.
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +565,7 @@ not been taken.
    * - ``tv_loop_gated``
      - ``tv_pnr_loop_gated`` (``syn/pnr``), tv_loop behind the clock gate
      - -
-     - 10,868
+     - 10,951
      - harness
    * - ``tv_det_glue``
      - ``tv_det`` without its three submodules
@@ -578,7 +584,7 @@ not been taken.
      - glue
    * - ``tv_mel_walk_glue``
      - ``tv_mel_walk`` without its four submodules, with the two table
-       macros
+       macros, core use 20%
      - 1,460
      - 1,942
      - glue
@@ -758,7 +764,7 @@ exception. The reset is timed like any other input once it is buffered.
 Results
 -------
 
-Twenty runs passed at both corners, all of them from the RTL in this
+Twenty-two runs passed at both corners, all of them from the RTL in this
 repository (``tv_loop_gated``, ``tv_post_param``, ``tv_reg`` and ``tv_loop``
 were laid out again after the last changes to their RTL).
 ``tv_fft_twiddle1`` was laid out before the port delays counted from a
@@ -946,6 +952,22 @@ steps and the memory is the peak of any step.
      - 0
      - 90
      - 8.5
+   * - ``tv_mel_walk_glue``
+     - 1,942
+     - 2,613
+     - 966
+     - 21%
+     - 0
+     - 12
+     - 2.9
+   * - ``tv_det_glue``
+     - 7,333
+     - 8,618
+     - 1,091
+     - 49%
+     - 0
+     - 32
+     - 3.2
 
 Worst slack and total negative slack in ps, after routing with extracted
 parasitics. No run has an unrouted net or a router violation.
@@ -1058,6 +1080,16 @@ parasitics. No run has an unrouted net or a router violation.
      - 50/0
      - 1294/0
      - 22/0
+   * - ``tv_mel_walk_glue``
+     - 536/0
+     - 64/0
+     - 804/0
+     - 30/0
+   * - ``tv_det_glue``
+     - 521/0
+     - 81/0
+     - 956/0
+     - 35/0
 
 Counting the port delays from a flop's clock moved the figures of the three
 runs laid out before it (``tv_reg`` and ``tv_loop``, since laid out again,
@@ -1173,7 +1205,11 @@ beside ``tv_sched`` and routed with four, beside the routing of
 detailed routing took 68 minutes at a peak of 8.5 GB. The glue runs
 ``tv_fft_glue`` and ``tv_mel_glue`` passed with 571 and 1,068 instances at
 the end. The flow removed most of the buffers that glue synthesis had put
-between ports.
+between ports. ``tv_mel_walk_glue`` failed in its first run at macro
+placement, because the core at the default use (45%) was 45.4 um tall and
+its two table macros need 46 um with their halos. At 20% core use its second
+run passed in 12 minutes with three threads, at 2.9 GB. ``tv_det_glue``
+(7,333 cells) passed in 32 minutes with three threads, at 3.2 GB.
 
 The following runs have not passed:
 
@@ -1223,8 +1259,7 @@ The following runs have not passed:
        in the next 80 minutes while it grew to 15.0 GB, and was stopped after
        90 minutes
    * - ``tv_det_smooth``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``,
-       ``tv_post_stage``, ``tv_det_glue``, ``tv_mel_walk_glue`` and
-       ``tv_post_glue``
+       ``tv_post_stage`` and ``tv_post_glue``
      - not started
 
 Paths between units
@@ -1448,8 +1483,13 @@ runs. The simulator's output into the log is buffered, so the log was read by
 flushing that buffer from a debugger attached to the running simulation. A
 second run with every net of the netlist dumped for cycles 9,660 to 9,700
 traced the unknown ``irq`` back to tv_det's logit registers, unknown already
-at cycle 9,660, so tv_post's logits were unknown when they arrived (see the
-known-issues list). Icarus compiles the netlist in about 2 minutes at a peak of 4.7
+at cycle 9,660, so tv_post's logits were unknown when they arrived. Later
+dumps followed the unknown back to the first layer, where one bit of a tv_col
+accumulator stays X through its first term because the netlist's adder forms
+it as ``f AND NOT f`` of the old, still unknown bit (see the known-issues
+list). A run in which a flop model of our own started every flop without
+reset at a random value failed at the same cycle, and the model was not
+kept. Icarus compiles the netlist in about 2 minutes at a peak of 4.7
 GB and then runs at a few cycles per second during the hop, at 2.4 GB. The
 one-model hop was not repeated on this netlist. Verilator had not
 finished converting the netlist with the PDK cell models after 30 minutes at

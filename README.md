@@ -112,12 +112,12 @@ walk parts and the glue, which are those of their own runs.
 | glue | what each split unit holds beside its children: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros) and tv_post (7,036), each synthesized with its children as black boxes whose pins become ports; tv_top has none (wires and one tie cell) |
 | harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Twenty runs have passed layout so far, all from the RTL of this repository:
-tv_reg, tv_loop, tv_pcm, tv_wdec, tv_col, the event FIFO of tv_det, all three
-FFT stages, both twiddle multipliers and the split of tv_fft, the feature ring
-of tv_mel and the weight products of its table walk, the parameter reader,
-lane-sum tree and word assembly of tv_post, the glue of tv_fft and of tv_mel,
-and the harness. The runs with many memory macros (tv_dma, tv_act,
+Twenty-two runs have passed layout so far, all from the RTL of this
+repository: tv_reg, tv_loop, tv_pcm, tv_wdec, tv_col, the event FIFO of
+tv_det, all three FFT stages, both twiddle multipliers and the split of
+tv_fft, the feature ring of tv_mel and the weight products of its table walk,
+the parameter reader, lane-sum tree and word assembly of tv_post, the glue of
+tv_det, tv_fft, tv_mel and the mel table walk, and the harness. The runs with many memory macros (tv_dma, tv_act,
 tv_mel_ring and tv_fft_split) place them by script in columns whose pin edges
 face shared channels, on dies of their own. tv_dma has not passed: it routed
 every net with no router violation in 14.9 GB, but 31 macro write data pins
@@ -131,7 +131,7 @@ twice at 30% of its first detailed-routing iteration, the second time after
 80 minutes there at 15.0 GB, so `make pnr-tv_sched` does not pass.
 tv_post_requant4 and tv_det_softmax used their two attempts without
 finishing, and the smoothing of tv_det, the power, band and accumulator parts
-of tv_mel, the staging of tv_post and three glue runs have not been made.
+of tv_mel, the staging of tv_post and the glue of tv_post have not been made.
 See `doc/timing.rst` and the known-issues list for each run's figures and the
 runs still to be made.
 
@@ -152,11 +152,11 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 20 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stopped in detailed routing at the full size and tv_act128 killed for lack of memory in it; tv_sched stopped twice in detailed routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 22 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stopped in detailed routing at the full size and tv_act128 killed for lack of memory in it; tv_sched stopped twice in detailed routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
-| Synthesized netlist: one hop of both models, events and registers against the C models | pass | fails on the netlist of this RTL: `irq` goes to X at cycle 9,696 and the hop does not finish (see the known-issues list); passed (15,152 cycles) on the netlist of the RTL before the last tv_post change, which changes no behaviour | `gate-hop` |
+| Synthesized netlist: one hop of both models, events and registers against the C models | pass | fails on the netlist of this RTL: `irq` goes to X at cycle 9,696 and the hop does not finish; the unknown traced so far is X pessimism in tv_col's accumulator adder (see the known-issues list); passed (15,152 cycles) on the netlist of the RTL before the last tv_post change, which changes no behaviour | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,164 of 4,170), 99.8% of branches (2,152 of 2,156), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
