@@ -117,23 +117,23 @@ repository: tv_reg, tv_loop, tv_pcm, tv_wdec, tv_col, the event FIFO of
 tv_det, all three FFT stages, both twiddle multipliers and the split of
 tv_fft, the feature ring of tv_mel and the weight products of its table walk,
 the parameter reader, lane-sum tree and word assembly of tv_post, the glue of
-tv_det, tv_fft, tv_mel and the mel table walk, and the harness. The runs with many memory macros (tv_dma, tv_act,
-tv_mel_ring and tv_fft_split) place them by script in columns whose pin edges
-face shared channels, on dies of their own. tv_dma has not passed: it routed
-every net with no router violation in 14.9 GB, but 31 macro write data pins
-fail hold at the fast corner by up to 15.5 ps. tv_act at its full size
-peaked at 21.3 GB in its first detailed-routing iteration, alone on the
-machine, and was stopped in the second, so it is laid out at 128 words per
-buffer (`tv_act128`); `make pnr-tv_act` does not pass. The first run of
-tv_act128 was killed for lack of memory in detailed routing, at 17.9 GB,
-when other jobs shared the machine, and has not been repeated. tv_sched was stopped
-twice at 30% of its first detailed-routing iteration, the second time after
-80 minutes there at 15.0 GB, so `make pnr-tv_sched` does not pass.
-tv_post_requant4 and tv_det_softmax used their two attempts without
-finishing, and the smoothing of tv_det, the power, band and accumulator parts
-of tv_mel, the staging of tv_post and the glue of tv_post have not been made.
-See `doc/timing.rst` and the known-issues list for each run's figures and the
-runs still to be made.
+tv_det, tv_fft, tv_mel and the mel table walk, and the harness. The runs with
+many memory macros (tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them
+by script in columns whose pin edges face shared channels, on dies of their
+own. tv_dma has not passed: it routed every net with no router violation in
+14.9 GB, but 31 macro write data pins fail hold at the fast corner by up to
+15.5 ps. tv_act at its full size peaked at 21.3 GB in its first
+detailed-routing iteration, alone on the machine, and was stopped in the
+second, so it is laid out at 128 words per buffer (`tv_act128`); `make
+pnr-tv_act` does not pass. The first run of tv_act128 was killed for lack of
+memory in detailed routing, at 17.9 GB, when other jobs shared the machine,
+and has not been repeated. tv_sched was stopped twice at 30% of its first
+detailed-routing iteration, the second time after 80 minutes there at 15.0 GB,
+so `make pnr-tv_sched` does not pass. tv_post_requant4 and tv_det_softmax used
+their two attempts without finishing, and the smoothing of tv_det, the power,
+band and accumulator parts of tv_mel, the staging of tv_post and the glue of
+tv_post have not been made. See `doc/timing.rst` and the known-issues list for
+each run's figures and the runs still to be made.
 
 ## Measured results
 
