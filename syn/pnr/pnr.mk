@@ -11,12 +11,13 @@ OPENROAD ?= openroad
 # A run is named after its module. A run at a reduced size or with the
 # parameters of one instance has a name of its own and sets its module and
 # parameters below.
-PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act128 tv_col tv_sched
+PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act128 tv_col
 PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
-	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack
+	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack \
+	tv_sched_copy tv_sched_desc
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
@@ -68,6 +69,11 @@ pnr_macro_vars = MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) CORE_UTI
 	GPL_ROUTABILITY_DRIVEN=0
 # Twelve 33.25 x 84 um weight-slot macros in two pairs of columns of three
 PNR_VARS_tv_dma := $(call pnr_macro_vars,3,217,304)
+# Hold repair of tv_dma aims 40 ps past zero. With the common 10 ps, the
+# write data pins of the slot macros, whose clock arrives about 50 ps after
+# that of the flops driving them, ended up to 15.5 ps short at the fast corner
+# after detailed routing.
+PNR_VARS_tv_dma += HOLD_SLACK_MARGIN=40
 # Four 33.25 x 46.8 um ring macros in one row, with room above and below for
 # the 512-bit read port
 PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
@@ -158,6 +164,7 @@ PNR_GLUE_tv_det := tv_det_softmax tv_det_smooth tv_det_fifo
 PNR_GLUE_tv_mel := tv_mel_power tv_mel_band tv_mel_ring tv_mel_walk
 PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
 PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_stage tv_post_pool tv_post_pack
+PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
 PNR_VARS_tv_post_glue := CORE_UTILIZATION=2
