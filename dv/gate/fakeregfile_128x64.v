@@ -16,6 +16,18 @@ module fakeregfile_128x64 (
   reg [63:0] mem[0:DEPTH-1];
   integer word;
 
+  // Seeded random start
+  // Without a seed the array and the output start at X.
+  initial begin
+    wait (tb_gate.init_ready === 1'b1);
+    if (tb_gate.init_random) begin
+      for (word = 0; word < DEPTH; word = word + 1) begin
+        mem[word] = {tb_gate.random_word(0), tb_gate.random_word(0)};
+      end
+      rdata_out = {tb_gate.random_word(0), tb_gate.random_word(0)};
+    end
+  end
+
   // Read port
   // A read of the word being written returns the old word. Read data is good
   // only in the cycle after a read, and a write cycle without a read drives X

@@ -17,10 +17,19 @@ gate-top:
 	@$(RUN_TEST) gate_registers bash dv/gate/run.sh registers $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_registers)
 
-# One hop of both models from PCM to events, against the C models
-gate-hop:
-	@$(RUN_TEST) gate_hop bash dv/gate/run.sh hop $(GATE_NETLIST)
-	@$(call GATE_RESULT,gate_hop)
+# One hop of both models from PCM to events, against the C models, once per
+# seed. Every flop without reset and every macro starts at a random value
+# drawn from the seed, and rst_n is low from time zero. make -j2 runs the
+# seeds side by side.
+GATE_SEEDS ?= 1 2
+GATE_HOP_RUNS := $(addprefix gate-hop-seed-,$(GATE_SEEDS))
+.PHONY: $(GATE_HOP_RUNS)
+
+gate-hop: $(GATE_HOP_RUNS)
+
+$(GATE_HOP_RUNS): gate-hop-seed-%:
+	@GATE_SEED=$* $(RUN_TEST) gate_hop_seed$* bash dv/gate/run.sh hop $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_hop_seed$*)
 
 # The same tests on the RTL built with the macro wrappers
 gate-rtl:

@@ -1,12 +1,19 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
 # The hop test takes GATE_HOPS (frames streamed, 1) and GATE_MODELS (models bound, 2).
+# GATE_SEED=N starts a netlist's flops without reset and every macro model at
+# random values drawn from seed N, with rst_n low from time zero.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 out=${TV_BUILD:-build}/gate
 test=$1
 source=$2
 mkdir -p "$out"
+
+# Runs side by side share the inputs and the compile, so one prepares them at
+# a time.
+exec 9>"$out/prepare.lock"
+flock 9
 
 # Model images of the top-level tests, as 64-bit words for $readmemh
 image() {
@@ -54,6 +61,26 @@ else
   vvp_file=$out/netlist.vvp
   design=("$source")
   inputs=("$source")
+
+  # Icarus refuses a second definition of a library module, so the library
+  # is read without the flops that the random-start models replace.
+  if [ -n "${GATE_SEED:-}" ]; then
+    vvp_file=$out/netlist_random.vvp
+    models+=(dv/gate/asap7_dff_init.v)
+    replaced=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' dv/gate/asap7_dff_init.v | paste -sd'|')
+    libraries=()
+    for file in "$cells"/*RVT*.v "$cells"/empty.v; do
+      if grep -Eq "^module ($replaced) " "$file"; then
+        awk -v replaced="^module ($replaced) " '$0 ~ replaced {skip = 1} !skip {print}
+          skip && /^endmodule/ {skip = 0}' "$file" >"$out/$(basename "$file" .v)_random.v"
+        file=$out/$(basename "$file" .v)_random.v
+      fi
+      libraries+=(-l "$file")
+    done
+  fi
+fi
+if [ -n "${GATE_SEED:-}" ]; then
+  arguments+=(+seed="$GATE_SEED")
 fi
 
 # Icarus cannot model the cells' conditional timing arcs, which do not matter
@@ -64,7 +91,8 @@ if [ ! -s "$vvp_file" ] || [ -n "$(find "${inputs[@]}" dv/gate -newer "$vvp_file
     2>&1 | grep -v "sorry: ifnone" || true
   [ -s "$vvp_file" ] || exit 1
 fi
+flock -u 9
 
-log=$out/${test}_$(basename "$vvp_file" .vvp).log
+log=$out/${test}_$(basename "$vvp_file" .vvp)${GATE_SEED:+_seed$GATE_SEED}.log
 vvp -n "$vvp_file" "${arguments[@]}" | tee "$log"
 grep -q "^PASS tb_gate $test" "$log"

@@ -537,7 +537,26 @@ module tb_gate;
     end
   endtask
 
+  // Seeded random start
+  // With +seed=N every flop without reset and every macro starts at a random
+  // value drawn from this sequence, and rst_n is low from time zero. Without
+  // it they start at X and rst_n is unknown for the first edges.
+  integer init_seed;
+  reg init_random;
+  reg init_ready;
+
+  function [31:0] random_word;
+    input unused;
+    begin
+      random_word = $random(init_seed);
+    end
+  endfunction
+
   initial begin
+    init_random = $value$plusargs("seed=%d", init_seed);
+    if (init_random) rst_n = 1'b0;
+    init_ready = 1'b1;
+
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset";
     if (!$value$plusargs("image=%s", image_file)) image_file = "";
     if (!$value$plusargs("image_bytes=%d", image_bytes)) image_bytes = 0;
@@ -560,12 +579,17 @@ module tb_gate;
       end
     end
 
-    // Every flop and macro starts at X. rst_n stays unknown for a few edges
-    // before it is asserted, as after power-up.
-    rst_n = 1'bx;
-    repeat (3) @(posedge clk);
-    #(PERIOD / 4) rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    // From X, rst_n stays unknown for a few edges before it is asserted, as
+    // after power-up.
+    if (init_random) begin
+      $display("random start, seed %0d", init_seed);
+      repeat (5) @(posedge clk);
+    end else begin
+      rst_n = 1'bx;
+      repeat (3) @(posedge clk);
+      #(PERIOD / 4) rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+    end
     repeat (6) begin
       @(negedge clk);
       check_known("in reset");

@@ -13,7 +13,24 @@ module tv_gate_sram #(
 );
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] start_value;
   integer word;
+  integer chunk;
+
+  // Seeded random start
+  // Without a seed the array and the output start at X.
+  initial begin
+    wait (tb_gate.init_ready === 1'b1);
+    if (tb_gate.init_random) begin
+      for (word = 0; word <= DEPTH; word = word + 1) begin
+        for (chunk = 0; chunk < WIDTH; chunk = chunk + 32) begin
+          start_value = (start_value << 32) ^ tb_gate.random_word(0);
+        end
+        if (word < DEPTH) mem[word] = start_value;
+        else rd_out = start_value;
+      end
+    end
+  end
 
   // Read data is good only in the cycle after a read. A write drives X on
   // the output instead of holding it, so that logic which samples the RAM
