@@ -39,72 +39,46 @@ Missed targets and open figures
 ===============================
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has been through layout. Twenty-two runs passed at both corners,
-  with 7 ps of hold slack at the fast corner as the tightest figure
-  (``tv_mel_ring``). ``make synth`` meets 2604 ps for setup at both corners
-  before layout.
-- ``pnr_dma``: no run of ``tv_dma`` has passed. The first three failed in
-  the hold repair (port delays counted from the clock port), in global
-  routing (overflow around twelve slot macros packed with a 2 um halo) and in
-  detailed routing, which grew to 14.8 GB in the first tenth of its first
-  iteration with four threads and was stopped. The macros are now placed in
-  column pairs whose pin edges face 36 um channels. The fourth run was
-  stopped after 50 minutes in the placer's routability loop, which the run
-  now skips. The fifth finished with every net routed and no router
-  violation, at a peak of 14.9 GB with two threads, and meets setup at both
-  corners. It fails hold at the fast corner on 31 endpoints by up to 15.5 ps,
-  write data pins of the slot macros whose clock arrives about 50 ps after
-  that of the ``packed_word`` flops driving them. At that size the routing
-  leaves no room for another layout run beside it.
-- ``pnr_requant4``: no run of ``tv_post_requant4`` has finished, and both
-  runs were made from RTL before the bias copies. The first, from before the
-  other operand copies, was killed by the kernel for lack of memory in
-  detailed routing at 8.8 GB while three other runs shared the machine. The
-  second was stopped in detailed routing at 6.9 GB to keep the machine from
-  running out of memory when the detailed routing of ``tv_dma`` grew past
-  14 GB. These are the two attempts that a run gets, so the requantizer has
-  no layout figure.
-- ``pnr_act``: no layout of ``tv_act`` at its full size (32,332 cells,
-  sixteen ``fakeram7_256x256`` macros in column pairs). Its one attempt went
-  through global routing with no overflow and then routed in detail with no
-  other layout on the machine and six threads. The first iteration took 41
-  minutes, left 13,809 violations and peaked at 21.3 GB, which left 2.7 GB of
-  the machine; 23 minutes into the second iteration, at 40% of it with 10,005
-  violations, it was stopped by hand, because at that pace it needed hours
-  more with no memory left for any other work. The unit is laid out instead
-  at 128 words per buffer (``tv_act128``, parameter ``WORDS``, eight
-  ``fakeram7_64x256``), which is the least number of macros its four 512-bit
-  banks allow; ``make pnr-tv_act`` does not pass. The first run of
-  ``tv_act128`` went through global routing with no overflow and was killed
-  by the kernel for lack of memory at 60% of its first detailed-routing
-  iteration, at 17.9 GB with four threads, when a gate-level compile and a
-  Yosys check shared the machine. It has no layout figure yet, and its
-  second run needs the machine to itself.
-- ``pnr_runs``: no run of ``tv_det_smooth``, ``tv_mel_power``,
-  ``tv_mel_acc``, ``tv_mel_band``, ``tv_post_stage`` and of the glue of
-  ``tv_post`` has been started. Both
-  attempts at ``tv_sched`` (43,209 cells) went through global routing (no
-  overflow) and were stopped by hand at 30% of the first iteration of
-  detailed routing. The first was stopped after 26 minutes at 10.3 GB, when
-  the machine was down to 3.2 GB free. The second, with four threads,
-  reached 30% in 9 minutes, made no reported progress in the next 80 while
-  it grew to 15.0 GB, and was stopped after 90 minutes. We suspect the
-  staging array of the feature copy (eight 512-bit words in 4,096 flops,
-  filled and read through a byte permutation per level), which packs many
-  crossing wires into one region; this has not been checked. A run of the
-  copy unit (``tv_sched_copy``) on its own would show it. ``make
-  pnr-tv_sched`` does not pass. Both
-  runs of ``tv_det_softmax`` (8,187 cells) were
-  stopped early in detailed routing, at 2.6 GB and 2.2 GB, when the machine
-  fell to 4.2 GB and then 3.3 GB free beside the routing of ``tv_dma``; these
-  are its two attempts.
-- ``gated_clock_skew``: the harness run ``tv_loop_gated`` shows clock tree
-  synthesis balancing a free and a gated tree across the clock gate, with 31
-  ps of hold slack from free to gated flops at the fast corner after routing.
-  The block's gated tree (29,824 flops and macros) has never been built
-  together with the free flops of tv_sched and tv_dma, where the flat netlist
-  allows the gated tree to lag by at most 42 ps and lead by at most 51 ps
-  (``make pnr-gated-skew``).
+  every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
+  at both corners, and the 22 runs that pass keep at least 7 ps of hold slack
+  (``tv_mel_ring``, fast corner).
+- ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
+  but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
+  the slot macros. Their clock arrives about 50 ps after that of the
+  ``packed_word`` flops driving them, against the macro's 50 ps hold time, and
+  the 10 ps repair margin was not enough after detailed routing. The run now
+  repairs hold to a 40 ps margin and has no result yet.
+- ``pnr_act``: tv_act has no layout. At its full size (sixteen
+  ``fakeram7_256x256``) detailed routing peaked at 21.3 GB in its first
+  iteration and did not finish, so ``make pnr-tv_act`` does not pass. The
+  unit is laid out at 128 words per buffer instead (``tv_act128``, eight
+  ``fakeram7_64x256``), and its one run ran out of memory in detailed routing
+  at 17.9 GB while other jobs shared the machine. It must be repeated with
+  the machine to itself.
+- ``pnr_requant4``: ``tv_post_requant4`` has no finished run, so the
+  requantizer has no layout figure. Both of its runs were stopped in detailed
+  routing for lack of memory on a shared machine, and both were made from RTL
+  before the bias copies.
+- ``pnr_runs``: these runs have no result, so ``make pnr`` does not pass.
+
+  * tv_sched did not route whole (43,209 cells, past the 40,000-cell limit).
+    Its detailed routing stopped making progress at 30% of the first
+    iteration at 15.0 GB. We suspect the staging array of the feature copy,
+    which packs many crossing wires into one region. The unit is now laid out
+    as ``tv_sched_copy``, ``tv_sched_desc`` and ``tv_sched_glue``, which have
+    not been made, and ``make pnr-tv_sched`` does not pass.
+  * ``tv_det_softmax`` (8,187 cells) has no finished run. Both of its runs
+    were stopped in detailed routing, when the machine ran short of memory
+    beside the routing of tv_dma.
+  * ``tv_det_smooth``, ``tv_mel_power``, ``tv_mel_acc``, ``tv_mel_band``,
+    ``tv_post_stage`` and ``tv_post_glue`` have not been made.
+- ``gated_clock_skew``: the block's gated tree (29,824 flops and macros) has
+  never been built together with the free-clock units it meets (tv_sched,
+  tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
+  most 42 ps and lead by at most 51 ps (``make pnr-gated-skew``). Only the
+  harness run shows clock tree synthesis balancing the two trees, with 31 ps
+  of hold slack from free to gated flops at the fast corner after routing
+  (``make pnr-gated-run``).
 
 Weaknesses
 ==========

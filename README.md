@@ -98,42 +98,35 @@ OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes 50 to 75 minutes on
 one core, and `make gate-hop` about 65 minutes.
 
 At 637,000 cells after synthesis the block is far past what one layout run
-can take on a 24 GB machine, so `make pnr` lays it out unit by unit from one
-flow configuration (`syn/config.mk`, with the unit as its top) and the
-synthesis SDC. The cell counts are those of a hierarchical synthesis of
-earlier RTL, before the weight stream check, except for the tv_post and mel
-walk parts and the glue, which are those of their own runs.
+can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
+flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
+and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
+larger one is split into its submodules. The cell counts below come from a
+hierarchical synthesis of earlier RTL, except for the parts of tv_post and of
+the mel table walk and the glue, which come from their own runs.
 
 | Form | Units |
 | --- | --- |
-| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472), tv_sched (40,942) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands and rings, and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229) |
-| reduced | the requantizer of tv_post at 4 of its 32 lanes (`LANES=4`, 30,328 cells with the bias copies, against 235,970 at 32 lanes before them), with a copy of every shared operand per four lanes; tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells in its own synthesis and eight `fakeram7_64x256`, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros) and tv_post (7,036), each synthesized with its children as black boxes whose pins become ports; tv_top has none (wires and one tie cell) |
-| harness | `tv_loop_gated`: tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229); tv_sched (40,942) into its feature copy (36,237) and descriptor unit |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (7,036) and tv_sched (not recorded); tv_top has none |
+| harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Twenty-two runs have passed layout so far, all from the RTL of this
-repository: tv_reg, tv_loop, tv_pcm, tv_wdec, tv_col, the event FIFO of
-tv_det, all three FFT stages, both twiddle multipliers and the split of
-tv_fft, the feature ring of tv_mel and the weight products of its table walk,
-the parameter reader, lane-sum tree and word assembly of tv_post, the glue of
-tv_det, tv_fft, tv_mel and the mel table walk, and the harness. The runs with
-many memory macros (tv_dma, tv_act, tv_mel_ring and tv_fft_split) place them
-by script in columns whose pin edges face shared channels, on dies of their
-own. tv_dma has not passed: it routed every net with no router violation in
-14.9 GB, but 31 macro write data pins fail hold at the fast corner by up to
-15.5 ps. tv_act at its full size peaked at 21.3 GB in its first
-detailed-routing iteration, alone on the machine, and was stopped in the
-second, so it is laid out at 128 words per buffer (`tv_act128`); `make
-pnr-tv_act` does not pass. The first run of tv_act128 was killed for lack of
-memory in detailed routing, at 17.9 GB, when other jobs shared the machine,
-and has not been repeated. tv_sched was stopped twice at 30% of its first
-detailed-routing iteration, the second time after 80 minutes there at 15.0 GB,
-so `make pnr-tv_sched` does not pass. tv_post_requant4 and tv_det_softmax used
-their two attempts without finishing, and the smoothing of tv_det, the power,
-band and accumulator parts of tv_mel, the staging of tv_post and the glue of
-tv_post have not been made. See `doc/timing.rst` and the known-issues list for
-each run's figures and the runs still to be made.
+Twenty-two runs pass layout at both corners, all from the RTL of this
+repository (listed under measured results). `make pnr` does not pass, because
+these runs have not passed:
+
+- tv_dma routed with no violation but failed hold at the fast corner by up to
+  15.5 ps. Its run now repairs hold to a 40 ps margin and has no result yet.
+- tv_act128, tv_post_requant4 and tv_det_softmax have no finished run.
+- tv_det_smooth, tv_mel_power, tv_mel_acc, tv_mel_band, tv_post_stage,
+  tv_post_glue, tv_sched_copy, tv_sched_desc and tv_sched_glue have not been
+  made.
+
+`make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass
+either, and neither is part of `make pnr`. `doc/timing.rst` has the figures of
+every run, and the known-issues list gives the reason for each miss.
 
 ## Measured results
 
@@ -152,7 +145,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 22 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner), no DRC violation, none unrouted. tv_dma routed clean but fails hold at the fast corner (31 endpoints, worst -15.5 ps); tv_act stopped in detailed routing at the full size and tv_act128 killed for lack of memory in it; tv_sched stopped twice in detailed routing; the other runs are not finished | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 22 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_dma (fast-corner hold, worst -15.5 ps), tv_act, tv_act128, tv_sched, tv_post_requant4, tv_det_softmax, tv_det_smooth, tv_mel_power, tv_mel_acc, tv_mel_band, tv_post_stage, tv_post_glue, tv_sched_copy, tv_sched_desc, tv_sched_glue | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
