@@ -170,6 +170,7 @@ PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 PNR_VARS_tv_post_glue := CORE_UTILIZATION=2
 PNR_VARS_tv_mel_glue := CORE_UTILIZATION=4
 PNR_VARS_tv_fft_glue := CORE_UTILIZATION=20
+PNR_VARS_tv_sched_glue := CORE_UTILIZATION=6
 # The walk's glue holds its two 46 um tall table macros, which the core at
 # the default use cannot hold
 PNR_VARS_tv_mel_walk_glue := CORE_UTILIZATION=20
