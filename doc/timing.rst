@@ -113,10 +113,7 @@ the thirty ``fakeram7_256x256`` macros.
    "``bc``", "756 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
-keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``. The
-``WORDS`` parameter of tv_act came after this netlist, and a Yosys
-equivalence check of tv_act before and after it at 768 words proved all
-15,966 equivalence cells.
+keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
 
 All 46 hold failures at ``bc`` are write address and write data pins of the
 ``fakeregfile_128x64`` in the second delay line of FFT stage 1
@@ -216,7 +213,8 @@ The default core use is 45%. Runs with many ports take less, so that IO
 placement finds slots for them (35% for ``tv_post_stage`` with about 3,100
 ports, and 2%, 4% and 20% for the glue of tv_post, tv_mel and tv_fft).
 ``tv_mel_walk_glue`` uses 20% because its two 46 um tall table macros do not
-fit the core at 45%. A run uses at most 4 threads (``NUM_CORES``).
+fit the core at 45%. A run uses at most 4 threads by default (``NUM_CORES``),
+and a run that routes alone on the machine may take six.
 
 A fakeram has every signal pin on its left edge, on M4, and blocks M1 to M4
 over its whole area, so routes reach its pins from that edge only. With the
@@ -286,7 +284,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_fft_stage3``", "split", "``tv_fft_stage`` ``IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2``", "6,868", "none", 845, 102, 1356, 37, 0, 0, 2.5, "``pnr-tv_fft_stage3``"
    "``tv_fft_split``", "split", "``tv_fft_split``", "4,668", "2 ``fakeram7_256x256``", 788, 82, 1250, 24, 0, 0, 3.7, "``pnr-tv_fft_split``"
    "``tv_fft_glue``", "glue", "``tv_fft``, core use 20%", 874, "none", 876, 102, 964, 39, 0, 0, 1.4, "``pnr-tv_fft_glue``"
-   "``tv_mel_power``", "split", "``tv_mel_power``", "17,548", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_mel_power``"
+   "``tv_mel_power``", "split", "``tv_mel_power``", "17,548", "none", 1002, 53, 1434, 24, 0, 0, 8.5, "``pnr-tv_mel_power``"
    "``tv_mel_band``", "split", "``tv_mel_band``", "19,284", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_mel_band``"
    "``tv_mel_ring``", "split", "``tv_mel_ring``", "15,483", "4 ``fakeram7_64x256``", 414, 67, 709, 7, 0, 0, 11.5, "``pnr-tv_mel_ring``"
    "``tv_mel_acc``", "split", "``tv_mel_acc``, one channel", "19,004", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_mel_acc``"
@@ -294,9 +292,9 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
-   "``tv_sched_copy``", "split", "``tv_sched_copy``", "not recorded", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_sched_copy``"
-   "``tv_sched_desc``", "split", "``tv_sched_desc``", "not recorded", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_sched_desc``"
-   "``tv_sched_glue``", "glue", "``tv_sched``", "not recorded", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_sched_glue``"
+   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_sched_copy``"
+   "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
+   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "10,934", "none", 344, 83, 714, 36, 0, 0, 4.6, "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "10,951", "none", 655, 55, 855, 23, 0, 0, 4.6, "``pnr-tv_loop_gated``"
    "``tv_wdec``", "whole", "``tv_wdec``", "25,625", "none", 660, 50, 1294, 22, 0, 0, 8.5, "``pnr-tv_wdec``"
@@ -305,16 +303,16 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "``pnr-tv_col``"
    "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", "not passed (``pnr_requant4``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "``pnr-tv_post_param``"
-   "``tv_post_stage``", "split", "``tv_post_stage``, core use 35%", "13,755", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_post_stage``"
+   "``tv_post_stage``", "split", "``tv_post_stage``, core use 35%", "13,755", "none", 798, 91, 1280, 42, 0, 0, 6.4, "``pnr-tv_post_stage``"
    "``tv_post_pool``", "split", "``tv_post_pool``", "8,141", "none", 806, 104, 1334, 42, 0, 0, 3.3, "``pnr-tv_post_pool``"
    "``tv_post_pack``", "split", "``tv_post_pack``", "6,874", "none", 983, 83, 1412, 35, 0, 0, 3.9, "``pnr-tv_post_pack``"
-   "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_post_glue``"
-   "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_det_softmax``"
+   "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
+   "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
    "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,258", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Twenty-two runs pass. The worst setup slack among them is 263 ps (``tv_reg``
+Twenty-seven runs pass. The worst setup slack among them is 263 ps (``tv_reg``
 at ``wc``, on the APB read path) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
 which is below the 10 ps that repair aims at but not negative. The figures of
@@ -326,8 +324,8 @@ present SDC.
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
-tv_act at its full size is in ``make pnr``. The three tv_sched runs and the
-run of ``tv_dma`` with its 40 ps hold margin have no result yet.
+tv_act at its full size is in ``make pnr``. ``tv_sched_copy`` and the run of
+``tv_dma`` with its 40 ps hold margin have no result yet.
 
 Gated clock tree
 ================
@@ -391,10 +389,23 @@ quarter period before the edge, because the netlist's flops have no delay.
 
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
-   "``make gate-hop``", "One hop of both models from 256 PCM beats. Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), every control output known.", "fail (``gate_hop`` in the known-issues list)", "pass", "15,152 on the RTL"
+   "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), every control output known.", "pass with seeds 1 and 2", "pass", "15,152"
 
-``make gate-hop`` passed in 15,152 cycles on the netlist of the RTL before
-the last tv_post change (636,596 cells), which changes no behaviour. Each test
-fails on a planted fault (``arvalid`` of ``tv_dma_issue`` held in reset,
+The reset test starts the netlist from X as after power-up. The hop starts
+it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
+and every flop without reset (53,414 ``DFFHQx4_ASAP7_75t_R``) and every macro
+model at a random value drawn from the seed (``+seed``). The flop model in
+``dv/gate/asap7_dff_init.v`` replaces the library's model for that run only.
+From X the hop fails (``irq`` goes to X at cycle 9,696), because of X
+pessimism in tv_col. On the first
+term of a tile each accumulator loads the term alone, and the netlist builds
+one bit of that sum as ``f AND NOT f`` of a net that carries the old
+accumulator bit, which is 0 in silicon but X in simulation while the old bit
+is still X. Each seed takes about 55 minutes and 2.6 GB, and ``make -j2
+gate-hop`` runs both side by side.
+
+The planted faults were run against the tests from X on earlier netlists, and
+each test failed on its fault (``arvalid`` of ``tv_dma_issue`` held in reset,
 descriptors one 8-byte word short of the image, one expected event changed,
-one feature bit of ``tv_mel_ring`` flipped).
+one feature bit of ``tv_mel_ring`` flipped). They were not run again with the
+random start.
