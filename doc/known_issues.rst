@@ -16,7 +16,7 @@ Missed targets and open figures
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
   every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 27 runs that pass keep at least 7 ps of hold slack
+  at both corners, and the 28 runs that pass keep at least 7 ps of hold slack
   (``tv_mel_ring``, fast corner).
 - ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
   but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
@@ -37,18 +37,18 @@ Missed targets and open figures
   before the bias copies.
 - ``pnr_runs``: these runs have no result, so ``make pnr`` does not pass.
 
-  * tv_sched did not route whole (43,209 cells, past the 40,000-cell limit).
-    Its detailed routing stopped making progress at 30% of the first
-    iteration at 15.0 GB. We suspect the staging array of the feature copy,
-    which packs many crossing wires into one region. The unit is now laid out
-    as ``tv_sched_copy``, ``tv_sched_desc`` and ``tv_sched_glue``. The
-    descriptor unit and the glue pass, ``tv_sched_copy`` (37,193 cells) has
-    no result yet, and ``make pnr-tv_sched`` does not pass.
   * ``tv_post_glue`` (14,126 cells on a 252 um die at 2% core use, which its
     pins need) has no finished run. Its detailed routing reached 11.7 GB at
     a tenth of its first iteration with four threads and was killed by the
-    kernel for lack of memory while a synthesis shared the machine.
+    kernel for lack of memory while a synthesis and the placement of other
+    runs shared the machine.
   * ``tv_det_smooth``, ``tv_mel_acc`` and ``tv_mel_band`` have not been made.
+- ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
+  did not route whole. Its detailed routing, with other jobs on the machine,
+  stopped making progress at 30% of the first iteration at 15.0 GB, so
+  ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
+  copy, its descriptor unit and its glue, and every part passes
+  (``tv_sched_copy`` routed alone in 55 minutes at 13.6 GB).
 - ``gated_clock_skew``: the block's gated tree (29,824 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at

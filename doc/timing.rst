@@ -292,7 +292,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
-   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_sched_copy``"
+   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", 659, 84, 890, 35, 0, 0, 13.6, "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "10,934", "none", 344, 83, 714, 36, 0, 0, 4.6, "``pnr-tv_loop``"
@@ -312,7 +312,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Twenty-seven runs pass. The worst setup slack among them is 263 ps (``tv_reg``
+Twenty-eight runs pass. The worst setup slack among them is 263 ps (``tv_reg``
 at ``wc``, on the APB read path) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
 which is below the 10 ps that repair aims at but not negative. The figures of
@@ -324,8 +324,10 @@ present SDC.
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
-tv_act at its full size is in ``make pnr``. ``tv_sched_copy`` and the run of
-``tv_dma`` with its 40 ps hold margin have no result yet.
+tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
+flops of the staging array and its byte permutations, routed alone with six
+threads in 55 minutes at a peak of 13.6 GB. The run of ``tv_dma`` with its 40
+ps hold margin has no result yet.
 
 Gated clock tree
 ================

@@ -111,23 +111,23 @@ the mel table walk and the glue, which come from their own runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229); tv_sched (40,942) into its feature copy (36,237) and descriptor unit |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,193 in its own run) and descriptor unit (3,274) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (7,036) and tv_sched (not recorded); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (7,036) and tv_sched (3,430); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Twenty-seven runs pass layout at both corners, all from the RTL of this
+Twenty-eight runs pass layout at both corners, all from the RTL of this
 repository (listed under measured results). `make pnr` does not pass, because
 these runs have not passed:
 
 - tv_dma routed with no violation but failed hold at the fast corner by up to
   15.5 ps. Its run now repairs hold to a 40 ps margin and has no result yet.
 - tv_act128, tv_post_requant4 and tv_post_glue have no finished run.
-- tv_det_smooth, tv_mel_acc, tv_mel_band and tv_sched_copy have not been
-  made.
+- tv_det_smooth, tv_mel_acc and tv_mel_band have not been made.
 
 `make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass
-either, and neither is part of `make pnr`. `doc/timing.rst` has the figures of
+either, and neither is part of `make pnr`, which lays out tv_sched as its two
+parts and its glue. `doc/timing.rst` has the figures of
 every run, and the known-issues list gives the reason for each miss.
 
 ## Measured results
@@ -147,7 +147,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 27 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_dma (fast-corner hold, worst -15.5 ps), tv_act, tv_act128, tv_sched, tv_post_requant4, tv_post_glue, tv_det_smooth, tv_mel_acc, tv_mel_band, tv_sched_copy | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_softmax`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 28 runs clean: worst setup 263 ps (tv_reg, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_dma (fast-corner hold, worst -15.5 ps), tv_act, tv_act128, tv_sched, tv_post_requant4, tv_post_glue, tv_det_smooth, tv_mel_acc, tv_mel_band | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_softmax`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_ring`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
