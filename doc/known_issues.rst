@@ -16,7 +16,7 @@ Missed targets and open figures
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
   every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 28 runs that pass keep at least 7 ps of hold slack
+  at both corners, and the 30 runs that pass keep at least 7 ps of hold slack
   (``tv_mel_ring``, fast corner).
 - ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
   but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
@@ -42,7 +42,7 @@ Missed targets and open figures
     a tenth of its first iteration with four threads and was killed by the
     kernel for lack of memory while a synthesis and the placement of other
     runs shared the machine.
-  * ``tv_det_smooth``, ``tv_mel_acc`` and ``tv_mel_band`` have not been made.
+  * ``tv_det_smooth`` has not been made.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so

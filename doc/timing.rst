@@ -285,9 +285,9 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_fft_split``", "split", "``tv_fft_split``", "4,668", "2 ``fakeram7_256x256``", 788, 82, 1250, 24, 0, 0, 3.7, "``pnr-tv_fft_split``"
    "``tv_fft_glue``", "glue", "``tv_fft``, core use 20%", 874, "none", 876, 102, 964, 39, 0, 0, 1.4, "``pnr-tv_fft_glue``"
    "``tv_mel_power``", "split", "``tv_mel_power``", "17,548", "none", 1002, 53, 1434, 24, 0, 0, 8.5, "``pnr-tv_mel_power``"
-   "``tv_mel_band``", "split", "``tv_mel_band``", "19,284", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_mel_band``"
+   "``tv_mel_band``", "split", "``tv_mel_band``", "19,284", "none", 300, 58, 1090, 27, 0, 0, 6.8, "``pnr-tv_mel_band``"
    "``tv_mel_ring``", "split", "``tv_mel_ring``", "15,483", "4 ``fakeram7_64x256``", 414, 67, 709, 7, 0, 0, 11.5, "``pnr-tv_mel_ring``"
-   "``tv_mel_acc``", "split", "``tv_mel_acc``, one channel", "19,004", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_mel_acc``"
+   "``tv_mel_acc``", "split", "``tv_mel_acc``, one channel", "19,004", "none", 214, 83, 595, 38, 0, 0, 7.1, "``pnr-tv_mel_acc``"
    "``tv_mel_weigh``", "split", "``tv_mel_weigh``, one channel", "4,574", "none", 387, 64, 1132, 31, 0, 0, 1.9, "``pnr-tv_mel_weigh``"
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
@@ -312,8 +312,9 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Twenty-eight runs pass. The worst setup slack among them is 263 ps (``tv_reg``
-at ``wc``, on the APB read path) and the worst hold slack 7 ps
+Thirty runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
+at ``wc``, on the combinational read path from ``rd_band`` to ``rd_data``,
+which uses both port budgets) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
 which is below the 10 ps that repair aims at but not negative. The figures of
 ``tv_pcm``, ``tv_fft_twiddle1``, ``tv_fft_twiddle2``, ``tv_post_pool``,
