@@ -308,7 +308,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_post_pack``", "split", "``tv_post_pack``", "6,874", "none", 983, 83, 1412, 35, 0, 0, 3.9, "``pnr-tv_post_pack``"
    "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
-   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,258", "none", "not made (``pnr_runs``)", "not made", "not made", "not made", "not made", "not made", "not made", "``pnr-tv_det_smooth``"
+   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,258", "none", "-98, fails (``pnr_smooth``)", 53, 895, 21, 0, 0, 8.4, "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
