@@ -128,8 +128,8 @@ these runs have not passed:
 
 `make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass
 either, and neither is part of `make pnr`, which lays out tv_sched as its two
-parts and its glue. `doc/timing.rst` has the figures of
-every run, and the known-issues list gives the reason for each miss.
+parts and its glue. `doc/timing.rst` has the figures of every run, and the
+known-issues list gives the reason for each miss.
 
 ## Measured results
 
