@@ -133,3 +133,27 @@ module tv_det_fifo_sva (
 endmodule
 
 bind tv_det_fifo tv_det_fifo_sva u_det_fifo_sva (.*);
+
+// Smoothing: the registered row mask and reciprocal lag depth by one cycle, so
+// depth must hold while a posterior is in the pipeline
+module tv_det_smooth_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] depth,
+    input logic       read_valid_h1,
+    input logic       row_valid_h2,
+    input logic       sum_valid_h3
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_depth_held :
+  assert property (read_valid_h1 || row_valid_h2 || sum_valid_h3 |-> $stable(depth));
+  a_depth_range :
+  assert property (read_valid_h1 |-> depth inside {[1 : 16]});
+
+endmodule
+
+bind tv_det_smooth tv_det_smooth_sva u_det_smooth_sva (.*);

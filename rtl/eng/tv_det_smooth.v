@@ -2,6 +2,9 @@
 // owns one history row of 16 posteriors in a small RAM. The row goes back
 // shifted by one byte with the new posterior in front, and its newest k bytes
 // are summed and scaled by a reciprocal table to the exact floor of the mean.
+// The row mask and the reciprocal of depth are registered, so the sum and the
+// scale start from flops: depth is set when a decision starts and holds while
+// its posteriors pass, which the softmax makes many cycles later.
 module tv_det_smooth (
     clk,
     rst_n,
@@ -63,6 +66,10 @@ module tv_det_smooth (
 
   wire [TV_DET_ROW_W-1:0] row_next = {row_h2[TV_DET_ROW_W-TV_SCORE_W-1:0], row_value_h2};
   wire [TV_DET_AVG_W-1:0] avg_factor;
+  reg [TV_SMOOTH_MAX-1:0] depth_mask;
+  // Registered forms of depth
+  reg [TV_SMOOTH_MAX-1:0] depth_mask_q;
+  reg [TV_DET_AVG_W-1:0] avg_factor_q;
   reg [TV_DET_SMOOTH_SUM_W-1:0] masked_sum;
   integer i;
 
@@ -85,11 +92,18 @@ module tv_det_smooth (
       .data(avg_factor)
   );
 
+  // One mask bit for each of the newest depth bytes
+  always @(*) begin
+    for (i = 0; i < TV_SMOOTH_MAX; i = i + 1) begin
+      depth_mask[i] = (i < depth);
+    end
+  end
+
   // Sum of the newest depth bytes
   always @(*) begin
     masked_sum = {TV_DET_SMOOTH_SUM_W{1'b0}};
     for (i = 0; i < TV_SMOOTH_MAX; i = i + 1) begin
-      if (i < depth) begin
+      if (depth_mask_q[i]) begin
         masked_sum = masked_sum + {4'd0, row_next[i*TV_SCORE_W+:TV_SCORE_W]};
       end
     end
@@ -97,6 +111,8 @@ module tv_det_smooth (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      depth_mask_q <= {TV_SMOOTH_MAX{1'b0}};
+      avg_factor_q <= {TV_DET_AVG_W{1'b0}};
       read_valid_h1 <= 1'b0;
       read_last_h1 <= 1'b0;
       read_class_h1 <= {TV_CLASS_W{1'b0}};
@@ -119,6 +135,9 @@ module tv_det_smooth (
       out_score <= {TV_SCORE_W{1'b0}};
       out_last <= 1'b0;
     end else begin
+      depth_mask_q <= depth_mask;
+      avg_factor_q <= avg_factor;
+
       read_valid_h1 <= in_valid;
       read_last_h1 <= in_last;
       read_class_h1 <= in_class;
@@ -138,7 +157,7 @@ module tv_det_smooth (
       scale_valid_h4 <= sum_valid_h3;
       scale_last_h4 <= sum_last_h3;
       scale_class_h4 <= sum_class_h3;
-      scale_h4 <= sum_h3 * avg_factor;
+      scale_h4 <= sum_h3 * avg_factor_q;
 
       out_valid <= scale_valid_h4;
       out_last <= scale_last_h4;
