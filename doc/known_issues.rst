@@ -91,8 +91,9 @@ Weaknesses
   one of its own flops, so it assumes that the neighbour's tree has the same
   latency. The skew between the trees of two units is not checked by any
   run.
-- ``gate_hop_x``: from X the gate-level hop fails (``irq`` goes to X at
-  cycle 9,696) on X pessimism in tv_col's accumulator adder, which computes
+- ``gate_hop_x``: from X the gate-level hop fails (on the netlist of an
+  earlier RTL ``irq`` went to X at cycle 9,696; the present netlist was not
+  run from X) on X pessimism in tv_col's accumulator adder, which computes
   one bit of the first term of a tile as ``f AND NOT f`` of a net that carries
   the old accumulator bit. ``make gate-hop`` therefore starts from a seeded
   random state, as silicon and the RTL tests do. Its flop model covers the

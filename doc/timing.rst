@@ -70,7 +70,7 @@ Synthesis
 =========
 
 ``make synth`` synthesizes ``rtl/tv_top_syn.f`` with ``syn/config.mk`` on one
-core in about 45 minutes at a peak of 2.5 GB, then times the netlist at each
+core in about 22 minutes at a peak of 2.5 GB, then times the netlist at each
 corner in about two minutes and 3 GB. It fails when the worst setup slack is
 negative at either corner. Hold is reported but not checked, because it is
 repaired after clock tree synthesis. The Hann window and the 512th-root
@@ -101,16 +101,16 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` on the RTL of this repository gives 637,480 cells, of which 43
-are memory macros and one is the clock gate. There are 65,060 flops (11,646
-with asynchronous reset), and the area is 173,579 um2, of which 82,600 um2 is
+``make synth`` on the RTL of this repository gives 631,518 cells, of which 43
+are memory macros and one is the clock gate. There are 65,093 flops (11,679
+with asynchronous reset), and the area is 172,979 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "440 ps", "48 ps", "none"
-   "``bc``", "756 ps", "-2 ps", "46 (hold)"
+   "``wc``", "354 ps", "48 ps", "none"
+   "``bc``", "776 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -118,10 +118,9 @@ keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
 All 46 hold failures at ``bc`` are write address and write data pins of the
 ``fakeregfile_128x64`` in the second delay line of FFT stage 1
 (``u_fft.u_stage1.u_second.g_ram.u_line``). The macro asks for 50 ps of hold,
-and a flop with 48 ps of clock-to-output delay drives each pin directly. Some
-of these flops are the ``write_addr`` register of stage 2, which synthesis
-merged with the identical counter of stage 1. The hold repair of the layout
-run of that stage fixes them, and ``tv_fft_stage1`` keeps 14 ps of hold slack
+and a flop of that delay line's ``write_addr`` or ``write_data`` register,
+with 48 ps of clock-to-output delay, drives each pin directly. The hold
+repair of the layout run of that stage fixes them, and ``tv_fft_stage1`` keeps 14 ps of hold slack
 at ``bc`` after routing.
 
 Critical paths
@@ -134,26 +133,28 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "ports", 440, 9, 3, "``paddr[1]``", "``prdata[27]``"
-   "``u_post``", 543, 40, 2, "``u_requant.g_lane[5].v_s1[4]``", "``u_requant.g_lane[5].pp_s2[0][32]``"
-   "``u_det``", 549, 39, 3, "``u_smooth.row_value_h2[0]``", "``u_smooth.sum_h3[11]``"
-   "``u_mel``", 553, 40, 3, "``u_walk.u_entries.rd_ptr[1]``", "``u_walk.u_weigh1.low_m1[35]``"
-   "``u_fft``", 674, 40, 2, "``u_twiddle2.table_im[1]``", "``u_twiddle2.yd_s1[35]``"
-   "``u_reg``", 781, 32, 2, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[31]``"
+   "``u_mel``", 354, 42, 5, "``u_power.u_queue.rd_ptr[1]``", "``u_walk.u_weigh0.high_m1[39]``"
+   "``u_post``", 361, 43, 2, "``u_requant.round_s3[2]``", "``u_requant.g_lane[20].q_s4[57]``"
+   "ports", 483, 8, 3, "``paddr[9]``", "``prdata[22]``"
+   "``u_det``", 524, 41, 5, "``u_softmax.post_index[1]``", "``u_softmax.mul_p1[29]``"
+   "``u_fft``", 568, 43, 1, "``u_twiddle2.table_re[4]``", "``u_twiddle2.xc_s1[35]``"
+   "``u_pcm``", 707, 40, 1, "``u_window0.shifted_s1[4]``", "``u_window0.product_s2[31]``"
+   "``u_reg``", 833, 33, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
-budgets. The requantizer, the smoothing sum, the mel weight products and the
-twiddle multipliers are multiplier and adder stages of about 40 cells. Every
-other unit keeps at least 821 ps (``u_pcm``), and ``u_dma``, ``u_loop`` and
-``u_act`` keep more than 1,200 ps. The worst paths into ``u_loop``, ``u_act``
-and ``u_reg`` start at the read pointer of tv_col's hand-off queue, which
-drives ``col_stall``.
+budgets. The mel weight products, the requantizer, the softmax, the twiddle
+multipliers and the window are multiplier and adder stages of about 40
+cells; the smoothing sum of ``u_det``, whose row mask is a register, keeps
+583 ps. Every other unit keeps at least 833 ps, and ``u_dma``, ``u_loop`` and
+``u_act`` keep more than 1,200 ps. The worst paths into ``u_act`` and
+``u_reg`` start at the read pointer of tv_col's hand-off queue, which drives
+``col_stall``.
 
 Layout
 ======
 
-At 637,480 cells the block is far past what one layout run can take on a 24 GB
+At 631,518 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -340,11 +341,12 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the 637,480-cell netlist 29,824 flops and macros sit behind the gate. The
+the 631,518-cell netlist 29,824 flops and macros sit behind the gate. The
 gated tree may lag by at most 42 ps, set by the hold at ``bc`` from
-``u_sched.u_desc.out_vector`` into ``u_post.cfg0``, and lead by at most 51 ps,
-set by the hold at ``bc`` from ``u_post.u_pack.post_logit_last`` into
-``u_det.logits_ready``. Setup leaves 781 ps or more in both directions.
+``u_sched.u_copy.wr_word`` into the write port of a tv_act macro, and lead by
+at most 48 ps, set by the hold at ``bc`` from
+``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
+832 ps or more in both directions.
 
 In the harness run (2,264 gated and 127 free flops), clock tree synthesis
 balances the two trees with four delay buffers ahead of the free flops. After
@@ -370,7 +372,7 @@ the block's whole gated tree. Two cases deserve a note:
 * ``col_stall`` drives every enable of the tv_act and tv_loop read pipelines.
   Each unit buffers its own share, and the whole load on the driver is seen
   only in the flat synthesis, where every path into tv_loop and tv_act keeps
-  at least 1474 ps.
+  at least 1485 ps.
 * The requantizer's bias, multiplier operand, and stage-4 shift, clamp and
   ReLU6 limit have one copy per four lanes (marked keep), and each copy
   drives the same load as in ``tv_post_requant4``. The bias is added in the
@@ -388,7 +390,7 @@ a RAM late. The testbench drives only the ports and samples the outputs a
 quarter period before the edge, because the netlist's flops have no delay.
 
 .. csv-table::
-   :header: "Target", "Test", "Netlist (637,480 cells)", "RTL (``gate-rtl``)", "Cycles"
+   :header: "Target", "Test", "Netlist (631,518 cells)", "RTL (``gate-rtl``)", "Cycles"
 
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
@@ -399,12 +401,12 @@ it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
 and every flop without reset (53,414 ``DFFHQx4_ASAP7_75t_R``) and every macro
 model at a random value drawn from the seed (``+seed``). The flop model in
 ``dv/gate/asap7_dff_init.v`` replaces the library's model for that run only.
-From X the hop fails (``irq`` goes to X at cycle 9,696), because of X
-pessimism in tv_col. On the first
-term of a tile each accumulator loads the term alone, and the netlist builds
+Started from X, the hop fails because of X pessimism in tv_col (on the
+netlist of an earlier RTL ``irq`` went to X at cycle 9,696; the present
+netlist was not run from X). On the first term of a tile each accumulator loads the term alone, and the netlist builds
 one bit of that sum as ``f AND NOT f`` of a net that carries the old
 accumulator bit, which is 0 in silicon but X in simulation while the old bit
-is still X. Each seed takes about 55 minutes and 2.6 GB, and ``make -j2
+is still X. Each seed takes 36 to 55 minutes and about 2.6 GB, and ``make -j2
 gate-hop`` runs both side by side.
 
 The planted faults were run against the tests from X on earlier netlists, and

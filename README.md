@@ -96,11 +96,11 @@ register and load test and one hop of both models on the synthesized netlist
 in Icarus, checked through the ports against the C models. The hop starts
 from a seeded random state with `rst_n` low from time zero, once for each of
 `GATE_SEEDS` (1 and 2 by default). They need the OpenROAD flow scripts
-(`FLOW_HOME`). `make synth` takes 40 to 75 minutes on one core, and each seed
-of `make gate-hop` about 55 minutes (`make -j2 gate-hop` runs both side by
+(`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
+of `make gate-hop` 36 to 55 minutes (`make -j2 gate-hop` runs both side by
 side).
 
-At 637,000 cells after synthesis the block is far past what one layout run
+At 632,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
 flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
 and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
@@ -147,7 +147,7 @@ of the 384 MHz clock.
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 440 ps and 756 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 354 ps and 776 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 30 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_dma (fast-corner hold, worst -15.5 ps), tv_det_smooth (slow-corner setup, worst -97.9 ps), tv_act, tv_act128, tv_sched, tv_post_requant4, tv_post_glue | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_col`, `pnr-tv_det_softmax`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
