@@ -16,7 +16,7 @@ Missed targets and open figures
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
   every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 30 runs that pass keep at least 7 ps of hold slack
+  at both corners, and the 31 runs that pass keep at least 7 ps of hold slack
   (``tv_mel_ring``, fast corner).
 - ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
   but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
@@ -42,16 +42,6 @@ Missed targets and open figures
     a tenth of its first iteration with four threads and was killed by the
     kernel for lack of memory while a synthesis and the placement of other
     runs shared the machine.
-- ``pnr_smooth``: ``make pnr-tv_det_smooth`` routed every net with no router
-  violation and meets hold at both corners, but misses setup at the slow
-  corner by 97.9 ps on five endpoints (``sum_h3[7]`` to ``sum_h3[11]``). Each
-  path starts at the ``depth`` input, whose 781 ps port budget leaves 1.8 ns
-  for the depth compare that masks the smoothing rows and the whole sum tree
-  in one cycle. In the flat synthesis every path into that sum keeps at
-  least 549 ps, because ``depth`` comes from a register of tv_det
-  (``dec_depth``) there, and the unit's 30% port budget is the cause. The fix is in the RTL (a registered
-  row mask ahead of the sum), and it needs a new synthesis and gate-level
-  run. This is the run's first attempt.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so

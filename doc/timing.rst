@@ -309,11 +309,11 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_post_pack``", "split", "``tv_post_pack``", "6,874", "none", 983, 83, 1412, 35, 0, 0, 3.9, "``pnr-tv_post_pack``"
    "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
-   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,258", "none", "-98, fails (``pnr_smooth``)", 53, 895, 21, 0, 0, 8.4, "``pnr-tv_det_smooth``"
+   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,558", "none", 403, 60, 1320, 25, 0, 0, 8.2, "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Thirty runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
+Thirty-one runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
 at ``wc``, on the combinational read path from ``rd_band`` to ``rd_data``,
 which uses both port budgets) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
@@ -330,6 +330,12 @@ tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
 flops of the staging array and its byte permutations, routed alone with six
 threads in 55 minutes at a peak of 13.6 GB. The run of ``tv_dma`` with its 40
 ps hold margin has no result yet.
+
+``tv_det_smooth`` registers its row mask and the average factor, both
+functions of its ``depth`` input. Its smoothing sum and average multiply
+therefore start from flops, and it keeps 403 ps of setup slack at ``wc``. With
+``depth`` feeding the mask and the sum tree in the same cycle, the sum missed
+setup against the 781 ps input budget.
 
 Gated clock tree
 ================

@@ -199,7 +199,11 @@ average multiply and the hysteresis update, again one class per cycle.
 The history is a 32 x 128 bit one-read-one-write RAM with one row per model
 and class. A row holds 16 posteriors, newest in bits 7:0, and a decision
 writes the row back shifted by one byte with the new posterior inserted. Rows
-are never reset, because the count decides which bytes take part.
+are never reset, because the count decides which bytes take part. The byte
+mask of the newest k bytes and AVG_TAB[k] are registered from k, so the
+masked sum and the average multiply start from flops. k is set when the
+decision starts and holds until its last class has left the smoothing
+pipeline, which a bound checker asserts.
 
 .. list-table:: Generated tables
    :header-rows: 1
