@@ -16,7 +16,7 @@ Missed targets and open figures
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
   every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 31 runs that pass keep at least 7 ps of hold slack
+  at both corners, and the 32 runs that pass keep at least 7 ps of hold slack
   (``tv_mel_ring``, fast corner).
 - ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
   but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
@@ -24,13 +24,14 @@ Missed targets and open figures
   ``packed_word`` flops driving them, against the macro's 50 ps hold time, and
   the 10 ps repair margin was not enough after detailed routing. The run now
   repairs hold to a 40 ps margin and has no result yet.
-- ``pnr_act``: tv_act has no layout. At its full size (sixteen
-  ``fakeram7_256x256``) detailed routing peaked at 21.3 GB in its first
-  iteration and did not finish, so ``make pnr-tv_act`` does not pass. The
-  unit is laid out at 128 words per buffer instead (``tv_act128``, eight
-  ``fakeram7_64x256``), and its one run ran out of memory in detailed routing
-  at 17.9 GB while other jobs shared the machine. It must be repeated with
-  the machine to itself.
+- ``pnr_act``: tv_act at its full size (768 words per buffer, sixteen
+  ``fakeram7_256x256``) has no layout, so ``make pnr-tv_act`` does not pass
+  and is not part of ``make pnr``. Its detailed routing peaked at 21.3 GB in
+  its first iteration and did not finish. The reduced run ``tv_act128`` (128
+  words per buffer, eight ``fakeram7_64x256``, the same read funnel, write
+  ports and pipeline) stands for it and passes, alone on the machine with
+  four threads, at a peak of 20.7 GB, which leaves no room for the full size
+  on a 24 GB machine.
 - ``pnr_requant4``: ``tv_post_requant4`` has no finished run, so the
   requantizer has no layout figure. Both of its runs were stopped in detailed
   routing for lack of memory on a shared machine, and both were made from RTL
