@@ -151,11 +151,11 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,164 of 4,170), 99.8% of branches (2,152 of 2,156), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,171 of 4,177), 99.8% of branches (2,152 of 2,156), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 15 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 5.6 minutes (`make check` 332 s, 91 tests) | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 7.6 minutes with a layout run on the machine (`make check` 452 s, 91 tests) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 24.1 minutes (`make check` 1,448 s), measured with the 80 tests before the stream error, bad header and RELU6_MAX tests were added | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
