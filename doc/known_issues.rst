@@ -16,7 +16,7 @@ Missed targets and open figures
 
 - ``timing``: the 384 MHz clock is not signed off for the block, because not
   every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 32 runs that pass keep at least 7 ps of hold slack
+  at both corners, and the 33 runs that pass keep at least 7 ps of hold slack
   (``tv_mel_ring``, fast corner).
 - ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
   but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
@@ -32,10 +32,6 @@ Missed targets and open figures
   ports and pipeline) stands for it and passes, alone on the machine with
   four threads, at a peak of 20.7 GB, which leaves no room for the full size
   on a 24 GB machine.
-- ``pnr_requant4``: ``tv_post_requant4`` has no finished run, so the
-  requantizer has no layout figure. Both of its runs were stopped in detailed
-  routing for lack of memory on a shared machine, and both were made from RTL
-  before the bias copies.
 - ``pnr_runs``: these runs have no result, so ``make pnr`` does not pass.
 
   * ``tv_post_glue`` (14,126 cells on a 252 um die at 2% core use, which its

@@ -302,7 +302,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "``pnr-tv_col``"
-   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", "not passed (``pnr_requant4``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_requant4``"
+   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", 505, 54, 1175, 24, 0, 0, 9.1, "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "``pnr-tv_post_param``"
    "``tv_post_stage``", "split", "``tv_post_stage``, core use 35%", "13,755", "none", 798, 91, 1280, 42, 0, 0, 6.4, "``pnr-tv_post_stage``"
    "``tv_post_pool``", "split", "``tv_post_pool``", "8,141", "none", 806, 104, 1334, 42, 0, 0, 3.3, "``pnr-tv_post_pool``"
@@ -313,7 +313,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Thirty-two runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
+Thirty-three runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
 at ``wc``, on the combinational read path from ``rd_band`` to ``rd_data``,
 which uses both port budgets) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
@@ -336,6 +336,11 @@ routing took 60 minutes at a peak of 20.7 GB, the largest of any run. Its
 worst setup path runs from the ``sched_copy_wr_valid`` input to the write
 enable of a buffer macro (264 ps at ``wc``), and its worst hold path from an
 ``act_out_tag`` flop to its output (10 ps at ``bc``).
+
+``tv_post_requant4``, with a copy of the shared operands for each group of
+four lanes, routed alone with six threads in 12 minutes at 9.1 GB. Its worst
+setup path runs from the stage-4 shift of a lane group to the ``out_bytes``
+outputs (505 ps at ``wc``).
 
 ``tv_det_smooth`` registers its row mask and the average factor, both
 functions of its ``depth`` input. Its smoothing sum and average multiply
