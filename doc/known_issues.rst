@@ -32,13 +32,17 @@ Missed targets and open figures
   ports and pipeline) stands for it and passes, alone on the machine with
   four threads, at a peak of 20.7 GB, which leaves no room for the full size
   on a 24 GB machine.
-- ``pnr_runs``: these runs have no result, so ``make pnr`` does not pass.
-
-  * ``tv_post_glue`` (14,126 cells on a 252 um die at 2% core use, which its
-    pins need) has no finished run. Its detailed routing reached 11.7 GB at
-    a tenth of its first iteration with four threads and was killed by the
-    kernel for lack of memory while a synthesis and the placement of other
-    runs shared the machine.
+- ``pnr_post_glue``: the glue of tv_post (14,126 cells and 9,536 ports, the
+  pins of its children) has no layout, so ``make pnr-tv_post_glue`` and
+  ``make pnr`` do not pass. Its detailed routing does not fit in 24 GB. Alone
+  on the machine with two threads, at 2% core use (a 252 um die, which IO
+  placement needs for the ports) it reached 24.4 GB at a fifth of its first
+  iteration, and at 1% core use (a 355 um die) 23.2 GB at a tenth, with the
+  machine out of memory both times, and both runs were stopped there. Both
+  had routed with no violation so far. Global routing at 2% leaves no
+  overflow on 715,498 um of wire; at 1% the global-route estimate already
+  misses setup by 33 ps. The glue needs another partition, for example with
+  fewer ports, before it can be laid out.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so

@@ -292,7 +292,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_weigh``", "split", "``tv_mel_weigh``, one channel", "4,574", "none", 387, 64, 1132, 31, 0, 0, 1.9, "``pnr-tv_mel_weigh``"
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
-   "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
+   "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", 659, 84, 890, 35, 0, 0, 13.6, "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
@@ -307,7 +307,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_post_stage``", "split", "``tv_post_stage``, core use 35%", "13,755", "none", 798, 91, 1280, 42, 0, 0, 6.4, "``pnr-tv_post_stage``"
    "``tv_post_pool``", "split", "``tv_post_pool``", "8,141", "none", 806, 104, 1334, 42, 0, 0, 3.3, "``pnr-tv_post_pool``"
    "``tv_post_pack``", "split", "``tv_post_pack``", "6,874", "none", 983, 83, 1412, 35, 0, 0, 3.9, "``pnr-tv_post_pack``"
-   "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_runs``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
+   "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_post_glue``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
    "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,558", "none", 403, 60, 1320, 25, 0, 0, 8.2, "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
