@@ -30,8 +30,8 @@ Missed targets and open figures
   its first iteration and did not finish. The reduced run ``tv_act128`` (128
   words per buffer, eight ``fakeram7_64x256``, the same read funnel, write
   ports and pipeline) stands for it and passes, alone on the machine with
-  four threads, at a peak of 20.7 GB, which leaves no room for the full size
-  on a 24 GB machine.
+  four threads, at a peak of 20.7 GB. The full size, twice the macro area,
+  is not expected to fit on a 24 GB machine.
 - ``pnr_post_glue``: the glue of tv_post (14,126 cells and 9,536 ports, the
   pins of its children) has no layout, so ``make pnr-tv_post_glue`` and
   ``make pnr`` do not pass. Its detailed routing does not fit in 24 GB. Alone
@@ -41,8 +41,9 @@ Missed targets and open figures
   machine out of memory both times, and both runs were stopped there. Both
   had routed with no violation so far. Global routing at 2% leaves no
   overflow on 715,498 um of wire; at 1% the global-route estimate already
-  misses setup by 33 ps. The glue needs another partition, for example with
-  fewer ports, before it can be laid out.
+  misses setup by 33 ps. The memory grew faster on the larger die, with no
+  violation to repair, so we expect the glue to need another partition, with fewer ports, before
+  it can be laid out; that has not been tried.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so
