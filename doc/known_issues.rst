@@ -42,8 +42,8 @@ Missed targets and open figures
   had routed with no violation so far. Global routing at 2% leaves no
   overflow on 715,498 um of wire; at 1% the global-route estimate already
   misses setup by 33 ps. The memory grew faster on the larger die, with no
-  violation to repair, so we expect the glue to need another partition, with fewer ports, before
-  it can be laid out; that has not been tried.
+  violation to repair, so we expect the glue to need another partition, with
+  fewer ports, before it can be laid out; that has not been tried.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so
