@@ -14,16 +14,12 @@ None.
 Missed targets and open figures
 ===============================
 
-- ``timing``: the 384 MHz clock is not signed off for the block, because not
-  every unit has a passing layout run. ``make synth`` meets 2604 ps for setup
-  at both corners, and the 33 runs that pass keep at least 7 ps of hold slack
-  (``tv_mel_ring``, fast corner).
-- ``pnr_dma``: ``make pnr-tv_dma`` routed every net with no router violation,
-  but failed hold at the fast corner by up to 15.5 ps on 31 write data pins of
-  the slot macros. Their clock arrives about 50 ps after that of the
-  ``packed_word`` flops driving them, against the macro's 50 ps hold time, and
-  the 10 ps repair margin was not enough after detailed routing. The run now
-  repairs hold to a 40 ps margin and has no result yet.
+- ``timing``: the 384 MHz clock is not signed off for the block as a whole.
+  The glue of tv_post has no layout (``pnr_post_glue``), tv_act and the
+  requantizer of tv_post are laid out only at reduced size, and no run holds
+  the paths between units or the whole gated clock tree. ``make synth`` meets
+  2604 ps for setup at both corners, and the 34 runs that pass keep at least
+  7 ps of hold slack (``tv_mel_ring``, fast corner).
 - ``pnr_act``: tv_act at its full size (768 words per buffer, sixteen
   ``fakeram7_256x256``) has no layout, so ``make pnr-tv_act`` does not pass
   and is not part of ``make pnr``. Its detailed routing peaked at 21.3 GB in

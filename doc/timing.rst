@@ -276,7 +276,7 @@ known-issues list (Known issues, Missed targets and open figures).
    :header: "Run", "Form", "Module and parameters", "Cells", "Macros", "Setup ``wc``", "Hold ``wc``", "Setup ``bc``", "Hold ``bc``", "DRC", "Unrouted", "Peak (GB)", "Make target"
 
    "``tv_reg``", "whole", "``tv_reg``", "6,177", "none", 263, 84, 664, 34, 0, 0, 3.1, "``pnr-tv_reg``"
-   "``tv_dma``", "whole", "``tv_dma``, hold margin 40 ps", "10,057", "12 ``fakeram7_256x256``", "not passed (``pnr_dma``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_dma``"
+   "``tv_dma``", "whole", "``tv_dma``, hold margin 40 ps", "10,014", "12 ``fakeram7_256x256``", 648, 85, 867, 30, 0, 0, 15.9, "``pnr-tv_dma``"
    "``tv_pcm``", "whole", "``tv_pcm``", "12,096", "4 ``fakeram7_256x34``", 284, 60, 949, 18, 0, 0, 4.7, "``pnr-tv_pcm``"
    "``tv_fft_stage1``", "split", "``tv_fft_stage`` ``IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8``", "20,053", "3 ``fakeregfile_128x64``", 624, 84, 1208, 14, 0, 0, 6.4, "``pnr-tv_fft_stage1``"
    "``tv_fft_twiddle1``", "split", "``tv_fft_twiddle`` ``IN_W=19 OUT_W=19 LOG2_SIZE=9``", "11,076", "none", 291, 100, 1077, 40, 0, 0, 3.8, "``pnr-tv_fft_twiddle1``, timing by ``pnr-timing-tv_fft_twiddle1 PNR_SDC=syn/constraint.sdc``"
@@ -313,7 +313,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Thirty-three runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
+Thirty-four runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
 at ``wc``, on the combinational read path from ``rd_band`` to ``rd_data``,
 which uses both port budgets) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
@@ -328,8 +328,9 @@ tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
 tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
 flops of the staging array and its byte permutations, routed alone with six
-threads in 55 minutes at a peak of 13.6 GB. The run of ``tv_dma`` with its 40
-ps hold margin has no result yet.
+threads in 55 minutes at a peak of 13.6 GB. ``tv_dma``, with its 40 ps hold
+margin, routed alone with six threads in 19 minutes at 15.9 GB and keeps 30
+ps of hold slack at ``bc``.
 
 ``tv_act128`` routed alone on the machine with four threads; its detailed
 routing took 60 minutes at a peak of 20.7 GB, the largest of any run. Its

@@ -7,6 +7,14 @@ depthwise-separable networks per 16 ms hop on a 64-lane bit-serial column.
 Firmware loads model images over AXI4, binds models to slots and channels, sets
 per-class thresholds and reads detection events through APB4 registers.
 
+This is release 1.0. Every figure measured on it stands beside its target and
+the make target that measured it under measured results, and every miss is in
+the known-issues list (`doc/known_issues.rst`). The main ones: `make pnr` does
+not pass, because the glue of tv_post does not lay out within 24 GB, and
+tv_act and the requantizer of tv_post are laid out only at reduced size, so
+384 MHz is met by every layout run that passes but is not signed off for the
+block as a whole.
+
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
                    |                          |                        |
@@ -116,14 +124,54 @@ the mel table walk and the glue, which come from their own runs.
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (7,036) and tv_sched (3,430); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Thirty-three runs pass layout at both corners, all from the RTL of this
+Thirty-four runs pass layout at both corners, all from the RTL of this
 repository (listed under measured results). `make pnr` does not pass, because
-these runs have not passed:
+tv_post_glue does not fit in 24 GB: alone on the machine, its detailed routing
+used all the memory in its first iteration at 2% and at 1% core use.
 
-- tv_dma routed with no violation but failed hold at the fast corner by up to
-  15.5 ps. Its run now repairs hold to a 40 ps margin and has no result yet.
-- tv_post_glue does not fit in 24 GB: alone on the machine, its detailed
-  routing used all the memory in its first iteration at 2% and at 1% core use.
+Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
+(`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
+parameters.
+
+| Run | Form | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Peak (GB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tv_reg` | whole | 263 | 84 | 664 | 34 | 0 | 0 | 3.1 |
+| `tv_dma` | whole | 648 | 85 | 867 | 30 | 0 | 0 | 15.9 |
+| `tv_pcm` | whole | 284 | 60 | 949 | 18 | 0 | 0 | 4.7 |
+| `tv_fft_stage1` | split | 624 | 84 | 1208 | 14 | 0 | 0 | 6.4 |
+| `tv_fft_twiddle1` | split | 291 | 100 | 1077 | 40 | 0 | 0 | 3.8 |
+| `tv_fft_stage2` | split | 835 | 92 | 1308 | 28 | 0 | 0 | 6.4 |
+| `tv_fft_twiddle2` | split | 267 | 103 | 1063 | 35 | 0 | 0 | 3.6 |
+| `tv_fft_stage3` | split | 845 | 102 | 1356 | 37 | 0 | 0 | 2.5 |
+| `tv_fft_split` | split | 788 | 82 | 1250 | 24 | 0 | 0 | 3.7 |
+| `tv_fft_glue` | glue | 876 | 102 | 964 | 39 | 0 | 0 | 1.4 |
+| `tv_mel_power` | split | 1002 | 53 | 1434 | 24 | 0 | 0 | 8.5 |
+| `tv_mel_band` | split | 300 | 58 | 1090 | 27 | 0 | 0 | 6.8 |
+| `tv_mel_ring` | split | 414 | 67 | 709 | 7 | 0 | 0 | 11.5 |
+| `tv_mel_acc` | split | 214 | 83 | 595 | 38 | 0 | 0 | 7.1 |
+| `tv_mel_weigh` | split | 387 | 64 | 1132 | 31 | 0 | 0 | 1.9 |
+| `tv_mel_walk_glue` | glue | 536 | 64 | 804 | 30 | 0 | 0 | 2.9 |
+| `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 |
+| `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |
+| `tv_sched_copy` | split | 659 | 84 | 890 | 35 | 0 | 0 | 13.6 |
+| `tv_sched_desc` | split | 1235 | 81 | 1511 | 34 | 0 | 0 | 4.0 |
+| `tv_sched_glue` | glue | 586 | 83 | 827 | 38 | 0 | 0 | 7.5 |
+| `tv_loop` | whole | 344 | 83 | 714 | 36 | 0 | 0 | 4.6 |
+| `tv_loop_gated` | harness | 655 | 55 | 855 | 23 | 0 | 0 | 4.6 |
+| `tv_wdec` | whole | 660 | 50 | 1294 | 22 | 0 | 0 | 8.5 |
+| `tv_act` | whole | not passed (`pnr_act`) | | | | | | |
+| `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 |
+| `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 |
+| `tv_post_requant4` | reduced | 505 | 54 | 1175 | 24 | 0 | 0 | 9.1 |
+| `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 |
+| `tv_post_stage` | split | 798 | 91 | 1280 | 42 | 0 | 0 | 6.4 |
+| `tv_post_pool` | split | 806 | 104 | 1334 | 42 | 0 | 0 | 3.3 |
+| `tv_post_pack` | split | 983 | 83 | 1412 | 35 | 0 | 0 | 3.9 |
+| `tv_post_glue` | glue | not passed (`pnr_post_glue`) | | | | | | |
+| `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 |
+| `tv_det_smooth` | split | 403 | 60 | 1320 | 25 | 0 | 0 | 8.2 |
+| `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 |
+| `tv_det_glue` | glue | 521 | 81 | 956 | 35 | 0 | 0 | 3.2 |
 
 `make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass
 either, and neither is part of `make pnr`, which lays out tv_sched as its two
@@ -147,7 +195,7 @@ of the 384 MHz clock.
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 354 ps and 776 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 33 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_dma (fast-corner hold, worst -15.5 ps), tv_act at full size, tv_sched whole, tv_post_glue (detailed routing past 24 GB) | `pnr-tv_reg`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 34 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_act at full size, tv_sched whole, tv_post_glue (detailed routing past 24 GB) | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
@@ -162,9 +210,11 @@ of the 384 MHz clock.
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis and gated-tree
-figures and the gate-level results come from the RTL of this repository. Not
-every unit has passed layout, so the block as a whole is not signed off at
-384 MHz, and this is not yet a release (see the known-issues list).
+figures and the gate-level results come from the RTL of this repository.
+Every unit but the glue of tv_post has passed layout, tv_act and the
+requantizer of tv_post at reduced size, so the block as a whole is not signed
+off at 384 MHz. Release 1.0 ships with that miss and the others of the
+known-issues list.
 
 ## Known issues
 
