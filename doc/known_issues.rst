@@ -26,8 +26,9 @@ Missed targets and open figures
   its first iteration and did not finish. The reduced run ``tv_act128`` (128
   words per buffer, eight ``fakeram7_64x256``, the same read funnel, write
   ports and pipeline) stands for it and passes, alone on the machine with
-  four threads, at a peak of 20.7 GB. The full size, twice the macro area,
-  is not expected to fit on a 24 GB machine.
+  four threads, at a peak of 20.7 GB. The full size, on a die twice as tall
+  (430 x 216 um against 430 x 111 um) with 3.6 times the macro area, is not
+  expected to fit on a 24 GB machine.
 - ``pnr_post_glue``: the glue of tv_post (14,126 cells and 9,536 ports, the
   pins of its children) has no layout, so ``make pnr-tv_post_glue`` and
   ``make pnr`` do not pass. Its detailed routing does not fit in 24 GB. Alone

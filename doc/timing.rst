@@ -120,8 +120,8 @@ All 46 hold failures at ``bc`` are write address and write data pins of the
 (``u_fft.u_stage1.u_second.g_ram.u_line``). The macro asks for 50 ps of hold,
 and a flop of that delay line's ``write_addr`` or ``write_data`` register,
 with 48 ps of clock-to-output delay, drives each pin directly. The hold
-repair of the layout run of that stage fixes them, and ``tv_fft_stage1`` keeps 14 ps of hold slack
-at ``bc`` after routing.
+repair of the layout run of that stage fixes them, and ``tv_fft_stage1``
+keeps 14 ps of hold slack at ``bc`` after routing.
 
 Critical paths
 --------------
@@ -313,9 +313,9 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
 
-Thirty-four runs pass. The worst setup slack among them is 214 ps (``tv_mel_acc``
-at ``wc``, on the combinational read path from ``rd_band`` to ``rd_data``,
-which uses both port budgets) and the worst hold slack 7 ps
+Thirty-four runs pass. The worst setup slack among them is 214 ps
+(``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
+``rd_data``, which uses both port budgets) and the worst hold slack 7 ps
 (``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
 which is below the 10 ps that repair aims at but not negative. The figures of
 ``tv_pcm``, ``tv_fft_twiddle1``, ``tv_fft_twiddle2``, ``tv_post_pool``,
@@ -421,10 +421,10 @@ model at a random value drawn from the seed (``+seed``). The flop model in
 ``dv/gate/asap7_dff_init.v`` replaces the library's model for that run only.
 Started from X, the hop fails because of X pessimism in tv_col (on the
 netlist of an earlier RTL ``irq`` went to X at cycle 9,696; the present
-netlist was not run from X). On the first term of a tile each accumulator loads the term alone, and the netlist builds
-one bit of that sum as ``f AND NOT f`` of a net that carries the old
-accumulator bit, which is 0 in silicon but X in simulation while the old bit
-is still X. Each seed takes 36 to 55 minutes and about 2.6 GB, and ``make -j2
+netlist was not run from X). On the first term of a tile each accumulator
+loads the term alone, and the netlist builds one bit of that sum as ``f AND
+NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
+but X in simulation while the old bit is still X. Each seed takes 36 to 55 minutes and about 2.6 GB, and ``make -j2
 gate-hop`` runs both side by side.
 
 The planted faults were run against the tests from X on earlier netlists, and
