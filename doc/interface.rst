@@ -514,9 +514,18 @@ Header
      - ``N_CLASSES``, 1 to 16.
    * - 6
      - [3:0] ``LY0``, [7:4] ``LX0``: the input level of the model, each 0 to 3.
+   * - 7
+     - [0] ``STREAM``: 1 for a streaming model (see `Streaming models`_),
+       0 for a full-recompute model.
    * - 8 to 9
      - ``IMAGE_BYTES``, the image size including the trailer (0x8000 for
        32768). It must equal the loaded size.
+   * - 10 to 11
+     - ``WARMUP``: hops at the start of a stream that make no decision. Only
+       a streaming model uses it.
+   * - 12 to 13, 14 to 15
+     - ``FOOT0``, ``FOOT1``: the footprint of the model, the number of words
+       it uses in activation buffer 0 and buffer 1, each 0 to 768.
    * - others
      - Reserved, 0.
 
@@ -534,7 +543,7 @@ Layer *i* is described by slot word 1 + *i*.
    * - [3:0]
      - ``KIND``: 0 standard convolution, 1 depthwise convolution, 2 pointwise
        convolution, 3 average pooling (k x k), 4 global average pooling, 5
-       fully connected.
+       fully connected, 6 time pooling (``TPOOL``, streaming models only).
    * - [6:4], [9:7]
      - ``KH``, ``KW``: kernel height and width, 1 to 5.
    * - [10], [11]
@@ -556,6 +565,22 @@ Layer *i* is described by slot word 1 + *i*.
      - ``W_BYTES``: size of that area.
    * - [111:96]
      - ``P_OFFSET``: byte offset of the parameter records, 8-byte aligned.
+   * - [137:128]
+     - ``RING_BASE``: first word of the layer's input ring in its region.
+       Streaming models only, like every field below.
+   * - [140]
+     - ``RING_BUF``: buffer of the input ring.
+   * - [150:144]
+     - ``RING_DEPTH`` R: slots of the input ring, 1 to 64.
+   * - [159:152]
+     - ``RING_WORDS`` Ws: words per slot, 1 to 255.
+   * - [166:160]
+     - ``TPOOL_N`` N: steps averaged by a ``TPOOL`` layer, 1 to 64.
+   * - [177:168]
+     - ``OUT_BASE``: last layer only, the word in its region that receives
+       the model's output vector.
+   * - [180]
+     - ``OUT_BUF``: last layer only, the buffer of that word.
    * - others
      - Reserved, 0.
 
@@ -702,7 +727,9 @@ reads its input in the vector layout.
 
 There are two activation buffers of 768 words of 64 bytes. The copy writes the
 model input into buffer 0, layer 0 reads buffer 0 and writes buffer 1, and the
-layers alternate from there. Each layer's output starts at word 0.
+layers alternate from there. Each layer's output starts at the model's plane
+base in its buffer, which is word 0 unless the other model position streams
+(see `Regions`_).
 
 Layer rules
 ===========
@@ -714,7 +741,7 @@ hop. The rules are:
 * ``MAGIC``, ``N_LAYERS`` 1 to 32, ``N_CLASSES`` 1 to 16, ``LY0`` and ``LX0``
   at most 3, and ``IMAGE_BYTES`` equal to the loaded size (the ``BYTES`` of
   the load that made the slot valid).
-* ``KIND`` at most 5, ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most
+* ``KIND`` at most 6, ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most
   4, ``CLAMP`` not 3, and ``RELU6_MAX`` at most 127 in every layer, whatever
   its ``CLAMP``.
 * A pointwise layer has a 1 x 1 kernel and no padding. Depthwise, average
@@ -722,8 +749,11 @@ hop. The rules are:
 * A fully connected layer has a vector input, a 1 x 1 kernel and no stride.
   Every other layer has a plane input.
 * A stride-2 axis needs a level of at least 1 on that axis.
-* Input and output must each fit in 768 words (channels times plane words for
-  planes, ceil(channels / 64) for vectors).
+* ``FOOT0`` and ``FOOT1`` are each at most 768.
+* Input and output must each fit in the model's footprint in their buffer
+  (channels times plane words for planes, ceil(channels / 64) for vectors,
+  at most ``FOOT0`` in buffer 0 and ``FOOT1`` in buffer 1).
+* ``KIND`` 6 (``TPOOL``) is allowed in streaming models only.
 * The weight area and the parameter records lie inside the image, before the
   trailer. A fully connected layer's ``W_OFFSET`` is a multiple of 32 and
   its ``W_BYTES`` is at least 32 ceil(``OUT_CH`` / 64) ``IN_CH``.
@@ -733,6 +763,268 @@ hop. The rules are:
 The limits that follow are therefore: kernels up to 5 x 5, strides 1 and 2 on
 either axis, padding up to 4, 1 to 256 channels, and up to three stride-2
 layers on each axis.
+
+A streaming model follows these rules with the changes given in `Streaming
+layer rules`_.
+
+Streaming models
+================
+
+A streaming model computes only the newest time step of every layer in each
+hop and keeps the older steps that its kernels still need in per-layer
+history rings in the activation buffers. The rings survive from one hop to
+the next. A full-recompute model (``STREAM`` = 0) works exactly as described
+above, and the two kinds can be bound side by side.
+
+Steps
+-----
+
+In a streaming model the x axis is time and has no fixed width. Input step
+*i* of layer 0 is the frame of the *i*-th hop of the stream, counted from 0
+at the stream start, and every step before 0 reads as zero at every layer.
+A layer with kernel width KW and time stride *s* (2 with ``SX2``, else 1)
+produces output step *j* from its input steps *s j* + *kx* - (KW - 1), *kx*
+= 0 to KW - 1. This is the full-mode formula with a leading padding of KW -
+1, so a streaming convolution or average pooling layer must have ``PAD_X`` =
+KW - 1. Output step *j* is produced in the hop in which input step *s j*
+arrives, so a stride-2 layer produces on its input steps 0, 2, 4 and so on
+and only counts the odd ones. In every case tap *kx* reads the input step
+that lies KW - 1 - *kx* steps before the newest one.
+
+In a streaming model ``SX2`` is this time decimation and not a polyphase
+split. The x level is 0 throughout (``LX0`` = 0), and ``SX2`` neither needs
+an x level nor counts towards the three stride-2 layers, which then count
+the y axis alone. The y axis works exactly as in full mode, with its
+padding, stride and levels.
+
+``GAPOOL`` averages the rows of one step and produces one vector step.
+``TPOOL`` (``KIND`` 6) averages the newest N vector steps of its input (N =
+``TPOOL_N``), where steps before the start count as zero, and produces one
+vector step. It works on every 64-channel word of the vector, so every
+channel up to 256 is pooled. Both scale their sums with the channel's
+parameter record, like average pooling. A fully connected layer reads the
+newest vector step of its input.
+
+The C reference model defines these semantics bit-exactly. Its streaming
+results equal its own full-mode computation of the causal network over every
+frame since the stream start, that is, the same layers run on a plane as wide
+as the stream with left padding KW - 1, per-step ``GAPOOL`` and ``TPOOL``.
+
+Which layers run
+----------------
+
+A streaming model runs in every hop. Its feature copy writes the newest
+frame of its channel, and nothing else, as one step into layer 0's input
+ring. Then, in layer order:
+
+* A convolution, average pooling, ``GAPOOL`` or ``TPOOL`` layer whose input
+  ring received a step in this hop takes it: the ring's write pointer and
+  step count advance. A stride-1 layer then runs and writes one output step
+  into the next layer's input ring. A stride-2 layer toggles its phase flop
+  and runs only when the phase was 0, so on its odd steps it only advances
+  its state.
+* Such a layer whose input ring received no step in this hop does not run.
+* A fully connected layer runs in every hop in which its input ring holds at
+  least one step of the current stream, on the newest step, whether or not
+  that step arrived in this hop.
+
+Layers that do not run are not handed to the engine at all. The model's
+logits are the output of its last layer, so the model makes a decision in
+every hop in which its last layer runs, except during warm-up.
+
+The reference streaming network is the reference model made causal: a 3 x 3
+convolution with ``SY2`` and ``SX2`` to 64 channels (``LY0`` = 1, ``LX0`` =
+0), five depthwise-separable blocks whose depthwise layers have ``PAD_X`` =
+2, ``GAPOOL``, ``TPOOL`` with N = 32 and a fully connected layer to 12
+classes, 14 layers in all. Its first hops run as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Hop of the stream
+     - Layers that run
+     - Result
+   * - 0
+     - copy, layer 0 (phase 0), the ten block layers, ``GAPOOL``,
+       ``TPOOL``, FC
+     - Vector step 0. ``TPOOL`` averages it with 31 zero steps.
+   * - 1
+     - copy, FC (layer 0 takes step 1 with phase 1 and does not run)
+     - The FC reads vector step 0 again, so the logits repeat those of hop 0.
+   * - 2
+     - every layer, as in hop 0
+     - Vector step 1. Layer 0 reads input steps 0 to 2, the depthwise layers
+       read their steps 0 and 1 and one zero step.
+   * - 3
+     - copy, FC
+     - Logits of hop 2 again.
+
+Every layer therefore runs on even hops, and odd hops run the copy and the FC
+layer only. The model makes a decision in every hop from hop ``WARMUP`` on.
+
+Slot layout
+-----------
+
+A ring of depth R holds R slots of Ws words, slot *k* at ring word *k* Ws.
+A slot holds one step. With R0 = 40 >> ``LY0`` rows per segment, a plane
+step at y level ly with C channels holds 2^ly segment lines of R0 bytes per
+channel, in the order segment (slowest), channel, row, with no gaps:
+row *r* of channel *c* of segment *sg* is byte (*sg* C + *c*) R0 + *r* of the
+slot. Segment *sg* holds the pixels y = *r* 2^ly + *sg*, so the segments are
+the y phases of full mode. The step takes ceil(2^ly C R0 / 64) words, and the
+tail bytes of its last word are 0. Ws must be at least that. Words of a slot
+past the step are never written or read. A vector step is stored in the
+vector layout from the slot's first word.
+
+The copy writes layer 0's step with C = 1 at level ``LY0``, so band *y* of
+the newest frame goes to byte (*y* mod 2^``LY0``) R0 + (*y* >> ``LY0``) of
+the slot, 40 bytes in all, and bytes 40 to 63 of that word are 0.
+
+A streaming tile is one segment line of one output channel, so a pass (one
+request for the layer's weights) covers one output segment for all output
+channels, and a layer makes 2^ly' passes, where ly' is its output level.
+Lane *l* computes row *l* of the line. Lanes R0 to 63 are masked and never
+written. The engine writes the lines in the order of the slot, so
+consecutive tiles fill consecutive bytes, and packs them into whole words
+before writing, because the buffers have no write mask.
+
+For a tap (*ky*, *kx*) of a tile of output segment *sg'* and input channel
+*c*, the y axis works as in full mode. With *k* = *ky* - ``PAD_Y``, stride
+*s* on y and input level l_in, the input segment is (*s sg'* + *k*) mod
+2^l_in and the row shift is floor((*s sg'* + *k*) / 2^l_in). Lane *l* reads
+row *l* + shift of that segment and channel in the slot of tap *kx*, and
+is masked when that row lies outside 0 to R0 - 1. Every lane of a tap whose
+step lies before the stream start is masked, so the column adds zero and
+the stale contents of the ring never reach an output.
+
+Regions
+-------
+
+Every image declares its footprint in each buffer (``FOOT0``, ``FOOT1``).
+For a full-recompute model it covers every plane the model reads or writes
+in that buffer. For a streaming model it covers its rings and its output
+word. Addresses in a streaming image (``RING_BASE``, ``OUT_BASE``) are
+relative to the model's region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Model
+     - First word in buffer *b*
+   * - Streaming, position 0
+     - 0
+   * - Streaming, position 1
+     - 768 - ``FOOT``\ *b* of its own image
+   * - Full, position 0
+     - 0
+   * - Full, position 1
+     - ``FOOT``\ *b* of model 0's image when model 0 streams, 0 otherwise
+
+So position 0's rings grow up from word 0, position 1's rings grow down from
+the last word, and neither moves when the other position is rebound. A full
+model's planes lie between them. Full models keep nothing between hops, so
+their planes may move from one hop to the next.
+
+Bind footprint check
+--------------------
+
+A bind to a valid slot that falls due reads the new image's header and checks
+that its footprint and the footprint of the other position's binding fit
+together. The pair fits unless either of them streams and ``FOOT0`` of the
+two exceeds 768 or ``FOOT1`` of the two exceeds 768. An unbound position has
+no footprint. Two full models always fit, because they never run at the same
+time. A bind that does not fit is dropped with ``BIND_INVALID``, the model
+keeps its old binding and stream, and the other model is untouched. When both
+positions have a bind due at the same frame, model 0's bind is checked first
+against model 1's current binding, and then model 1's against model 0's
+result. An unbind always applies.
+
+For example, the reference full model (640 words in each buffer) and the
+reference streaming network (136 words in buffer 0 and 321 in buffer 1) do
+not fit together. Whichever of them is bound second is refused, and the one
+already bound runs on unchanged. Two reference streaming networks fit, with
+126 words to spare in buffer 1.
+
+The footprint check reads only ``STREAM``, ``FOOT0`` and ``FOOT1``. The rest
+of the header and the layers are checked when the model runs, as in full mode.
+
+Stream state and restart
+------------------------
+
+For each model position and each layer the block keeps the write pointer of
+the layer's input ring, the number of steps the ring holds (saturating at R)
+and the phase flop, and for each position the number of hops since the stream
+start (saturating at 65,535). These are flops, so a restart costs no RAM
+traffic. The stream of a position restarts, with every count at zero, on:
+
+* a bind or an unbind of the position;
+* reset;
+* ``MODEL_BAD`` or ``STREAM_BAD`` of a streaming model, from the next hop;
+* an overrun, for every bound streaming model, from the next hop, because
+  the skipped frame leaves a gap that cannot be filled.
+
+A restart also clears the model's smoothing history, hysteresis and
+refractory state in the detector, as a bind does. A restart from the next
+hop clears them at the start of that hop, before any decision of it, so no
+decision after warm-up mixes in posteriors from before the restart. A
+full-recompute model keeps no stream, so ``MODEL_BAD``, ``STREAM_BAD`` and
+overruns clear nothing for it, as before.
+
+Warm-up
+-------
+
+The hops of a stream are counted from 0. A hop whose count is below
+``WARMUP`` runs every layer as usual but makes no decision: the detector's
+history, hysteresis, refractory counts and events are untouched. The packer
+sets ``WARMUP`` to the first hop count from which the last layer's output
+depends on no step before the start. For the reference streaming network
+that is 84: the FC output at hop *n* reads ``TPOOL`` step floor(*n* / 2),
+which reaches back 31 vector steps, the five depthwise layers ten more, and
+layer 0 two input steps, so its earliest input step is 2 floor(*n* / 2) -
+84. A network with a 5-wide stride-2 first layer, 16 depthwise layers of
+width 5 and a ``TPOOL`` of 64 needs 258 hops, which is why ``WARMUP`` has 16
+bits.
+
+Streaming layer rules
+---------------------
+
+A streaming model is checked by the rules of `Layer rules`_ with the
+following changes. A violation raises ``MODEL_BAD`` as before.
+
+* ``LX0`` is 0.
+* ``SX2`` needs no x level. ``SY2`` needs a y level of at least 1, as before.
+* A convolution or average pooling layer has ``PAD_X`` = KW - 1 and R at
+  least KW.
+* ``TPOOL`` takes a vector and gives a vector, has ``IN_CH`` = ``OUT_CH``, a
+  1 x 1 kernel, no stride and no padding, N of 1 to 64 and R at least N.
+* Every other layer has R at least 1, and R is at most 64.
+* Ws is at least the words of the layer's input step: ceil(2^ly ``IN_CH``
+  R0 / 64) for a plane at level ly, ceil(``IN_CH`` / 64) for a vector.
+* Layer *k*'s output lands in the input ring of layer *k* + 1, or in the
+  output word (``OUT_BUF``, ``OUT_BASE``) for the last layer, and that must
+  lie in the other buffer than layer *k*'s input ring.
+* Rings are allocated in layer order. The check keeps a running end per
+  buffer, which starts at 0. Layer *k*'s input ring needs ``RING_BASE`` at or
+  above the end of its buffer and ``RING_BASE`` + R Ws at most the model's
+  footprint there, and the end then moves to ``RING_BASE`` + R Ws. The output
+  word follows after the last ring in the same way, with ceil(``OUT_CH`` /
+  64) words.
+* The last layer is ``GAPOOL``, ``TPOOL`` or FC with ``OUT_CH`` =
+  ``N_CLASSES``.
+* The plane capacity rule of full mode does not apply. The ring rules above
+  take its place.
+
+Streaming performance figures
+-----------------------------
+
+The terms of a streaming hop count the layers that run in it: 2^ly' passes
+times the CSD terms of the nonzero weights for a convolution, one term per
+tap, channel and pass for average pooling, one per segment and channel for
+``GAPOOL``, N per 64-channel word for ``TPOOL``, and the fully connected
+terms of full mode. Column busy and the frame-ready-to-decision window are
+measured as in full mode.
 
 Engine arithmetic
 =================
@@ -870,6 +1162,25 @@ Where requests meet
    * - A stream error in a layer of model 0 while model 1 waits.
      - Model 1 starts after the failing layer's last write, as it would after
        model 0's last layer.
+   * - Binds for both positions fall due at one frame.
+     - Model 0's bind is checked against model 1's current binding, then
+       model 1's against model 0's result. Either can be refused alone.
+   * - A bind that does not fit beside the other position's binding.
+     - Dropped with ``BIND_INVALID``. The model keeps its old binding and its
+       stream goes on.
+   * - An overrun during a hop in which a streaming model runs.
+     - The running hop finishes normally, its decisions included. Every
+       bound streaming model restarts at the next hop, which clears its
+       detector state before that hop's decision.
+   * - ``MODEL_BAD`` or ``STREAM_BAD`` of a streaming model.
+     - No decision in this hop. The stream restarts at the next hop.
+   * - A restart falls due while the model's decision of the running hop is
+       still in progress.
+     - The decision finishes first. The clear takes effect at the next hop
+       start.
+   * - A streaming hop during warm-up.
+     - Every layer that is due runs and the logits reach the detector, which
+       takes them and makes no decision.
 
 Performance figures
 ===================

@@ -26,6 +26,12 @@ Ports
      - 1
      - Pulse. A decision is wanted for ``sched_det_model`` with
        ``sched_det_nclass`` classes (1 to 16) at hop ``sched_det_hop``.
+   * - ``sched_det_warm``
+     - in
+     - 1
+     - With ``sched_det_start``: a warm-up hop of a streaming model. tv_det
+       takes the logits and pulses ``det_done`` without changing its history,
+       hysteresis, refractory counts or events.
    * - ``sched_det_clear``
      - in
      - 2

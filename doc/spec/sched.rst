@@ -325,7 +325,35 @@ failed stream is kept, so the next hop runs the model again from its header.
    * - ``in_vector``, ``out_vector``
      - Input is a vector (FC), output is a vector (GAPOOL, FC)
    * - ``last``
-     - Last layer of the model
+     - Last layer of the model, whose outputs are the logits
+   * - ``stream``
+     - Layer of a streaming model
+   * - ``in_base``
+     - Full mode: first word of the model's planes in ``in_buf``. Streaming:
+       first word of the newest slot of the input ring
+   * - ``out_base``
+     - Full mode: first word of the model's planes in the other buffer.
+       Streaming: first word of the slot that receives the output step (the
+       next layer's input ring at its write pointer), or the output word of
+       the last layer
+   * - ``tap_base``
+     - Streaming, five words of 10 bits: first word of the slot that kernel
+       column kx reads, for kx = 0 to 4 (kx < KW used)
+   * - ``tap_live``
+     - Streaming, five bits: kernel column kx reads a step of the current
+       stream (not before the start)
+   * - ``ring_slot``, ``ring_depth``, ``ring_words``, ``ring_steps``,
+       ``ring_top``
+     - Streaming input ring: slot index of the newest step, R, Ws, steps
+       held (saturating at R), first word of slot R - 1
+   * - ``tpool_n``
+     - N of a ``TPOOL`` layer
+
+In a streaming layer ``in_plane_words`` and ``out_plane_words`` are the
+segment lines per channel of the input and output step (2^ly), or the vector
+words, ``sub_rows`` is R0 and ``in_lx`` and ``out_lx`` are 0. Absolute
+addresses are given, so tv_loop and tv_post never see regions. Full-mode
+layers have ``stream`` = 0 and the ring fields at 0.
 
 Read watermark
 ~~~~~~~~~~~~~~

@@ -130,7 +130,13 @@ localparam integer TV_IMG_NLAYERS_LSB = 32;
 localparam integer TV_IMG_NCLASSES_LSB = 40;
 localparam integer TV_IMG_LY0_LSB = 48;
 localparam integer TV_IMG_LX0_LSB = 52;
+localparam integer TV_IMG_STREAM = 56;
 localparam integer TV_IMG_BYTES_LSB = 64;
+localparam integer TV_IMG_WARMUP_LSB = 80;
+localparam integer TV_IMG_FOOT0_LSB = 96;
+localparam integer TV_IMG_FOOT1_LSB = 112;
+localparam integer TV_WARMUP_W = 16;
+localparam integer TV_FOOT_W = 16;
 localparam integer TV_MAX_LAYERS = 32;
 localparam integer TV_MAX_CLASSES = 16;
 
@@ -150,6 +156,15 @@ localparam integer TV_LD_WOFF_LSB = 64;
 localparam integer TV_LD_WBYTES_LSB = 80;
 localparam integer TV_LD_POFF_LSB = 96;
 
+// Ring fields of a streaming layer descriptor
+localparam integer TV_LD_RING_BASE_LSB = 128;
+localparam integer TV_LD_RING_BUF = 140;
+localparam integer TV_LD_RING_DEPTH_LSB = 144;
+localparam integer TV_LD_RING_WORDS_LSB = 152;
+localparam integer TV_LD_TPOOL_N_LSB = 160;
+localparam integer TV_LD_OUT_BASE_LSB = 168;
+localparam integer TV_LD_OUT_BUF = 180;
+
 // Layer kinds
 localparam integer TV_KIND_W = 4;
 localparam [TV_KIND_W-1:0] TV_KIND_CONV = 4'd0;
@@ -158,6 +173,7 @@ localparam [TV_KIND_W-1:0] TV_KIND_PWCONV = 4'd2;
 localparam [TV_KIND_W-1:0] TV_KIND_AVGPOOL = 4'd3;
 localparam [TV_KIND_W-1:0] TV_KIND_GAPOOL = 4'd4;
 localparam [TV_KIND_W-1:0] TV_KIND_FC = 4'd5;
+localparam [TV_KIND_W-1:0] TV_KIND_TPOOL = 4'd6;
 
 // Clamp modes
 localparam [1:0] TV_CLAMP_NONE = 2'd0;
@@ -174,6 +190,15 @@ localparam integer TV_CH_W = 9;
 localparam integer TV_CH_IDX_W = 8;
 localparam integer TV_LEVEL_W = 2;
 localparam integer TV_LEVEL_MAX = 3;
+
+// Streaming rings and stream state
+localparam integer TV_RING_DEPTH_MAX = 64;
+localparam integer TV_RING_DEPTH_W = 7;
+localparam integer TV_RING_SLOT_W = 6;
+localparam integer TV_RING_WORDS_W = 8;
+localparam integer TV_TPOOL_N_MAX = 64;
+localparam integer TV_TPOOL_N_W = 7;
+localparam integer TV_STREAM_TAPS = 5;
 
 // Parameter record (64 bits per output channel)
 localparam integer TV_BIAS_W = 24;
