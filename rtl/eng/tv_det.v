@@ -11,6 +11,7 @@ module tv_det (
     sched_det_nclass,
     sched_det_hop,
     sched_det_clear,
+    sched_det_warm,
     post_logit_valid,
     post_logit_class,
     post_logit_value,
@@ -48,6 +49,7 @@ module tv_det (
   input wire [TV_CLASS_W:0] sched_det_nclass;
   input wire [TV_HOP_W-1:0] sched_det_hop;
   input wire [TV_MODELS-1:0] sched_det_clear;
+  input wire sched_det_warm;
   input wire post_logit_valid;
   input wire [TV_CLASS_W-1:0] post_logit_class;
   input wire [TV_ACT_W-1:0] post_logit_value;

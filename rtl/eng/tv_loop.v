@@ -33,6 +33,16 @@ module tv_loop (
     sched_lcfg_in_plane_words,
     sched_lcfg_out_plane_words,
     sched_lcfg_in_vector,
+    sched_lcfg_stream,
+    sched_lcfg_in_base,
+    sched_lcfg_tap_base,
+    sched_lcfg_tap_live,
+    sched_lcfg_ring_slot,
+    sched_lcfg_ring_depth,
+    sched_lcfg_ring_words,
+    sched_lcfg_ring_steps,
+    sched_lcfg_ring_top,
+    sched_lcfg_tpool_n,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     loop_stream_done,
@@ -102,6 +112,16 @@ module tv_loop (
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
   input wire sched_lcfg_in_vector;
+  input wire sched_lcfg_stream;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_base;
+  input wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] sched_lcfg_tap_base;
+  input wire [TV_STREAM_TAPS-1:0] sched_lcfg_tap_live;
+  input wire [TV_RING_SLOT_W-1:0] sched_lcfg_ring_slot;
+  input wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_depth;
+  input wire [TV_RING_WORDS_W-1:0] sched_lcfg_ring_words;
+  input wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
+  input wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   output reg loop_stream_done;

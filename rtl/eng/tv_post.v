@@ -25,6 +25,8 @@ module tv_post (
     sched_lcfg_sub_words,
     sched_lcfg_out_vector,
     sched_lcfg_last,
+    sched_lcfg_stream,
+    sched_lcfg_out_base,
     col_out_valid,
     post_in_ready,
     col_out_eop,
@@ -72,6 +74,8 @@ module tv_post (
   input wire [TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
   input wire sched_lcfg_out_vector;
   input wire sched_lcfg_last;
+  input wire sched_lcfg_stream;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_base;
 
   // Finished banks from tv_col
   input wire col_out_valid;

@@ -77,6 +77,17 @@ module tv_sched (
     sched_lcfg_in_vector,
     sched_lcfg_out_vector,
     sched_lcfg_last,
+    sched_lcfg_stream,
+    sched_lcfg_in_base,
+    sched_lcfg_out_base,
+    sched_lcfg_tap_base,
+    sched_lcfg_tap_live,
+    sched_lcfg_ring_slot,
+    sched_lcfg_ring_depth,
+    sched_lcfg_ring_words,
+    sched_lcfg_ring_steps,
+    sched_lcfg_ring_top,
+    sched_lcfg_tpool_n,
     loop_layer_next,
     loop_stream_done,
     loop_stream_err,
@@ -89,6 +100,7 @@ module tv_sched (
     sched_det_nclass,
     sched_det_hop,
     sched_det_clear,
+    sched_det_warm,
     det_done
 );
 
@@ -175,6 +187,17 @@ module tv_sched (
   output wire sched_lcfg_in_vector;
   output wire sched_lcfg_out_vector;
   output wire sched_lcfg_last;
+  output wire sched_lcfg_stream;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_base;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_base;
+  output wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] sched_lcfg_tap_base;
+  output wire [TV_STREAM_TAPS-1:0] sched_lcfg_tap_live;
+  output wire [TV_RING_SLOT_W-1:0] sched_lcfg_ring_slot;
+  output wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_depth;
+  output wire [TV_RING_WORDS_W-1:0] sched_lcfg_ring_words;
+  output wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
+  output wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
 
   // Read watermark
   input wire loop_layer_next;
@@ -191,6 +214,7 @@ module tv_sched (
   output reg [TV_CLASS_W:0] sched_det_nclass;
   output reg [TV_HOP_W-1:0] sched_det_hop;
   output reg [TV_MODELS-1:0] sched_det_clear;
+  output wire sched_det_warm;
   input wire det_done;
 
   reg  [TV_SCHED_ST_W-1:0] state;
@@ -729,5 +753,20 @@ module tv_sched (
       endcase
     end
   end
+
+
+  // Streaming configuration
+  assign sched_lcfg_stream = 1'b0;
+  assign sched_lcfg_in_base = {(TV_ACT_ADDR_W) {1'b0}};
+  assign sched_lcfg_out_base = {(TV_ACT_ADDR_W) {1'b0}};
+  assign sched_lcfg_tap_base = {(TV_STREAM_TAPS * TV_ACT_ADDR_W) {1'b0}};
+  assign sched_lcfg_tap_live = {(TV_STREAM_TAPS) {1'b0}};
+  assign sched_lcfg_ring_slot = {(TV_RING_SLOT_W) {1'b0}};
+  assign sched_lcfg_ring_depth = {(TV_RING_DEPTH_W) {1'b0}};
+  assign sched_lcfg_ring_words = {(TV_RING_WORDS_W) {1'b0}};
+  assign sched_lcfg_ring_steps = {(TV_RING_DEPTH_W) {1'b0}};
+  assign sched_lcfg_ring_top = {(TV_ACT_ADDR_W) {1'b0}};
+  assign sched_lcfg_tpool_n = {(TV_TPOOL_N_W) {1'b0}};
+  assign sched_det_warm = 1'b0;
 
 endmodule

@@ -44,221 +44,233 @@ module tv_top (
   `include "tv_defs.vh"
 
   // Engine clock
-  wire                                 eclk;
-  wire                                 sched_eng_clk_en;
+  wire                                    eclk;
+  wire                                    sched_eng_clk_en;
 
   // Register outputs
-  wire                                 reg_run;
-  wire                                 reg_preemph_en;
-  wire [                         15:0] reg_preemph_coef;
-  wire [                         31:0] reg_mel_floor;
-  wire [                         31:0] reg_mel_ctrl;
-  wire [                         31:0] reg_mel_scale;
-  wire                                 reg_mtab_wr;
-  wire                                 reg_mtab_rd;
-  wire [        TV_MEL_TAB_ADDR_W-1:0] reg_mtab_addr;
-  wire [                         31:0] reg_mtab_wdata;
-  wire [                         31:0] reg_det_cfg;
-  wire                                 reg_load_valid;
-  wire [                TV_SLOT_W-1:0] reg_load_slot;
-  wire [            TV_AXI_ADDR_W-1:0] reg_load_src;
-  wire [               TV_BYTES_W-1:0] reg_load_bytes;
-  wire                                 reg_bind_valid;
-  wire                                 reg_bind_model;
-  wire [                TV_SLOT_W-1:0] reg_bind_slot;
-  wire                                 reg_bind_chan;
-  wire [                 TV_HOP_W-1:0] reg_bind_at_hop;
-  wire                                 reg_thresh_valid;
-  wire                                 reg_thresh_model;
-  wire [               TV_CLASS_W-1:0] reg_thresh_class;
-  wire [               TV_SCORE_W-1:0] reg_thresh_on;
-  wire [               TV_SCORE_W-1:0] reg_thresh_off;
-  wire [                TV_REFR_W-1:0] reg_thresh_refr;
-  wire                                 reg_evt_pop;
+  wire                                    reg_run;
+  wire                                    reg_preemph_en;
+  wire [                            15:0] reg_preemph_coef;
+  wire [                            31:0] reg_mel_floor;
+  wire [                            31:0] reg_mel_ctrl;
+  wire [                            31:0] reg_mel_scale;
+  wire                                    reg_mtab_wr;
+  wire                                    reg_mtab_rd;
+  wire [           TV_MEL_TAB_ADDR_W-1:0] reg_mtab_addr;
+  wire [                            31:0] reg_mtab_wdata;
+  wire [                            31:0] reg_det_cfg;
+  wire                                    reg_load_valid;
+  wire [                   TV_SLOT_W-1:0] reg_load_slot;
+  wire [               TV_AXI_ADDR_W-1:0] reg_load_src;
+  wire [                  TV_BYTES_W-1:0] reg_load_bytes;
+  wire                                    reg_bind_valid;
+  wire                                    reg_bind_model;
+  wire [                   TV_SLOT_W-1:0] reg_bind_slot;
+  wire                                    reg_bind_chan;
+  wire [                    TV_HOP_W-1:0] reg_bind_at_hop;
+  wire                                    reg_thresh_valid;
+  wire                                    reg_thresh_model;
+  wire [                  TV_CLASS_W-1:0] reg_thresh_class;
+  wire [                  TV_SCORE_W-1:0] reg_thresh_on;
+  wire [                  TV_SCORE_W-1:0] reg_thresh_off;
+  wire [                   TV_REFR_W-1:0] reg_thresh_refr;
+  wire                                    reg_evt_pop;
 
   // tv_dma
-  wire                                 dma_load_done;
-  wire [                 TV_ERR_W-1:0] dma_load_status;
-  wire [                 TV_SLOTS-1:0] dma_slot_valid;
-  wire [          TV_SLOT_READERS-1:0] dma_rd_gnt;
-  wire [          TV_SLOT_READERS-1:0] dma_rd_rvalid;
-  wire [           TV_SLOT_WORD_W-1:0] dma_rd_rdata;
+  wire                                    dma_load_done;
+  wire [                    TV_ERR_W-1:0] dma_load_status;
+  wire [                    TV_SLOTS-1:0] dma_slot_valid;
+  wire [             TV_SLOT_READERS-1:0] dma_rd_gnt;
+  wire [             TV_SLOT_READERS-1:0] dma_rd_rvalid;
+  wire [              TV_SLOT_WORD_W-1:0] dma_rd_rdata;
 
   // tv_pcm to tv_fft
-  wire                                 fft_in_ready;
-  wire                                 pcm_frame_valid;
-  wire                                 pcm_frame_first;
-  wire                                 pcm_frame_last;
-  wire [              TV_FFT_IN_W-1:0] pcm_frame_re;
-  wire [              TV_FFT_IN_W-1:0] pcm_frame_im;
-  wire [                 TV_EXP_W-1:0] pcm_frame_exp0;
-  wire [                 TV_EXP_W-1:0] pcm_frame_exp1;
+  wire                                    fft_in_ready;
+  wire                                    pcm_frame_valid;
+  wire                                    pcm_frame_first;
+  wire                                    pcm_frame_last;
+  wire [                 TV_FFT_IN_W-1:0] pcm_frame_re;
+  wire [                 TV_FFT_IN_W-1:0] pcm_frame_im;
+  wire [                    TV_EXP_W-1:0] pcm_frame_exp0;
+  wire [                    TV_EXP_W-1:0] pcm_frame_exp1;
 
   // tv_fft to tv_mel
-  wire                                 fft_bin_valid;
-  wire                                 mel_bin_ready;
-  wire [                 TV_BIN_W-1:0] fft_bin_index;
-  wire                                 fft_bin_last;
-  wire [                TV_SPEC_W-1:0] fft_bin_re0;
-  wire [                TV_SPEC_W-1:0] fft_bin_im0;
-  wire [                TV_SPEC_W-1:0] fft_bin_re1;
-  wire [                TV_SPEC_W-1:0] fft_bin_im1;
-  wire [                 TV_EXP_W-1:0] fft_bin_exp0;
-  wire [                 TV_EXP_W-1:0] fft_bin_exp1;
+  wire                                    fft_bin_valid;
+  wire                                    mel_bin_ready;
+  wire [                    TV_BIN_W-1:0] fft_bin_index;
+  wire                                    fft_bin_last;
+  wire [                   TV_SPEC_W-1:0] fft_bin_re0;
+  wire [                   TV_SPEC_W-1:0] fft_bin_im0;
+  wire [                   TV_SPEC_W-1:0] fft_bin_re1;
+  wire [                   TV_SPEC_W-1:0] fft_bin_im1;
+  wire [                    TV_EXP_W-1:0] fft_bin_exp0;
+  wire [                    TV_EXP_W-1:0] fft_bin_exp1;
 
   // tv_mel
-  wire [                         31:0] mel_mtab_rdata;
-  wire                                 mel_mtab_rvalid;
-  wire                                 mel_frame_valid;
-  wire [                 TV_HOP_W-1:0] mel_frame_hop;
-  wire [                 TV_HOP_W-1:0] mel_hop;
-  wire                                 mel_ring_rd_ready;
-  wire                                 mel_ring_rvalid;
-  wire [                TV_WORD_W-1:0] mel_ring_rdata;
+  wire [                            31:0] mel_mtab_rdata;
+  wire                                    mel_mtab_rvalid;
+  wire                                    mel_frame_valid;
+  wire [                    TV_HOP_W-1:0] mel_frame_hop;
+  wire [                    TV_HOP_W-1:0] mel_hop;
+  wire                                    mel_ring_rd_ready;
+  wire                                    mel_ring_rvalid;
+  wire [                   TV_WORD_W-1:0] mel_ring_rdata;
 
   // tv_sched
-  wire                                 sched_frame_ack;
-  wire                                 sched_copy_hold;
-  wire                                 sched_ring_rd_valid;
-  wire                                 sched_ring_rd_chan;
-  wire [                TV_BAND_W-1:0] sched_ring_rd_band;
-  wire [                TV_SLOT_W-1:0] sched_slot_sel;
-  wire                                 sched_slot_req;
-  wire [           TV_SLOT_ADDR_W-1:0] sched_slot_addr;
-  wire [                TV_MODELS-1:0] sched_bound;
-  wire [                TV_MODELS-1:0] sched_pending;
-  wire [              2*TV_SLOT_W-1:0] sched_model_slot;
-  wire [                 TV_SLOTS-1:0] sched_slot_busy;
-  wire                                 sched_busy;
-  wire                                 sched_hop_done;
-  wire [                         31:0] sched_hop_cycles;
-  wire                                 sched_err_overrun;
-  wire                                 sched_err_model;
-  wire                                 sched_err_bind;
-  wire                                 sched_err_stream;
-  wire [      TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
-  wire                                 sched_copy_wr_valid;
-  wire [            TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
-  wire [                TV_WORD_W-1:0] sched_copy_wr_data;
-  wire                                 sched_lcfg_valid;
-  wire [                TV_KIND_W-1:0] sched_lcfg_kind;
-  wire [                   TV_K_W-1:0] sched_lcfg_kh;
-  wire [                   TV_K_W-1:0] sched_lcfg_kw;
-  wire                                 sched_lcfg_sy2;
-  wire                                 sched_lcfg_sx2;
-  wire [                 TV_PAD_W-1:0] sched_lcfg_pad_y;
-  wire [                 TV_PAD_W-1:0] sched_lcfg_pad_x;
-  wire [                          1:0] sched_lcfg_clamp;
-  wire [                 TV_ACT_W-1:0] sched_lcfg_relu6_max;
-  wire [                  TV_CH_W-1:0] sched_lcfg_in_ch;
-  wire [                  TV_CH_W-1:0] sched_lcfg_out_ch;
-  wire [               TV_BYTES_W-1:0] sched_lcfg_w_offset;
-  wire [               TV_BYTES_W-1:0] sched_lcfg_w_bytes;
-  wire [               TV_BYTES_W-1:0] sched_lcfg_p_offset;
-  wire                                 sched_lcfg_in_buf;
-  wire [               TV_LEVEL_W-1:0] sched_lcfg_in_ly;
-  wire [               TV_LEVEL_W-1:0] sched_lcfg_in_lx;
-  wire [               TV_LEVEL_W-1:0] sched_lcfg_out_ly;
-  wire [               TV_LEVEL_W-1:0] sched_lcfg_out_lx;
-  wire [             TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
-  wire [          TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
-  wire [            TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
-  wire [            TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
-  wire [            TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
-  wire                                 sched_lcfg_in_vector;
-  wire                                 sched_lcfg_out_vector;
-  wire                                 sched_lcfg_last;
-  wire [                TV_TILE_W-1:0] sched_rd_wm_tiles;
-  wire                                 sched_rd_wm_all;
-  wire                                 sched_det_start;
-  wire                                 sched_det_model;
-  wire [                 TV_CLASS_W:0] sched_det_nclass;
-  wire [                 TV_HOP_W-1:0] sched_det_hop;
-  wire [                TV_MODELS-1:0] sched_det_clear;
+  wire                                    sched_frame_ack;
+  wire                                    sched_copy_hold;
+  wire                                    sched_ring_rd_valid;
+  wire                                    sched_ring_rd_chan;
+  wire [                   TV_BAND_W-1:0] sched_ring_rd_band;
+  wire [                   TV_SLOT_W-1:0] sched_slot_sel;
+  wire                                    sched_slot_req;
+  wire [              TV_SLOT_ADDR_W-1:0] sched_slot_addr;
+  wire [                   TV_MODELS-1:0] sched_bound;
+  wire [                   TV_MODELS-1:0] sched_pending;
+  wire [                 2*TV_SLOT_W-1:0] sched_model_slot;
+  wire [                    TV_SLOTS-1:0] sched_slot_busy;
+  wire                                    sched_busy;
+  wire                                    sched_hop_done;
+  wire [                            31:0] sched_hop_cycles;
+  wire                                    sched_err_overrun;
+  wire                                    sched_err_model;
+  wire                                    sched_err_bind;
+  wire                                    sched_err_stream;
+  wire [         TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
+  wire                                    sched_copy_wr_valid;
+  wire [               TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
+  wire [                   TV_WORD_W-1:0] sched_copy_wr_data;
+  wire                                    sched_lcfg_valid;
+  wire [                   TV_KIND_W-1:0] sched_lcfg_kind;
+  wire [                      TV_K_W-1:0] sched_lcfg_kh;
+  wire [                      TV_K_W-1:0] sched_lcfg_kw;
+  wire                                    sched_lcfg_sy2;
+  wire                                    sched_lcfg_sx2;
+  wire [                    TV_PAD_W-1:0] sched_lcfg_pad_y;
+  wire [                    TV_PAD_W-1:0] sched_lcfg_pad_x;
+  wire [                             1:0] sched_lcfg_clamp;
+  wire [                    TV_ACT_W-1:0] sched_lcfg_relu6_max;
+  wire [                     TV_CH_W-1:0] sched_lcfg_in_ch;
+  wire [                     TV_CH_W-1:0] sched_lcfg_out_ch;
+  wire [                  TV_BYTES_W-1:0] sched_lcfg_w_offset;
+  wire [                  TV_BYTES_W-1:0] sched_lcfg_w_bytes;
+  wire [                  TV_BYTES_W-1:0] sched_lcfg_p_offset;
+  wire                                    sched_lcfg_in_buf;
+  wire [                  TV_LEVEL_W-1:0] sched_lcfg_in_ly;
+  wire [                  TV_LEVEL_W-1:0] sched_lcfg_in_lx;
+  wire [                  TV_LEVEL_W-1:0] sched_lcfg_out_ly;
+  wire [                  TV_LEVEL_W-1:0] sched_lcfg_out_lx;
+  wire [                TV_SUBROWS_W-1:0] sched_lcfg_sub_rows;
+  wire [             TV_PITCH_LOG2_W-1:0] sched_lcfg_pitch_log2;
+  wire [               TV_SUBWORDS_W-1:0] sched_lcfg_sub_words;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
+  wire                                    sched_lcfg_in_vector;
+  wire                                    sched_lcfg_out_vector;
+  wire                                    sched_lcfg_last;
+  wire                                    sched_lcfg_stream;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_in_base;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_out_base;
+  wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] sched_lcfg_tap_base;
+  wire [              TV_STREAM_TAPS-1:0] sched_lcfg_tap_live;
+  wire [              TV_RING_SLOT_W-1:0] sched_lcfg_ring_slot;
+  wire [             TV_RING_DEPTH_W-1:0] sched_lcfg_ring_depth;
+  wire [             TV_RING_WORDS_W-1:0] sched_lcfg_ring_words;
+  wire [             TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
+  wire [                TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
+  wire                                    sched_det_warm;
+  wire [                   TV_TILE_W-1:0] sched_rd_wm_tiles;
+  wire                                    sched_rd_wm_all;
+  wire                                    sched_det_start;
+  wire                                    sched_det_model;
+  wire [                    TV_CLASS_W:0] sched_det_nclass;
+  wire [                    TV_HOP_W-1:0] sched_det_hop;
+  wire [                   TV_MODELS-1:0] sched_det_clear;
 
   // tv_loop
-  wire                                 loop_lcfg_ready;
-  wire                                 loop_layer_next;
-  wire                                 loop_stream_done;
-  wire                                 loop_stream_err;
-  wire                                 loop_pass_valid;
-  wire [                TV_KIND_W-1:0] loop_pass_kind;
-  wire [               TV_BYTES_W-1:0] loop_pass_w_offset;
-  wire [               TV_BYTES_W-1:0] loop_pass_w_bytes;
-  wire [                TV_TAPS_W-1:0] loop_pass_taps;
-  wire [                  TV_CH_W-1:0] loop_pass_in_ch;
-  wire [                  TV_CH_W-1:0] loop_pass_out_ch;
-  wire                                 loop_term_ready;
-  wire                                 loop_rd_valid;
-  wire                                 loop_rd_buf;
-  wire [            TV_ACT_ADDR_W-1:0] loop_rd_word;
-  wire [              TV_OFFSET_W-1:0] loop_rd_offset;
-  wire [                 TV_LANES-1:0] loop_rd_mask;
-  wire                                 loop_rd_bcast;
-  wire [                 TV_TAG_W-1:0] loop_rd_tag;
+  wire                                    loop_lcfg_ready;
+  wire                                    loop_layer_next;
+  wire                                    loop_stream_done;
+  wire                                    loop_stream_err;
+  wire                                    loop_pass_valid;
+  wire [                   TV_KIND_W-1:0] loop_pass_kind;
+  wire [                  TV_BYTES_W-1:0] loop_pass_w_offset;
+  wire [                  TV_BYTES_W-1:0] loop_pass_w_bytes;
+  wire [                   TV_TAPS_W-1:0] loop_pass_taps;
+  wire [                     TV_CH_W-1:0] loop_pass_in_ch;
+  wire [                     TV_CH_W-1:0] loop_pass_out_ch;
+  wire                                    loop_term_ready;
+  wire                                    loop_rd_valid;
+  wire                                    loop_rd_buf;
+  wire [               TV_ACT_ADDR_W-1:0] loop_rd_word;
+  wire [                 TV_OFFSET_W-1:0] loop_rd_offset;
+  wire [                    TV_LANES-1:0] loop_rd_mask;
+  wire                                    loop_rd_bcast;
+  wire [                    TV_TAG_W-1:0] loop_rd_tag;
 
   // tv_wdec
-  wire                                 wdec_pass_ready;
-  wire                                 wdec_slot_req;
-  wire [           TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
-  wire                                 wdec_term_valid;
-  wire                                 wdec_term_eop;
-  wire                                 wdec_term_neg;
-  wire [         TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
-  wire                                 wdec_term_first;
-  wire                                 wdec_term_last;
-  wire [              TV_CH_IDX_W-1:0] wdec_term_oc;
-  wire [              TV_CH_IDX_W-1:0] wdec_term_ic;
-  wire [                TV_TAPS_W-1:0] wdec_term_tap;
-  wire [               TV_EMPTY_W-1:0] wdec_term_empty;
-  wire                                 wdec_term_dense;
-  wire [                 TV_LANES-1:0] wdec_term_lane_nz;
-  wire [                 TV_LANES-1:0] wdec_term_lane_neg;
-  wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
-  wire                                 wdec_term_err;
+  wire                                    wdec_pass_ready;
+  wire                                    wdec_slot_req;
+  wire [              TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
+  wire                                    wdec_term_valid;
+  wire                                    wdec_term_eop;
+  wire                                    wdec_term_neg;
+  wire [            TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
+  wire                                    wdec_term_first;
+  wire                                    wdec_term_last;
+  wire [                 TV_CH_IDX_W-1:0] wdec_term_oc;
+  wire [                 TV_CH_IDX_W-1:0] wdec_term_ic;
+  wire [                   TV_TAPS_W-1:0] wdec_term_tap;
+  wire [                  TV_EMPTY_W-1:0] wdec_term_empty;
+  wire                                    wdec_term_dense;
+  wire [                    TV_LANES-1:0] wdec_term_lane_nz;
+  wire [                    TV_LANES-1:0] wdec_term_lane_neg;
+  wire [   TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  wire                                    wdec_term_err;
 
   // tv_act
-  wire                                 act_rd_ready;
-  wire                                 act_out_valid;
-  wire [                TV_WORD_W-1:0] act_out_data;
-  wire [                 TV_TAG_W-1:0] act_out_tag;
+  wire                                    act_rd_ready;
+  wire                                    act_out_valid;
+  wire [                   TV_WORD_W-1:0] act_out_data;
+  wire [                    TV_TAG_W-1:0] act_out_tag;
 
   // tv_col
-  wire                                 col_stall;
-  wire                                 col_retire;
-  wire                                 col_out_valid;
-  wire                                 col_out_eop;
-  wire [              TV_CH_IDX_W-1:0] col_out_oc;
-  wire [                TV_TILE_W-1:0] col_out_tile;
-  wire [               TV_EMPTY_W-1:0] col_out_empty;
-  wire [        TV_LANES*TV_ACC_W-1:0] col_out_acc;
+  wire                                    col_stall;
+  wire                                    col_retire;
+  wire                                    col_out_valid;
+  wire                                    col_out_eop;
+  wire [                 TV_CH_IDX_W-1:0] col_out_oc;
+  wire [                   TV_TILE_W-1:0] col_out_tile;
+  wire [                  TV_EMPTY_W-1:0] col_out_empty;
+  wire [           TV_LANES*TV_ACC_W-1:0] col_out_acc;
 
   // tv_post
-  wire                                 post_lcfg_ready;
-  wire                                 post_in_ready;
-  wire                                 post_slot_req;
-  wire [           TV_SLOT_ADDR_W-1:0] post_slot_addr;
-  wire                                 post_wr_valid;
-  wire                                 post_wr_buf;
-  wire [            TV_ACT_ADDR_W-1:0] post_wr_word;
-  wire [                TV_WORD_W-1:0] post_wr_data;
-  wire                                 post_tile_done;
-  wire                                 post_layer_done;
-  wire                                 post_logit_valid;
-  wire [               TV_CLASS_W-1:0] post_logit_class;
-  wire [                 TV_ACT_W-1:0] post_logit_value;
-  wire                                 post_logit_last;
+  wire                                    post_lcfg_ready;
+  wire                                    post_in_ready;
+  wire                                    post_slot_req;
+  wire [              TV_SLOT_ADDR_W-1:0] post_slot_addr;
+  wire                                    post_wr_valid;
+  wire                                    post_wr_buf;
+  wire [               TV_ACT_ADDR_W-1:0] post_wr_word;
+  wire [                   TV_WORD_W-1:0] post_wr_data;
+  wire                                    post_tile_done;
+  wire                                    post_layer_done;
+  wire                                    post_logit_valid;
+  wire [                  TV_CLASS_W-1:0] post_logit_class;
+  wire [                    TV_ACT_W-1:0] post_logit_value;
+  wire                                    post_logit_last;
 
   // tv_det
-  wire                                 det_busy;
-  wire                                 det_done;
-  wire                                 det_evt_push;
-  wire                                 det_err_ovf;
-  wire [         TV_EVENT_COUNT_W-1:0] det_evt_count;
-  wire [                 TV_HOP_W-1:0] det_evt_hop;
-  wire                                 det_evt_model;
-  wire [               TV_CLASS_W-1:0] det_evt_class;
-  wire [               TV_SCORE_W-1:0] det_evt_score;
+  wire                                    det_busy;
+  wire                                    det_done;
+  wire                                    det_evt_push;
+  wire                                    det_err_ovf;
+  wire [            TV_EVENT_COUNT_W-1:0] det_evt_count;
+  wire [                    TV_HOP_W-1:0] det_evt_hop;
+  wire                                    det_evt_model;
+  wire [                  TV_CLASS_W-1:0] det_evt_class;
+  wire [                  TV_SCORE_W-1:0] det_evt_score;
 
   // Control
 
@@ -519,6 +531,17 @@ module tv_top (
       .sched_lcfg_in_vector      (sched_lcfg_in_vector),
       .sched_lcfg_out_vector     (sched_lcfg_out_vector),
       .sched_lcfg_last           (sched_lcfg_last),
+      .sched_lcfg_stream         (sched_lcfg_stream),
+      .sched_lcfg_in_base        (sched_lcfg_in_base),
+      .sched_lcfg_out_base       (sched_lcfg_out_base),
+      .sched_lcfg_tap_base       (sched_lcfg_tap_base),
+      .sched_lcfg_tap_live       (sched_lcfg_tap_live),
+      .sched_lcfg_ring_slot      (sched_lcfg_ring_slot),
+      .sched_lcfg_ring_depth     (sched_lcfg_ring_depth),
+      .sched_lcfg_ring_words     (sched_lcfg_ring_words),
+      .sched_lcfg_ring_steps     (sched_lcfg_ring_steps),
+      .sched_lcfg_ring_top       (sched_lcfg_ring_top),
+      .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
       .loop_layer_next           (loop_layer_next),
       .loop_stream_done          (loop_stream_done),
       .loop_stream_err           (loop_stream_err),
@@ -531,6 +554,7 @@ module tv_top (
       .sched_det_nclass          (sched_det_nclass),
       .sched_det_hop             (sched_det_hop),
       .sched_det_clear           (sched_det_clear),
+      .sched_det_warm            (sched_det_warm),
       .det_done                  (det_done)
   );
 
@@ -571,6 +595,16 @@ module tv_top (
       .sched_lcfg_in_plane_words (sched_lcfg_in_plane_words),
       .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
       .sched_lcfg_in_vector      (sched_lcfg_in_vector),
+      .sched_lcfg_stream         (sched_lcfg_stream),
+      .sched_lcfg_in_base        (sched_lcfg_in_base),
+      .sched_lcfg_tap_base       (sched_lcfg_tap_base),
+      .sched_lcfg_tap_live       (sched_lcfg_tap_live),
+      .sched_lcfg_ring_slot      (sched_lcfg_ring_slot),
+      .sched_lcfg_ring_depth     (sched_lcfg_ring_depth),
+      .sched_lcfg_ring_words     (sched_lcfg_ring_words),
+      .sched_lcfg_ring_steps     (sched_lcfg_ring_steps),
+      .sched_lcfg_ring_top       (sched_lcfg_ring_top),
+      .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
       .loop_pass_valid           (loop_pass_valid),
@@ -700,6 +734,8 @@ module tv_top (
       .sched_lcfg_sub_words      (sched_lcfg_sub_words),
       .sched_lcfg_out_vector     (sched_lcfg_out_vector),
       .sched_lcfg_last           (sched_lcfg_last),
+      .sched_lcfg_stream         (sched_lcfg_stream),
+      .sched_lcfg_out_base       (sched_lcfg_out_base),
       .col_out_valid             (col_out_valid),
       .post_in_ready             (post_in_ready),
       .col_out_eop               (col_out_eop),
@@ -733,6 +769,7 @@ module tv_top (
       .sched_det_nclass(sched_det_nclass),
       .sched_det_hop   (sched_det_hop),
       .sched_det_clear (sched_det_clear),
+      .sched_det_warm  (sched_det_warm),
       .post_logit_valid(post_logit_valid),
       .post_logit_class(post_logit_class),
       .post_logit_value(post_logit_value),
