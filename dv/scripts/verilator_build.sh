@@ -48,7 +48,7 @@ verilator_build() {
   # Every build compiles the same Verilator runtime, which ccache then serves
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache CCACHE_BASEDIR=$PWD
-    export CCACHE_DIR=${CCACHE_DIR:-$PWD/${TV_BUILD:-build}/ccache}
+    export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${TV_BUILD:-build}")/ccache}
   fi
 
   # Under make the compile takes its jobs from make's own slots

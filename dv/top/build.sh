@@ -70,7 +70,7 @@ build() {
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -Irtl/include -I"$out" -f "$out/tv_top.f" dv/sva/*.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
-    --top-module tb_top -LDFLAGS "$PWD/$out/libtvm.a -lm" || {
+    --top-module tb_top -LDFLAGS "$(realpath "$out")/libtvm.a -lm" || {
     tail -n 40 "$out/build.log"
     return 1
   }
