@@ -29,6 +29,7 @@ rtl/eng/tv_post_pool.v
 rtl/eng/tv_post_param.v
 rtl/eng/tv_post_requant.v
 rtl/eng/tv_post_pack.v
+rtl/eng/tv_post_combine.v
 rtl/eng/tv_sched.v
 rtl/eng/tv_sched_copy.v
 rtl/eng/tv_sched_desc.v

@@ -127,10 +127,10 @@ AVG_TAB has 17-bit entries (65536 for k = 1, 4096 for k = 16). The generator
 checks that s(c) equals floor(sum(c) / k) for every k from 1 to 16 and every
 sum up to 255k, so the smoothed score is the exact floor of the mean.
 
-Note that only posteriors written since the last clear take part, and that a
-change of N takes effect at the next decision without losing history. The
-count belongs to the model, so the number of classes of a model must stay the
-same between clears. This holds in the block, because a model's image changes
+Note that only posteriors written since the last clear take part (a warm-up
+decision writes none, see `Warm-up`_), and that a change of N takes effect at
+the next decision without losing history. The count belongs to the model, so
+the number of classes of a model must stay the same between clears. This holds in the block, because a model's image changes
 only with a bind, and a bind clears the model.
 
 Hysteresis and refractory
@@ -158,8 +158,27 @@ a write while ``det_busy`` is 1, and a write in the same cycle as
 ``sched_det_start`` already applies to that decision.
 
 A clear of model m sets its count to 0 and clears ``on`` and ``refr`` of all
-its classes. It keeps the thresholds. tv_sched raises a clear only at a hop
-start, when no decision is in progress.
+its classes. It keeps the thresholds. tv_sched raises a clear at a bind and
+at every restart of a streaming model's stream, always at a hop start, when
+no decision is in progress.
+
+Warm-up
+-------
+
+A streaming model makes no decision during the first ``WARMUP`` hops of its
+stream, because its outputs still depend on steps before the start. tv_sched
+still runs the model and sends the logits, and it asserts ``sched_det_warm``
+with ``sched_det_start``. We then run the decision exactly as any other, with
+the same passes and the same timing, but hold off every state write: the
+history row is not written back, the count does not advance, ``on`` and
+``refr`` of every class stay as they are, and no event is pushed. The logits
+are consumed and ``det_done`` pulses as usual, so tv_sched sees no
+difference.
+
+For example, with N = 16 and a class at ON = 200, a stream whose first six
+hops are warm-up hops with a posterior of 250, followed by hops at 150, gives
+no event. The average covers only the hops at 150, although it would have
+reached 200 had the warm-up posteriors been kept.
 
 Event FIFO
 ----------
@@ -195,8 +214,9 @@ of the first.
 Implementation
 --------------
 
-The decision runs as three passes over the classes. The first pass forms
-d(c), looks up EXP_TAB and accumulates S, one class per cycle. Five cycles of
+The decision runs as three passes over the classes, whether or not it is a
+warm-up decision. The first pass forms d(c), looks up EXP_TAB and accumulates
+S, one class per cycle. Five cycles of
 reciprocal logic follow (normalize, seed, the two multiplies of the Newton
 step and the subtraction between them). The third pass streams the classes
 through the posterior multiply, the history row, the masked byte sum, the
@@ -209,7 +229,8 @@ are never reset, because the count decides which bytes take part. The byte
 mask of the newest k bytes and AVG_TAB[k] are registered from k, so the
 masked sum and the average multiply start from flops. k is set when the
 decision starts and holds until its last class has left the smoothing
-pipeline, which a bound checker asserts.
+pipeline, which a bound checker asserts. A warm-up flag is taken with the
+start and gates the row write, the count update and the hysteresis step.
 
 .. list-table:: Generated tables
    :header-rows: 1
@@ -230,3 +251,17 @@ pipeline, which a bound checker asserts.
      - 16
      - 17
      - AVG_TAB[k], addressed by k - 1
+
+Verification
+------------
+
+``make test-det`` drives tv_det alone against a reference of the arithmetic
+above, written in the testbench from the definitions (the tables are computed
+from their formulas, not read from the ROMs). It runs the refractory example,
+FIFO overflow with a push and a pop in one cycle, clears, a warm-up case and
+3,000 random decisions on both models, of which about one in ten is a warm-up
+decision. The warm-up case follows the example in `Warm-up`_, then mixes warm
+decisions into a refractory period and restarts the stream with a clear. The
+bound checker asserts that a warm-up decision writes no history row, pushes
+no event and leaves the counts, ``on`` flags and refractory counters as they
+were.

@@ -5,7 +5,10 @@ tv_post turns finished accumulator banks into INT8 output words. It copies a
 bank from tv_col into one of two staging entries in one cycle, which frees the
 bank at once. A dispatcher then works through the staging entries in order and
 issues jobs to a 32-lane requantizer, one job per cycle. The results are packed
-into whole 64-byte words and written to buffer ``!in_buf`` of the layer.
+into whole 64-byte words and written to buffer ``!in_buf`` of the layer, from
+the word ``sched_lcfg_out_base`` on. In full mode that base is the model's
+plane base (0 unless the other model position streams), and in a streaming
+model it is the first word of the output slot.
 
 Order of work
 -------------
@@ -34,7 +37,7 @@ agree with the counts.
    * - GAPOOL
      - channel
      - 1
-   * - FC
+   * - FC, TPOOL
      - group of 64 outputs
      - 64 (one lane each)
    * - any
@@ -50,7 +53,9 @@ For GAPOOL the 64 lanes of the head entry are summed over three pipelined
 stages of four-input adders, so the job of a pooled channel issues three
 cycles after its entry reaches the head. The sum fits in 24 bits for every
 legal layer. For FC each lane of a group is its own output channel with its
-own record, so the group is requantized one lane per cycle.
+own record, so the group is requantized one lane per cycle. A TPOOL bank
+with tag ``oc = g`` holds channel ``64 g + l`` in lane ``l`` and is drained
+exactly like an FC group.
 
 Requantization
 --------------
@@ -85,7 +90,8 @@ clamp for ReLU6 compares ``r`` with ``RELU6_MAX`` as an unsigned byte, so a
 ``RELU6_MAX`` above 127 (outside the descriptor's range) would produce codes
 that read as negative INT8.
 
-A job issued in cycle ``n`` is written in cycle ``n + 5``.
+A job issued in cycle ``n`` is written in cycle ``n + 5``, except in a
+streaming plane layer (see `Streaming layers`_).
 
 Output words
 ------------
@@ -97,13 +103,16 @@ Output words
      - Word written
      - Contents
    * - Plane
-     - ``c * out_plane_words + t`` for tile ``t``
+     - ``base + c * out_plane_words + t`` for tile ``t``
      - lane ``j`` = output pixel ``j`` of the tile
+   * - Streaming plane
+     - ``base`` to ``base + ceil(passes * OUT_CH * R0 / 64) - 1``
+     - lines packed back to back, tail bytes 0
    * - GAPOOL
-     - ``c >> 6``
+     - ``base + (c >> 6)``
      - byte ``c & 63`` = channel ``c``, unused bytes 0
-   * - FC
-     - group ``g``
+   * - FC, TPOOL
+     - ``base + g`` for group ``g``
      - byte ``l`` = output ``64 g + l``, bytes past ``OUT_CH`` 0
 
 Plane words are written in tile-major, channel order, and the address is kept
@@ -116,11 +125,97 @@ its 64th channel or the layer's last channel is done. An FC word is written
 after its 64th lane.
 
 ``post_tile_done`` pulses once per tile pass, at least one cycle after the
-last word of that pass was written. A vector layer has one pass.
+last word of that pass was written (a streaming pass differs, see `Streaming
+layers`_). A vector layer has one pass.
 ``post_layer_done`` pulses together with the ``post_tile_done`` of the layer's
 last pass. For the last layer of a model (GAPOOL or FC) the first
 ``N_CLASSES = OUT_CH`` outputs are also sent to tv_det as logits, one per
 cycle in class order, with ``post_logit_last`` on the last class.
+
+Streaming layers
+----------------
+
+A streaming convolution or average pooling layer (``sched_lcfg_stream`` = 1)
+produces one step of its output. Each pass is one output segment, each
+tile-channel is one line of R0 = ``sched_lcfg_sub_rows`` bytes (40, 20, 10 or
+5), and lane ``l`` of the line is row ``l``. The drain issues the same two
+jobs per tile-channel as in full mode, so it keeps its rate of one
+tile-channel every two cycles, and bias-only tile-channels of empty filters
+are lines like any other. Lanes R0 to 63 are dropped after requantization.
+
+The lines arrive in slot order, segment (slowest) and then channel, so line
+``k`` of the layer belongs at byte ``k * R0`` of the slot. The dispatcher
+keeps that byte offset as a running sum. A write combiner in
+``tv_post_combine`` holds the open word, merges each line in at its offset
+and writes the word as soon as its last byte is filled. Because R0 is at most
+40, a line completes at most one word, and the bytes that spill over start
+the next one. The marker of the layer's last pass writes the open word, if
+it holds any bytes, with its tail bytes 0. Every slot word is therefore
+written exactly once. A line at byte 0 of a word starts it afresh, so
+nothing from an earlier layer or from before a reset can leak into a slot.
+
+For example, take R0 = 20, three output channels and two segments (output
+level 1). The step has six lines and 120 bytes in two words at ``base`` and
+``base + 1``.
+
+.. list-table:: Packing at R0 = 20
+   :header-rows: 1
+
+   * - Line
+     - Segment, channel
+     - Slot bytes
+     - Placed in
+     - Write
+   * - 0
+     - 0, 0
+     - 0 to 19
+     - word 0, bytes 0 to 19
+     -
+   * - 1
+     - 0, 1
+     - 20 to 39
+     - word 0, bytes 20 to 39
+     -
+   * - 2
+     - 0, 2
+     - 40 to 59
+     - word 0, bytes 40 to 59
+     -
+   * - 3
+     - 1, 0
+     - 60 to 79
+     - word 0, bytes 60 to 63, and word 1, bytes 0 to 15
+     - word 0
+   * - 4
+     - 1, 1
+     - 80 to 99
+     - word 1, bytes 16 to 35
+     -
+   * - 5
+     - 1, 2
+     - 100 to 119
+     - word 1, bytes 36 to 55
+     -
+   * - marker
+     -
+     -
+     -
+     - word 1, bytes 56 to 63 as 0
+
+The combiner adds a register stage in front of its byte shifter, so a line
+whose job issues in cycle ``n`` is written in cycle ``n + 6``. The final
+word of a marker issued in cycle ``m`` is written in cycle ``m + 6``, and
+its ``post_tile_done`` and ``post_layer_done`` follow in cycle ``m + 7``
+instead of ``m + 5``. A word shared by two passes is written with the
+second, so ``post_tile_done`` of a streaming pass does not mean that the
+pass's last bytes are in the buffer. Only ``post_layer_done`` does, which
+suits the full barrier that tv_sched keeps between streaming layers.
+
+Streaming GAPOOL, TPOOL and FC layers use the vector path of full mode at
+their output base. For GAPOOL tv_loop accumulates the step's segment lines of
+a channel into one bank and masks lanes R0 to 63, so the lane sum of full
+mode is the sum of the step. The last layer of a streaming model (GAPOOL,
+TPOOL or FC) sends its logits to tv_det as in full mode.
 
 Parameter records
 -----------------
@@ -167,7 +262,8 @@ Reset
 -----
 
 ``rst_n`` clears the configs, both staging entries, the dispatcher, the
-prefetch FIFO and its in-flight count, and the requantizer's valid bits. Words
+prefetch FIFO and its in-flight count, the requantizer's valid bits and the
+combiner's fill count. Words
 already returned by the slot port before the reset are dropped. tv_dma is
 reset by the same ``rst_n``, so no slot data of an old request arrives after
 it. A bank or token offered by tv_col in the first cycle after reset is taken
@@ -202,7 +298,12 @@ Ports
    * - ``sched_lcfg_sub_rows``, ``_pitch_log2``, ``_sub_words``
      - in
      - 6, 3, 6
-     - Sub-plane geometry, for the tail bytes of each sub-plane's last word
+     - Sub-plane geometry, for the tail bytes of each sub-plane's last word.
+       In a streaming layer ``sub_rows`` is R0 and the others are unused.
+   * - ``sched_lcfg_stream``, ``_out_base``
+     - in
+     - 1, 10
+     - Layer of a streaming model, first output word in ``!in_buf``
    * - ``col_out_*``, ``post_in_ready``
      - in, out
      -
@@ -235,10 +336,11 @@ Verification
 built from random dense INT4 weights and INT8 activations and a slot-port model
 that grants at random and returns data two cycles later. The testbench
 computes every output word from the dense weights (``sum w * a`` per lane, not
-from the terms), so a wrong CSD term in the stream would also show. It
-compares every write (buffer, word, data) in order, every
-``post_tile_done`` and ``post_layer_done`` against the write count, and every
-logit. Like tv_sched, the testbench leaves a taken config on the bus for up to
+from the terms), so a wrong CSD term in the stream would also show. For a
+streaming layer it lays the lines out in slot order and cuts the bytes into
+words, with the tail of the last word 0. It compares every write (buffer,
+word, data) in order, every ``post_tile_done`` and ``post_layer_done``
+against the write count, and every logit. Like tv_sched, the testbench leaves a taken config on the bus for up to
 three more cycles and checks that it is not taken again, and it hands some
 configs over only after the previous layer is done, so banks wait in staging
 for their config. The weights include -8, and the records include shifts of
@@ -271,6 +373,19 @@ mode.
      - lane sum, two vector words, partial word, logits
    * - fc 100, fc 130, fc logits
      - dense mode, lanes past ``OUT_CH``, several groups, logits
+   * - conv base 100, gapool base 700, fc base 5
+     - output bases in full mode
+   * - stream R0 40, 20, 10 and 5
+     - lines packed into slot words at 1, 2, 4 and 8 segments, lines that
+       straddle two words, pruned first and last filters, the tail of the
+       last word written as 0
+   * - stream R0 40 exact, R0 20 exact, all pruned, avgpool
+     - steps that end on a word boundary (no final write), bias-only lines
+   * - stream two-term
+     - the streaming drain rate (column busy measured, no stall allowed)
+   * - stream gapool, tpool 100 and 256, stream fc logits, tpool logits
+     - vector steps at their bases, TPOOL groups past ``OUT_CH``, logits from
+       FC and TPOOL
 
 Before the checked run the testbench starts other traffic and resets both
 units in the middle of it, with banks, staging entries and slot reads in
@@ -307,10 +422,17 @@ flight. The checked run then starts in the first cycle after the reset.
      - 1760
      - 10
      - 98.9%
+   * - stream two-term (64 channels, R0 = 20, 2 segments)
+     - 256
+     - 0
+     - 99.2%
 
 Busy counts the cycles in which a term retired over the cycles from the
 layer's first term to its last end-of-pass token. In the two-term layers the
 only idle cycles are the one cycle per pass that the end-of-pass token takes. The bound checker asserts that
 staging entries are never overrun, the channel and tile order, the GAPOOL lane
 sum, the prefetch FIFO room, and that every output word of a layer is written
-exactly once and all of them before ``post_layer_done``.
+exactly once, inside the layer's area from its output base, and all of them
+before ``post_layer_done``. For streaming plane layers it also asserts that
+the last slot word ends in zero bytes, that each line starts where the
+previous one ended, and that a combined write never meets a direct one.

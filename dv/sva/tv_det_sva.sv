@@ -15,7 +15,13 @@ module tv_det_sva (
     input logic       det_evt_push,
     input logic       det_err_ovf,
     input logic [4:0] det_evt_count,
-    input logic       reg_evt_pop
+    input logic       reg_evt_pop,
+    input logic       dec_warm,
+    input logic       evt_push,
+    input logic       history_write,
+    input logic [4:0] hist_count   [ 2],
+    input logic [31:0] class_on,
+    input logic [7:0] refr_count   [32]
 );
 
   default clocking cb @(posedge clk);
@@ -44,6 +50,22 @@ module tv_det_sva (
   a_idle_after_done :
   assert property (det_done && !sched_det_start |=> !det_busy);
 
+  // A warm-up decision changes no history, count, hysteresis or refractory
+  // state and pushes no event
+  a_warm_no_row_write :
+  assert property (running && dec_warm |-> !history_write);
+  a_warm_no_event :
+  assert property (running && dec_warm |-> !evt_push);
+  logic [255:0] refr_flat;
+  logic [  9:0] count_flat;
+  always_comb begin
+    for (int s = 0; s < 32; s++) refr_flat[s*8+:8] = refr_count[s];
+    for (int m = 0; m < 2; m++) count_flat[m*5+:5] = hist_count[m];
+  end
+  a_warm_state_held :
+  assert property (running && dec_warm |=> $stable(class_on) && $stable(refr_flat) &&
+      $stable(count_flat));
+
   // Event FIFO
   a_count_range :
   assert property (det_evt_count <= 16);
@@ -66,6 +88,8 @@ module tv_det_sva (
   cover property (det_evt_count == 16 && reg_evt_pop ##1 det_evt_push);
   c_logits_first :
   cover property (post_logit_valid && post_logit_last && !det_busy);
+  c_warm_decision :
+  cover property (det_done && dec_warm);
 
 endmodule
 
@@ -84,7 +108,13 @@ bind tv_det tv_det_sva u_det_sva (
     .det_evt_push    (det_evt_push),
     .det_err_ovf     (det_err_ovf),
     .det_evt_count   (det_evt_count),
-    .reg_evt_pop     (reg_evt_pop)
+    .reg_evt_pop     (reg_evt_pop),
+    .dec_warm        (dec_warm),
+    .evt_push        (evt_push),
+    .history_write   (u_smooth.u_history.wr_en),
+    .hist_count      (hist_count),
+    .class_on        (class_on),
+    .refr_count      (refr_count)
 );
 
 // Event FIFO against a reference queue: order kept, nothing lost or

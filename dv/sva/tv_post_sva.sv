@@ -9,6 +9,9 @@ module tv_post_sva (
     input logic [   9:0] sched_lcfg_out_plane_words,
     input logic          sched_lcfg_in_buf,
     input logic [  15:0] sched_lcfg_p_offset,
+    input logic [   5:0] sched_lcfg_sub_rows,
+    input logic          sched_lcfg_stream,
+    input logic [   9:0] sched_lcfg_out_base,
     input logic          col_out_valid,
     input logic          post_in_ready,
     input logic [   7:0] col_out_oc,
@@ -21,6 +24,7 @@ module tv_post_sva (
     input logic          post_wr_valid,
     input logic          post_wr_buf,
     input logic [   9:0] post_wr_word,
+    input logic [ 511:0] post_wr_data,
     input logic          post_layer_done,
     input logic [   1:0] stage_valid,
     input logic          stage_head,
@@ -35,7 +39,7 @@ module tv_post_sva (
     input logic [   9:0] tile,
     input logic [   8:0] cur_out_ch,
     input logic          cur_gap,
-    input logic          cur_fc,
+    input logic          cur_group,
     input logic [  23:0] tree_sum,
     input logic          use_hold,
     input logic [  23:0] hold_bias,
@@ -78,9 +82,9 @@ module tv_post_sva (
   a_bank_channel :
   assert property (issue && is_real && (sub == 6'd0) |-> chan == {1'b0, entry_oc[stage_head]});
   a_bank_tile :
-  assert property (issue && is_real && !cur_gap && !cur_fc |-> tile == entry_tile[stage_head]);
+  assert property (issue && is_real && !cur_gap && !cur_group |-> tile == entry_tile[stage_head]);
   a_pass_complete :
-  assert property (issue && is_mark |-> chan == (cur_fc ? groups : cur_out_ch));
+  assert property (issue && is_mark |-> chan == (cur_group ? groups : cur_out_ch));
 
   // Lane sum of a pooled channel, and its range
   logic signed [31:0] lane_sum;
@@ -113,39 +117,77 @@ module tv_post_sva (
   a_slot_addr_held :
   assert property (post_slot_req && !dma_slot_gnt |=> !post_slot_req || $stable(post_slot_addr));
 
-  // Every output word of a layer written exactly once
-  int unsigned expected_words[$];
+  // Every output word of a layer written exactly once, inside the layer's
+  // area from its output base. A streaming plane layer fills
+  // ceil(lines x R0 / 64) words and its last word ends in zero bytes.
+  typedef struct {
+    int unsigned base;
+    int unsigned words;
+    int unsigned tail;
+    bit packed_lines;
+  } area_t;
+  area_t areas[$];
+  area_t area;
   logic [767:0] written;
   int unsigned written_count;
   logic duplicate;
+  logic outside;
+  logic tail_dirty;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected_words.delete();
+      areas.delete();
       written <= '0;
       written_count <= 0;
     end else begin
       if (sched_lcfg_valid && post_lcfg_ready) begin
-        if (sched_lcfg_kind == 4'd4 || sched_lcfg_kind == 4'd5)
-          expected_words.push_back((int'(sched_lcfg_out_ch) + 63) / 64);
-        else expected_words.push_back(int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words));
+        area_t next;
+        int unsigned bytes;
+        next.base = int'(sched_lcfg_out_base);
+        next.packed_lines = 1'b0;
+        next.tail = 0;
+        if (sched_lcfg_kind inside {4'd4, 4'd5, 4'd6}) begin
+          next.words = (int'(sched_lcfg_out_ch) + 63) / 64;
+        end else if (sched_lcfg_stream) begin
+          bytes = int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words) *
+              int'(sched_lcfg_sub_rows);
+          next.words = (bytes + 63) / 64;
+          next.tail = bytes % 64;
+          next.packed_lines = 1'b1;
+        end else begin
+          next.words = int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words);
+        end
+        areas.push_back(next);
       end
       if (post_layer_done) begin
         written <= '0;
         written_count <= 0;
-        if (expected_words.size() != 0) void'(expected_words.pop_front());
+        if (areas.size() != 0) void'(areas.pop_front());
       end else if (post_wr_valid) begin
         written[post_wr_word] <= 1'b1;
         written_count <= written_count + 1;
       end
     end
   end
-  assign duplicate = post_wr_valid && (post_wr_word > 10'd767 || written[post_wr_word]);
+
+  always_comb begin
+    area = (areas.size() != 0) ? areas[0] : '{0, 0, 0, 1'b0};
+    duplicate = post_wr_valid && (post_wr_word > 10'd767 || written[post_wr_word]);
+    outside = post_wr_valid && (int'(post_wr_word) < area.base ||
+        int'(post_wr_word) >= area.base + area.words);
+    tail_dirty = post_wr_valid && area.packed_lines && area.tail != 0 &&
+        int'(post_wr_word) == area.base + area.words - 1 &&
+        (post_wr_data >> (8 * area.tail)) != '0;
+  end
 
   a_write_once :
   assert property (!duplicate);
+  a_write_inside :
+  assert property (!outside);
+  a_slot_tail_zero :
+  assert property (!tail_dirty);
   a_layer_complete :
-  assert property (post_layer_done |-> expected_words.size() != 0 &&
-      written_count == expected_words[0]);
+  assert property (post_layer_done |-> areas.size() != 0 && written_count == areas[0].words);
 
   c_both_entries_full :
   cover property (stage_valid == 2'b11);
@@ -162,6 +204,9 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_in_buf         (sched_lcfg_in_buf),
     .sched_lcfg_p_offset       (sched_lcfg_p_offset),
+    .sched_lcfg_sub_rows       (sched_lcfg_sub_rows),
+    .sched_lcfg_stream         (sched_lcfg_stream),
+    .sched_lcfg_out_base       (sched_lcfg_out_base),
     .col_out_valid             (col_out_valid),
     .post_in_ready             (post_in_ready),
     .col_out_oc                (col_out_oc),
@@ -174,6 +219,7 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .post_wr_valid             (post_wr_valid),
     .post_wr_buf               (post_wr_buf),
     .post_wr_word              (post_wr_word),
+    .post_wr_data              (post_wr_data),
     .post_layer_done           (post_layer_done),
     .stage_valid               (stage_valid),
     .stage_head                (stage_head),
@@ -188,10 +234,66 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .tile                      (tile),
     .cur_out_ch                (cur_out_ch),
     .cur_gap                   (cur_gap),
-    .cur_fc                    (cur_fc),
+    .cur_group                 (cur_group),
     .tree_sum                  (tree_sum),
     .use_hold                  (use_hold),
     .hold_bias                 (hold_bias),
     .rec_bias                  (rec_bias),
     .bias_copies               (u_requant.group_bias_s0)
+);
+
+// Write combiner: lines arrive in slot order, and a combined write never
+// meets a direct one
+module tv_post_combine_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       line_valid,
+    input logic [6:0] line_bytes,
+    input logic       a_line,
+    input logic [5:0] a_start,
+    input logic [6:0] a_bytes,
+    input logic [9:0] a_word,
+    input logic [5:0] open_fill,
+    input logic [9:0] open_word,
+    input logic       a_flush,
+    input logic       comb_wr_valid,
+    input logic       direct_write
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_line_length :
+  assert property (line_valid |-> line_bytes inside {7'd5, 7'd10, 7'd20, 7'd40});
+  a_line_follows :
+  assert property (a_line |-> a_start == open_fill);
+  a_line_same_word :
+  assert property (a_line && (a_start != 6'd0) |-> a_word == open_word);
+  a_no_write_collision :
+  assert property (!(comb_wr_valid && direct_write));
+
+  c_straddle :
+  cover property (a_line && (7'(a_start) + a_bytes > 7'd64));
+  c_word_exact :
+  cover property (a_line && (7'(a_start) + a_bytes == 7'd64));
+  c_flush :
+  cover property (a_flush && (open_fill != 6'd0));
+
+endmodule
+
+bind tv_post_pack tv_post_combine_sva u_tv_post_combine_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .line_valid   (u_combine.line_valid),
+    .line_bytes   (u_combine.line_bytes),
+    .a_line       (u_combine.a_line),
+    .a_start      (u_combine.a_start),
+    .a_bytes      (u_combine.a_bytes),
+    .a_word       (u_combine.a_word),
+    .open_fill    (u_combine.open_fill),
+    .open_word    (u_combine.open_word),
+    .a_flush      (u_combine.a_flush),
+    .comb_wr_valid(comb_wr_valid),
+    .direct_write (direct_write)
 );

@@ -1,7 +1,8 @@
 // Logits from tv_post are captured as they arrive. Once tv_sched has asked for
 // the decision, we run a fixed-point softmax, smooth each class over the last
 // N hops and step the per-class hysteresis and refractory state in class
-// order. A class that turns on pushes an event into the 16-entry FIFO.
+// order. A class that turns on pushes an event into the 16-entry FIFO. A
+// warm-up decision runs the same passes with every state write held off.
 module tv_det (
     clk,
     rst_n,
@@ -108,10 +109,12 @@ module tv_det (
   // Start request and decision launch
   reg                start_pending;
   reg                start_model;
+  reg                start_warm;
   reg [TV_CLASS_W:0] start_nclass;
   reg [TV_HOP_W-1:0] start_hop;
   reg                running;
   reg                dec_model;
+  reg                dec_warm;
   reg [TV_HOP_W-1:0] dec_hop;
   reg [SMOOTH_W-1:0] dec_depth;
   reg [SMOOTH_W-1:0] hist_count    [0:TV_MODELS-1];
@@ -132,10 +135,12 @@ module tv_det (
     if (!rst_n) begin
       start_pending <= 1'b0;
       start_model <= 1'b0;
+      start_warm <= 1'b0;
       start_nclass <= {(TV_CLASS_W + 1) {1'b0}};
       start_hop <= {TV_HOP_W{1'b0}};
       running <= 1'b0;
       dec_model <= 1'b0;
+      dec_warm <= 1'b0;
       dec_hop <= {TV_HOP_W{1'b0}};
       dec_depth <= {SMOOTH_W{1'b0}};
       finish_s1 <= 1'b0;
@@ -144,6 +149,7 @@ module tv_det (
       if (sched_det_start) begin
         start_pending <= 1'b1;
         start_model <= sched_det_model;
+        start_warm <= sched_det_warm;
         start_nclass <= sched_det_nclass;
         start_hop <= sched_det_hop;
       end else if (decision_go) begin
@@ -153,6 +159,7 @@ module tv_det (
       if (decision_go) begin
         running   <= 1'b1;
         dec_model <= start_model;
+        dec_warm  <= start_warm;
         dec_hop   <= start_hop;
         dec_depth <= (count_next < smooth_n) ? count_next : smooth_n;
       end else if (det_done) begin
@@ -177,7 +184,7 @@ module tv_det (
       for (m = 0; m < TV_MODELS; m = m + 1) begin
         if (sched_det_clear[m]) begin
           hist_count[m] <= {SMOOTH_W{1'b0}};
-        end else if (decision_go && (start_model == m[0])) begin
+        end else if (decision_go && !start_warm && (start_model == m[0])) begin
           hist_count[m] <= count_next;
         end
       end
@@ -211,6 +218,7 @@ module tv_det (
       .clk      (clk),
       .rst_n    (rst_n),
       .model    (dec_model),
+      .hold     (dec_warm),
       .depth    (dec_depth),
       .in_valid (post_valid),
       .in_class (post_class),
@@ -254,7 +262,8 @@ module tv_det (
   wire below_off = score < thresh_off[state_index];
   wire reach_on = score >= thresh_on[state_index];
   wire in_refractory = (refr_now != {TV_REFR_W{1'b0}});
-  wire turn_on = score_valid && !in_refractory && !class_on[state_index] && reach_on;
+  wire step_valid = score_valid && !dec_warm;
+  wire turn_on = step_valid && !in_refractory && !class_on[state_index] && reach_on;
 
   assign decision_end = score_valid && score_last;
 
@@ -272,7 +281,7 @@ module tv_det (
         evt_data <= {dec_hop, dec_model, score_class, score};
       end
 
-      if (score_valid) begin
+      if (step_valid) begin
         if (in_refractory) begin
           refr_count[state_index] <= refr_now - 1'b1;
           if (below_off) begin

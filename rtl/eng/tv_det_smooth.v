@@ -4,11 +4,13 @@
 // are summed and scaled by a reciprocal table to the exact floor of the mean.
 // The row mask and the reciprocal of depth are registered, so the sum and the
 // scale start from flops: depth is set when a decision starts and holds while
-// its posteriors pass, which the softmax makes many cycles later.
+// its posteriors pass, which the softmax makes many cycles later. With hold
+// set the rows are read and scored but not written back.
 module tv_det_smooth (
     clk,
     rst_n,
     model,
+    hold,
     depth,
     in_valid,
     in_class,
@@ -26,6 +28,7 @@ module tv_det_smooth (
   input wire clk;
   input wire rst_n;
   input wire model;
+  input wire hold;
   input wire [4:0] depth;
   input wire in_valid;
   input wire [3:0] in_class;
@@ -82,7 +85,7 @@ module tv_det_smooth (
       .rd_en  (in_valid),
       .rd_addr({model, in_class}),
       .rd_data(row_data),
-      .wr_en  (row_valid_h2),
+      .wr_en  (row_valid_h2 && !hold),
       .wr_addr({model, row_class_h2}),
       .wr_data(row_next)
   );

@@ -3,8 +3,10 @@
 // a dispatcher turns each entry into requantizer jobs: bias-only tile-channels
 // for the pruned filters ahead of it, then the bank itself (two 32-lane parts
 // for planes, one reduced sum per channel for global pooling, 64 single lanes
-// per group for fully connected layers). Results are packed into whole words
-// and written to the output buffer in tile-major, channel order.
+// per group for fully connected and time pooling layers). Results are packed
+// into whole words and written from the layer's output base in tile-major,
+// channel order. In a streaming layer a tile-channel is one line of R0 bytes,
+// and tv_post_pack packs the lines back to back into the output slot.
 // REQUANT_LANES sets the requantizer width. The product uses 32. Layout runs
 // of tv_post alone may use 4, 8 or 16, and a plane tile-channel then takes
 // 64 / REQUANT_LANES jobs.
@@ -140,11 +142,18 @@ module tv_post (
   wire [11:0] lcfg_tail_bytes = lcfg_sub_bytes - {sched_lcfg_sub_words - 1'b1, 6'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A streaming layer keeps R0 in the tail field, the bytes kept of each line
+  wire [TV_POST_CTL_KEEP_W-1:0] lcfg_keep = sched_lcfg_stream ?
+      {1'b0, sched_lcfg_sub_rows} : lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0];
+  wire lcfg_vector = sched_lcfg_out_vector || (sched_lcfg_kind == TV_KIND_TPOOL);
+
   wire [TV_POST_CFG_W-1:0] cfg_in = {
+    sched_lcfg_out_base,
+    sched_lcfg_stream,
     sched_lcfg_sub_words,
-    lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0],
+    lcfg_keep,
     sched_lcfg_last,
-    sched_lcfg_out_vector,
+    lcfg_vector,
     sched_lcfg_out_plane_words,
     sched_lcfg_in_buf,
     lcfg_p_offset[14:3],
@@ -217,9 +226,12 @@ module tv_post (
   wire cur_last = cfg0[TV_POST_CFG_LAST];
   wire [TV_POST_CTL_KEEP_W-1:0] cur_tail_bytes = cfg0[TV_POST_CFG_TAIL+:TV_POST_CTL_KEEP_W];
   wire [TV_SUBWORDS_W-1:0] cur_sub_words = cfg0[TV_POST_CFG_SUBW+:TV_SUBWORDS_W];
+  wire cur_stream = cfg0[TV_POST_CFG_STREAM];
+  wire [TV_ACT_ADDR_W-1:0] cur_base = cfg0[TV_POST_CFG_BASE+:TV_ACT_ADDR_W];
   wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
-  wire cur_fc = (cur_kind == TV_KIND_FC);
-  wire cur_plane = !cur_gap && !cur_fc;
+  wire cur_group = (cur_kind == TV_KIND_FC) || (cur_kind == TV_KIND_TPOOL);
+  wire cur_plane = !cur_gap && !cur_group;
+  wire cur_line = cur_stream && cur_plane;
   wire gap_active = cfg_valid[0] && cur_gap;
   wire [TV_CH_W-1:0] cur_out_last = cur_out_ch - 1'b1;
 
@@ -312,6 +324,7 @@ module tv_post (
   reg [TV_TILE_W-1:0] tile;
   reg [TV_SUBWORDS_W-1:0] sub_word;
   reg [TV_ACT_ADDR_W-1:0] plane_addr;
+  reg [TV_POST_SLOT_BYTE_W-1:0] line_byte;
   reg [TV_BIAS_W-1:0] hold_bias;
   reg [TV_MULT_W-1:0] hold_mult;
   reg [TV_SHIFT_W-1:0] hold_shift;
@@ -325,17 +338,18 @@ module tv_post (
   wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
   wire fc_lane_used = (fc_lane < cur_out_ch);
   wire sub_first = (sub == 6'd0);
-  wire sub_last = cur_plane ? (sub == PART_LAST[5:0]) : (cur_fc ? (sub == 6'd63) : 1'b1);
-  wire need_record = !is_mark && (cur_plane ? sub_first : (cur_fc ? fc_lane_used : 1'b1));
+  wire sub_last = cur_plane ? (sub == PART_LAST[5:0]) : (cur_group ? (sub == 6'd63) : 1'b1);
+  wire need_record = !is_mark && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
   wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
 
   // The last word of a sub-plane keeps only its used bytes, so the tail
-  // lanes, which see zero input but still get the bias, are written as 0
+  // lanes, which see zero input but still get the bias, are written as 0.
+  // A streaming line keeps its first R0 bytes for the same reason.
   wire sub_last_word = (sub_word == cur_sub_words - 1'b1);
-  wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_plane && sub_last_word) ? cur_tail_bytes :
-      TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0];
+  wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_line || (cur_plane && sub_last_word)) ?
+      cur_tail_bytes : TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0];
   wire chan_done = issue && !is_mark && sub_last;
 
   assign rec_pop = issue && need_record;
@@ -355,6 +369,7 @@ module tv_post (
       tile         <= {TV_TILE_W{1'b0}};
       sub_word     <= {TV_SUBWORDS_W{1'b0}};
       plane_addr   <= {TV_ACT_ADDR_W{1'b0}};
+      line_byte    <= {TV_POST_SLOT_BYTE_W{1'b0}};
       head_age     <= 2'd0;
     end else begin
       if (issue && !is_mark) begin
@@ -366,12 +381,17 @@ module tv_post (
         chan       <= chan + 1'b1;
         plane_addr <= plane_addr + cur_plane_words;
       end
+      if (chan_done && cur_line) begin
+        line_byte <= line_byte + {{(TV_POST_SLOT_BYTE_W - TV_POST_CTL_KEEP_W) {1'b0}},
+            cur_tail_bytes};
+      end
       if (issue && is_mark) begin
         chan <= {TV_CH_W{1'b0}};
         if (layer_end) begin
           tile       <= {TV_TILE_W{1'b0}};
           sub_word   <= {TV_SUBWORDS_W{1'b0}};
           plane_addr <= {TV_ACT_ADDR_W{1'b0}};
+          line_byte  <= {TV_POST_SLOT_BYTE_W{1'b0}};
         end else begin
           tile       <= tile + 1'b1;
           sub_word   <= sub_last_word ? {TV_SUBWORDS_W{1'b0}} : sub_word + 1'b1;
@@ -407,7 +427,7 @@ module tv_post (
     if (!bias_phase) begin
       if (cur_plane) begin
         job_acc = head_acc[part*PART_W+:PART_W];
-      end else if (cur_fc) begin
+      end else if (cur_group) begin
         job_acc[0+:TV_ACC_W] = head_acc[sub*TV_ACC_W+:TV_ACC_W];
       end else begin
         job_acc[0+:TV_ACC_W] = tree_sum;
@@ -422,22 +442,25 @@ module tv_post (
   // The requantizer adds the bias from its own registered copies, so it
   // takes the bias of the job one cycle ahead of the job itself.
   wire [TV_KIND_W-1:0] kind_next = cfg0_next[TV_POST_CFG_KIND+:TV_KIND_W];
-  wire plane_next = (kind_next != TV_KIND_GAPOOL) && (kind_next != TV_KIND_FC);
+  wire plane_next = (kind_next != TV_KIND_GAPOOL) && (kind_next != TV_KIND_FC) &&
+      (kind_next != TV_KIND_TPOOL);
   wire use_hold_next = plane_next && (sub_next != 6'd0);
   wire [TV_BIAS_W-1:0] job_bias_next = use_hold_next ? hold_bias_next : rec_bias_next;
 
   // Job control
   wire [TV_CH_W-1:0] logit_index = cur_gap ? chan : fc_lane;
-  wire job_logit = cur_last && !is_mark && (cur_gap || (cur_fc && fc_lane_used));
+  wire job_logit = cur_last && !is_mark && (cur_gap || (cur_group && fc_lane_used));
   wire [1:0] job_kind = is_mark ? TV_POST_JOB_MARK :
       (cur_plane ? (sub_last ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
-  wire job_zero = cur_fc && !fc_lane_used;
-  wire job_write = !is_mark && (cur_plane ? sub_last :
-      (cur_fc ? (sub == 6'd63) : ((chan[5:0] == 6'd63) || (chan == cur_out_last))));
-  wire [TV_ACT_ADDR_W-1:0] job_addr = cur_plane ? plane_addr :
-      (cur_fc ? {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[1:0]} :
-      {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[7:6]});
+  wire job_zero = cur_group && !fc_lane_used;
+  wire job_write = !is_mark && (cur_plane ? (sub_last && !cur_line) :
+      (cur_group ? (sub == 6'd63) : ((chan[5:0] == 6'd63) || (chan == cur_out_last))));
+  wire [TV_ACT_ADDR_W-1:0] job_offset = cur_line ?
+      line_byte[TV_POST_SLOT_BYTE_W-1:TV_POST_SLOT_BYTE_W-TV_ACT_ADDR_W] :
+      (cur_plane ? plane_addr : (cur_group ? {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[1:0]} :
+      {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[7:6]}));
+  wire [TV_ACT_ADDR_W-1:0] job_addr = cur_base + job_offset;
 
   wire [TV_POST_CTL_W-1:0] job_ctl;
   assign job_ctl[TV_POST_CTL_KIND+:2] = job_kind;
@@ -452,6 +475,8 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark;
   assign job_ctl[TV_POST_CTL_LAYER_DONE] = is_mark && layer_end;
   assign job_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W] = job_keep;
+  assign job_ctl[TV_POST_CTL_LINE] = cur_line;
+  assign job_ctl[TV_POST_CTL_START+:6] = line_byte[5:0];
 
   // Requantizer
   wire                     out_valid;

@@ -1,8 +1,9 @@
 // Word assembly and writeback.
 // Requantizer results are merged into one 64-byte word, a part of LANES bytes
 // at a time for planes or one byte at a time for vector outputs, and the
-// word is written with the bytes past its keep count cleared. Logits of the
-// last layer leave from the same results.
+// word is written with the bytes past its keep count cleared. Lines of a
+// streaming layer go to the write combiner instead. Logits of the last layer
+// leave from the same results.
 module tv_post_pack (
     clk,
     rst_n,
@@ -57,6 +58,11 @@ module tv_post_pack (
   wire [           5:0] out_pos = out_ctl[TV_POST_CTL_POS+:6];
   wire [           7:0] out_byte = out_ctl[TV_POST_CTL_ZERO] ? 8'd0 : out_bytes[7:0];
   wire [PART_SEL_W-1:0] out_part = out_pos[PART_SEL_W-1:0];
+  wire                  out_line = out_valid && out_ctl[TV_POST_CTL_LINE];
+  wire                  direct_write = out_valid && out_ctl[TV_POST_CTL_WRITE];
+  wire                  comb_wr_valid;
+  wire                  comb_tile_done;
+  wire                  comb_layer_done;
   reg  [ TV_WORD_W-1:0] word_acc;
   reg  [ TV_WORD_W-1:0] word_merged;
   reg  [ TV_WORD_W-1:0] part_merged;
@@ -79,9 +85,11 @@ module tv_post_pack (
       post_layer_done  <= 1'b0;
       post_logit_valid <= 1'b0;
     end else begin
-      post_wr_valid    <= out_valid && out_ctl[TV_POST_CTL_WRITE];
-      post_tile_done   <= out_valid && out_ctl[TV_POST_CTL_TILE_DONE];
-      post_layer_done  <= out_valid && out_ctl[TV_POST_CTL_LAYER_DONE];
+      post_wr_valid <= direct_write || comb_wr_valid;
+      post_tile_done   <= (out_valid && !out_line && out_ctl[TV_POST_CTL_TILE_DONE]) ||
+          comb_tile_done;
+      post_layer_done  <= (out_valid && !out_line && out_ctl[TV_POST_CTL_LAYER_DONE]) ||
+          comb_layer_done;
       post_logit_valid <= out_valid && out_ctl[TV_POST_CTL_LOGIT];
       if (out_valid) begin
         case (out_kind)
@@ -107,13 +115,46 @@ module tv_post_pack (
   end
 
   wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ? part_merged : word_merged;
+  wire [TV_WORD_W-1:0] out_kept = out_word & keep_mask;
+
+  // Streaming lines
+  wire comb_wr_buf;
+  wire [TV_ACT_ADDR_W-1:0] comb_wr_word;
+  wire [TV_WORD_W-1:0] comb_wr_data;
+
+  tv_post_combine u_combine (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_valid     (out_line && (out_kind == TV_POST_JOB_HI)),
+      .line_data      (out_kept[TV_POST_LINE_W-1:0]),
+      .line_word      (out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W]),
+      .line_start     (out_ctl[TV_POST_CTL_START+:6]),
+      .line_bytes     (out_keep),
+      .line_buf       (out_ctl[TV_POST_CTL_BUF]),
+      .mark_valid     (out_line && (out_kind == TV_POST_JOB_MARK)),
+      .mark_tile_done (out_ctl[TV_POST_CTL_TILE_DONE]),
+      .mark_layer_done(out_ctl[TV_POST_CTL_LAYER_DONE]),
+      .comb_wr_valid  (comb_wr_valid),
+      .comb_wr_buf    (comb_wr_buf),
+      .comb_wr_word   (comb_wr_word),
+      .comb_wr_data   (comb_wr_data),
+      .comb_tile_done (comb_tile_done),
+      .comb_layer_done(comb_layer_done)
+  );
 
   // Writeback
+  // A combiner write lags its line by one cycle. Only a streaming plane
+  // layer uses the combiner, and the next layer's first direct write comes
+  // later than that lag, so the two never meet.
   always @(posedge clk) begin
-    if (out_valid && out_ctl[TV_POST_CTL_WRITE]) begin
+    if (direct_write) begin
       post_wr_buf  <= out_ctl[TV_POST_CTL_BUF];
       post_wr_word <= out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W];
-      post_wr_data <= out_word & keep_mask;
+      post_wr_data <= out_kept;
+    end else if (comb_wr_valid) begin
+      post_wr_buf  <= comb_wr_buf;
+      post_wr_word <= comb_wr_word;
+      post_wr_data <= comb_wr_data;
     end
     if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
       post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];

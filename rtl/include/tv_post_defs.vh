@@ -34,7 +34,9 @@ localparam integer TV_POST_CTL_TILE_DONE = 27;
 localparam integer TV_POST_CTL_LAYER_DONE = 28;
 localparam integer TV_POST_CTL_KEEP = 29;
 localparam integer TV_POST_CTL_KEEP_W = 7;
-localparam integer TV_POST_CTL_W = 36;
+localparam integer TV_POST_CTL_LINE = 36;
+localparam integer TV_POST_CTL_START = 37;
+localparam integer TV_POST_CTL_W = 43;
 
 // Parameter prefetch: slot words in the FIFO, four records per word
 localparam integer TV_POST_PFIFO_DEPTH = 4;
@@ -54,5 +56,13 @@ localparam integer TV_POST_CFG_VECTOR = 46;
 localparam integer TV_POST_CFG_LAST = 47;
 localparam integer TV_POST_CFG_TAIL = 48;
 localparam integer TV_POST_CFG_SUBW = 55;
-localparam integer TV_POST_CFG_W = 61;
+localparam integer TV_POST_CFG_STREAM = 61;
+localparam integer TV_POST_CFG_BASE = 62;
+localparam integer TV_POST_CFG_W = 72;
+
+// Streaming lines: at most 40 bytes (R0 = 40 >> LY0), packed from byte 0 of
+// the output slot, and a byte offset in the slot of 16 bits
+localparam integer TV_POST_LINE_BYTES = 40;
+localparam integer TV_POST_LINE_W = TV_POST_LINE_BYTES * 8;
+localparam integer TV_POST_SLOT_BYTE_W = 16;
 /* verilator lint_on UNUSEDPARAM */

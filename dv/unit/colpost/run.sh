@@ -9,7 +9,7 @@ verilator_build "$out/obj" "$out/build.log" --cc --exe --assert -O2 -Wno-fatal \
   --top-module tb_colpost -Irtl/include \
   rtl/common/tv_fifo.v rtl/eng/tv_col.v rtl/eng/tv_post.v rtl/eng/tv_post_stage.v \
   rtl/eng/tv_post_pool.v rtl/eng/tv_post_param.v rtl/eng/tv_post_requant.v \
-  rtl/eng/tv_post_pack.v dv/sva/tv_col_sva.sv dv/sva/tv_post_sva.sv \
+  rtl/eng/tv_post_pack.v rtl/eng/tv_post_combine.v dv/sva/tv_col_sva.sv dv/sva/tv_post_sva.sv \
   dv/unit/colpost/tb_colpost.sv dv/unit/colpost/tb_colpost.cpp -o tb_colpost ||
   { tail -n 30 "$out/build.log"; exit 1; }
 "$out/obj/tb_colpost"

@@ -19,7 +19,7 @@ constexpr int kLanes = 64;
 constexpr int kImageBytes = 32768;
 constexpr int kTagWords = 10;
 
-enum Kind { kConv = 0, kDwconv = 1, kPwconv = 2, kAvgpool = 3, kGapool = 4, kFc = 5 };
+enum Kind { kConv = 0, kDwconv = 1, kPwconv = 2, kAvgpool = 3, kGapool = 4, kFc = 5, kTpool = 6 };
 enum Clamp { kNone = 0, kRelu = 1, kRelu6 = 2 };
 
 struct Record {
@@ -76,6 +76,8 @@ struct Layer {
   SubPlane sub;
   bool vector = false;
   bool last = false;
+  bool stream = false;
+  int base = 0;  // output base word
   bool fast = false;  // no bubbles, slot port always granted, column busy measured
   bool no_stall = false;
   bool barrier = false;
@@ -191,6 +193,25 @@ class Bench {
     return offset;
   }
 
+  // Output base of the next layer built, and for a streaming layer its line
+  // length R0
+  void next_layer(int base, bool stream = false, int line_bytes = 0) {
+    next_base_ = base;
+    next_stream_ = stream;
+    next_line_bytes_ = line_bytes;
+  }
+
+  // Takes the settings of next_layer for a new layer
+  int take_settings(Layer &l) {
+    l.base = next_base_;
+    l.stream = next_stream_;
+    int line_bytes = next_line_bytes_;
+    next_base_ = 0;
+    next_stream_ = false;
+    next_line_bytes_ = 0;
+    return line_bytes;
+  }
+
   void add_item(Layer &l, Item it) {
     it.layer = static_cast<int>(layers_.size());
     if (!it.eop) ++l.terms;
@@ -221,6 +242,8 @@ class Bench {
     l.barrier = fast;
     l.no_stall = fast && terms_per_weight == 2;
     l.sub = sub;
+    const int line_bytes = take_settings(l);
+    if (l.stream) l.sub = SubPlane{line_bytes, 6, line_bytes};
     l.p_offset = alloc_records(out_ch);
     make_records(l, 30);
     if (exact_bias) {
@@ -250,6 +273,9 @@ class Bench {
     for (int oc : pruned) std::fill(w[oc].begin(), w[oc].end(), 0);
 
     const int out_buf = 1 - l.in_buf;
+    // A streaming layer's slot: line (t, oc) at byte (t * out_ch + oc) * R0
+    std::vector<uint8_t> slot;
+    size_t slot_words_written = 0;
     for (int t = 0; t < tiles; ++t) {
       std::vector<std::array<int8_t, kLanes>> act(filter);
       for (auto &a : act)
@@ -289,11 +315,29 @@ class Bench {
       eop.tile = t;
       eop.empty = pending_empty;
       add_item(l, eop);
+      if (l.stream) {
+        // Whole words are written as soon as they are full, the last
+        // partial one after the last pass with its tail bytes 0
+        for (int oc = 0; oc < out_ch; ++oc)
+          for (int lane = 0; lane < line_bytes; ++lane)
+            slot.push_back(requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6));
+        size_t words = t == tiles - 1 ? (slot.size() + 63) / 64 : slot.size() / 64;
+        for (; slot_words_written < words; ++slot_words_written) {
+          Write wr{out_buf, l.base + static_cast<int>(slot_words_written), {}};
+          for (int b = 0; b < kLanes; ++b) {
+            size_t at = 64 * slot_words_written + b;
+            wr.data[b] = at < slot.size() ? slot[at] : 0;
+          }
+          l.writes.push_back(wr);
+        }
+        l.pass_ends.push_back(static_cast<int>(l.writes.size()));
+        continue;
+      }
       // The last word of a sub-plane keeps only its used bytes
       int keep = kLanes;
       if (t % sub.words == sub.words - 1) keep = (sub.rows << sub.pitch_log2) - 64 * (sub.words - 1);
       for (int oc = 0; oc < out_ch; ++oc) {
-        Write wr{out_buf, oc * tiles + t, {}};
+        Write wr{out_buf, l.base + oc * tiles + t, {}};
         for (int lane = 0; lane < kLanes; ++lane)
           wr.data[lane] = lane < keep ? requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6) : 0;
         l.writes.push_back(wr);
@@ -316,6 +360,7 @@ class Bench {
     l.vector = true;
     l.last = last;
     l.in_buf = layers_.size() & 1;
+    if (take_settings(l) > 0) l.sub = SubPlane{tail_lanes, 6, tail_lanes};
     l.p_offset = alloc_records(out_ch);
     make_records(l, 36);
 
@@ -329,7 +374,7 @@ class Bench {
         it.oc = c;
         it.tile = 0;
         for (int lane = 0; lane < kLanes; ++lane) {
-          bool tail = t == plane_words - 1 && lane >= tail_lanes;
+          bool tail = (l.stream || t == plane_words - 1) && lane >= tail_lanes;
           it.act[lane] = tail ? 0 : rand_act();
           sum += it.act[lane];
         }
@@ -357,6 +402,7 @@ class Bench {
     l.vector = true;
     l.last = last;
     l.in_buf = layers_.size() & 1;
+    take_settings(l);
     l.p_offset = alloc_records(out_ch);
     make_records(l, 30);
 
@@ -414,10 +460,52 @@ class Bench {
     layers_.push_back(l);
   }
 
+  // Time pooling: group g sums N vector steps, lane l holding channel
+  // 64 g + l, with one synthetic +1 term per step
+  void tpool_layer(const std::string &name, int channels, int steps, int clamp, bool last) {
+    Layer l;
+    l.name = name;
+    l.kind = kTpool;
+    l.clamp = clamp;
+    l.relu6 = rand_int(20, 127);
+    l.out_ch = channels;
+    l.plane_words = (channels + 63) / 64;
+    l.vector = true;
+    l.last = last;
+    l.in_buf = layers_.size() & 1;
+    take_settings(l);
+    l.stream = true;
+    l.p_offset = alloc_records(channels);
+    make_records(l, 33);
+
+    std::vector<int64_t> sum(64 * l.plane_words, 0);
+    for (int g = 0; g < l.plane_words; ++g) {
+      for (int n = 0; n < steps; ++n) {
+        Item it;
+        it.first = n == 0;
+        it.last = n == steps - 1;
+        it.oc = g;
+        for (int lane = 0; lane < kLanes; ++lane) {
+          int c = 64 * g + lane;
+          it.act[lane] = c < channels ? rand_act() : 0;
+          sum[c] += it.act[lane];
+        }
+        add_item(l, it);
+      }
+    }
+    Item eop;
+    eop.eop = true;
+    add_item(l, eop);
+    std::vector<int8_t> out(channels);
+    for (int c = 0; c < channels; ++c) out[c] = requant(sum[c], l.rec[c], l.clamp, l.relu6);
+    pack_vector(l, out);
+    layers_.push_back(l);
+  }
+
   void pack_vector(Layer &l, const std::vector<int8_t> &out) {
     const int out_buf = 1 - l.in_buf;
     for (int g = 0; g < (l.out_ch + 63) / 64; ++g) {
-      Write wr{out_buf, g, {}};
+      Write wr{out_buf, l.base + g, {}};
       for (int lane = 0; lane < kLanes; ++lane) {
         int c = 64 * g + lane;
         wr.data[lane] = c < l.out_ch ? static_cast<uint8_t>(out[c]) : 0;
@@ -443,6 +531,9 @@ class Bench {
   std::mt19937_64 rng_;
   std::vector<uint8_t> image_;
   int next_record_ = 1024;
+  int next_base_ = 0;
+  bool next_stream_ = false;
+  int next_line_bytes_ = 0;
   std::vector<Layer> layers_;
 };
 
@@ -566,6 +657,8 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
       top->sched_lcfg_sub_words = offer->sub.words;
       top->sched_lcfg_out_vector = offer->vector;
       top->sched_lcfg_last = offer->last;
+      top->sched_lcfg_stream = offer->stream;
+      top->sched_lcfg_out_base = offer->base;
     }
 
     // Terms as tv_act would present them
@@ -778,7 +871,47 @@ int main(int argc, char **argv) {
   bench.fc_layer("fc 130 out", 130, 20, 30, kRelu, false);
   bench.fc_layer("fc logits", 12, 40, 40, kNone, true);
   bench.gap_layer("gapool logits", 10, 40, 64, true);
-  bench.late_configs({1, 5, 15, 17, 19, 21});
+  // Output bases in full mode
+  bench.next_layer(100);
+  bench.plane_layer("conv base 100", kConv, 10, 3, 9, 50, kRelu, {4}, false, 0);
+  bench.next_layer(700);
+  bench.gap_layer("gapool base 700", 70, 3, 40, false);
+  bench.next_layer(5);
+  bench.fc_layer("fc base 5", 100, 30, 50, kNone, false);
+  // Streaming lines of R0 bytes packed into the output slot: lines that
+  // straddle two words, pruned first and last filters, tail zeroing, and
+  // steps that end exactly on a word
+  bench.next_layer(17, true, 40);
+  bench.plane_layer("stream R0 40", kDwconv, 7, 1, 3, 30, kRelu, {2, 6}, false, 0);
+  bench.next_layer(300, true, 20);
+  bench.plane_layer("stream R0 20, 2 seg", kPwconv, 13, 2, 6, 40, kNone, {0, 12}, false, 0);
+  bench.next_layer(40, true, 10);
+  bench.plane_layer("stream R0 10, 4 seg", kConv, 9, 4, 9, 60, kRelu6, {3}, false, 0);
+  bench.next_layer(600, true, 5);
+  bench.plane_layer("stream R0 5, 8 seg", kConv, 25, 8, 9, 50, kNone, {0, 24}, false, 0);
+  bench.next_layer(0, true, 40);
+  bench.plane_layer("stream R0 40 exact", kPwconv, 8, 1, 4, 30, kNone, {}, false, 0);
+  bench.next_layer(763, true, 20);
+  bench.plane_layer("stream R0 20 exact", kConv, 16, 1, 3, 30, kRelu, {15}, false, 0);
+  bench.next_layer(420, true, 20);
+  bench.plane_layer("stream all pruned", kPwconv, 5, 2, 8, 100, kNone, {}, false, 0, SubPlane(),
+                    true);
+  bench.next_layer(64, true, 40);
+  bench.plane_layer("stream avgpool", kAvgpool, 6, 1, 3, 0, kRelu6, {}, false, 0);
+  bench.next_layer(128, true, 20);
+  bench.plane_layer("stream two-term", kPwconv, 64, 2, 4, 0, kNone, {}, true, 2);
+  // Streaming vector steps
+  bench.next_layer(200, true, 20);
+  bench.gap_layer("stream gapool 70 ch", 70, 2, 20, false);
+  bench.next_layer(210, true);
+  bench.tpool_layer("tpool 100 ch, N 32", 100, 32, kRelu, false);
+  bench.next_layer(220, true);
+  bench.tpool_layer("tpool 256 ch, N 3", 256, 3, kNone, false);
+  bench.next_layer(250, true);
+  bench.fc_layer("stream fc logits", 12, 64, 40, kNone, true);
+  bench.next_layer(251, true);
+  bench.tpool_layer("tpool logits", 10, 5, kNone, true);
+  bench.late_configs({1, 5, 15, 17, 19, 21, 23, 26, 28, 31, 35, 38});
   int status = bench.run(top.get());
   top->final();
   return status;

@@ -11,6 +11,7 @@ module tb_det;
   logic [ 4:0] sched_det_nclass = '0;
   logic [31:0] sched_det_hop = '0;
   logic [ 1:0] sched_det_clear = '0;
+  logic        sched_det_warm = 1'b0;
   logic        post_logit_valid = 1'b0;
   logic [ 3:0] post_logit_class = '0;
   logic [ 7:0] post_logit_value = '0;
@@ -59,6 +60,7 @@ module tb_det;
   int     errors;
   int     pop_on_push;
   int     decisions;
+  int     warm_decisions;
   int     max_latency;
   event_t seen_events   [$];
 
@@ -239,21 +241,25 @@ module tb_det;
     check_fifo("pop");
   endtask
 
-  // One decision; order 0 sends the start first, 1 the logits first
-  task automatic decide(int model, int n, int hop, int logit[16], int order = 0, bit arm_pop = 0);
+  // One decision; order 0 sends the start first, 1 the logits first. A warm
+  // decision leaves the reference untouched.
+  task automatic decide(int model, int n, int hop, int logit[16], int order = 0, bit arm_pop = 0,
+                        bit warm = 0);
     int start_cycle;
     int cycles = 0;
     bit pop_first;
     pop_first = arm_pop && (ref_fifo.size() > 0);
     if (arm_pop) pop_on_push = 1;
-    ref_decision(model, n, hop, logit, pop_first);
+    if (!warm) ref_decision(model, n, hop, logit, pop_first);
     if (order == 1) send_logits(n, logit);
     sched_det_start = 1'b1;
     sched_det_model = model[0];
     sched_det_nclass = n[4:0];
     sched_det_hop = hop;
+    sched_det_warm = warm;
     step();
     sched_det_start = 1'b0;
+    sched_det_warm = 1'($urandom_range(0, 1));
     if (!det_busy) begin
       $display("ERROR det_busy low after start");
       errors++;
@@ -294,6 +300,7 @@ module tb_det;
       end
     end
     decisions++;
+    if (warm) warm_decisions++;
     check_fifo($sformatf("decision %0d", decisions));
   endtask
 
@@ -416,6 +423,44 @@ module tb_det;
     while (det_evt_count != 0) pop();
   endtask
 
+  // Warm-up hops of a stream: high scores that would fire, then scores
+  // whose average only crosses ON if the warm-up posteriors were kept. A
+  // warm decision in the middle of a refractory period must not count down.
+  task automatic warm_case();
+    int high[16], mid[16], low[16];
+    int events;
+    two_class(250, high);
+    two_class(150, mid);
+    two_class(20, low);
+    reg_det_cfg = 32'h0000_000F;
+    write_thresh(0, 0, 200, 100, 3);
+    write_thresh(0, 1, 255, 0, 0);
+    while (det_evt_count != 0) pop();
+    clear(0);
+    for (int hop = 0; hop < 6; hop++) decide(0, 2, 4000 + hop, high, hop % 2, 0, 1);
+    if (det_evt_count != 0) begin
+      $display("ERROR warm-up decisions pushed %0d events", det_evt_count);
+      errors++;
+    end
+    for (int hop = 6; hop < 10; hop++) decide(0, 2, 4000 + hop, mid, hop % 2);
+    if (det_evt_count != 0) begin
+      $display("ERROR warm-up posteriors took part in the average");
+      errors++;
+    end
+    for (int hop = 10; hop < 30; hop++) begin
+      decide(0, 2, 4000 + hop, high, hop % 2);
+      decide(0, 2, 4000 + hop, low, 1, 0, 1);
+    end
+    events = ref_pushes;
+    clear(0);
+    for (int hop = 30; hop < 40; hop++) decide(0, 2, 4000 + hop, high, 0, 0, hop < 33);
+    if (ref_pushes == events) begin
+      $display("ERROR warm case never fired after the restart");
+      errors++;
+    end
+    while (det_evt_count != 0) pop();
+  endtask
+
   // Random traffic on both models
   // A model keeps its class count between clears, as it does between binds
   task automatic random_case(int count);
@@ -441,7 +486,7 @@ module tb_det;
       end
       n = classes[model];
       random_logits(n, spread, logit);
-      decide(model, n, i, logit, $urandom_range(0, 1));
+      decide(model, n, i, logit, $urandom_range(0, 1), 0, $urandom_range(0, 9) == 0);
       while ($urandom_range(0, 2) == 0 && det_evt_count != 0) pop();
     end
   endtask
@@ -481,10 +526,11 @@ module tb_det;
     refractory_case();
     overflow_case();
     clear_case();
+    warm_case();
     random_case(3000);
 
-    $display("decisions %0d, events %0d, dropped %0d, longest decision %0d cycles", decisions,
-             ref_pushes, ref_drops, max_latency);
+    $display("decisions %0d (%0d warm), events %0d, dropped %0d, longest decision %0d cycles",
+             decisions, warm_decisions, ref_pushes, ref_drops, max_latency);
     if (errors == 0) $display("PASS det_unit");
     else $display("FAIL det_unit (%0d errors)", errors);
     $finish;

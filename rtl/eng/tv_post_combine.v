@@ -1,0 +1,142 @@
+// Write combiner for streaming lines.
+// Lines of R0 bytes arrive in slot order, each with its byte offset in the
+// slot and the word that offset falls in. We merge a line into the open word
+// and write the word once it is full, keeping the bytes that spill over as
+// the start of the next one. The marker of the layer's last pass writes the
+// open word with its tail bytes 0, and every marker leaves one cycle later
+// than that write.
+module tv_post_combine (
+    clk,
+    rst_n,
+    line_valid,
+    line_data,
+    line_word,
+    line_start,
+    line_bytes,
+    line_buf,
+    mark_valid,
+    mark_tile_done,
+    mark_layer_done,
+    comb_wr_valid,
+    comb_wr_buf,
+    comb_wr_word,
+    comb_wr_data,
+    comb_tile_done,
+    comb_layer_done
+);
+
+  `include "tv_defs.vh"
+  `include "tv_post_defs.vh"
+
+  localparam integer SPAN_W = TV_WORD_W + TV_POST_LINE_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lines and markers from the requantizer, in order
+  input wire line_valid;
+  input wire [TV_POST_LINE_W-1:0] line_data;
+  input wire [TV_ACT_ADDR_W-1:0] line_word;
+  input wire [5:0] line_start;
+  input wire [TV_POST_CTL_KEEP_W-1:0] line_bytes;
+  input wire line_buf;
+  input wire mark_valid;
+  input wire mark_tile_done;
+  input wire mark_layer_done;
+
+  // Words and pulses to the write port
+  output wire comb_wr_valid;
+  output wire comb_wr_buf;
+  output wire [TV_ACT_ADDR_W-1:0] comb_wr_word;
+  output wire [TV_WORD_W-1:0] comb_wr_data;
+  output reg comb_tile_done;
+  output reg comb_layer_done;
+
+  // Input register
+  reg a_line;
+  reg a_flush;
+  reg a_tile_done;
+  reg a_layer_done;
+  reg [TV_POST_LINE_W-1:0] a_data;
+  reg [TV_ACT_ADDR_W-1:0] a_word;
+  reg [5:0] a_start;
+  reg [TV_POST_CTL_KEEP_W-1:0] a_bytes;
+  reg a_buf;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_line       <= 1'b0;
+      a_flush      <= 1'b0;
+      a_tile_done  <= 1'b0;
+      a_layer_done <= 1'b0;
+    end else begin
+      a_line       <= line_valid;
+      a_flush      <= mark_valid && mark_layer_done;
+      a_tile_done  <= mark_valid && mark_tile_done;
+      a_layer_done <= mark_valid && mark_layer_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (line_valid) begin
+      a_data  <= line_data;
+      a_word  <= line_word;
+      a_start <= line_start;
+      a_bytes <= line_bytes;
+    end
+    if (line_valid || mark_valid) begin
+      a_buf <= line_buf;
+    end
+  end
+
+  // Open word
+  reg [TV_WORD_W-1:0] open_data;
+  reg [TV_ACT_ADDR_W-1:0] open_word;
+  reg [5:0] open_fill;
+
+  // Merge
+  // A line at byte 0 starts a new word, so whatever the open word holds
+  // from an earlier layer or from before a reset is dropped.
+  wire [SPAN_W-1:0] shifted = {{TV_WORD_W{1'b0}}, a_data} << {a_start, 3'd0};
+  wire [TV_WORD_W-1:0] kept = (a_start == 6'd0) ? {TV_WORD_W{1'b0}} : open_data;
+  wire [TV_WORD_W-1:0] merged = kept | shifted[TV_WORD_W-1:0];
+  wire [TV_WORD_W-1:0] spill = {{(TV_WORD_W - TV_POST_LINE_W) {1'b0}}, shifted[SPAN_W-1:TV_WORD_W]};
+  wire [6:0] line_end = {1'b0, a_start} + a_bytes;
+  wire word_full = line_end[6];
+  wire line_write = a_line && word_full;
+  wire flush_write = a_flush && (open_fill != 6'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_fill <= 6'd0;
+    end else if (a_line) begin
+      open_fill <= line_end[5:0];
+    end else if (a_flush) begin
+      open_fill <= 6'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_line) begin
+      open_data <= word_full ? spill : merged;
+      open_word <= a_word + {{(TV_ACT_ADDR_W - 1) {1'b0}}, word_full};
+    end
+  end
+
+  assign comb_wr_valid = line_write || flush_write;
+  assign comb_wr_buf   = a_buf;
+  assign comb_wr_word  = line_write ? a_word : open_word;
+  assign comb_wr_data  = line_write ? merged : open_data;
+
+  // Pulses one cycle after the flush
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_tile_done  <= 1'b0;
+      comb_layer_done <= 1'b0;
+    end else begin
+      comb_tile_done  <= a_tile_done;
+      comb_layer_done <= a_layer_done;
+    end
+  end
+
+endmodule
