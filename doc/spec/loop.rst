@@ -6,8 +6,10 @@ activation read. For a convolution it asks tv_wdec for one pass over the
 weights per output tile, follows the term stream tile by tile, and computes
 for each term the input word pair, funnel offset and lane mask that bring
 each lane its input pixel. For pooling it makes the +1 terms itself, and for a
-fully connected layer it broadcasts one input byte per term. The unit runs on
-the engine clock ``eclk``.
+fully connected layer it broadcasts one input byte per term. In a streaming
+model the same machinery works on one time step: a tile is one segment line
+of one output channel, and every kernel column reads its own ring slot. The
+unit runs on the engine clock ``eclk``.
 
 Layer configs
 -------------
@@ -20,32 +22,41 @@ at most one config per valid assertion and is ready again only after
 ``sched_lcfg_valid`` for at least one cycle between two configs.
 
 The fields used are the kind, KH, KW, strides, pads, channel counts (1 to 256,
-not minus one), W_OFFSET, W_BYTES (``sched_lcfg_w_bytes``), ``in_buf``, the input and output levels, the
-sub-plane geometry (``sub_rows`` R, ``pitch_log2`` log2 P, ``sub_words``
-Wsp), the input and output plane sizes in words and ``in_vector``.
+not minus one), W_OFFSET, W_BYTES (``sched_lcfg_w_bytes``), ``in_buf``,
+``in_base``, the input and output levels, the sub-plane geometry
+(``sub_rows`` R, ``pitch_log2`` log2 P, ``sub_words`` Wsp), the input and
+output plane sizes in words and ``in_vector``. A streaming layer
+(``stream`` = 1) also uses ``tap_base`` and ``tap_live``, and a ``TPOOL``
+layer the ring fields ``ring_slot``, ``ring_depth``, ``ring_words``,
+``ring_steps``, ``ring_top`` and ``tpool_n``. In a streaming layer R is the
+segment height R0 = 40 >> LY0, and the plane sizes count segment lines per
+channel (2^ly) or vector words.
 
 Pass requests
 -------------
 
 A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
 ``out_plane_words`` in all, and a fully connected layer gets one. Pooling
-layers send none. The request carries KIND, W_OFFSET, W_BYTES, KH * KW, IN_CH
-and OUT_CH of its layer and stays stable until ``wdec_pass_ready``. Requests run
-ahead of the term stream by as much as tv_wdec takes, and may already belong
-to the next layer while the current one still streams.
+layers (AVGPOOL, GAPOOL, TPOOL) send none. The request carries KIND,
+W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and stays stable
+until ``wdec_pass_ready``. Requests run ahead of the term stream by as much
+as tv_wdec takes, and may already belong to the next layer while the current
+one still streams.
 
 Terms of a convolution pass belong to the tile given by the number of EOP
 tokens seen so far in the layer. Tiles follow storage order, so tile t is word
 t of the output plane: output sub-plane sp = t / Wsp with sp = (py << lx_out)
 + px, and word j = t mod Wsp of that sub-plane. We keep t, j, px and py as
-counters and never divide.
+counters and never divide. In a streaming layer tile t is output segment
+sg' = t, so pass t covers segment t of every output channel, and py steps
+with every tile.
 
 Read rules
 ----------
 
 Each term or token becomes one read on ``loop_rd_*``, in the order the terms
 were taken. ``loop_rd_buf`` is the layer's ``in_buf``, and the tag repeats the
-term.
+term. Word indices are taken modulo 1024.
 
 .. list-table:: Read per layer kind
    :header-rows: 1
@@ -56,25 +67,48 @@ term.
      - ``loop_rd_mask``
      - ``loop_rd_bcast``
    * - Convolution and average pooling tap
-     - see below
-     - see below
+     - in_base + floor(B / 64), B below
+     - B mod 64
      - padding, outside and tail lanes
      - 0
    * - Global average pooling, channel c, word t
-     - c * in_plane_words + t
+     - in_base + c * in_plane_words + t
      - 0
      - tail lanes of the word
      - 0
-   * - Fully connected, input i
-     - i >> 6
+   * - Fully connected, input i (both modes)
+     - in_base + (i >> 6)
      - i & 63
      - none
      - 1
+   * - Streaming convolution and average pooling tap
+     - floor(B / 64), B below
+     - B mod 64
+     - lanes from R0 up, rows outside the segment, dead taps
+     - 0
+   * - Streaming global average pooling, channel c, segment sg
+     - floor(B / 64), B = 64 in_base + (sg * IN_CH + c) * R0
+     - B mod 64
+     - lanes from R0 up
+     - 0
+   * - ``TPOOL``, word g, term i
+     - first word of slot (ring_slot - i) mod ring_depth, plus g
+     - 0
+     - every lane when i >= ring_steps, else channels from IN_CH up
+     - 0
    * - EOP token
      - 0
      - 0
      - all lanes
      - 0
+
+In full mode ``in_base`` is the model's plane base in ``in_buf``. It is 0
+except for a full model at position 1 while model 0 streams (see Regions in
+the interface specification). In a streaming FC layer it is the first word
+of the newest slot of the input ring.
+
+Full-mode taps
+~~~~~~~~~~~~~~
 
 For a tap of a convolution or an average pooling tile, take the tap as ky =
 tap / KW and kx = tap mod KW (found by comparing with KW, 2KW, 3KW and 4KW),
@@ -87,24 +121,59 @@ phase_x and the tap reads the 64-byte run that starts at byte
 
     B = 64 * (c * in_plane_words + sp_in * Wsp) + 64 * j + shift_y * P + shift_x
 
-of the input buffer. ``loop_rd_word`` is floor(B / 64) and ``loop_rd_offset``
-is B mod 64, so lane l reads byte B + l. A lane is masked (reads zero) when
-its output byte 64j + l is a tail byte of the sub-plane (64j + l >= R * P),
-or when its source row r + shift_y or source column col + shift_x falls
-outside 0..R-1 or 0..P-1, where r = (64j + l) >> log2 P and col = (64j + l) mod P
-are the output row and column in the sub-plane.
+of the model's planes, that is, byte 64 * in_base + B of the input buffer.
+Lane l reads byte B + l. A lane is masked (reads zero) when its output byte
+64j + l is a tail byte of the sub-plane (64j + l >= R * P), or when its source
+row r + shift_y or source column col + shift_x falls outside 0..R-1 or
+0..P-1, where r = (64j + l) >> log2 P and col = (64j + l) mod P are the
+output row and column in the sub-plane.
 
 For example, a 3x3 stride-1 convolution with pad 1 at level (0, 0) has R =
 40, P = 64 and Wsp = 40. Tile 5 is row 5. Its tap 0 (ky = kx = 0) has shift_y
 = shift_x = -1, so input channel 2 is read from B = 64 * (2 * 40) + 64 * 5 - 64
-- 1 = 5375, word 83 at offset 63. Lane 0 needs column -1 and is masked, lanes
-1 to 63 read columns 0 to 62 of row 4.
+- 1 = 5375, word 83 at offset 63 with an ``in_base`` of 0. Lane 0 needs
+column -1 and is masked, lanes 1 to 63 read columns 0 to 62 of row 4.
 
 B can be negative for channel 0 of sub-plane 0 when the run starts in the
-padding above the plane. ``loop_rd_word`` then carries floor(B / 64) modulo
-1024 (-1 reads as 1023), and the second word of the pair is that value plus
-one modulo 1024. Every lane that would come from a word below 0 or above 767
-is masked, so tv_act can return anything for such a word.
+padding above the plane. ``loop_rd_word`` then carries in_base + floor(B /
+64) modulo 1024 (-1 reads as 1023 when ``in_base`` is 0), and the second word
+of the pair is that value plus one modulo 1024. Every lane that would come
+from a word below 0 or above 767 is masked, so tv_act can return anything for
+such a word.
+
+Streaming taps
+~~~~~~~~~~~~~~
+
+A streaming tap reads one segment line of the slot that its kernel column
+kx reads. ``tap_base`` holds the first word of that slot for each kx (field
+kx, 10 bits each) and ``tap_live`` bit kx tells whether the slot holds a step
+of the current stream. The y axis works as in full mode with the output
+segment sg' = t as the phase: k = ky - PAD_Y, s = 2 with SY2, l_in = in_ly,
+input segment sg = (s*sg' + k) mod 2^l_in and shift = floor((s*sg' + k) /
+2^l_in). With c chosen as in full mode the run starts at byte
+
+    B = 64 * tap_base[kx] + (sg * IN_CH + c) * R0 + shift
+
+of the input buffer, and lane l reads row l + shift of the line. Lane l is
+masked when l >= R0, when l + shift lies outside 0..R0-1, or when
+``tap_live`` bit kx is 0. There is no x padding to mask, because a step
+before the stream start is a dead tap.
+
+The address pipeline forms (sg * IN_CH + c) * R0 without a general multiply.
+The layer config keeps IN_CH * R0, which the three bits of sg select and add,
+and c * 5 is shifted by log2(R0 / 5). All byte arithmetic is modulo 2^16,
+because only bits 15:6 (the word) and 5:0 (the offset) leave the pipeline.
+
+For example, the first layer of the reference streaming network is a 3x3
+convolution with SY2 and SX2 at LY0 = 1, so R0 = 20, l_in = 1 and IN_CH = 1,
+with PAD_Y = 1. Take its input ring at word 0 with three slots of one word
+and the newest step in slot 1, so ``tap_base`` is 2, 0 and 1 for kx = 0, 1
+and 2. For the only output segment sg' = 0, tap ky = 0 has s*sg' + k = -1,
+hence sg = 1 and shift = -1. At kx = 2 it reads B = 64 + 20 - 1 = 83, word
+1 at offset 19. Lane 0 (row -1) is masked, lanes 1 to 19 read rows 0 to 18
+of segment 1 (bands 1, 3, ..., 37), and lanes 20 to 63 are masked. In hop 0
+of the stream kx = 0 and 1 read steps -2 and -1, so only bit 2 of
+``tap_live`` is set and their reads are fully masked.
 
 Pooling terms
 -------------
@@ -112,21 +181,43 @@ Pooling terms
 For AVGPOOL we make, per output tile and per channel c, one term per tap with
 ``neg`` = 0, ``shift`` = 0, ``oc`` = c, ``first`` on tap 0 and ``last`` on the
 last tap, and after the last channel of the tile an EOP with ``empty`` = 0.
-The reads follow the tap rule above.
+The reads follow the tap rules above, in both modes.
 
 For GAPOOL we make, per channel c, one term per input plane word t
 (0 .. in_plane_words - 1) with ``first`` at t = 0 and ``last`` at the last
 word, ``oc`` = c and tile 0. One EOP with ``empty`` = 0 follows the last
-channel. The tail lanes of the last word of each sub-plane are masked.
+channel. The tail lanes of the last word of each sub-plane are masked. In a
+streaming layer t runs over the input segments sg = 0 .. 2^ly - 1 instead,
+and each term reads segment line sg of channel c in the newest slot.
+
+``TPOOL`` makes, for each 64-channel word g = 0 .. ceil(IN_CH / 64) - 1,
+N = ``tpool_n`` terms i = 0 .. N - 1, followed after the last word by one
+EOP with ``empty`` = 0. Term i reads word g of the step i slots before the
+newest one, with ``neg`` = 0, ``shift`` = 0, ``oc`` = g, tile 0, ``first`` at
+i = 0 and ``last`` at i = N - 1. Lane l is channel 64g + l, so the read is
+neither broadcast nor shifted. We walk the slots from ``in_base`` (the newest
+slot) back by ``ring_words`` per term and go from slot 0 to ``ring_top``
+(the first word of slot R - 1) by comparing the slot index with 0, so no
+multiply or modulo is needed. Terms with i >= ``ring_steps`` belong to steps
+before the stream start and are fully masked, and so are the lanes of
+channels from IN_CH up.
+
+For example, a ``TPOOL`` of N = 32 over 64 channels with its ring at word 100,
+32 slots of one word and the newest step in slot 5, after six steps of the
+stream, reads words 105, 104, ..., 100 for i = 0 to 5. Terms 6 to 31 read
+words 131 down to 106 with every lane masked, so they add zero.
 
 Watermark
 ---------
 
 A read waits at the output of the pipeline until the words it needs are
-written. For a plane input the relative index of the second word,
-floor(B / 64) + 1 - c * in_plane_words, must be below ``sched_rd_wm_tiles``,
-or ``sched_rd_wm_all`` must be high. A vector input (FC) waits for
-``sched_rd_wm_all``. EOP tokens never wait. ``loop_rd_valid`` only rises once
+written. For a full-mode plane input the index of the second word relative
+to the channel's plane, floor(B / 64) + 1 - c * in_plane_words with B
+counted from the plane base as above, must be below ``sched_rd_wm_tiles``,
+or ``sched_rd_wm_all`` must be high. A vector input (FC) and every read of a
+streaming layer wait for ``sched_rd_wm_all``, because tv_sched keeps a full
+barrier between streaming layers and holds ``sched_rd_wm_tiles`` at 0. EOP
+tokens never wait. ``loop_rd_valid`` only rises once
 the condition holds, and the following reads queue behind it.
 
 tv_sched drives the watermark for the layer whose reads reach the port, and
@@ -159,9 +250,9 @@ tv_loop reports once for every config it accepts, in layer order, whether
 the layer's weight stream decoded cleanly. A convolution (CONV, DWCONV,
 PWCONV) reports in the cycle after tv_loop takes the EOP of the layer's first
 pass, with that token's ``wdec_term_err``. The later passes decode the same
-stream, and their flags are not looked at. AVGPOOL, GAPOOL and FC layers have
-no stream to check and report a clean stream in the cycle after their first
-term or token is taken.
+stream, and their flags are not looked at. AVGPOOL, GAPOOL, TPOOL and FC
+layers have no stream to check and report a clean stream in the cycle after
+their first term or token is taken. Streaming layers report in the same way.
 
 The report follows the head layer of the term stream, whose EOP tokens are
 counted for the tile number anyway. Pass requests of the layer ahead may sit
@@ -244,16 +335,31 @@ Verification
 
 The unit testbench drives random legal layers at every input level from (0,
 0) to (3, 3), kernels 1 to 5, pads 0 to 4 and strides 1 and 2 on either axis,
-of every kind, plus directed corners (5x5 with pad 4 and stride 2 on both
-axes, tail lanes at level (3, 3)). A model of tv_wdec sends random terms for
-each pass. For every read the testbench works out in full-plane coordinates
-which input pixel each lane needs, or zero, maps it through the polyphase
-layout and compares it with the lane's byte B + l or its mask bit. It also
-checks the tag, the pass request fields, the watermark rule under a slowly
-rising watermark, and that nothing moves while ``col_stall`` is high. The
-watermark restarts with every ``loop_layer_next``, as in tv_sched, and the
-testbench checks that each layer pulses once and that every read belongs to
-the layer of the last pulse. At full rate it measures 0.999 reads per cycle.
+of every kind, with random plane bases, plus directed corners (5x5 with pad
+4 and stride 2 on both axes, tail lanes at level (3, 3)). A model of tv_wdec
+sends random terms for each pass. For every read the testbench works out in
+full-plane coordinates which input pixel each lane needs, or zero, maps it
+through the polyphase layout and compares it with the lane's byte B + l or
+its mask bit. It also checks the tag, the pass request fields, the watermark
+rule under a slowly rising watermark, and that nothing moves while
+``col_stall`` is high. The watermark restarts with every
+``loop_layer_next``, as in tv_sched, and the testbench checks that each
+layer pulses once and that every read belongs to the layer of the last
+pulse.
+
+Streaming layers of every kind are mixed in at random places, so the two
+modes follow each other in the layer queue. They cover LY0 0 to 3, kernels 1
+to 5, SY2 on and off, random tap bases and live bits, and random rings (1 to
+64 slots of 1 to 255 words, any newest slot, any number of steps held) with
+N from 1 to the ring depth. The testbench computes each lane's byte from the
+slot layout of the interface specification (segment, channel and row of the
+slot for a tap, slot (ring_slot - i) mod R for a ``TPOOL`` term) and checks
+that every streaming read waits for ``sched_rd_wm_all``. Directed streaming
+corners cover five-row lines with a 5x5 stride-2 kernel, 256 channels on
+40-row lines, a ``TPOOL`` of N = 64 that wraps its ring with only 10 steps
+held, and a one-slot ``TPOOL`` ring. Byte addresses are compared modulo
+2^16, as ``loop_rd_word`` wraps at 1024. At full rate the testbench
+measures 45,717 reads in 45,728 cycles over 50 mixed layers.
 
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from
@@ -272,4 +378,8 @@ stall freeze, EOP masks, one config per valid assertion, and that
 also checks that every stream report is owed by an accepted layer, that the
 error flag comes only with a report, that only a convolution reports an
 error, and that a layer's first read reaches the port only after the layer
-before it has reported.
+before it has reported. For streaming layers it follows the config of the
+layer at the port and checks that lanes from R0 up are masked, that a layer
+with no live kernel column reads nothing, that ``TPOOL`` terms before the
+stream start are fully masked and read at offset 0 without broadcast, and
+that every streaming read comes with ``sched_rd_wm_all``.

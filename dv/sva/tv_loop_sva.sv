@@ -6,6 +6,12 @@ module tv_loop_sva (
     input logic loop_lcfg_ready,
     input logic loop_layer_next,
     input logic [3:0] sched_lcfg_kind,
+    input logic [2:0] sched_lcfg_kw,
+    input logic [5:0] sched_lcfg_sub_rows,
+    input logic sched_lcfg_stream,
+    input logic [4:0] sched_lcfg_tap_live,
+    input logic [6:0] sched_lcfg_ring_steps,
+    input logic sched_rd_wm_all,
     input logic loop_stream_done,
     input logic loop_stream_err,
     input logic loop_pass_valid,
@@ -86,7 +92,7 @@ module tv_loop_sva (
   logic signed [3:0] port_lead;  // layers seen at the port minus reports
   wire lcfg_take = sched_lcfg_valid && loop_lcfg_ready;
   wire [3:0] report_kind = unreported_kind[report_slot];
-  wire report_has_stream = report_kind != 4'd3 && report_kind != 4'd4 && report_kind != 4'd5;
+  wire report_has_stream = report_kind <= 4'd2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +125,70 @@ module tv_loop_sva (
   // has reported
   a_stream_before_next :
   assert property (loop_layer_next |-> port_lead <= 0);
+
+  // Streaming layers at the port. A read can trail the newest accepted
+  // layer by the two queued layers and four pipeline stages, so we keep the
+  // configs of the last eight layers and follow loop_layer_next.
+  typedef struct packed {
+    logic stream;
+    logic [3:0] kind;
+    logic [5:0] rows;
+    logic [4:0] live;
+    logic [6:0] steps;
+  } layer_info_t;
+  layer_info_t layer_info[8];
+  logic [2:0] info_slot, port_slot;
+  logic [3:0] info_pending;  // accepted layers not yet at the port
+  layer_info_t port_info;
+  logic [6:0] tpool_step;
+  wire [4:0] kw_taps = 5'((6'd1 << sched_lcfg_kw) - 6'd1);
+  wire port_term = loop_rd_valid && !loop_rd_tag[0];
+  wire port_line = port_info.stream && port_info.kind <= 4'd4;
+  wire port_tap = port_info.stream && port_info.kind <= 4'd3;
+  wire port_tpool = port_info.kind == 4'd6;
+  wire [6:0] read_step = loop_rd_tag[4] ? 7'd0 : tpool_step;
+  wire [63:0] line_lanes = (64'd1 << port_info.rows) - 64'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_slot    <= '0;
+      port_slot    <= '0;
+      info_pending <= '0;
+      port_info    <= '0;
+      tpool_step   <= '0;
+    end else begin
+      if (lcfg_take) begin
+        layer_info[info_slot] <= '{sched_lcfg_stream, sched_lcfg_kind, sched_lcfg_sub_rows,
+                                   sched_lcfg_tap_live & kw_taps, sched_lcfg_ring_steps};
+        info_slot <= info_slot + 3'd1;
+      end
+      if (loop_layer_next) begin
+        port_info <= layer_info[port_slot];
+        port_slot <= port_slot + 3'd1;
+      end
+      info_pending <= info_pending + 4'(lcfg_take) - 4'(loop_layer_next);
+      if (port_term && act_rd_ready) begin
+        tpool_step <= read_step + 7'd1;
+      end
+    end
+  end
+
+  a_stream_layers_fit :
+  assert property (lcfg_take |-> info_pending < 4'd8);
+  // Lanes past R0 of a segment line never read
+  a_stream_rows_masked :
+  assert property (port_term && port_line |-> &(loop_rd_mask | line_lanes));
+  // A layer whose kernel columns all lie before the stream start reads nothing
+  a_stream_dead_taps :
+  assert property (port_term && port_tap && port_info.live == 5'd0 |-> &loop_rd_mask);
+  // TPOOL steps before the stream start read nothing
+  a_tpool_dead_step :
+  assert property (port_term && port_tpool && read_step >= port_info.steps |-> &loop_rd_mask);
+  a_tpool_word_read :
+  assert property (port_term && port_tpool |-> !loop_rd_bcast && loop_rd_offset == 6'd0);
+  // Streaming reads wait for the producer layer to finish
+  a_stream_barrier :
+  assert property (port_term && port_info.stream |-> sched_rd_wm_all);
 
 endmodule
 

@@ -1,7 +1,8 @@
 // Layer loop sequencer.
 // tv_loop keeps the running layer and one layer ahead. For convolutions it
-// asks tv_wdec for one pass per output tile and tracks which tile the term
-// stream is on, for pooling it makes the +1 terms itself, and every term or
+// asks tv_wdec for one pass per output tile (a segment line in streaming
+// models) and tracks which tile the term stream is on, for pooling it makes
+// the +1 terms itself, walking the ring slots for TPOOL, and every term or
 // end-of-pass token then goes through the address pipeline as one read. Each
 // layer reports once whether its weight stream decoded cleanly, at the end of
 // its first pass.
@@ -169,6 +170,33 @@ module tv_loop (
   wire [TV_TAPS_W-1:0] new_kw3 = (new_kw << 1) + new_kw;
   wire [TV_TAPS_W-1:0] new_kw4 = new_kw << 2;
   wire unused_new = ^{new_tail_wide[11:TV_LOOP_TAIL_W], new_kw2[TV_TAPS_W-1], new_kw3[TV_TAPS_W-1]};
+
+  // TPOOL masks the channels past IN_CH in the last word of the vector
+  wire new_tpool = sched_lcfg_kind == TV_KIND_TPOOL;
+  wire [TV_CH_W-1:0] new_in_ch_last = sched_lcfg_in_ch - 1'b1;
+  wire [TV_LOOP_TAIL_W-1:0] new_vector_tail = {1'b0, new_in_ch_last[5:0]} + 1'b1;
+  wire unused_new_in_ch_last = ^new_in_ch_last[TV_CH_W-1:6];
+
+  // Segment size in bytes, IN_CH x R0 with R0 = 5 << row_shift
+  reg [TV_LOOP_ROW_SHIFT_W-1:0] new_row_shift;
+
+  always @(*) begin
+    if (sched_lcfg_sub_rows[5]) begin
+      new_row_shift = 2'd3;
+    end else if (sched_lcfg_sub_rows[4]) begin
+      new_row_shift = 2'd2;
+    end else if (sched_lcfg_sub_rows[3]) begin
+      new_row_shift = 2'd1;
+    end else begin
+      new_row_shift = 2'd0;
+    end
+  end
+
+  wire [TV_LOOP_SEG_BYTES_W-1:0] new_in_ch_wide = {
+    {(TV_LOOP_SEG_BYTES_W - TV_CH_W) {1'b0}}, sched_lcfg_in_ch
+  };
+  wire [TV_LOOP_SEG_BYTES_W-1:0] new_seg_bytes = ((new_in_ch_wide << 2) + new_in_ch_wide) << new_row_shift;
+
   reg [TV_LC_W-1:0] new_cfg;
 
   always @(*) begin
@@ -194,11 +222,23 @@ module tv_loop (
     new_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W] = sched_lcfg_out_plane_words;
     new_cfg[TV_LC_INVEC] = sched_lcfg_in_vector;
     new_cfg[TV_LC_TAPS+:TV_TAPS_W] = new_taps;
-    new_cfg[TV_LC_TAIL+:TV_LOOP_TAIL_W] = new_tail_wide[TV_LOOP_TAIL_W-1:0];
+    new_cfg[TV_LC_TAIL+:TV_LOOP_TAIL_W] = new_tpool ? new_vector_tail : new_tail_wide[TV_LOOP_TAIL_W-1:0];
     new_cfg[TV_LC_KW2+:4] = new_kw2[3:0];
     new_cfg[TV_LC_KW3+:4] = new_kw3[3:0];
     new_cfg[TV_LC_KW4+:TV_TAPS_W] = new_kw4;
     new_cfg[TV_LC_WBYTES+:TV_BYTES_W] = sched_lcfg_w_bytes;
+    new_cfg[TV_LC_STREAM] = sched_lcfg_stream;
+    new_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W] = sched_lcfg_in_base;
+    new_cfg[TV_LC_TAPBASE+:TV_STREAM_TAPS*TV_ACT_ADDR_W] = sched_lcfg_tap_base;
+    new_cfg[TV_LC_TAPLIVE+:TV_STREAM_TAPS] = sched_lcfg_tap_live;
+    new_cfg[TV_LC_SEGBYTES+:TV_LOOP_SEG_BYTES_W] = new_seg_bytes;
+    new_cfg[TV_LC_ROWSHIFT+:TV_LOOP_ROW_SHIFT_W] = new_row_shift;
+    new_cfg[TV_LC_SLOT+:TV_RING_SLOT_W] = sched_lcfg_ring_slot;
+    new_cfg[TV_LC_DEPTH+:TV_RING_DEPTH_W] = sched_lcfg_ring_depth;
+    new_cfg[TV_LC_SLOTWORDS+:TV_RING_WORDS_W] = sched_lcfg_ring_words;
+    new_cfg[TV_LC_STEPS+:TV_RING_DEPTH_W] = sched_lcfg_ring_steps;
+    new_cfg[TV_LC_TOP+:TV_ACT_ADDR_W] = sched_lcfg_ring_top;
+    new_cfg[TV_LC_TPOOLN+:TV_TPOOL_N_W] = sched_lcfg_tpool_n;
   end
 
   // Layer queue, head is the layer the term stream is on
@@ -261,9 +301,10 @@ module tv_loop (
   wire pass_layer_valid = pass_on_ahead ? ahead_valid : head_valid;
   wire [TV_LC_W-1:0] pass_cfg = pass_on_ahead ? ahead_cfg : head_cfg;
   wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
-  wire unused_pass_cfg = ^{pass_cfg[TV_LC_WBYTES-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
+  wire unused_pass_cfg = ^{pass_cfg[TV_LC_W-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
                            pass_cfg[TV_LC_OUTPW-1:TV_LC_INBUF], pass_cfg[TV_LC_INCH-1:TV_LC_KW]};
-  wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL);
+  wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL) ||
+      (pass_kind == TV_KIND_TPOOL);
   wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
       (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire pass_all_sent = pass_count == pass_total;
@@ -301,24 +342,34 @@ module tv_loop (
   wire [TV_KIND_W-1:0] head_kind = head_cfg[TV_LC_KIND+:TV_KIND_W];
   wire head_avgpool = head_kind == TV_KIND_AVGPOOL;
   wire head_gapool = head_kind == TV_KIND_GAPOOL;
+  wire head_tpool = head_kind == TV_KIND_TPOOL;
   wire head_fc = head_kind == TV_KIND_FC;
-  wire head_pool = head_avgpool || head_gapool;
+  wire head_pool = head_avgpool || head_gapool || head_tpool;
+  wire head_streaming = head_cfg[TV_LC_STREAM];
   wire [TV_TAPS_W-1:0] head_taps = head_cfg[TV_LC_TAPS+:TV_TAPS_W];
   wire [TV_CH_W-1:0] head_out_ch = head_cfg[TV_LC_OUTCH+:TV_CH_W];
   wire [TV_ACT_ADDR_W-1:0] head_in_pw = head_cfg[TV_LC_INPW+:TV_ACT_ADDR_W];
   wire [TV_ACT_ADDR_W-1:0] head_out_pw = head_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire [TV_SUBWORDS_W-1:0] head_sub_words = head_cfg[TV_LC_SUBWORDS+:TV_SUBWORDS_W];
   wire [TV_LEVEL_W-1:0] head_out_lx = head_cfg[TV_LC_OUTLX+:TV_LEVEL_W];
+  wire [TV_ACT_ADDR_W-1:0] head_in_base = head_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W];
+  wire [TV_RING_SLOT_W-1:0] head_ring_slot = head_cfg[TV_LC_SLOT+:TV_RING_SLOT_W];
+  wire [TV_RING_DEPTH_W-1:0] head_ring_depth = head_cfg[TV_LC_DEPTH+:TV_RING_DEPTH_W];
+  wire [TV_RING_WORDS_W-1:0] head_ring_words = head_cfg[TV_LC_SLOTWORDS+:TV_RING_WORDS_W];
+  wire [TV_RING_DEPTH_W-1:0] head_ring_steps = head_cfg[TV_LC_STEPS+:TV_RING_DEPTH_W];
+  wire [TV_ACT_ADDR_W-1:0] head_ring_top = head_cfg[TV_LC_TOP+:TV_ACT_ADDR_W];
+  wire [TV_TPOOL_N_W-1:0] head_tpool_n = head_cfg[TV_LC_TPOOLN+:TV_TPOOL_N_W];
 
   wire item_ready;
   wire take = item_ready && head_valid;
 
-  // Output tile of the term stream
+  // Output tile of the term stream. A streaming tile is one segment line, so
+  // the y phase then steps with every tile.
   reg [TV_TILE_W-1:0] tile;
   reg [TV_SUBWORDS_W-1:0] tile_j;
   reg [2:0] tile_py;
   reg [2:0] tile_px;
-  wire tile_j_end = tile_j == head_sub_words - 1'b1;
+  wire tile_j_end = head_streaming || (tile_j == head_sub_words - 1'b1);
   wire tile_px_end = {1'b0, tile_px} == ((4'd1 << head_out_lx) - 1'b1);
   wire tile_last = tile == head_out_pw - 1'b1;
 
@@ -330,8 +381,30 @@ module tv_loop (
   reg gen_eop;
   wire gen_tap_end = gen_tap == head_taps - 1'b1;
   wire gen_word_end = gen_word == head_in_pw - 1'b1;
-  wire gen_inner_end = head_gapool ? gen_word_end : gen_tap_end;
-  wire gen_ch_end = {1'b0, gen_ch} == head_out_ch - 1'b1;
+
+  // TPOOL slot walk, from the newest slot back by one slot per term
+  reg [TV_TPOOL_N_W-1:0] gen_step;
+  reg [TV_RING_SLOT_W-1:0] gen_slot;
+  reg [TV_ACT_ADDR_W-1:0] gen_slot_word;
+  wire gen_step_start = gen_step == {TV_TPOOL_N_W{1'b0}};
+  wire gen_step_end = gen_step == head_tpool_n - 1'b1;
+  wire [TV_RING_SLOT_W-1:0] walk_slot = gen_step_start ? head_ring_slot : gen_slot;
+  wire [TV_ACT_ADDR_W-1:0] walk_word = gen_step_start ? head_in_base : gen_slot_word;
+  wire walk_wrap = walk_slot == {TV_RING_SLOT_W{1'b0}};
+  wire [TV_RING_DEPTH_W-1:0] walk_depth_last = head_ring_depth - 1'b1;
+  wire [TV_RING_SLOT_W-1:0] walk_slot_next = walk_wrap ? walk_depth_last[TV_RING_SLOT_W-1:0] :
+      walk_slot - 1'b1;
+  wire [TV_ACT_ADDR_W-1:0] walk_word_next = walk_wrap ? head_ring_top :
+      walk_word - {{(TV_ACT_ADDR_W - TV_RING_WORDS_W) {1'b0}}, head_ring_words};
+  wire walk_dead = gen_step >= head_ring_steps;
+  wire [TV_ACT_ADDR_W-1:0] walk_read = walk_word + {{(TV_ACT_ADDR_W - TV_CH_IDX_W) {1'b0}}, gen_ch};
+  wire unused_walk = walk_depth_last[TV_RING_DEPTH_W-1];
+
+  // A TPOOL channel loop runs over the 64-channel words of the vector
+  wire [TV_CH_W-1:0] gen_ch_count = head_tpool ? head_in_pw[TV_CH_W-1:0] : head_out_ch;
+  wire unused_head_in_pw = ^head_in_pw[TV_ACT_ADDR_W-1:TV_CH_W];
+  wire gen_inner_end = head_gapool ? gen_word_end : head_tpool ? gen_step_end : gen_tap_end;
+  wire gen_ch_end = {1'b0, gen_ch} == gen_ch_count - 1'b1;
 
   // Source select
   wire src_valid = head_valid && (head_pool || wdec_term_valid);
@@ -340,7 +413,7 @@ module tv_loop (
   wire eop_fire = src_fire && src_eop;
 
   assign loop_term_ready = take && !head_pool;
-  assign layer_done = eop_fire && (head_fc || head_gapool || tile_last);
+  assign layer_done = eop_fire && (head_fc || head_gapool || head_tpool || tile_last);
 
   // First item of the head layer
   reg head_started;
@@ -358,9 +431,9 @@ module tv_loop (
   // Stream result of the head layer. A convolution reports the error flag of
   // its first pass, and the other kinds report a clean stream with their
   // first item, so no report ever waits for a later layer.
-  wire head_stream = !head_pool && !head_fc;
-  wire stream_first_eop = eop_fire && head_stream && (tile == {TV_TILE_W{1'b0}});
-  wire plain_first = src_fire && !head_stream && !head_started;
+  wire head_weights = !head_pool && !head_fc;
+  wire stream_first_eop = eop_fire && head_weights && (tile == {TV_TILE_W{1'b0}});
+  wire plain_first = src_fire && !head_weights && !head_started;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,15 +500,31 @@ module tv_loop (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_step      <= {TV_TPOOL_N_W{1'b0}};
+      gen_slot      <= {TV_RING_SLOT_W{1'b0}};
+      gen_slot_word <= {TV_ACT_ADDR_W{1'b0}};
+    end else if (layer_done) begin
+      gen_step <= {TV_TPOOL_N_W{1'b0}};
+    end else if (src_fire && head_tpool && !gen_eop) begin
+      gen_step      <= gen_step_end ? {TV_TPOOL_N_W{1'b0}} : gen_step + 1'b1;
+      gen_slot      <= walk_slot_next;
+      gen_slot_word <= walk_word_next;
+    end
+  end
+
   // Item for the address pipeline
   reg [TV_TAG_W-1:0] item_tag;
   reg [TV_LOOP_MODE_W-1:0] item_mode;
-  wire gen_first = head_gapool ? (gen_word == {TV_ACT_ADDR_W{1'b0}}) : (gen_tap == {TV_TAPS_W{1'b0}});
+  wire gen_first = head_gapool ? (gen_word == {TV_ACT_ADDR_W{1'b0}}) :
+      head_tpool ? gen_step_start : (gen_tap == {TV_TAPS_W{1'b0}});
+  wire tile_zero = head_fc || head_gapool || head_tpool;
 
   always @(*) begin
     item_tag = {TV_TAG_W{1'b0}};
     item_tag[TV_TAG_EOP] = src_eop;
-    item_tag[TV_TAG_TILE_LSB+:TV_TILE_W] = (head_fc || head_gapool) ? {TV_TILE_W{1'b0}} : tile;
+    item_tag[TV_TAG_TILE_LSB+:TV_TILE_W] = tile_zero ? {TV_TILE_W{1'b0}} : tile;
     if (head_pool) begin
       item_tag[TV_TAG_FIRST] = !gen_eop && gen_first;
       item_tag[TV_TAG_LAST] = !gen_eop && gen_inner_end;
@@ -456,12 +545,20 @@ module tv_loop (
       item_mode = TV_LOOP_MODE_EOP;
     end else if (head_fc) begin
       item_mode = TV_LOOP_MODE_VECTOR;
+    end else if (head_tpool) begin
+      item_mode = TV_LOOP_MODE_SLOT;
+    end else if (head_streaming) begin
+      item_mode = TV_LOOP_MODE_LINE;
     end else if (head_gapool) begin
       item_mode = TV_LOOP_MODE_WORD;
     end else begin
       item_mode = TV_LOOP_MODE_TAP;
     end
   end
+
+  // A streaming GAPOOL term reads segment gen_word, which the pipeline takes
+  // as the output segment of a 1x1 tap
+  wire [2:0] item_py = (head_streaming && head_gapool) ? gen_word[2:0] : tile_py;
 
   tv_loop_addr u_addr (
       .clk              (clk),
@@ -474,10 +571,12 @@ module tv_loop (
       .item_tag         (item_tag),
       .item_chan        (head_pool ? gen_ch : wdec_term_ic),
       .item_tap         (head_pool ? gen_tap : wdec_term_tap),
-      .item_word        (gen_word),
+      .item_word        (head_tpool ? walk_read : gen_word),
       .item_j           (head_gapool ? gen_j : tile_j),
-      .item_py          (tile_py),
+      .item_py          (item_py),
       .item_px          (tile_px),
+      .item_dead        (head_tpool && walk_dead),
+      .item_edge        (head_tpool && gen_ch_end),
       .sched_rd_wm_tiles(sched_rd_wm_tiles),
       .sched_rd_wm_all  (sched_rd_wm_all),
       .col_stall        (col_stall),

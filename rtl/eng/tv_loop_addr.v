@@ -1,9 +1,10 @@
 // Read address pipeline of tv_loop.
 // Every item is one term (or an end-of-pass token) with its layer config. Four
 // stages turn the tap, the output tile position and the input channel into a
-// word pair, a funnel offset and a lane mask, following the polyphase layout.
-// The last stage holds the read until the watermark allows it and the whole
-// pipeline stops while col_stall is high.
+// word pair, a funnel offset and a lane mask, following the polyphase layout
+// in full mode and the ring slot layout in streaming mode. The last stage
+// holds the read until the watermark allows it and the whole pipeline stops
+// while col_stall is high.
 module tv_loop_addr (
     clk,
     rst_n,
@@ -19,6 +20,8 @@ module tv_loop_addr (
     item_j,
     item_py,
     item_px,
+    item_dead,
+    item_edge,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     col_stall,
@@ -50,6 +53,8 @@ module tv_loop_addr (
   input wire [TV_SUBWORDS_W-1:0] item_j;
   input wire [2:0] item_py;
   input wire [2:0] item_px;
+  input wire item_dead;
+  input wire item_edge;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   input wire col_stall;
@@ -66,13 +71,13 @@ module tv_loop_addr (
   // Output stage and pipeline advance
   reg out_valid;
   reg out_eop;
-  reg out_vector;
+  reg out_wait_all;
   reg signed [TV_LOOP_REL_W-1:0] out_need;
 
   wire signed [TV_LOOP_REL_W-1:0] watermark = {
     {(TV_LOOP_REL_W - TV_TILE_W) {1'b0}}, sched_rd_wm_tiles
   };
-  wire wm_ok = out_eop || sched_rd_wm_all || (!out_vector && (out_need < watermark));
+  wire wm_ok = out_eop || sched_rd_wm_all || (!out_wait_all && (out_need < watermark));
   wire advance = !col_stall && (!out_valid || (wm_ok && act_rd_ready));
 
   assign loop_rd_valid = out_valid && wm_ok;
@@ -90,6 +95,8 @@ module tv_loop_addr (
   reg [TV_SUBWORDS_W-1:0] s1_j;
   reg [2:0] s1_py;
   reg [2:0] s1_px;
+  reg s1_dead;
+  reg s1_edge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,6 +119,8 @@ module tv_loop_addr (
       s1_j    <= item_j;
       s1_py   <= item_py;
       s1_px   <= item_px;
+      s1_dead <= item_dead;
+      s1_edge <= item_edge;
     end
   end
 
@@ -145,6 +154,10 @@ module tv_loop_addr (
   wire [TV_TAPS_W-1:0] s1_kx = s1_tap - s1_row_start;
   wire unused_s1_kx = ^s1_kx[TV_TAPS_W-1:TV_K_W];
 
+  // Channel times five, the odd factor of R0
+  wire [TV_CH_IDX_W+2:0] s1_chan_wide = {3'b000, s1_chan};
+  wire [TV_CH_IDX_W+2:0] s1_chan_mul5 = (s1_chan_wide << 2) + s1_chan_wide;
+
   // Stage 2: input phase, sub-plane shift and channel base
   reg s2_valid;
   reg s2_first;
@@ -158,6 +171,9 @@ module tv_loop_addr (
   reg [TV_SUBWORDS_W-1:0] s2_j;
   reg [2:0] s2_py;
   reg [2:0] s2_px;
+  reg s2_dead;
+  reg s2_edge;
+  reg [TV_CH_IDX_W+2:0] s2_chan_mul5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,6 +197,9 @@ module tv_loop_addr (
       s2_j    <= s1_j;
       s2_py   <= s1_py;
       s2_px   <= s1_px;
+      s2_dead <= s1_dead;
+      s2_edge <= s1_edge;
+      s2_chan_mul5 <= s1_chan_mul5;
     end
   end
 
@@ -190,14 +209,56 @@ module tv_loop_addr (
   wire [TV_LEVEL_W-1:0] s2_in_lx = s2_cfg[TV_LC_INLX+:TV_LEVEL_W];
   wire [TV_ACT_ADDR_W-1:0] s2_in_pw = s2_cfg[TV_LC_INPW+:TV_ACT_ADDR_W];
 
-  wire signed [TV_LOOP_Q_W-1:0] s2_qy = (s2_cfg[TV_LC_SY2] ? {2'b00, s2_py, 1'b0} : {3'b000, s2_py}) +
-      {3'b000, s2_ky} - {3'b000, s2_pad_y};
+  // A streaming GAPOOL term carries its input segment in py and has no tap
+  wire s2_segment_read = s2_cfg[TV_LC_KIND+:TV_KIND_W] == TV_KIND_GAPOOL;
+  wire signed [TV_LOOP_Q_W-1:0] s2_qy = s2_segment_read ? {3'b000, s2_py} :
+      (s2_cfg[TV_LC_SY2] ? {2'b00, s2_py, 1'b0} : {3'b000, s2_py}) + {3'b000, s2_ky} - {3'b000, s2_pad_y};
   wire signed [TV_LOOP_Q_W-1:0] s2_qx = (s2_cfg[TV_LC_SX2] ? {2'b00, s2_px, 1'b0} : {3'b000, s2_px}) +
       {3'b000, s2_kx} - {3'b000, s2_pad_x};
   wire [2:0] s2_phase_mask_y = ~(3'b111 << s2_in_ly);
   wire [2:0] s2_phase_mask_x = ~(3'b111 << s2_in_lx);
   wire [17:0] s2_chan_base = s2_chan * s2_in_pw;
   wire unused_s2_chan_base = ^s2_chan_base[17:TV_ACT_ADDR_W+1];
+
+  // Streaming: slot of the kernel column and the channel's line offset
+  wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] s2_tap_bases = s2_cfg[TV_LC_TAPBASE+:TV_STREAM_TAPS*TV_ACT_ADDR_W];
+  wire [TV_STREAM_TAPS-1:0] s2_tap_live = s2_cfg[TV_LC_TAPLIVE+:TV_STREAM_TAPS];
+  wire [TV_LOOP_ROW_SHIFT_W-1:0] s2_row_shift = s2_cfg[TV_LC_ROWSHIFT+:TV_LOOP_ROW_SHIFT_W];
+  reg [TV_ACT_ADDR_W-1:0] s2_slot_base;
+  reg s2_live;
+
+  always @(*) begin
+    case (s2_kx)
+      3'd1: begin
+        s2_slot_base = s2_tap_bases[1*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[1];
+      end
+      3'd2: begin
+        s2_slot_base = s2_tap_bases[2*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[2];
+      end
+      3'd3: begin
+        s2_slot_base = s2_tap_bases[3*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[3];
+      end
+      3'd4: begin
+        s2_slot_base = s2_tap_bases[4*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[4];
+      end
+      default: begin
+        s2_slot_base = s2_tap_bases[0+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[0];
+      end
+    endcase
+    if (s2_segment_read) begin
+      s2_slot_base = s2_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W];
+      s2_live = 1'b1;
+    end
+  end
+
+  wire [TV_LOOP_LINE_W-1:0] s2_chan_bytes = {
+    {(TV_LOOP_LINE_W - TV_CH_IDX_W - 3) {1'b0}}, s2_chan_mul5
+  } << s2_row_shift;
 
   // Stage 3: sub-plane base, run start and column validity
   reg s3_valid;
@@ -213,6 +274,11 @@ module tv_loop_addr (
   reg [TV_ACT_ADDR_W:0] s3_chan_base;
   reg [TV_ACT_ADDR_W-1:0] s3_word;
   reg [TV_SUBWORDS_W-1:0] s3_j;
+  reg s3_dead;
+  reg s3_edge;
+  reg [TV_ACT_ADDR_W-1:0] s3_slot_base;
+  reg s3_live;
+  reg [TV_LOOP_LINE_W-1:0] s3_chan_bytes;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,17 +292,22 @@ module tv_loop_addr (
 
   always @(posedge clk) begin
     if (advance) begin
-      s3_mode      <= s2_mode;
-      s3_cfg       <= s2_cfg;
-      s3_tag       <= s2_tag;
-      s3_chan      <= s2_chan;
-      s3_phase_y   <= s2_qy[2:0] & s2_phase_mask_y;
-      s3_phase_x   <= s2_qx[2:0] & s2_phase_mask_x;
-      s3_shift_y   <= s2_qy >>> s2_in_ly;
-      s3_shift_x   <= s2_qx >>> s2_in_lx;
-      s3_chan_base <= s2_chan_base[TV_ACT_ADDR_W:0];
-      s3_word      <= s2_word;
-      s3_j         <= s2_j;
+      s3_mode       <= s2_mode;
+      s3_cfg        <= s2_cfg;
+      s3_tag        <= s2_tag;
+      s3_chan       <= s2_chan;
+      s3_phase_y    <= s2_qy[2:0] & s2_phase_mask_y;
+      s3_phase_x    <= s2_qx[2:0] & s2_phase_mask_x;
+      s3_shift_y    <= s2_qy >>> s2_in_ly;
+      s3_shift_x    <= s2_qx >>> s2_in_lx;
+      s3_chan_base  <= s2_chan_base[TV_ACT_ADDR_W:0];
+      s3_word       <= s2_word;
+      s3_j          <= s2_j;
+      s3_dead       <= s2_dead;
+      s3_edge       <= s2_edge;
+      s3_slot_base  <= s2_slot_base;
+      s3_live       <= s2_live;
+      s3_chan_bytes <= s2_chan_bytes;
     end
   end
 
@@ -274,6 +345,28 @@ module tv_loop_addr (
     end
   end
 
+  // Streaming line: segment and channel offsets, slot base plus row shift,
+  // and the lanes whose source row lies in 0..R0-1
+  wire [TV_LOOP_LINE_W-1:0] s3_seg_bytes = {
+    {(TV_LOOP_LINE_W - TV_LOOP_SEG_BYTES_W) {1'b0}}, s3_cfg[TV_LC_SEGBYTES+:TV_LOOP_SEG_BYTES_W]
+  };
+  wire [TV_LOOP_LINE_W-1:0] s3_line_offset = (s3_phase_y[0] ? s3_seg_bytes : {TV_LOOP_LINE_W{1'b0}}) +
+      (s3_phase_y[1] ? (s3_seg_bytes << 1) : {TV_LOOP_LINE_W{1'b0}}) +
+      (s3_phase_y[2] ? (s3_seg_bytes << 2) : {TV_LOOP_LINE_W{1'b0}}) + s3_chan_bytes;
+  wire [TV_LOOP_LINE_W-1:0] s3_line_base = {s3_slot_base, 6'd0} + {
+    {(TV_LOOP_LINE_W - TV_LOOP_Q_W) {s3_shift_y[TV_LOOP_Q_W-1]}}, s3_shift_y
+  };
+  wire signed [TV_LOOP_LANE_W-1:0] s3_shift_lane = {
+    {(TV_LOOP_LANE_W - TV_LOOP_Q_W) {s3_shift_y[TV_LOOP_Q_W-1]}}, s3_shift_y
+  };
+  wire signed [TV_LOOP_LANE_W-1:0] s3_rows_lane = $signed(
+      {{(TV_LOOP_LANE_W - TV_SUBROWS_W) {1'b0}}, s3_cfg[TV_LC_SUBROWS+:TV_SUBROWS_W]}
+  );
+  wire signed [TV_LOOP_LANE_W-1:0] s3_lane_low = s3_shift_lane[TV_LOOP_LANE_W-1] ? -s3_shift_lane :
+      {TV_LOOP_LANE_W{1'b0}};
+  wire signed [TV_LOOP_LANE_W-1:0] s3_lane_high = s3_shift_lane[TV_LOOP_LANE_W-1] ? s3_rows_lane :
+      s3_rows_lane - s3_shift_lane;
+
   // Stage 4: word pair, offset and lane mask
   reg s4_valid;
   reg s4_first;
@@ -288,6 +381,11 @@ module tv_loop_addr (
   reg [TV_LANES-1:0] s4_col_ok;
   reg [TV_ACT_ADDR_W-1:0] s4_word;
   reg s4_last_word;
+  reg s4_dead;
+  reg [TV_LOOP_LINE_W-1:0] s4_line_offset;
+  reg [TV_LOOP_LINE_W-1:0] s4_line_base;
+  reg signed [TV_LOOP_LANE_W-1:0] s4_lane_low;
+  reg signed [TV_LOOP_LANE_W-1:0] s4_lane_high;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,17 +399,22 @@ module tv_loop_addr (
 
   always @(posedge clk) begin
     if (advance) begin
-      s4_mode      <= s3_mode;
-      s4_cfg       <= s3_cfg;
-      s4_tag       <= s3_tag;
-      s4_chan      <= s3_chan;
-      s4_chan_base <= s3_chan_base;
-      s4_sub_base  <= s3_sub_base;
-      s4_run_start <= s3_run_start;
-      s4_row_base  <= s3_row_base;
-      s4_col_ok    <= s3_col_ok;
-      s4_word      <= s3_word;
-      s4_last_word <= (s3_j == s3_sub_words - 1'b1);
+      s4_mode        <= s3_mode;
+      s4_cfg         <= s3_cfg;
+      s4_tag         <= s3_tag;
+      s4_chan        <= s3_chan;
+      s4_chan_base   <= s3_chan_base + {1'b0, s3_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W]};
+      s4_sub_base    <= s3_sub_base;
+      s4_run_start   <= s3_run_start;
+      s4_row_base    <= s3_row_base;
+      s4_col_ok      <= s3_col_ok;
+      s4_word        <= s3_word;
+      s4_last_word   <= (s3_mode == TV_LOOP_MODE_SLOT) ? s3_edge : (s3_j == s3_sub_words - 1'b1);
+      s4_dead        <= s3_dead || ((s3_mode == TV_LOOP_MODE_LINE) && !s3_live);
+      s4_line_offset <= s3_line_offset;
+      s4_line_base   <= s3_line_base;
+      s4_lane_low    <= s3_lane_low;
+      s4_lane_high   <= s3_lane_high;
     end
   end
 
@@ -356,6 +459,20 @@ module tv_loop_addr (
     end
   end
 
+  wire [TV_LOOP_LINE_W-1:0] s4_line_byte = s4_line_base + s4_line_offset;
+  reg [TV_LANES-1:0] s4_line_mask;
+  integer row;
+
+  always @(*) begin
+    for (row = 0; row < TV_LANES; row = row + 1) begin
+      s4_line_mask[row] = s4_dead || ($signed(row[TV_LOOP_LANE_W-1:0]) < s4_lane_low) ||
+          ($signed(row[TV_LOOP_LANE_W-1:0]) >= s4_lane_high);
+    end
+  end
+
+  wire [TV_ACT_ADDR_W-1:0] s4_vector_word = s4_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W] +
+      {{(TV_ACT_ADDR_W - 2) {1'b0}}, s4_chan[7:6]};
+
   // The first read of a layer moves into the output register here. Every read
   // of the layer before has left by now, so tv_sched can switch the watermark
   // to the new layer's producer before this read is checked against it.
@@ -374,8 +491,9 @@ module tv_loop_addr (
     if (advance) begin
       loop_rd_buf <= s4_cfg[TV_LC_INBUF];
       loop_rd_tag <= s4_tag;
-      out_eop     <= s4_mode == TV_LOOP_MODE_EOP;
-      out_vector  <= s4_mode == TV_LOOP_MODE_VECTOR;
+      out_eop <= s4_mode == TV_LOOP_MODE_EOP;
+      out_wait_all <= (s4_mode == TV_LOOP_MODE_VECTOR) || (s4_mode == TV_LOOP_MODE_LINE) ||
+          (s4_mode == TV_LOOP_MODE_SLOT);
       case (s4_mode)
         TV_LOOP_MODE_TAP: begin
           loop_rd_word   <= s4_tap_word[TV_ACT_ADDR_W-1:0];
@@ -392,10 +510,24 @@ module tv_loop_addr (
           out_need       <= $signed({2'b00, s4_word}) + 1'b1;
         end
         TV_LOOP_MODE_VECTOR: begin
-          loop_rd_word   <= {{(TV_ACT_ADDR_W - 2) {1'b0}}, s4_chan[7:6]};
+          loop_rd_word   <= s4_vector_word;
           loop_rd_offset <= s4_chan[5:0];
           loop_rd_mask   <= {TV_LANES{1'b0}};
           loop_rd_bcast  <= 1'b1;
+          out_need       <= {TV_LOOP_REL_W{1'b0}};
+        end
+        TV_LOOP_MODE_LINE: begin
+          loop_rd_word   <= s4_line_byte[TV_LOOP_LINE_W-1:TV_OFFSET_W];
+          loop_rd_offset <= s4_line_byte[TV_OFFSET_W-1:0];
+          loop_rd_mask   <= s4_line_mask;
+          loop_rd_bcast  <= 1'b0;
+          out_need       <= {TV_LOOP_REL_W{1'b0}};
+        end
+        TV_LOOP_MODE_SLOT: begin
+          loop_rd_word   <= s4_word;
+          loop_rd_offset <= {TV_OFFSET_W{1'b0}};
+          loop_rd_mask   <= s4_dead ? {TV_LANES{1'b1}} : s4_tail_mask;
+          loop_rd_bcast  <= 1'b0;
           out_need       <= {TV_LOOP_REL_W{1'b0}};
         end
         default: begin

@@ -31,17 +31,39 @@ localparam integer TV_LC_KW2 = 106;
 localparam integer TV_LC_KW3 = 110;
 localparam integer TV_LC_KW4 = 114;
 localparam integer TV_LC_WBYTES = 119;
-localparam integer TV_LC_W = 135;
+localparam integer TV_LC_STREAM = 135;
+localparam integer TV_LC_INBASE = 136;
+localparam integer TV_LC_TAPBASE = 146;
+localparam integer TV_LC_TAPLIVE = 196;
+localparam integer TV_LC_SEGBYTES = 201;
+localparam integer TV_LC_ROWSHIFT = 215;
+localparam integer TV_LC_SLOT = 217;
+localparam integer TV_LC_DEPTH = 223;
+localparam integer TV_LC_SLOTWORDS = 230;
+localparam integer TV_LC_STEPS = 238;
+localparam integer TV_LC_TOP = 245;
+localparam integer TV_LC_TPOOLN = 255;
+localparam integer TV_LC_W = 262;
 
 // Lanes valid in the last word of a sub-plane, 1..64
 localparam integer TV_LOOP_TAIL_W = 7;
 
 // Read kinds in the address pipeline
-localparam integer TV_LOOP_MODE_W = 2;
-localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_TAP = 2'd0;
-localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_WORD = 2'd1;
-localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_VECTOR = 2'd2;
-localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_EOP = 2'd3;
+localparam integer TV_LOOP_MODE_W = 3;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_TAP = 3'd0;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_WORD = 3'd1;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_VECTOR = 3'd2;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_EOP = 3'd3;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_LINE = 3'd4;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_SLOT = 3'd5;
+
+// Streaming segment lines: bytes of one segment (IN_CH x R0), log2 of R0 / 5
+// and the byte address, kept modulo 2^16 because only its word bits 15:6 and
+// offset bits 5:0 leave the pipeline
+localparam integer TV_LOOP_SEG_BYTES_W = 14;
+localparam integer TV_LOOP_ROW_SHIFT_W = 2;
+localparam integer TV_LOOP_LINE_W = 16;
+localparam integer TV_LOOP_LANE_W = 8;
 
 // Signed widths of the address arithmetic
 localparam integer TV_LOOP_OFF_W = 5;

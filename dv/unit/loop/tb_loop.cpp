@@ -1,4 +1,4 @@
-// tv_loop unit testbench: random layer geometries against a full-plane reference
+// tv_loop unit testbench: random layer geometries against full-plane and ring slot references
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -12,8 +12,9 @@
 
 namespace {
 
-enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, AVGPOOL = 3, GAPOOL = 4, FC = 5 };
-const char* kind_name[] = {"conv", "dw", "pw", "avgpool", "gapool", "fc"};
+enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, AVGPOOL = 3, GAPOOL = 4, FC = 5, TPOOL = 6 };
+const int KINDS = 7;
+const char* kind_name[] = {"conv", "dw", "pw", "avgpool", "gapool", "fc", "tpool"};
 
 std::mt19937_64 rng(2026);
 int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
@@ -24,6 +25,11 @@ bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng)
 std::mt19937_64 stream_rng(77);
 bool stream_chance() { return stream_rng() & 1; }
 
+// Plane bases and streaming layers draw from a third generator for the same reason
+std::mt19937_64 ring_rng(4242);
+int ring_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(ring_rng); }
+bool ring_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(ring_rng) < p; }
+
 struct Layer {
   Kind kind;
   int ly0, lx0;            // model input level, sets the sub-plane geometry
@@ -32,6 +38,12 @@ struct Layer {
   int in_ch, out_ch, w_offset, w_bytes, in_buf;
   int rows, pitch, pitch_log2, sub_bytes, sub_words, in_pw, out_pw;
   bool in_vector;
+  // Streaming fields, and the plane base of a full-mode layer
+  bool stream = false;
+  int in_base = 0;
+  int tap_base[5] = {0, 0, 0, 0, 0};
+  int tap_live = 0;
+  int ring_base = 0, ring_slot = 0, ring_depth = 0, ring_words = 0, ring_steps = 0, ring_top = 0, tpool_n = 0;
   int taps() const { return kh * kw; }
   bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
   bool stream_err = false;  // error flag of the first pass's end token
@@ -92,17 +104,106 @@ Layer random_layer() {
     L.w_offset = rnd(32, 30000);
     L.w_bytes = (int)(stream_rng() % 65536);
     L.in_buf = rnd(0, 1);
+    L.in_base = ring_chance(0.3) ? 0 : ring_rnd(0, 767);
     return L;
   }
 }
 
+// A layer of a streaming model. The x axis is time, so the x level is 0 and
+// PAD_X is KW - 1. A plane step at level ly holds 2^ly segment lines of R0
+// bytes per channel, and every kernel column reads its own ring slot.
+Layer random_stream_layer() {
+  Layer L{};
+  static const Kind kinds[] = {CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, TPOOL, FC};
+  L.stream = true;
+  L.kind = kinds[ring_rnd(0, 6)];
+  L.ly0 = ring_rnd(0, 3);
+  L.lx0 = 0;
+  L.rows = 40 >> L.ly0;
+  L.pitch_log2 = 6;
+  L.pitch = 64;
+  L.sub_bytes = L.rows * 64;
+  L.sub_words = L.rows;
+  L.in_ly = ring_rnd(0, L.ly0);
+  L.in_lx = L.out_lx = 0;
+  L.kh = ring_rnd(1, 5);
+  L.kw = ring_rnd(1, 5);
+  L.pad_y = ring_rnd(0, 4);
+  L.sy2 = L.in_ly > 0 && ring_chance(0.4);
+  L.sx2 = ring_chance(0.3);
+  if (L.kind == PWCONV) L.kh = L.kw = 1, L.pad_y = 0;
+  if (L.kind == GAPOOL || L.kind == FC || L.kind == TPOOL) L.kh = L.kw = 1, L.pad_y = 0, L.sy2 = L.sx2 = 0;
+  // GAPOOL ignores its kernel fields, so it sometimes gets odd ones
+  if (L.kind == GAPOOL && ring_chance(0.3)) L.kh = ring_rnd(1, 5), L.kw = ring_rnd(1, 5), L.pad_y = ring_rnd(0, 4);
+  L.pad_x = L.kw - 1;
+  L.out_ly = L.in_ly - L.sy2;
+  L.in_pw = 1 << L.in_ly;
+  L.out_pw = 1 << L.out_ly;
+  L.in_vector = L.kind == FC || L.kind == TPOOL;
+  // A step must fit in a slot of at most 255 words
+  int max_ch = std::min(256, 255 * 64 / (L.in_pw * L.rows));
+  L.in_ch = ring_rnd(1, max_ch);
+  L.out_ch = ring_rnd(1, 256);
+  if (L.kind == DWCONV || L.kind == AVGPOOL || L.kind == GAPOOL || L.kind == TPOOL) L.out_ch = L.in_ch;
+  if (L.kind == TPOOL || L.kind == FC) L.in_ch = ring_rnd(1, 256);
+  if (L.kind == TPOOL) L.out_ch = L.in_ch;
+  if (L.kind == GAPOOL || L.kind == TPOOL || L.kind == FC) L.out_pw = (L.out_ch + 63) / 64;
+  if (L.kind == TPOOL || L.kind == FC) L.in_pw = (L.in_ch + 63) / 64;
+  L.w_offset = ring_rnd(32, 30000);
+  L.w_bytes = (int)(stream_rng() % 65536);
+  L.in_buf = ring_rnd(0, 1);
+  for (int k = 0; k < 5; k++) L.tap_base[k] = ring_rnd(0, 767);
+  L.tap_live = ring_rnd(0, 31);
+  // The tap reading the newest step is live whenever the layer runs
+  if (ring_chance(0.7)) L.tap_live |= 1 << (L.kw - 1);
+  // Input ring: R slots of Ws words from ring_base, newest step in ring_slot
+  L.ring_depth = ring_rnd(1, 64);
+  L.ring_words = ring_rnd(L.kind == TPOOL ? L.in_pw : 1, 255);
+  L.ring_base = ring_rnd(0, 767);
+  L.ring_slot = ring_rnd(0, L.ring_depth - 1);
+  L.ring_steps = ring_chance(0.5) ? L.ring_depth : ring_rnd(0, L.ring_depth);
+  L.ring_top = (L.ring_base + (L.ring_depth - 1) * L.ring_words) % 1024;
+  L.in_base = (L.ring_base + L.ring_slot * L.ring_words) % 1024;
+  if (L.kind == TPOOL) L.tpool_n = ring_rnd(1, L.ring_depth);
+  return L;
+}
+
+int floor_div(int a, int b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
+int mod_pos(int a, int b) { return ((a % b) + b) % b; }
+
+// Streaming: byte address in the buffer of the input row a lane needs, or -1
+// for zero. A tap reads row l + shift of its segment line in the slot of its
+// kernel column, a TPOOL term reads channel 64 g + l of the vector step i
+// slots back, and steps before the stream start read as zero.
+long stream_lane(const Layer& L, const Item& it, int lane) {
+  int r0 = L.rows;
+  if (L.kind == TPOOL) {
+    int g = it.oc, i = it.tap;
+    if (i >= L.ring_steps || 64 * g + lane >= L.in_ch) return -1;
+    int slot = mod_pos(L.ring_slot - i, L.ring_depth);
+    return (long)((L.ring_base + slot * L.ring_words + g) % 1024) * 64 + lane;
+  }
+  if (lane >= r0) return -1;
+  if (L.kind == GAPOOL) return (long)L.in_base * 64 + ((long)it.word * L.in_ch + it.oc) * r0 + lane;
+  int ky = it.tap / L.kw, kx = it.tap % L.kw;
+  if (!((L.tap_live >> kx) & 1)) return -1;
+  int v = (L.sy2 ? 2 : 1) * it.tile + ky - L.pad_y;
+  int seg = mod_pos(v, 1 << L.in_ly), shift = floor_div(v, 1 << L.in_ly);
+  int row = lane + shift;
+  if (row < 0 || row >= r0) return -1;
+  int ch = (L.kind == DWCONV || L.kind == AVGPOOL) ? it.oc : it.ic;
+  return (long)L.tap_base[kx] * 64 + ((long)seg * L.in_ch + ch) * r0 + row;
+}
+
 // Byte address of the input pixel a lane needs, or -1 for zero
 long reference_lane(const Layer& L, const Item& it, int lane) {
+  if (L.stream) return stream_lane(L, it, lane);
   if (L.kind == FC) return (long)it.ic;  // broadcast byte, checked apart
+  long base = (long)L.in_base * 64;
   if (L.kind == GAPOOL) {
     int j = it.word % L.sub_words;
     if (64 * j + lane >= L.sub_bytes) return -1;
-    return ((long)it.oc * L.in_pw + it.word) * 64 + lane;
+    return base + ((long)it.oc * L.in_pw + it.word) * 64 + lane;
   }
   int sp_out = it.tile / L.sub_words, j = it.tile % L.sub_words;
   int py = sp_out >> L.out_lx, px = sp_out & ((1 << L.out_lx) - 1);
@@ -118,7 +219,7 @@ long reference_lane(const Layer& L, const Item& it, int lane) {
   int ri = yi >> L.in_ly, ci = xi >> L.in_lx;
   int sp = (pyi << L.in_lx) + pxi;
   int ch = (L.kind == DWCONV || L.kind == AVGPOOL) ? it.oc : it.ic;
-  return ((long)ch * L.in_pw + (long)sp * L.sub_words) * 64 + (long)ri * L.pitch + ci;
+  return base + ((long)ch * L.in_pw + (long)sp * L.sub_words) * 64 + (long)ri * L.pitch + ci;
 }
 
 uint64_t bits(const uint32_t* w, int lsb, int width) {
@@ -238,6 +339,21 @@ struct Bench {
           e.tile = t;
           expect.push_back(e);
         }
+      } else if (L.kind == TPOOL) {
+        for (int g = 0; g < L.in_pw; g++)
+          for (int i = 0; i < L.tpool_n; i++) {
+            Item it;
+            it.layer = (int)li;
+            it.oc = g;
+            it.tap = i;
+            it.first = i == 0;
+            it.last = i == L.tpool_n - 1;
+            expect.push_back(it);
+          }
+        Item e;
+        e.layer = (int)li;
+        e.eop = true;
+        expect.push_back(e);
       } else {
         for (int c = 0; c < L.out_ch; c++)
           for (int w = 0; w < L.in_pw; w++) {
@@ -294,6 +410,18 @@ struct Bench {
     dut->sched_lcfg_in_plane_words = L.in_pw;
     dut->sched_lcfg_out_plane_words = L.out_pw;
     dut->sched_lcfg_in_vector = L.in_vector;
+    dut->sched_lcfg_stream = L.stream;
+    dut->sched_lcfg_in_base = L.in_base;
+    uint64_t bases = 0;
+    for (int k = 0; k < 5; k++) bases |= (uint64_t)L.tap_base[k] << (10 * k);
+    dut->sched_lcfg_tap_base = bases;
+    dut->sched_lcfg_tap_live = L.tap_live;
+    dut->sched_lcfg_ring_slot = L.ring_slot;
+    dut->sched_lcfg_ring_depth = L.ring_depth;
+    dut->sched_lcfg_ring_words = L.ring_words;
+    dut->sched_lcfg_ring_steps = L.ring_steps;
+    dut->sched_lcfg_ring_top = L.ring_top;
+    dut->sched_lcfg_tpool_n = L.tpool_n;
   }
 
   void drive_term() {
@@ -335,7 +463,10 @@ struct Bench {
       wm_tiles = 0;
       wm_all = false;
     }
-    if (layer >= 0 && !wm_all) {
+    if (layer >= 0 && !wm_all && layers[layer].stream) {
+      // Streaming layers run behind a full barrier
+      if (chance(0.02)) wm_all = true;
+    } else if (layer >= 0 && !wm_all) {
       const Layer& L = layers[layer];
       if (chance(0.08)) wm_tiles++;
       if (wm_tiles >= L.in_pw) wm_tiles = L.in_pw;
@@ -386,31 +517,40 @@ struct Bench {
       bad("tag empty", bits(tag, 24, 9), it.empty);
     }
     if (dut->loop_rd_buf != L.in_buf) bad("buffer", dut->loop_rd_buf, L.in_buf);
+    // Words count modulo 1024, so byte addresses compare modulo 2^16
     long word = dut->loop_rd_word;
-    if (word >= 768) word -= 1024;
+    long byte = word * 64 + dut->loop_rd_offset;
     if (L.kind == FC) {
+      long want = ((long)L.in_base * 64 + it.ic) & 0xffff;
       if (!dut->loop_rd_bcast || dut->loop_rd_mask != 0) bad("fc bcast/mask", dut->loop_rd_bcast, 1);
-      if (word * 64 + dut->loop_rd_offset != it.ic) bad("fc byte", word * 64 + dut->loop_rd_offset, it.ic);
+      if (byte != want) bad("fc byte", byte, want);
       if (!wm_all) bad("fc read before the producer finished", 0, 1);
       return;
     }
     if (dut->loop_rd_bcast) bad("bcast", 1, 0);
-    long need_rel = 0;
     bool any = false;
     for (int lane = 0; lane < 64; lane++) {
       long want = reference_lane(L, it, lane);
+      if (want >= 0) want &= 0xffff;
       bool masked = (dut->loop_rd_mask >> lane) & 1;
-      long got = masked ? -1 : word * 64 + dut->loop_rd_offset + lane;
+      long got = masked ? -1 : (byte + lane) & 0xffff;
       if (got != want) {
-        snprintf(msg, sizeof msg, "lane %d", lane);
-        bad(msg, got, want);
+        char lane_name[16];
+        snprintf(lane_name, sizeof lane_name, "lane %d", lane);
+        bad(lane_name, got, want);
         break;
       }
       if (!masked) any = true;
     }
-    // Both words of the pair must be below the watermark
+    if (L.stream) {
+      if (!wm_all) bad("streaming read before the producer finished", 0, 1);
+      return;
+    }
+    // Both words of the pair must be below the watermark, counted from the plane base
+    long rel = (word - L.in_base) & 1023;
+    if (rel >= 768) rel -= 1024;
     int ch = (L.kind == CONV || L.kind == PWCONV) ? it.ic : it.oc;
-    need_rel = word + 1 - (long)ch * L.in_pw;
+    long need_rel = rel + 1 - (long)ch * L.in_pw;
     if (any && !wm_all && need_rel >= wm_tiles) bad("read above the watermark", need_rel, wm_tiles);
   }
 
@@ -546,9 +686,18 @@ int main(int argc, char** argv) {
     b.was_stalled = false;
   }
 
+  // Streaming layers go between the full-mode ones at random places, so both
+  // modes follow each other in the layer queue
+  auto add_streaming = [](std::vector<Layer>& list, int n) {
+    for (int k = 0; k < n; k++) {
+      Layer L = random_stream_layer();
+      list.insert(list.begin() + ring_rnd(0, (int)list.size()), L);
+    }
+  };
+
   int count = 300;
   for (int k = 0; k < count; k++) b.layers.push_back(random_layer());
-  // Directed corners: 5x5 pad 4 stride 2 both axes, tail lanes, vector input
+  add_streaming(b.layers, 300);
   // Directed corners up front: 5x5 pad 4 stride 2 on both axes, tail lanes, one-row sub-planes
   auto directed = [&](Kind kind, int ly0, int lx0, int in_ly, int in_lx, int kh, int kw, int sy2, int sx2,
                       int pad_y, int pad_x, int in_ch, int out_ch) {
@@ -586,6 +735,66 @@ int main(int argc, char** argv) {
   directed(AVGPOOL, 3, 3, 2, 2, 3, 3, 0, 1, 1, 1, 2, 2);
   directed(GAPOOL, 3, 3, 3, 3, 1, 1, 0, 0, 0, 0, 3, 3);
   directed(CONV, 0, 0, 0, 0, 3, 3, 0, 0, 1, 1, 1, 2);
+
+  // Streaming corners: five-row lines with a 5x5 stride-2 kernel, forty-row
+  // lines at 256 channels, a TPOOL that wraps the ring with most steps before
+  // the start, and the smallest TPOOL ring
+  auto directed_stream = [&](Kind kind, int ly0, int in_ly, int kh, int kw, int sy2, int pad_y, int ch, int live) {
+    Layer L{};
+    L.stream = true;
+    L.kind = kind;
+    L.ly0 = ly0;
+    L.rows = 40 >> ly0;
+    L.pitch_log2 = 6;
+    L.pitch = 64;
+    L.sub_bytes = L.rows * 64;
+    L.sub_words = L.rows;
+    L.in_ly = in_ly;
+    L.out_ly = in_ly - sy2;
+    L.kh = kh;
+    L.kw = kw;
+    L.sy2 = sy2;
+    L.pad_y = pad_y;
+    L.pad_x = kw - 1;
+    L.in_ch = L.out_ch = ch;
+    L.in_vector = kind == TPOOL || kind == FC;
+    L.in_pw = L.in_vector ? (ch + 63) / 64 : 1 << in_ly;
+    L.out_pw = (kind == GAPOOL || L.in_vector) ? (ch + 63) / 64 : 1 << L.out_ly;
+    L.w_offset = 2000;
+    L.w_bytes = 100;
+    for (int k = 0; k < 5; k++) L.tap_base[k] = 100 * k + 37;
+    L.tap_live = live;
+    L.in_buf = 0;
+    L.in_base = 700;
+    b.layers.insert(b.layers.begin(), L);
+    return &b.layers.front();
+  };
+  directed_stream(CONV, 3, 3, 5, 5, 1, 4, 7, 0x1e);
+  directed_stream(DWCONV, 0, 0, 3, 3, 0, 1, 256, 0x6);
+  directed_stream(AVGPOOL, 2, 2, 3, 2, 1, 1, 5, 0x3);
+  directed_stream(GAPOOL, 3, 3, 1, 1, 0, 0, 256, 0);
+  directed_stream(FC, 1, 0, 1, 1, 0, 0, 200, 0);
+  {
+    Layer* L = directed_stream(TPOOL, 1, 0, 1, 1, 0, 0, 200, 0);
+    L->ring_depth = 64;
+    L->ring_words = 4;
+    L->ring_base = 600;
+    L->ring_slot = 3;
+    L->ring_steps = 10;
+    L->tpool_n = 64;
+    L->ring_top = (600 + 63 * 4) % 1024;
+    L->in_base = 600 + 3 * 4;
+  }
+  {
+    Layer* L = directed_stream(TPOOL, 1, 0, 1, 1, 0, 0, 256, 0);
+    L->ring_depth = 1;
+    L->ring_words = 4;
+    L->ring_base = 764;
+    L->ring_steps = 1;
+    L->tpool_n = 1;
+    L->ring_top = 764;
+    L->in_base = 764;
+  }
   b.build();
 
   long limit = 3000000;
@@ -612,7 +821,10 @@ int main(int argc, char** argv) {
     size_t first = b.layers.size();
     for (int k = 0; k < 30; k++) b.layers.push_back(random_layer());
     std::vector<Layer> batch(b.layers.begin() + first, b.layers.end());
+    add_streaming(batch, 20);
+    b.layers.resize(first);
     std::vector<Layer> all = b.layers;
+    all.insert(all.end(), batch.begin(), batch.end());
     b.layers = batch;
     b.next_cfg = 0;
     b.pulses = 0;
@@ -643,6 +855,7 @@ int main(int argc, char** argv) {
     std::vector<Layer> all = b.layers;
     std::vector<Layer> batch;
     for (int k = 0; k < 80; k++) batch.push_back(random_layer());
+    add_streaming(batch, 40);
     b.layers = batch;
     b.next_cfg = 0;
     b.pulses = 0;
@@ -652,11 +865,11 @@ int main(int argc, char** argv) {
     long cycle0 = b.cycle;
     while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle - cycle0 < limit) b.step();
     for (int k = 0; k < 20; k++) b.step();
-    int reported[6][2] = {{0}};
+    int reported[KINDS][2] = {{0}};
     for (auto& L : b.layers) reported[L.kind][L.conv() && L.stream_err]++;
     printf("scheduler order: %d stream reports for %zu layers in %ld cycles", b.stream_reports, batch.size(),
            b.cycle - cycle0);
-    for (int k = 0; k < 6; k++) printf(", %s %d+%d", kind_name[k], reported[k][0], reported[k][1]);
+    for (int k = 0; k < KINDS; k++) printf(", %s %d+%d", kind_name[k], reported[k][0], reported[k][1]);
     printf(" (clean+err)\n");
     if (!b.expect.empty() || b.stream_reports != (int)batch.size() || b.pulses != (int)batch.size()) {
       printf("scheduler order did not finish\n");
@@ -666,11 +879,14 @@ int main(int argc, char** argv) {
     all.insert(all.end(), batch.begin(), batch.end());
     b.layers = all;
   }
-  int by_kind[6] = {0};
-  for (auto& L : b.layers) by_kind[L.kind]++;
-  printf("%zu layers (conv %d, dw %d, pw %d, avgpool %d, gapool %d, fc %d), %ld reads, %ld stall cycles, %ld cycles\n",
-         b.layers.size(), by_kind[0], by_kind[1], by_kind[2], by_kind[3], by_kind[4], by_kind[5], b.reads,
-         b.stall_cycles, b.cycle);
+  int by_kind[2][KINDS] = {{0}};
+  for (auto& L : b.layers) by_kind[L.stream][L.kind]++;
+  for (int mode = 0; mode < 2; mode++) {
+    printf("%s layers:", mode ? "streaming" : "full-mode");
+    for (int k = 0; k < KINDS; k++) printf(" %s %d", kind_name[k], by_kind[mode][k]);
+    printf("\n");
+  }
+  printf("%zu layers, %ld reads, %ld stall cycles, %ld cycles\n", b.layers.size(), b.reads, b.stall_cycles, b.cycle);
   b.dut->final();
   delete b.dut;
   if (b.errors) {
