@@ -11,12 +11,15 @@ from dataclasses import dataclass, field
 import numpy as np
 
 MAGIC = 0x4B575654
+MAX_CLASSES = 16
 BANDS, FRAMES = 40, 64
 WORDS, WORD_BYTES = 768, 64
 IMAGE_MAX = 32768
-CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC = range(6)
+CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC, TPOOL = range(7)
 CLAMP_NONE, CLAMP_RELU, CLAMP_RELU6 = range(3)
-KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc"]
+KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"]
+VECTOR_KINDS = (GAPOOL, FC, TPOOL)
+RING_DEPTH_MAX, TPOOL_MAX = 64, 64
 
 CSD = {
     0: [], 1: [(0, 0)], 2: [(0, 1)], 3: [(0, 2), (1, 0)], 4: [(0, 2)], 5: [(0, 2), (0, 0)],
@@ -58,6 +61,13 @@ class Layer:
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
+    ring_base: int = 0
+    ring_buf: int = 0
+    ring_depth: int = 0
+    ring_words: int = 0
+    tpool_n: int = 0
+    out_base: int = 0
+    out_buf: int = 0
 
     @property
     def taps(self):
@@ -85,6 +95,9 @@ class Model:
     ly0: int = 0
     lx0: int = 0
     extra: dict = field(default_factory=dict)
+    stream: int = 0
+    warmup: int = 0
+    foot: tuple = None
 
 
 # Weight stream
@@ -190,7 +203,26 @@ def descriptor(layer):
             | layer.pad_y << 12 | layer.pad_x << 15 | layer.clamp << 18 | layer.relu6_max << 20)
     word = struct.pack("<IBBH", bits, layer.in_ch - 1, layer.out_ch - 1, 0)
     word += struct.pack("<HHH", layer.w_offset, layer.w_bytes, layer.p_offset)
+    word = word.ljust(16, b"\0") + struct.pack("<Q", ring_fields(layer))
     return word.ljust(32, b"\0")
+
+
+RING_FIELDS = {"ring_base": (0, 10), "ring_buf": (12, 1), "ring_depth": (16, 7),
+               "ring_words": (24, 8), "tpool_n": (32, 7), "out_base": (40, 10), "out_buf": (52, 1)}
+
+
+def ring_fields(layer):
+    value = 0
+    for name, (lsb, width) in RING_FIELDS.items():
+        field_value = getattr(layer, name)
+        if not 0 <= field_value < 1 << width:
+            raise ValueError(f"{name.upper()} {field_value} does not fit its field")
+        value |= field_value << lsb
+    return value
+
+
+def unpack_ring(value):
+    return {name: value >> lsb & ((1 << width) - 1) for name, (lsb, width) in RING_FIELDS.items()}
 
 
 def param_record(bias, mult, shift):
@@ -222,8 +254,10 @@ def pack(model):
     size = len(body) + 8
     if size > 32768:
         raise ValueError(f"image of {size} bytes exceeds a slot")
-    header = struct.pack("<IBBBBH", MAGIC, len(model.layers), model.n_classes,
-                         model.ly0 | model.lx0 << 4, 0, size & 0xFFFF)
+    foot = model.foot if model.foot is not None else full_footprint(model)
+    header = struct.pack("<IBBBBHHHH", MAGIC, len(model.layers), model.n_classes,
+                         model.ly0 | model.lx0 << 4, model.stream, size & 0xFFFF, model.warmup,
+                         foot[0], foot[1])
     body[0:32] = header.ljust(32, b"\0")
     for index, layer in enumerate(model.layers):
         body[32 * (index + 1):32 * (index + 2)] = descriptor(layer)
@@ -231,19 +265,22 @@ def pack(model):
 
 
 def parse(image):
-    magic, n_layers, n_classes, levels, _, size = struct.unpack_from("<IBBBBH", image, 0)
+    magic, n_layers, n_classes, levels, flags, size, warmup, foot0, foot1 = struct.unpack_from(
+        "<IBBBBHHHH", image, 0)
     if magic != MAGIC or size != len(image):
         raise ValueError("bad header")
     if struct.unpack_from("<I", image, size - 8)[0] != crc32(image[:size - 8]):
         raise ValueError("CRC mismatch")
-    model = Model(layers=[], n_classes=n_classes, ly0=levels & 15, lx0=levels >> 4)
+    model = Model(layers=[], n_classes=n_classes, ly0=levels & 15, lx0=levels >> 4,
+                  stream=flags & 1, warmup=warmup, foot=(foot0, foot1))
     for index in range(n_layers):
         bits, in_m1, out_m1 = struct.unpack_from("<IBB", image, 32 * (index + 1))
         w_offset, w_bytes, p_offset = struct.unpack_from("<HHH", image, 32 * (index + 1) + 8)
         layer = Layer(kind=bits & 15, kh=bits >> 4 & 7, kw=bits >> 7 & 7, sy2=bits >> 10 & 1,
                       sx2=bits >> 11 & 1, pad_y=bits >> 12 & 7, pad_x=bits >> 15 & 7,
                       clamp=bits >> 18 & 3, relu6_max=bits >> 20 & 255, in_ch=in_m1 + 1,
-                      out_ch=out_m1 + 1, w_offset=w_offset, w_bytes=w_bytes, p_offset=p_offset)
+                      out_ch=out_m1 + 1, w_offset=w_offset, w_bytes=w_bytes, p_offset=p_offset,
+                      **unpack_ring(struct.unpack_from("<Q", image, 32 * (index + 1) + 16)[0]))
         if layer.kind == FC:
             area = np.frombuffer(image, np.uint8, 32 * layer.in_ch * ((layer.out_ch + 63) // 64),
                                  w_offset)
@@ -281,7 +318,8 @@ def conv_acc(layer, planes):
     """planes [C, H, W] int64 -> acc [OC, Ho, Wo] int64."""
     channels, height, width = planes.shape
     sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
-    out_h, out_w = height // sy, width // sx
+    # a causal stream of odd length still gets the output step of its newest input step
+    out_h, out_w = height // sy, -(-width // sx)
     padded = np.zeros((channels, height + 2 * 5, width + 2 * 5), dtype=np.int64)
     padded[:, 5:5 + height, 5:5 + width] = planes
     acc = np.zeros((layer.out_ch, out_h, out_w), dtype=np.int64)
@@ -300,6 +338,18 @@ def conv_acc(layer, planes):
     return acc
 
 
+def stream_layer_acc(layer, x):
+    """Causal step-axis accumulators: planes [C, H, T], vectors [C, T]."""
+    if layer.kind == GAPOOL:
+        return x.sum(axis=1)
+    if layer.kind == TPOOL:
+        padded = np.concatenate([np.zeros((x.shape[0], layer.tpool_n - 1), np.int64), x], axis=1)
+        return sum(padded[:, n:n + x.shape[1]] for n in range(layer.tpool_n))
+    if layer.kind == FC:
+        return layer.weights @ x
+    return conv_acc(layer, x)
+
+
 def layer_acc(layer, x):
     if layer.kind == GAPOOL:
         return x.reshape(x.shape[0], -1).sum(axis=1)
@@ -313,10 +363,10 @@ def forward(model, feature_map, keep_acc=False):
 
     The list ends at a layer with a stream error, since the model stops there.
     """
-    x = np.asarray(feature_map, dtype=np.int64).reshape(1, BANDS, FRAMES)
+    x = np.asarray(feature_map, dtype=np.int64).reshape(1, BANDS, -1)
     outputs = []
     for layer in model.layers:
-        acc = layer_acc(layer, x)
+        acc = stream_layer_acc(layer, x) if model.stream else layer_acc(layer, x)
         y = requant(acc, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
         outputs.append((y, acc if keep_acc else None))
         x = y
@@ -330,6 +380,94 @@ def forward(model, feature_map, keep_acc=False):
 def geometry(model):
     rows, pitch = BANDS >> model.ly0, FRAMES >> model.lx0
     return rows, pitch, -(-rows * pitch // 64)
+
+
+def full_footprint(model):
+    """Largest plane or vector extent per buffer, capped at the buffer size."""
+    _, _, sub_words = geometry(model)
+    ly, lx = model.ly0, model.lx0
+    foot, buf = [sub_words << (ly + lx), 0], 0
+    for layer in model.layers:
+        if layer.kind in VECTOR_KINDS:
+            words = -(-layer.out_ch // 64)
+        else:
+            ly, lx = ly - layer.sy2, lx - layer.sx2
+            words = layer.out_ch * (sub_words << max(ly + lx, 0))
+        buf ^= 1
+        foot[buf] = max(foot[buf], words)
+    return tuple(min(f, WORDS) for f in foot)
+
+
+# Streaming storage
+
+def step_words(model, ly, channels, vector):
+    if vector:
+        return -(-channels // 64)
+    return -(-((1 << ly) * channels * (BANDS >> model.ly0)) // 64)
+
+
+def allocate_rings(model):
+    """Ring fields of every layer, alternating buffers from buffer 0, and the footprint."""
+    end = [0, 0]
+    ly, channels, vector = model.ly0, 1, False
+    for index, layer in enumerate(model.layers):
+        layer.ring_buf = index & 1
+        layer.ring_words = step_words(model, ly, channels, vector)
+        layer.ring_depth = layer.tpool_n if layer.kind == TPOOL else layer.kw
+        layer.ring_base = end[layer.ring_buf]
+        end[layer.ring_buf] += layer.ring_depth * layer.ring_words
+        ly, channels, vector = ly - layer.sy2, layer.out_ch, layer.kind in VECTOR_KINDS
+    last = model.layers[-1]
+    last.out_buf = len(model.layers) & 1
+    last.out_base = end[last.out_buf]
+    end[last.out_buf] += -(-last.out_ch // 64)
+    model.foot = tuple(end)
+    return model
+
+
+def stream_warmup(model, limit=65535):
+    """First hop from which the last layer's output depends on no step before the start.
+
+    Each stored step carries the earliest frame it depends on, -1 for a step that reads one
+    before the start, and the hops are run by the engine's rules for which layers run.
+    """
+    layers = model.layers
+    rings = [[] for _ in layers]
+    phase = [0] * len(layers)
+    for hop in range(limit + 1):
+        incoming = hop
+        for index, layer in enumerate(layers):
+            ring = rings[index]
+            run = False
+            if incoming is not None:
+                ring.append(incoming)
+                del ring[:-max(layer.ring_depth, 1)]
+                run = not (layer.sx2 and phase[index])
+                phase[index] ^= layer.sx2
+            elif layer.kind == FC and ring:
+                run = True
+            incoming = None
+            if run:
+                span = (layer.tpool_n if layer.kind == TPOOL else
+                        1 if layer.kind in (GAPOOL, FC) else layer.kw)
+                incoming = min(ring[-span:]) if len(ring) >= span else -1
+        if incoming is not None and incoming >= 0:
+            return hop
+    return limit
+
+
+def stream_finish(model, rng):
+    """Rings, footprint and warm-up of a streaming network, then its scales."""
+    model.stream, model.lx0 = 1, 0
+    allocate_rings(model)
+    model.warmup = stream_warmup(model)
+    # one long stream, so that decimated layers and TPOOL see enough steps
+    return calibrate(model, rng, [np.concatenate(calibration_maps(rng), axis=1)])
+
+
+def buffer_use(model):
+    """Words per buffer: the rings of a streaming model, the planes of a full one."""
+    return tuple(model.foot) if model.foot is not None else full_footprint(model)
 
 
 def plane_words(model, plane, ly, lx):
@@ -361,6 +499,43 @@ def layer_writes(model, outputs):
                     writes.append((c * per_plane + t, words[c][t]))
         result.append(writes)
     return result
+
+
+def stream_logits(model, frames):
+    """Logits of every hop of a stream of frames [T, 40] by the causal network on the step
+    axis, None for a hop in which the last layer does not run. An FC layer reads the newest
+    step of its input at every hop."""
+    frames = np.asarray(frames, dtype=np.int64)
+    hops = frames.shape[0]
+    x = frames.T.reshape(1, BANDS, hops)
+    count = np.arange(1, hops + 1)
+    for layer in model.layers:
+        if layer.kind == FC:
+            x = x[:, count - 1]
+            count = np.arange(1, hops + 1)
+        acc = stream_layer_acc(layer, x)
+        if layer.sx2:
+            count = (count + 1) // 2
+        x = requant(acc, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
+        if layer.stream_error:
+            return [None] * hops
+    ran = np.diff(np.concatenate([[0], count])) > 0
+    return [x[:model.n_classes, count[n] - 1] if ran[n] or model.layers[-1].kind == FC else None
+            for n in range(hops)]
+
+
+def write_stream_expected(path, model, frames, restart):
+    """Per hop: 1 and the logits, or 0 and zeros, with the stream restarted at hop `restart`."""
+    hops = []
+    for part in (frames[:restart], frames[restart:]):
+        if len(part):
+            hops += stream_logits(model, part)
+    with open(path, "wb") as handle:
+        for logits in hops:
+            data = np.zeros(MAX_CLASSES, dtype=np.int8)
+            if logits is not None:
+                data[:len(logits)] = logits
+            handle.write(bytes([logits is not None]) + data.tobytes())
 
 
 def write_expected(path, model, feature_map):
@@ -411,9 +586,9 @@ def split_multiplier(scale):
 
 def calibrate(model, rng, maps, target=110, logit_target=60):
     """Choose bias, MULT and SHIFT per channel so every layer spans the INT8 range."""
-    xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, FRAMES) for m in maps]
+    xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, -1) for m in maps]
     for layer in model.layers:
-        accs = [layer_acc(layer, x) for x in xs]
+        accs = [(stream_layer_acc if model.stream else layer_acc)(layer, x) for x in xs]
         if layer.fixed:
             xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
                   for a in accs]
@@ -771,9 +946,209 @@ def random_model(seed=1, sparsity=1.0, classes=None, **options):
     return calibrate(model, rng, calibration_maps(rng))
 
 
+# Streaming networks
+
+def stream_layer(rng, kind, in_ch, out_ch, kernel=(3, 3), stride=(1, 1), pad_y=None,
+                 clamp=CLAMP_RELU, relu6_max=0, sparsity=0.5):
+    """A causal layer: PAD_X = KW - 1, and SX2 decimates time."""
+    pad_y = kernel[0] // 2 if pad_y is None else pad_y
+    return make_layer(rng, kind, in_ch, out_ch, kernel, stride, (pad_y, kernel[1] - 1), clamp,
+                      relu6_max, sparsity)
+
+
+def stream_head(rng, sparsity, channels, classes, n, hidden=None):
+    layers = [Layer(kind=GAPOOL, in_ch=channels, out_ch=channels),
+              Layer(kind=TPOOL, in_ch=channels, out_ch=channels, tpool_n=n)]
+    if hidden:
+        layers.append(make_layer(rng, FC, channels, hidden, sparsity=sparsity))
+        channels = hidden
+    layers.append(make_layer(rng, FC, channels, classes, clamp=CLAMP_NONE, sparsity=sparsity))
+    return layers
+
+
+def stream_model(layers, rng, classes, ly0, **options):
+    apply_options(layers, rng, **options)
+    model = Model(layers=layers, n_classes=classes, ly0=ly0, lx0=0, stream=1)
+    return stream_finish(model, rng)
+
+
+def stream_ref_model(seed=1, sparsity=0.5, classes=None, **options):
+    """The reference model made causal, with GAPOOL and a TPOOL of 32 steps."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    layers = [stream_layer(rng, CONV, 1, 64, stride=(2, 2), sparsity=sparsity)]
+    for block in range(5):
+        relu6 = block % 2 == 1
+        layers.append(stream_layer(rng, DWCONV, 64, 64, clamp=CLAMP_RELU6 if relu6 else CLAMP_RELU,
+                                   relu6_max=96 if relu6 else 0, sparsity=sparsity))
+        layers.append(stream_layer(rng, PWCONV, 64, 64, (1, 1), clamp=CLAMP_NONE,
+                                   sparsity=sparsity))
+    layers += stream_head(rng, sparsity, 64, classes, 32)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_small_model(seed=1, sparsity=0.5, classes=None, **options):
+    rng = np.random.default_rng(seed)
+    classes = classes or 4
+    layers = [stream_layer(rng, CONV, 1, 8, stride=(2, 2), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 8, 8, sparsity=sparsity),
+              stream_layer(rng, PWCONV, 8, 16, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity)]
+    layers += stream_head(rng, sparsity, 16, classes, 4)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_tpool_model(seed=1, sparsity=0.5, classes=None, **options):
+    """TPOOL as the last layer, so the odd hops give no logits and no decision."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 8
+    layers = [stream_layer(rng, CONV, 1, classes, stride=(2, 2), sparsity=sparsity),
+              stream_layer(rng, DWCONV, classes, classes, (3, 2), sparsity=sparsity)]
+    layers += stream_head(rng, sparsity, classes, classes, 3)[:2]
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_s2r3_model(seed=1, sparsity=0.5, classes=None, **options):
+    """A 3-wide time-decimating layer with a ring of exactly 3 slots between plain layers."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 8
+    layers = [stream_layer(rng, CONV, 1, 16, stride=(2, 1), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 16, 16, stride=(1, 2), clamp=CLAMP_RELU6, relu6_max=100,
+                           sparsity=sparsity),
+              stream_layer(rng, PWCONV, 16, 16, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity),
+              stream_layer(rng, AVGPOOL, 16, 16, (2, 3), pad_y=1),
+              stream_layer(rng, DWCONV, 16, 16, (3, 2), sparsity=sparsity)]
+    layers += stream_head(rng, sparsity, 16, classes, 6)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_sx2_model(seed=1, sparsity=0.5, classes=None, **options):
+    """Five time-decimating layers, which the y-axis stride limit does not count."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 6
+    layers = [stream_layer(rng, CONV, 1, 8, stride=(2, 2), sparsity=sparsity)]
+    for index in range(4):
+        layers.append(stream_layer(rng, DWCONV, 8, 8, (3, 2 + index % 2), stride=(1, 2),
+                                   sparsity=sparsity))
+    layers.append(stream_layer(rng, PWCONV, 8, 12, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity))
+    layers += stream_head(rng, sparsity, 12, classes, 2)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_sy4_model(seed=1, sparsity=0.5, classes=None, **options):
+    """Three stride-2 y layers from LY0 = 3. The image gets a fourth, which is illegal."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 4
+    layers = [stream_layer(rng, CONV, 1, 8, stride=(2, 2), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 8, 8, stride=(2, 1), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 8, 8, stride=(2, 1), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 8, 8, sparsity=sparsity)]
+    layers += stream_head(rng, sparsity, 8, classes, 4)
+    model = stream_model(layers, rng, classes, 3, **options)
+    model.extra["bad"] = "level"
+    return model
+
+
+def stream_long_model(seed=1, sparsity=0.5, classes=None, **options):
+    """A 5-wide stride-2 first layer, 16 depthwise layers of width 5 and a TPOOL of 64."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 10
+    layers = [stream_layer(rng, CONV, 1, 8, (5, 5), (2, 2), sparsity=sparsity)]
+    for index in range(16):
+        clamp, limit = [(CLAMP_RELU, 0), (CLAMP_RELU6, 90), (CLAMP_NONE, 0)][index % 3]
+        layers.append(stream_layer(rng, DWCONV, 8, 8, (5, 5), clamp=clamp, relu6_max=limit,
+                                   sparsity=sparsity))
+    layers += stream_head(rng, sparsity, 8, classes, 64)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def stream_wide_model(channels, seed=1, sparsity=0.5, classes=None, **options):
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    layers = [stream_layer(rng, CONV, 1, 16, stride=(2, 2), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 16, 16, sparsity=sparsity),
+              stream_layer(rng, PWCONV, 16, channels, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity)]
+    if channels <= 128:
+        layers.append(stream_layer(rng, DWCONV, channels, channels, (3, 2), sparsity=sparsity))
+    layers += stream_head(rng, sparsity, channels, classes, 16 if channels <= 128 else 8)
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+STREAM_WARMUP_MAX = 600
+
+
+def stream_random_model(seed=1, sparsity=1.0, classes=None, **options):
+    """A legal streaming network drawn from the seed, within the footprints and budgets."""
+    rng = np.random.default_rng(seed)
+    for _attempt in range(500):
+        model = draw_stream(rng, sparsity, classes)
+        if model is not None:
+            apply_options(model.layers, rng, **options)
+            return stream_finish(model, rng)
+    raise ValueError("no legal streaming network drawn")
+
+
+def draw_stream(rng, sparsity, classes):
+    ly0 = int(rng.integers(4))
+    ly, channels, cost, weight_bytes = ly0, 1, 0, 0
+    rows = BANDS >> ly0
+    layers = []
+    for _ in range(int(rng.integers(1, 7))):
+        kind = [CONV, DWCONV, PWCONV, AVGPOOL][int(rng.choice(4, p=[0.6, 0.1, 0.2, 0.1] if
+                                                             channels == 1 else
+                                                             [0.25, 0.3, 0.3, 0.15]))]
+        kh, kw = (1, 1) if kind == PWCONV else (int(rng.integers(1, 6)), int(rng.integers(1, 6)))
+        sy2 = int(ly > 0 and rng.random() < 0.4)
+        sx2 = int(rng.random() < 0.3)
+        out_ch = channels
+        if kind in (CONV, PWCONV):
+            out_ch = int(rng.choice([4, 8, 12, 16, 32, 64, 128, 256]))
+        clamp, limit = draw_clamp(rng)
+        pad_y = int(rng.integers(0, min(4, kh - 1) + 1))
+        layer = stream_layer(rng, kind, channels, out_ch, (kh, kw), (1 + sy2, 1 + sx2), pad_y,
+                             clamp, limit, draw_sparsity(rng, sparsity))
+        ly -= sy2
+        if layer.weighted:
+            nonzero = np.count_nonzero(layer.weights)
+            cost += nonzero << ly
+            weight_bytes += nonzero + nonzero // 15 + out_ch
+        else:
+            cost += (kh * kw * out_ch) << ly
+        layers.append(layer)
+        channels = out_ch
+    if channels <= 16 and classes in (None, channels) and rng.random() < 0.3:
+        # the logits are the pooled features, so a hop without a new step has none
+        classes = channels
+        layers += stream_head(rng, sparsity, channels, classes,
+                              int(rng.integers(1, TPOOL_MAX + 1)))[:2]
+    else:
+        classes = classes or int(rng.integers(2, 17))
+        hidden = int(rng.choice([16, 32, 64, 256])) if rng.random() < 0.3 else None
+        layers += stream_head(rng, draw_sparsity(rng, sparsity), channels, classes,
+                              int(rng.integers(1, TPOOL_MAX + 1)), hidden)
+    for layer in layers[-2:]:
+        if layer.kind == FC:
+            weight_bytes += 32 * -(-layer.out_ch // 64) * layer.in_ch
+    model = Model(layers=layers, n_classes=classes, ly0=ly0, lx0=0, stream=1)
+    allocate_rings(model)
+    if max(model.foot) > WORDS or cost * rows > 4_000_000 or weight_bytes > WEIGHT_BYTES_BUDGET:
+        return None
+    if max(layer.ring_words for layer in layers) > 255 or len(layers) > 32:
+        return None
+    if stream_warmup(model, STREAM_WARMUP_MAX) >= STREAM_WARMUP_MAX:
+        return None
+    return model
+
+
 BUILDERS = {"minimal": minimal_model, "reference": reference_model, "mixed": mixed_model,
             "tail": tail_model, "pool": pool_model, "wide": wide_model, "acc": acc_model,
             "uniform": uniform_model, "random": random_model}
+BUILDERS.update({"stream_ref": stream_ref_model, "stream_small": stream_small_model,
+                 "stream_s2r3": stream_s2r3_model, "stream_tpool": stream_tpool_model,
+                 "stream_sx2": stream_sx2_model, "stream_sy4": stream_sy4_model,
+                 "stream_long": stream_long_model,
+                 "stream_c128": lambda **args: stream_wide_model(128, **args),
+                 "stream_c256": lambda **args: stream_wide_model(256, **args),
+                 "stream_random": stream_random_model})
 for _stride in CONV5_PLANS:
     BUILDERS["conv5_s%d%d" % _stride] = (
         lambda stride: lambda **args: conv5_model(stride, **args))(_stride)
@@ -784,8 +1159,11 @@ for _stride in CONV5_PLANS:
 def check_rules(image):
     """First broken rule as (layer, text), layer -1 for the header, or None for a legal image."""
     size = len(image)
-    magic, n_layers, n_classes, levels, _, image_bytes = struct.unpack_from("<IBBBBH", image, 0)
+    magic, n_layers, n_classes, levels, flags, image_bytes, _, foot0, foot1 = struct.unpack_from(
+        "<IBBBBHHHH", image, 0)
     ly, lx = levels & 15, levels >> 4
+    stream = flags & 1
+    foot = (foot0, foot1)
     if magic != MAGIC:
         return -1, "MAGIC"
     if not 1 <= n_layers <= 32:
@@ -798,18 +1176,29 @@ def check_rules(image):
         return -1, "IMAGE_BYTES"
     if 32 * (n_layers + 1) > image_bytes - 8:
         return -1, "descriptor table"
+    if max(foot) > WORDS:
+        return -1, "FOOT"
+    if stream and lx:
+        return -1, "LX0 of a streaming model"
     limit = image_bytes - 8
-    sub_words = -(-(BANDS >> ly) * (FRAMES >> lx) // 64)
+    rows = BANDS >> ly
+    sub_words = -(-rows * (FRAMES >> lx) // 64)
     vector, channels = False, 1
+    end, ring_buf = [0, 0], None
     for index in range(n_layers):
-        bits, in_m1, out_m1 = struct.unpack_from("<IBB", image, 32 * (index + 1))
-        w_offset, w_bytes, p_offset = struct.unpack_from("<HHH", image, 32 * (index + 1) + 8)
+        base = 32 * (index + 1)
+        bits, in_m1, out_m1 = struct.unpack_from("<IBB", image, base)
+        w_offset, w_bytes, p_offset = struct.unpack_from("<HHH", image, base + 8)
+        ring = unpack_ring(struct.unpack_from("<Q", image, base + 16)[0])
         kind, kh, kw = bits & 15, bits >> 4 & 7, bits >> 7 & 7
         sy2, sx2, pad_y, pad_x = bits >> 10 & 1, bits >> 11 & 1, bits >> 12 & 7, bits >> 15 & 7
         clamp, relu6_max = bits >> 18 & 3, bits >> 20 & 255
         in_ch, out_ch = in_m1 + 1, out_m1 + 1
-        if kind > FC:
+        last = index == n_layers - 1
+        if kind > TPOOL:
             return index, "KIND"
+        if kind == TPOOL and not stream:
+            return index, "TPOOL in a full model"
         if not (1 <= kh <= 5 and 1 <= kw <= 5):
             return index, "kernel size"
         if pad_y > 4 or pad_x > 4:
@@ -822,32 +1211,82 @@ def check_rules(image):
             return index, "IN_CH differs from the producer"
         if kind == PWCONV and (kh != 1 or kw != 1 or pad_y or pad_x):
             return index, "pointwise kernel"
-        if kind in (DWCONV, AVGPOOL, GAPOOL) and in_ch != out_ch:
+        if kind in (DWCONV, AVGPOOL, GAPOOL, TPOOL) and in_ch != out_ch:
             return index, "IN_CH differs from OUT_CH"
-        if (kind == FC) != vector:
+        if (kind in (FC, TPOOL)) != vector:
             return index, "input shape"
-        if kind == FC and (kh != 1 or kw != 1):
+        if kind in (FC, TPOOL) and (kh != 1 or kw != 1):
             return index, "FC kernel"
-        if kind in (GAPOOL, FC) and (sy2 or sx2):
+        if kind == TPOOL and (pad_y or pad_x):
+            return index, "TPOOL padding"
+        if kind in VECTOR_KINDS and (sy2 or sx2):
             return index, "stride on GAPOOL or FC"
-        if (sy2 and ly < 1) or (sx2 and lx < 1):
+        if (sy2 and ly < 1) or (sx2 and lx < 1 and not stream):
             return index, "stride 2 below level 1"
-        out_ly, out_lx = ly - sy2, lx - sx2
-        if not vector and in_ch * (sub_words << (ly + lx)) > WORDS:
-            return index, "input over buffer capacity"
-        if kind not in (GAPOOL, FC) and out_ch * (sub_words << (out_ly + out_lx)) > WORDS:
-            return index, "output over buffer capacity"
+        out_ly, out_lx = ly - sy2, 0 if stream else lx - sx2
+        if stream:
+            failed = check_ring(ring, kind, kw, pad_x, index, ring_buf, end, foot,
+                                -(-in_ch // 64) if vector else
+                                -(-((1 << ly) * in_ch * rows) // 64))
+            if failed:
+                return index, failed
+            ring_buf = ring["ring_buf"]
+            if last:
+                if ring["out_buf"] == ring_buf:
+                    return index, "output in the input ring's buffer"
+                out_end = ring["out_base"] + -(-out_ch // 64)
+                if ring["out_base"] < end[ring["out_buf"]]:
+                    return index, "output word below the running end"
+                if out_end > foot[ring["out_buf"]]:
+                    return index, "ring past the footprint"
+        else:
+            in_words = -(-in_ch // 64) if vector else in_ch * (sub_words << (ly + lx))
+            out_words = (-(-out_ch // 64) if kind in VECTOR_KINDS else
+                         out_ch * (sub_words << (out_ly + out_lx)))
+            if in_words > foot[index & 1]:
+                return index, "input over the footprint"
+            if out_words > foot[~index & 1]:
+                return index, "output over the footprint"
         if p_offset % 8 or p_offset + 8 * out_ch > limit:
             return index, "P_OFFSET"
         if kind in (CONV, DWCONV, PWCONV, FC) and w_offset + w_bytes > limit:
             return index, "weight area"
         if kind == FC and (w_offset % 32 or w_bytes < 32 * ((out_ch + 63) // 64) * in_ch):
             return index, "FC dense area"
-        if index == n_layers - 1 and kind not in (GAPOOL, FC):
+        if last and kind not in ((GAPOOL, FC, TPOOL) if stream else (GAPOOL, FC)):
             return index, "last layer kind"
-        if index == n_layers - 1 and out_ch != n_classes:
+        if last and out_ch != n_classes:
             return index, "last layer OUT_CH"
-        ly, lx, channels, vector = out_ly, out_lx, out_ch, kind in (GAPOOL, FC)
+        ly, lx, channels, vector = out_ly, out_lx, out_ch, kind in VECTOR_KINDS
+    return None
+
+
+def check_ring(ring, kind, kw, pad_x, index, previous_buf, end, foot, words):
+    """Streaming rules of one layer's input ring. Moves the running end of its buffer."""
+    depth, buf = ring["ring_depth"], ring["ring_buf"]
+    if kind in (CONV, DWCONV, PWCONV, AVGPOOL):
+        if pad_x != kw - 1:
+            return "streaming PAD_X"
+        if depth < kw:
+            return "ring depth below KW"
+    if kind == TPOOL:
+        if not 1 <= ring["tpool_n"] <= TPOOL_MAX:
+            return "TPOOL_N"
+        if depth < ring["tpool_n"]:
+            return "ring depth below TPOOL_N"
+    if not 1 <= depth <= RING_DEPTH_MAX:
+        return "RING_DEPTH"
+    if ring["ring_words"] < words:
+        return "RING_WORDS below the step"
+    if index == 0 and buf:
+        return "ring of layer 0 out of the copy's buffer"
+    if index and buf == previous_buf:
+        return "ring in its producer's buffer"
+    if ring["ring_base"] < end[buf]:
+        return "ring below the running end"
+    end[buf] = ring["ring_base"] + depth * ring["ring_words"]
+    if end[buf] > foot[buf]:
+        return "ring past the footprint"
     return None
 
 
@@ -873,7 +1312,8 @@ def set_relu6_max(image, index, value):
 
 
 HEADER_FIELDS = {"magic": ("<I", 0), "n_layers": ("B", 4), "n_classes": ("B", 5),
-                 "levels": ("B", 6), "image_bytes": ("<H", 8)}
+                 "levels": ("B", 6), "flags": ("B", 7), "image_bytes": ("<H", 8),
+                 "warmup": ("<H", 10), "foot0": ("<H", 12), "foot1": ("<H", 14)}
 
 
 def set_header(image, **fields):
@@ -885,13 +1325,64 @@ def set_header(image, **fields):
 
 
 BAD_RULES = {"kind": "KIND", "kernel": "kernel size", "channels": "IN_CH differs from the producer",
-             "capacity": "output over buffer capacity", "level": "stride 2 below level 1",
+             "capacity": "output over the footprint", "level": "stride 2 below level 1",
              "magic": "MAGIC", "layers_0": "N_LAYERS", "layers_33": "N_LAYERS",
              "classes_0": "N_CLASSES", "classes_17": "N_CLASSES", "ly0": "input level",
              "lx0": "input level", "image_bytes_low": "IMAGE_BYTES",
              "image_bytes_high": "IMAGE_BYTES", "last_kind": "last layer kind",
              "last_classes": "last layer OUT_CH", "relu6_128": "RELU6_MAX",
-             "relu6_255": "RELU6_MAX"}
+             "relu6_255": "RELU6_MAX", "tpool_full": "TPOOL in a full model",
+             "foot0_769": "FOOT", "stream_lx0": "LX0 of a streaming model",
+             "stream_pad": "streaming PAD_X", "stream_depth": "ring depth below KW",
+             "tpool_depth": "ring depth below TPOOL_N",
+             "ring_overlap": "ring below the running end",
+             "ring_buffer": "ring in its producer's buffer",
+             "out_buffer": "output in the input ring's buffer",
+             "ring_words": "RING_WORDS below the step", "ring_foot": "ring past the footprint"}
+STREAM_RULES = ("stream_lx0", "stream_pad", "stream_depth", "tpool_depth", "ring_overlap",
+                "ring_buffer", "out_buffer", "ring_words", "ring_foot")
+
+
+def set_ring(image, index, **fields):
+    data = bytearray(image[:-8])
+    offset = 32 * (index + 1) + 16
+    ring = unpack_ring(struct.unpack_from("<Q", data, offset)[0])
+    ring.update(fields)
+    struct.pack_into("<Q", data, offset, ring_fields(Layer(kind=0, in_ch=1, out_ch=1, **ring)))
+    return with_trailer(data)
+
+
+def break_stream_rule(model, image, rule):
+    """Break one streaming rule of a streaming image."""
+    layers = model.layers
+    if not model.stream:
+        raise ValueError(f"--bad {rule} needs a streaming network")
+    if rule == "stream_lx0":
+        return set_header(image, levels=model.ly0 | 1 << 4)
+    if rule == "ring_foot":
+        # the buffer whose last allocation is a ring rather than the output word
+        buf = 1 - layers[-1].out_buf
+        return set_header(image, **{f"foot{buf}": model.foot[buf] - 1})
+    if rule == "out_buffer":
+        return set_ring(image, len(layers) - 1, out_buf=layers[-1].ring_buf)
+    if rule in ("stream_pad", "stream_depth"):
+        index = next(i for i, layer in enumerate(layers) if layer.kw >= 2)
+        if rule == "stream_depth":
+            return set_ring(image, index, ring_depth=layers[index].kw - 1)
+        bits = struct.unpack_from("<I", image, 32 * (index + 1))[0]
+        return set_descriptor(image, index, bits=(bits & ~(7 << 15)) | (layers[index].kw - 2) << 15)
+    if rule == "tpool_depth":
+        index = next(i for i, layer in enumerate(layers)
+                     if layer.kind == TPOOL and layer.tpool_n > 1)
+        return set_ring(image, index, ring_depth=layers[index].tpool_n - 1)
+    if rule == "ring_overlap":
+        index = next(i for i, layer in enumerate(layers) if i and layer.ring_base)
+        return set_ring(image, index, ring_base=layers[index].ring_base - 1)
+    if rule == "ring_buffer":
+        index = len(layers) // 2
+        return set_ring(image, index, ring_buf=1 - layers[index].ring_buf)
+    index = next(i for i, layer in enumerate(layers) if layer.ring_words >= 2)
+    return set_ring(image, index, ring_words=layers[index].ring_words - 1)
 
 
 def break_header(model, image, rule):
@@ -915,12 +1406,16 @@ def break_header(model, image, rule):
     if rule == "last_kind":
         # end the model early on a plane layer that has a legal class count
         index = max(i for i in range(len(layers) - 1)
-                    if layers[i].kind not in (GAPOOL, FC) and layers[i].out_ch <= 16)
+                    if layers[i].kind not in VECTOR_KINDS and layers[i].out_ch <= 16)
         return set_header(image, n_layers=index + 1, n_classes=layers[index].out_ch)
     if rule == "last_classes":
         if layers[-1].out_ch >= 16:
             raise ValueError("--bad last_classes needs fewer than 16 classes")
         return set_header(image, n_classes=layers[-1].out_ch + 1)
+    if rule == "foot0_769":
+        return set_header(image, foot0=769)
+    if rule in STREAM_RULES:
+        return break_stream_rule(model, image, rule)
     return None
 
 
@@ -944,20 +1439,20 @@ def break_rule(model, image, rule):
         # a stride-2 layer on y once the y level is used up
         ly = model.ly0
         for index, layer in enumerate(layers):
-            if index and ly == 0 and layer.kind not in (GAPOOL, FC) and not layer.sy2:
+            if index and ly == 0 and layer.kind not in VECTOR_KINDS and not layer.sy2:
                 break
             ly -= layer.sy2
         else:
             raise ValueError("no layer left at level 0 on y")
         field = 1 << 10
-    elif rule == "kind":
+    elif rule in ("kind", "tpool_full"):
         index = next(i for i in later if layers[i].kind in (AVGPOOL, DWCONV))
-        field = 6
+        field = 7 if rule == "kind" else TPOOL
     else:
         index = next(i for i in later if layers[i].kind == DWCONV)
         field = 6 << 4
     bits = struct.unpack_from("<I", image, 32 * (index + 1))[0]
-    mask = {"level": 1 << 10, "kind": 15, "kernel": 7 << 4}[rule]
+    mask = {"level": 1 << 10, "kind": 15, "tpool_full": 15, "kernel": 7 << 4}[rule]
     return set_descriptor(image, index, bits=(bits & ~mask) | field)
 
 
@@ -1026,8 +1521,34 @@ def break_stream(model, kind, where, seed):
     return image
 
 
+def stream_terms_per_layer(model):
+    """Column terms per layer of a streaming hop in which every layer runs."""
+    csd_len = np.vectorize(lambda w: len(CSD[int(w)]))
+    counts, ly = [], model.ly0
+    for layer in model.layers:
+        passes = 1 << (ly - layer.sy2)
+        if layer.kind == GAPOOL:
+            counts.append(layer.in_ch << ly)
+        elif layer.kind == TPOOL:
+            counts.append(layer.tpool_n * -(-layer.in_ch // 64))
+        elif layer.kind == FC:
+            lengths = csd_len(layer.weights)
+            counts.append(sum(int(np.maximum(lengths[64 * g:64 * g + 64].max(axis=0), 1).sum())
+                              for g in range(-(-layer.out_ch // 64))))
+        elif layer.kind == AVGPOOL:
+            counts.append(passes * layer.out_ch * layer.taps)
+        else:
+            counts.append(passes * int(csd_len(layer.weights).sum()))
+        ly -= layer.sy2
+        if layer.stream_error:
+            break
+    return counts
+
+
 def terms_per_layer(model):
     """Column terms per layer for one hop, as the engine retires them."""
+    if model.stream:
+        return stream_terms_per_layer(model)
     counts = []
     ly, lx = model.ly0, model.lx0
     rows, pitch, sub_words = geometry(model)
@@ -1167,6 +1688,31 @@ def selftest():
         check(struct.unpack_from("<I", image, len(image) - 8)[0] == zlib.crc32(image[:-8]),
               f"--bad {rule} keeps the CRC")
 
+    # footprints, warm-up and the streaming rules
+    model = stream_ref_model(seed=3)
+    check(model.foot == (136, 321) and model.warmup == 84,
+          f"reference streaming network: {model.foot}, warm-up {model.warmup}")
+    check(stream_long_model(seed=3).warmup == 258, "warm-up of the long network")
+    check(full_footprint(reference_model(seed=3)) == (640, 640), "reference footprint")
+    check(parse(pack(model)).foot == (136, 321), "footprint round trip")
+    stream_expected = {"stream_lx0": -1, "foot0_769": -1, "stream_pad": 0, "stream_depth": 0,
+                       "tpool_depth": 12, "ring_overlap": 2, "ring_buffer": 7, "out_buffer": 13,
+                       "ring_words": 1, "ring_foot": 13}
+    for rule, index in stream_expected.items():
+        image = break_rule(model, pack(model), rule)
+        check(check_rules(image) == (index, BAD_RULES[rule]), f"--bad {rule}: {check_rules(image)}")
+    model = stream_sy4_model(seed=3)
+    image = break_rule(model, pack(model), "level")
+    check(check_rules(image) == (3, BAD_RULES["level"]), f"fourth stride-2 y layer: "
+          f"{check_rules(image)}")
+    model = mixed_model(seed=3)
+    image = break_rule(model, pack(model), "tpool_full")
+    check(check_rules(image) == (1, BAD_RULES["tpool_full"]), f"TPOOL in a full model: "
+          f"{check_rules(image)}")
+    for seed in range(5, 15):
+        image = pack(stream_random_model(seed=seed))
+        check(check_rules(image) is None, f"stream_random {seed} breaks {check_rules(image)}")
+
     # the top of the RELU6_MAX range is legal, and the packer writes nothing above it
     model = conv5_model((2, 1), seed=3)
     image = set_relu6_max(pack(model), 2, 127)
@@ -1215,9 +1761,26 @@ def mutate(image, rng):
     data = bytearray(image[:-8])
     # a broken header may count no descriptor, or more than the image holds
     n_layers = min(max(data[4], 1), len(data) // 32 - 1)
-    pick = int(rng.integers(13))
+    pick = int(rng.integers(16))
     if pick == 0:
         data[4 + int(rng.integers(3))] = int(rng.integers(256))
+    elif pick == 13:
+        # STREAM, FOOT0 or FOOT1, near the values that matter
+        offset = [7, 12, 14][int(rng.integers(3))]
+        if offset == 7:
+            data[7] ^= 1
+        else:
+            value = struct.unpack_from("<H", data, offset)[0] + int(rng.integers(-8, 9))
+            struct.pack_into("<H", data, offset, value & 0xFFFF)
+    elif pick > 13:
+        # one ring field of one layer
+        base = 32 * (1 + int(rng.integers(n_layers)))
+        ring = unpack_ring(struct.unpack_from("<Q", data, base + 16)[0])
+        name = sorted(RING_FIELDS)[int(rng.integers(len(RING_FIELDS)))]
+        width = RING_FIELDS[name][1]
+        ring[name] = (ring[name] + int(rng.integers(-3, 4))) % (1 << width)
+        ring = ring_fields(Layer(kind=0, in_ch=1, out_ch=1, **ring))
+        struct.pack_into("<Q", data, base + 16, ring)
     else:
         base = 32 * (1 + int(rng.integers(n_layers)))
         if pick < 7:
@@ -1254,7 +1817,7 @@ def crosscheck(library, paths, mutations=0):
         message = ""
         if code:
             pattern = (rb"(layer (\d+): |last layer|magic|N_LAYERS|N_CLASSES|input level"
-                       rb"|IMAGE_BYTES|descriptor table|image size)[^\0]*")
+                       rb"|IMAGE_BYTES|descriptor table|image size|FOOT|LX0)[^\0]*")
             found = list(re.finditer(pattern, model.raw[IMAGE_MAX:]))
             message = found[-1].group(0).decode() if found else "?"
         engine.tvm_eng_free(model)
@@ -1297,6 +1860,9 @@ def build_image(args):
     if args.relu6_max is not None:
         index = next(i for i, layer in enumerate(model.layers) if layer.clamp == CLAMP_RELU6)
         image = set_relu6_max(image, index, args.relu6_max)
+    if not args.bad and model.extra.get("bad"):
+        # a network that exists to break a rule
+        args.bad = model.extra["bad"]
     if args.bad:
         image = break_rule(model, image, args.bad)
     elif args.bad_stream:
@@ -1310,9 +1876,12 @@ def build_image(args):
 
 
 def show(model):
-    names = ["CONV", "DWCONV", "PWCONV", "AVGPOOL", "GAPOOL", "FC"]
+    names = ["CONV", "DWCONV", "PWCONV", "AVGPOOL", "GAPOOL", "FC", "TPOOL"]
     clamps = ["none", "ReLU", "ReLU6"]
-    print(f"level ({model.ly0}, {model.lx0}), {model.n_classes} classes")
+    mode = f"streaming, warm-up {model.warmup} hops" if model.stream else "full recompute"
+    print(f"level ({model.ly0}, {model.lx0}), {model.n_classes} classes, {mode}")
+    use = buffer_use(model)
+    print(f"words used: {use[0]} in buffer 0, {use[1]} in buffer 1")
     for index, layer in enumerate(model.layers):
         clamp = clamps[layer.clamp] + (f" {layer.relu6_max}" if layer.clamp == CLAMP_RELU6 else "")
         text = f"{index:2d} {names[layer.kind]:7s} {layer.in_ch:3d} -> {layer.out_ch:3d}"
@@ -1321,9 +1890,17 @@ def show(model):
                      f" pad ({layer.pad_y},{layer.pad_x})")
         if layer.weighted:
             text += f" sparsity {1 - np.count_nonzero(layer.weights) / layer.weights.size:.2f}"
+        if layer.kind == TPOOL:
+            text += f" N {layer.tpool_n}"
         if layer.stream_error:
             text += f" stream error ({layer.w_bytes} bytes)"
+        if model.stream:
+            text += (f" ring buffer {layer.ring_buf} word {layer.ring_base}"
+                     f" {layer.ring_depth} x {layer.ring_words}")
         print(text + f" {clamp}")
+    if model.stream:
+        last = model.layers[-1]
+        print(f"output word {last.out_base} of buffer {last.out_buf}")
 
 
 def main():
@@ -1350,6 +1927,13 @@ def main():
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")
     expect.add_argument("-o", "--output", required=True)
+    stream_expect = sub.add_parser("stream-expect",
+                                   help="write the logits of every hop of a stream of frames")
+    stream_expect.add_argument("image")
+    stream_expect.add_argument("frames", help="T x 40 INT8, frame-major")
+    stream_expect.add_argument("--restart", type=int, default=0,
+                               help="hop at which the stream restarts")
+    stream_expect.add_argument("-o", "--output", required=True)
     terms = sub.add_parser("terms", help="print column terms per layer")
     terms.add_argument("image")
     check = sub.add_parser("check", help="print the first broken layer rule of an image")
@@ -1370,8 +1954,15 @@ def main():
         return 0
     if args.command == "expect":
         model = parse(open(args.image, "rb").read())
+        if model.stream:
+            raise ValueError("a streaming image has no 40 x 64 map, see stream-expect")
         features = np.fromfile(args.features, dtype=np.int8).reshape(BANDS, FRAMES)
         write_expected(args.output, model, features)
+        return 0
+    if args.command == "stream-expect":
+        model = parse(open(args.image, "rb").read())
+        frames = np.fromfile(args.frames, dtype=np.int8).reshape(-1, BANDS)
+        write_stream_expected(args.output, model, frames, args.restart)
         return 0
     if args.command == "terms":
         counts = terms_per_layer(parse(open(args.image, "rb").read()))

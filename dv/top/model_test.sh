@@ -31,7 +31,45 @@ for spec in "minimal 1 0.5" "minimal 2 0.8 --empty-last --minus8" "minimal 3 0.3
   python3 dv/scripts/tv_pack.py expect "$name.bin" "$name.feat" -o "$name.exp"
   args+=("$name.bin" "$name.feat" "$name.exp")
 done
+
+# streaming networks over enough hops to pass warm-up, restarted on an odd hop
+for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" \
+            "stream_small 3 0.5 60" "stream_small 4 0.3 50 --tail-escape" "stream_s2r3 5 0.5 90" \
+            "stream_tpool 15 0.5 40" "stream_random 301 0.5 300" \
+            "stream_sx2 6 0.5 320" "stream_long 7 0.5 420" "stream_c128 8 0.5 100" \
+            "stream_c256 9 0.8 80" "stream_random 10 1.0 300" "stream_random 11 1.0 300" \
+            "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450"; do
+  set -- $spec
+  name="$out/$1_$2"
+  restart=$(( $4 / 3 | 1 ))
+  python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" "${@:5}" -o "$name.bin"
+  python3 -c "import numpy as np; np.random.default_rng($2).integers(-128, 128, $4 * 40).astype(np.int8).tofile('$name.frames')"
+  python3 dv/scripts/tv_pack.py stream-expect "$name.bin" "$name.frames" --restart "$restart" -o "$name.sexp"
+  args+=(--stream "$name.bin" "$name.frames" "$name.sexp" "$restart")
+  args+=(--terms "$name.bin" "$(python3 dv/scripts/tv_pack.py terms "$name.bin" | awk '/total/ {print $2}')")
+done
+
+# bind footprint check: the reference full model beside the reference streaming network does
+# not fit, two streaming networks and a small full model beside one do
+python3 dv/scripts/tv_pack.py build reference --seed 15 -o "$out/fit_reference.bin"
+python3 dv/scripts/tv_pack.py build mixed --seed 16 -o "$out/fit_mixed.bin"
+args+=(--fits "$out/fit_reference.bin" "$out/stream_ref_1.bin" 0
+       --fits "$out/stream_ref_1.bin" "$out/stream_ref_2.bin" 1
+       --fits "$out/fit_mixed.bin" "$out/stream_ref_1.bin" 1
+       --fits "$out/fit_reference.bin" "$out/reference_4.bin" 1)
 "$out/tvm_eng_test" "${args[@]}"
+
+# the DPI layer played by the engine model: a streaming model beside a full one, a second bind
+# of position 1 refused or applied, an overrun and warm-up twice
+vltstd=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
+cc -O2 -Wall -Wextra -DTVM_DPI_TEST -I"$vltstd" -Isw -Idv/model/c -o "$out/tvm_dpi_test" \
+  dv/top/tvm_eng_test.c dv/model/c/tvm_eng.c dv/model/c/tvm_dpi.c -lz -lm
+python3 dv/scripts/tv_pack.py build stream_tpool --seed 17 -o "$out/dpi_tpool.bin"
+"$out/tvm_dpi_test" --dpi "$out/stream_ref_1.bin" "$out/fit_mixed.bin" "$out/fit_reference.bin" 1
+"$out/tvm_dpi_test" --dpi "$out/dpi_tpool.bin" "$out/fit_mixed.bin" "$out/fit_reference.bin" 0
+python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad stream_pad -o "$out/dpi_bad_0.bin"
+python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad ring_overlap -o "$out/dpi_bad_2.bin"
+"$out/tvm_dpi_test" --dpi-bad "$out/dpi_bad_0.bin" 0 --dpi-bad "$out/dpi_bad_2.bin" 1
 
 # images that break one rule, then the C model's checks against the packer's on every image
 # and on random field changes of each
@@ -44,4 +82,10 @@ for rule in relu6_128 relu6_255; do
   python3 dv/scripts/tv_pack.py build conv5_s21 --seed 32 --bad "$rule" -o "$out/bad_$rule.bin"
 done
 python3 dv/scripts/tv_pack.py build conv5_s21 --seed 32 --relu6-max 127 -o "$out/relu6_127.bin"
+python3 dv/scripts/tv_pack.py build mixed --seed 33 --bad tpool_full -o "$out/bad_tpool_full.bin"
+for rule in stream_lx0 foot0_769 stream_pad stream_depth tpool_depth ring_overlap ring_buffer \
+  out_buffer ring_words ring_foot; do
+  python3 dv/scripts/tv_pack.py build stream_ref --seed 34 --bad "$rule" -o "$out/bad_$rule.bin"
+done
+python3 dv/scripts/tv_pack.py build stream_sy4 --seed 35 -o "$out/bad_stream_sy4.bin"
 python3 dv/scripts/tv_pack.py crosscheck "$out/libtvm_eng.so" "$out"/*.bin --mutants 12

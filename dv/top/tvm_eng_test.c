@@ -194,6 +194,7 @@ static int stream_image(uint8_t *image, const uint8_t *stream, int bytes)
   memset(image, 0, (size_t)size);
   image[0] = 0x54, image[1] = 0x56, image[2] = 0x57, image[3] = 0x4B;
   image[4] = 3, image[5] = 2, image[6] = 0x11, image[8] = (uint8_t)size;
+  image[12] = image[14] = 80; /* FOOT0 and FOOT1: two planes of 40 words */
   static const uint32_t bits[3] = {2 | 1 << 4 | 1 << 7, 0 | 3 << 4 | 3 << 7 | 1 << 12 | 1 << 15,
                                    4 | 1 << 4 | 1 << 7};
   static const int in_ch[3] = {1, 2, 2};
@@ -409,6 +410,491 @@ static void test_image(const char *image_path, const char *features_path, const 
   free(expect);
 }
 
+static tvm_eng_model *load_model(const char *path)
+{
+  size_t bytes;
+  uint8_t *image = read_file(path, &bytes);
+  if (!image) {
+    CHECK(0, "missing image %s", path);
+    return NULL;
+  }
+  tvm_eng_model *model = malloc(sizeof *model);
+  int status = tvm_eng_parse(model, image, bytes);
+  free(image);
+  CHECK(status == 0, "%s: parse: %s", path, model->error);
+  if (status) {
+    tvm_eng_free(model);
+    free(model);
+    return NULL;
+  }
+  return model;
+}
+
+static int same_plan(const tvm_eng_result *plan, const tvm_eng_result *run)
+{
+  int same = plan->n_layers == run->n_layers && plan->copy_word == run->copy_word &&
+             plan->copy_buf == run->copy_buf && plan->terms == run->terms &&
+             plan->has_logits == run->has_logits && plan->decide == run->decide;
+  for (int l = 0; same && l < run->n_layers; l++) {
+    const tvm_eng_layer_out *a = &plan->layer[l], *b = &run->layer[l];
+    same = a->ran == b->ran && a->buf == b->buf && a->words == b->words && a->passes == b->passes &&
+           a->pass_terms == b->pass_terms && !memcmp(a->word, b->word, sizeof(uint16_t) * a->words);
+  }
+  return same;
+}
+
+/* A streaming image over a stream of frames with a restart, against the model's own
+   full-mode computation of the causal network and the packer's logits of every hop */
+static void test_stream(const char *path, const char *frames_path, const char *expect_path,
+                        int restart)
+{
+  size_t frame_bytes, expect_bytes;
+  uint8_t *frames = read_file(frames_path, &frame_bytes);
+  uint8_t *expect = read_file(expect_path, &expect_bytes);
+  int hops = (int)(frame_bytes / TVM_ENG_BANDS);
+  tvm_eng_model *model = load_model(path);
+  size_t record = 1 + TVM_ENG_MAX_CLASSES;
+  if (!model || !frames || !expect || expect_bytes != (size_t)hops * record) {
+    CHECK(0, "missing input for %s", path);
+    return;
+  }
+  CHECK(model->stream, "%s: not a streaming image", path);
+  tvm_eng_stream stream;
+  tvm_eng_stream_init(&stream, model, hops);
+  tvm_eng_result *plan = tvm_eng_result_new(), *result = tvm_eng_result_new();
+  const int base[2] = {0, TVM_ENG_WORDS - model->foot[1]};
+  int decisions = 0, first_decision = -1, logits = 0, packer_differs = 0;
+
+  for (int hop = 0; hop < hops; hop++) {
+    if (hop == restart) {
+      char message[200];
+      int mismatches = tvm_eng_stream_check(model, &stream, message, sizeof message);
+      CHECK(mismatches == 0, "%s: %d mismatches with full mode before the restart (%s)", path,
+            mismatches, message);
+      tvm_eng_stream_restart(&stream);
+    }
+    const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
+    int stream_hop = hop < restart ? hop : hop - restart;
+
+    tvm_eng_stream_hop(model, &stream, NULL, base, plan);
+    int status = tvm_eng_stream_hop(model, &stream, frame, base, result);
+    CHECK(status == 0 && (int)result->stream_hop == stream_hop, "%s hop %d: status %d, stream hop %u",
+          path, hop, status, result->stream_hop);
+    CHECK(same_plan(plan, result), "%s hop %d: the plan differs from the run", path, hop);
+
+    /* every write lands in its ring or output word, inside the region */
+    for (int l = 0; l < result->n_layers; l++) {
+      const tvm_eng_layer *layer = &model->layer[l];
+      const tvm_eng_layer_out *out = &result->layer[l];
+      if (!out->ran)
+        continue;
+      int buf = layer->last ? layer->out_buf : model->layer[l + 1].ring_buf;
+      int low = base[buf] + (layer->last ? layer->out_base : model->layer[l + 1].ring_base);
+      int high = layer->last ? low + layer->out_step_words
+                             : low + model->layer[l + 1].ring_depth * model->layer[l + 1].ring_words;
+      int inside = out->words == layer->out_step_words && out->buf == buf;
+      for (int k = 0; k < out->words; k++)
+        inside &= out->word[k] >= low && out->word[k] < high && out->word[k] >= base[buf] &&
+                  out->word[k] < base[buf] + model->foot[buf];
+      CHECK(inside, "%s hop %d layer %d: writes outside the ring", path, hop, l);
+    }
+    int copied = result->copy_data[40] == 0 && result->copy_data[63] == 0;
+    for (int y = 0; y < TVM_ENG_BANDS; y++) {
+      int byte = (y & ((1 << model->ly0) - 1)) * model->sub_rows + (y >> model->ly0);
+      copied &= (int8_t)result->copy_data[byte] == frame[y];
+    }
+    CHECK(copied, "%s hop %d: copy word", path, hop);
+
+    const uint8_t *packer = expect + (size_t)hop * record;
+    packer_differs += packer[0] != result->has_logits ||
+                      (result->has_logits &&
+                       memcmp(packer + 1, result->logits, (size_t)model->n_classes));
+
+    /* hop 0 runs every layer, and odd hops after a decimating first layer run only FC layers */
+    for (int l = 0; l < model->n_layers; l++) {
+      int fc = model->layer[l].kind == TVM_ENG_KIND_FC;
+      CHECK(stream_hop || result->layer[l].ran, "%s hop %d: layer %d idle at the stream start",
+            path, hop, l);
+      CHECK(!(model->layer[0].sx2 && (stream_hop & 1)) || fc || !result->layer[l].ran,
+            "%s hop %d: layer %d runs on an odd step of layer 0", path, hop, l);
+    }
+
+    logits += result->has_logits;
+    if (result->decide) {
+      decisions++;
+      if (first_decision < 0 || stream_hop < first_decision)
+        first_decision = stream_hop;
+    }
+    CHECK(!result->decide || stream_hop >= model->warmup, "%s hop %d: decision in warm-up", path,
+          hop);
+  }
+  char message[200];
+  int mismatches = tvm_eng_stream_check(model, &stream, message, sizeof message);
+  CHECK(mismatches == 0, "%s: %d mismatches with full mode (%s)", path, mismatches, message);
+  CHECK(packer_differs == 0, "%s: logits of %d hops differ from the packer's", path,
+        packer_differs);
+  int fc_last = model->layer[model->n_layers - 1].kind == TVM_ENG_KIND_FC;
+  CHECK(hops - restart <= model->warmup ||
+            (decisions > 0 && (fc_last ? first_decision == model->warmup
+                                       : first_decision >= model->warmup)),
+        "%s: %d decisions over %d hops, first at stream hop %d, warm-up %d", path, decisions, hops,
+        first_decision, model->warmup);
+
+  /* From WARMUP on, the logits do not depend on the frames before the start: a stream with
+     more frames in front, by a whole number of decimation periods, gives the same ones */
+  int period = 1;
+  for (int l = 0; l < model->n_layers; l++)
+    period <<= model->layer[l].sx2;
+  int prefix = 4 * period;
+  tvm_eng_stream plain, longer;
+  tvm_eng_stream_init(&plain, model, 0);
+  tvm_eng_stream_init(&longer, model, 0);
+  int8_t extra[TVM_ENG_BANDS];
+  srand((unsigned)hops);
+  for (int hop = 0; hop < prefix; hop++) {
+    for (int y = 0; y < TVM_ENG_BANDS; y++)
+      extra[y] = (int8_t)(rand() % 256 - 128);
+    tvm_eng_stream_hop(model, &longer, extra, base, plan);
+  }
+  int compared = 0, depends = 0;
+  for (int hop = 0; hop < hops; hop++) {
+    const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
+    tvm_eng_stream_hop(model, &plain, frame, base, result);
+    tvm_eng_stream_hop(model, &longer, frame, base, plan);
+    if (hop < model->warmup || !result->has_logits)
+      continue;
+    compared++;
+    depends += memcmp(result->logits, plan->logits, (size_t)model->n_classes) != 0;
+  }
+  CHECK(depends == 0, "%s: %d of %d hops after warm-up depend on frames before the start", path,
+        depends, compared);
+  tvm_eng_stream_free(&plain);
+  tvm_eng_stream_free(&longer);
+
+  /* the check sees a changed step */
+  for (int l = 0; l < model->n_layers; l++)
+    if (stream.produced[l] > 1) {
+      stream.history[l][(size_t)TVM_ENG_WORD_BYTES * model->layer[l].out_step_words] ^= 1;
+      CHECK(tvm_eng_stream_check(model, &stream, message, sizeof message) > 0,
+            "%s: a changed step of layer %d goes unseen", path, l);
+      break;
+    }
+  printf("%s: %d hops, restart at %d, warm-up %d, %d logits, %d decisions\n", path, hops,
+         restart, model->warmup, logits, decisions);
+
+  tvm_eng_result_free(plan);
+  tvm_eng_result_free(result);
+  tvm_eng_stream_free(&stream);
+  tvm_eng_free(model);
+  free(model);
+  free(frames);
+  free(expect);
+}
+
+/* Terms of the first hop of a stream, in which every layer runs, against the packer's count */
+static void test_stream_terms(const char *path, long long want)
+{
+  tvm_eng_model *model = load_model(path);
+  if (!model)
+    return;
+  tvm_eng_stream stream;
+  tvm_eng_stream_init(&stream, model, 0);
+  tvm_eng_result *plan = tvm_eng_result_new();
+  const int base[2] = {0, 0};
+  tvm_eng_stream_hop(model, &stream, NULL, base, plan);
+  CHECK((long long)plan->terms == want, "%s: %llu terms in the first hop, want %lld", path,
+        (unsigned long long)plan->terms, want);
+
+  /* the hop count saturates, and decisions go on */
+  int8_t frame[TVM_ENG_BANDS] = {0};
+  stream.hops = TVM_ENG_HOPS_MAX - 1;
+  for (int hop = 0; hop < 3; hop++)
+    tvm_eng_stream_hop(model, &stream, frame, base, plan);
+  CHECK(stream.hops == TVM_ENG_HOPS_MAX && plan->stream_hop == TVM_ENG_HOPS_MAX &&
+            (plan->decide || !plan->has_logits),
+        "%s: hop count %u after saturation", path, stream.hops);
+  tvm_eng_result_free(plan);
+  tvm_eng_stream_free(&stream);
+  tvm_eng_free(model);
+  free(model);
+}
+
+/* Bind footprint check of two images */
+static void test_fits(const char *first_path, const char *second_path, int want)
+{
+  tvm_eng_model *first = load_model(first_path), *second = load_model(second_path);
+  if (first && second)
+    CHECK(tvm_eng_fits(first, second) == want && tvm_eng_fits(second, first) == want,
+          "%s beside %s: fit %d, want %d", first_path, second_path, tvm_eng_fits(first, second),
+          want);
+  tvm_eng_model *models[2] = {first, second};
+  for (int k = 0; k < 2; k++)
+    if (models[k]) {
+      tvm_eng_free(models[k]);
+      free(models[k]);
+    }
+}
+
+#ifdef TVM_DPI_TEST
+#include <fcntl.h>
+#include <unistd.h>
+
+#include "svdpi.h"
+
+int tvm_dpi_image_load(int id, const char *path);
+void tvm_dpi_reset(void);
+void tvm_dpi_bind(int model, int image, int chan, int at_hop);
+void tvm_dpi_thresh(int model, int cls, int on, int off, int refractory);
+void tvm_dpi_feature(int chan, int band, int hop, int value);
+int tvm_dpi_hop_start(int hop);
+void tvm_dpi_check_bound(int rtl_bound);
+void tvm_dpi_copy_word(int word, const svBitVecVal *data);
+void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cycle);
+void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
+                  int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
+                  const svBitVecVal *lane_shift);
+void tvm_dpi_retire(long long cycle);
+void tvm_dpi_logit(int cls, int value, int last);
+void tvm_dpi_det_start(int model, int nclass, int hop);
+void tvm_dpi_event_arrival(int stored);
+void tvm_dpi_event_pop_pulse(void);
+void tvm_dpi_det_done(int pushes, int drops, long long cycle);
+void tvm_dpi_hop_end(int stream_pulses);
+int tvm_dpi_errors(void);
+int tvm_dpi_bind_refusals(void);
+int tvm_dpi_stream_checks(void);
+int tvm_dpi_warm_decisions(void);
+
+/* The block as the testbench sees it, played from the engine model */
+static struct {
+  tvm_eng_model *model[3];
+  tvm_eng_stream stream;
+  tvm_eng_det det;
+  int8_t frames[2][512][TVM_ENG_BANDS];
+  long long cycle;
+  int corrupt;
+} block;
+
+static void to_bits(const uint8_t *bytes, svBitVecVal *bits, int count)
+{
+  memset(bits, 0, sizeof(svBitVecVal) * (size_t)((count + 3) / 4));
+  for (int b = 0; b < count; b++)
+    bits[b / 4] |= (svBitVecVal)bytes[b] << (8 * (b % 4));
+}
+
+static void play_layers(int m, const tvm_eng_result *result, const int base[2])
+{
+  svBitVecVal bits[16];
+  for (int l = 0; l < result->n_layers; l++) {
+    const tvm_eng_layer_out *out = &result->layer[l];
+    for (int pass = 0; pass < out->passes && out->pass; pass++)
+      for (int k = 0; k < out->pass_terms; k++) {
+        const tvm_eng_term *t = &out->pass[k];
+        svBitVecVal nz[2] = {(svBitVecVal)t->lane_nz, (svBitVecVal)(t->lane_nz >> 32)};
+        svBitVecVal neg[2] = {(svBitVecVal)t->lane_neg, (svBitVecVal)(t->lane_neg >> 32)};
+        svBitVecVal shift[4] = {0};
+        for (int lane = 0; lane < TVM_ENG_LANES; lane++)
+          shift[lane / 16] |= (svBitVecVal)t->lane_shift[lane] << (2 * (lane % 16));
+        tvm_dpi_term(t->eop, t->neg, t->shift, t->first, t->last, t->oc, t->ic, t->tap, t->empty,
+                     t->dense, nz, neg, shift);
+      }
+    for (uint64_t k = 0; k < out->terms; k++)
+      tvm_dpi_retire(block.cycle++);
+    for (int k = 0; k < out->words; k++) {
+      uint8_t data[TVM_ENG_WORD_BYTES];
+      memcpy(data, out->data[k], sizeof data);
+      if (block.corrupt && m == 0) {
+        data[5] ^= 4;
+        block.corrupt = 0;
+      }
+      to_bits(data, bits, TVM_ENG_WORD_BYTES);
+      tvm_dpi_post_write(out->buf, out->word[k] + (result->stream ? 0 : base[out->buf]), bits,
+                         block.cycle++);
+    }
+  }
+  if (!result->has_logits)
+    return;
+  for (int c = 0; c < result->n_classes; c++)
+    tvm_dpi_logit(c, result->logits[c], c == result->n_classes - 1);
+}
+
+static void play_decision(int m, const tvm_eng_result *result, uint32_t hop)
+{
+  if (!result->has_logits)
+    return;
+  tvm_dpi_det_start(m, result->n_classes, (int)hop);
+  int events = 0;
+  if (result->decide)
+    events = tvm_eng_det_decide(&block.det, m, result->n_classes, hop, result->logits);
+  for (int k = 0; k < events; k++)
+    tvm_dpi_event_arrival(1);
+  tvm_dpi_det_done(events, 0, block.cycle++);
+  tvm_eng_event event;
+  for (int k = 0; k < events; k++) {
+    tvm_dpi_event_pop_pulse();
+    tvm_eng_det_pop(&block.det, &event);
+  }
+}
+
+/* One hop: a streaming model at position 0 on channel 0, a full model at position 1 on
+   channel 1 placed above the rings */
+static void play_hop(uint32_t hop, int restart)
+{
+  svBitVecVal bits[16];
+  for (int chan = 0; chan < 2; chan++)
+    for (int band = 0; band < TVM_ENG_BANDS; band++) {
+      block.frames[chan][hop % 512][band] = (int8_t)(rand() % 256 - 128);
+      tvm_dpi_feature(chan, band, (int)hop, block.frames[chan][hop % 512][band]);
+    }
+  CHECK(tvm_dpi_hop_start((int)hop) == 3, "hop %u: both models bound", hop);
+  tvm_dpi_check_bound(3);
+  if (restart) {
+    tvm_eng_stream_restart(&block.stream);
+    tvm_eng_det_clear(&block.det, 0);
+  }
+
+  const tvm_eng_model *first = block.model[0], *second = block.model[1];
+  int stream_base[2] = {0, 0}, full_base[2] = {first->foot[0], first->foot[1]};
+  tvm_eng_result *result = tvm_eng_result_new();
+  tvm_eng_stream_hop(first, &block.stream, block.frames[0][hop % 512], stream_base, result);
+  to_bits(result->copy_data, bits, TVM_ENG_WORD_BYTES);
+  tvm_dpi_copy_word(result->copy_word, bits);
+  play_layers(0, result, stream_base);
+  play_decision(0, result, hop);
+
+  int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
+  for (int x = 0; x < TVM_ENG_FRAMES; x++)
+    for (int band = 0; band < TVM_ENG_BANDS && (int)hop - 63 + x >= 0; band++)
+      map[band][x] = block.frames[1][(hop - 63 + x) % 512][band];
+  uint8_t words[TVM_ENG_WORDS * TVM_ENG_WORD_BYTES];
+  tvm_eng_feature_words(second, map, words);
+  int copy_words = tvm_eng_plane_words(second, second->ly0, second->lx0);
+  for (int w = 0; w < copy_words; w++) {
+    to_bits(words + (size_t)w * TVM_ENG_WORD_BYTES, bits, TVM_ENG_WORD_BYTES);
+    tvm_dpi_copy_word(full_base[0] + w, bits);
+  }
+  tvm_eng_run(second, map, result);
+  play_layers(1, result, full_base);
+  play_decision(1, result, hop);
+  tvm_dpi_hop_end(0);
+  tvm_eng_result_free(result);
+}
+
+/* A streaming image that fails its layer checks: it copies the newest frame into layer 0's
+   ring when layer 0 passes, and runs nothing else */
+static void test_dpi_bad(const char *path, int copies)
+{
+  size_t bytes;
+  uint8_t *image = read_file(path, &bytes);
+  tvm_eng_model *model = malloc(sizeof *model);
+  int status = image ? tvm_eng_parse(model, image, bytes) : -1;
+  CHECK(status == TVM_ENG_ERR_MODEL_BAD && model->header_ok && (model->checked > 0) == copies,
+        "%s: status %d, %d layers checked", path, status, model->checked);
+  tvm_dpi_reset();
+  tvm_dpi_image_load(0, path);
+  tvm_dpi_bind(0, 0, 0, 0);
+  int errors = tvm_dpi_errors();
+  for (int hop = 0; hop < 3; hop++) {
+    int8_t frame[TVM_ENG_BANDS];
+    for (int band = 0; band < TVM_ENG_BANDS; band++) {
+      frame[band] = (int8_t)(band * 3 - hop);
+      tvm_dpi_feature(0, band, hop, frame[band]);
+    }
+    tvm_dpi_hop_start(hop);
+    if (copies) {
+      const tvm_eng_layer *first = &model->layer[0];
+      uint8_t word[TVM_ENG_WORD_BYTES] = {0};
+      svBitVecVal bits[16];
+      for (int y = 0; y < TVM_ENG_BANDS; y++)
+        word[(y & ((1 << model->ly0) - 1)) * model->sub_rows + (y >> model->ly0)] =
+            (uint8_t)frame[y];
+      to_bits(word, bits, TVM_ENG_WORD_BYTES);
+      tvm_dpi_copy_word(first->ring_base, bits);
+    }
+    tvm_dpi_hop_end(0);
+  }
+  CHECK(tvm_dpi_errors() == errors, "%s: %d model errors", path, tvm_dpi_errors() - errors);
+  tvm_eng_free(model);
+  free(model);
+  free(image);
+}
+
+/* The DPI layer against a scripted run: a second bind of position 1 (refused or not), an
+   overrun, and warm-up twice */
+static void test_dpi(const char *stream_path, const char *full_path, const char *second_path,
+                     int refused)
+{
+  block.model[0] = load_model(stream_path);
+  block.model[1] = load_model(full_path);
+  block.model[2] = load_model(second_path);
+  if (!block.model[0] || !block.model[1] || !block.model[2])
+    return;
+  CHECK(tvm_eng_fits(block.model[0], block.model[2]) == !refused, "DPI: %s beside %s",
+        second_path, stream_path);
+  tvm_eng_stream_init(&block.stream, block.model[0], 0);
+  tvm_eng_det_reset(&block.det);
+  tvm_dpi_reset();
+  tvm_dpi_image_load(0, stream_path);
+  tvm_dpi_image_load(1, full_path);
+  tvm_dpi_image_load(2, second_path);
+  for (int m = 0; m < 2; m++)
+    for (int c = 0; c < block.model[m]->n_classes; c++) {
+      tvm_dpi_thresh(m, c, 60, 30, 4);
+      tvm_eng_det_thresh(&block.det, m, c, 60, 30, 4);
+    }
+  tvm_dpi_bind(0, 0, 0, 0);
+  tvm_dpi_bind(1, 1, 1, 0);
+  srand(77);
+
+  int warmup = block.model[0]->warmup, overrun = warmup + 21, end = overrun + warmup + 40;
+  int warm_logits = 0;
+  for (int hop = 0; hop < warmup; hop++)
+    warm_logits += block.model[0]->layer[block.model[0]->n_layers - 1].kind == TVM_ENG_KIND_FC ||
+                   !(hop & 1) || !block.model[0]->layer[0].sx2;
+  for (int hop = 0; hop < end; hop++) {
+    if (hop == 10)
+      tvm_dpi_bind(1, 2, 1, 12);
+    if (hop == 12 && !refused) {
+      tvm_eng_model *swap = block.model[1];
+      block.model[1] = block.model[2];
+      block.model[2] = swap;
+      tvm_eng_det_clear(&block.det, 1);
+    }
+    if (hop == overrun)
+      continue;
+    play_hop((uint32_t)hop, hop == overrun + 1);
+  }
+  CHECK(tvm_dpi_errors() == 0, "DPI: %d errors on a correct block", tvm_dpi_errors());
+  CHECK(tvm_dpi_bind_refusals() == refused, "DPI: %d binds refused, want %d",
+        tvm_dpi_bind_refusals(), refused);
+  CHECK(tvm_dpi_warm_decisions() == 2 * warm_logits, "DPI: %d warm-up decisions, want %d",
+        tvm_dpi_warm_decisions(), 2 * warm_logits);
+  CHECK(tvm_dpi_stream_checks() > 0, "DPI: no full-mode check of the stream");
+
+  /* One wrong byte in the streaming model's next write, which an odd hop may not have. The
+     model's report of it is an expected one, so it goes to /dev/null. */
+  fflush(stdout);
+  int saved = dup(1), null = open("/dev/null", O_WRONLY);
+  dup2(null, 1);
+  block.corrupt = 1;
+  play_hop((uint32_t)end, 0);
+  play_hop((uint32_t)end + 1, 0);
+  fflush(stdout);
+  dup2(saved, 1);
+  close(null);
+  close(saved);
+  CHECK(tvm_dpi_errors() == 1, "DPI: %d errors after one wrong byte", tvm_dpi_errors());
+  printf("DPI: %d hops, warm-up %d, %d full-mode checks\n", end, warmup, tvm_dpi_stream_checks());
+
+  tvm_eng_stream_free(&block.stream);
+  for (int m = 0; m < 3; m++) {
+    tvm_eng_free(block.model[m]);
+    free(block.model[m]);
+  }
+  memset(&block, 0, sizeof block);
+}
+#endif
+
 int main(int argc, char **argv)
 {
   test_crc();
@@ -417,8 +903,33 @@ int main(int argc, char **argv)
   test_softmax();
   test_refractory();
   test_stream_errors();
-  for (int k = 1; k + 2 < argc; k += 3)
-    test_image(argv[k], argv[k + 1], argv[k + 2]);
+  int k = 1;
+  while (k < argc) {
+    if (!strcmp(argv[k], "--stream") && k + 4 < argc) {
+      test_stream(argv[k + 1], argv[k + 2], argv[k + 3], atoi(argv[k + 4]));
+      k += 5;
+#ifdef TVM_DPI_TEST
+    } else if (!strcmp(argv[k], "--dpi-bad") && k + 2 < argc) {
+      test_dpi_bad(argv[k + 1], atoi(argv[k + 2]));
+      k += 3;
+    } else if (!strcmp(argv[k], "--dpi") && k + 4 < argc) {
+      test_dpi(argv[k + 1], argv[k + 2], argv[k + 3], atoi(argv[k + 4]));
+      k += 5;
+#endif
+    } else if (!strcmp(argv[k], "--terms") && k + 2 < argc) {
+      test_stream_terms(argv[k + 1], atoll(argv[k + 2]));
+      k += 3;
+    } else if (!strcmp(argv[k], "--fits") && k + 3 < argc) {
+      test_fits(argv[k + 1], argv[k + 2], atoi(argv[k + 3]));
+      k += 4;
+    } else if (k + 2 < argc) {
+      test_image(argv[k], argv[k + 1], argv[k + 2]);
+      k += 3;
+    } else {
+      CHECK(0, "stray argument %s", argv[k]);
+      k++;
+    }
+  }
   printf("tvm_eng self-test: %d failures\n", failures);
   return failures ? 1 : 0;
 }

@@ -19,6 +19,7 @@ extern "C" {
 #define RUNS_PER_HOP 2
 #define HOPS_KEPT 4096
 #define REPORT_LIMIT 20
+#define STREAM_RECORD 1024
 
 typedef struct {
   uint8_t *bytes;
@@ -36,6 +37,8 @@ typedef struct {
 typedef struct {
   int model, image, chan, aborted;
   int stream_bad;             /* stops after the layer with a stream error */
+  int stream;                 /* streaming model: one copy word, its own stream state */
+  int base[2];                /* first word of the model's region in each buffer */
   uint32_t hop;
   const tvm_eng_model *eng;
   tvm_eng_result *result;
@@ -70,6 +73,20 @@ static int run_count, copy_run, write_run, term_run, logit_run, retire_run;
 static uint32_t current_hop;
 static int hop_active, bound_mask;
 static int det_model = -1, det_expected_events;
+
+static int layer_done(model_run *run);
+
+/* A run is finished with its writes once they are all in. A streaming hop can owe none. */
+static int writes_done(model_run *run)
+{
+  return run->computed && (run->aborted || layer_done(run));
+}
+
+/* Stream state per model position, restarted as the block restarts it */
+static tvm_eng_stream streams[TVM_ENG_MODELS];
+static int stream_live[TVM_ENG_MODELS], restart_due[TVM_ENG_MODELS];
+static long long last_hop = -1;
+static int bind_refusals, stream_checks, warm_decisions;
 
 /* Event FIFO, kept in cycle order from the block's arrival and pop pulses. An
    arrival is stored as a placeholder and gets its event when the decision ends. */
@@ -220,6 +237,46 @@ void tvm_dpi_reset(void)
   det_model = -1;
   fifo_head = fifo_count = fifo_dropped = 0;
   memset(ring_written, 0, sizeof ring_written);
+  for (int m = 0; m < TVM_ENG_MODELS; m++) {
+    if (stream_live[m])
+      tvm_eng_stream_free(&streams[m]);
+    stream_live[m] = restart_due[m] = 0;
+  }
+  last_hop = -1;
+}
+
+static const tvm_eng_model *bound_model(int m)
+{
+  return bound[m].image < 0 ? NULL : images[bound[m].image].model;
+}
+
+static int streaming(int m)
+{
+  const tvm_eng_model *model = bound_model(m);
+  return model && model->stream;
+}
+
+/* A fresh stream for whatever position m is now bound to */
+static void start_stream(int m)
+{
+  if (stream_live[m])
+    tvm_eng_stream_free(&streams[m]);
+  stream_live[m] = streaming(m) && bound_model(m)->header_ok;
+  if (stream_live[m])
+    tvm_eng_stream_init(&streams[m], bound_model(m), STREAM_RECORD);
+}
+
+/* Region bases: streaming rings of position 0 from word 0, of position 1 down from the top,
+   and full planes above position 0's rings */
+static void region_bases(int m, int base[2])
+{
+  const tvm_eng_model *model = bound_model(m);
+  for (int b = 0; b < 2; b++) {
+    if (model->stream)
+      base[b] = m == 0 ? 0 : TVM_ENG_WORDS - model->foot[b];
+    else
+      base[b] = m == 1 && streaming(0) ? bound_model(0)->foot[b] : 0;
+  }
 }
 
 void tvm_dpi_bind(int model, int image, int chan, int at_hop)
@@ -335,17 +392,38 @@ void tvm_dpi_pcm(int ch0, int ch1)
 
 int tvm_dpi_hop_start(int hop)
 {
-  while (write_run < run_count && runs[write_run].aborted)
+  while (write_run < run_count && (runs[write_run].aborted || writes_done(&runs[write_run])))
     write_run++;
   if (run_count && write_run < run_count)
     error("hop %d starts while hop %u still has %d unchecked runs", hop, current_hop,
           run_count - write_run);
   current_hop = (uint32_t)hop;
+
+  /* A skipped frame was an overrun, and every bound stream restarts. So does a stream that
+     stopped on MODEL_BAD or STREAM_BAD in the previous hop. */
+  int overrun = last_hop >= 0 && (long long)(uint32_t)hop > last_hop + 1;
+  last_hop = (uint32_t)hop;
+  for (int m = 0; m < TVM_ENG_MODELS; m++) {
+    if (streaming(m) && (overrun || restart_due[m])) {
+      if (stream_live[m])
+        tvm_eng_stream_restart(&streams[m]);
+      tvm_eng_det_clear(&det, m);
+    }
+    restart_due[m] = 0;
+  }
+
+  /* due binds, model 0 first, each against the other position's binding at that point */
   for (int m = 0; m < TVM_ENG_MODELS; m++)
     if (pending_valid[m] && (uint32_t)hop >= pending_hop[m]) {
-      bound[m] = pending[m];
       pending_valid[m] = 0;
+      if (pending[m].image >= 0 && bound[1 - m].image >= 0 &&
+          !tvm_eng_fits(images[pending[m].image].model, bound_model(1 - m))) {
+        bind_refusals++;
+        continue;
+      }
+      bound[m] = pending[m];
       tvm_eng_det_clear(&det, m);
+      start_stream(m);
     }
 
   for (int r = 0; r < RUNS_PER_HOP; r++) {
@@ -374,11 +452,23 @@ int tvm_dpi_hop_start(int hop)
     run->dry = tvm_eng_result_new();
     run->aborted = entry->status != TVM_ENG_OK;
     aborted_runs += run->aborted;
-    run->stream_bad = !run->aborted && entry->model->stream_layer >= 0;
+    run->stream = entry->model->stream;
+    region_bases(m, run->base);
+    if (run->stream) {
+      /* the copy waits for layer 0's check, so a model that fails there copies nothing */
+      run->copy_expected = entry->model->checked > 0;
+      run->computed = !run->copy_expected;
+      if (!run->aborted)
+        tvm_eng_stream_hop(entry->model, &streams[m], NULL, run->base, run->dry);
+      run->stream_bad = !run->aborted && run->dry->stream_layer >= 0;
+      restart_due[m] = run->aborted || run->stream_bad;
+    } else {
+      run->stream_bad = !run->aborted && entry->model->stream_layer >= 0;
+      int8_t zero[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
+      if (!run->aborted)
+        tvm_eng_run(entry->model, zero, run->dry);
+    }
     stream_runs += run->stream_bad;
-    int8_t zero[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
-    if (!run->aborted)
-      tvm_eng_run(entry->model, zero, run->dry);
     run->first_cycle = -1;
   }
   hop_active = 1;
@@ -394,19 +484,88 @@ void tvm_dpi_check_bound(int rtl_bound)
 
 /* Feature copy into buffer 0 */
 
+static void stream_copy_word(model_run *run, int word, const svBitVecVal *data)
+{
+  uint8_t bytes[TVM_ENG_WORD_BYTES];
+  int8_t frame[TVM_ENG_BANDS];
+  bits_to_bytes(data, bytes, TVM_ENG_WORD_BYTES);
+  uint32_t slot = run->hop % HOPS_KEPT;
+  for (int band = 0; band < TVM_ENG_BANDS; band++)
+    frame[band] = ring_written[run->chan][slot] ? ring[run->chan][slot][band] : 0;
+#ifdef TVM_DPI_FE
+  if (fe_check && memcmp(frame, fe_ring[run->chan][slot], TVM_ENG_BANDS)) {
+    feature_errors++;
+    error("hop %u model %d: the newest frame differs from the front-end model", run->hop,
+          run->model);
+  }
+#endif
+  run->copy_words++;
+  run->computed = 1;
+  cover.copies++;
+  copy_run++;
+
+  /* A model whose later layer fails its checks still copies into layer 0's ring. Its stream
+     restarts at the next hop, so only the copy itself is checked. */
+  int want_word;
+  uint8_t want[TVM_ENG_WORD_BYTES] = {0};
+  if (run->aborted) {
+    const tvm_eng_layer *first = &run->eng->layer[0];
+    int rows = run->eng->sub_rows, mask = (1 << run->eng->ly0) - 1;
+    want_word = run->base[first->ring_buf] + first->ring_base +
+                streams[run->model].ring[0].write * first->ring_words;
+    for (int y = 0; y < TVM_ENG_BANDS; y++)
+      want[(y & mask) * rows + (y >> run->eng->ly0)] = (uint8_t)frame[y];
+  } else {
+    run->result = tvm_eng_result_new();
+    tvm_eng_stream_hop(run->eng, &streams[run->model], frame, run->base, run->result);
+    want_word = run->result->copy_word;
+    memcpy(want, run->result->copy_data, sizeof want);
+  }
+  if (word != want_word)
+    error("hop %u model %d: copy to word %d, want %d", run->hop, run->model, word, want_word);
+  if (memcmp(bytes, want, TVM_ENG_WORD_BYTES)) {
+    int k = 0;
+    while (bytes[k] == want[k])
+      k++;
+    error("hop %u model %d: copy byte %d is %d, want %d", run->hop, run->model, k,
+          (int8_t)bytes[k], (int8_t)want[k]);
+  }
+  if (run->aborted)
+    return;
+
+  /* the stream against the model's own full-mode run of the causal network, at every hop
+     early in a stream and every 32 hops after that */
+  tvm_eng_stream *stream = &streams[run->model];
+  if (stream->frames <= 32 || stream->frames % 32 == 0) {
+    char message[200];
+    int mismatches = tvm_eng_stream_check(run->eng, stream, message, sizeof message);
+    stream_checks++;
+    if (mismatches)
+      error("hop %u model %d: stream differs from full mode in %d places (%s)", run->hop,
+            run->model, mismatches, message);
+  }
+}
+
 void tvm_dpi_copy_word(int word, const svBitVecVal *data)
 {
+  while (copy_run < run_count && runs[copy_run].copy_expected == 0)
+    copy_run++;
   if (copy_run >= run_count) {
     error("copy write to word %d with no model due", word);
     return;
   }
   model_run *run = &runs[copy_run];
-  while (write_run < copy_run && runs[write_run].aborted && runs[write_run].computed)
+  while (write_run < copy_run && writes_done(&runs[write_run]))
     write_run++;
   if (run->copy_words == 0 && write_run < copy_run)
     error("hop %u model %d: copy starts while model %d still has layer %d write %d to come",
           run->hop, run->model, runs[write_run].model, runs[write_run].write_layer,
           runs[write_run].write_index);
+  if (run->stream) {
+    stream_copy_word(run, word, data);
+    return;
+  }
+  word -= run->base[0];
   if (word < 0 || word >= run->copy_expected) {
     error("model %d: copy write to word %d of %d", run->model, word, run->copy_expected);
     return;
@@ -490,7 +649,7 @@ static int layer_done(model_run *run)
 
 void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cycle)
 {
-  while (write_run < run_count && runs[write_run].aborted)
+  while (write_run < run_count && (runs[write_run].aborted || writes_done(&runs[write_run])))
     write_run++;
   if (write_run >= run_count) {
     error("post write buf %d word %d with no model run owing one", buf, word);
@@ -501,6 +660,8 @@ void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cy
     return;
   }
   model_run *run = &runs[write_run];
+  /* layers of a streaming hop that did not run owe no writes */
+  layer_done(run);
   const tvm_eng_layer_out *out = &run->result->layer[run->write_layer];
   uint8_t bytes[TVM_ENG_WORD_BYTES];
   bits_to_bytes(data, bytes, TVM_ENG_WORD_BYTES);
@@ -509,9 +670,10 @@ void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cy
   if (buf != out->buf)
     error("hop %u model %d layer %d: write %d to buffer %d, want %d", run->hop, run->model,
           run->write_layer, k, buf, out->buf);
-  if (word != out->word[k]) {
+  int want = out->word[k] + (run->stream ? 0 : run->base[out->buf]);
+  if (word != want) {
     error("hop %u model %d layer %d: write %d to word %d, want word %d", run->hop, run->model,
-          run->write_layer, k, word, out->word[k]);
+          run->write_layer, k, word, want);
   } else if (memcmp(bytes, out->data[k], TVM_ENG_WORD_BYTES)) {
     int lane = 0;
     while (bytes[lane] == out->data[k][lane])
@@ -535,10 +697,8 @@ static const tvm_eng_layer_out *next_pass_layer(model_run *run)
   if (run->aborted)
     return NULL;
   while (run->term_layer < run->dry->n_layers) {
-    const tvm_eng_layer *layer = &run->eng->layer[run->term_layer];
     const tvm_eng_layer_out *out = &run->dry->layer[run->term_layer];
-    int passes = layer->kind == TVM_ENG_KIND_FC ? 1 : layer->tiles;
-    if (out->pass && run->term_pass < passes)
+    if (out->pass && run->term_pass < out->passes)
       return out;
     run->term_layer++;
     run->term_pass = 0;
@@ -632,6 +792,7 @@ void tvm_dpi_logit(int cls, int value, int last)
 {
   while (logit_run < run_count &&
          (runs[logit_run].aborted || runs[logit_run].stream_bad ||
+          !runs[logit_run].dry->has_logits ||
           runs[logit_run].logit_index >= runs[logit_run].eng->n_classes))
     logit_run++;
   if (logit_run >= run_count || !runs[logit_run].computed) {
@@ -654,7 +815,7 @@ void tvm_dpi_det_start(int model, int nclass, int hop)
     if (runs[r].model == model && !runs[r].aborted) {
       if (runs[r].stream_bad)
         stopped = 1;
-      else
+      else if (runs[r].dry->has_logits)
         found = r;
     }
   if (found < 0) {
@@ -717,6 +878,17 @@ void tvm_dpi_det_done(int pushes, int drops, long long cycle)
     error("det done for model %d before its copy", run->model);
     return;
   }
+  if (!run->result->decide) {
+    /* warm-up: the detector takes the logits and decides nothing */
+    if (pushes + drops || decision_arrivals)
+      error("hop %u model %d: %d events in warm-up hop %u of the stream", run->hop, run->model,
+            pushes + drops, run->result->stream_hop);
+    warm_decisions++;
+    run->decided = 1;
+    run->last_cycle = cycle;
+    det_model = -1;
+    return;
+  }
   int n = run->eng->n_classes;
   uint8_t posterior[TVM_ENG_MAX_CLASSES], smoothed[TVM_ENG_MAX_CLASSES];
   tvm_eng_det_model before = det.model[run->model];
@@ -755,7 +927,7 @@ void tvm_dpi_det_done(int pushes, int drops, long long cycle)
 void tvm_dpi_hop_end(int stream_pulses)
 {
   int stream_due = 0;
-  while (write_run < run_count && runs[write_run].aborted && runs[write_run].computed)
+  while (write_run < run_count && writes_done(&runs[write_run]))
     write_run++;
   for (int r = 0; r < run_count; r++) {
     model_run *run = &runs[r];
@@ -786,11 +958,13 @@ void tvm_dpi_hop_end(int stream_pulses)
         stream_overlaps++;
       continue;
     }
-    if (run->logit_index != run->eng->n_classes)
+    int want_logits = run->result->has_logits ? run->eng->n_classes : 0;
+    if (run->logit_index != want_logits)
       error("hop %u model %d: %d logits, want %d", run->hop, run->model, run->logit_index,
-            run->eng->n_classes);
-    if (!run->decided)
-      error("hop %u model %d: no detection decision", run->hop, run->model);
+            want_logits);
+    if (run->decided != run->result->has_logits)
+      error("hop %u model %d: %s detection decision", run->hop, run->model,
+            run->decided ? "a" : "no");
   }
   if (det_model >= 0)
     error("hop %u: a decision is still open at the end of the hop", current_hop);
@@ -828,7 +1002,7 @@ int tvm_dpi_runs_checked(void) { return runs_checked; }
 
 int tvm_dpi_runs_open(void)
 {
-  while (write_run < run_count && runs[write_run].aborted && runs[write_run].computed)
+  while (write_run < run_count && writes_done(&runs[write_run]))
     write_run++;
   return run_count - write_run;
 }
@@ -853,7 +1027,7 @@ long long tvm_dpi_hop_terms(void)
 /* Per-layer busy figures of the last hop; returns the number of layers under target */
 int tvm_dpi_busy_report(int enforce)
 {
-  static const char *names[] = {"conv", "dwconv", "pwconv", "avgpool", "gapool", "fc"};
+  static const char *names[] = {"conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"};
   int missed = 0;
   for (int r = 0; r < run_count; r++) {
     const model_run *run = &runs[r];
@@ -864,6 +1038,8 @@ int tvm_dpi_busy_report(int enforce)
     printf("  layer kind     terms   window   busy  target\n");
     for (int l = 0; l < run->dry->n_layers; l++) {
       int kind = run->eng->layer[l].kind;
+      if (!run->dry->layer[l].ran)
+        continue;
       uint64_t terms = run->layer_retired[l];
       long long window = terms ? run->last_retire[l] - run->first_retire[l] + 1 : 0;
       double busy = window ? 100.0 * (double)terms / (double)window : 0.0;
@@ -900,6 +1076,15 @@ void tvm_dpi_dump_close(void)
     fclose(dump);
   dump = NULL;
 }
+
+/* Binds dropped because the pair did not fit in the buffers */
+int tvm_dpi_bind_refusals(void) { return bind_refusals; }
+
+/* Full-mode checks of a stream run so far */
+int tvm_dpi_stream_checks(void) { return stream_checks; }
+
+/* Warm-up hops that reached the detector and made no decision */
+int tvm_dpi_warm_decisions(void) { return warm_decisions; }
 
 #ifdef __cplusplus
 }

@@ -180,6 +180,63 @@ static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
 
 /* Header and descriptor checks */
 
+static int words_of(int bytes) { return (bytes + TVM_ENG_WORD_BYTES - 1) / TVM_ENG_WORD_BYTES; }
+
+/* Streaming rules of one layer's input ring, and of the output word after the last layer.
+   The running end of each buffer moves up with every ring. */
+static int check_ring(tvm_eng_model *model, tvm_eng_layer *layer, int l, int producer_buf,
+                      int end[2])
+{
+  int kind = layer->kind, depth = layer->ring_depth, buf = layer->ring_buf;
+  int rows = model->sub_rows;
+  layer->in_step_words = layer->in_vector ? (layer->in_ch + 63) >> 6
+                                          : words_of((rows << layer->in_ly) * layer->in_ch);
+  layer->out_step_words = layer->out_vector ? (layer->out_ch + 63) >> 6
+                                            : words_of((rows << layer->out_ly) * layer->out_ch);
+  layer->passes = layer->out_vector ? 1 : 1 << layer->out_ly;
+
+  if (kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_DWCONV || kind == TVM_ENG_KIND_PWCONV ||
+      kind == TVM_ENG_KIND_AVGPOOL) {
+    if (layer->pad_x != layer->kw - 1)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: PAD_X %d with KW %d", l, layer->pad_x,
+                  layer->kw);
+    if (depth < layer->kw)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring depth %d below KW", l, depth);
+  }
+  if (kind == TVM_ENG_KIND_TPOOL) {
+    if (layer->tpool_n < 1 || layer->tpool_n > TVM_ENG_TPOOL_MAX)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL_N %d", l, layer->tpool_n);
+    if (depth < layer->tpool_n)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring depth %d below N", l, depth);
+  }
+  if (depth < 1 || depth > TVM_ENG_RING_DEPTH_MAX)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RING_DEPTH %d", l, depth);
+  if (layer->ring_words < layer->in_step_words)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RING_WORDS %d below the step of %d", l,
+                layer->ring_words, layer->in_step_words);
+  if (l == 0 && buf)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer 0: ring in buffer 1, out of the copy's reach");
+  if (l > 0 && buf == producer_buf)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring in its producer's buffer", l);
+  if (layer->ring_base < end[buf])
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring at %d below the end %d", l,
+                layer->ring_base, end[buf]);
+  end[buf] = layer->ring_base + depth * layer->ring_words;
+  if (end[buf] > model->foot[buf])
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring past FOOT%d", l, buf);
+
+  if (layer->last) {
+    int out = layer->out_buf;
+    if (out == buf)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output in the input ring's buffer", l);
+    if (layer->out_base < end[out])
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output word below the end", l);
+    if (layer->out_base + layer->out_step_words > model->foot[out])
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output word past FOOT%d", l, out);
+  }
+  return TVM_ENG_OK;
+}
+
 int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
 {
   memset(model, 0, sizeof *model);
@@ -195,6 +252,10 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
   model->n_classes = header[5];
   model->ly0 = header[6] & 15;
   model->lx0 = header[6] >> 4;
+  model->stream = header[7] & 1;
+  model->warmup = (int)read16(header + 10);
+  model->foot[0] = (int)read16(header + 12);
+  model->foot[1] = (int)read16(header + 14);
   if (read32(header) != TVM_ENG_MAGIC)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "magic 0x%08x", read32(header));
   if (model->n_layers < 1 || model->n_layers > TVM_ENG_MAX_LAYERS)
@@ -207,6 +268,10 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "IMAGE_BYTES %u, image %zu", image_bytes, bytes);
   if (32u * (1 + model->n_layers) > image_bytes - 8)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "descriptor table past the trailer");
+  if (model->foot[0] > TVM_ENG_WORDS || model->foot[1] > TVM_ENG_WORDS)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "FOOT %d %d", model->foot[0], model->foot[1]);
+  if (model->stream && model->lx0)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "LX0 %d of a streaming model", model->lx0);
   model->header_ok = 1;
 
   model->sub_rows = TVM_ENG_BANDS >> model->ly0;
@@ -215,10 +280,12 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
   model->sub_words = (model->sub_rows * model->pitch + TVM_ENG_WORD_BYTES - 1) / TVM_ENG_WORD_BYTES;
 
   int ly = model->ly0, lx = model->lx0, vector = 0, channels = 1;
+  int end[2] = {0, 0}, producer_buf = -1;
   uint32_t limit = image_bytes - 8;
   for (int l = 0; l < model->n_layers; l++) {
     tvm_eng_layer *layer = &model->layer[l];
     const uint8_t *d = model->image + 32 * (l + 1);
+    model->checked = l;
     uint32_t bits = read32(d);
     layer->kind = bits & 15;
     layer->kh = (bits >> 4) & 7;
@@ -234,12 +301,24 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     layer->w_offset = read16(d + 8);
     layer->w_bytes = read16(d + 10);
     layer->p_offset = read16(d + 12);
-    layer->in_buf = l & 1;
+    uint64_t ring = read64(d + 16);
+    layer->ring_base = (int)(ring & 1023);
+    layer->ring_buf = (int)((ring >> 12) & 1);
+    layer->ring_depth = (int)((ring >> 16) & 127);
+    layer->ring_words = (int)((ring >> 24) & 255);
+    layer->tpool_n = (int)((ring >> 32) & 127);
+    layer->out_base = (int)((ring >> 40) & 1023);
+    layer->out_buf = (int)((ring >> 52) & 1);
+    layer->in_buf = model->stream ? layer->ring_buf : l & 1;
     layer->last = l == model->n_layers - 1;
 
     int kind = layer->kind;
-    if (kind > TVM_ENG_KIND_FC)
+    int vector_out = kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_FC ||
+                     kind == TVM_ENG_KIND_TPOOL;
+    if (kind > TVM_ENG_KIND_TPOOL)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: KIND %d", l, kind);
+    if (kind == TVM_ENG_KIND_TPOOL && !model->stream)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL in a full model", l);
     if (layer->kh < 1 || layer->kh > 5 || layer->kw < 1 || layer->kw > 5)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: kernel %dx%d", l, layer->kh, layer->kw);
     if (layer->pad_y > 4 || layer->pad_x > 4)
@@ -252,18 +331,21 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
         (layer->kh != 1 || layer->kw != 1 || layer->pad_y || layer->pad_x))
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: pointwise kernel", l);
     if ((kind == TVM_ENG_KIND_DWCONV || kind == TVM_ENG_KIND_AVGPOOL ||
-         kind == TVM_ENG_KIND_GAPOOL) &&
+         kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_TPOOL) &&
         layer->in_ch != layer->out_ch)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: IN_CH != OUT_CH", l);
-    if (kind == TVM_ENG_KIND_FC) {
+    if (kind == TVM_ENG_KIND_FC || kind == TVM_ENG_KIND_TPOOL) {
       if (!vector || layer->kh != 1 || layer->kw != 1 || layer->sy2 || layer->sx2)
-        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC shape or input", l);
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC or TPOOL shape or input", l);
+      if (kind == TVM_ENG_KIND_TPOOL && (layer->pad_y || layer->pad_x))
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL padding", l);
     } else if (vector) {
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: plane layer after a vector", l);
     }
-    if ((kind == TVM_ENG_KIND_FC || kind == TVM_ENG_KIND_GAPOOL) && (layer->sy2 || layer->sx2))
+    if (kind == TVM_ENG_KIND_GAPOOL && (layer->sy2 || layer->sx2))
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stride on a pooling or FC layer", l);
-    if ((layer->sy2 && ly < 1) || (layer->sx2 && lx < 1))
+    /* a streaming SX2 decimates time and needs no x level */
+    if ((layer->sy2 && ly < 1) || (layer->sx2 && lx < 1 && !model->stream))
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: stride 2 below level 0", l);
     if (layer->in_ch != channels)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: IN_CH %d, producer has %d", l,
@@ -277,7 +359,7 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       layer->in_plane_words = (layer->in_ch + 63) >> 6;
     else
       layer->in_plane_words = tvm_eng_plane_words(model, ly, lx);
-    if (kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_FC) {
+    if (vector_out) {
       layer->out_vector = 1;
       layer->out_ly = ly;
       layer->out_lx = lx;
@@ -286,15 +368,26 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       layer->tiles = 1;
     } else {
       layer->out_ly = ly - layer->sy2;
-      layer->out_lx = lx - layer->sx2;
+      layer->out_lx = model->stream ? 0 : lx - layer->sx2;
       layer->out_plane_words = tvm_eng_plane_words(model, layer->out_ly, layer->out_lx);
       layer->out_words = layer->out_ch * layer->out_plane_words;
       layer->tiles = layer->out_plane_words;
     }
-    if (!vector && layer->in_ch * layer->in_plane_words > TVM_ENG_WORDS)
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: input set exceeds a buffer", l);
-    if (layer->out_words > TVM_ENG_WORDS)
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output set exceeds a buffer", l);
+    layer->passes = kind == TVM_ENG_KIND_FC ? 1 : layer->tiles;
+    if (model->stream) {
+      int status = check_ring(model, layer, l, producer_buf, end);
+      if (status)
+        return status;
+      producer_buf = layer->ring_buf;
+    } else {
+      int in_words = vector ? layer->in_plane_words : layer->in_ch * layer->in_plane_words;
+      if (in_words > model->foot[layer->in_buf])
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: input of %d words over FOOT%d", l,
+                    in_words, layer->in_buf);
+      if (layer->out_words > model->foot[!layer->in_buf])
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: output of %d words over FOOT%d", l,
+                    layer->out_words, !layer->in_buf);
+    }
 
     /* offsets */
     if ((layer->p_offset & 7) || layer->p_offset + 8u * layer->out_ch > limit)
@@ -309,7 +402,8 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC dense area", l);
 
     if (layer->last &&
-        ((kind != TVM_ENG_KIND_GAPOOL && kind != TVM_ENG_KIND_FC) ||
+        ((kind != TVM_ENG_KIND_GAPOOL && kind != TVM_ENG_KIND_FC &&
+          (kind != TVM_ENG_KIND_TPOOL || !model->stream)) ||
          layer->out_ch != model->n_classes))
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "last layer must be GAPOOL or FC to N_CLASSES");
 
@@ -346,6 +440,7 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     vector = layer->out_vector;
     channels = layer->out_ch;
   }
+  model->checked = model->n_layers;
   return TVM_ENG_OK;
 }
 
@@ -487,11 +582,14 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     result->layer[l].words = 0;
     result->layer[l].terms = 0;
     result->layer[l].pass_terms = 0;
+    result->layer[l].passes = 0;
+    result->layer[l].ran = 0;
   }
   result->n_layers = model->n_layers;
   result->stream_layer = -1;
   result->n_classes = model->n_classes;
   result->terms = 0;
+  result->stream = 0;
   memset(result->logits, 0, sizeof result->logits);
   memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
 
@@ -500,10 +598,12 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     tvm_eng_layer_out *out = &result->layer[l];
     int height_out = plane_height(model, layer->out_ly), width_out = plane_width(model, layer->out_lx);
     int taps = layer->kh * layer->kw;
+    out->ran = 1;
     out->buf = !layer->in_buf;
     out->words = 0;
     out->terms = 0;
     out->pass_terms = 0;
+    out->passes = layer->passes;
 
     switch (layer->kind) {
     case TVM_ENG_KIND_CONV:
@@ -612,12 +712,477 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     }
   }
 
+  result->has_logits = result->decide = result->stream_layer < 0;
   if (result->stream_layer < 0)
     memcpy(result->logits, input, (size_t)model->n_classes);
   free(input);
   free(output);
   free(words);
   return result->stream_layer < 0 ? TVM_ENG_OK : TVM_ENG_ERR_STREAM_BAD;
+}
+
+/* Streaming */
+
+static size_t slot_size(const tvm_eng_layer *layer)
+{
+  return (size_t)layer->ring_words * TVM_ENG_WORD_BYTES;
+}
+
+static size_t out_step_size(const tvm_eng_layer *layer)
+{
+  return (size_t)layer->out_step_words * TVM_ENG_WORD_BYTES;
+}
+
+int tvm_eng_stream_init(tvm_eng_stream *stream, const tvm_eng_model *model, int record_max)
+{
+  memset(stream, 0, sizeof *stream);
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    stream->slots[l] = (uint8_t *)calloc((size_t)layer->ring_depth * slot_size(layer) + 1, 1);
+  }
+  stream->record_max = record_max;
+  if (record_max) {
+    stream->frame = (int8_t *)calloc((size_t)record_max, TVM_ENG_BANDS);
+    stream->logits = (int8_t *)calloc((size_t)record_max, TVM_ENG_MAX_CLASSES);
+    stream->has_logits = (uint8_t *)calloc((size_t)record_max, 1);
+  }
+  return TVM_ENG_OK;
+}
+
+/* The ring contents stay as they are, because no step from before a restart may be read */
+void tvm_eng_stream_restart(tvm_eng_stream *stream)
+{
+  stream->hops = 0;
+  memset(stream->ring, 0, sizeof stream->ring);
+  stream->frames = 0;
+  memset(stream->produced, 0, sizeof stream->produced);
+  stream->overflow = 0;
+}
+
+void tvm_eng_stream_free(tvm_eng_stream *stream)
+{
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
+    free(stream->slots[l]);
+    free(stream->history[l]);
+  }
+  free(stream->frame);
+  free(stream->logits);
+  free(stream->has_logits);
+  memset(stream, 0, sizeof *stream);
+}
+
+/* Pixel y of channel c in a plane step: segment y mod 2^level, row y >> level */
+static int step_pixel(const uint8_t *slot, int rows, int level, int channels, int c, int y)
+{
+  if (y < 0 || y >= rows << level)
+    return 0;
+  int segment = y & ((1 << level) - 1), row = y >> level;
+  return (int8_t)slot[(size_t)(segment * channels + c) * rows + row];
+}
+
+static void put_step_pixel(uint8_t *step, int rows, int level, int channels, int c, int y,
+                           int value)
+{
+  int segment = y & ((1 << level) - 1), row = y >> level;
+  step[(size_t)(segment * channels + c) * rows + row] = (uint8_t)value;
+}
+
+static void record_step(tvm_eng_stream *stream, int l, const uint8_t *step, size_t bytes)
+{
+  if (stream->produced[l] >= stream->capacity[l]) {
+    int capacity = stream->capacity[l] ? 2 * stream->capacity[l] : 64;
+    uint8_t *grown = (uint8_t *)realloc(stream->history[l], (size_t)capacity * bytes);
+    if (!grown) {
+      stream->overflow = 1;
+      return;
+    }
+    stream->history[l] = grown;
+    stream->capacity[l] = capacity;
+  }
+  memcpy(stream->history[l] + (size_t)stream->produced[l] * bytes, step, bytes);
+  stream->produced[l]++;
+}
+
+/* Output step of one layer from its input ring, in slot layout */
+static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
+                         const tvm_eng_ring *ring, uint8_t *step)
+{
+  const tvm_eng_layer *layer = &model->layer[l];
+  int rows = model->sub_rows, depth = layer->ring_depth;
+  int newest = (ring->write + depth - 1) % depth;
+  const uint8_t *slots = stream->slots[l];
+  size_t size = slot_size(layer);
+  memset(step, 0, out_step_size(layer));
+
+  switch (layer->kind) {
+  case TVM_ENG_KIND_CONV:
+  case TVM_ENG_KIND_DWCONV:
+  case TVM_ENG_KIND_PWCONV:
+  case TVM_ENG_KIND_AVGPOOL: {
+    int taps = layer->kh * layer->kw, stride = layer->sy2 ? 2 : 1;
+    int dense = layer->kind == TVM_ENG_KIND_CONV || layer->kind == TVM_ENG_KIND_PWCONV;
+    int height = rows << layer->out_ly;
+    for (int oc = 0; oc < layer->out_ch; oc++)
+      for (int y = 0; y < height; y++) {
+        int64_t acc = 0;
+        for (int ic = dense ? 0 : oc; ic <= (dense ? layer->in_ch - 1 : oc); ic++)
+          for (int tap = 0; tap < taps; tap++) {
+            int ky = tap / layer->kw, kx = tap % layer->kw;
+            int back = layer->kw - 1 - kx;
+            if (back >= ring->steps)
+              continue;
+            const uint8_t *slot = slots + (size_t)((newest - back + depth) % depth) * size;
+            int weight = 1;
+            if (layer->kind != TVM_ENG_KIND_AVGPOOL) {
+              int position = dense ? ic * taps + tap : tap;
+              weight = layer->weights[(size_t)oc * layer->filter_size + position];
+            }
+            acc += weight * step_pixel(slot, rows, layer->in_ly, layer->in_ch, ic,
+                                       stride * y + ky - layer->pad_y);
+          }
+        put_step_pixel(step, rows, layer->out_ly, layer->out_ch, oc, y,
+                       tvm_eng_requant(acc, layer->bias[oc], layer->mult[oc], layer->shift[oc],
+                                       layer->clamp, layer->relu6_max));
+      }
+    break;
+  }
+
+  case TVM_ENG_KIND_GAPOOL: {
+    const uint8_t *slot = slots + (size_t)newest * size;
+    for (int c = 0; c < layer->out_ch; c++) {
+      int64_t acc = 0;
+      for (int y = 0; y < rows << layer->in_ly; y++)
+        acc += step_pixel(slot, rows, layer->in_ly, layer->in_ch, c, y);
+      step[c] = (uint8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
+                                         layer->clamp, layer->relu6_max);
+    }
+    break;
+  }
+
+  case TVM_ENG_KIND_TPOOL:
+    for (int c = 0; c < layer->out_ch; c++) {
+      int64_t acc = 0;
+      for (int back = 0; back < layer->tpool_n && back < ring->steps; back++)
+        acc += (int8_t)slots[(size_t)((newest - back + depth) % depth) * size + c];
+      step[c] = (uint8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
+                                         layer->clamp, layer->relu6_max);
+    }
+    break;
+
+  case TVM_ENG_KIND_FC: {
+    const uint8_t *slot = slots + (size_t)newest * size;
+    for (int o = 0; o < layer->out_ch; o++) {
+      int64_t acc = 0;
+      for (int i = 0; i < layer->in_ch; i++)
+        acc += layer->weights[o * layer->in_ch + i] * (int8_t)slot[i];
+      step[o] = (uint8_t)tvm_eng_requant(acc, layer->bias[o], layer->mult[o], layer->shift[o],
+                                         layer->clamp, layer->relu6_max);
+    }
+    break;
+  }
+  }
+}
+
+/* Term passes and retired terms of one run of a streaming layer */
+static void stream_terms(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
+{
+  int taps = layer->kh * layer->kw;
+  out->passes = layer->passes;
+  switch (layer->kind) {
+  case TVM_ENG_KIND_AVGPOOL:
+    out->terms = (uint64_t)taps * layer->out_ch * layer->passes;
+    out->passes = 0;
+    break;
+  case TVM_ENG_KIND_GAPOOL:
+    out->terms = (uint64_t)layer->in_ch << layer->in_ly;
+    out->passes = 0;
+    break;
+  case TVM_ENG_KIND_TPOOL:
+    out->terms = (uint64_t)layer->tpool_n * ((layer->in_ch + 63) >> 6);
+    out->passes = 0;
+    break;
+  case TVM_ENG_KIND_FC:
+    out->pass_terms = dense_pass(layer, NULL);
+    out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
+    dense_pass(layer, out->pass);
+    out->terms = (uint64_t)out->pass_terms - 1;
+    break;
+  default:
+    out->pass_terms = conv_pass(layer, NULL);
+    out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
+    conv_pass(layer, out->pass);
+    out->terms = (uint64_t)layer->passes * (out->pass_terms - 1);
+    break;
+  }
+}
+
+static void clear_result(tvm_eng_result *result)
+{
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
+    free(result->layer[l].pass);
+    result->layer[l].pass = NULL;
+    result->layer[l].ran = 0;
+    result->layer[l].words = 0;
+    result->layer[l].terms = 0;
+    result->layer[l].pass_terms = 0;
+    result->layer[l].passes = 0;
+  }
+  result->stream = 0;
+  result->stream_layer = -1;
+  result->terms = 0;
+  result->has_logits = 0;
+  result->decide = 0;
+  memset(result->logits, 0, sizeof result->logits);
+}
+
+/* One hop of a streaming model. Without a frame the hop is only planned: the layers that
+   run, their passes, terms and write addresses, with the stream left as it was. */
+int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
+                       const int8_t frame[TVM_ENG_BANDS], const int base[2], tvm_eng_result *result)
+{
+  tvm_eng_ring ring[TVM_ENG_MAX_LAYERS];
+  static uint8_t step[256 * TVM_ENG_WORD_BYTES];
+  int commit = frame != NULL;
+  memcpy(ring, stream->ring, sizeof ring);
+  clear_result(result);
+  result->stream = 1;
+  result->stream_hop = stream->hops;
+  result->n_layers = model->n_layers;
+  result->n_classes = model->n_classes;
+
+  /* copy of the newest frame, one word */
+  const tvm_eng_layer *first = &model->layer[0];
+  int rows = model->sub_rows, mask = (1 << model->ly0) - 1;
+  result->copy_buf = first->ring_buf;
+  result->copy_word = base[first->ring_buf] + first->ring_base + ring[0].write * first->ring_words;
+  memset(result->copy_data, 0, sizeof result->copy_data);
+  if (commit) {
+    for (int y = 0; y < TVM_ENG_BANDS; y++)
+      result->copy_data[(y & mask) * rows + (y >> model->ly0)] = (uint8_t)frame[y];
+    memcpy(stream->slots[0] + (size_t)ring[0].write * slot_size(first), result->copy_data,
+           TVM_ENG_WORD_BYTES);
+  }
+
+  int received = 1;
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    tvm_eng_layer_out *out = &result->layer[l];
+    tvm_eng_ring *state = &ring[l];
+    int run = 0;
+    if (received) {
+      state->write = (state->write + 1) % layer->ring_depth;
+      if (state->steps < layer->ring_depth)
+        state->steps++;
+      run = !(layer->sx2 && state->phase);
+      state->phase ^= layer->sx2;
+    } else if (layer->kind == TVM_ENG_KIND_FC && state->steps > 0) {
+      run = 1;
+    }
+    received = run;
+    if (!run)
+      continue;
+
+    out->ran = 1;
+    size_t bytes = out_step_size(layer);
+    if (commit)
+      stream_layer(model, stream, l, state, step);
+    else
+      memset(step, 0, bytes);
+    stream_terms(layer, out);
+    result->terms += out->terms;
+
+    int buf, word;
+    if (layer->last) {
+      buf = layer->out_buf;
+      word = base[buf] + layer->out_base;
+    } else {
+      const tvm_eng_layer *next = &model->layer[l + 1];
+      buf = next->ring_buf;
+      word = base[buf] + next->ring_base + ring[l + 1].write * next->ring_words;
+      if (commit)
+        memcpy(stream->slots[l + 1] + (size_t)ring[l + 1].write * slot_size(next), step, bytes);
+    }
+    out->buf = buf;
+    for (int k = 0; k < layer->out_step_words; k++)
+      add_write(out, word + k, step + (size_t)k * TVM_ENG_WORD_BYTES);
+    if (commit && stream->record_max && stream->frames < stream->record_max)
+      record_step(stream, l, step, bytes);
+
+    if (layer->last) {
+      memcpy(result->logits, step, (size_t)model->n_classes);
+      result->has_logits = 1;
+    }
+    if (layer->stream_error) {
+      result->stream_layer = l;
+      result->n_layers = l + 1;
+      result->has_logits = 0;
+      break;
+    }
+  }
+  result->decide = result->has_logits && result->stream_hop >= (uint32_t)model->warmup;
+
+  if (commit) {
+    memcpy(stream->ring, ring, sizeof ring);
+    if (stream->record_max && stream->frames < stream->record_max) {
+      int n = stream->frames++;
+      memcpy(stream->frame + (size_t)n * TVM_ENG_BANDS, frame, TVM_ENG_BANDS);
+      memcpy(stream->logits + (size_t)n * TVM_ENG_MAX_CLASSES, result->logits, TVM_ENG_MAX_CLASSES);
+      stream->has_logits[n] = (uint8_t)result->has_logits;
+    } else {
+      stream->overflow = 1;
+    }
+    if (stream->hops < TVM_ENG_HOPS_MAX)
+      stream->hops++;
+  }
+  return result->stream_layer < 0 ? TVM_ENG_OK : TVM_ENG_ERR_STREAM_BAD;
+}
+
+/* Full-mode computation of the causal network over every recorded frame: planes as wide as
+   the stream, left padding KW - 1, GAPOOL and TPOOL per step, and each FC on the newest step
+   of its input at every hop. Returns the number of mismatches with the streamed results. */
+int tvm_eng_stream_check(const tvm_eng_model *model, const tvm_eng_stream *stream, char *message,
+                         size_t size)
+{
+  int frames = stream->frames, mismatches = 0;
+  if (message && size)
+    message[0] = 0;
+  if (stream->overflow || frames == 0 || model->stream_layer >= 0)
+    return 0;
+
+  /* steps of a layer's input after each hop */
+  int *count_in = (int *)malloc(sizeof(int) * (size_t)frames);
+  int *count_out = (int *)malloc(sizeof(int) * (size_t)frames);
+  for (int n = 0; n < frames; n++)
+    count_in[n] = n + 1;
+
+  int channels = 1, height = TVM_ENG_BANDS, width = frames;
+  int8_t *input = (int8_t *)malloc((size_t)height * width);
+  for (int y = 0; y < height; y++)
+    for (int x = 0; x < width; x++)
+      input[(size_t)y * width + x] = stream->frame[(size_t)x * TVM_ENG_BANDS + y];
+
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    int kind = layer->kind, out_height = 1, out_width = width;
+    int sx = layer->sx2 ? 2 : 1, sy = layer->sy2 ? 2 : 1;
+    if (kind == TVM_ENG_KIND_FC)
+      out_width = frames;
+    else if (!layer->out_vector)
+      out_height = height / sy;
+    if (kind != TVM_ENG_KIND_FC)
+      out_width = (width + sx - 1) / sx;
+    for (int n = 0; n < frames; n++)
+      count_out[n] = kind == TVM_ENG_KIND_FC ? (count_in[n] > 0 ? n + 1 : 0)
+                                             : (count_in[n] + sx - 1) / sx;
+    int8_t *output = (int8_t *)calloc((size_t)layer->out_ch * out_height * out_width, 1);
+    int taps = layer->kh * layer->kw;
+    int dense = kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV;
+
+    for (int c = 0; c < layer->out_ch; c++)
+      for (int y = 0; y < out_height; y++)
+        for (int x = 0; x < out_width; x++) {
+          int64_t acc = 0;
+          if (kind == TVM_ENG_KIND_GAPOOL) {
+            for (int yy = 0; yy < height; yy++)
+              acc += input[((size_t)c * height + yy) * width + x];
+          } else if (kind == TVM_ENG_KIND_TPOOL) {
+            for (int back = 0; back < layer->tpool_n && back <= x; back++)
+              acc += input[(size_t)c * width + x - back];
+          } else if (kind == TVM_ENG_KIND_FC) {
+            if (count_in[x] == 0)
+              continue;
+            for (int i = 0; i < layer->in_ch; i++)
+              acc += layer->weights[c * layer->in_ch + i] * input[(size_t)i * width + count_in[x] - 1];
+          } else {
+            for (int ic = dense ? 0 : c; ic <= (dense ? layer->in_ch - 1 : c); ic++)
+              for (int tap = 0; tap < taps; tap++) {
+                int ky = tap / layer->kw, kx = tap % layer->kw;
+                int yy = sy * y + ky - layer->pad_y, xx = sx * x + kx - (layer->kw - 1);
+                if (yy < 0 || yy >= height || xx < 0 || xx >= width)
+                  continue;
+                int weight = kind == TVM_ENG_KIND_AVGPOOL
+                                 ? 1
+                                 : layer->weights[(size_t)c * layer->filter_size +
+                                                  (dense ? ic * taps + tap : tap)];
+                acc += weight * input[((size_t)ic * height + yy) * width + xx];
+              }
+          }
+          output[((size_t)c * out_height + y) * out_width + x] = (int8_t)tvm_eng_requant(
+              acc, layer->bias[c], layer->mult[c], layer->shift[c], layer->clamp, layer->relu6_max);
+        }
+
+    /* every step the stream produced, in slot layout */
+    int produced = count_out[frames - 1];
+    if (stream->produced[l] != produced) {
+      mismatches++;
+      if (message && !message[0])
+        snprintf(message, size, "layer %d: %d steps streamed, full mode has %d", l,
+                 stream->produced[l], produced);
+    }
+    size_t bytes = out_step_size(layer);
+    uint8_t *expected = (uint8_t *)malloc(bytes);
+    for (int j = 0; j < produced && j < stream->produced[l]; j++) {
+      memset(expected, 0, bytes);
+      for (int c = 0; c < layer->out_ch; c++)
+        for (int y = 0; y < out_height; y++) {
+          int value = output[((size_t)c * out_height + y) * out_width + j];
+          if (layer->out_vector)
+            expected[c] = (uint8_t)value;
+          else
+            put_step_pixel(expected, model->sub_rows, layer->out_ly, layer->out_ch, c, y, value);
+        }
+      const uint8_t *got = stream->history[l] + (size_t)j * bytes;
+      if (memcmp(got, expected, bytes)) {
+        mismatches++;
+        size_t k = 0;
+        while (got[k] == expected[k])
+          k++;
+        if (message && !message[0])
+          snprintf(message, size, "layer %d step %d: byte %zu is %d, full mode has %d", l, j, k,
+                   (int8_t)got[k], (int8_t)expected[k]);
+      }
+    }
+    free(expected);
+
+    /* logits of every hop in which the last layer ran */
+    if (layer->last)
+      for (int n = 0; n < frames; n++) {
+        int ran = kind == TVM_ENG_KIND_FC ? count_out[n] > 0
+                                          : count_out[n] > (n ? count_out[n - 1] : 0);
+        const int8_t *got = stream->logits + (size_t)n * TVM_ENG_MAX_CLASSES;
+        int differ = ran != stream->has_logits[n];
+        for (int c = 0; ran && c < model->n_classes; c++)
+          differ |= got[c] != output[(size_t)c * out_width + count_out[n] - 1];
+        if (differ) {
+          mismatches++;
+          if (message && !message[0])
+            snprintf(message, size, "hop %d of the stream: logits differ from full mode", n);
+        }
+      }
+
+    free(input);
+    input = output;
+    channels = layer->out_ch;
+    height = out_height;
+    width = out_width;
+    int *swap = count_in;
+    count_in = count_out;
+    count_out = swap;
+  }
+  (void)channels;
+  free(input);
+  free(count_in);
+  free(count_out);
+  return mismatches;
+}
+
+/* Bind footprint check: a pair fits unless one of them streams and a buffer overflows */
+int tvm_eng_fits(const tvm_eng_model *first, const tvm_eng_model *second)
+{
+  if (!first || !second || (!first->stream && !second->stream))
+    return 1;
+  return first->foot[0] + second->foot[0] <= TVM_ENG_WORDS &&
+         first->foot[1] + second->foot[1] <= TVM_ENG_WORDS;
 }
 
 /* Detection */

@@ -7,10 +7,6 @@
 
 #ifdef __cplusplus
 extern "C" {
-#ifdef __cplusplus
-}
-#endif
-
 #endif
 
 #define TVM_ENG_BANDS 40
@@ -34,8 +30,13 @@ enum {
   TVM_ENG_KIND_PWCONV = 2,
   TVM_ENG_KIND_AVGPOOL = 3,
   TVM_ENG_KIND_GAPOOL = 4,
-  TVM_ENG_KIND_FC = 5
+  TVM_ENG_KIND_FC = 5,
+  TVM_ENG_KIND_TPOOL = 6
 };
+
+#define TVM_ENG_RING_DEPTH_MAX 64
+#define TVM_ENG_TPOOL_MAX 64
+#define TVM_ENG_HOPS_MAX 65535
 
 enum { TVM_ENG_CLAMP_NONE = 0, TVM_ENG_CLAMP_RELU = 1, TVM_ENG_CLAMP_RELU6 = 2 };
 
@@ -66,15 +67,22 @@ typedef struct {
   int shift[TVM_ENG_MAX_CH];
   uint32_t stream_bytes;  /* bytes the decoder consumes for one pass */
   int stream_error;       /* every pass stops at a stream error */
+
+  /* streaming models */
+  int ring_base, ring_buf, ring_depth, ring_words, tpool_n, out_base, out_buf;
+  int in_step_words, out_step_words;
+  int passes;             /* term passes of one run of the layer */
 } tvm_eng_layer;
 
 typedef struct {
   uint8_t image[TVM_ENG_IMAGE_MAX];
   uint32_t bytes;
   int n_layers, n_classes, ly0, lx0;
+  int stream, warmup, foot[2];
   int sub_rows, pitch, pitch_log2, sub_words;
   tvm_eng_layer layer[TVM_ENG_MAX_LAYERS];
   int header_ok;
+  int checked;            /* layers that passed their checks */
   int stream_layer;       /* first layer with a stream error, -1 for none */
   char error[200];
 } tvm_eng_model;
@@ -88,12 +96,14 @@ typedef struct {
 } tvm_eng_term;
 
 typedef struct {
+  int ran;                        /* streaming: the layer ran in this hop */
   int buf;
   int words;
   uint16_t word[TVM_ENG_WORDS];   /* buffer word of each write, in write order */
   uint8_t data[TVM_ENG_WORDS][TVM_ENG_WORD_BYTES];
   uint64_t terms;                 /* terms the column retires in this layer */
   int pass_terms;                 /* entries of one wdec pass incl. EOP (0 for pooling) */
+  int passes;
   tvm_eng_term *pass;
 } tvm_eng_layer_out;
 
@@ -105,7 +115,36 @@ typedef struct {
   int n_classes;
   int8_t logits[TVM_ENG_MAX_CLASSES];
   uint64_t terms;
+
+  /* streaming hop: the one-word copy, whether logits came out and whether they are decided */
+  int stream;
+  uint32_t stream_hop;
+  int copy_buf, copy_word;
+  uint8_t copy_data[TVM_ENG_WORD_BYTES];
+  int has_logits, decide;
 } tvm_eng_result;
+
+/* Counters of one layer's input ring */
+typedef struct {
+  int write, steps, phase;
+} tvm_eng_ring;
+
+/* Stream state of one model position: counters as the block keeps them, ring contents as
+   step histories, and the record of the stream for the full-mode check */
+typedef struct {
+  uint32_t hops;
+  tvm_eng_ring ring[TVM_ENG_MAX_LAYERS];
+  uint8_t *slots[TVM_ENG_MAX_LAYERS];
+
+  int record_max, frames;
+  int8_t *frame;                            /* [frames][40] */
+  int8_t *logits;                           /* [frames][16] */
+  uint8_t *has_logits;                      /* [frames] */
+  int produced[TVM_ENG_MAX_LAYERS];         /* output steps of each layer */
+  int capacity[TVM_ENG_MAX_LAYERS];
+  uint8_t *history[TVM_ENG_MAX_LAYERS];     /* [produced][out_step_words * 64] */
+  int overflow;
+} tvm_eng_stream;
 
 /* Detection state */
 typedef struct {
@@ -154,6 +193,16 @@ tvm_eng_result *tvm_eng_result_new(void);
 void tvm_eng_result_free(tvm_eng_result *result);
 int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
                 tvm_eng_result *result);
+
+/* Streaming */
+int tvm_eng_stream_init(tvm_eng_stream *stream, const tvm_eng_model *model, int record_max);
+void tvm_eng_stream_restart(tvm_eng_stream *stream);
+void tvm_eng_stream_free(tvm_eng_stream *stream);
+int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
+                       const int8_t frame[TVM_ENG_BANDS], const int base[2], tvm_eng_result *result);
+int tvm_eng_stream_check(const tvm_eng_model *model, const tvm_eng_stream *stream, char *message,
+                         size_t size);
+int tvm_eng_fits(const tvm_eng_model *first, const tvm_eng_model *second);
 
 /* Detection */
 uint32_t tvm_eng_exp(int d);
