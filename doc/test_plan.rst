@@ -656,6 +656,206 @@ checks that:
 A test also fails when its good model made no event at all, since its events
 would then be compared with nothing.
 
+Streaming model tests
+---------------------
+
+The streaming tests run models whose layers keep their history in rings
+between hops. Most of them use one testbench test (``stream_run``). It loads
+one or two images, binds each to its own model and channel at the next frame,
+and then sends PCM paced so that every frame starts a hop of its own, by
+holding back the last sample of a frame until the hop before it has ended.
+It runs the warm-up plus 8 hops unless ``+hops`` says otherwise, in
+stretches of 16 with the events read back after each. The C model runs every
+streaming hop from the copied frame and its own copy of the rings, so every
+copy word, term, output word, logit and decision is compared as in full mode.
+It also knows which layers each hop must hand over, so a layer that runs when
+it should not, or the reverse, shows up as a missing or unexpected term. The
+testbench fails an event of a model whose hop lies inside its warm-up, and a
+run in which no event followed the warm-up.
+
+.. list-table:: Streaming images
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Image
+     - Network
+     - Purpose
+   * - ``stream_ref_0``, ``stream_ref_1``, ``stream_ref_30``, ``stream_ref_80``
+     - the reference network made causal (CONV 3x3 with ``SY2`` and ``SX2``
+       at ``LY0`` = 1, five DW 3x3 + PW blocks, GAPOOL, TPOOL of 32, FC to
+       12), 50%, 50%, 30% and 80%
+     - warm-up of 84 hops, 136 words in buffer 0 and 321 in buffer 1
+   * - ``stream_small``, ``stream_small_b``
+     - CONV 3x3 stride 2 (1 to 8), DW 3x3, PW 8 to 16, GAPOOL, TPOOL of 4,
+       FC to 4
+     - short warm-up, for restarts and binds
+   * - ``stream_s2r3``
+     - CONV with ``SY2`` only, DW 3x3 with ``SX2`` and a ring of exactly 3
+       slots, PW, AVGPOOL 2x3, DW 3x2, GAPOOL, TPOOL of 6, FC
+     - the phase of a stride-2 layer whose ring wraps with the same period
+   * - ``stream_sx2``
+     - CONV with ``SX2`` and four DW layers with ``SX2`` (five time
+       decimations), PW, GAPOOL, TPOOL of 2, FC
+     - more than three ``SX2`` layers are legal
+   * - ``stream_sy4``
+     - CONV 3x3 stride 2 and two DW layers with ``SY2`` at ``LY0`` = 3,
+       packed with a fourth ``SY2`` layer
+     - must fail the layer rules
+   * - ``stream_long``
+     - CONV 5x5 stride 2, 16 DW 5x5 layers, GAPOOL, TPOOL of 64, FC
+     - a warm-up of 258 hops
+   * - ``stream_c128``, ``stream_c256``
+     - 128 and 256 channels into GAPOOL and TPOOL
+     - two and four ``TPOOL`` passes
+   * - ``stream_random_201``, ``202``, ``204``, ``207``
+     - drawn by the packer: ``LY0`` 0 to 3, one to six layers with kernels
+       up to 5 x 5, ``SX2`` with probability 0.3, up to 256 channels,
+       GAPOOL, TPOOL of 1 to 64, an optional hidden FC
+     - checked against the C model's own full-mode run of the causal
+       network (``+causal``)
+   * - ``bad_stream_*``, ``bad_ring_*``, ``bad_tpool_*``, ``bad_out_buffer``,
+       ``bad_foot0_769``
+     - ``stream_small`` (or ``mixed``) with one field changed
+     - each breaks one streaming layer rule
+
+.. list-table:: Streaming tests
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``test-top-stream-ref50``, ``-ref30``, ``-ref80``
+     - ``stream_run`` on one reference streaming network, 92 hops, then a
+       hop that runs every layer and a hop of copy and FC, each measured
+       alone (``+perf``)
+     - Every word against the C model through the warm-up and after it,
+       the events, column busy per layer against its target
+   * - ``test-top-stream-perf-ref50``
+     - As above on ``stream_ref_1`` with ``+ratio``
+     - The every-layer hop within 1.15 times its terms, the copy and FC hop
+       within 2,000 cycles
+   * - ``test-top-stream-two``
+     - ``stream_ref_0`` and ``stream_ref_1`` in one hop, 6 hops, then the
+       two images swapped between the models (``+swap``)
+     - Both regions at once, position 1 growing down from word 767, and
+       the streams restarted by the swap
+   * - ``test-top-stream-two-perf``
+     - Both reference streaming networks, one measured hop
+     - Two models within 450,000 cycles, PCM never stalled
+   * - ``test-top-stream-beside-full``
+     - ``stream_ref_0`` beside the small full model ``mixed``, then swapped
+     - The full model's planes start above the streaming region of
+       position 0, and below that of position 1 after the swap
+   * - ``test-top-stream-refused``
+     - ``reference_0`` and ``mixed`` bound, then a streaming bind beside
+       the full reference model, the streaming network beside ``mixed``, a
+       full reference bind beside it, and both binds due at one frame
+     - Each refused bind gives BIND_INVALID alone and keeps both bindings
+       in ``STATUS``, and the model that stays keeps streaming with matching
+       words and events
+   * - ``test-top-stream-s2r3``
+     - ``stream_s2r3``, rebound after 5 hops (``+rebind_at=5``), so the
+       stream restarts on an odd hop
+     - The stride-2 layer produces on steps 0, 2, 4 of the new stream
+   * - ``test-top-stream-sx2``
+     - ``stream_sx2``
+     - Five ``SX2`` layers run, and a new vector step reaches TPOOL every
+       32 hops
+   * - ``test-top-stream-sy4``
+     - ``model_bad`` with ``stream_sy4`` and ``stream_sx2`` as the control
+     - MODEL_BAD for the fourth ``SY2`` layer, none for the control
+   * - ``test-top-stream-long``
+     - ``stream_long`` (``+warmup=258``)
+     - The 16-bit ``WARMUP`` field, no decision before hop 258
+   * - ``test-top-stream-c128``, ``-c256``
+     - ``stream_c128``, ``stream_c256``
+     - ``TPOOL`` over two and four vector words
+   * - ``test-top-stream-restart``
+     - ``stream_small`` with every class turned on at its first decision,
+       beside a model with a weight stream error and then a model that
+       breaks a ring rule, then PCM fast enough to cause an overrun
+     - STREAM_BAD and MODEL_BAD in every hop of the failing model leave
+       model 0 alone (no event), and after the overrun model 0 gives every
+       class again once its new warm-up is over
+   * - ``test-top-stream-binds``
+     - ``stream_small`` and ``stream_s2r3``, model 1 bound during model 0's
+       warm-up, unbound in mid-stream, both rebound at one frame on an odd
+       hop of model 0, and model 0 moved to ``stream_small_b``
+     - Events show which stream restarted and when, final ``STATUS``
+   * - ``test-top-stream-reset``
+     - Reset 100 to 400 cycles into a hop of two streaming models, a load in
+       the first cycle after reset, then both rebound
+     - The new streams never read the old ring contents, events after the
+       warm-up
+   * - ``test-top-model-bad-stream``
+     - ``model_bad`` with every ``bad_stream`` image
+     - MODEL_BAD for each streaming rule, ``TPOOL`` in a full model and a
+       ``FOOT0`` of 769
+   * - ``test-top-stream-random-201``, ``-202``, ``-204``
+     - One random streaming network each, 8 hops, every class on
+       (``+on=0``)
+     - As ``stream_run``, and each hop's logits against the C model's own
+       full-mode run of the causal network over the frames so far
+   * - ``test-top-stream-random-207``
+     - A random network with a short warm-up, run 8 hops past it
+     - As above, with events after the warm-up
+   * - ``test-top-onnx-stream``
+     - ``stream_ref_0`` for 184 hops with ``+dump``
+     - The float check below on the 100 decisions after the warm-up
+
+Buffer checker
+--------------
+
+``tv_engine_sva`` is bound into ``tv_top`` in every top-level test and sees
+only the wires between the units. It keeps a record of every word of both
+activation buffers and follows the layer configurations as tv_loop and
+tv_post take them. A read belongs to the layer of the last
+``loop_layer_next``, and a write to the oldest layer that tv_post has taken
+and not yet finished.
+
+For full-recompute layers the checks are those of release 1.0. Every word is
+written at most once per producer (one layer, or one feature copy), a read
+of a lane that is not masked must find its word written by the current
+producer of that buffer, and a producer may not write a buffer while reads
+of it are still in flight.
+
+For a streaming layer it checks the following.
+
+* Every word of the output step lies in the slot at ``out_base`` in the
+  other buffer, is written exactly once per layer run, and every word of the
+  step has been written at the layer's ``post_layer_done``. The slot turns
+  invalid when tv_post takes the layer, so a read of it before the new write
+  fires even though an old step is still in the RAM.
+* Every lane that is not masked reads a word of the layer's input ring
+  inside a step, in a slot whose age (steps behind the newest) is below
+  ``ring_steps``. A convolution or pooling slot must belong to a tap with
+  ``tap_live`` = 1, a GAPOOL or FC read must be of the newest slot, and a
+  TPOOL read of one of the newest N. A dead tap is therefore fully masked.
+* The word must have been written since the stream start of the same model
+  position. The checker counts restarts itself: a ``sched_det_clear`` pulse
+  from that hop on, and an overrun, MODEL_BAD or STREAM_BAD from the next
+  hop on. A slot that was not written since then reads as stale.
+* The newest slot of a convolution, pooling, GAPOOL or TPOOL layer must have
+  been written in this hop, and any older slot in an earlier hop. An FC
+  layer may read a newest slot from an earlier hop.
+* When tv_loop takes the layer, ``in_base`` is the newest slot of the ring
+  given by ``ring_top``, ``ring_depth`` and ``ring_words``, ``tap_live``
+  matches ``ring_steps``, and each live ``tap_base`` points at its slot.
+
+The model position of a write or read comes from the hop order. The models
+that ``sched_bound`` shows when the hop's first model starts run in order,
+and a copy starts the next one. A MODEL_BAD pulse ends the current model if
+it has copied and handed over no layer (a broken layer rule), and otherwise
+the next one, which failed before its copy. Note that a streaming model whose
+hop hands over no layer at all, followed by a model that fails its header,
+would be taken for the failing one. No test image has such a network,
+because each ends in an FC layer that runs every hop.
+
+A planted fault that ties the watermark input of tv_loop high makes the
+checker fire in ``test-top-mixed``, and ``dv/unit/sched/tb_engine_sva.sv``
+runs it on a legal sequence and on one of each full-mode fault.
+
 Performance figures
 ===================
 
@@ -689,6 +889,22 @@ order, so the sum must also equal ``PERF_COL_BUSY``.
    * - Float agreement of the top class
      - at least 97% of decisions
      - ``test-top-onnx``
+   * - Streaming reference network at 50%, frame-ready to decision in a hop
+       that runs every layer
+     - at most 1.15 times the terms
+     - ``test-top-stream-perf-ref50``
+   * - The same, in a hop of copy and FC only
+     - at most 2,000 cycles
+     - ``test-top-stream-perf-ref50``
+   * - Column busy in streaming layers, at 30%, 50% and 80% sparsity
+     - at least 92% (CONV, PWCONV), 70% (DWCONV)
+     - ``test-top-stream-ref30``, ``-ref50``, ``-ref80``
+   * - Two streaming reference networks
+     - at most 450,000 cycles
+     - ``test-top-stream-two-perf``
+   * - Float agreement of the streaming network after warm-up
+     - at least 97% of decisions
+     - ``test-top-onnx-stream``
 
 The float network has the same layers with the dequantized weights and each
 requantization folded into a float scale (``MULT / 2^SHIFT``). It keeps every
@@ -696,6 +912,20 @@ layer's clamp at the INT8 range, so it differs from the engine only in
 rounding. A tie between INT8 logits counts as agreement for any tied class.
 ``onnx`` 1.23.2 and ``onnxruntime`` 1.31.1 are pinned, and the check fails if
 they cannot be imported.
+
+For a streaming model the float network is the causal network itself. Each
+convolution and pooling layer has an explicit left padding of KW - 1 steps and
+no right padding, GAPOOL sums the rows of each step, TPOOL sums the newest N
+vector steps with zeros before the stream start, and FC runs on every step.
+One run over every frame since the stream start gives the logits of every hop,
+because no output depends on a later frame. The logits of hop *n* are output
+step floor(*n* / D), where D is 2 to the number of ``SX2`` layers. The
+check first runs the packer's integer reference of the same network over the
+same frames, which must give the dump's logits in every hop, and then counts
+the decisions from hop ``WARMUP`` on. A dump line of a streaming run holds the
+hop, the model, the image, the hop count of the stream, the 40 bytes of the
+newest frame and the logits (``-`` when the last layer did not run). A line
+with hop count 0 starts a new stream, and a gap in the counts fails the check.
 
 Design-review cases
 ===================
@@ -742,11 +972,45 @@ Design-review cases
    * - 11
      - Average pooling output in the vector layout
      - ``test-top-mixed`` (AVGPOOL followed by a depthwise convolution)
+   * - S1
+     - ``SX2`` in the first layer of the reference streaming network needs an
+       x level that ``STREAM`` forbids
+     - ``test-top-stream-ref50`` (the network runs), ``test-top-stream-sx2``
+       (five ``SX2`` layers), ``test-top-stream-sy4`` (a fourth ``SY2`` layer
+       is still refused)
+   * - S2
+     - A stride-2 layer with KW = 3 and R = 3 has the same ring state on an
+       odd and an even step
+     - ``test-top-stream-s2r3`` (restart on hop 5), ``test-top-stream-binds``
+       (rebind on an odd hop), cover points ``c_stream_stride2_skip`` and
+       ``c_stream_restart_odd``
+   * - S3
+     - A streaming bind beside the full reference model breaks the model
+       already running
+     - ``test-top-stream-refused``, ``test-top-stream-beside-full``, cover
+       point ``c_bind_refused``
+   * - M1
+     - Ring use per buffer was miscounted
+     - ``test-top-stream-two``, ``test-top-stream-two-perf`` (two reference
+       streaming networks, 457 words each)
+   * - M2
+     - A restart keeps the old smoothing and hysteresis state
+     - ``test-top-stream-restart`` (overrun with every class on),
+       ``test-top-stream-binds``
+   * - M3
+     - ``WARMUP`` needs more than 8 bits
+     - ``test-top-stream-long`` (258 hops), ``test-top-model``
+   * - M4
+     - ``TPOOL`` pooled only the first 64 channels
+     - ``test-top-stream-c128``, ``test-top-stream-c256``, the random
+       streaming tests, cover point ``c_stream_tpool_words``
 
 Cover points
 ============
 
-Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``.
+Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``, except
+the three streaming points that need the stream record of the buffer checker,
+which are in ``dv/sva/tv_engine_sva.sv``.
 ``make coverage`` reads the counts from the merged coverage data of the test
 run and fails if any of them is zero or missing.
 
@@ -786,6 +1050,24 @@ run and fails if any of them is zero or missing.
        busy in the cycle before)
    * - An access in the first cycle after reset
      - ``c_apb_first_cycle``, ``c_pcm_first_cycle`` (tv_top)
+   * - A stride-2 streaming layer that takes a step and does not run
+     - ``c_stream_stride2_skip`` (tv_engine_sva, a step written into the
+       ring of an ``SX2`` layer in a hop that does not hand that layer over)
+   * - A stream restart after an odd number of hops
+     - ``c_stream_restart_odd`` (tv_engine_sva)
+   * - A dead tap
+     - ``c_stream_dead_tap`` (tv_top, a streaming convolution or pooling
+       layer taken with ``tap_live`` 0 for a column below KW)
+   * - A TPOOL pass over more than one vector word
+     - ``c_stream_tpool_words`` (tv_top, TPOOL with more than 64 channels)
+   * - A bind refused by the footprint check
+     - ``c_bind_refused`` (tv_top, ``sched_err_bind`` while the slot of the
+       model's last bind is valid and the model is on another slot)
+   * - A warm-up hop, and the first decision after the warm-up
+     - ``c_stream_warm_hop``, ``c_stream_warm_end`` (tv_top)
+   * - A combiner line that straddles two words
+     - ``c_stream_line_straddle`` (tv_engine_sva, a streaming output word
+       whose first byte lies inside a line of R0 bytes)
 
 Line and branch coverage
 ========================

@@ -48,6 +48,13 @@ COVER_POINTS = [
     ("reset with each port busy",
      ["c_reset_apb_busy", "c_reset_axi_busy", "c_reset_pcm_busy", "c_reset_engine_busy"]),
     ("access in the first cycle after reset", ["c_apb_first_cycle", "c_pcm_first_cycle"]),
+    ("stride-2 streaming layer 0 skipped on an odd hop", ["c_stream_stride2_skip"]),
+    ("stream restart after an odd number of hops", ["c_stream_restart_odd"]),
+    ("streaming layer with a dead tap", ["c_stream_dead_tap"]),
+    ("TPOOL over more than one vector word", ["c_stream_tpool_words"]),
+    ("bind refused by the footprint check", ["c_bind_refused"]),
+    ("warm-up hop and the first decision after it", ["c_stream_warm_hop", "c_stream_warm_end"]),
+    ("streaming output word that starts inside a line", ["c_stream_line_straddle"]),
 ]
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")

@@ -83,16 +83,173 @@ def float_graph(model):
     return onnx_model
 
 
+def stream_graph(model, steps):
+    """ONNX graph of a streaming network over `steps` frames, every layer causal.
+
+    Output step j of each layer is computed from the frames up to its own hop only, so one run
+    over the whole stream gives the logits of every hop.
+    """
+    from onnx import TensorProto, helper, numpy_helper
+
+    nodes, inits = [], []
+    count = [0]
+
+    def const(array):
+        count[0] += 1
+        name = f"c{count[0]}"
+        inits.append(numpy_helper.from_array(np.asarray(array), name))
+        return name
+
+    def node(op, inputs, **attrs):
+        count[0] += 1
+        out = f"t{count[0]}"
+        nodes.append(helper.make_node(op, inputs, [out], **attrs))
+        return out
+
+    x = "features"
+    height, width = tv_pack.BANDS, steps
+    for layer in model.layers:
+        scale = layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
+        bias = layer.bias.astype(np.float32)
+        shape = (1, -1, 1, 1)
+        if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
+            sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
+            out_h, out_w = height // sy, width // sx
+            end_y = max(0, (out_h - 1) * sy + layer.kh - height - layer.pad_y)
+            pads = const(np.array([0, 0, layer.pad_y, layer.kw - 1, 0, 0, end_y, 0], np.int64))
+            padded = node("Pad", [x, pads])
+            group = 1
+            if layer.kind in (tv_pack.CONV, tv_pack.PWCONV):
+                w = layer.weights.reshape(layer.out_ch, layer.in_ch, layer.kh, layer.kw)
+            else:
+                group = layer.out_ch
+                w = (np.ones((layer.out_ch, layer.kh * layer.kw)) if layer.kind == tv_pack.AVGPOOL
+                     else layer.weights).reshape(layer.out_ch, 1, layer.kh, layer.kw)
+            conv = node("Conv", [padded, const(w.astype(np.float32))], strides=[sy, sx],
+                        group=group)
+            acc = node("Slice", [conv, const(np.array([0, 0], np.int64)),
+                                 const(np.array([out_h, out_w], np.int64)),
+                                 const(np.array([2, 3], np.int64))])
+            height, width = out_h, out_w
+        elif layer.kind == tv_pack.GAPOOL:
+            acc = node("ReduceSum", [x, const(np.array([2], np.int64))], keepdims=1)
+        elif layer.kind == tv_pack.TPOOL:
+            # steps before the stream start count as zero
+            pads = const(np.array([0, 0, 0, layer.tpool_n - 1, 0, 0, 0, 0], np.int64))
+            ones = np.ones((layer.out_ch, 1, 1, layer.tpool_n), np.float32)
+            acc = node("Conv", [node("Pad", [x, pads]), const(ones)], group=layer.out_ch)
+        else:
+            rows = node("Transpose", [x], perm=[0, 2, 3, 1])
+            acc = node("MatMul", [rows, const(layer.weights.T.astype(np.float32))])
+            shape = (1, 1, 1, -1)
+        y = node("Add", [acc, const(bias.reshape(shape))])
+        y = node("Mul", [y, const(scale.astype(np.float32).reshape(shape))])
+        low = -128.0 if layer.clamp == tv_pack.CLAMP_NONE else 0.0
+        high = float(layer.relu6_max) if layer.clamp == tv_pack.CLAMP_RELU6 else 127.0
+        x = node("Clip", [y, const(np.float32(low)), const(np.float32(high))])
+        if layer.kind == tv_pack.FC:
+            x = node("Transpose", [x], perm=[0, 3, 1, 2])
+
+    graph = helper.make_graph(
+        nodes, "tarvisio_stream_float",
+        [helper.make_tensor_value_info("features", TensorProto.FLOAT, [1, 1, 40, steps])],
+        [helper.make_tensor_value_info(x, TensorProto.FLOAT,
+                                       [1, model.layers[-1].out_ch, 1, width])], inits)
+    onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
+    onnx_model.ir_version = 8
+    return onnx_model
+
+
+def decimation(model):
+    factor = 1
+    for layer in model.layers:
+        factor *= 2 if layer.sx2 else 1
+    return factor
+
+
 def read_dump(path):
-    """Lines of: hop model image hex-map logits."""
-    runs = []
+    """Full-recompute lines: hop model image hex-map logits.
+
+    Streaming lines: hop model image step hex-frame logits, where step counts the hops of the
+    stream from 0 and the logits are '-' in a hop whose last layer did not run.
+    """
+    runs, streams = [], []
+    current = {}
     with open(path) as handle:
-        for line in handle:
-            hop, model, image, hexmap, logits = line.split()
-            feature_map = np.frombuffer(bytes.fromhex(hexmap), dtype=np.int8).reshape(40, 64)
-            runs.append((int(hop), int(model), image, feature_map,
-                         np.array([int(v) for v in logits.split(",")])))
-    return runs
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) == 5:
+                hop, model, image, hexmap, logits = fields
+                feature_map = np.frombuffer(bytes.fromhex(hexmap), dtype=np.int8).reshape(40, 64)
+                runs.append((int(hop), int(model), image, feature_map,
+                             np.array([int(v) for v in logits.split(",")])))
+                continue
+            hop, model, image, step, hexframe, logits = fields
+            model, step = int(model), int(step)
+            frame = np.frombuffer(bytes.fromhex(hexframe), dtype=np.int8)
+            values = None if logits == "-" else np.array([int(v) for v in logits.split(",")])
+            stream = current.get(model)
+            if step == 0 or stream is None or stream["image"] != image:
+                if step != 0:
+                    raise ValueError(f"line {number}: model {model} joins a stream at step {step}")
+                stream = {"model": model, "image": image, "hops": [], "frames": [], "logits": []}
+                current[model] = stream
+                streams.append(stream)
+            elif step != len(stream["frames"]):
+                raise ValueError(f"line {number}: model {model} step {step} follows step "
+                                 f"{len(stream['frames']) - 1}")
+            stream["hops"].append(int(hop))
+            stream["frames"].append(frame)
+            stream["logits"].append(values)
+    return runs, streams
+
+
+def check_streams(streams, onnx, onnxruntime):
+    """Decisions after warm-up of every stream, and how many agree on the top class."""
+    decisions = agree = 0
+    images = {}
+    for stream in streams:
+        image = stream["image"]
+        if image not in images:
+            images[image] = tv_pack.parse(open(image, "rb").read())
+        model = images[image]
+        if not model.stream:
+            raise ValueError(f"{image} is not a streaming model")
+        steps = len(stream["frames"])
+        factor = decimation(model)
+        width = -(-steps // factor) * factor
+        frames = np.zeros((40, width), np.int64)
+        frames[:, :steps] = np.stack(stream["frames"], axis=1)
+
+        # the dump's logits come from the C model; the NumPy reference must agree
+        reference = tv_pack.forward(model, frames)[-1][0]
+        graph = stream_graph(model, width)
+        onnx.checker.check_model(graph)
+        session = onnxruntime.InferenceSession(graph.SerializeToString(),
+                                               providers=["CPUExecutionProvider"])
+        output = session.run(None, {"features": frames.astype(np.float32).reshape(1, 1, 40, width)})
+        float_out = np.asarray(output[0]).reshape(model.layers[-1].out_ch, -1)
+
+        for step, (hop, logits) in enumerate(zip(stream["hops"], stream["logits"])):
+            if logits is None:
+                continue
+            index = step // factor
+            expected = reference[:model.n_classes, index]
+            if not np.array_equal(expected, logits):
+                raise ValueError(f"hop {hop} model {stream['model']} step {step}: NumPy logits "
+                                 f"{expected.tolist()}, dump {logits.tolist()}")
+            if step < model.warmup:
+                continue
+            top = int(np.argmax(float_out[:model.n_classes, index]))
+            same = logits[top] == logits.max()
+            decisions += 1
+            agree += int(same)
+            if not same:
+                print(f"hop {hop} model {stream['model']} step {step}: float top class {top}, "
+                      f"INT8 top class {int(np.argmax(logits))} (logits {logits.tolist()})")
+        print(f"stream of {image} on model {stream['model']}: {steps} hops, warm-up "
+              f"{model.warmup}")
+    return decisions, agree
 
 
 def main():
@@ -114,9 +271,14 @@ def main():
               f"{onnxruntime.__version__}, want {ONNX_VERSION} and {ONNXRUNTIME_VERSION}")
         return 1
 
-    runs = read_dump(args.dump)
-    if not runs:
-        print("FAIL onnx_check: no hops in the dump")
+    try:
+        runs, streams = read_dump(args.dump)
+        decisions, agree = check_streams(streams, onnx, onnxruntime)
+    except ValueError as error:
+        print(f"FAIL onnx_check: {error}")
+        return 1
+    if not runs and decisions == 0:
+        print("FAIL onnx_check: no decision in the dump")
         return 1
 
     # extra images get their INT8 logits from the NumPy reference
@@ -127,7 +289,6 @@ def main():
             runs.append((hop, -1, image, feature_map, logits))
 
     sessions, images = {}, {}
-    agree = 0
     for hop, model_index, image, feature_map, logits in runs:
         if image not in sessions:
             images[image] = tv_pack.parse(open(image, "rb").read())
@@ -150,13 +311,14 @@ def main():
         # a tie among the INT8 logits counts for any of the tied classes
         same = logits[top] == logits.max()
         agree += int(same)
+        decisions += 1
         if not same:
             print(f"hop {hop} model {model_index}: float top class {top}, "
                   f"INT8 top class {int(np.argmax(logits))} (logits {logits.tolist()})")
 
-    ratio = agree / len(runs)
+    ratio = agree / decisions
     verdict = "PASS" if ratio >= args.target else "FAIL"
-    print(f"{verdict} onnx_check: top class agrees on {agree} of {len(runs)} decisions "
+    print(f"{verdict} onnx_check: top class agrees on {agree} of {decisions} decisions "
           f"({100 * ratio:.1f}%, target {100 * args.target:.0f}%)")
     return 0 if verdict == "PASS" else 1
 

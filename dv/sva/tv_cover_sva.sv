@@ -25,7 +25,23 @@ module tv_cover_top_sva (
     input logic [7:0] wdec_term_oc,
     input logic [7:0] wdec_term_ic,
     input logic [8:0] wdec_term_empty,
-    input logic       wdec_term_dense
+    input logic       wdec_term_dense,
+    input logic       sched_lcfg_valid,
+    input logic       loop_lcfg_ready,
+    input logic       sched_lcfg_stream,
+    input logic [3:0] sched_lcfg_kind,
+    input logic [2:0] sched_lcfg_kw,
+    input logic [8:0] sched_lcfg_in_ch,
+    input logic [4:0] sched_lcfg_tap_live,
+    input logic       reg_bind_valid,
+    input logic       reg_bind_model,
+    input logic [1:0] reg_bind_slot,
+    input logic [2:0] dma_slot_valid,
+    input logic [3:0] sched_model_slot,
+    input logic       sched_err_bind,
+    input logic       sched_det_start,
+    input logic       sched_det_model,
+    input logic       sched_det_warm
 );
 
   // Bursts in flight
@@ -130,6 +146,55 @@ module tv_cover_top_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       term && !wdec_term_eop && wdec_term_dense && last_dense &&
       wdec_term_oc == last_oc && wdec_term_ic == last_ic);
+
+  // Streaming layers as tv_loop takes them
+  wire stream_take = sched_lcfg_valid && loop_lcfg_ready && sched_lcfg_stream;
+  wire [4:0] kernel_taps = 5'((1 << sched_lcfg_kw) - 1);
+
+  c_stream_dead_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stream_take && sched_lcfg_kind <= 4'd3 && (sched_lcfg_tap_live & kernel_taps) != kernel_taps);
+
+  c_stream_tpool_words :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stream_take && sched_lcfg_kind == 4'd6 && sched_lcfg_in_ch > 9'd64);
+
+  // A bind to a valid slot that is dropped can only have failed the
+  // footprint check
+  logic [1:0] bind_slot[2];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_slot[0] <= 2'd3;
+      bind_slot[1] <= 2'd3;
+    end else if (reg_bind_valid) begin
+      bind_slot[reg_bind_model] <= reg_bind_slot;
+    end
+  end
+
+  logic bind_refused;
+  always_comb begin
+    bind_refused = 1'b0;
+    for (int m = 0; m < 2; m++)
+      bind_refused |= bind_slot[m] != 2'd3 && dma_slot_valid[bind_slot[m]] &&
+          sched_model_slot[2*m+:2] != bind_slot[m];
+  end
+
+  c_bind_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_err_bind && bind_refused);
+
+  // Warm-up hops and the first decision after them
+  logic [1:0] warm;
+  always_ff @(posedge clk) begin
+    if (!rst_n) warm <= 2'b00;
+    else if (sched_det_start) warm[sched_det_model] <= sched_det_warm;
+  end
+
+  c_stream_warm_hop :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_det_start && sched_det_warm);
+
+  c_stream_warm_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_det_start && !sched_det_warm && warm[sched_det_model]);
 
 endmodule
 

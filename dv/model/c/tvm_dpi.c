@@ -518,6 +518,17 @@ static void stream_copy_word(model_run *run, int word, const svBitVecVal *data)
   } else {
     run->result = tvm_eng_result_new();
     tvm_eng_stream_hop(run->eng, &streams[run->model], frame, run->base, run->result);
+    if (dump) {
+      fprintf(dump, "%u %d %s %u ", run->hop, run->model, images[run->image].path,
+              run->result->stream_hop);
+      for (int band = 0; band < TVM_ENG_BANDS; band++)
+        fprintf(dump, "%02x", (uint8_t)frame[band]);
+      if (!run->result->has_logits)
+        fprintf(dump, " -");
+      for (int c = 0; run->result->has_logits && c < run->result->n_classes; c++)
+        fprintf(dump, "%c%d", c ? ',' : ' ', run->result->logits[c]);
+      fprintf(dump, "\n");
+    }
     want_word = run->result->copy_word;
     memcpy(want, run->result->copy_data, sizeof want);
   }
