@@ -1002,6 +1002,7 @@ following changes. A violation raises ``MODEL_BAD`` as before.
 * Every other layer has R at least 1, and R is at most 64.
 * Ws is at least the words of the layer's input step: ceil(2^ly ``IN_CH``
   R0 / 64) for a plane at level ly, ceil(``IN_CH`` / 64) for a vector.
+* Layer 0's input ring lies in buffer 0, where the copy writes.
 * Layer *k*'s output lands in the input ring of layer *k* + 1, or in the
   output word (``OUT_BUF``, ``OUT_BASE``) for the last layer, and that must
   lie in the other buffer than layer *k*'s input ring.
