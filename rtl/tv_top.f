@@ -31,8 +31,10 @@ rtl/eng/tv_post_requant.v
 rtl/eng/tv_post_pack.v
 rtl/eng/tv_post_combine.v
 rtl/eng/tv_sched.v
+rtl/eng/tv_sched_bind.v
 rtl/eng/tv_sched_copy.v
 rtl/eng/tv_sched_desc.v
+rtl/eng/tv_sched_stream.v
 rtl/eng/tv_wdec.v
 rtl/eng/tv_wdec_csd.v
 rtl/eng/tv_wdec_decode.v

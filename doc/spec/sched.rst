@@ -9,7 +9,10 @@ layers to tv_loop and tv_post as fast as they take them and as the weight
 stream checks allow, and asks tv_det for a decision once the last layer has
 been handed over. It also owns the enable of
 the engine clock gate and the read watermark that keeps a layer's reads behind
-the previous layer's writes. tv_sched runs on ``clk``.
+the previous layer's writes. For streaming models it keeps the stream state of
+every layer between hops, copies only the newest frame and hands over only the
+layers that have a new input step (see `Streaming models`_). tv_sched runs on
+``clk``.
 
 .. list-table:: Interfaces
    :header-rows: 1
@@ -37,7 +40,7 @@ the previous layer's writes. tv_sched runs on ``clk``.
      - Feature copy writes into buffer 0
    * - ``sched_lcfg_*``, ``loop_lcfg_ready``, ``post_lcfg_ready``
      - tv_loop, tv_post
-     - Layer configuration
+     - Layer configuration, with the ring fields of streaming layers
    * - ``loop_layer_next``, ``post_tile_done``, ``post_layer_done``,
        ``sched_rd_wm_*``
      - tv_loop, tv_post
@@ -47,7 +50,7 @@ the previous layer's writes. tv_sched runs on ``clk``.
      - Result of each layer's weight stream check
    * - ``sched_det_*``, ``det_done``
      - tv_det
-     - Decision requests and model clears
+     - Decision requests with the warm-up flag, and model clears
    * - ``sched_eng_clk_en``
      - tv_clock_gate
      - Engine clock enable
@@ -62,8 +65,9 @@ frame. The ack is a one-cycle pulse in cycle v+1, and tv_mel must drop
 a new one. What happens depends on ``sched_busy`` in cycle v.
 
 * ``sched_busy`` = 0. The frame starts a hop. In cycle v+1 ``sched_copy_hold``
-  and ``sched_busy`` rise, due binds are applied and the hop number
-  ``mel_frame_hop`` of cycle v is kept for the decisions of this hop.
+  and ``sched_busy`` rise, the due binds are taken over (see `Binds`_) and the
+  hop number ``mel_frame_hop`` of cycle v is kept for the decisions of this
+  hop.
 * ``sched_busy`` = 1. The frame is an overrun. ``sched_err_overrun`` pulses
   in cycle v+1, no bind is applied and nothing runs.
 
@@ -72,9 +76,9 @@ copy of the hop has been returned, or until it is clear that no further copy
 will be made (the remaining models are unbound or fail their header check).
 
 The hop ends in cycle c, the first cycle in which every bound model has been
-finished or skipped and no decision is outstanding. If no model is bound, c
-is at most 8 cycles after v+1. In cycle c+1 ``sched_hop_done`` pulses and
-``sched_busy`` falls. ``sched_hop_cycles`` then takes the value d - (v+1),
+finished or skipped and no decision is outstanding. If no model is bound and
+no bind is due, c is at most 8 cycles after v+1. In cycle c+1
+``sched_hop_done`` pulses and ``sched_busy`` falls. ``sched_hop_cycles`` then takes the value d - (v+1),
 where d is the cycle of the last ``det_done`` of the hop, or c when the hop
 made no decision. It holds that value until the next hop ends. Note that d
 can come before c, because tv_post may finish its last layer after the
@@ -87,17 +91,40 @@ tv_reg sends ``reg_bind_valid`` only for a bind it has accepted. The bind
 becomes the model's pending bind in the next cycle and replaces any older
 pending bind of that model. A pending bind is due at a hop start if it arrived
 in cycle v-1 or earlier and ``mel_frame_hop`` >= AT_HOP (32-bit unsigned). A
-bind that arrives in cycle v itself waits for a later hop. A due bind is
-applied in cycle v+1 as follows.
+bind that arrives in cycle v itself waits for a later hop. In cycle v+1 every
+due bind leaves the pending set and is sorted by its slot:
 
-* Slot 3 unbinds the model.
-* A slot that ``dma_slot_valid`` shows valid in cycle v binds the model to
-  that slot and channel, and ``sched_det_clear`` pulses for the model.
-* Any other slot drops the bind. ``sched_err_bind`` pulses and the model keeps
-  its old slot.
+* Slot 3 is an unbind.
+* A slot that ``dma_slot_valid`` shows invalid in cycle v drops the bind.
+  ``sched_err_bind`` pulses in cycle v+1, once for both models, and the model
+  keeps its binding.
+* A valid slot is a bind that still needs the footprint check.
 
-In every case the pending bind is removed. Both models can apply a bind at the
-same hop start, and then they share one ``sched_err_bind`` pulse.
+The binds are then applied in a short bind phase, model 0 first and model 1
+after it, before the first header read of the hop. An unbind applies at once.
+For a bind we read word 0 of the new slot through the slot read port, keep its
+``STREAM``, ``FOOT0`` and ``FOOT1`` in flops, and compare them in the next
+cycle with the binding the other position has at that moment. The pair fits
+unless either model streams and the two ``FOOT0`` or the two ``FOOT1`` add up
+to more than 768. An unbound position has no footprint, so model 0's bind is
+checked against model 1's binding from before this hop, and model 1's bind
+against model 0's result. A bind that fits binds the model to the slot and
+channel, restarts its stream and pulses ``sched_det_clear`` for it. A bind
+that does not fit is dropped with a ``sched_err_bind`` pulse of its own, and
+the model keeps its old binding and stream. An unbind restarts the stream too
+but does not pulse ``sched_det_clear``, because the next bind will.
+
+The bind phase starts in cycle v+1. It spends one cycle on a model with no
+bind or with an unbind, and the header read plus two cycles on a bind, and
+model 0 is selected two cycles after its last cycle. ``sched_bound`` and
+``sched_model_slot`` change only in this phase. The slot of a bind that is
+being checked shows in ``sched_slot_busy`` until the check is over, so no load
+can overwrite the header while we read it.
+
+For example, with the reference full model bound at position 0 and a bind of
+the reference streaming network due at position 1, the bind reads 136 and 321
+words, finds 640 + 136 > 768 and is dropped, and model 0 runs as before in the
+same hop.
 
 .. list-table:: Status outputs to tv_reg
    :header-rows: 1
@@ -128,18 +155,23 @@ A model is processed in four steps.
 1. The header (slot word 0) is read and checked. A bad header aborts the
    model at once.
 2. The feature copy starts, and in parallel every layer descriptor (slot
-   words 1 to N_LAYERS) is read once and checked in layer order.
-3. If any check failed, tv_sched waits for the copy to finish, pulses
-   ``sched_err_model`` once and moves on to the next model. No layer of that
-   model is handed off and tv_det gets no start.
+   words 1 to N_LAYERS) is read once and checked in layer order. The copy of
+   a streaming model starts only when layer 0 has passed its check, because
+   its target is a slot of layer 0's ring.
+3. If any check failed, tv_sched waits for the copy to finish (if one was
+   started), pulses ``sched_err_model`` once and moves on to the next model.
+   No layer of that model is handed off and tv_det gets no start.
 4. Otherwise each descriptor is read again, turned into a layer
-   configuration and handed to tv_loop and tv_post.
+   configuration and handed to tv_loop and tv_post. In a streaming model a
+   layer without a new input step is skipped instead.
 
-A model is finished after the ``post_layer_done`` of its last layer, or of
-the layer whose weight stream failed (see `Stream errors`_).
+A model is finished after the ``post_layer_done`` of the last layer handed
+over, or of the layer whose weight stream failed (see `Stream errors`_), and
+after its copy. In a full-recompute model that is always its last layer.
 
 ``sched_slot_sel`` holds the slot of the model being processed and changes
-only between models. Slot reads use the request and grant protocol with one
+only between models, except in the bind phase, where it shows the slot of the
+bind being checked. Slot reads use the request and grant protocol with one
 read in flight. The request is held with its address until
 ``dma_slot_gnt``, and the data is taken with ``dma_slot_rvalid``.
 
@@ -156,6 +188,8 @@ The header is bad unless all of the following hold:
 * IMAGE_BYTES equals the loaded size of the model's slot, which tv_reg shows
   on ``reg_slot_bytes``. tv_sched registers the size of the slot that
   ``sched_slot_sel`` selects, so the header compare starts from a flop.
+* FOOT0 and FOOT1 are each at most 768.
+* A streaming model (STREAM = 1) has LX0 = 0.
 
 Layer checks
 ~~~~~~~~~~~~
@@ -165,29 +199,34 @@ The checks walk the layers with a running level (ly, lx), which starts at
 channel. Layer k is bad unless all of the following hold, where IN_CH and
 OUT_CH are the descriptor fields plus one and B = IMAGE_BYTES - 8:
 
-* KIND <= 5, KH and KW are 1 to 5, PAD_Y and PAD_X are at most 4, CLAMP is
-  not 3, RELU6_MAX is at most 127 (whatever CLAMP is).
+* KIND <= 5 in a full-recompute model and KIND <= 6 in a streaming model, KH
+  and KW are 1 to 5, PAD_Y and PAD_X are at most 4, CLAMP is not 3, RELU6_MAX
+  is at most 127 (whatever CLAMP is).
 * IN_CH equals the channel count of the running input shape.
 * PWCONV has KH = KW = 1 and both pads 0.
-* DWCONV, AVGPOOL and GAPOOL have IN_CH = OUT_CH.
-* CONV, DWCONV, PWCONV, AVGPOOL and GAPOOL take a plane. FC takes a vector
-  and has KH = KW = 1.
-* GAPOOL and FC have SY2 = SX2 = 0. SY2 needs ly >= 1 and SX2 needs lx >= 1.
-* A plane input fits: IN_CH * Wsp * 2^(ly+lx) <= 768. A plane output fits:
-  OUT_CH * Wsp * 2^(ly'+lx') <= 768, with (ly', lx') the level after the
+* DWCONV, AVGPOOL, GAPOOL and TPOOL have IN_CH = OUT_CH.
+* CONV, DWCONV, PWCONV, AVGPOOL and GAPOOL take a plane. FC and TPOOL take a
+  vector and have KH = KW = 1.
+* GAPOOL, FC and TPOOL have SY2 = SX2 = 0. SY2 needs ly >= 1. SX2 needs
+  lx >= 1 in a full-recompute model only.
+* Full-recompute models only: the input fits in the model's footprint in its
+  buffer, IN_CH * Wsp * 2^(ly+lx) words for a plane and ceil(IN_CH / 64) for
+  a vector, at most FOOT0 in buffer 0 and FOOT1 in buffer 1. The output fits
+  in the other buffer in the same way, with (ly', lx') the level after the
   layer's strides.
+* Streaming models only: the ring rules of `Streaming checks`_.
 * P_OFFSET is a multiple of 8 and P_OFFSET + 8 OUT_CH <= B.
 * CONV, DWCONV and PWCONV have W_OFFSET + W_BYTES <= B. FC has W_OFFSET a
   multiple of 32, W_OFFSET + W_BYTES <= B and
   W_BYTES >= 32 ceil(OUT_CH / 64) IN_CH.
 * The last layer (k = N_LAYERS - 1) is a GAPOOL or an FC with
-  OUT_CH = N_CLASSES.
+  OUT_CH = N_CLASSES, or in a streaming model also a TPOOL.
 
 After the layer, the level becomes (ly', lx') and the input shape becomes
-OUT_CH channels, a vector after GAPOOL and FC and a plane otherwise. Vector
-capacity needs no check, because 256 channels take four words. Note that the
-number of stride-2 layers is limited only by the levels, so a fourth stride-2
-layer is legal when LY0 + LX0 >= 4 and the planes fit.
+OUT_CH channels, a vector after GAPOOL, FC and TPOOL and a plane otherwise.
+In a streaming model SX2 leaves lx at 0. Note that the number of stride-2
+layers is limited only by the levels, so a fourth stride-2 layer is legal when
+LY0 + LX0 >= 4 and the planes fit.
 
 Geometry
 --------
@@ -219,10 +258,11 @@ Feature copy
 
 The copy reads the 40 rows of the model's channel ring through
 ``sched_ring_rd_*`` and writes the model input as channel 0 of buffer 0 at
-level (LY0, LX0). Ring row y holds band y, byte x being frame x (oldest first).
-Pixel (y, x) goes to sub-plane (py, px) = (y mod 2^LY0, x mod 2^LX0), row
-y >> LY0, column x >> LX0. Sub-plane sp = (py << LX0) + px starts at buffer
-word sp * Wsp.
+level (LY0, LX0), from the model's plane base in buffer 0 (word 0 unless
+position 0 streams, see `Region bases`_). Ring row y holds band y, byte x
+being frame x (oldest first). Pixel (y, x) goes to sub-plane (py, px) =
+(y mod 2^LY0, x mod 2^LX0), row y >> LY0, column x >> LX0. Sub-plane
+sp = (py << LX0) + px starts at word sp * Wsp above the plane base.
 
 The rows are read in groups. A group is the set of rows of one py that fill
 one word index j of the sub-planes, that is sub-plane rows j 2^LX0 to
@@ -241,7 +281,7 @@ next group reuses the staging flops of the previous one, and this delay
 keeps its rows from arriving before those flops have been written out,
 whatever the ring latency. With a ring latency of 2 cycles and no ring
 stalls a copy takes between 44 and 75 cycles from the first ring read to the
-last write.
+last write. The streaming copy is described in `Streaming copy`_.
 
 Layer handoff
 -------------
@@ -255,7 +295,9 @@ copy is still running. Layer k > 0 is presented once both units have
 accepted layer k-1 and tv_loop has reported the weight stream of layer k-1 as
 good, so tv_loop can start the first tile of a layer while tv_post is still
 writing the layer before. The read watermark keeps those reads behind the
-writes.
+writes. In a streaming model "layer k-1" means the last layer presented
+before it, since skipped layers are never handed over, and the counts of
+reports and layer pulses count presented layers only.
 
 tv_loop reports the stream check of every layer it accepts with one
 ``loop_stream_done`` pulse, in layer order, with ``loop_stream_err`` set when
@@ -351,9 +393,14 @@ failed stream is kept, so the next hop runs the model again from its header.
 
 In a streaming layer ``in_plane_words`` and ``out_plane_words`` are the
 segment lines per channel of the input and output step (2^ly), or the vector
-words, ``sub_rows`` is R0 and ``in_lx`` and ``out_lx`` are 0. Absolute
-addresses are given, so tv_loop and tv_post never see regions. Full-mode
-layers have ``stream`` = 0 and the ring fields at 0.
+words, ``sub_rows`` is R0, ``in_lx`` and ``out_lx`` are 0 and ``in_buf`` is
+RING_BUF of the layer (the output goes to the other buffer). Absolute
+addresses are given, so tv_loop and tv_post never see regions. ``tap_base``
+holds the slot address for every kx < KW whose distance KW - 1 - kx is below
+R, whether or not the tap is live, and 0 for the other kx. ``tpool_n`` is
+passed for every streaming layer as stored. Full-mode layers have ``stream``
+= 0 and the ring fields at 0, and their ``in_base`` and ``out_base`` are the
+model's plane bases in ``in_buf`` and in the other buffer.
 
 Read watermark
 ~~~~~~~~~~~~~~
@@ -404,6 +451,12 @@ when the second word of its pair lies below word 6 of its channel's plane. An
 FC layer reads a vector and waits for ``sched_rd_wm_all``, so it starts only
 when its GAPOOL or FC producer has finished.
 
+A streaming layer reads slots that the producer writes in whole words, so
+every streaming layer has a full barrier: ``sched_rd_wm_tiles`` stays 0 and
+``sched_rd_wm_all`` rises when the previous presented layer of the model has
+been written, or for the first presented layer when the copy has finished.
+The older slots of a ring were written in earlier hops.
+
 No read can wait on its own layer's writes. tv_loop issues in order, so every
 read of layer L-1 has left tv_loop before the first read of layer L is
 checked. tv_post also drains in order and its tile count restarts at every
@@ -419,11 +472,194 @@ Detection handoff
 ~~~~~~~~~~~~~~~~~
 
 ``sched_det_start`` pulses in the cycle after the last layer's configuration
-has been accepted by both units, possibly while earlier layers still run, with ``sched_det_model``, ``sched_det_nclass``
-(N_CLASSES) and ``sched_det_hop``. If the decision of model 0 has not yet
-answered with ``det_done``, the start of model 1 waits for it. A model is
-finished at the ``post_layer_done`` of its last layer, and the next model
-starts its header read a few cycles later.
+has been accepted by both units, possibly while earlier layers still run,
+with ``sched_det_model``, ``sched_det_nclass`` (N_CLASSES), ``sched_det_hop``
+and ``sched_det_warm``. These outputs are registers that hold their values
+from the pulse until the next decision of the hop. ``sched_det_warm`` is 1 for
+a streaming model whose hop count is below WARMUP and 0 otherwise. If the
+decision of model 0 has not yet answered with ``det_done``, the start of
+model 1 waits for it. A model is finished at the ``post_layer_done`` of its
+last presented layer, and the next model starts its header read a few cycles
+later. A streaming hop whose last layer does not run makes no decision.
+
+Streaming models
+----------------
+
+A streaming model (header STREAM = 1) runs every hop on the newest frame
+only. Each layer reads an input ring whose slots hold the time steps it still
+needs, so between hops we must remember where every ring is written and how
+much of it belongs to the current stream. That state lives in flops in
+tv_sched and is described below. tv_loop and tv_post see only absolute slot
+addresses in the layer configuration.
+
+Stream state
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Per
+     - Meaning
+   * - write pointer, 6 bits
+     - position and layer
+     - Slot of the layer's input ring that the next step goes to, below R
+   * - steps, 7 bits
+     - position and layer
+     - Steps of the current stream in the ring, saturating at R
+   * - phase, 1 bit
+     - position and layer
+     - Stride-2 (SX2) layers: 1 after an odd number of input steps
+   * - hop count, 16 bits
+     - position
+     - Hops of the current stream, saturating at 65,535
+
+A restart sets all of a position's state to zero. It happens on a bind or an
+unbind of the position, at reset, and from the next hop after MODEL_BAD or
+STREAM_BAD of a streaming model and after an overrun for every bound
+streaming model. A restart from the next hop is applied in cycle v+1 of that
+hop, together with a ``sched_det_clear`` pulse for the model, so it comes
+before the bind phase and before any decision of the hop. A bind in the same
+hop restarts the position again and pulses ``sched_det_clear`` a second time.
+Full-recompute models have no stream, so their errors and overruns clear
+nothing.
+
+Which layers run
+~~~~~~~~~~~~~~~~
+
+The copy gives layer 0 one input step in every hop. The run pass then walks
+the layers in order, and for each layer reads its descriptor and its state:
+
+* A layer whose input ring got a step in this hop takes it. Its newest slot
+  is the old write pointer, the write pointer moves on by one (back to 0 after
+  R - 1), the step count grows by one up to R, and the phase toggles if the
+  layer has SX2.
+* A convolution, pooling, GAPOOL or TPOOL layer runs if it took a step and
+  either has no SX2 or had phase 0 before the step.
+* An FC layer runs if its ring holds at least one step after this, whether or
+  not a step came in this hop. Without a new step its newest slot is the slot
+  before the write pointer.
+* A layer that runs is presented, and the next layer's input ring gets a
+  step. A layer that does not run is not presented, and the next layer gets
+  no step.
+
+A skipped layer costs its slot read and the four cycles of the ring pipeline.
+The decision follows the last layer if it runs, with ``sched_det_warm`` set
+while the hop count is below WARMUP. The hop count moves on by one when the
+model has finished its hop, so the first hop of a stream has count 0. The
+stream state of a layer is written in the first cycle of its ring pipeline,
+before the layer is presented.
+
+For example, the reference streaming network (layer 0 with SX2, ten block
+layers, GAPOOL, TPOOL and FC) runs as follows after a restart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hop count
+     - Layer 0 state before (pointer, steps, phase)
+     - Layers presented
+   * - 0
+     - 0, 0, 0
+     - all 14, decision with ``sched_det_warm`` = 1
+   * - 1
+     - 1, 1, 1
+     - FC only (newest slot of its ring is still slot 0)
+   * - 2
+     - 2, 2, 0
+     - all 14
+   * - 3
+     - 0, 3, 1
+     - FC only
+
+Layer 0's ring has R = 3, so its pointer wraps after hop 2 while its step count
+stays at 3. From hop 84 (WARMUP) on, ``sched_det_warm`` is 0.
+
+Region bases
+~~~~~~~~~~~~
+
+When a model is selected we form its two region bases, one per buffer, from
+the bindings of this hop. Per position we keep STREAM, FOOT0 and FOOT1 of the
+bound image in flops, read at the bind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Base in buffer b
+   * - Streaming, position 0
+     - 0
+   * - Streaming, position 1
+     - 768 - FOOTb of its own image
+   * - Full, position 0
+     - 0
+   * - Full, position 1
+     - FOOTb of model 0 when model 0 is bound and streams, 0 otherwise
+
+A full model's planes start at its base in each buffer (``in_base`` and
+``out_base``), and its copy starts at the base in buffer 0. A streaming
+model's ring addresses (RING_BASE, OUT_BASE) are added to the base of their
+buffer. With two full models both bases are 0 and nothing changes from a
+block without streaming.
+
+Streaming checks
+~~~~~~~~~~~~~~~~
+
+The check pass keeps a running end per buffer, which starts at 0, and the
+buffer of the previous layer's ring. Layer k of a streaming model is bad
+unless, besides the common rules above:
+
+* R is 1 to 64. A convolution or average pooling layer has PAD_X = KW - 1 and
+  R >= KW. A TPOOL has PAD_Y = PAD_X = 0, N of 1 to 64 and R >= N.
+* Ws holds the step, 64 Ws >= 2^ly IN_CH R0 bytes for a plane input at level
+  ly, and Ws >= ceil(IN_CH / 64) for a vector. Since 2^ly R0 is 5 times a
+  power of two, the byte count is a shift and an add.
+* RING_BUF differs from the previous layer's RING_BUF. Layer 0's RING_BUF is
+  0, because the copy writes buffer 0 only.
+* RING_BASE is at or above the running end of RING_BUF, and RING_BASE + R Ws
+  is at most the model's FOOT of that buffer. The end then moves to
+  RING_BASE + R Ws.
+* The last layer has OUT_BUF different from its RING_BUF, OUT_BASE at or
+  above the running end of OUT_BUF, and OUT_BASE + ceil(OUT_CH / 64) at most
+  FOOT of OUT_BUF.
+
+R Ws is a 7 x 8 bit product taken in the second decoder stage from the
+registered slot word, and the compares use it a cycle later. During the check
+pass we also keep, for every layer, the absolute word of its ring slot at the
+write pointer. That word is where the layer before writes its output step
+(``out_base``), and for layer 0 it is the target of the copy. It cannot change
+between the check pass and the hand-off, because a ring only moves when its
+own layer takes a step, which is after the layer before has been configured.
+
+Ring fields
+~~~~~~~~~~~
+
+The run pass sends each streaming layer through a four-stage ring pipeline
+after its descriptor result. With n the newest slot and abs the ring's
+region base plus RING_BASE:
+
+* ``in_base`` = abs + n Ws, ``ring_slot`` = n, ``ring_steps`` the step count
+  after this hop's step, ``ring_top`` = abs + R Ws - Ws.
+* For tap column kx < KW with distance d = KW - 1 - kx < R,
+  ``tap_base`` = abs + ((n - d) mod R) Ws, where the modulo is one conditional
+  add of R Ws, and ``tap_live`` = d < ``ring_steps``.
+* ``out_base`` is the ring slot kept from the check pass for the next layer,
+  or the region base of OUT_BUF plus OUT_BASE for the last layer.
+
+n Ws is a 6 x 8 bit multiply from flops, and the products d Ws are shifts and
+one add. No ring field is computed from a RAM output in the same cycle.
+
+Streaming copy
+~~~~~~~~~~~~~~
+
+The copy of a streaming model reads the same 40 rows in the same order as a
+full copy (py slowest, row fastest) but keeps only byte 63 of each row, the
+newest frame. In that order the i-th row to arrive belongs at byte i of the
+step, since band y sits at byte (y mod 2^LY0) R0 + (y >> LY0). After the 40th
+row the copy writes one word at the slot of layer 0's ring at its write
+pointer, with bytes 40 to 63 zero. The ring read protocol and
+``sched_copy_hold`` work as for a full copy, and the copy takes 41 cycles plus
+the ring latency with no ring stalls.
 
 Engine clock
 ------------
@@ -468,3 +704,30 @@ an IMAGE_BYTES equal to, smaller than and larger than the loaded size.
 The bound checker asserts that nothing is offered after a failed report
 except the failing layer still on the bus, that no decision starts, and that
 one ``sched_err_stream`` follows before the hop ends.
+
+The streaming cases run a six-layer causal network (a strided 3 x 3
+convolution, depthwise and pointwise layers, GAPOOL, TPOOL of 4 and FC) over
+nine hops at position 0, then try to bind a full model with a 768-word
+footprint beside it (refused with ``sched_err_bind``), bind a second stream
+at position 1 and run both for five hops, force an overrun, and then bind a
+small full model at position 1, whose planes and copy must start at the
+stream's footprint. The
+testbench keeps its own stream state from the run rule, and for every hop
+compares the list of presented layers and all their ring fields, the one
+copy word and its bytes, and the decision with its ``sched_det_warm``. It
+checks that the overrun hop runs unchanged, that the next hop restarts both
+streams, and that each model gets exactly one ``sched_det_clear``. The
+watermark checker expects a full barrier for streaming layers. Fifteen images
+that break one streaming rule each (LX0, FOOT0, layer 0's ring buffer,
+PAD_X, R < KW, a short slot, two rings in one buffer, a ring below the
+running end or past the footprint, TPOOL N against R and 0, R = 65, the
+output word beside the last ring, a strided TPOOL, and TPOOL in a full model)
+must raise ``sched_err_model`` in every hop with no hand-off, and a bad
+stream must owe its restart and detector clear to the next hop.
+
+The stream checker asserts that a write pointer stays below R and a step
+count at most R when a layer takes a step, that a phase flop changes only
+with a step of an SX2 layer or a restart, that a restart leaves every
+pointer, count and phase of the position at zero, and that every decision
+carries the ``sched_det_warm`` of its model's hop count. The copy checker
+asserts that a streaming copy makes no full-mode write job.

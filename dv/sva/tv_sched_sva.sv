@@ -71,15 +71,9 @@ module tv_sched_sva (
   a_ring_in_hold :
   assert property (sched_ring_rd_valid |-> sched_copy_hold);
 
-  // Binds change state only at a hop start
+  // Binds change state only at a hop start, before the first model
   a_bind_recorded :
   assert property (reg_bind_valid |=> sched_pending[$past(reg_bind_model)]);
-  a_bound_at_start :
-  assert property (($changed(sched_bound) || $changed(sched_model_slot)) |-> hop_start);
-  a_clear_at_start :
-  assert property (|sched_det_clear |-> hop_start);
-  a_bind_error_at_start :
-  assert property (sched_err_bind |-> hop_start);
   a_clear_bound :
   assert property (sched_det_clear[0] |-> sched_bound[0]);
 
@@ -232,7 +226,9 @@ module tv_sched_copy_sva (
     input logic ring_rvalid,
     input logic rows_done,
     input logic issue_active,
-    input logic [2:0] issue_q
+    input logic [2:0] issue_q,
+    input logic copy_stream,
+    input logic stream_write
 );
 
   default clocking cb @(posedge clk);
@@ -245,7 +241,9 @@ module tv_sched_copy_sva (
   a_rows_bounded :
   assert property (rows_done |-> !ring_rvalid);
   a_write_follows_job :
-  assert property (wr_valid |-> $past(job_active));
+  assert property (wr_valid |-> $past(job_active || stream_write));
+  a_stream_no_job :
+  assert property (copy_stream |-> !job_active && !wait_valid);
 
   // An idle issue walker sits at the start of a group, after reset and after every copy
   a_issue_rest :
@@ -313,7 +311,9 @@ bind tv_sched_copy tv_sched_copy_sva u_copy_sva (
     .ring_rvalid (ring_rvalid),
     .rows_done   (rows_done),
     .issue_active(issue_active),
-    .issue_q     (issue_q)
+    .issue_q     (issue_q),
+    .copy_stream (copy_stream),
+    .stream_write(stream_write)
 );
 
 // Slot protection: a running model reads its own bound slot, and every slot
@@ -329,9 +329,11 @@ module tv_sched_slots_sva (
     input logic [1:0] sched_slot_sel,
     input logic       sched_slot_req,
     input logic       model_active,
-    input logic       model,
-    input logic [1:0] pend_slot0,
-    input logic [1:0] pend_slot1
+    input logic       bind_phase,
+    input logic       hop_start,
+    input logic       sched_err_bind,
+    input logic [1:0] sched_det_clear,
+    input logic       model
 );
 
   default clocking cb @(posedge clk);
@@ -343,17 +345,21 @@ module tv_sched_slots_sva (
   a_running_bound :
   assert property (model_active |-> sched_busy && sched_bound[model] && sched_slot_sel == run_slot);
   a_read_running :
-  assert property (sched_slot_req |-> model_active);
+  assert property (sched_slot_req |-> model_active || bind_phase);
+  a_bound_at_start :
+  assert property (($changed(sched_bound) || $changed(sched_model_slot)) |-> $past(bind_phase));
+  a_bind_error_at_start :
+  assert property (sched_err_bind |-> $past(hop_start || bind_phase));
+  a_clear_at_start :
+  assert property (|sched_det_clear |-> $past(hop_start || bind_phase));
+  a_bind_before_models :
+  assert property (bind_phase |-> !model_active && sched_busy);
   a_bound_busy0 :
   assert property (sched_bound[0] && sched_model_slot[1:0] != 2'd3 |->
       sched_slot_busy[sched_model_slot[1:0]]);
   a_bound_busy1 :
   assert property (sched_bound[1] && sched_model_slot[3:2] != 2'd3 |->
       sched_slot_busy[sched_model_slot[3:2]]);
-  a_pending_busy0 :
-  assert property (sched_pending[0] && pend_slot0 != 2'd3 |-> sched_slot_busy[pend_slot0]);
-  a_pending_busy1 :
-  assert property (sched_pending[1] && pend_slot1 != 2'd3 |-> sched_slot_busy[pend_slot1]);
 
 endmodule
 
@@ -368,7 +374,163 @@ bind tv_sched tv_sched_slots_sva u_sched_slots_sva (
     .sched_slot_sel  (sched_slot_sel),
     .sched_slot_req  (sched_slot_req),
     .model_active    (model_active),
-    .model           (model),
-    .pend_slot0      (pend_slot[0]),
-    .pend_slot1      (pend_slot[1])
+    .bind_phase      (bind_busy),
+    .hop_start       (hop_start),
+    .sched_err_bind  (sched_err_bind),
+    .sched_det_clear (sched_det_clear),
+    .model           (model)
+);
+
+// Pending binds and binds under their footprint check keep their slot busy
+module tv_sched_bind_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] pending,
+    input logic [2:0] slot_busy,
+    input logic [1:0] pend_slot0,
+    input logic [1:0] pend_slot1,
+    input logic       read_req,
+    input logic [1:0] read_slot,
+    input logic       busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_pending_busy0 :
+  assert property (pending[0] && pend_slot0 != 2'd3 |-> slot_busy[pend_slot0]);
+  a_pending_busy1 :
+  assert property (pending[1] && pend_slot1 != 2'd3 |-> slot_busy[pend_slot1]);
+  a_checked_busy :
+  assert property (read_req |-> read_slot != 2'd3 && slot_busy[read_slot] && busy);
+
+  c_bind_read :
+  cover property (read_req);
+
+endmodule
+
+bind tv_sched_bind tv_sched_bind_sva u_bind_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pending   (pending),
+    .slot_busy (slot_busy),
+    .pend_slot0(pend_slot[0]),
+    .pend_slot1(pend_slot[1]),
+    .read_req  (read_req),
+    .read_slot (read_slot),
+    .busy      (busy)
+);
+
+// Stream state: pointers inside the ring, saturating step counts, phase
+// flops that move only with an input step, restarts that clear a position
+module tv_sched_stream_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] restart,
+    input logic        commit,
+    input logic        take,
+    input logic        sx2,
+    input logic [ 5:0] wp_taken,
+    input logic [ 6:0] steps_taken,
+    input logic [ 6:0] depth,
+    input logic [ 5:0] wp_mem     [64],
+    input logic [ 6:0] steps_mem  [64],
+    input logic [63:0] phase_mem,
+    input logic [15:0] hop_count,
+    input logic        model
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [1:0] position_clear;
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      position_clear[m] = (phase_mem[m*32+:32] == 32'd0);
+      for (int e = m * 32; e < (m + 1) * 32; e++) begin
+        if (wp_mem[e] != 6'd0 || steps_mem[e] != 7'd0) position_clear[m] = 1'b0;
+      end
+    end
+  end
+
+  a_wp_in_ring :
+  assert property (commit |-> {1'b0, wp_taken} < depth);
+  a_steps_saturate :
+  assert property (commit |-> steps_taken <= depth && steps_taken != 7'd0);
+  a_commit_step :
+  assert property (commit |-> take);
+  a_phase_with_step :
+  assert property ($changed(phase_mem) |-> $past(|restart || (commit && sx2)));
+  a_restart_clears0 :
+  assert property (restart[0] |=> position_clear[0]);
+  a_restart_clears1 :
+  assert property (restart[1] |=> position_clear[1]);
+  a_restart_hops :
+  assert property (restart[model] |=> hop_count == 16'd0 || $past(model) != model);
+
+  c_phase_wrap :
+  cover property (commit && sx2 && wp_taken == 6'd0);
+
+endmodule
+
+bind tv_sched_stream tv_sched_stream_sva u_stream_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restart    (restart),
+    .commit     (commit),
+    .take       (take),
+    .sx2        (sx2),
+    .wp_taken   (wp_taken),
+    .steps_taken(steps_taken),
+    .depth      (depth),
+    .wp_mem     (wp_mem),
+    .steps_mem  (steps_mem),
+    .phase_mem  (phase_mem),
+    .hop_count  (hop_count),
+    .model      (model)
+);
+
+// Warm-up decisions of a streaming model carry sched_det_warm
+module tv_sched_warm_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        hand_done,
+    input logic        sched_lcfg_last,
+    input logic        stream,
+    input logic [15:0] hop_count,
+    input logic [15:0] warmup,
+    input logic        sched_det_start,
+    input logic        sched_det_warm
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic warm_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm_expected <= 1'b0;
+    else if (hand_done && sched_lcfg_last) warm_expected <= stream && (hop_count < warmup);
+  end
+
+  a_warm_start :
+  assert property (sched_det_start |-> sched_det_warm == warm_expected);
+
+  c_warm_start :
+  cover property (sched_det_start && sched_det_warm);
+
+endmodule
+
+bind tv_sched tv_sched_warm_sva u_warm_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .hand_done      (hand_done),
+    .sched_lcfg_last(sched_lcfg_last),
+    .stream         (stream),
+    .hop_count      (hop_count),
+    .warmup         (warmup),
+    .sched_det_start(sched_det_start),
+    .sched_det_warm (sched_det_warm)
 );

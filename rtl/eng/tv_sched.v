@@ -4,8 +4,11 @@
 // buffer 0, hand the layers to tv_loop and tv_post and ask tv_det for the
 // decision. A layer is handed over once both units have taken the one before
 // and tv_loop has found that layer's weight stream good. A stream error stops
-// the model after the failing layer. The read watermark follows the layer
-// tv_loop is issuing, and the engine clock stays open for the whole hop.
+// the model after the failing layer. A streaming model copies only the newest
+// frame into its first ring and hands over only the layers whose input ring
+// got a step, from the stream state kept per position and layer. The read
+// watermark follows the layer tv_loop is issuing, and the engine clock stays
+// open for the whole hop.
 module tv_sched (
     clk,
     rst_n,
@@ -138,12 +141,12 @@ module tv_sched (
   output reg [31:0] sched_hop_cycles;
   output reg sched_err_overrun;
   output reg sched_err_model;
-  output reg sched_err_bind;
+  output wire sched_err_bind;
   output reg sched_err_stream;
   input wire [TV_SLOTS*TV_BYTES_W-1:0] reg_slot_bytes;
 
   // Slot reads
-  output reg [TV_SLOT_W-1:0] sched_slot_sel;
+  output wire [TV_SLOT_W-1:0] sched_slot_sel;
   output wire sched_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] sched_slot_addr;
   input wire dma_slot_gnt;
@@ -213,7 +216,7 @@ module tv_sched (
   output reg sched_det_model;
   output reg [TV_CLASS_W:0] sched_det_nclass;
   output reg [TV_HOP_W-1:0] sched_det_hop;
-  output reg [TV_MODELS-1:0] sched_det_clear;
+  output wire [TV_MODELS-1:0] sched_det_clear;
   output wire sched_det_warm;
   input wire det_done;
 
@@ -228,6 +231,11 @@ module tv_sched (
   reg  [              5:0] streams_good;
   reg                      stream_failed;
   reg  [   TV_BYTES_W-1:0] slot_bytes;
+  reg  [              5:0] handed;
+  reg                      step_in;
+  reg                      copy_started;
+  reg  [TV_ACT_ADDR_W-1:0] region_base0;
+  reg  [TV_ACT_ADDR_W-1:0] region_base1;
 
   // Frame handshake
   wire                     frame_seen = mel_frame_valid && !sched_frame_ack;
@@ -237,79 +245,61 @@ module tv_sched (
   assign sched_busy = hop_active;
 
   // Binds
-  reg     [TV_MODELS-1:0] bound;
-  reg     [TV_MODELS-1:0] bound_chan;
-  reg     [TV_SLOT_W-1:0] bound_slot [0:TV_MODELS-1];
-  reg     [TV_MODELS-1:0] pend;
-  reg     [TV_MODELS-1:0] pend_chan;
-  reg     [TV_SLOT_W-1:0] pend_slot  [0:TV_MODELS-1];
-  reg     [ TV_HOP_W-1:0] pend_hop   [0:TV_MODELS-1];
-  reg                     bind_error;
-  reg     [TV_MODELS-1:0] bind_clear;
-  integer                 i;
-  integer                 m;
+  wire                     bind_busy;
+  wire                     bind_read;
+  wire [    TV_SLOT_W-1:0] bind_slot;
+  wire [    TV_MODELS-1:0] bound;
+  wire [    TV_MODELS-1:0] bound_chan;
+  wire [     TV_SLOTS-1:0] bind_slot_busy;
+  wire [    TV_MODELS-1:0] stream_restart;
+  wire [TV_ACT_ADDR_W-1:0] model_base0;
+  wire [TV_ACT_ADDR_W-1:0] model_base1;
+  wire                     word_arrives;
+  wire                     model_error;
+  reg  [    TV_SLOT_W-1:0] run_slot_sel;
 
-  always @(*) begin
-    bind_error = 1'b0;
-    bind_clear = {TV_MODELS{1'b0}};
-    for (i = 0; i < TV_MODELS; i = i + 1) begin
-      if (hop_start && pend[i] && (mel_frame_hop >= pend_hop[i]) &&
-          !(reg_bind_valid && (reg_bind_model == i[0])) && (pend_slot[i] != TV_SLOT_NONE)) begin
-        if (dma_slot_valid[pend_slot[i]]) begin
-          bind_clear[i] = 1'b1;
-        end else begin
-          bind_error = 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound <= {TV_MODELS{1'b0}};
-      bound_chan <= {TV_MODELS{1'b0}};
-      pend <= {TV_MODELS{1'b0}};
-      pend_chan <= {TV_MODELS{1'b0}};
-      for (m = 0; m < TV_MODELS; m = m + 1) begin
-        bound_slot[m] <= TV_SLOT_NONE;
-        pend_slot[m]  <= TV_SLOT_NONE;
-        pend_hop[m]   <= {TV_HOP_W{1'b0}};
-      end
-    end else begin
-      for (m = 0; m < TV_MODELS; m = m + 1) begin
-        if (reg_bind_valid && (reg_bind_model == m[0])) begin
-          pend[m] <= 1'b1;
-          pend_chan[m] <= reg_bind_chan;
-          pend_slot[m] <= reg_bind_slot;
-          pend_hop[m] <= reg_bind_at_hop;
-        end else if (hop_start && pend[m] && (mel_frame_hop >= pend_hop[m])) begin
-          pend[m] <= 1'b0;
-          if (pend_slot[m] == TV_SLOT_NONE) begin
-            bound[m] <= 1'b0;
-            bound_slot[m] <= TV_SLOT_NONE;
-          end else if (bind_clear[m]) begin
-            bound[m] <= 1'b1;
-            bound_slot[m] <= pend_slot[m];
-            bound_chan[m] <= pend_chan[m];
-          end
-        end
-      end
-    end
-  end
+  tv_sched_bind u_bind (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_bind_valid (reg_bind_valid),
+      .reg_bind_model (reg_bind_model),
+      .reg_bind_slot  (reg_bind_slot),
+      .reg_bind_chan  (reg_bind_chan),
+      .reg_bind_at_hop(reg_bind_at_hop),
+      .dma_slot_valid (dma_slot_valid),
+      .hop_start      (hop_start),
+      .mel_frame_hop  (mel_frame_hop),
+      .overrun        (frame_seen && hop_active),
+      .stream_error   (model_error),
+      .error_model    (model),
+      .busy           (bind_busy),
+      .read_req       (bind_read),
+      .read_slot      (bind_slot),
+      .word_valid     (word_arrives && bind_busy),
+      .word           (dma_slot_rdata),
+      .bound          (bound),
+      .bound_chan     (bound_chan),
+      .model_slot     (sched_model_slot),
+      .pending        (sched_pending),
+      .slot_busy      (bind_slot_busy),
+      .err_bind       (sched_err_bind),
+      .det_clear      (sched_det_clear),
+      .stream_restart (stream_restart),
+      .region_model   (model),
+      .region_base0   (model_base0),
+      .region_base1   (model_base1)
+  );
 
   assign sched_bound = bound;
-  assign sched_pending = pend;
-  assign sched_model_slot = {bound_slot[1], bound_slot[0]};
+  assign sched_slot_sel = bind_busy ? bind_slot : run_slot_sel;
 
   // Slots in use
   wire model_active = (state != TV_SCHED_IDLE) && (state != TV_SCHED_SELECT) &&
-      (state != TV_SCHED_HOP_END);
+      (state != TV_SCHED_HOP_END) && (state != TV_SCHED_BIND);
   genvar s;
   generate
     for (s = 0; s < TV_SLOTS; s = s + 1) begin : g_slot_busy
-      assign sched_slot_busy[s] = (bound[0] && (bound_slot[0] == s)) ||
-          (bound[1] && (bound_slot[1] == s)) || (pend[0] && (pend_slot[0] == s)) ||
-          (pend[1] && (pend_slot[1] == s)) || (model_active && (sched_slot_sel == s));
+      assign sched_slot_busy[s] = bind_slot_busy[s] || (model_active && (run_slot_sel == s));
     end
   endgenerate
 
@@ -324,8 +314,6 @@ module tv_sched (
     if (!rst_n) begin
       sched_frame_ack <= 1'b0;
       sched_err_overrun <= 1'b0;
-      sched_err_bind <= 1'b0;
-      sched_det_clear <= {TV_MODELS{1'b0}};
       hop_active <= 1'b0;
       hop_number <= {TV_HOP_W{1'b0}};
       cycle_count <= 32'd0;
@@ -336,10 +324,8 @@ module tv_sched (
       clock_tail <= 2'd0;
       sched_eng_clk_en <= 1'b0;
     end else begin
-      sched_frame_ack <= frame_seen;
+      sched_frame_ack   <= frame_seen;
       sched_err_overrun <= frame_seen && hop_active;
-      sched_err_bind <= bind_error;
-      sched_det_clear <= bind_clear;
 
       if (hop_start) begin
         hop_active  <= 1'b1;
@@ -378,7 +364,7 @@ module tv_sched (
     if (!rst_n) begin
       slot_bytes <= {TV_BYTES_W{1'b0}};
     end else begin
-      case (sched_slot_sel)
+      case (run_slot_sel)
         2'd1: slot_bytes <= reg_slot_bytes[TV_BYTES_W+:TV_BYTES_W];
         2'd2: slot_bytes <= reg_slot_bytes[2*TV_BYTES_W+:TV_BYTES_W];
         default: slot_bytes <= reg_slot_bytes[0+:TV_BYTES_W];
@@ -389,20 +375,31 @@ module tv_sched (
   // Descriptor decoder
   reg read_issued;
   wire                     read_state = (state == TV_SCHED_HDR_READ) ||
-      (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_RUN_READ);
-  wire word_arrives = read_state && read_issued && dma_slot_rvalid;
+      (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_RUN_READ) ||
+      ((state == TV_SCHED_BIND) && bind_read);
+  assign word_arrives = read_state && read_issued && dma_slot_rvalid;
   wire result_valid;
   wire result_ok;
   wire [5:0] n_layers;
   wire [4:0] n_classes;
   wire [1:0] ly0;
   wire [1:0] lx0;
+  wire stream;
+  wire [TV_WARMUP_W-1:0] warmup;
+  wire [TV_RING_DEPTH_W-1:0] ring_depth;
+  wire [TV_RING_WORDS_W-1:0] ring_words;
+  wire [TV_TPOOL_N_W-1:0] tpool_n;
+  wire [TV_ACT_ADDR_W-1:0] ring_abs;
+  wire [TV_SCHED_OFFSET_W-1:0] ring_span;
+  wire [TV_ACT_ADDR_W-1:0] slot_word;
+  wire [TV_ACT_ADDR_W-1:0] out_word;
+  wire [TV_RING_SLOT_W-1:0] state_wp;
   wire desc_restart;
   wire last_layer = ({1'b0, layer} == n_layers - 1'b1);
 
   assign sched_slot_req = read_state && !read_issued;
-  assign sched_slot_addr = (state == TV_SCHED_HDR_READ) ? TV_SCHED_HEADER_WORD :
-      {5'd0, layer} + 10'd1;
+  assign sched_slot_addr = ((state == TV_SCHED_HDR_READ) || (state == TV_SCHED_BIND)) ?
+      TV_SCHED_HEADER_WORD : {5'd0, layer} + 10'd1;
 
   tv_sched_desc u_desc (
       .clk            (clk),
@@ -413,12 +410,17 @@ module tv_sched (
       .word_last      (last_layer),
       .word           (dma_slot_rdata),
       .loaded_bytes   (slot_bytes),
+      .wp             (state_wp),
+      .region_base0   (region_base0),
+      .region_base1   (region_base1),
       .result_valid   (result_valid),
       .result_ok      (result_ok),
       .n_layers       (n_layers),
       .n_classes      (n_classes),
       .ly0            (ly0),
       .lx0            (lx0),
+      .stream         (stream),
+      .warmup         (warmup),
       .sub_rows       (sched_lcfg_sub_rows),
       .pitch_log2     (sched_lcfg_pitch_log2),
       .sub_words      (sched_lcfg_sub_words),
@@ -445,11 +447,68 @@ module tv_sched (
       .out_plane_words(sched_lcfg_out_plane_words),
       .in_vector      (sched_lcfg_in_vector),
       .out_vector     (sched_lcfg_out_vector),
-      .last           (sched_lcfg_last)
+      .last           (sched_lcfg_last),
+      .ring_depth     (ring_depth),
+      .ring_words     (ring_words),
+      .tpool_n        (tpool_n),
+      .ring_abs       (ring_abs),
+      .span           (ring_span),
+      .slot_word      (slot_word),
+      .out_word       (out_word)
+  );
+
+  // Stream state
+  wire drain_end;
+  wire stream_start = (state == TV_SCHED_RUN_DERIVE) && result_valid && stream;
+  wire slot_write = (state == TV_SCHED_CHK_CHECK) && result_valid && stream;
+  wire hop_step = (state == TV_SCHED_DRAIN) && stream && drain_end;
+  wire [TV_WARMUP_W-1:0] hop_count;
+  wire [TV_ACT_ADDR_W-1:0] next_slot;
+  wire ring_done;
+  wire ring_run;
+  wire [TV_ACT_ADDR_W-1:0] ring_in_base;
+  wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] ring_tap_base;
+  wire [TV_STREAM_TAPS-1:0] ring_tap_live;
+  wire [TV_RING_SLOT_W-1:0] ring_slot;
+  wire [TV_RING_DEPTH_W-1:0] ring_steps;
+  wire [TV_ACT_ADDR_W-1:0] ring_top;
+
+  tv_sched_stream u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .restart   (stream_restart),
+      .model     (model),
+      .layer     (layer),
+      .wp        (state_wp),
+      .hop_count (hop_count),
+      .hop_step  (hop_step),
+      .slot_write(slot_write),
+      .slot_word (slot_word),
+      .next_slot (next_slot),
+      .start     (stream_start),
+      .take      (step_in),
+      .fc        (sched_lcfg_kind == TV_KIND_FC),
+      .sx2       (sched_lcfg_sx2),
+      .kw        (sched_lcfg_kw),
+      .depth     (ring_depth),
+      .words     (ring_words),
+      .ring_abs  (ring_abs),
+      .span      (ring_span),
+      .done      (ring_done),
+      .run       (ring_run),
+      .in_base   (ring_in_base),
+      .tap_base  (ring_tap_base),
+      .tap_live  (ring_tap_live),
+      .ring_slot (ring_slot),
+      .ring_steps(ring_steps),
+      .ring_top  (ring_top)
   );
 
   // Feature copy
-  wire copy_start = (state == TV_SCHED_HDR_CHECK) && result_valid && result_ok;
+  // A streaming copy waits for layer 0's check, which gives its ring slot
+  wire header_good = (state == TV_SCHED_HDR_CHECK) && result_valid && result_ok;
+  wire first_good = (state == TV_SCHED_CHK_CHECK) && result_valid && result_ok && (layer == 5'd0);
+  wire copy_start = stream ? first_good : header_good;
   wire copy_rows_done;
   wire copy_busy;
 
@@ -457,6 +516,8 @@ module tv_sched (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (copy_start),
+      .stream       (stream),
+      .base         (stream ? slot_word : region_base0),
       .ly0          (ly0),
       .lx0          (lx0),
       .sub_rows     (sched_lcfg_sub_rows),
@@ -501,7 +562,8 @@ module tv_sched (
       layers_done <= done_next;
       drain_tiles <= drain_next;
       sched_rd_wm_all <= producer_done;
-      sched_rd_wm_tiles <= (!producer_done && producer_draining) ? drain_next : {TV_TILE_W{1'b0}};
+      sched_rd_wm_tiles <= (!producer_done && producer_draining && !stream) ?
+          drain_next : {TV_TILE_W{1'b0}};
     end
   end
 
@@ -531,7 +593,7 @@ module tv_sched (
   // rest of the model.
   reg  loop_taken;
   reg  post_taken;
-  wire stream_clear = (streams_good >= {1'b0, layer});
+  wire stream_clear = (streams_good >= handed);
   wire loop_ok = loop_taken || loop_lcfg_ready;
   wire post_ok = post_taken || post_lcfg_ready;
   wire hand_done = sched_lcfg_valid && loop_ok && post_ok;
@@ -540,6 +602,7 @@ module tv_sched (
 
   // Detection hand-off
   reg  det_pending;
+  reg  det_warm;
   reg  det_outstanding;
   wire det_idle = !det_outstanding || det_done;
   wire det_want = det_pending || (hand_done && sched_lcfg_last);
@@ -554,12 +617,14 @@ module tv_sched (
       sched_det_model <= 1'b0;
       sched_det_nclass <= 5'd0;
       sched_det_hop <= {TV_HOP_W{1'b0}};
+      det_warm <= 1'b0;
     end else begin
       sched_det_start <= det_want && det_idle;
       if (hand_done && sched_lcfg_last) begin
         sched_det_model <= model;
         sched_det_nclass <= n_classes;
         sched_det_hop <= hop_number;
+        det_warm <= stream && (hop_count < warmup);
       end
       if (det_want && det_idle) begin
         det_pending <= 1'b0;
@@ -579,24 +644,32 @@ module tv_sched (
   wire later_bound = !model && bound[1];
   wire copy_owned = (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_CHK_CHECK) ||
       (state == TV_SCHED_ABORT) || (state == TV_SCHED_RUN_READ) ||
-      (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_HAND) ||
-      (state == TV_SCHED_DRAIN) || (state == TV_SCHED_STOP);
+      (state == TV_SCHED_RUN_DERIVE) || (state == TV_SCHED_RUN_RING) ||
+      (state == TV_SCHED_RUN_HAND) || (state == TV_SCHED_DRAIN) || (state == TV_SCHED_STOP);
+  assign model_error = sched_err_model || sched_err_stream;
 
-  assign desc_restart = copy_start ||
+  assign desc_restart = header_good ||
       ((state == TV_SCHED_CHK_CHECK) && result_valid && result_ok && last_layer);
+
+  assign drain_end = (layers_done == handed) && (streams_seen == handed) && !copy_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= TV_SCHED_IDLE;
       model <= 1'b0;
       layer <= 5'd0;
+      handed <= 6'd0;
+      step_in <= 1'b0;
+      copy_started <= 1'b0;
       read_issued <= 1'b0;
       loop_taken <= 1'b0;
       post_taken <= 1'b0;
-      sched_slot_sel <= {TV_SLOT_W{1'b0}};
+      run_slot_sel <= {TV_SLOT_W{1'b0}};
       sched_err_model <= 1'b0;
       sched_err_stream <= 1'b0;
       sched_copy_hold <= 1'b0;
+      region_base0 <= {TV_ACT_ADDR_W{1'b0}};
+      region_base1 <= {TV_ACT_ADDR_W{1'b0}};
     end else begin
       sched_err_model  <= 1'b0;
       sched_err_stream <= 1'b0;
@@ -613,22 +686,40 @@ module tv_sched (
         sched_copy_hold <= 1'b1;
       end else if (((state == TV_SCHED_SELECT) && !bound[model] && !later_bound) ||
                    ((state == TV_SCHED_HDR_CHECK) && result_valid && !result_ok && !later_bound) ||
-                   (copy_owned && copy_rows_done && !later_bound) ||
+                   ((state == TV_SCHED_ABORT) && !copy_started && !later_bound) ||
+                   (copy_owned && copy_started && copy_rows_done && !later_bound) ||
                    (state == TV_SCHED_HOP_END)) begin
         sched_copy_hold <= 1'b0;
+      end
+
+      if (copy_start) begin
+        copy_started <= 1'b1;
       end
 
       case (state)
         TV_SCHED_IDLE: begin
           if (hop_start) begin
-            state <= TV_SCHED_SELECT;
-            model <= 1'b0;
+            state <= TV_SCHED_BIND;
           end
         end
 
+        // Binds apply before the first model of the hop
+        TV_SCHED_BIND: begin
+          if (!bind_busy) begin
+            model <= 1'b0;
+            state <= TV_SCHED_SELECT;
+          end
+        end
+
+        // Region bases follow the two bindings of this hop
         TV_SCHED_SELECT: begin
+          handed <= 6'd0;
+          step_in <= 1'b1;
+          copy_started <= 1'b0;
+          region_base0 <= model_base0;
+          region_base1 <= model_base1;
           if (bound[model]) begin
-            sched_slot_sel <= bound_slot[model];
+            run_slot_sel <= sched_model_slot[model*TV_SLOT_W+:TV_SLOT_W];
             state <= TV_SCHED_HDR_READ;
           end else if (!model) begin
             model <= 1'b1;
@@ -695,7 +786,22 @@ module tv_sched (
           if (result_valid) begin
             loop_taken <= 1'b0;
             post_taken <= 1'b0;
-            state <= TV_SCHED_RUN_HAND;
+            state <= stream ? TV_SCHED_RUN_RING : TV_SCHED_RUN_HAND;
+          end
+        end
+
+        // A streaming layer without a new step is skipped
+        TV_SCHED_RUN_RING: begin
+          if (ring_done) begin
+            step_in <= ring_run;
+            if (ring_run) begin
+              state <= TV_SCHED_RUN_HAND;
+            end else if (last_layer) begin
+              state <= TV_SCHED_DRAIN;
+            end else begin
+              layer <= layer + 1'b1;
+              state <= TV_SCHED_RUN_READ;
+            end
           end
         end
 
@@ -707,6 +813,7 @@ module tv_sched (
             post_taken <= 1'b1;
           end
           if (hand_done) begin
+            handed <= handed + 1'b1;
             if (sched_lcfg_last) begin
               state <= TV_SCHED_DRAIN;
             end else begin
@@ -720,7 +827,7 @@ module tv_sched (
 
         // The last layer's stream report must be in before the counts restart
         TV_SCHED_DRAIN: begin
-          if ((layers_done == n_layers) && (streams_seen == n_layers)) begin
+          if (drain_end) begin
             state <= TV_SCHED_NEXT;
           end
         end
@@ -728,7 +835,7 @@ module tv_sched (
         // The failing layer is the model's last, so we wait for its drain as
         // after a last layer, then report the error
         TV_SCHED_STOP: begin
-          if ((layers_done == {1'b0, layer}) && !copy_busy) begin
+          if ((layers_done == handed) && !copy_busy) begin
             sched_err_stream <= 1'b1;
             state <= TV_SCHED_NEXT;
           end
@@ -754,19 +861,22 @@ module tv_sched (
     end
   end
 
+  // Layer configuration, ring fields only in a streaming model
+  wire [TV_ACT_ADDR_W-1:0] full_in_base = sched_lcfg_in_buf ? region_base1 : region_base0;
+  wire [TV_ACT_ADDR_W-1:0] full_out_base = sched_lcfg_in_buf ? region_base0 : region_base1;
+  wire [TV_ACT_ADDR_W-1:0] stream_out_base = sched_lcfg_last ? out_word : next_slot;
 
-  // Streaming configuration
-  assign sched_lcfg_stream = 1'b0;
-  assign sched_lcfg_in_base = {(TV_ACT_ADDR_W) {1'b0}};
-  assign sched_lcfg_out_base = {(TV_ACT_ADDR_W) {1'b0}};
-  assign sched_lcfg_tap_base = {(TV_STREAM_TAPS * TV_ACT_ADDR_W) {1'b0}};
-  assign sched_lcfg_tap_live = {(TV_STREAM_TAPS) {1'b0}};
-  assign sched_lcfg_ring_slot = {(TV_RING_SLOT_W) {1'b0}};
-  assign sched_lcfg_ring_depth = {(TV_RING_DEPTH_W) {1'b0}};
-  assign sched_lcfg_ring_words = {(TV_RING_WORDS_W) {1'b0}};
-  assign sched_lcfg_ring_steps = {(TV_RING_DEPTH_W) {1'b0}};
-  assign sched_lcfg_ring_top = {(TV_ACT_ADDR_W) {1'b0}};
-  assign sched_lcfg_tpool_n = {(TV_TPOOL_N_W) {1'b0}};
-  assign sched_det_warm = 1'b0;
+  assign sched_lcfg_stream = stream;
+  assign sched_lcfg_in_base = stream ? ring_in_base : full_in_base;
+  assign sched_lcfg_out_base = stream ? stream_out_base : full_out_base;
+  assign sched_lcfg_tap_base = stream ? ring_tap_base : {(TV_STREAM_TAPS * TV_ACT_ADDR_W) {1'b0}};
+  assign sched_lcfg_tap_live = stream ? ring_tap_live : {TV_STREAM_TAPS{1'b0}};
+  assign sched_lcfg_ring_slot = stream ? ring_slot : {TV_RING_SLOT_W{1'b0}};
+  assign sched_lcfg_ring_depth = stream ? ring_depth : {TV_RING_DEPTH_W{1'b0}};
+  assign sched_lcfg_ring_words = stream ? ring_words : {TV_RING_WORDS_W{1'b0}};
+  assign sched_lcfg_ring_steps = stream ? ring_steps : {TV_RING_DEPTH_W{1'b0}};
+  assign sched_lcfg_ring_top = stream ? ring_top : {TV_ACT_ADDR_W{1'b0}};
+  assign sched_lcfg_tpool_n = stream ? tpool_n : {TV_TPOOL_N_W{1'b0}};
+  assign sched_det_warm = det_warm;
 
 endmodule

@@ -3,11 +3,15 @@
 // phase, land in an 8 x 64-byte staging array and leave one word per cycle
 // while the next group arrives. The array is filled row-wise and read
 // column-wise on alternate groups, so each arriving row takes exactly the
-// bytes the previous group has just written out.
+// bytes the previous group has just written out. A streaming copy reads the
+// rows in the same order but keeps only the newest frame of each, which makes
+// one 40-byte word for the input ring.
 module tv_sched_copy (
     clk,
     rst_n,
     start,
+    stream,
+    base,
     ly0,
     lx0,
     sub_rows,
@@ -32,6 +36,8 @@ module tv_sched_copy (
   input wire clk;
   input wire rst_n;
   input wire start;
+  input wire stream;
+  input wire [TV_ACT_ADDR_W-1:0] base;
   input wire [1:0] ly0;
   input wire [1:0] lx0;
   input wire [5:0] sub_rows;
@@ -52,29 +58,33 @@ module tv_sched_copy (
   localparam integer PY_W = 3;
   localparam integer Q_W = 3;
 
-  reg                      active;
-  reg                      copy_chan;
-  wire [          Q_W-1:0] group_last = (3'd1 << lx0) - 3'd1;
-  wire [TV_ACT_ADDR_W-1:0] py_stride = {4'd0, sub_words} << lx0;
+  reg                        active;
+  reg                        copy_chan;
+  reg                        copy_stream;
+  reg  [  TV_ACT_ADDR_W-1:0] stream_word;
+  reg                        stream_write;
+  reg  [TV_FEAT_BANDS*8-1:0] stream_line;
+  wire [            Q_W-1:0] group_last = (3'd1 << lx0) - 3'd1;
+  wire [  TV_ACT_ADDR_W-1:0] py_stride = {4'd0, sub_words} << lx0;
 
   // Issue walker
-  reg                      issue_active;
+  reg                        issue_active;
   // write_ahead is the number of cycles until the write-out of the last issued
   // group would end if the ring answered one cycle after each read. Arrivals
   // keep the issue spacing, so holding a group's first read until that
   // write-out has started keeps every row off staging bytes still waiting to
   // go out, whatever the ring latency.
-  reg  [              4:0] write_ahead;
-  reg  [         PY_W-1:0] issue_py;
-  reg  [ TV_SUBROWS_W-1:0] issue_row;
-  reg  [          Q_W-1:0] issue_q;
+  reg  [                4:0] write_ahead;
+  reg  [           PY_W-1:0] issue_py;
+  reg  [   TV_SUBROWS_W-1:0] issue_row;
+  reg  [            Q_W-1:0] issue_q;
 
-  wire                     issue_fire = ring_rd_valid && ring_rd_ready;
-  wire                     issue_py_end = (issue_row == sub_rows - 1'b1);
-  wire                     issue_group_end = (issue_q == group_last) || issue_py_end;
-  wire                     issue_all_end = issue_py_end && (issue_py == (3'd1 << ly0) - 3'd1);
-  wire [              4:0] group_size = {1'b0, group_last} + 5'd1;
-  wire                     issue_hold = (issue_q == {Q_W{1'b0}}) && (write_ahead > group_size);
+  wire                       issue_fire = ring_rd_valid && ring_rd_ready;
+  wire                       issue_py_end = (issue_row == sub_rows - 1'b1);
+  wire                       issue_group_end = (issue_q == group_last) || issue_py_end;
+  wire                       issue_all_end = issue_py_end && (issue_py == (3'd1 << ly0) - 3'd1);
+  wire [                4:0] group_size = {1'b0, group_last} + 5'd1;
+  wire                       issue_hold = (issue_q == {Q_W{1'b0}}) && (write_ahead > group_size);
 
   assign ring_rd_valid = issue_active && !issue_hold;
   assign ring_rd_chan  = copy_chan;
@@ -106,7 +116,7 @@ module tv_sched_copy (
   reg [TV_ACT_ADDR_W-1:0] wait_word;
 
   wire job_finish = job_active && (job_px == group_last);
-  wire new_job = ring_rvalid && arrive_group_end;
+  wire new_job = ring_rvalid && arrive_group_end && !copy_stream;
   wire load_wait = wait_valid && (!job_active || job_finish);
   wire load_new = new_job && !wait_valid && (!job_active || job_finish);
 
@@ -116,6 +126,9 @@ module tv_sched_copy (
     if (!rst_n) begin
       active <= 1'b0;
       copy_chan <= 1'b0;
+      copy_stream <= 1'b0;
+      stream_word <= {TV_ACT_ADDR_W{1'b0}};
+      stream_write <= 1'b0;
       issue_active <= 1'b0;
       write_ahead <= 5'd0;
       issue_py <= {PY_W{1'b0}};
@@ -131,6 +144,9 @@ module tv_sched_copy (
     end else if (start) begin
       active <= 1'b1;
       copy_chan <= chan;
+      copy_stream <= stream;
+      stream_word <= base;
+      stream_write <= 1'b0;
       issue_active <= 1'b1;
       write_ahead <= 5'd0;
       issue_py <= {PY_W{1'b0}};
@@ -140,10 +156,14 @@ module tv_sched_copy (
       arrive_row <= {TV_SUBROWS_W{1'b0}};
       arrive_q <= {Q_W{1'b0}};
       arrive_group <= {TV_SUBWORDS_W{1'b0}};
-      arrive_py_base <= {TV_ACT_ADDR_W{1'b0}};
+      arrive_py_base <= base;
       arrive_orient <= 1'b0;
       arrive_count <= {(TV_SUBROWS_W + 1) {1'b0}};
     end else begin
+      // Band order py, row gives the ring step's byte order directly
+      stream_write <= copy_stream && ring_rvalid &&
+          (arrive_count == TV_FEAT_BANDS[TV_SUBROWS_W:0] - 1'b1);
+
       // Issue side
       if (issue_fire) begin
         if (issue_all_end) begin
@@ -191,7 +211,7 @@ module tv_sched_copy (
         end
       end
 
-      if (!issue_active && rows_done && !job_active && !wait_valid) begin
+      if (!issue_active && rows_done && !job_active && !wait_valid && !stream_write) begin
         active <= 1'b0;
       end
     end
@@ -314,14 +334,24 @@ module tv_sched_copy (
     end
   endgenerate
 
+  // Newest frame of each band
+  always @(posedge clk) begin
+    if (ring_rvalid && copy_stream) begin
+      stream_line <= {ring_rdata[TV_WORD_W-1-:8], stream_line[TV_FEAT_BANDS*8-1:8]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid <= 1'b0;
       wr_word  <= {TV_ACT_ADDR_W{1'b0}};
       wr_data  <= {TV_WORD_W{1'b0}};
     end else begin
-      wr_valid <= job_active;
-      if (job_active) begin
+      wr_valid <= job_active || stream_write;
+      if (stream_write) begin
+        wr_word <= stream_word;
+        wr_data <= {{(TV_WORD_W - TV_FEAT_BANDS * 8) {1'b0}}, stream_line};
+      end else if (job_active) begin
         wr_word <= job_word;
         wr_data <= gather;
       end

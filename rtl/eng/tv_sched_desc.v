@@ -1,6 +1,7 @@
 // Header and layer descriptor decoder of tv_sched. A slot word is registered,
 // decoded into levels, plane sizes and image offsets, then compared against
 // the limits. For layer words we keep the running level, channel count and
+// buffer, and in a streaming model the running end of the rings in each
 // buffer, so the same logic serves the check pass and the hand-off pass.
 module tv_sched_desc (
     clk,
@@ -11,12 +12,17 @@ module tv_sched_desc (
     word_last,
     word,
     loaded_bytes,
+    wp,
+    region_base0,
+    region_base1,
     result_valid,
     result_ok,
     n_layers,
     n_classes,
     ly0,
     lx0,
+    stream,
+    warmup,
     sub_rows,
     pitch_log2,
     sub_words,
@@ -43,7 +49,14 @@ module tv_sched_desc (
     out_plane_words,
     in_vector,
     out_vector,
-    last
+    last,
+    ring_depth,
+    ring_words,
+    tpool_n,
+    ring_abs,
+    span,
+    slot_word,
+    out_word
 );
 
   `include "tv_defs.vh"
@@ -57,6 +70,9 @@ module tv_sched_desc (
   input wire word_last;
   input wire [255:0] word;
   input wire [TV_BYTES_W-1:0] loaded_bytes;
+  input wire [TV_RING_SLOT_W-1:0] wp;
+  input wire [TV_ACT_ADDR_W-1:0] region_base0;
+  input wire [TV_ACT_ADDR_W-1:0] region_base1;
   output reg result_valid;
   output reg result_ok;
 
@@ -65,6 +81,8 @@ module tv_sched_desc (
   output reg [4:0] n_classes;
   output reg [1:0] ly0;
   output reg [1:0] lx0;
+  output reg stream;
+  output reg [TV_WARMUP_W-1:0] warmup;
   output reg [5:0] sub_rows;
   output reg [2:0] pitch_log2;
   output reg [5:0] sub_words;
@@ -95,6 +113,15 @@ module tv_sched_desc (
   output reg out_vector;
   output reg last;
 
+  // Ring of a streaming layer, words absolute
+  output reg [TV_RING_DEPTH_W-1:0] ring_depth;
+  output reg [TV_RING_WORDS_W-1:0] ring_words;
+  output reg [TV_TPOOL_N_W-1:0] tpool_n;
+  output reg [TV_ACT_ADDR_W-1:0] ring_abs;
+  output reg [TV_SCHED_OFFSET_W-1:0] span;
+  output reg [TV_ACT_ADDR_W-1:0] slot_word;
+  output reg [TV_ACT_ADDR_W-1:0] out_word;
+
   // Registered slot word
   reg                      valid_s1;
   reg                      header_s1;
@@ -117,8 +144,10 @@ module tv_sched_desc (
     end
   end
 
-  // Image limit kept from the header
+  // Image limit and footprint kept from the header
   reg [TV_BYTES_W-1:0] image_limit;
+  reg [TV_FOOT_W-1:0] foot0;
+  reg [TV_FOOT_W-1:0] foot1;
 
   // Running state of the layer walk
   reg [TV_LEVEL_W-1:0] run_ly;
@@ -126,6 +155,10 @@ module tv_sched_desc (
   reg [TV_CH_W-1:0] run_ch;
   reg run_vector;
   reg run_buf;
+  reg run_ring_buf;
+  reg run_first;
+  reg [TV_SCHED_OFFSET_W-1:0] run_end0;
+  reg [TV_SCHED_OFFSET_W-1:0] run_end1;
 
   // Header fields
   wire [31:0] h_magic = word_s1[TV_IMG_MAGIC_LSB+:32];
@@ -134,6 +167,9 @@ module tv_sched_desc (
   wire [3:0] h_ly0 = word_s1[TV_IMG_LY0_LSB+:4];
   wire [3:0] h_lx0 = word_s1[TV_IMG_LX0_LSB+:4];
   wire [TV_BYTES_W-1:0] h_bytes = word_s1[TV_IMG_BYTES_LSB+:TV_BYTES_W];
+  wire h_stream = word_s1[TV_IMG_STREAM];
+  wire [TV_FOOT_W-1:0] h_foot0 = word_s1[TV_IMG_FOOT0_LSB+:TV_FOOT_W];
+  wire [TV_FOOT_W-1:0] h_foot1 = word_s1[TV_IMG_FOOT1_LSB+:TV_FOOT_W];
   wire [2:0] h_level_sum = h_ly0[2:0] + h_lx0[2:0];
   wire [TV_SCHED_SUM_W-1:0] h_table_end = {4'd0, h_layers + 8'd1, 5'd0} + 17'd8;
 
@@ -152,20 +188,49 @@ module tv_sched_desc (
   wire [TV_BYTES_W-1:0] d_w_offset = word_s1[TV_LD_WOFF_LSB+:TV_BYTES_W];
   wire [TV_BYTES_W-1:0] d_w_bytes = word_s1[TV_LD_WBYTES_LSB+:TV_BYTES_W];
   wire [TV_BYTES_W-1:0] d_p_offset = word_s1[TV_LD_POFF_LSB+:TV_BYTES_W];
+  wire d_ring_buf = word_s1[TV_LD_RING_BUF];
+  wire [TV_RING_DEPTH_W-1:0] d_depth = word_s1[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
+  wire [TV_RING_WORDS_W-1:0] d_words = word_s1[TV_LD_RING_WORDS_LSB+:TV_RING_WORDS_W];
+  wire [TV_TPOOL_N_W-1:0] d_tpool_n = word_s1[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
+  wire d_out_buf = word_s1[TV_LD_OUT_BUF];
 
   wire d_is_conv = (d_kind == TV_KIND_CONV) || (d_kind == TV_KIND_DWCONV) ||
       (d_kind == TV_KIND_PWCONV);
   wire d_is_fc = (d_kind == TV_KIND_FC);
-  wire d_out_vector = (d_kind == TV_KIND_GAPOOL) || d_is_fc;
+  wire d_is_tpool = (d_kind == TV_KIND_TPOOL);
+  wire d_out_vector = (d_kind == TV_KIND_GAPOOL) || d_is_fc || d_is_tpool;
   wire d_same_ch = (d_kind == TV_KIND_DWCONV) || (d_kind == TV_KIND_AVGPOOL) ||
-      (d_kind == TV_KIND_GAPOOL);
+      (d_kind == TV_KIND_GAPOOL) || d_is_tpool;
   wire [TV_LEVEL_W-1:0] d_out_ly = run_ly - {1'b0, d_sy2 && !d_out_vector};
-  wire [TV_LEVEL_W-1:0] d_out_lx = run_lx - {1'b0, d_sx2 && !d_out_vector};
+  wire [TV_LEVEL_W-1:0] d_out_lx = run_lx - {1'b0, d_sx2 && !d_out_vector && !stream};
   wire [2:0] d_in_level = run_ly + run_lx;
   wire [2:0] d_out_level = d_out_ly + d_out_lx;
   wire [2:0] d_in_groups = d_in_ch[8:6] + {2'd0, |d_in_ch[5:0]};
   wire [2:0] d_out_groups = d_out_ch[8:6] + {2'd0, |d_out_ch[5:0]};
   wire [11:0] d_dense_words = d_out_groups * d_in_ch;
+
+  // Streaming layer rules on the fields alone
+  wire d_time_kernel = d_is_conv || (d_kind == TV_KIND_AVGPOOL);
+  wire [TV_RING_DEPTH_W-1:0] d_kw_wide = {{(TV_RING_DEPTH_W - TV_K_W) {1'b0}}, d_kw};
+  wire d_depth_ok = (d_depth != {TV_RING_DEPTH_W{1'b0}}) &&
+      (d_depth <= TV_RING_DEPTH_MAX[TV_RING_DEPTH_W-1:0]);
+  wire d_time_ok = !d_time_kernel || ((d_pad_x == d_kw - 1'b1) && (d_depth >= d_kw_wide));
+  wire d_tpool_ok = !d_is_tpool || ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) &&
+      (d_pad_x == 3'd0) && (d_tpool_n != {TV_TPOOL_N_W{1'b0}}) &&
+      (d_tpool_n <= TV_TPOOL_N_MAX[TV_TPOOL_N_W-1:0]) && (d_depth >= d_tpool_n));
+  wire d_ring_order = run_first ? !d_ring_buf : (d_ring_buf != run_ring_buf);
+  wire d_stream_ok = d_depth_ok && d_time_ok && d_tpool_ok && d_ring_order &&
+      (!last_s1 || (d_out_buf != d_ring_buf));
+
+  // One step of the input: R0 << ly bytes per channel, R0 << ly = 5 << (3 - LY0 + ly)
+  wire [1:0] d_line_log2 = 2'd3 - ly0 + run_ly;
+  wire [TV_SCHED_OFFSET_W-1:0] d_ch_times5 = {7'd0, d_in_ch} + {5'd0, d_in_ch, 2'd0};
+  wire [TV_SCHED_OFFSET_W-1:0] d_step_bytes = d_ch_times5 << d_line_log2;
+
+  // A write pointer is below R, so a legal ring keeps the slot offset below 768
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TV_SCHED_OFFSET_W-1:0] d_slot_offset = wp * d_words;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Decoded layer, second stage
   reg valid_s2;
@@ -175,7 +240,7 @@ module tv_sched_desc (
   reg size_ok_s2;
   reg fields_ok_s2;
   reg [TV_KIND_W-1:0] kind_s2;
-  reg [TV_LD_POFF_LSB+TV_BYTES_W-1:0] raw_s2;
+  reg [TV_LD_OUT_BUF:0] raw_s2;
   reg [TV_CH_W-1:0] in_ch_s2;
   reg [TV_CH_W-1:0] out_ch_s2;
   reg [TV_ACT_ADDR_W-1:0] in_words_s2;
@@ -189,6 +254,13 @@ module tv_sched_desc (
   reg [TV_SCHED_SUM_W-1:0] dense_bytes_s2;
   reg [TV_BYTES_W-1:0] w_bytes_s2;
   reg [2:0] header_level_s2;
+  reg header_stream_ok_s2;
+  reg stream_ok_s2;
+  reg [TV_SCHED_OFFSET_W-1:0] span_s2;
+  reg [TV_ACT_ADDR_W-1:0] slot_offset_s2;
+  reg [TV_SCHED_OFFSET_W-1:0] step_bytes_s2;
+  reg [2:0] in_groups_s2;
+  reg [2:0] out_groups_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +271,7 @@ module tv_sched_desc (
       size_ok_s2 <= 1'b0;
       fields_ok_s2 <= 1'b0;
       kind_s2 <= {TV_KIND_W{1'b0}};
-      raw_s2 <= {(TV_LD_POFF_LSB + TV_BYTES_W) {1'b0}};
+      raw_s2 <= {(TV_LD_OUT_BUF + 1) {1'b0}};
       in_ch_s2 <= {TV_CH_W{1'b0}};
       out_ch_s2 <= {TV_CH_W{1'b0}};
       in_words_s2 <= {TV_ACT_ADDR_W{1'b0}};
@@ -213,12 +285,19 @@ module tv_sched_desc (
       dense_bytes_s2 <= {TV_SCHED_SUM_W{1'b0}};
       w_bytes_s2 <= {TV_BYTES_W{1'b0}};
       header_level_s2 <= 3'd0;
+      header_stream_ok_s2 <= 1'b0;
+      stream_ok_s2 <= 1'b0;
+      span_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
+      slot_offset_s2 <= {TV_ACT_ADDR_W{1'b0}};
+      step_bytes_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
+      in_groups_s2 <= 3'd0;
+      out_groups_s2 <= 3'd0;
     end else begin
       valid_s2 <= valid_s1;
       if (valid_s1) begin
         header_s2 <= header_s1;
         last_s2 <= last_s1;
-        raw_s2 <= word_s1[TV_LD_POFF_LSB+TV_BYTES_W-1:0];
+        raw_s2 <= word_s1[TV_LD_OUT_BUF:0];
 
         // Header rules
         header_ok_s2 <= (h_magic == TV_IMG_MAGIC) && (h_layers >= 8'd1) &&
@@ -230,24 +309,38 @@ module tv_sched_desc (
             (h_table_end <= {1'b0, h_bytes});
         size_ok_s2 <= (h_bytes == loaded_bytes);
         header_level_s2 <= h_level_sum;
+        header_stream_ok_s2 <= ({1'b0, h_foot0} <= TV_SCHED_FOOT_MAX) &&
+            ({1'b0, h_foot1} <= TV_SCHED_FOOT_MAX) && (!h_stream || (h_lx0 == 4'd0));
 
         // Layer rules that need no arithmetic
-        fields_ok_s2 <= (d_kind <= TV_KIND_FC) && (d_kh >= 3'd1) && (d_kh <= TV_K_MAX[2:0]) &&
+        fields_ok_s2 <= (d_kind <= (stream ? TV_KIND_TPOOL : TV_KIND_FC)) && (d_kh >= 3'd1) && (d_kh <= TV_K_MAX[2:0]) &&
             (d_kw >= 3'd1) && (d_kw <= TV_K_MAX[2:0]) && (d_pad_y <= 3'd4) && (d_pad_x <= 3'd4) &&
             (d_clamp != 2'd3) && !d_relu6[TV_ACT_W-1] && (d_in_ch == run_ch) &&
             ((d_kind != TV_KIND_PWCONV) ||
              ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) && (d_pad_x == 3'd0))) &&
             (!d_same_ch || (d_in_ch == d_out_ch)) &&
-            (d_is_fc ? (run_vector && (d_kh == 3'd1) && (d_kw == 3'd1)) : !run_vector) &&
+            ((d_is_fc || d_is_tpool) ? (run_vector && (d_kh == 3'd1) && (d_kw == 3'd1)) :
+             !run_vector) &&
             (d_out_vector ? (!d_sy2 && !d_sx2) :
-             ((!d_sy2 || (run_ly != 2'd0)) && (!d_sx2 || (run_lx != 2'd0)))) &&
+             ((!d_sy2 || (run_ly != 2'd0)) && (!d_sx2 || stream || (run_lx != 2'd0)))) &&
             (d_p_offset[2:0] == 3'd0) && (!d_is_fc || (d_w_offset[4:0] == 5'd0)) &&
             (!last_s1 || (d_out_vector && (d_out_ch == {4'd0, n_classes})));
         kind_s2 <= d_kind;
         in_ch_s2 <= d_in_ch;
         out_ch_s2 <= d_out_ch;
-        in_words_s2 <= run_vector ? {7'd0, d_in_groups} : {4'd0, sub_words} << d_in_level;
-        out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : {4'd0, sub_words} << d_out_level;
+        if (stream) begin
+          in_words_s2  <= run_vector ? {7'd0, d_in_groups} : 10'd1 << run_ly;
+          out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : 10'd1 << d_out_ly;
+        end else begin
+          in_words_s2  <= run_vector ? {7'd0, d_in_groups} : {4'd0, sub_words} << d_in_level;
+          out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : {4'd0, sub_words} << d_out_level;
+        end
+        in_groups_s2 <= d_in_groups;
+        out_groups_s2 <= d_out_groups;
+        stream_ok_s2 <= d_stream_ok;
+        span_s2 <= d_depth * d_words;
+        slot_offset_s2 <= d_slot_offset[TV_ACT_ADDR_W-1:0];
+        step_bytes_s2 <= d_step_bytes;
         out_vector_s2 <= d_out_vector;
         weights_s2 <= d_is_conv || d_is_fc;
         out_ly_s2 <= d_out_ly;
@@ -264,17 +357,58 @@ module tv_sched_desc (
   wire [TV_SCHED_CAP_W-1:0] in_fill = in_ch_s2 * in_words_s2[6:0];
   wire [TV_SCHED_CAP_W-1:0] out_fill = out_ch_s2 * out_words_s2[6:0];
   wire [TV_SCHED_SUM_W-1:0] limit_wide = {1'b0, image_limit};
-  wire in_fits = run_vector || (in_fill <= TV_SCHED_CAPACITY);
-  wire out_fits = out_vector_s2 || (out_fill <= TV_SCHED_CAPACITY);
+  wire [TV_SCHED_CAP_W-1:0] in_need = run_vector ? {12'd0, in_groups_s2} : in_fill;
+  wire [TV_SCHED_CAP_W-1:0] out_need = out_vector_s2 ? {12'd0, out_groups_s2} : out_fill;
+  wire [TV_FOOT_W-1:0] in_foot = run_buf ? foot1 : foot0;
+  wire [TV_FOOT_W-1:0] out_foot = run_buf ? foot0 : foot1;
+  wire in_fits = stream || ({1'b0, in_need} <= in_foot);
+  wire out_fits = stream || ({1'b0, out_need} <= out_foot);
   wire p_fits = (p_end_s2 <= limit_wide);
   wire w_fits = !weights_s2 || (w_end_s2 <= limit_wide);
   wire dense_fits = (kind_s2 != TV_KIND_FC) || ({1'b0, w_bytes_s2} >= dense_bytes_s2);
+
+  // Ring rules of a streaming layer
+  wire [TV_ACT_ADDR_W-1:0] ring_base_s2 = raw_s2[TV_LD_RING_BASE_LSB+:TV_ACT_ADDR_W];
+  wire ring_buf_s2 = raw_s2[TV_LD_RING_BUF];
+  wire [TV_RING_WORDS_W-1:0] words_s2 = raw_s2[TV_LD_RING_WORDS_LSB+:TV_RING_WORDS_W];
+  wire [TV_ACT_ADDR_W-1:0] out_base_s2 = raw_s2[TV_LD_OUT_BASE_LSB+:TV_ACT_ADDR_W];
+  wire out_buf_s2 = raw_s2[TV_LD_OUT_BUF];
+  wire [TV_SCHED_OFFSET_W-1:0] ring_base_wide = {6'd0, ring_base_s2};
+  wire [TV_SCHED_OFFSET_W-1:0] out_base_wide = {6'd0, out_base_s2};
+  wire [TV_SCHED_OFFSET_W-1:0] ring_end = ring_base_wide + span_s2;
+  wire [TV_SCHED_OFFSET_W-1:0] out_end = out_base_wide + {13'd0, out_groups_s2};
+  wire [TV_SCHED_OFFSET_W-1:0] ring_start_min = ring_buf_s2 ? run_end1 : run_end0;
+  wire [TV_SCHED_OFFSET_W-1:0] out_start_min = out_buf_s2 ? run_end1 : run_end0;
+  wire [TV_FOOT_W-1:0] ring_foot = ring_buf_s2 ? foot1 : foot0;
+  wire [TV_FOOT_W-1:0] out_word_foot = out_buf_s2 ? foot1 : foot0;
+  wire ring_fits = (ring_base_wide >= ring_start_min) && (ring_end <= ring_foot);
+  wire step_fits = run_vector ? ({5'd0, in_groups_s2} <= words_s2) :
+      ({2'd0, words_s2, 6'd0} >= step_bytes_s2);
+  wire [TV_ACT_ADDR_W-1:0] ring_region = ring_buf_s2 ? region_base1 : region_base0;
+  wire [TV_ACT_ADDR_W-1:0] out_region = out_buf_s2 ? region_base1 : region_base0;
+  wire out_word_fits = !last_s2 || ((out_base_wide >= out_start_min) && (out_end <= out_word_foot));
+  wire ring_ok = !stream || (stream_ok_s2 && ring_fits && step_fits && out_word_fits);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
       result_ok <= 1'b0;
       image_limit <= {TV_BYTES_W{1'b0}};
+      foot0 <= {TV_FOOT_W{1'b0}};
+      foot1 <= {TV_FOOT_W{1'b0}};
+      stream <= 1'b0;
+      warmup <= {TV_WARMUP_W{1'b0}};
+      ring_depth <= {TV_RING_DEPTH_W{1'b0}};
+      ring_words <= {TV_RING_WORDS_W{1'b0}};
+      tpool_n <= {TV_TPOOL_N_W{1'b0}};
+      ring_abs <= {TV_ACT_ADDR_W{1'b0}};
+      span <= {TV_SCHED_OFFSET_W{1'b0}};
+      slot_word <= {TV_ACT_ADDR_W{1'b0}};
+      out_word <= {TV_ACT_ADDR_W{1'b0}};
+      run_ring_buf <= 1'b0;
+      run_first <= 1'b1;
+      run_end0 <= {TV_SCHED_OFFSET_W{1'b0}};
+      run_end1 <= {TV_SCHED_OFFSET_W{1'b0}};
       n_layers <= 6'd0;
       n_classes <= 5'd0;
       ly0 <= 2'd0;
@@ -320,17 +454,32 @@ module tv_sched_desc (
         run_ch <= 9'd1;
         run_vector <= 1'b0;
         run_buf <= 1'b0;
+        run_ring_buf <= 1'b0;
+        run_first <= 1'b1;
+        run_end0 <= {TV_SCHED_OFFSET_W{1'b0}};
+        run_end1 <= {TV_SCHED_OFFSET_W{1'b0}};
       end else if (valid_s2 && !header_s2) begin
         run_ly <= out_ly_s2;
         run_lx <= out_lx_s2;
         run_ch <= out_ch_s2;
         run_vector <= out_vector_s2;
         run_buf <= !run_buf;
+        run_ring_buf <= ring_buf_s2;
+        run_first <= 1'b0;
+        if (ring_buf_s2) begin
+          run_end1 <= ring_end;
+        end else begin
+          run_end0 <= ring_end;
+        end
       end
 
       if (valid_s2 && header_s2) begin
-        result_ok <= header_ok_s2 && size_ok_s2;
+        result_ok <= header_ok_s2 && size_ok_s2 && header_stream_ok_s2;
         image_limit <= raw_s2[TV_IMG_BYTES_LSB+:TV_BYTES_W] - 16'd8;
+        foot0 <= raw_s2[TV_IMG_FOOT0_LSB+:TV_FOOT_W];
+        foot1 <= raw_s2[TV_IMG_FOOT1_LSB+:TV_FOOT_W];
+        stream <= raw_s2[TV_IMG_STREAM];
+        warmup <= raw_s2[TV_IMG_WARMUP_LSB+:TV_WARMUP_W];
         n_layers <= raw_s2[TV_IMG_NLAYERS_LSB+:6];
         n_classes <= raw_s2[TV_IMG_NCLASSES_LSB+:5];
         ly0 <= raw_s2[TV_IMG_LY0_LSB+:2];
@@ -349,7 +498,8 @@ module tv_sched_desc (
       end
 
       if (valid_s2 && !header_s2) begin
-        result_ok <= fields_ok_s2 && in_fits && out_fits && p_fits && w_fits && dense_fits;
+        result_ok <= fields_ok_s2 && in_fits && out_fits && p_fits && w_fits && dense_fits &&
+            ring_ok;
         kind <= kind_s2;
         kh <= raw_s2[TV_LD_KH_LSB+:TV_K_W];
         kw <= raw_s2[TV_LD_KW_LSB+:TV_K_W];
@@ -364,7 +514,7 @@ module tv_sched_desc (
         w_offset <= raw_s2[TV_LD_WOFF_LSB+:TV_BYTES_W];
         w_bytes <= raw_s2[TV_LD_WBYTES_LSB+:TV_BYTES_W];
         p_offset <= raw_s2[TV_LD_POFF_LSB+:TV_BYTES_W];
-        in_buf <= run_buf;
+        in_buf <= stream ? ring_buf_s2 : run_buf;
         in_ly <= run_ly;
         in_lx <= run_lx;
         out_ly <= out_ly_s2;
@@ -374,6 +524,13 @@ module tv_sched_desc (
         in_vector <= run_vector;
         out_vector <= out_vector_s2;
         last <= last_s2;
+        ring_depth <= raw_s2[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
+        ring_words <= words_s2;
+        tpool_n <= raw_s2[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
+        ring_abs <= ring_region + ring_base_s2;
+        span <= span_s2;
+        slot_word <= ring_region + ring_base_s2 + slot_offset_s2;
+        out_word <= out_region + out_base_s2;
       end
     end
   end

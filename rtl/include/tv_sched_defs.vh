@@ -8,6 +8,12 @@ localparam [TV_SLOT_ADDR_W-1:0] TV_SCHED_HEADER_WORD = 10'd0;
 // Activation capacity per buffer in words
 localparam integer TV_SCHED_CAP_W = 15;
 localparam [TV_SCHED_CAP_W-1:0] TV_SCHED_CAPACITY = 15'd768;
+localparam [TV_FOOT_W:0] TV_SCHED_FOOT_MAX = 17'd768;
+
+// Stream state of one model position
+localparam integer TV_SCHED_LAYER_W = 5;
+localparam integer TV_SCHED_STATE_ENTRIES = TV_MODELS * TV_MAX_LAYERS;
+localparam integer TV_SCHED_OFFSET_W = 16;
 
 // Image offsets and sums
 localparam integer TV_SCHED_SUM_W = 17;
@@ -34,4 +40,19 @@ localparam [TV_SCHED_ST_W-1:0] TV_SCHED_DRAIN = 4'd10;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_NEXT = 4'd11;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_HOP_END = 4'd12;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_STOP = 4'd13;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_BIND = 4'd14;
+localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_RING = 4'd15;
+
+// Bind phase states
+localparam integer TV_SCHED_BIND_ST_W = 2;
+localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_IDLE = 2'd0;
+localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_SCAN = 2'd1;
+localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_READ = 2'd2;
+localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_FIT = 2'd3;
+
+// Due bind of a model position
+localparam integer TV_SCHED_APPLY_W = 2;
+localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_NONE = 2'd0;
+localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_UNBIND = 2'd1;
+localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_BIND = 2'd2;
 /* verilator lint_on UNUSEDPARAM */

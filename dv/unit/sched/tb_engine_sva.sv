@@ -25,7 +25,42 @@ module tb_engine_sva;
   logic [ 5:0] sched_ring_rd_band = '0;
   int          errors = 0;
 
+  // Scheduler side held idle, so only the buffer checks see traffic
+  logic        clk;
+  logic        sched_busy = 1'b0;
+  logic [ 1:0] sched_bound = '0;
+  logic [ 1:0] sched_det_clear = '0;
+  logic        sched_err_overrun = 1'b0;
+  logic        sched_err_model = 1'b0;
+  logic        sched_err_stream = 1'b0;
+  logic        sched_lcfg_valid = 1'b0;
+  logic        loop_lcfg_ready = 1'b0;
+  logic        post_lcfg_ready = 1'b0;
+  logic        loop_layer_next = 1'b0;
+  logic [ 3:0] sched_lcfg_kind = '0;
+  logic [ 2:0] sched_lcfg_kw = '0;
+  logic        sched_lcfg_sx2 = 1'b0;
+  logic [ 8:0] sched_lcfg_in_ch = '0;
+  logic [ 8:0] sched_lcfg_out_ch = '0;
+  logic        sched_lcfg_in_buf = 1'b0;
+  logic [ 5:0] sched_lcfg_sub_rows = '0;
+  logic [ 9:0] sched_lcfg_in_plane_words = '0;
+  logic [ 9:0] sched_lcfg_out_plane_words = '0;
+  logic        sched_lcfg_in_vector = 1'b0;
+  logic        sched_lcfg_stream = 1'b0;
+  logic [ 9:0] sched_lcfg_in_base = '0;
+  logic [ 9:0] sched_lcfg_out_base = '0;
+  logic [49:0] sched_lcfg_tap_base = '0;
+  logic [ 4:0] sched_lcfg_tap_live = '0;
+  logic [ 5:0] sched_lcfg_ring_slot = '0;
+  logic [ 6:0] sched_lcfg_ring_depth = '0;
+  logic [ 7:0] sched_lcfg_ring_words = '0;
+  logic [ 6:0] sched_lcfg_ring_steps = '0;
+  logic [ 9:0] sched_lcfg_ring_top = '0;
+  logic [ 6:0] sched_lcfg_tpool_n = '0;
+
   always #1.302 eclk = ~eclk;
+  assign clk = eclk;
 
   tv_engine_sva u_check (.*);
 

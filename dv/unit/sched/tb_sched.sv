@@ -76,6 +76,17 @@ module tb_sched;
   logic         sched_lcfg_in_vector;
   logic         sched_lcfg_out_vector;
   logic         sched_lcfg_last;
+  logic         sched_lcfg_stream;
+  logic [  9:0] sched_lcfg_in_base;
+  logic [  9:0] sched_lcfg_out_base;
+  logic [ 49:0] sched_lcfg_tap_base;
+  logic [  4:0] sched_lcfg_tap_live;
+  logic [  5:0] sched_lcfg_ring_slot;
+  logic [  6:0] sched_lcfg_ring_depth;
+  logic [  7:0] sched_lcfg_ring_words;
+  logic [  6:0] sched_lcfg_ring_steps;
+  logic [  9:0] sched_lcfg_ring_top;
+  logic [  6:0] sched_lcfg_tpool_n;
   logic         loop_layer_next;
   logic         loop_stream_done;
   logic         loop_stream_err;
@@ -88,6 +99,7 @@ module tb_sched;
   logic [  4:0] sched_det_nclass;
   logic [ 31:0] sched_det_hop;
   logic [  1:0] sched_det_clear;
+  logic         sched_det_warm;
   logic         det_done;
 
   always #1.302 clk = ~clk;
@@ -111,10 +123,17 @@ module tb_sched;
     int in_ch, out_ch, w_offset, w_bytes, p_offset;
   } layer_t;
 
+  // Input ring of a streaming layer, and the output word of the last one
+  typedef struct {
+    int base, rbuf, depth, words, tpool_n, out_base, out_buf;
+  } ring_t;
+
   // loaded is the BYTES of the load that made the slot valid
   typedef struct {
     int magic, n_layers, n_classes, ly0, lx0, image_bytes, loaded;
+    int stream, warmup, foot0, foot1;
     layer_t layer[32];
+    ring_t ring[32];
   } model_t;
 
   // Expected hand-off of one layer
@@ -133,7 +152,11 @@ module tb_sched;
     w[47:40] = md.n_classes;
     w[51:48] = md.ly0;
     w[55:52] = md.lx0;
+    w[56] = md.stream;
     w[79:64] = md.image_bytes;
+    w[95:80] = md.warmup;
+    w[111:96] = md.foot0;
+    w[127:112] = md.foot1;
     return w;
   endfunction
 
@@ -156,10 +179,23 @@ module tb_sched;
     return w;
   endfunction
 
+  function automatic logic [255:0] ring_word(ring_t r);
+    logic [255:0] w = '0;
+    w[137:128] = r.base;
+    w[140] = r.rbuf;
+    w[150:144] = r.depth;
+    w[159:152] = r.words;
+    w[166:160] = r.tpool_n;
+    w[177:168] = r.out_base;
+    w[180] = r.out_buf;
+    return w;
+  endfunction
+
   task automatic load_slot(int slot, model_t md);
     for (int i = 0; i < 1024; i++) slot_mem[slot][i] = {8{$urandom()}};
     slot_mem[slot][0] = header_word(md);
-    for (int i = 0; i < md.n_layers && i < 32; i++) slot_mem[slot][i+1] = layer_word(md.layer[i]);
+    for (int i = 0; i < md.n_layers && i < 32; i++)
+      slot_mem[slot][i+1] = layer_word(md.layer[i]) | ring_word(md.ring[i]);
     reg_slot_bytes[16*slot+:16] = md.loaded;
   endtask
 
@@ -173,6 +209,7 @@ module tb_sched;
     if (md.magic != 32'h4B575654) return 0;
     if (md.n_layers < 1 || md.n_layers > 32 || md.n_classes < 1 || md.n_classes > 16) return 0;
     if (md.ly0 > 3 || md.lx0 > 3) return 0;
+    if (md.foot0 > 768 || md.foot1 > 768) return 0;
     if (md.image_bytes % 8 != 0 || md.image_bytes < 72 || md.image_bytes > 32768) return 0;
     if (md.image_bytes != md.loaded) return 0;
     if (32 * (md.n_layers + 1) > md.image_bytes - 8) return 0;
@@ -205,8 +242,9 @@ module tb_sched;
       olx = lx - d.sx2;
       in_words = vec ? ceil_div(d.in_ch, 64) : wsp << (ly + lx);
       out_words = out_vec ? ceil_div(d.out_ch, 64) : wsp << (oly + olx);
-      if (!vec && d.in_ch * in_words > 768) return 0;
-      if (!out_vec && d.out_ch * out_words > 768) return 0;
+      if ((vec ? in_words : d.in_ch * in_words) > (buf_index ? md.foot1 : md.foot0)) return 0;
+      if ((out_vec ? out_words : d.out_ch * out_words) > (buf_index ? md.foot0 : md.foot1))
+        return 0;
       if (d.p_offset % 8 != 0 || d.p_offset + 8 * d.out_ch > limit) return 0;
       weights = (d.kind <= 2 || d.kind == 5);
       if (weights && d.w_offset + d.w_bytes > limit) return 0;
@@ -252,6 +290,10 @@ module tb_sched;
     md.lx0 = lx0;
     md.image_bytes = 16384;
     md.loaded = 16384;
+    md.stream = 0;
+    md.warmup = 0;
+    md.foot0 = 768;
+    md.foot1 = 768;
     for (int k = 0; k < 32; k++) begin
       md.layer[k] = '{
           kind: 2,
@@ -451,6 +493,15 @@ module tb_sched;
   } job_t;
 
   config_t seen_cfg[2][$];
+
+  // Streaming fields of a hand-off
+  typedef struct {
+    int stream, kind, in_buf, in_words, out_words, in_base, out_base;
+    logic [49:0] tap_base;
+    logic [4:0] tap_live;
+    int slot, depth, words, steps, top, tpool_n, last;
+  } ring_cfg_t;
+  ring_cfg_t seen_ring[2][$];
   job_t loop_queue[$];
   job_t post_queue[$];
   int loop_percent = 50;
@@ -580,6 +631,24 @@ module tb_sched;
 
     if (sched_lcfg_valid && (loop_took || loop_take) && (post_took || post_take)) begin
       seen_cfg[dut.model].push_back(c);
+      seen_ring[dut.model].push_back('{
+          stream: sched_lcfg_stream,
+          kind: sched_lcfg_kind,
+          in_buf: sched_lcfg_in_buf,
+          in_words: sched_lcfg_in_plane_words,
+          out_words: sched_lcfg_out_plane_words,
+          in_base: sched_lcfg_in_base,
+          out_base: sched_lcfg_out_base,
+          tap_base: sched_lcfg_tap_base,
+          tap_live: sched_lcfg_tap_live,
+          slot: sched_lcfg_ring_slot,
+          depth: sched_lcfg_ring_depth,
+          words: sched_lcfg_ring_words,
+          steps: sched_lcfg_ring_steps,
+          top: sched_lcfg_ring_top,
+          tpool_n: sched_lcfg_tpool_n,
+          last: sched_lcfg_last
+      });
       if (!sched_eng_clk_en) fail("layer handed off with the engine clock off");
       if (hand_layer > 0 && !layer_written[hand_layer-1]) overlap_handoffs++;
       layers_pending++;
@@ -602,7 +671,7 @@ module tb_sched;
   // A read of tile `need` input words deep must find them written
   task automatic check_read(job_t j, int need);
     if (j.layer == 0) begin
-      if (copy_words < j.c.in_words)
+      if (copy_words < (dut.stream ? 1 : j.c.in_words))
         fail($sformatf("layer 0 read with %0d of %0d copy words written", copy_words, j.c.in_words
              ));
     end else if (!layer_written[j.layer-1] && (j.c.in_vec || tiles_written[j.layer-1] < need)) begin
@@ -755,14 +824,14 @@ module tb_sched;
   // The watermark always describes the producer of tv_loop's layer
   always @(negedge clk) begin
     if (rst_n && loop_layer == 0) begin
-      if (sched_rd_wm_all && copy_words < loop_in_words)
+      if (sched_rd_wm_all && copy_words < (dut.stream ? 1 : loop_in_words))
         fail("watermark open before the copy is written");
       if (sched_rd_wm_tiles != 0) fail("tile watermark on the copy");
     end else if (rst_n && loop_layer > 0) begin
       bit expect_all;
       int expect_tiles;
       expect_all   = layer_written[loop_layer-1];
-      expect_tiles = expect_all ? 0 : tiles_written[loop_layer-1];
+      expect_tiles = (expect_all || dut.stream) ? 0 : tiles_written[loop_layer-1];
       if (sched_rd_wm_all != expect_all || sched_rd_wm_tiles != expect_tiles)
         fail($sformatf(
              "layer %0d watermark %0d/%0d, expected %0d/%0d",
@@ -781,6 +850,7 @@ module tb_sched;
   int det_starts[$];
   int det_nclass[$];
   int det_hops[$];
+  int det_warm[$];
   bit det_busy_model = 0;
 
   always @(posedge clk) begin
@@ -790,6 +860,7 @@ module tb_sched;
       det_starts.push_back(sched_det_model);
       det_nclass.push_back(sched_det_nclass);
       det_hops.push_back(sched_det_hop);
+      det_warm.push_back(sched_det_warm);
       fork
         begin
           // The decision may end before or after the last layer's done
@@ -935,6 +1006,9 @@ module tb_sched;
     det_starts.delete();
     det_nclass.delete();
     det_hops.delete();
+    det_warm.delete();
+    seen_ring[0].delete();
+    seen_ring[1].delete();
     stream_pulses = '{0, 0};
   endtask
 
@@ -1463,6 +1537,387 @@ module tb_sched;
     if (errors_waiting_model == 0) fail("no stream error of model 0 with model 1 waiting");
   endtask
 
+  // ------------------------------------------------------------------
+  // Streaming models
+  // ------------------------------------------------------------------
+  // A small causal network (strided conv, depthwise, pointwise, GAPOOL,
+  // TPOOL of 4 and FC) with its rings alternating buffers from buffer 0
+  function automatic model_t stream_model(int warmup);
+    model_t md = base_model(1, 0, 4);
+    md.stream = 1;
+    md.warmup = warmup;
+    md.n_layers = 6;
+    md.layer[0].sx2 = 1;
+    md.layer[0].pad_x = 2;
+    md.layer[1].pad_x = 2;
+    md.layer[5] = md.layer[4];
+    md.layer[4] = md.layer[3];
+    md.layer[4].kind = 6;
+    md.layer[4].p_offset = 8704;
+    md.ring[0] = '{base: 0, rbuf: 0, depth: 3, words: 1, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[1] = '{base: 0, rbuf: 1, depth: 3, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[2] = '{base: 3, rbuf: 0, depth: 1, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[3] = '{base: 9, rbuf: 1, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[4] = '{base: 6, rbuf: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
+    md.ring[5] = '{base: 14, rbuf: 1, depth: 1, words: 1, tpool_n: 0, out_base: 10, out_buf: 0};
+    md.foot0 = 11;
+    md.foot1 = 15;
+    return md;
+  endfunction
+
+  // Reference stream state per position, written from the run rule
+  int st_wp[2][32];
+  int st_steps[2][32];
+  int st_phase[2][32];
+  int st_hops[2];
+  ring_cfg_t expect_ring[$];
+
+  task automatic stream_restart(int p);
+    for (int k = 0; k < 32; k++) begin
+      st_wp[p][k] = 0;
+      st_steps[p][k] = 0;
+      st_phase[p][k] = 0;
+    end
+    st_hops[p] = 0;
+  endtask
+
+  // Expected hand-offs, copy word and decision of one hop of position p
+  task automatic stream_hop_expect(model_t md, int p, output int copy_word, output int decided,
+                                   output int warm);
+    int region[2];
+    int step_in = 1;
+    int ly = md.ly0;
+    bit vec = 0;
+    region[0] = p ? 768 - md.foot0 : 0;
+    region[1] = p ? 768 - md.foot1 : 0;
+    expect_ring.delete();
+    decided = 0;
+    warm = 0;
+    copy_word = region[md.ring[0].rbuf] + md.ring[0].base + st_wp[p][0] * md.ring[0].words;
+    for (int k = 0; k < md.n_layers; k++) begin
+      layer_t d = md.layer[k];
+      ring_t r = md.ring[k];
+      int abs_base = region[r.rbuf] + r.base;
+      int newest, run, out_ly;
+      bit out_vec;
+      if (step_in) begin
+        newest = st_wp[p][k];
+        st_wp[p][k] = (st_wp[p][k] + 1) % r.depth;
+        if (st_steps[p][k] < r.depth) st_steps[p][k]++;
+      end else begin
+        newest = (st_wp[p][k] + r.depth - 1) % r.depth;
+      end
+      if (d.kind == 5) run = (st_steps[p][k] >= 1);
+      else run = step_in && !(d.sx2 && st_phase[p][k]);
+      if (step_in && d.sx2) st_phase[p][k] ^= 1;
+      out_vec = (d.kind >= 4);
+      out_ly  = out_vec ? ly : ly - d.sy2;
+      if (run) begin
+        ring_cfg_t e;
+        e.stream = 1;
+        e.kind = d.kind;
+        e.in_buf = r.rbuf;
+        e.in_words = vec ? ceil_div(d.in_ch, 64) : (1 << ly);
+        e.out_words = out_vec ? ceil_div(d.out_ch, 64) : (1 << out_ly);
+        e.in_base = abs_base + newest * r.words;
+        if (k == md.n_layers - 1) e.out_base = region[r.out_buf] + r.out_base;
+        else
+          e.out_base = region[md.ring[k+1].rbuf] + md.ring[k+1].base +
+              st_wp[p][k+1] * md.ring[k+1].words;
+        e.tap_base = '0;
+        e.tap_live = '0;
+        for (int kx = 0; kx < d.kw; kx++) begin
+          int dd = d.kw - 1 - kx;
+          if (dd < r.depth)
+            e.tap_base[kx*10+:10] = abs_base + ((newest - dd + r.depth) % r.depth) * r.words;
+          e.tap_live[kx] = (dd < st_steps[p][k]);
+        end
+        e.slot = newest;
+        e.depth = r.depth;
+        e.words = r.words;
+        e.steps = st_steps[p][k];
+        e.top = abs_base + (r.depth - 1) * r.words;
+        e.tpool_n = r.tpool_n;
+        e.last = (k == md.n_layers - 1);
+        expect_ring.push_back(e);
+        if (e.last) begin
+          decided = 1;
+          warm = (st_hops[p] < md.warmup);
+        end
+      end
+      step_in = run;
+      ly = out_ly;
+      vec = out_vec;
+    end
+    if (st_hops[p] < 65535) st_hops[p]++;
+  endtask
+
+  // One streaming hop of position p against the reference
+  task automatic check_stream_hop(string name, int p, model_t md, int slot, int chan);
+    int copy_word, decided, warm, seen_decisions, seen_warm;
+    logic [511:0] line = '0;
+    int r0 = 40 >> md.ly0;
+    stream_hop_expect(md, p, copy_word, decided, warm);
+    if (seen_ring[p].size() != expect_ring.size()) begin
+      fail($sformatf("%s: %0d layers handed off, expected %0d", name, seen_ring[p].size(),
+                     expect_ring.size()));
+    end else begin
+      for (int i = 0; i < expect_ring.size(); i++) begin
+        ring_cfg_t s = seen_ring[p][i];
+        ring_cfg_t e = expect_ring[i];
+        if (s != e)
+          fail($sformatf(
+               "%s: hand-off %0d kind %0d differs: in %0d/%0d out %0d/%0d slot %0d/%0d steps %0d/%0d taps %h/%h live %b/%b top %0d/%0d words %0d,%0d/%0d,%0d",
+               name, i, e.kind, s.in_base, e.in_base, s.out_base, e.out_base, s.slot, e.slot,
+               s.steps, e.steps, s.tap_base, e.tap_base, s.tap_live, e.tap_live, s.top, e.top,
+               s.in_words, s.out_words, e.in_words, e.out_words));
+      end
+    end
+
+    // One word of copy, the newest frame in slot byte order
+    for (int y = 0; y < 40; y++)
+      line[((y%(1<<md.ly0))*r0+(y>>md.ly0))*8+:8] = ring_at_start[chan][y][63];
+    for (int w = 0; w < 768; w++) begin
+      if (writes_per_word[slot][w] != (w == copy_word))
+        fail($sformatf("%s: copy word %0d written %0d times", name, w, writes_per_word[slot][w]));
+    end
+    if (buffer0[slot][copy_word] !== line) fail($sformatf("%s: copy word differs", name));
+
+    seen_decisions = 0;
+    seen_warm = 0;
+    for (int i = 0; i < det_starts.size(); i++) begin
+      if (det_starts[i] == p) begin
+        seen_decisions++;
+        seen_warm = det_warm[i];
+      end
+    end
+    if (seen_decisions != decided || (decided && seen_warm != warm))
+      fail($sformatf("%s: %0d decisions (warm %0d), expected %0d (warm %0d)", name,
+                     seen_decisions, seen_warm, decided, warm));
+  endtask
+
+  task automatic test_streaming();
+    model_t a = stream_model(3);
+    model_t b = stream_model(0);
+    int errs;
+    int clears_before[2];
+
+    // Both positions unbound, then a streaming model at position 0
+    send_bind(0, 3, 0, 0);
+    send_bind(1, 3, 0, 0);
+    send_frame();
+    wait_hop_end();
+    if (sched_bound != 2'b00) fail("streaming test: unbinds not applied");
+    load_slot(1, a);
+    dma_slot_valid = 3'b111;
+    send_bind(0, 1, 1, 0);
+    stream_restart(0);
+    stream_restart(1);
+    for (int h = 0; h < 9; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("stream hop %0d", h), 0, a, 1, 1);
+    end
+
+    // A full model beside it does not fit, so its bind is refused
+    load_slot(2, base_model(1, 1, 12));
+    errs = bind_errors;
+    send_bind(1, 2, 0, 0);
+    clear_capture();
+    send_frame();
+    wait_hop_end();
+    if (bind_errors != errs + 1 || sched_bound[1]) fail("full model bound beside a stream");
+    check_stream_hop("stream beside a refused bind", 0, a, 1, 1);
+
+    // A second stream fits and grows down from the last word
+    load_slot(0, b);
+    send_bind(1, 0, 0, 0);
+    for (int h = 0; h < 5; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      if (h == 0) stream_restart(1);
+      check_stream_hop($sformatf("two streams hop %0d, model 0", h), 0, a, 1, 1);
+      check_stream_hop($sformatf("two streams hop %0d, model 1", h), 1, b, 0, 0);
+    end
+    if (!sched_bound[1]) fail("second stream not bound");
+
+    // An overrun restarts both streams from the next hop
+    clear_capture();
+    send_frame();
+    while (sched_copy_hold) @(posedge clk);
+    if (!sched_busy) fail("streaming hop over before the overrun");
+    send_frame(1);
+    wait_hop_end();
+    check_stream_hop("hop with an overrun, model 0", 0, a, 1, 1);
+    check_stream_hop("hop with an overrun, model 1", 1, b, 0, 0);
+    clears_before = clears;
+    stream_restart(0);
+    stream_restart(1);
+    for (int h = 0; h < 3; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("restarted hop %0d, model 0", h), 0, a, 1, 1);
+      check_stream_hop($sformatf("restarted hop %0d, model 1", h), 1, b, 0, 0);
+    end
+    if (clears[0] != clears_before[0] + 1 || clears[1] != clears_before[1] + 1)
+      fail("restart did not clear the detector once per model");
+
+    // A small full model beside the stream starts at the stream's footprint
+    begin
+      model_t full = base_model(1, 1, 12);
+      full.foot0 = 700;
+      full.foot1 = 700;
+      load_slot(0, full);
+      send_bind(1, 0, 0, 0);
+      stream_restart(1);
+      for (int h = 0; h < 2; h++) begin
+        clear_capture();
+        send_frame();
+        wait_hop_end();
+        check_stream_hop($sformatf("stream beside a full model, hop %0d", h), 0, a, 1, 1);
+        check_configs($sformatf("full model beside a stream, hop %0d", h), 1, full);
+        for (int i = 0; i < seen_ring[1].size(); i++) begin
+          ring_cfg_t r = seen_ring[1][i];
+          int in_base = r.in_buf ? a.foot1 : a.foot0;
+          int out_base = r.in_buf ? a.foot0 : a.foot1;
+          if (r.stream != 0 || r.in_base != in_base || r.out_base != out_base || r.tap_base != 0 ||
+              r.tap_live != 0 || r.depth != 0 || r.steps != 0)
+            fail($sformatf("full model beside a stream: layer %0d bases %0d/%0d", i, r.in_base,
+                           r.out_base));
+        end
+        for (int w = 0; w < 768; w++) begin
+          bit in_plane = (w >= a.foot0) && (w < a.foot0 + 40);
+          if (writes_per_word[0][w] != in_plane)
+            fail($sformatf("full copy beside a stream: word %0d written %0d times", w,
+                           writes_per_word[0][w]));
+          else if (in_plane && buffer0[0][w] !== expected_word(0, 1, 1, w - a.foot0))
+            fail($sformatf("full copy beside a stream: word %0d differs", w));
+        end
+      end
+    end
+  endtask
+
+  // Streaming layer rules, one broken rule per case
+  function automatic model_t stream_bad_case(int index, output string name);
+    model_t md = stream_model(0);
+    case (index)
+      0: begin
+        name = "stream with LX0 = 1";
+        md.lx0 = 1;
+      end
+      1: begin
+        name = "full model with FOOT0 of 769";
+        md = base_model(1, 1, 12);
+        md.foot0 = 769;
+      end
+      2: begin
+        name = "layer 0 ring in buffer 1";
+        for (int k = 0; k < 6; k++) md.ring[k].rbuf ^= 1;
+        md.ring[5].out_buf ^= 1;
+        {md.foot0, md.foot1} = {md.foot1, md.foot0};
+      end
+      3: begin
+        name = "depthwise PAD_X not KW - 1";
+        md.layer[1].pad_x = 1;
+      end
+      4: begin
+        name = "ring shallower than KW";
+        md.ring[1].depth = 2;
+      end
+      5: begin
+        name = "slot smaller than the step";
+        md.ring[1].words = 2;
+      end
+      6: begin
+        name = "ring in its producer's buffer";
+        md.ring[2].rbuf = 1;
+        md.ring[2].base = 9;
+      end
+      7: begin
+        name = "ring below the running end";
+        md.ring[2].base = 2;
+      end
+      8: begin
+        name = "ring past the footprint";
+        md.foot1 = 14;
+      end
+      9: begin
+        name = "TPOOL deeper than its ring";
+        md.ring[4].tpool_n = 5;
+      end
+      10: begin
+        name = "TPOOL of 0 steps";
+        md.ring[4].tpool_n = 0;
+      end
+      11: begin
+        name = "ring depth 65";
+        md.ring[4].depth = 65;
+        md.ring[4].base = 6;
+        md.foot0 = 768;
+        md.ring[5].out_base = 100;
+      end
+      12: begin
+        name = "output word in the last ring's buffer";
+        md.ring[5].out_buf = 1;
+        md.ring[5].out_base = 15;
+        md.foot1 = 16;
+      end
+      13: begin
+        name = "TPOOL with a stride";
+        md.layer[4].sy2 = 1;
+      end
+      default: begin
+        name = "TPOOL in a full model";
+        md = base_model(1, 1, 12);
+        md.layer[3].kind = 6;
+      end
+    endcase
+    return md;
+  endfunction
+
+  task automatic test_stream_checks();
+    int errs;
+    int clears_before;
+    string name;
+    model_t md;
+    send_bind(1, 3, 0, 0);
+    for (int index = 0; index <= 14; index++) begin
+      md = stream_bad_case(index, name);
+      load_slot(2, md);
+      send_bind(0, 2, 1, 0);
+      errs = model_errors;
+      clears_before = clears[0];
+      for (int h = 0; h < 2; h++) begin
+        clear_capture();
+        send_frame();
+        wait_hop_end();
+        if (seen_cfg[0].size() != 0 || det_starts.size() != 0)
+          fail($sformatf("%s: bad model ran", name));
+      end
+      if (model_errors != errs + 2) fail($sformatf("%s: MODEL_BAD not raised in each hop", name));
+      // The bind clears once, and a bad stream restarts from the next hop
+      if (clears[0] != clears_before + (md.stream ? 2 : 1))
+        fail($sformatf("%s: %0d detector clears", name, clears[0] - clears_before));
+      send_bind(0, 3, 0, 0);
+      send_frame();
+      wait_hop_end();
+    end
+
+    // The good network still passes after a long series of bad ones
+    load_slot(2, stream_model(0));
+    send_bind(0, 2, 1, 0);
+    stream_restart(0);
+    for (int h = 0; h < 3; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("stream after bad models, hop %0d", h), 0, stream_model(0), 2, 1);
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd7411));
     if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
@@ -1496,6 +1951,8 @@ module tb_sched;
     test_overrun();
     test_overlap();
     test_streams();
+    test_streaming();
+    test_stream_checks();
 
     $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d, stream errors %0d",
              hop_done_count, model_errors, bind_errors, overruns, stream_errors_total);
