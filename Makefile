@@ -80,7 +80,10 @@ $(filter-out test-top-model,$(filter test-top-%,$(TESTS))): top-testbench
 $(FE_CASE_TESTS): fe-testbench
 
 # Longest tests first, so that the short ones fill the last minutes
-SLOW_TESTS := test-colpost test-top-net-random-106 test-top-net-random-107 test-top-net-random-108 \
+SLOW_TESTS := test-colpost test-top-onnx-stream test-top-stream-ref30 test-top-stream-ref50 \
+	test-top-stream-perf-ref50 test-top-stream-long test-top-model-bad-stream test-top-stream-refused \
+	test-top-stream-ref80 test-top-stream-restart test-top-stream-two test-top-stream-sx2 \
+	test-top-net-random-106 test-top-net-random-107 test-top-net-random-108 \
 	test-top-net-random-109-110 test-sched test-reg test-top-net-conv5-a test-act test-top-model \
 	test-top-net-conv5-b test-det test-common test-mel test-fft test-top-net-pool test-top-onnx \
 	test-dma test-wdec test-top-two-models test-pcm test-top-perf-ref30 test-top-overrun

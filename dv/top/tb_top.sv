@@ -64,6 +64,9 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_desc_thresh(input int model, input int cls, input int on,
                                                    input int off, input int refractory,
                                                    input int irq, output bit [127:0] words);
+  import "DPI-C" function int tvm_dpi_bind_refusals();
+  import "DPI-C" function int tvm_dpi_stream_checks();
+  import "DPI-C" function int tvm_dpi_warm_decisions();
 
   localparam int unsigned ImageBase = 32'h2010_0000;
   localparam int unsigned ImageStride = 32'h0001_0000;
@@ -364,6 +367,7 @@ module tb_top;
   int pcm_stall_pct = 2;
   longint pcm_sent = 0;
   bit pcm_expect_ready = 1'b0;
+  bit pcm_pace = 1'b0;
 
   function automatic logic [31:0] pcm_sample(longint n);
     real phase0, phase1, noise;
@@ -384,6 +388,7 @@ module tb_top;
         gap = $urandom_range(pcm_gap_min, pcm_gap_max);
         if ($urandom_range(0, 99) < pcm_stall_pct) gap += 3000;
         repeat (gap) @(posedge clk);
+        if (pcm_pace) pace_frame();
         if (rst_n && pcm_on) begin
           tvalid <= 1'b1;
           tdata <= pcm_sample(pcm_sent);
@@ -405,18 +410,33 @@ module tb_top;
     end
   end
 
+  // Streaming models: where each stream started and the first hop that may decide
+  bit model_streams[2] = '{1'b0, 1'b0};
+  int model_warmup[2] = '{0, 0};
+  int stream_start[2] = '{0, 0};
+  int event_floor[2] = '{0, 0};
+  bit restart_after_overrun = 1'b0;
+
+  function automatic void restart_streams(input int hop);
+    for (int m = 0; m < 2; m++)
+      if (model_streams[m]) begin
+        stream_start[m] = hop;
+        event_floor[m] = hop + model_warmup[m];
+      end
+  endfunction
+
   // Monitors: hop start, feature copy, decisions
 
   bit hop_running = 1'b0;
   longint hop_start_cycle, hop_last_done;
   int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
   int stream_errors_seen = 0, hop_stream_errors = 0;
-  int check_bound_at = -1;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
   int decisions_of[2] = '{0, 0};
   bit pop_before = 1'b0;
   longint last_hop_cycles;
+  int frames_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -425,8 +445,10 @@ module tb_top;
                         int'(u_dut.u_mel.mel_feat_wr_hop), int'($signed(u_dut.u_mel.mel_feat_wr_value)));
 
       if (u_dut.sched_frame_ack) begin
+        frames_seen++;
         if (u_dut.sched_err_overrun) begin
           overruns_seen++;
+          restart_after_overrun = 1'b1;
           if (!hop_running) fail("overrun flagged with no hop running");
         end else begin
           if (hop_running) fail("hop started while the previous one runs");
@@ -434,11 +456,10 @@ module tb_top;
           hop_running = 1'b1;
           hop_start_cycle = cycle;
           hops_started++;
-          check_bound_at = 2;
+          if (restart_after_overrun) restart_streams(int'(u_dut.mel_frame_hop));
+          restart_after_overrun = 1'b0;
         end
       end
-      if (check_bound_at == 0) tvm_dpi_check_bound(int'(u_dut.sched_bound));
-      if (check_bound_at >= 0) check_bound_at--;
 
       if (u_dut.sched_copy_wr_valid)
         tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
@@ -489,6 +510,10 @@ module tb_top;
 
       if (u_dut.sched_hop_done) begin
         if (!hop_running) fail("hop done with no hop running");
+
+        // The bind phase at the start of a hop reads the headers of due binds for the
+        // footprint check, so the bindings are compared once the hop is over.
+        tvm_dpi_check_bound(int'(u_dut.sched_bound));
         tvm_dpi_hop_end(hop_stream_errors);
         hop_stream_errors = 0;
         hop_running = 1'b0;
@@ -497,7 +522,8 @@ module tb_top;
     end else begin
       hop_running = 1'b0;
       hop_stream_errors = 0;
-      check_bound_at = -1;
+      frames_seen = 0;
+      restart_after_overrun = 1'b0;
     end
   end
 
@@ -569,6 +595,9 @@ module tb_top;
     else if (hop != want_hop || info != want_info)
       fail($sformatf("event %0d: hop %0d info %h, want hop %0d info %h", index, hop, info,
                      want_hop, want_info));
+    if (int'(hop) < event_floor[info[12]])
+      fail($sformatf("event %0d of model %0d at hop %0d, inside the warm-up that ends at hop %0d",
+                     index, info[12], hop, event_floor[info[12]]));
     apb_write(12'(TV_REG_EVENT_POP), 32'h0);
 
     // the pop pulse reaches the model in the cycle after the access
@@ -1643,6 +1672,439 @@ module tb_top;
     end
   endtask
 
+  // Streaming models
+
+  // Paced PCM holds back the last sample of a frame until the hop of the frame before it has
+  // ended. A hop then lasts as long as its engine work, and no frame lands on a running hop.
+  task automatic pace_frame();
+    longint start;
+    if (pcm_sent % 256 != 255) return;
+    start = cycle;
+    while (rst_n && pcm_on && (frames_seen < pcm_sent / 256 || hop_running)) begin
+      if (cycle - start > 1_000_000) begin
+        fail($sformatf("frame %0d did not end its hop", pcm_sent / 256 - 1));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int image_warmup(input int id);
+    return tvm_dpi_image_byte(id, 10) | (tvm_dpi_image_byte(id, 11) << 8);
+  endfunction
+
+  function automatic bit image_streams(input int id);
+    return 1'(tvm_dpi_image_byte(id, 7));
+  endfunction
+
+  function automatic int image_classes(input int id);
+    return tvm_dpi_image_byte(id, 5);
+  endfunction
+
+  // A bind pushed while the engine is quiet and no PCM flows, so it falls due at the next
+  // frame, whose hop is one past the HOP register. A bind the block must refuse changes
+  // nothing here.
+  task automatic bind_at_next_frame(input int model, input int slot, input int chan,
+                                    input bit fits);
+    logic [31:0] hop;
+    if (pcm_on || hop_running) fail("bind at the next frame pushed with the stream running");
+    apb_read(12'(TV_REG_HOP), hop);
+    bind_model(model, slot, chan, 0);
+    if (!fits) begin
+      $display("bind model %0d to slot %0d at hop %0d, to be refused", model, slot, hop + 1);
+      return;
+    end
+    $display("bind model %0d to slot %0d at hop %0d", model, slot, hop + 1);
+    model_streams[model] = slot != 3 && image_streams(slot_image[slot]);
+    model_warmup[model] = model_streams[model] ? image_warmup(slot_image[slot]) : 0;
+    stream_start[model] = int'(hop) + 1;
+    event_floor[model] = stream_start[model] + model_warmup[model];
+  endtask
+
+  task automatic stream_thresholds(input int model, input int on, input int off,
+                                   input int refractory);
+    for (int c = 0; c < 16; c++) thresh(model, c, on, off, refractory);
+  endtask
+
+  // Paced PCM until `count` more hops have started, then a quiet engine
+  task automatic run_paced(input int count);
+    int stall_pct;
+    stall_pct = pcm_stall_pct;
+    pcm_stall_pct = 0;
+    pcm_pace = 1'b1;
+    start_stream(8, 24);
+    wait_hops(count, 400_000 * longint'(count));
+    pcm_on = 1'b0;
+    wait_idle(1_000_000);
+    pcm_pace = 1'b0;
+    pcm_stall_pct = stall_pct;
+  endtask
+
+  // Hops in stretches of 16, with the events popped after each stretch
+  task automatic run_stream_hops(input int count, inout int events);
+    int popped;
+    for (int done = 0; done < count; done += 16) begin
+      run_paced(count - done < 16 ? count - done : 16);
+      check_events(popped);
+      events += popped;
+    end
+  endtask
+
+  // One hop alone, with PCM at the minimum spacing while it runs
+  task automatic measured_hop();
+    pcm_pace = 1'b1;
+    pcm_stall_pct = 0;
+    start_stream(40, 60);
+    wait_hops(1, 800_000);
+    repeat (400) @(posedge clk);
+    start_stream(1800, 1900);
+    pcm_expect_ready = 1'b1;
+    wait_idle(1_000_000);
+    pcm_expect_ready = 1'b0;
+    pcm_on = 1'b0;
+    pcm_pace = 1'b0;
+    pcm_stall_pct = 2;
+  endtask
+
+  // Streaming networks on one or both models: +model0=NAME, +model1=NAME, +hops=N (warm-up
+  // plus 8 by default), +on=N for the thresholds of every class (OFF is 10 below ON, and
+  // +on=-1 leaves them at reset), +rebind_at=N restarts model 0 after N hops, +swap exchanges
+  // the two images and runs the hops again, +warmup=N checks model 0's WARMUP field, +causal
+  // needs the model's comparison of the stream with its full-mode run of the causal network
+  // at every hop.
+  // +perf ends with a hop that runs every layer and a copy and FC hop, measured alone, and
+  // +ratio holds them to 1.15 times the terms and to 2,000 cycles.
+  task automatic test_stream_run();
+    string names[2];
+    int models, hops, on, rebind_at, want_warmup, warmup_max, events, runs_before, hops_before;
+    bit perf, swap;
+    logic [31:0] data;
+    models = 0;
+    hops = -1;
+    on = 20;
+    rebind_at = 0;
+    want_warmup = -1;
+    if ($value$plusargs("model0=%s", names[0])) models = 1;
+    if (models == 1 && $value$plusargs("model1=%s", names[1])) models = 2;
+    if (models == 0) begin
+      fail("stream test without +model0");
+      return;
+    end
+    void'($value$plusargs("hops=%d", hops));
+    void'($value$plusargs("on=%d", on));
+    void'($value$plusargs("rebind_at=%d", rebind_at));
+    void'($value$plusargs("warmup=%d", want_warmup));
+    perf = $test$plusargs("perf");
+    swap = models == 2 && $test$plusargs("swap");
+
+    warmup_max = 0;
+    for (int m = 0; m < models; m++) begin
+      if (load_image(m, names[m]) <= 0) return;
+      if (tvm_dpi_image_status(m) != 0)
+        fail($sformatf("%s: the C model gives status %0d", names[m], tvm_dpi_image_status(m)));
+      if (image_streams(m) && image_warmup(m) > warmup_max) warmup_max = image_warmup(m);
+      $display("model %0d: %s, %s", m, names[m],
+               image_streams(m) ? $sformatf("streaming, warm-up %0d hops", image_warmup(m)) :
+               "full recompute");
+    end
+    if (want_warmup >= 0 && image_warmup(0) != want_warmup)
+      fail($sformatf("%s has WARMUP %0d, want %0d", names[0], image_warmup(0), want_warmup));
+    if (hops < 0) hops = warmup_max + 8;
+    watchdog_limit = 2_000_000 + 150_000 * longint'(models) *
+        longint'(hops * (swap ? 2 : 1) + rebind_at + (perf ? 4 : 0));
+
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int m = 0; m < models; m++) begin
+      load(m, m, 0);
+      if (on >= 0) stream_thresholds(m, on, on > 10 ? on - 10 : 0, 250);
+    end
+    for (int m = 0; m < models; m++) bind_at_next_frame(m, m, m, 1'b1);
+    events = 0;
+    runs_before = tvm_dpi_runs_checked();
+    hops_before = hops_started;
+
+    // an odd rebind_at restarts model 0 on an odd hop of its stream
+    if (rebind_at > 0) begin
+      run_stream_hops(rebind_at, events);
+      bind_at_next_frame(0, 0, 0, 1'b1);
+    end
+    run_stream_hops(hops, events);
+    if (swap) begin
+      bind_at_next_frame(0, 1, 0, 1'b1);
+      bind_at_next_frame(1, 0, 1, 1'b1);
+      run_stream_hops(hops, events);
+    end
+
+    // a hop that runs every layer of model 0's network, then a hop of copy and FC
+    if (perf) begin
+      apb_read(12'(TV_REG_HOP), data);
+      if ((int'(data) + 1 - stream_start[0]) % 2 != 0) run_stream_hops(1, events);
+      for (int k = 0; k < 2; k++) begin
+        int popped;
+        measured_hop();
+        check_perf_registers();
+        if (k == 0 && tvm_dpi_busy_report(1) > 0) fail("column busy below target");
+        if (k == 1) void'(tvm_dpi_busy_report(0));
+        $display("%s hop: %0d cycles for %0d terms", k == 0 ? "every-layer" : "copy and FC",
+                 last_hop_cycles, tvm_dpi_hop_terms());
+        if ($test$plusargs("ratio") && k == 0 &&
+            real'(last_hop_cycles) > 1.15 * real'(tvm_dpi_hop_terms()))
+          fail($sformatf("hop with every layer took %0d cycles for %0d terms, over 1.15 x",
+                         last_hop_cycles, tvm_dpi_hop_terms()));
+        if ($test$plusargs("ratio") && k == 1 && last_hop_cycles > 2000)
+          fail($sformatf("copy and FC hop took %0d cycles, over 2,000", last_hop_cycles));
+        if (models == 2 && last_hop_cycles > 450000)
+          fail($sformatf("two models took %0d cycles", last_hop_cycles));
+        check_events(popped);
+        events += popped;
+      end
+    end
+
+    if (tvm_dpi_runs_checked() - runs_before != (hops_started - hops_before) * models)
+      fail($sformatf("%0d model runs checked in %0d hops of %0d models",
+                     tvm_dpi_runs_checked() - runs_before, hops_started - hops_before, models));
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+    if (on >= 0 && on <= 20 && hops > warmup_max && events == 0)
+      fail("no event after the warm-up, so none was compared");
+    if ($test$plusargs("causal") && tvm_dpi_stream_checks() < hops)
+      fail($sformatf("%0d comparisons with the causal network in %0d hops",
+                     tvm_dpi_stream_checks(), hops));
+    $display("hops %0d, model runs checked %0d, events %0d, warm-up decisions %0d, causal checks %0d",
+             hops_started - hops_before, tvm_dpi_runs_checked() - runs_before, events,
+             tvm_dpi_warm_decisions(), tvm_dpi_stream_checks());
+  endtask
+
+  // STATUS bindings of both models after a refused bind, then BIND_INVALID alone
+  task automatic expect_refused(input int slot0, input int slot1, input string what);
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK | TV_STATUS_MODEL0_SLOT_MASK |
+               TV_STATUS_MODEL1_SLOT_MASK,
+               (3 << TV_STATUS_BOUND_POS) | (slot0 << TV_STATUS_MODEL0_SLOT_POS) |
+               (slot1 << TV_STATUS_MODEL1_SLOT_POS), {what, ": bindings kept"});
+    expect_error_then_clear(TV_ERR_BIND_INVALID, "BIND_INVALID", what);
+  endtask
+
+  // The full reference model (640 words in each buffer) and the streaming reference network
+  // never fit together, so whichever is bound second is refused and both models run on
+  task automatic test_stream_refused();
+    int events, runs_before, hops_before;
+    void'(load_image(0, "reference_0"));
+    void'(load_image(1, "mixed"));
+    void'(load_image(2, "stream_ref_0"));
+    watchdog_limit = 8_000_000;
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int slot = 0; slot < 3; slot++) load(slot, slot, 0);
+    stream_thresholds(0, 20, 10, 250);
+    stream_thresholds(1, 20, 10, 250);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    runs_before = tvm_dpi_runs_checked();
+    hops_before = hops_started;
+    events = 0;
+    run_stream_hops(1, events);
+
+    // streaming bind beside the full reference model
+    bind_at_next_frame(1, 2, 1, 1'b0);
+    run_stream_hops(1, events);
+    expect_refused(0, 1, "streaming bind beside the full reference model");
+
+    // the streaming network moves in beside the small full model
+    bind_at_next_frame(0, 2, 0, 1'b1);
+    run_stream_hops(2, events);
+    expect_reg(12'(TV_REG_STATUS), TV_STATUS_MODEL0_SLOT_MASK | TV_STATUS_MODEL1_SLOT_MASK,
+               (2 << TV_STATUS_MODEL0_SLOT_POS) | (1 << TV_STATUS_MODEL1_SLOT_POS),
+               "streaming model beside the small full model");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "small full model fits");
+
+    // full reference bind beside the streaming model, whose stream goes on
+    bind_at_next_frame(1, 0, 1, 1'b0);
+    run_stream_hops(3, events);
+    expect_refused(2, 1, "full reference bind beside the streaming model");
+
+    // both due at one frame: model 0's full bind is checked first and fits, then model 1's
+    // streaming bind meets the full reference model
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 2, 1, 1'b0);
+    run_stream_hops(1, events);
+    expect_refused(0, 1, "streaming bind due with a full bind of model 0");
+
+    if (tvm_dpi_runs_checked() - runs_before != 2 * (hops_started - hops_before))
+      fail($sformatf("%0d model runs checked in %0d hops of two models",
+                     tvm_dpi_runs_checked() - runs_before, hops_started - hops_before));
+    if (events == 0) fail("no event, so none was compared");
+    if (tvm_dpi_bind_refusals() != 3)
+      fail($sformatf("the C model refused %0d binds, want 3", tvm_dpi_bind_refusals()));
+    $display("hops %0d, events %0d", hops_started - hops_before, events);
+  endtask
+
+  // Every class turns on at its first decision and stays on (ON = OFF = REFRACTORY = 0), so
+  // each stream start gives exactly one event per class once its warm-up is over
+  task automatic expect_stream_events(input int want, input string what);
+    int popped;
+    check_events(popped);
+    if (popped != want) fail($sformatf("%s: %0d events, want %0d", what, popped, want));
+  endtask
+
+  // A restart by overrun clears the detector of a streaming model with every class on, and
+  // STREAM_BAD and MODEL_BAD of the other streaming model leave this one alone
+  task automatic test_stream_restart();
+    int classes, overruns_before;
+    void'(load_image(0, "stream_small"));
+    void'(load_image(1, "stream_ref_0"));
+    void'(load_image(2, "stream_small_short"));
+    void'(load_image(3, "bad_stream_pad"));
+    if (tvm_dpi_image_stream_layer(2) < 0) fail("stream_small_short has no stream error");
+    if (tvm_dpi_image_status(3) != int'(TV_ERR_MODEL_BAD)) fail("bad_stream_pad passes the rules");
+    classes = image_classes(0);
+    watchdog_limit = 8_000_000;
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int slot = 0; slot < 3; slot++) load(slot, slot, 0);
+    stream_thresholds(0, 0, 0, 0);
+    stream_thresholds(1, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "first stream of model 0");
+
+    // The reference network beside it makes the hops long enough for an overrun. PCM then
+    // comes as fast as the block takes it until a frame lands on a running hop.
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    run_paced(2);
+    overruns_before = overruns_seen;
+    start_stream(1, 4);
+    while (overruns_seen == overruns_before && cycle < watchdog_limit - 2_000_000)
+      @(posedge clk);
+    pcm_on = 1'b0;
+    wait_idle(1_000_000);
+    if (overruns_seen == overruns_before) fail("no overrun happened");
+    expect_reg(12'(TV_REG_PERF_OVERRUNS), 32'hFFFF_FFFF, 32'(overruns_seen), "PERF_OVERRUNS");
+    expect_error_then_clear(TV_ERR_OVERRUN, "OVERRUN", "fast PCM");
+
+    // the restart cleared the classes that were on, so they fire again after the warm-up
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "model 0 after the overrun");
+
+    // weight stream error on model 1 in every hop
+    bind_at_next_frame(1, 2, 1, 1'b1);
+    for (int hop = 0; hop < 3; hop++) begin
+      run_paced(1);
+      expect_error_then_clear(TV_ERR_STREAM_BAD, "STREAM_BAD", $sformatf("stream error %0d", hop));
+    end
+
+    // layer rule broken on model 1 in every hop
+    load(1, 3, 0);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    for (int hop = 0; hop < 3; hop++) begin
+      run_paced(1);
+      expect_error_then_clear(TV_ERR_MODEL_BAD, "MODEL_BAD", $sformatf("bad ring %0d", hop));
+    end
+
+    // model 0 kept its stream, so its classes stay on past another warm-up
+    bind_at_next_frame(1, 3, 1, 1'b1);
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(0, "model 0 beside the failing model");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error at the end");
+    $display("overruns %0d, STREAM_BAD %0d, MODEL_BAD %0d", overruns_seen, stream_errors_seen,
+             model_errors_seen);
+  endtask
+
+  // Binds, an unbind and rebinds in mid-stream. With every class on at once, the events show
+  // which stream restarted and when.
+  task automatic test_stream_binds();
+    int small_classes, s2r3_classes;
+    logic [31:0] hop;
+    void'(load_image(0, "stream_small"));
+    void'(load_image(1, "stream_s2r3"));
+    void'(load_image(2, "stream_small_b"));
+    small_classes = image_classes(0);
+    s2r3_classes = image_classes(1);
+    watchdog_limit = 8_000_000;
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int slot = 0; slot < 3; slot++) load(slot, slot, 0);
+    stream_thresholds(0, 0, 0, 0);
+    stream_thresholds(1, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(6);
+
+    // model 1 joins in the middle of model 0's warm-up
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    run_paced(model_warmup[0] + 2 - 6);
+    expect_stream_events(small_classes, "model 0 with model 1 bound in its warm-up");
+    run_paced(3);
+
+    // unbind model 1 in mid-stream
+    bind_at_next_frame(1, 3, 1, 1'b1);
+    run_paced(3);
+    expect_stream_events(0, "model 0 after the unbind of model 1");
+
+    // both rebound at one frame, model 0 on an odd hop of its stream
+    apb_read(12'(TV_REG_HOP), hop);
+    if ((int'(hop) + 1 - stream_start[0]) % 2 == 0) run_paced(1);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    run_paced(model_warmup[1] + 2);
+    expect_stream_events(small_classes + s2r3_classes, "both rebound");
+
+    // model 0 moves to another image while model 1 streams on
+    bind_at_next_frame(0, 2, 0, 1'b1);
+    run_paced(model_warmup[0] + 2);
+    expect_stream_events(image_classes(2), "model 0 on its new image");
+    expect_reg(12'(TV_REG_STATUS),
+               TV_STATUS_BOUND_MASK | TV_STATUS_PENDING_MASK | TV_STATUS_MODEL0_SLOT_MASK |
+               TV_STATUS_MODEL1_SLOT_MASK,
+               (3 << TV_STATUS_BOUND_POS) | (2 << TV_STATUS_MODEL0_SLOT_POS) |
+               (1 << TV_STATUS_MODEL1_SLOT_POS), "final bindings");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+  endtask
+
+  // Reset inside a layer of a streaming hop, then a load descriptor from the first cycle after
+  // reset. The rings keep their old contents, which the new streams must never read.
+  task automatic test_stream_reset();
+    int gap, small_classes, s2r3_classes;
+    void'(load_image(0, "stream_small"));
+    void'(load_image(1, "stream_s2r3"));
+    small_classes = image_classes(0);
+    s2r3_classes = image_classes(1);
+    watchdog_limit = 6_000_000;
+    configure_front_end();
+    load(0, 0, 0);
+    load(1, 1, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    run_paced(4);
+
+    // hop 4 of both streams runs every layer
+    pcm_pace = 1'b1;
+    start_stream(8, 24);
+    wait_hops(1, 400_000);
+    while (!u_dut.sched_busy) @(posedge clk);
+    repeat ($urandom_range(100, 400)) @(posedge clk);
+    if (!u_dut.sched_busy) fail("the hop ended before the reset");
+    pcm_on = 1'b0;
+    pcm_pace = 1'b0;
+    reset_block(2);
+    model_streams = '{1'b0, 1'b0};
+    event_floor = '{0, 0};
+
+    gap = apb_gap_max;
+    apb_gap_max = 0;
+    load(0, 0, 0);
+    apb_gap_max = gap;
+    load(1, 1, 0);
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    stream_thresholds(0, 0, 0, 0);
+    stream_thresholds(1, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+    run_paced(model_warmup[1] + 2);
+    expect_stream_events(small_classes + s2r3_classes, "streams after reset");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error after reset");
+  endtask
+
   initial begin
     string dump_path;
     int seed;
@@ -1694,6 +2156,11 @@ module tb_top;
       "model_bad": test_model_bad();
       "stream_bad": test_stream_bad();
       "apb_back_to_back": test_apb_back_to_back();
+      "stream_run": test_stream_run();
+      "stream_refused": test_stream_refused();
+      "stream_restart": test_stream_restart();
+      "stream_binds": test_stream_binds();
+      "stream_reset": test_stream_reset();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -1707,7 +2174,7 @@ module tb_top;
     if (drops_seen != tvm_dpi_event_overflows())
       fail($sformatf("%0d events dropped, want %0d", drops_seen, tvm_dpi_event_overflows()));
     $display("cover: %0d APB transfers, %0d back to back", apb_transfers, apb_back_to_back);
-    if (model_errors_seen > 0 && test_name != "model_bad")
+    if (model_errors_seen > 0 && test_name != "model_bad" && test_name != "stream_restart")
       fail($sformatf("%0d MODEL_BAD pulses with only good images bound", model_errors_seen));
     if (model_errors_seen != tvm_dpi_aborted_runs())
       fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));

@@ -95,3 +95,71 @@ test-top-stream-random-118-119:
 test-top-stream-random-121-124:
 	@$(RUN_TEST) top_stream_random_121_124 bash dv/top/run.sh stream_bad +model0=random_121 \
 		+model1=stream_random_124
+
+# Streaming models, every write, term, logit and decision against the C model
+STREAM_RANDOM := 201 202 204
+# FOOT0 of 769 comes first, since a streaming image bound beside it would be refused
+MODEL_BAD_STREAM := bad_foot0_769,bad_stream_lx0,bad_stream_pad,bad_stream_depth,bad_tpool_depth
+MODEL_BAD_RINGS := bad_ring_overlap,bad_ring_buffer,bad_out_buffer,bad_ring_words,bad_ring_foot
+
+TESTS += test-top-stream-ref30 test-top-stream-ref50 test-top-stream-ref80 test-top-stream-perf-ref50 \
+	test-top-stream-two test-top-stream-two-perf test-top-stream-beside-full test-top-stream-refused \
+	test-top-stream-s2r3 test-top-stream-sx2 test-top-stream-sy4 test-top-stream-long \
+	test-top-stream-c128 test-top-stream-c256 test-top-stream-restart test-top-stream-binds \
+	test-top-stream-reset test-top-model-bad-stream $(STREAM_RANDOM:%=test-top-stream-random-%) \
+	test-top-stream-random-207 test-top-onnx-stream
+
+test-top-stream-ref30:
+	@$(RUN_TEST) top_stream_ref30 bash dv/top/run.sh stream_run +model0=stream_ref_30 +perf
+test-top-stream-ref50:
+	@$(RUN_TEST) top_stream_ref50 bash dv/top/run.sh stream_run +model0=stream_ref_0 +perf
+test-top-stream-ref80:
+	@$(RUN_TEST) top_stream_ref80 bash dv/top/run.sh stream_run +model0=stream_ref_80 +perf
+test-top-stream-perf-ref50:
+	@$(RUN_TEST) top_stream_perf_ref50 bash dv/top/run.sh stream_run +model0=stream_ref_1 +perf +ratio
+test-top-stream-two:
+	@$(RUN_TEST) top_stream_two bash dv/top/run.sh stream_run +model0=stream_ref_0 \
+		+model1=stream_ref_1 +hops=6 +on=0 +swap
+test-top-stream-two-perf:
+	@$(RUN_TEST) top_stream_two_perf bash dv/top/run.sh stream_run +model0=stream_ref_0 \
+		+model1=stream_ref_1 +hops=1 +on=-1 +perf
+test-top-stream-beside-full:
+	@$(RUN_TEST) top_stream_beside_full bash dv/top/run.sh stream_run +model0=stream_ref_0 \
+		+model1=mixed +hops=6 +swap
+test-top-stream-refused:
+	@$(RUN_TEST) top_stream_refused bash dv/top/run.sh stream_refused
+test-top-stream-s2r3:
+	@$(RUN_TEST) top_stream_s2r3 bash dv/top/run.sh stream_run +model0=stream_s2r3 +rebind_at=5
+test-top-stream-sx2:
+	@$(RUN_TEST) top_stream_sx2 bash dv/top/run.sh stream_run +model0=stream_sx2
+test-top-stream-sy4:
+	@$(RUN_TEST) top_stream_sy4 bash dv/top/run.sh model_bad +bad=stream_sy4 +control=stream_sx2 \
+		+bad_first=stream_sy4
+test-top-stream-long:
+	@$(RUN_TEST) top_stream_long bash dv/top/run.sh stream_run +model0=stream_long +warmup=258
+test-top-stream-c128:
+	@$(RUN_TEST) top_stream_c128 bash dv/top/run.sh stream_run +model0=stream_c128
+test-top-stream-c256:
+	@$(RUN_TEST) top_stream_c256 bash dv/top/run.sh stream_run +model0=stream_c256
+test-top-stream-restart:
+	@$(RUN_TEST) top_stream_restart bash dv/top/run.sh stream_restart
+test-top-stream-binds:
+	@$(RUN_TEST) top_stream_binds bash dv/top/run.sh stream_binds
+test-top-stream-reset:
+	@$(RUN_TEST) top_stream_reset bash dv/top/run.sh stream_reset
+test-top-model-bad-stream:
+	@$(RUN_TEST) top_model_bad_stream bash dv/top/run.sh model_bad \
+		+bad=$(MODEL_BAD_STREAM),$(MODEL_BAD_RINGS),bad_tpool_full \
+		+bad_first=bad_stream_lx0,bad_ring_buffer,bad_tpool_full
+
+$(STREAM_RANDOM:%=test-top-stream-random-%): test-top-stream-random-%:
+	@$(RUN_TEST) top_stream_random_$* bash dv/top/run.sh stream_run +model0=stream_random_$* +hops=8 \
+		+on=0 +causal
+
+# A random network with a short warm-up, run past it with events
+test-top-stream-random-207:
+	@$(RUN_TEST) top_stream_random_207 bash dv/top/run.sh stream_run +model0=stream_random_207 +causal
+
+# Float agreement of the streaming reference network after its warm-up
+test-top-onnx-stream:
+	@$(RUN_TEST) top_onnx_stream bash dv/top/onnx_stream_test.sh
