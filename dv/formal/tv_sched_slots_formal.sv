@@ -295,8 +295,8 @@ module tv_sched_slots_formal (
   wire run_model = u_sched.model;
   wire [TV_SLOT_W-1:0] bound_slot0 = sched_model_slot[1:0];
   wire [TV_SLOT_W-1:0] bound_slot1 = sched_model_slot[3:2];
-  wire [TV_SLOT_W-1:0] pend_slot0 = u_sched.pend_slot[0];
-  wire [TV_SLOT_W-1:0] pend_slot1 = u_sched.pend_slot[1];
+  wire [TV_SLOT_W-1:0] pend_slot0 = u_sched.u_bind.pend_slot[0];
+  wire [TV_SLOT_W-1:0] pend_slot1 = u_sched.u_bind.pend_slot[1];
 
   function automatic logic slot_used(input logic [TV_SLOT_W-1:0] slot);
     slot_used = (sched_bound[0] && bound_slot0 == slot) || (sched_bound[1] && bound_slot1 == slot) ||
