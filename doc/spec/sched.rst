@@ -89,42 +89,46 @@ Binds
 
 tv_reg sends ``reg_bind_valid`` only for a bind it has accepted. The bind
 becomes the model's pending bind in the next cycle and replaces any older
-pending bind of that model. A pending bind is due at a hop start if it arrived
-in cycle v-1 or earlier and ``mel_frame_hop`` >= AT_HOP (32-bit unsigned). A
-bind that arrives in cycle v itself waits for a later hop. In cycle v+1 every
-due bind leaves the pending set and is sorted by its slot:
+pending bind of that model.
 
-* Slot 3 is an unbind.
-* A slot that ``dma_slot_valid`` shows invalid in cycle v drops the bind.
-  ``sched_err_bind`` pulses in cycle v+1, once for both models, and the model
-  keeps its binding.
-* A valid slot is a bind that still needs the footprint check.
+The footprint check needs ``STREAM``, ``FOOT0`` and ``FOOT1`` of the new
+image, so we read word 0 of a pending bind's slot once, while no hop runs
+(``sched_busy`` low), and keep the three fields in flops beside the pending
+bind. The read goes through the slot read port like a header read and takes a
+few cycles. A bind that arrives during a hop is read after that hop has ended.
+The slot stays in ``sched_slot_busy`` while it is pending, so no load can
+change the header between the read and the bind. A bind that replaces the
+pending one while its header is being read discards that read and is read
+again. A hop start that finds a header read in flight lets it finish before
+the first model's header read, and applies no bind that is still unread.
 
-The binds are then applied in a short bind phase, model 0 first and model 1
-after it, before the first header read of the hop. An unbind applies at once.
-For a bind we read word 0 of the new slot through the slot read port, keep its
-``STREAM``, ``FOOT0`` and ``FOOT1`` in flops, and compare them in the next
-cycle with the binding the other position has at that moment. The pair fits
-unless either model streams and the two ``FOOT0`` or the two ``FOOT1`` add up
-to more than 768. An unbound position has no footprint, so model 0's bind is
-checked against model 1's binding from before this hop, and model 1's bind
-against model 0's result. A bind that fits binds the model to the slot and
-channel, restarts its stream and pulses ``sched_det_clear`` for it. A bind
-that does not fit is dropped with a ``sched_err_bind`` pulse of its own, and
-the model keeps its old binding and stream. An unbind restarts the stream too
-but does not pulse ``sched_det_clear``, because the next bind will.
+A pending bind is due at a hop start (cycle v) if it arrived in cycle v-1 or
+earlier, ``mel_frame_hop`` >= AT_HOP (32-bit unsigned), and its header has
+been read (an unbind needs none). A bind that arrives in cycle v itself, or
+whose header is still unread, waits for a later hop. Every due bind leaves the
+pending set and takes effect in cycle v+1, model 0 first:
 
-The bind phase starts in cycle v+1. It spends one cycle on a model with no
-bind or with an unbind, and the header read plus two cycles on a bind, and
-model 0 is selected two cycles after its last cycle. ``sched_bound`` and
-``sched_model_slot`` change only in this phase. The slot of a bind that is
-being checked shows in ``sched_slot_busy`` until the check is over, so no load
-can overwrite the header while we read it.
+* Slot 3 unbinds the model and restarts its stream. ``sched_det_clear`` does
+  not pulse, because the next bind will.
+* A slot that ``dma_slot_valid`` shows invalid in cycle v drops the bind, and
+  the model keeps its binding.
+* Otherwise the footprint check decides. The pair fits unless either model
+  streams and the two ``FOOT0`` or the two ``FOOT1`` add up to more than 768.
+  An unbound position has no footprint. Model 0's bind is checked against
+  model 1's binding from before this hop, and model 1's bind against model
+  0's result. A bind that fits binds the model to the slot and channel,
+  restarts its stream and pulses ``sched_det_clear`` for it. A bind that does
+  not fit is dropped, and the model keeps its old binding and stream.
+
+Every dropped bind of the hop start is reported by one ``sched_err_bind``
+pulse in cycle v+1. ``sched_bound`` and ``sched_model_slot`` change only in
+cycle v+1 of a hop start, as in full mode, so a model selected in that cycle
+already sees its new binding.
 
 For example, with the reference full model bound at position 0 and a bind of
-the reference streaming network due at position 1, the bind reads 136 and 321
-words, finds 640 + 136 > 768 and is dropped, and model 0 runs as before in the
-same hop.
+the reference streaming network pending at position 1, the header read finds
+136 and 321 words. At the hop start 640 + 136 > 768, so the bind is dropped,
+and model 0 runs as before in the same hop.
 
 .. list-table:: Status outputs to tv_reg
    :header-rows: 1
@@ -170,8 +174,8 @@ over, or of the layer whose weight stream failed (see `Stream errors`_), and
 after its copy. In a full-recompute model that is always its last layer.
 
 ``sched_slot_sel`` holds the slot of the model being processed and changes
-only between models, except in the bind phase, where it shows the slot of the
-bind being checked. Slot reads use the request and grant protocol with one
+only between models, except during the header read of a pending bind, where
+it shows that bind's slot. Slot reads use the request and grant protocol with one
 read in flight. The request is held with its address until
 ``dma_slot_gnt``, and the data is taken with ``dma_slot_rvalid``.
 
@@ -519,8 +523,8 @@ unbind of the position, at reset, and from the next hop after MODEL_BAD or
 STREAM_BAD of a streaming model and after an overrun for every bound
 streaming model. A restart from the next hop is applied in cycle v+1 of that
 hop, together with a ``sched_det_clear`` pulse for the model, so it comes
-before the bind phase and before any decision of the hop. A bind in the same
-hop restarts the position again and pulses ``sched_det_clear`` a second time.
+before any decision of the hop. A bind or an unbind in the same hop start
+restarts the position as well, and only one pulse is given.
 Full-recompute models have no stream, so their errors and overruns clear
 nothing.
 

@@ -320,6 +320,12 @@ module tv_sched_slots_formal (
           sched_slot_sel == (run_model ? bound_slot1 : bound_slot0)));
       assert (!running || sched_busy);
 
+      // Header reads of pending binds run between hops only, and a hop start
+      // that meets one waits for it with the hop open
+      assert (!u_sched.bind_busy || (u_sched.state == TV_SCHED_IDLE) ||
+          (u_sched.state == TV_SCHED_BIND));
+      assert ((u_sched.state != TV_SCHED_BIND) || sched_busy);
+
       // Reachability of the cases above
       cover (reg_load_valid && sched_bound != 2'b00);
       cover (reg_bind_valid && sched_pending[reg_bind_model]);

@@ -330,6 +330,8 @@ module tv_sched_slots_sva (
     input logic       sched_slot_req,
     input logic       model_active,
     input logic       bind_phase,
+    input logic       bind_wait,
+    input logic       sched_idle,
     input logic       hop_start,
     input logic       sched_err_bind,
     input logic [1:0] sched_det_clear,
@@ -347,13 +349,17 @@ module tv_sched_slots_sva (
   a_read_running :
   assert property (sched_slot_req |-> model_active || bind_phase);
   a_bound_at_start :
-  assert property (($changed(sched_bound) || $changed(sched_model_slot)) |-> $past(bind_phase));
+  assert property (($changed(sched_bound) || $changed(sched_model_slot)) |-> $past(hop_start));
   a_bind_error_at_start :
-  assert property (sched_err_bind |-> $past(hop_start || bind_phase));
+  assert property (sched_err_bind |-> $past(hop_start));
   a_clear_at_start :
-  assert property (|sched_det_clear |-> $past(hop_start || bind_phase));
+  assert property (|sched_det_clear |-> $past(hop_start));
   a_bind_before_models :
-  assert property (bind_phase |-> !model_active && sched_busy);
+  assert property (bind_phase |-> !model_active);
+  a_bind_wait_in_hop :
+  assert property (bind_wait |-> sched_busy);
+  a_bind_read_between_hops :
+  assert property (bind_phase |-> sched_idle || bind_wait);
   a_bound_busy0 :
   assert property (sched_bound[0] && sched_model_slot[1:0] != 2'd3 |->
       sched_slot_busy[sched_model_slot[1:0]]);
@@ -375,13 +381,15 @@ bind tv_sched tv_sched_slots_sva u_sched_slots_sva (
     .sched_slot_req  (sched_slot_req),
     .model_active    (model_active),
     .bind_phase      (bind_busy),
+    .bind_wait       (state == TV_SCHED_BIND),
+    .sched_idle      (state == TV_SCHED_IDLE),
     .hop_start       (hop_start),
     .sched_err_bind  (sched_err_bind),
     .sched_det_clear (sched_det_clear),
     .model           (model)
 );
 
-// Pending binds and binds under their footprint check keep their slot busy
+// Pending binds and a header read keep their slot busy
 module tv_sched_bind_sva (
     input logic       clk,
     input logic       rst_n,

@@ -267,6 +267,7 @@ module tv_sched (
       .reg_bind_chan  (reg_bind_chan),
       .reg_bind_at_hop(reg_bind_at_hop),
       .dma_slot_valid (dma_slot_valid),
+      .fetch_ok       (state == TV_SCHED_IDLE),
       .hop_start      (hop_start),
       .mel_frame_hop  (mel_frame_hop),
       .overrun        (frame_seen && hop_active),
@@ -376,7 +377,7 @@ module tv_sched (
   reg read_issued;
   wire                     read_state = (state == TV_SCHED_HDR_READ) ||
       (state == TV_SCHED_CHK_READ) || (state == TV_SCHED_RUN_READ) ||
-      ((state == TV_SCHED_BIND) && bind_read);
+      (((state == TV_SCHED_IDLE) || (state == TV_SCHED_BIND)) && bind_read);
   assign word_arrives = read_state && read_issued && dma_slot_rvalid;
   wire result_valid;
   wire result_ok;
@@ -398,7 +399,7 @@ module tv_sched (
   wire last_layer = ({1'b0, layer} == n_layers - 1'b1);
 
   assign sched_slot_req = read_state && !read_issued;
-  assign sched_slot_addr = ((state == TV_SCHED_HDR_READ) || (state == TV_SCHED_BIND)) ?
+  assign sched_slot_addr = ((state == TV_SCHED_HDR_READ) || bind_busy) ?
       TV_SCHED_HEADER_WORD : {5'd0, layer} + 10'd1;
 
   tv_sched_desc u_desc (
@@ -699,11 +700,12 @@ module tv_sched (
       case (state)
         TV_SCHED_IDLE: begin
           if (hop_start) begin
-            state <= TV_SCHED_BIND;
+            model <= 1'b0;
+            state <= bind_busy ? TV_SCHED_BIND : TV_SCHED_SELECT;
           end
         end
 
-        // Binds apply before the first model of the hop
+        // A header read for a pending bind finishes before the first model
         TV_SCHED_BIND: begin
           if (!bind_busy) begin
             model <= 1'b0;

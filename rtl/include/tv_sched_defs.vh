@@ -43,16 +43,4 @@ localparam [TV_SCHED_ST_W-1:0] TV_SCHED_STOP = 4'd13;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_BIND = 4'd14;
 localparam [TV_SCHED_ST_W-1:0] TV_SCHED_RUN_RING = 4'd15;
 
-// Bind phase states
-localparam integer TV_SCHED_BIND_ST_W = 2;
-localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_IDLE = 2'd0;
-localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_SCAN = 2'd1;
-localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_READ = 2'd2;
-localparam [TV_SCHED_BIND_ST_W-1:0] TV_SCHED_BIND_FIT = 2'd3;
-
-// Due bind of a model position
-localparam integer TV_SCHED_APPLY_W = 2;
-localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_NONE = 2'd0;
-localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_UNBIND = 2'd1;
-localparam [TV_SCHED_APPLY_W-1:0] TV_SCHED_APPLY_BIND = 2'd2;
 /* verilator lint_on UNUSEDPARAM */

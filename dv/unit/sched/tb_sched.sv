@@ -940,6 +940,10 @@ module tb_sched;
     reg_bind_at_hop = at_hop;
     @(negedge clk);
     reg_bind_valid = 1'b0;
+
+    // The header of the new image is read while no hop runs, and the bind
+    // is due only once that read is done
+    for (int k = 0; k < 64 && !sched_busy && dut.u_bind.want_header != 0; k++) @(negedge clk);
   endtask
 
   task automatic wait_hop_end();
