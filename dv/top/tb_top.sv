@@ -431,6 +431,7 @@ module tb_top;
   longint hop_start_cycle, hop_last_done;
   int hops_started = 0, overruns_seen = 0, model_errors_seen = 0;
   int stream_errors_seen = 0, hop_stream_errors = 0;
+  int check_bound_at = -1;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
   int decisions_of[2] = '{0, 0};
@@ -455,11 +456,15 @@ module tb_top;
           void'(tvm_dpi_hop_start(int'(u_dut.mel_frame_hop)));
           hop_running = 1'b1;
           hop_start_cycle = cycle;
+          check_bound_at = 2;
           hops_started++;
           if (restart_after_overrun) restart_streams(int'(u_dut.mel_frame_hop));
           restart_after_overrun = 1'b0;
         end
       end
+
+      if (check_bound_at == 0) tvm_dpi_check_bound(int'(u_dut.sched_bound));
+      if (check_bound_at >= 0) check_bound_at--;
 
       if (u_dut.sched_copy_wr_valid)
         tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
@@ -511,8 +516,6 @@ module tb_top;
       if (u_dut.sched_hop_done) begin
         if (!hop_running) fail("hop done with no hop running");
 
-        // The bind phase at the start of a hop reads the headers of due binds for the
-        // footprint check, so the bindings are compared once the hop is over.
         tvm_dpi_check_bound(int'(u_dut.sched_bound));
         tvm_dpi_hop_end(hop_stream_errors);
         hop_stream_errors = 0;
@@ -522,6 +525,7 @@ module tb_top;
     end else begin
       hop_running = 1'b0;
       hop_stream_errors = 0;
+      check_bound_at = -1;
       frames_seen = 0;
       restart_after_overrun = 1'b0;
     end
