@@ -773,11 +773,15 @@ run in which no event followed the warm-up.
      - ``TPOOL`` over two and four vector words
    * - ``test-top-stream-restart``
      - ``stream_small`` with every class turned on at its first decision,
-       beside a model with a weight stream error and then a model that
-       breaks a ring rule, then PCM fast enough to cause an overrun
-     - STREAM_BAD and MODEL_BAD in every hop of the failing model leave
-       model 0 alone (no event), and after the overrun model 0 gives every
-       class again once its new warm-up is over
+       beside ``stream_ref_0``, which makes the hops long enough for PCM to
+       overrun one. Then model 1 is rebound to a model with a weight stream
+       error and to one that breaks a ring rule, and finally unbound
+     - After the overrun model 0 gives every class again once its new
+       warm-up is over. STREAM_BAD and MODEL_BAD in every hop of model 1
+       leave model 0 alone, and the unbind and a further warm-up give no new
+       event. The errors are raised on model 1, because a fault in mid-stream
+       of the same position cannot be made from the ports without a bind,
+       which restarts the stream anyway
    * - ``test-top-stream-binds``
      - ``stream_small`` and ``stream_s2r3``, model 1 bound during model 0's
        warm-up, unbound in mid-stream, both rebound at one frame on an odd
