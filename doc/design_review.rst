@@ -151,3 +151,80 @@ Second review
        at hop h with refractory R, the class can next turn on at hop h + R +
        1.
      - ``det_unit`` and ``top_model``
+
+Streaming convolution
+=====================
+
+The streaming plan was reviewed before its design work by a reviewer who had
+only the requirements and the whole plan, and who worked ordinary operation,
+limits, errors and mode changes, and the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The reference streaming network's first layer has ``SX2``. Under the
+       full-mode level rules that needs ``LX0`` = 1, which ``STREAM``
+       forbids, and with ``LX0`` = 0 the level check fails at layer 0, so
+       every hop is ``MODEL_BAD``.
+     - high
+     - In a streaming model ``SX2`` is time decimation. The x level stays
+       0, and ``SX2`` counts neither in the x-level check nor towards the
+       three stride-2 layers, which count the y axis alone.
+     - ``top_stream_ref50``, ``top_stream_sx2`` (five ``SX2`` layers
+       accepted) and ``top_stream_sy4`` (a fourth stride-2 y layer
+       rejected)
+   * - S2
+     - A stride-2 layer with KW = 3 and R = 3 has the same write pointer and
+       step count at hop 3 (odd step, must not produce) and hop 6 (even
+       step, must produce).
+     - high
+     - One phase flop per layer, toggled on every input step and cleared at
+       a restart. The layer produces when it is 0.
+     - ``top_stream_s2r3`` (eight hops and more, rebound on an odd hop)
+   * - S3
+     - Position 0 runs the reference full model (640 words per buffer). A
+       streaming bind to position 1 falls due, and under fixed halves model 0
+       becomes ``MODEL_BAD`` in every hop although nothing about it changed.
+     - high
+     - Headers declare their footprint per buffer. Position 0's rings grow
+       up from word 0 and position 1's down from the last word, with full
+       planes between them. A bind whose pair does not fit is dropped with
+       ``BIND_INVALID`` and the old binding stays.
+     - ``top_stream_refused`` (refused both ways, both models run on) and
+       ``top_stream_beside_full``
+   * - M1
+     - Rings alternate buffers, so the reference streaming network uses 321
+       words in one buffer and 136 in the other, not about 230 in each.
+     - low
+     - Figures corrected. The packer reports the words used per buffer.
+     - ``top_stream_two`` (two reference streaming networks in one hop)
+   * - M2
+     - After an overrun restarts a stream, the detector still holds the old
+       smoothing history, so a class stays on through a keyword or an event
+       fires partly from posteriors 1.4 s old.
+     - medium
+     - Every stream restart clears that model's smoothing, hysteresis and
+       refractory state, as a bind does.
+     - ``top_stream_restart`` (overrun, ``STREAM_BAD`` and ``MODEL_BAD`` with
+       a class on, events after warm-up)
+   * - M3
+     - A legal network (5-wide stride-2 first layer, 16 depthwise layers of
+       width 5, ``TPOOL`` of 64) needs 258 hops of warm-up, more than an 8-bit
+       field holds.
+     - low
+     - ``WARMUP`` has 16 bits.
+     - ``top_stream_long`` and the packer's rule check
+   * - M4
+     - ``TPOOL`` read one vector word per slot, so channels above 63 of a
+       128- or 256-channel vector were never pooled.
+     - medium
+     - One ``TPOOL`` pass per 64-channel word.
+     - ``top_stream_c128``, ``top_stream_c256`` and the random streaming
+       networks
