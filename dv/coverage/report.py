@@ -30,6 +30,9 @@ UNITS = [
     ("tv_top", r"rtl/top/"),
 ]
 
+# Checkers whose cover properties count towards the cover points
+COVER_SOURCES = ("dv/sva/tv_cover_sva.sv", "dv/sva/tv_engine_sva.sv")
+
 # Cover points of the test plan and the cover properties that count them
 COVER_POINTS = [
     ("pass that is a lone end-of-pass token", ["c_lone_eop"]),
@@ -255,7 +258,7 @@ def main():
     # Cover points
     cover_counts = collections.defaultdict(int)
     for key, count in points.items():
-        if key[0] == "user" and key[2] == "dv/sva/tv_cover_sva.sv":
+        if key[0] == "user" and key[2] in COVER_SOURCES:
             cover_counts[key[1]] += count
 
     with open(args.known_issues, encoding="utf-8") as handle:
