@@ -15,72 +15,91 @@ ONNXRUNTIME_VERSION = "1.31.1"
 TARGET = 0.97
 
 
-def float_graph(model):
-    """ONNX graph of the network with every requantization folded into a float scale."""
-    from onnx import TensorProto, helper, numpy_helper
+class Graph:
+    """ONNX nodes and initializers of one float network, built layer by layer."""
 
-    nodes, inits = [], []
-    count = [0]
+    def __init__(self):
+        from onnx import helper, numpy_helper
 
-    def const(array, name=None):
-        count[0] += 1
-        name = name or f"c{count[0]}"
-        inits.append(numpy_helper.from_array(np.asarray(array), name))
+        self.helper, self.numpy_helper = helper, numpy_helper
+        self.nodes, self.inits = [], []
+        self.count = 0
+
+    def const(self, array):
+        self.count += 1
+        name = f"c{self.count}"
+        self.inits.append(self.numpy_helper.from_array(np.asarray(array), name))
         return name
 
-    def node(op, inputs, **attrs):
-        count[0] += 1
-        out = f"t{count[0]}"
-        nodes.append(helper.make_node(op, inputs, [out], **attrs))
+    def node(self, op, inputs, **attrs):
+        self.count += 1
+        out = f"t{self.count}"
+        self.nodes.append(self.helper.make_node(op, inputs, [out], **attrs))
         return out
 
-    x = "features"
-    height, width = tv_pack.BANDS, tv_pack.FRAMES
-    for layer in model.layers:
-        scale = layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
-        bias = layer.bias.astype(np.float32)
-        if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
-            sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
-            out_h, out_w = height // sy, width // sx
-            end_y = max(0, (out_h - 1) * sy + layer.kh - height - layer.pad_y)
-            end_x = max(0, (out_w - 1) * sx + layer.kw - width - layer.pad_x)
-            pads = const(np.array([0, 0, layer.pad_y, layer.pad_x, 0, 0, end_y, end_x], np.int64))
-            padded = node("Pad", [x, pads])
-            group = 1
-            if layer.kind in (tv_pack.CONV, tv_pack.PWCONV):
-                w = layer.weights.reshape(layer.out_ch, layer.in_ch, layer.kh, layer.kw)
-            else:
-                group = layer.out_ch
-                w = (np.ones((layer.out_ch, layer.kh * layer.kw)) if layer.kind == tv_pack.AVGPOOL
-                     else layer.weights).reshape(layer.out_ch, 1, layer.kh, layer.kw)
-            conv = node("Conv", [padded, const(w.astype(np.float32))], strides=[sy, sx],
-                        group=group)
-            starts = const(np.array([0, 0], np.int64))
-            ends = const(np.array([out_h, out_w], np.int64))
-            axes = const(np.array([2, 3], np.int64))
-            acc = node("Slice", [conv, starts, ends, axes])
-            shape = (1, -1, 1, 1)
-            height, width = out_h, out_w
-        elif layer.kind == tv_pack.GAPOOL:
-            acc = node("ReduceSum", [x, const(np.array([2, 3], np.int64))], keepdims=0)
-            shape = (1, -1)
+    def conv(self, x, layer, height, width, pad_x, end_x):
+        """Padded convolution or average pooling of one layer, cut to its output size."""
+        sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
+        out_h, out_w = height // sy, width // sx
+        end_y = max(0, (out_h - 1) * sy + layer.kh - height - layer.pad_y)
+        pads = self.const(np.array([0, 0, layer.pad_y, pad_x, 0, 0, end_y, end_x], np.int64))
+        padded = self.node("Pad", [x, pads])
+        group = 1
+        if layer.kind in (tv_pack.CONV, tv_pack.PWCONV):
+            w = layer.weights.reshape(layer.out_ch, layer.in_ch, layer.kh, layer.kw)
         else:
-            acc = node("MatMul", [x, const(layer.weights.T.astype(np.float32))])
-            shape = (1, -1)
-        y = node("Add", [acc, const(bias.reshape(shape))])
-        y = node("Mul", [y, const(scale.astype(np.float32).reshape(shape))])
+            group = layer.out_ch
+            w = (np.ones((layer.out_ch, layer.kh * layer.kw)) if layer.kind == tv_pack.AVGPOOL
+                 else layer.weights).reshape(layer.out_ch, 1, layer.kh, layer.kw)
+        conv = self.node("Conv", [padded, self.const(w.astype(np.float32))], strides=[sy, sx],
+                         group=group)
+        acc = self.node("Slice", [conv, self.const(np.array([0, 0], np.int64)),
+                                  self.const(np.array([out_h, out_w], np.int64)),
+                                  self.const(np.array([2, 3], np.int64))])
+        return acc, out_h, out_w
+
+    def requant(self, acc, layer, shape):
+        """Bias, the float scale of the requantization, and the clamp."""
+        scale = layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
+        y = self.node("Add", [acc, self.const(layer.bias.astype(np.float32).reshape(shape))])
+        y = self.node("Mul", [y, self.const(scale.astype(np.float32).reshape(shape))])
         # the clamp keeps the INT8 range, as the engine's does; only the rounding differs
         low = -128.0 if layer.clamp == tv_pack.CLAMP_NONE else 0.0
         high = float(layer.relu6_max) if layer.clamp == tv_pack.CLAMP_RELU6 else 127.0
-        x = node("Clip", [y, const(np.float32(low)), const(np.float32(high))])
+        return self.node("Clip", [y, self.const(np.float32(low)), self.const(np.float32(high))])
 
-    graph = helper.make_graph(
-        nodes, "tarvisio_float",
-        [helper.make_tensor_value_info("features", TensorProto.FLOAT, [1, 1, 40, 64])],
-        [helper.make_tensor_value_info(x, TensorProto.FLOAT, [1, model.layers[-1].out_ch])], inits)
-    onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
-    onnx_model.ir_version = 8
-    return onnx_model
+    def model(self, name, in_shape, out, out_shape):
+        from onnx import TensorProto
+
+        helper = self.helper
+        graph = helper.make_graph(
+            self.nodes, name,
+            [helper.make_tensor_value_info("features", TensorProto.FLOAT, in_shape)],
+            [helper.make_tensor_value_info(out, TensorProto.FLOAT, out_shape)], self.inits)
+        onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
+        onnx_model.ir_version = 8
+        return onnx_model
+
+
+def float_graph(model):
+    """ONNX graph of the network with every requantization folded into a float scale."""
+    g = Graph()
+    x = "features"
+    height, width = tv_pack.BANDS, tv_pack.FRAMES
+    for layer in model.layers:
+        if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
+            sx = 2 if layer.sx2 else 1
+            end_x = max(0, (width // sx - 1) * sx + layer.kw - width - layer.pad_x)
+            acc, height, width = g.conv(x, layer, height, width, layer.pad_x, end_x)
+            shape = (1, -1, 1, 1)
+        elif layer.kind == tv_pack.GAPOOL:
+            acc = g.node("ReduceSum", [x, g.const(np.array([2, 3], np.int64))], keepdims=0)
+            shape = (1, -1)
+        else:
+            acc = g.node("MatMul", [x, g.const(layer.weights.T.astype(np.float32))])
+            shape = (1, -1)
+        x = g.requant(acc, layer, shape)
+    return g.model("tarvisio_float", [1, 1, 40, 64], x, [1, model.layers[-1].out_ch])
 
 
 def stream_graph(model, steps):
@@ -89,75 +108,29 @@ def stream_graph(model, steps):
     Output step j of each layer is computed from the frames up to its own hop only, so one run
     over the whole stream gives the logits of every hop.
     """
-    from onnx import TensorProto, helper, numpy_helper
-
-    nodes, inits = [], []
-    count = [0]
-
-    def const(array):
-        count[0] += 1
-        name = f"c{count[0]}"
-        inits.append(numpy_helper.from_array(np.asarray(array), name))
-        return name
-
-    def node(op, inputs, **attrs):
-        count[0] += 1
-        out = f"t{count[0]}"
-        nodes.append(helper.make_node(op, inputs, [out], **attrs))
-        return out
-
+    g = Graph()
     x = "features"
     height, width = tv_pack.BANDS, steps
     for layer in model.layers:
-        scale = layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
-        bias = layer.bias.astype(np.float32)
         shape = (1, -1, 1, 1)
         if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
-            sy, sx = (2 if layer.sy2 else 1), (2 if layer.sx2 else 1)
-            out_h, out_w = height // sy, width // sx
-            end_y = max(0, (out_h - 1) * sy + layer.kh - height - layer.pad_y)
-            pads = const(np.array([0, 0, layer.pad_y, layer.kw - 1, 0, 0, end_y, 0], np.int64))
-            padded = node("Pad", [x, pads])
-            group = 1
-            if layer.kind in (tv_pack.CONV, tv_pack.PWCONV):
-                w = layer.weights.reshape(layer.out_ch, layer.in_ch, layer.kh, layer.kw)
-            else:
-                group = layer.out_ch
-                w = (np.ones((layer.out_ch, layer.kh * layer.kw)) if layer.kind == tv_pack.AVGPOOL
-                     else layer.weights).reshape(layer.out_ch, 1, layer.kh, layer.kw)
-            conv = node("Conv", [padded, const(w.astype(np.float32))], strides=[sy, sx],
-                        group=group)
-            acc = node("Slice", [conv, const(np.array([0, 0], np.int64)),
-                                 const(np.array([out_h, out_w], np.int64)),
-                                 const(np.array([2, 3], np.int64))])
-            height, width = out_h, out_w
+            acc, height, width = g.conv(x, layer, height, width, layer.kw - 1, 0)
         elif layer.kind == tv_pack.GAPOOL:
-            acc = node("ReduceSum", [x, const(np.array([2], np.int64))], keepdims=1)
+            acc = g.node("ReduceSum", [x, g.const(np.array([2], np.int64))], keepdims=1)
         elif layer.kind == tv_pack.TPOOL:
             # steps before the stream start count as zero
-            pads = const(np.array([0, 0, 0, layer.tpool_n - 1, 0, 0, 0, 0], np.int64))
+            pads = g.const(np.array([0, 0, 0, layer.tpool_n - 1, 0, 0, 0, 0], np.int64))
             ones = np.ones((layer.out_ch, 1, 1, layer.tpool_n), np.float32)
-            acc = node("Conv", [node("Pad", [x, pads]), const(ones)], group=layer.out_ch)
+            acc = g.node("Conv", [g.node("Pad", [x, pads]), g.const(ones)], group=layer.out_ch)
         else:
-            rows = node("Transpose", [x], perm=[0, 2, 3, 1])
-            acc = node("MatMul", [rows, const(layer.weights.T.astype(np.float32))])
+            rows = g.node("Transpose", [x], perm=[0, 2, 3, 1])
+            acc = g.node("MatMul", [rows, g.const(layer.weights.T.astype(np.float32))])
             shape = (1, 1, 1, -1)
-        y = node("Add", [acc, const(bias.reshape(shape))])
-        y = node("Mul", [y, const(scale.astype(np.float32).reshape(shape))])
-        low = -128.0 if layer.clamp == tv_pack.CLAMP_NONE else 0.0
-        high = float(layer.relu6_max) if layer.clamp == tv_pack.CLAMP_RELU6 else 127.0
-        x = node("Clip", [y, const(np.float32(low)), const(np.float32(high))])
+        x = g.requant(acc, layer, shape)
         if layer.kind == tv_pack.FC:
-            x = node("Transpose", [x], perm=[0, 3, 1, 2])
-
-    graph = helper.make_graph(
-        nodes, "tarvisio_stream_float",
-        [helper.make_tensor_value_info("features", TensorProto.FLOAT, [1, 1, 40, steps])],
-        [helper.make_tensor_value_info(x, TensorProto.FLOAT,
-                                       [1, model.layers[-1].out_ch, 1, width])], inits)
-    onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
-    onnx_model.ir_version = 8
-    return onnx_model
+            x = g.node("Transpose", [x], perm=[0, 3, 1, 2])
+    return g.model("tarvisio_stream_float", [1, 1, 40, steps], x,
+                   [1, model.layers[-1].out_ch, 1, width])
 
 
 def decimation(model):
