@@ -14,6 +14,14 @@ None.
 Missed targets and open figures
 ===============================
 
+- ``streaming_signoff``: tv_sched, tv_loop, tv_post and tv_det gained the
+  streaming path after the last synthesis, layout and gate-level runs. The
+  layout runs of their parts (``tv_sched_copy``, ``tv_sched_desc``,
+  ``tv_sched_glue``, ``tv_loop``, ``tv_loop_gated``, the ``tv_post`` and
+  ``tv_det`` parts) and ``make gate`` were not made again, so their figures
+  stand for the release 1.0 RTL only, and no gate-level run holds a
+  streaming hop. Streaming is checked in RTL simulation only.
+
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
   The glue of tv_post has no layout (``pnr_post_glue``), tv_act and the
   requantizer of tv_post are laid out only at reduced size, and no run holds
@@ -89,6 +97,32 @@ Weaknesses
   eight flops without reset of the library, and the netlist has no latch.
   The planted faults of the gate-level tests were last run against the hop
   from X, not with the random start.
+- ``stream_events``: the tests of the reference streaming network see only
+  one to three events after warm-up, because the scores move slowly behind a
+  ``TPOOL`` of 32 steps. The event count of every decision is compared with
+  the C model, but few decisions turn a class on.
+- ``stream_self_check``: the check that streaming results equal the full-mode
+  computation of the causal network compares the C model with itself. Only
+  the logits have an independent reference (the packer's NumPy forward pass,
+  ``tv_pack.py stream-expect``, in ``test-top-model``), and the float network
+  in ``test-top-onnx-stream``.
+- ``stream_fc_tpool``: a network in which a fully connected layer feeds a
+  ``TPOOL`` follows the C model's reading of the rules (the FC writes a new
+  step in every hop in which it runs). No test has such a network.
+- ``stream_copy_buffer``: the feature copy has no buffer bit and writes
+  buffer 0 only, which the layer rules require of layer 0's ring. The
+  testbench checks the copy's word and data but cannot check its buffer.
+- ``stream_checker_order``: the engine checker finds a model's position from
+  the order of the hop (copies, hand-offs and errors). A streaming model that
+  hands over no layer, followed by a model that fails its header check, would
+  be taken for the failing one. No image of the tests does this, because
+  every streaming network ends in a layer that runs in every hop.
+- ``cover_stride2_skip``: the cover point ``c_stream_stride2_skip`` also
+  counts a layer that is skipped because its model stopped at
+  ``STREAM_BAD``, so it can be reached without a stride-2 layer resting on an
+  odd step. ``test-top-stream-s2r3`` checks the odd steps against the C model.
+- ``sched_size``: ``tv_sched.v`` holds about 650 lines of logic, a little
+  past the 600 at which a module is split.
 - ``gate_hop_features``: the gate-level hop sees the features only through
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half

@@ -7,13 +7,19 @@ depthwise-separable networks per 16 ms hop on a 64-lane bit-serial column.
 Firmware loads model images over AXI4, binds models to slots and channels, sets
 per-class thresholds and reads detection events through APB4 registers.
 
-This is release 1.0. Every figure measured on it stands beside its target and
-the make target that measured it under measured results, and every miss is in
-the known-issues list (`doc/known_issues.rst`). The main ones: `make pnr` does
-not pass, because the glue of tv_post does not lay out within 24 GB, and
-tv_act and the requantizer of tv_post are laid out only at reduced size, so
-384 MHz is met by every layout run that passes but is not signed off for the
-block as a whole.
+This is release 1.0 with streaming models added. A streaming model computes
+only the newest time step of every layer in each hop and keeps the steps its
+kernels still need in history rings that survive between hops. Every figure
+measured stands beside its target and the make target that measured it under
+measured results, and every miss is in the known-issues list
+(`doc/known_issues.rst`). The main ones: streaming runs in simulation and
+meets its cycle targets there, but the layout and gate-level figures below
+were measured on the release 1.0 RTL, before tv_sched, tv_loop, tv_post and
+tv_det gained the streaming path, and have not been made again
+(`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
+does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
+laid out only at reduced size, so 384 MHz is not signed off for the block as a
+whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
@@ -64,6 +70,12 @@ block as a whole.
 - Requantization with a 32-bit multiplier and shift, ReLU and ReLU6.
 - Fixed-point softmax, smoothing over up to 16 hops, hysteresis and refractory
   periods, and a 16-entry event FIFO with a level interrupt.
+- Streaming models beside full-recompute ones. Causal convolutions whose
+  history lives in per-layer rings in the activation buffers, stride 2 in time
+  as decimation, global pooling per step and time pooling over up to 64
+  steps, warm-up hops without decisions, and per-image footprints that let a
+  streaming model share the buffers with a second streaming or a small full
+  model. A bind that would not fit is refused and the running models go on.
 
 ## Layout
 
@@ -193,6 +205,13 @@ of the 384 MHz clock.
 | Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 369,664 cycles, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
+| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 19,241 cycles for 18,615 terms (1.034 x) | `test-top-stream-perf-ref50` |
+| The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 433 cycles | `test-top-stream-perf-ref50` |
+| Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 98.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 38,461 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
+| Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
+| Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 354 ps and 776 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 34 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_act at full size, tv_sched whole, tv_post_glue (detailed routing past 24 GB) | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
@@ -200,8 +219,8 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.9% of lines (4,171 of 4,177), 99.8% of branches (2,152 of 2,156), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 15 reached | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,650 of 4,662), 99.6% of branches (2,390 of 2,399), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 22 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 5.4 minutes (`make check` 320 s, 91 tests) | `check` |
