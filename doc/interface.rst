@@ -441,10 +441,14 @@ rejected with ``BIND_PENDING`` unless it sets ``REPLACE``, which discards the
 old pending bind and with it the old slot's load protection.
 
 A pending bind takes effect at the first frame-ready that starts a hop, whose
-hop number is at least ``AT_HOP``, and that comes at least one cycle after the
-bind completed. At that point slot 3 unbinds the model, and a valid slot binds
-it to that slot and channel and clears the model's smoothing history and its
-hysteresis and refractory state. An overrun frame applies no bind.
+hop number is at least ``AT_HOP``, and that comes after the block has read the
+header of the new image. The block reads it while no hop runs, five cycles
+after the bind completed, or five cycles after the end of the hop that was
+running then. An unbind needs no read and only has to complete at least one
+cycle before the frame-ready. At that point slot 3 unbinds the model, and a
+valid slot binds it to that slot and channel and clears the model's smoothing
+history and its hysteresis and refractory state, unless the footprint check
+refuses it (see `Bind footprint check`_). An overrun frame applies no bind.
 
 Threshold
 ---------
@@ -1151,8 +1155,11 @@ Where requests meet
      - The descriptor waits for the decision to finish.
    * - A frame-ready during an overrun.
      - Counted and reported, no bind applied, no inference.
-   * - A bind completes in the cycle of a frame-ready.
-     - The bind waits for the next frame-ready.
+   * - A bind completes in the cycle of a frame-ready, or fewer than five
+       cycles before it.
+     - The bind waits for the next frame-ready, because its header has not
+       been read. An unbind waits only when it completes in the cycle of the
+       frame-ready.
    * - Software clears an ``IRQ_STATUS`` or ``ERR_STATUS`` bit in the cycle in
        which hardware sets it.
      - The bit stays set.

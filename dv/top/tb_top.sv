@@ -74,6 +74,12 @@ module tb_top;
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+
+  // A pending bind's header read gets its slot grant at once between hops, so
+  // a bind is due five cycles after it completed, as the specification states
+  a_bind_header_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(u_dut.u_sched.bind_busy) |-> u_dut.u_sched.bind_busy [* 3] ##1 !u_dut.u_sched.bind_busy);
   longint cycle = 0;
   localparam time ClockPeriod = 2604;
   always #(ClockPeriod / 2) clk = ~clk;
