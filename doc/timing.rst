@@ -101,16 +101,16 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` on the RTL of this repository gives 631,518 cells, of which 43
-are memory macros and one is the clock gate. There are 65,093 flops (11,679
-with asynchronous reset), and the area is 172,979 um2, of which 82,600 um2 is
+``make synth`` on the RTL of this repository gives 659,917 cells, of which 43
+are memory macros and one is the clock gate. There are 68,993 flops (13,815
+with asynchronous reset), and the area is 176,888 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "354 ps", "48 ps", "none"
-   "``bc``", "776 ps", "-2 ps", "46 (hold)"
+   "``wc``", "378 ps", "48 ps", "none"
+   "``bc``", "777 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -133,28 +133,31 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "``u_mel``", 354, 42, 5, "``u_power.u_queue.rd_ptr[1]``", "``u_walk.u_weigh0.high_m1[39]``"
-   "``u_post``", 361, 43, 2, "``u_requant.round_s3[2]``", "``u_requant.g_lane[20].q_s4[57]``"
-   "ports", 483, 8, 3, "``paddr[9]``", "``prdata[22]``"
-   "``u_det``", 524, 41, 5, "``u_softmax.post_index[1]``", "``u_softmax.mul_p1[29]``"
-   "``u_fft``", 568, 43, 1, "``u_twiddle2.table_re[4]``", "``u_twiddle2.xc_s1[35]``"
-   "``u_pcm``", 707, 40, 1, "``u_window0.shifted_s1[4]``", "``u_window0.product_s2[31]``"
-   "``u_reg``", 833, 33, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
+   "``u_post``", 378, 42, 4, "``u_requant.g_lane[19].v_s1[2]``", "``u_requant.g_lane[19].pp_s2[1][32]``"
+   "``u_mel``", 407, 27, 15, "``u_power.u_queue.rd_ptr[1]``", "``u_walk.u_weigh1.low_m1[38]``"
+   "ports", 492, 7, 3, "``paddr[1]``", "``prdata[3]``"
+   "``u_sched``", 535, 40, 4, "``u_bind.pend_foot1[16]``", "``u_bind.bound_foot0[14]``"
+   "``u_det``", 573, 40, 3, "``u_softmax.post_index[1]``", "``u_softmax.mul_p1[30]``"
+   "``u_fft``", 655, 42, 1, "``u_stage2.u_third.out_im[1]``", "``u_twiddle2.yc_s1[35]``"
+   "``u_pcm``", 764, 39, 2, "``u_reg.preemph[2]``", "``u_preemph1.product_s1[30]``"
+   "``u_reg``", 792, 31, 2, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
 budgets. The mel weight products, the requantizer, the softmax, the twiddle
 multipliers and the window are multiplier and adder stages of about 40
-cells; the smoothing sum of ``u_det``, whose row mask is a register, keeps
-583 ps. Every other unit keeps at least 833 ps, and ``u_dma``, ``u_loop`` and
-``u_act`` keep more than 1,200 ps. The worst paths into ``u_act`` and
-``u_reg`` start at the read pointer of tv_col's hand-off queue, which drives
-``col_stall``.
+cells. In ``u_sched`` the worst path is the footprint check of a due bind,
+which adds the pending and the bound footprints and selects the new binding
+in one cycle from flops. The smoothing sum of ``u_det``, whose row mask is a
+register, keeps 619 ps. Every other unit keeps at least 1,049 ps, and
+``u_loop`` and ``u_act`` keep more than 1,400 ps. The worst paths into
+``u_act`` and ``u_reg`` start at the read pointer of tv_col's hand-off queue,
+which drives ``col_stall``.
 
 Layout
 ======
 
-At 631,518 cells the block is far past what one layout run can take on a 24 GB
+At 659,917 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -267,8 +270,13 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below is from the RTL of this repository. Cells come from the run's
-own synthesis, slack (ps) is the worst after routing, and peak memory is that
+Every run below was made on the RTL of release 1.0. Since then tv_sched,
+tv_loop, tv_post and tv_det have gained the streaming path, so the runs that
+hold their changed modules (``tv_sched_copy``, ``tv_sched_desc``,
+``tv_sched_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_post_pack`` and
+``tv_det_smooth``, and the glue of tv_det) stand for that RTL only and have
+not been made again (``streaming_signoff``). Every other run holds modules
+that are unchanged. Cells come from the run's own synthesis, slack (ps) is the worst after routing, and peak memory is that
 of the largest flow step. A run that has not passed names its entry in the
 known-issues list (Known issues, Missed targets and open figures).
 

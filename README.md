@@ -13,10 +13,10 @@ kernels still need in history rings that survive between hops. Every figure
 measured stands beside its target and the make target that measured it under
 measured results, and every miss is in the known-issues list
 (`doc/known_issues.rst`). The main ones: streaming runs in simulation and
-meets its cycle targets there, but the layout and gate-level figures below
-were measured on the release 1.0 RTL, before tv_sched, tv_loop, tv_post and
-tv_det gained the streaming path, and have not been made again
-(`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
+meets its cycle targets there, and `make synth` meets 384 MHz at both
+corners with it, but the layout runs of the changed parts of tv_sched,
+tv_loop, tv_post and tv_det and the gate-level tests were made on the release
+1.0 RTL and have not been made again (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
 does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
 laid out only at reduced size, so 384 MHz is not signed off for the block as a
 whole.
@@ -213,7 +213,7 @@ of the 384 MHz clock.
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
 | Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 354 ps and 776 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 378 ps and 777 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 34 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_act at full size, tv_sched whole, tv_post_glue (detailed routing past 24 GB) | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
