@@ -13,8 +13,8 @@ kernels still need in history rings that survive between hops. Every figure
 measured stands beside its target and the make target that measured it under
 measured results, and every miss is in the known-issues list
 (`doc/known_issues.rst`). The main ones: streaming runs in simulation and
-meets its cycle targets there, and `make synth` meets 384 MHz at both
-corners with it, but the layout runs of the changed parts of tv_sched,
+meets its cycle targets there, and `make synth` meets setup at 2604 ps at
+both corners with it, but the layout runs of the changed parts of tv_sched,
 tv_loop, tv_post and tv_det and the gate-level tests were made on the release
 1.0 RTL and have not been made again (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
 does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
