@@ -934,9 +934,9 @@ their planes may move from one hop to the next.
 Bind footprint check
 --------------------
 
-A bind to a valid slot that falls due reads the new image's header and checks
-that its footprint and the footprint of the other position's binding fit
-together. The pair fits unless either of them streams and ``FOOT0`` of the
+When a bind to a valid slot falls due, the block checks that the footprint of
+the new image, read from its header while the bind was pending (see `Bind`_),
+and the footprint of the other position's binding fit together. The pair fits unless either of them streams and ``FOOT0`` of the
 two exceeds 768 or ``FOOT1`` of the two exceeds 768. An unbound position has
 no footprint. Two full models always fit, because they never run at the same
 time. A bind that does not fit is dropped with ``BIND_INVALID``, the model
