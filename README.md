@@ -223,8 +223,8 @@ of the 384 MHz clock.
 | Cover points of the test plan | each reached | all 22 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 5.4 minutes (`make check` 320 s, 91 tests) | `check` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 24.1 minutes (`make check` 1,448 s), measured with the 80 tests before the stream error, bad header and RELU6_MAX tests were added | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 9.0 minutes (`make check` 533 s, 114 tests), beside two gate-level simulations | `check` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 23.3 minutes (`make check` 1,396 s, 114 tests) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
