@@ -15,13 +15,14 @@ Missed targets and open figures
 ===============================
 
 - ``streaming_signoff``: tv_sched, tv_loop, tv_post and tv_det gained the
-  streaming path after the last layout and gate-level runs. ``make synth``
-  was made again and meets 2604 ps at both corners, but the layout runs that
-  hold the changed modules (``tv_sched_copy``, ``tv_sched_desc``,
-  ``tv_sched_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_post_pack``,
-  ``tv_det_smooth`` and ``tv_det_glue``) were not, so their figures stand for
-  the release 1.0 RTL only. No gate-level test holds a streaming hop, so
-  streaming is checked in RTL simulation only.
+  streaming path after the last layout runs. ``make synth`` was made again
+  and meets setup at 2604 ps at both corners, and its netlist passes
+  ``make gate``, but the layout runs that hold the changed modules
+  (``tv_sched_copy``, ``tv_sched_desc``, ``tv_sched_glue``, ``tv_loop``,
+  ``tv_loop_gated``, ``tv_post_pack``, ``tv_det_smooth`` and
+  ``tv_det_glue``) were not, so their figures stand for the release 1.0 RTL
+  only. The gate-level hop runs two full-recompute models, so streaming is
+  checked in RTL simulation only.
 
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
   The glue of tv_post has no layout (``pnr_post_glue``), tv_act and the

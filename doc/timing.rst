@@ -416,7 +416,7 @@ a RAM late. The testbench drives only the ports and samples the outputs a
 quarter period before the edge, because the netlist's flops have no delay.
 
 .. csv-table::
-   :header: "Target", "Test", "Netlist (631,518 cells)", "RTL (``gate-rtl``)", "Cycles"
+   :header: "Target", "Test", "Netlist (659,917 cells)", "RTL (``gate-rtl``)", "Cycles"
 
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
@@ -424,7 +424,7 @@ quarter period before the edge, because the netlist's flops have no delay.
 
 The reset test starts the netlist from X as after power-up. The hop starts
 it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
-and every flop without reset (53,414 ``DFFHQx4_ASAP7_75t_R``) and every macro
+and every flop without reset (55,178 ``DFFHQx4_ASAP7_75t_R``) and every macro
 model at a random value drawn from the seed (``+seed``). The flop model in
 ``dv/gate/asap7_dff_init.v`` replaces the library's model for that run only.
 Started from X, the hop fails because of X pessimism in tv_col (on the
@@ -432,8 +432,10 @@ netlist of an earlier RTL ``irq`` went to X at cycle 9,696; the present
 netlist was not run from X). On the first term of a tile each accumulator
 loads the term alone, and the netlist builds one bit of that sum as ``f AND
 NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
-but X in simulation while the old bit is still X. Each seed takes 36 to 55 minutes and about 2.6 GB, and ``make -j2
-gate-hop`` runs both side by side.
+but X in simulation while the old bit is still X. Each seed takes 36 to 60 minutes and about 3.7 GB, and ``make -j2
+gate-hop`` runs both side by side. The hop holds the two full-recompute
+models of the ``minimal`` images, so no gate-level test runs a streaming
+model.
 
 The planted faults were run against the tests from X on earlier netlists, and
 each test failed on its fault (``arvalid`` of ``tv_dma_issue`` held in reset,

@@ -13,10 +13,11 @@ kernels still need in history rings that survive between hops. Every figure
 measured stands beside its target and the make target that measured it under
 measured results, and every miss is in the known-issues list
 (`doc/known_issues.rst`). The main ones: streaming runs in simulation and
-meets its cycle targets there, and `make synth` meets setup at 2604 ps at
-both corners with it, but the layout runs of the changed parts of tv_sched,
-tv_loop, tv_post and tv_det and the gate-level tests were made on the release
-1.0 RTL and have not been made again (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
+meets its cycle targets there, `make synth` meets setup at 2604 ps at both
+corners with it, and its netlist passes the gate-level tests of full-recompute
+models, but the layout runs of the changed parts of tv_sched, tv_loop,
+tv_post and tv_det were made on the release 1.0 RTL and have not been made
+again, and no gate-level test runs a streaming model (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
 does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
 laid out only at reduced size, so 384 MHz is not signed off for the block as a
 whole.
@@ -117,10 +118,10 @@ in Icarus, checked through the ports against the C models. The hop starts
 from a seeded random state with `rst_n` low from time zero, once for each of
 `GATE_SEEDS` (1 and 2 by default). They need the OpenROAD flow scripts
 (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
-of `make gate-hop` 36 to 55 minutes (`make -j2 gate-hop` runs both side by
+of `make gate-hop` 36 to 60 minutes (`make -j2 gate-hop` runs both side by
 side).
 
-At 632,000 cells after synthesis the block is far past what one layout run
+At 660,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
 flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
 and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
@@ -228,11 +229,13 @@ of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis and gated-tree
-figures and the gate-level results come from the RTL of this repository.
-Every unit but the glue of tv_post has passed layout, tv_act and the
+`make fe-accuracy` measures the RTL directly. The synthesis figures and the
+gate-level results come from the RTL of this repository. The gated-tree
+figures and the layout runs of the parts of tv_sched, tv_loop, tv_post and
+tv_det that gained the streaming path come from the release 1.0 RTL. Every
+unit but the glue of tv_post has passed layout on that RTL, tv_act and the
 requantizer of tv_post at reduced size, so the block as a whole is not signed
-off at 384 MHz. Release 1.0 ships with that miss and the others of the
+off at 384 MHz. The release ships with that miss and the others of the
 known-issues list.
 
 ## Known issues
