@@ -224,7 +224,7 @@ of the 384 MHz clock.
 | Cover points of the test plan | each reached | all 22 reached | `coverage` |
 | SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 9.0 minutes (`make check` 533 s, 114 tests), beside two gate-level simulations | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 8.4 minutes (`make check` 501 s, 114 tests) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 23.3 minutes (`make check` 1,396 s, 114 tests) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
