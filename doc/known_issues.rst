@@ -21,8 +21,10 @@ Missed targets and open figures
   (``tv_sched_copy``, ``tv_sched_desc``, ``tv_sched_glue``, ``tv_loop``,
   ``tv_loop_gated``, ``tv_post_pack``, ``tv_det_smooth`` and
   ``tv_det_glue``) were not, so their figures stand for the release 1.0 RTL
-  only. The gate-level hop runs two full-recompute models, so streaming is
-  checked in RTL simulation only.
+  only. The gate-level hops of the reference streaming network
+  (``make gate-hop-stream`` and ``gate-hop-stream-decide``) pass on the RTL
+  but have not been run on the netlist, so streaming is checked in RTL
+  simulation only.
 
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
   The glue of tv_post has no layout (``pnr_post_glue``), tv_act and the
@@ -129,3 +131,8 @@ Weaknesses
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half
   of the bands. The features are compared exactly only by the RTL tests.
+- ``gate_stream_warmup``: ``make gate-hop-stream`` runs a hop inside the
+  warm-up, in which no output of a layer reaches the ports. It checks the
+  term count, the registers and that no decision is made, and an FC bias
+  raised by 64 still passes it. The scores are compared by
+  ``gate-hop-stream-decide``, whose image differs only in ``WARMUP``.

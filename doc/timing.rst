@@ -421,6 +421,8 @@ quarter period before the edge, because the netlist's flops have no delay.
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
    "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), every control output known.", "pass with seeds 1 and 2", "pass", "15,152"
+   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop and no event, every control output known.", "not run", "pass", "26,430"
+   "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "26,502"
 
 The reset test starts the netlist from X as after power-up. The hop starts
 it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
@@ -433,12 +435,27 @@ netlist was not run from X). On the first term of a tile each accumulator
 loads the term alone, and the netlist builds one bit of that sum as ``f AND
 NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
 but X in simulation while the old bit is still X. Each seed takes 36 to 60 minutes and about 3.7 GB, and ``make -j2
-gate-hop`` runs both side by side. The hop holds the two full-recompute
-models of the ``minimal`` images, so no gate-level test runs a streaming
-model.
+gate-hop`` runs both side by side.
+
+The streaming hops bind the reference streaming network alone at position 0,
+because the ``minimal`` images (640 words in buffer 1) do not fit beside it,
+and leave ``minimal_b`` unbound in slot 1. The hop after the bind is hop 0 of
+the stream and runs every layer. In
+``gate-hop-stream`` that hop lies inside the warm-up of 84 hops, so the ports
+show its work only through the counters and the missing events, and a wrong
+layer output goes unseen. No header rule limits ``WARMUP``, so
+``stream_ref_0_warmup0`` is a legal image of the same network whose first hop
+decides. Its thresholds (``ON`` and ``OFF`` of 0) turn every class on, and the
+events then show all twelve smoothed scores that the C model predicts. Each
+streaming hop takes 20 to 30 seconds on the RTL in Icarus. Neither has been
+run on a netlist.
 
 The planted faults were run against the tests from X on earlier netlists, and
 each test failed on its fault (``arvalid`` of ``tv_dma_issue`` held in reset,
 descriptors one 8-byte word short of the image, one expected event changed,
 one feature bit of ``tv_mel_ring`` flipped). They were not run again with the
-random start.
+random start. The streaming hops were checked on the RTL only. A changed
+expected score and an FC bias raised by 64 each fail
+``gate-hop-stream-decide``, and the ``WARMUP`` = 0 image fails
+``gate-hop-stream`` with twelve events. The same bias change passes
+``gate-hop-stream``.

@@ -3,9 +3,10 @@
 GATE_NETLIST ?= $(BUILD)/syn/results/asap7/tv_top/base/1_2_yosys.v
 GATE_RESULT = grep -q '^PASS' $(TV_BUILD)/results/$(1)
 
-.PHONY: gate gate-reset gate-top gate-hop gate-rtl gate-rtl-hop
+.PHONY: gate gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide gate-rtl \
+	gate-rtl-hop gate-rtl-hop-stream gate-rtl-hop-stream-decide
 
-gate: gate-reset gate-top gate-hop
+gate: gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide
 
 # Reset from X, with every control output known in and after reset
 gate-reset:
@@ -31,6 +32,27 @@ $(GATE_HOP_RUNS): gate-hop-seed-%:
 	@GATE_SEED=$* $(RUN_TEST) gate_hop_seed$* bash dv/gate/run.sh hop $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_hop_seed$*)
 
+# The first hop of the reference streaming network after its bind, which runs
+# every layer in warm-up, and the same network with a WARMUP of 0, which
+# decides in that hop. Each takes 1.7 times the cycles of gate-hop, so one
+# seed is the default.
+GATE_STREAM_SEEDS ?= 1
+GATE_STREAM_RUNS := $(addprefix gate-hop-stream-seed-,$(GATE_STREAM_SEEDS))
+GATE_DECIDE_RUNS := $(addprefix gate-hop-stream-decide-seed-,$(GATE_STREAM_SEEDS))
+.PHONY: $(GATE_STREAM_RUNS) $(GATE_DECIDE_RUNS)
+
+gate-hop-stream: $(GATE_STREAM_RUNS)
+gate-hop-stream-decide: $(GATE_DECIDE_RUNS)
+
+$(GATE_STREAM_RUNS): gate-hop-stream-seed-%:
+	@GATE_SEED=$* $(RUN_TEST) gate_hop_stream_seed$* bash dv/gate/run.sh hop_stream $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_hop_stream_seed$*)
+
+$(GATE_DECIDE_RUNS): gate-hop-stream-decide-seed-%:
+	@GATE_SEED=$* $(RUN_TEST) gate_hop_stream_decide_seed$* bash dv/gate/run.sh hop_stream_decide \
+		$(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_hop_stream_decide_seed$*)
+
 # The same tests on the RTL built with the macro wrappers
 gate-rtl:
 	@$(RUN_TEST) gate_rtl_reset bash dv/gate/run.sh reset rtl
@@ -40,3 +62,11 @@ gate-rtl:
 gate-rtl-hop:
 	@$(RUN_TEST) gate_rtl_hop bash dv/gate/run.sh hop rtl
 	@$(call GATE_RESULT,gate_rtl_hop)
+
+gate-rtl-hop-stream:
+	@$(RUN_TEST) gate_rtl_hop_stream bash dv/gate/run.sh hop_stream rtl
+	@$(call GATE_RESULT,gate_rtl_hop_stream)
+
+gate-rtl-hop-stream-decide:
+	@$(RUN_TEST) gate_rtl_hop_stream_decide bash dv/gate/run.sh hop_stream_decide rtl
+	@$(call GATE_RESULT,gate_rtl_hop_stream_decide)

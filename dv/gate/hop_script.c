@@ -24,6 +24,8 @@ enum {
 #define IMAGE1_BASE 0x00020000u
 #define ON_THRESHOLD 22
 #define OFF_THRESHOLD 12
+#define STREAM_ON_THRESHOLD 0
+#define STREAM_OFF_THRESHOLD 0
 #define REFRACTORY 250
 #define DET_CFG 0x00000021u
 
@@ -131,11 +133,16 @@ int main(int argc, char **argv)
      With one model, model 1 stays unbound. */
   push(tv_desc_load(0, IMAGE0_BASE, (uint32_t)bytes[0], 0));
   push(tv_desc_load(1, IMAGE1_BASE, (uint32_t)bytes[1], 0));
-  for (int m = 0; m < 2; m++)
+  for (int m = 0; m < 2; m++) {
+    /* A streaming model turns every class on at its first decision, so that the events show
+       all of its smoothed scores and a decision made in warm-up cannot go unseen. */
+    int on = model[m].stream ? STREAM_ON_THRESHOLD : ON_THRESHOLD;
+    int off = model[m].stream ? STREAM_OFF_THRESHOLD : OFF_THRESHOLD;
     for (int c = 0; c < model[m].n_classes; c++) {
-      push(tv_desc_thresh((unsigned)m, (unsigned)c, ON_THRESHOLD, OFF_THRESHOLD, REFRACTORY, 0));
-      tvm_eng_det_thresh(&det, m, c, ON_THRESHOLD, OFF_THRESHOLD, REFRACTORY);
+      push(tv_desc_thresh((unsigned)m, (unsigned)c, (unsigned)on, (unsigned)off, REFRACTORY, 0));
+      tvm_eng_det_thresh(&det, m, c, on, off, REFRACTORY);
     }
+  }
   push(tv_desc_bind(0, 0, 0, 0, (uint32_t)hops, models == 1));
   if (models == 2)
     push(tv_desc_bind(1, 1, 1, 0, (uint32_t)hops, 1));
@@ -166,36 +173,63 @@ int main(int argc, char **argv)
   }
   record(OP_STREAM, 0, 0, (uint32_t)samples);
 
-  /* The hop: model 0 on channel 0, then model 1 on channel 1 */
+  /* The hop: model 0 on channel 0, then model 1 on channel 1. A streaming model starts its
+     stream at the bind, so this hop is hop 0 of the stream and runs every layer. */
+  if (models == 2 && !tvm_eng_fits(&model[0], &model[1])) {
+    fprintf(stderr, "the two models do not fit beside each other\n");
+    return 1;
+  }
   uint64_t terms = 0;
   int events_per_model[2] = {0, 0};
+  int decisions[2] = {0, 0};
   for (int m = 0; m < models; m++) {
-    int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES];
-    memset(map, 0, sizeof map);
-    for (int x = 0; x < TVM_ENG_FRAMES; x++) {
-      int hop = hops - (TVM_ENG_FRAMES - 1) + x;
-      if (hop >= 1)
-        for (int band = 0; band < TVM_ENG_BANDS; band++)
-          map[band][x] = ring[m][(hop - 1) % 64][band];
-    }
     tvm_eng_result *result = tvm_eng_result_new();
-    if (tvm_eng_run(&model[m], map, result)) {
+    int status;
+    if (model[m].stream) {
+      int base[2];
+      for (int b = 0; b < 2; b++)
+        base[b] = m == 1 ? TVM_ENG_WORDS - model[m].foot[b] : 0;
+      tvm_eng_stream stream;
+      tvm_eng_stream_init(&stream, &model[m], 0);
+      status = tvm_eng_stream_hop(&model[m], &stream, ring[m][(hops - 1) % 64], base, result);
+      tvm_eng_stream_free(&stream);
+      decisions[m] = result->decide;
+    } else {
+      int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES];
+      memset(map, 0, sizeof map);
+      for (int x = 0; x < TVM_ENG_FRAMES; x++) {
+        int hop = hops - (TVM_ENG_FRAMES - 1) + x;
+        if (hop >= 1)
+          for (int band = 0; band < TVM_ENG_BANDS; band++)
+            map[band][x] = ring[m][(hop - 1) % 64][band];
+      }
+      status = tvm_eng_run(&model[m], map, result);
+      decisions[m] = 1;
+    }
+    if (status) {
       fprintf(stderr, "engine model rejected model %d\n", m);
       return 1;
     }
     terms += result->terms;
-    events_per_model[m] =
-        tvm_eng_det_decide(&det, m, model[m].n_classes, (uint32_t)hops, result->logits);
+    if (decisions[m])
+      events_per_model[m] =
+          tvm_eng_det_decide(&det, m, model[m].n_classes, (uint32_t)hops, result->logits);
     tvm_eng_result_free(result);
   }
-  if (det.overflows || !events_per_model[0] || (models == 2 && !events_per_model[1])) {
-    fprintf(stderr, "the thresholds give %d and %d events and %d overflows; each model needs one\n",
+  int silent = 0;
+  for (int m = 0; m < models; m++)
+    silent += decisions[m] && !events_per_model[m];
+  if (det.overflows || silent) {
+    fprintf(stderr,
+            "the thresholds give %d and %d events and %d overflows; each decision needs one\n",
             events_per_model[0], events_per_model[1], det.overflows);
     return 1;
   }
 
-  /* Wait for the hop's end. The last model's decision has an event, so the
-     full event count marks it even after earlier empty hops. */
+  /* Wait for the hop's end. A decision of the last model has an event, so the full event count
+     marks it even after earlier empty hops. A hop without a decision leaves the count at 0 and
+     STATUS ends the wait. Its first read comes a poll gap after HOP has moved, when the engine
+     is already busy. */
   int events = det.fifo_count;
   record(OP_POLL, TV_REG_HOP, 0xFFFFFFFFu, (uint32_t)hops);
   record(OP_POLL, TV_REG_EVENT_COUNT, 0xFFFFFFFFu, (uint32_t)events);
@@ -213,8 +247,8 @@ int main(int argc, char **argv)
   expect(TV_REG_PERF_COL_BUSY, 0xFFFFFFFFu, (uint32_t)terms);
   record(OP_WINDOW, TV_REG_PERF_HOP_CYCLES, (uint32_t)terms, 0);
   expect(TV_REG_DESC_DONE, 0xFFFFFFFFu, (uint32_t)descriptors);
-  expect(TV_REG_IRQ_STATUS, 0xFFFFFFFFu, TV_IRQ_EVENT_MASK | TV_IRQ_DONE_MASK);
-  record(OP_IRQ, 0, 0, 1);
+  expect(TV_REG_IRQ_STATUS, 0xFFFFFFFFu, (events ? TV_IRQ_EVENT_MASK : 0u) | TV_IRQ_DONE_MASK);
+  record(OP_IRQ, 0, 0, events != 0);
 
   /* Events in FIFO order */
   expect(TV_REG_EVENT_COUNT, 0xFFFFFFFFu, (uint32_t)events);
@@ -238,10 +272,10 @@ int main(int argc, char **argv)
 
   fclose(script);
   fclose(pcm);
-  printf("hop script: %d hops, %d models, %ld PCM beats, %d descriptors, %llu terms, events %d + "
-         "%d\n",
-         hops, models, samples, descriptors, (unsigned long long)terms, events_per_model[0],
-         events_per_model[1]);
+  printf("hop script: %d hops, %d models, %ld PCM beats, %d descriptors, %llu terms, decisions "
+         "%d + %d, events %d + %d\n",
+         hops, models, samples, descriptors, (unsigned long long)terms, decisions[0], decisions[1],
+         events_per_model[0], events_per_model[1]);
   tvm_fe_free(fe);
   return 0;
 }

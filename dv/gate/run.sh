@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
-# The hop test takes GATE_HOPS (frames streamed, 1) and GATE_MODELS (models bound, 2).
+# The hop tests (hop, hop_stream, hop_stream_decide) take GATE_HOPS (frames
+# streamed, 1), and hop takes GATE_MODELS (models bound, 2).
 # GATE_SEED=N starts a netlist's flops without reset and every macro model at
 # random values drawn from seed N, with rst_n low from time zero.
 set -euo pipefail
@@ -15,34 +16,51 @@ mkdir -p "$out"
 exec 9>"$out/prepare.lock"
 flock 9
 
-# Model images of the top-level tests, as 64-bit words for $readmemh
+# Model images of the top-level tests, as 64-bit words for $readmemh. A run
+# beside this one may be reading the files, so they are replaced, not rewritten.
 image() {
   local name kind seed sparsity extra
   read -r name kind seed sparsity extra < <(grep "^$1 " dv/top/images.lst)
   python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
-    -o "$out/$name.bin"
-  python3 - "$out/$name.bin" >"$out/$name.hex" <<'PY'
+    -o "$out/$name.bin.new"
+  python3 - "$out/$name.bin.new" >"$out/$name.hex.new" <<'PY'
 import sys
 data = open(sys.argv[1], "rb").read()
 data += bytes(-len(data) % 8)
 for at in range(0, len(data), 8):
     print(data[at:at + 8][::-1].hex())
 PY
+  mv "$out/$name.bin.new" "$out/$name.bin"
+  mv "$out/$name.hex.new" "$out/$name.hex"
 }
-image minimal
-arguments=(+test="$test" +image="$out/minimal.hex" +image_bytes="$(stat -c %s "$out/minimal.bin")")
 
-# The hop test's script and PCM, from the C models
-if [ "$test" = hop ]; then
-  image minimal_b
-  gcc -O2 -Wall -Idv/model/c -Isw -o "$out/hop_script" dv/gate/hop_script.c dv/model/c/tvm_fe.c \
-    dv/model/c/tvm_eng.c -lm
-  "$out/hop_script" "$out/minimal.bin" "$out/minimal_b.bin" "${GATE_HOPS:-1}" "${GATE_MODELS:-2}" \
-    "$out/hop.script" "$out/hop.pcm"
-  arguments+=(+image1="$out/minimal_b.hex" +image1_bytes="$(stat -c %s "$out/minimal_b.bin")"
-    +script="$out/hop.script" +script_lines="$(wc -l <"$out/hop.script")" +pcm="$out/hop.pcm"
-    +pcm_lines="$(wc -l <"$out/hop.pcm")" +watchdog=100000)
-fi
+# Images of the hop tests: model 0, the image in slot 1, and the models bound.
+# The streaming hops bind model 0 alone, because the minimal images do not
+# fit beside the reference streaming network.
+models=${GATE_MODELS:-2}
+case $test in
+  hop_stream) images=(stream_ref_0 minimal_b) models=1 ;;
+  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 ;;
+  *) images=(minimal minimal_b) ;;
+esac
+image "${images[0]}"
+arguments=(+image="$out/${images[0]}.hex" +image_bytes="$(stat -c %s "$out/${images[0]}.bin")")
+
+# The hop tests' script and PCM, from the C models
+case $test in
+  hop*)
+    image "${images[1]}"
+    gcc -O2 -Wall -Idv/model/c -Isw -o "$out/hop_script" dv/gate/hop_script.c \
+      dv/model/c/tvm_fe.c dv/model/c/tvm_eng.c -lm
+    "$out/hop_script" "$out/${images[0]}.bin" "$out/${images[1]}.bin" "${GATE_HOPS:-1}" "$models" \
+      "$out/$test.script" "$out/$test.pcm"
+    arguments+=(+test=hop +image1="$out/${images[1]}.hex"
+      +image1_bytes="$(stat -c %s "$out/${images[1]}.bin")" +script="$out/$test.script"
+      +script_lines="$(wc -l <"$out/$test.script")" +pcm="$out/$test.pcm"
+      +pcm_lines="$(wc -l <"$out/$test.pcm")" +watchdog=200000)
+    ;;
+  *) arguments+=(+test="$test") ;;
+esac
 
 # Design: the RTL with the macro wrappers, or a netlist with the cell models
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -95,4 +113,4 @@ flock -u 9
 
 log=$out/${test}_$(basename "$vvp_file" .vvp)${GATE_SEED:+_seed$GATE_SEED}.log
 vvp -n "$vvp_file" "${arguments[@]}" | tee "$log"
-grep -q "^PASS tb_gate $test" "$log"
+grep -q "^PASS tb_gate ${test%%_*}" "$log"

@@ -1860,6 +1860,10 @@ def build_image(args):
     if args.relu6_max is not None:
         index = next(i for i, layer in enumerate(model.layers) if layer.clamp == CLAMP_RELU6)
         image = set_relu6_max(image, index, args.relu6_max)
+    if args.warmup is not None:
+        if not model.stream:
+            raise ValueError("--warmup needs a streaming network")
+        image = set_header(image, warmup=args.warmup)
     if not args.bad and model.extra.get("bad"):
         # a network that exists to break a rule
         args.bad = model.extra["bad"]
@@ -1919,6 +1923,8 @@ def main():
                        help="break one header or layer rule, keeping the CRC valid")
     build.add_argument("--relu6-max", type=int, choices=range(256), metavar="N",
                        help="RELU6_MAX of the first ReLU6 layer, written after packing")
+    build.add_argument("--warmup", type=int, choices=range(65536), metavar="N",
+                       help="WARMUP of a streaming network, written after packing")
     build.add_argument("--bad-stream", choices=STREAM_KINDS + ("random",),
                        help="give one layer a weight stream error, keeping the layer rules")
     build.add_argument("--bad-layer", default="last",

@@ -17,7 +17,8 @@ meets its cycle targets there, `make synth` meets setup at 2604 ps at both
 corners with it, and its netlist passes the gate-level tests of full-recompute
 models, but the layout runs of the changed parts of tv_sched, tv_loop,
 tv_post and tv_det were made on the release 1.0 RTL and have not been made
-again, and no gate-level test runs a streaming model (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
+again, and the gate-level hops of the reference streaming network have
+passed on the RTL only (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
 does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
 laid out only at reduced size, so 384 MHz is not signed off for the block as a
 whole.
@@ -113,10 +114,12 @@ which runs, in this order:
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit
 and checks each run's reports, and `make gate` runs the reset test from X, a
-register and load test and one hop of both models on the synthesized netlist
-in Icarus, checked through the ports against the C models. The hop starts
-from a seeded random state with `rst_n` low from time zero, once for each of
-`GATE_SEEDS` (1 and 2 by default). They need the OpenROAD flow scripts
+register and load test, one hop of both full-recompute models, and one hop of
+the reference streaming network with and without its warm-up on the
+synthesized netlist in Icarus, checked through the ports against the C models.
+The hops start from a seeded random state with `rst_n` low from time zero,
+once for each of `GATE_SEEDS` (1 and 2 by default), and the streaming hops
+once for each of `GATE_STREAM_SEEDS` (1). They need the OpenROAD flow scripts
 (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
 of `make gate-hop` 36 to 60 minutes (`make -j2 gate-hop` runs both side by
 side).
