@@ -812,7 +812,9 @@ newest vector step of its input.
 The C reference model defines these semantics bit-exactly. Its streaming
 results equal its own full-mode computation of the causal network over every
 frame since the stream start, that is, the same layers run on a plane as wide
-as the stream with left padding KW - 1, per-step ``GAPOOL`` and ``TPOOL``.
+as the stream with left padding KW - 1, per-step ``GAPOOL`` and ``TPOOL``,
+and each FC on the newest step of its input in every hop, so that the layers
+behind an FC have one step per hop.
 
 Which layers run
 ----------------
@@ -866,6 +868,64 @@ classes, 14 layers in all. Its first hops run as follows.
 
 Every layer therefore runs on even hops, and odd hops run the copy and the FC
 layer only. The model makes a decision in every hop from hop ``WARMUP`` on.
+
+Time pooling behind a fully connected layer
+-------------------------------------------
+
+A ``TPOOL`` may also take its input from an FC layer, as in a head of
+``GAPOOL``, FC, ``TPOOL`` and FC. Every layer runs in hop 0 of a stream, so
+the FC runs in every hop from then on, and each of its runs writes one step
+into the ``TPOOL`` ring. The ``TPOOL`` therefore takes a step and runs in
+every hop of the stream, and so does every layer behind it.
+
+Behind a stride-2 layer the FC has a new input step only in some hops. In
+the others it reads the same step again and writes the same output once
+more. The ``TPOOL`` ring holds one FC output per hop, so a ``TPOOL`` of N
+averages the FC outputs of the newest N hops, and a vector step that the FC
+read in two hops counts twice. While the ring holds fewer than N steps, in
+the first N - 1 hops of a stream, the missing steps count as zero like every
+step before the start. Note that they are zero vectors and not the FC output
+of a zero input, which carries the bias. The sum is scaled by the channel's
+parameter record in every hop, and is not rescaled to the number of steps
+that exist.
+
+For example, take the reference streaming network with its head changed to
+``GAPOOL``, an FC to 64 channels, a ``TPOOL`` with N = 4 and an FC to 12
+classes. With *g0*, *g1* and *g2* for the first ``GAPOOL`` steps and
+F(*g0*) for the requantized output of the first FC on *g0*, the ``TPOOL``
+sums the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 20 50
+
+   * - Hop of the stream
+     - New ``GAPOOL`` step
+     - First FC output
+     - ``TPOOL`` sum
+   * - 0
+     - *g0*
+     - F(*g0*)
+     - F(*g0*) and three zero steps
+   * - 1
+     - none
+     - F(*g0*)
+     - 2 F(*g0*) and two zero steps
+   * - 2
+     - *g1*
+     - F(*g1*)
+     - 2 F(*g0*) + F(*g1*) and one zero step
+   * - 3
+     - none
+     - F(*g1*)
+     - 2 F(*g0*) + 2 F(*g1*)
+   * - 4
+     - *g2*
+     - F(*g2*)
+     - F(*g0*) + 2 F(*g1*) + F(*g2*)
+
+Both FC layers and the ``TPOOL`` run in every hop, odd hops run the copy and
+these three layers, and the model gives logits in every hop.
 
 Slot layout
 -----------
@@ -990,6 +1050,13 @@ layer 0 two input steps, so its earliest input step is 2 floor(*n* / 2) -
 84. A network with a 5-wide stride-2 first layer, 16 depthwise layers of
 width 5 and a ``TPOOL`` of 64 needs 258 hops, which is why ``WARMUP`` has 16
 bits.
+
+A ``TPOOL`` behind an FC reaches back N - 1 hops rather than N - 1 steps of
+the layers ahead of the FC. It adds N - 1 to the first hop from which the FC
+output depends on no step before the start. In the example of `Time pooling
+behind a fully connected layer`_ the FC at hop *n* reads ``GAPOOL`` step
+floor(*n* / 2), whose earliest input step is 2 floor(*n* / 2) - 22, so the
+FC output is free of the start from hop 22 and ``WARMUP`` is 25.
 
 Streaming layer rules
 ---------------------

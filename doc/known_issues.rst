@@ -108,11 +108,9 @@ Weaknesses
 - ``stream_self_check``: the check that streaming results equal the full-mode
   computation of the causal network compares the C model with itself. Only
   the logits have an independent reference (the packer's NumPy forward pass,
-  ``tv_pack.py stream-expect``, in ``test-top-model``), and the float network
-  in ``test-top-onnx-stream``.
-- ``stream_fc_tpool``: a network in which a fully connected layer feeds a
-  ``TPOOL`` follows the C model's reading of the rules (the FC writes a new
-  step in every hop in which it runs). No test has such a network.
+  ``tv_pack.py stream-expect`` in ``test-top-model`` and
+  ``stream-dump-check`` in the ``test-top-stream-fc-tpool`` tests), and the
+  float network in ``test-top-onnx-stream``.
 - ``stream_copy_buffer``: the feature copy has no buffer bit and writes
   buffer 0 only, which the layer rules require of layer 0's ring. The
   testbench checks the copy's word and data but cannot check its buffer.

@@ -402,7 +402,12 @@ by all tests.
        that breaks a rule, on ``relu6_127``, and on 12 random field changes
        of each, which also reach ``CLAMP`` and ``RELU6_MAX``, and on every
        legal one the two decoders must find the same first layer with a
-       stream error
+       stream error. Twenty streaming networks, four of them with a TPOOL
+       behind an FC, run over a stream of random frames with a restart on
+       an odd hop, and their logits in every hop must equal the packer's
+       NumPy pass (``tv_pack.py stream-expect``). On an odd step of an
+       ``SX2`` first layer exactly the first FC and the layers behind it
+       run
    * - ``test-top-registers``
      - Register accesses with byte strobes, RO writes, unmapped addresses, a
        bad opcode, pushes into a full queue
@@ -713,6 +718,22 @@ run in which no event followed the warm-up.
        GAPOOL, TPOOL of 1 to 64, an optional hidden FC
      - checked against the C model's own full-mode run of the causal
        network (``+causal``)
+   * - ``stream_fc_tpool``
+     - CONV 3x3 with ``SY2`` (1 to 16), DW 3x3, PW 16 to 32, GAPOOL, FC 32 to
+       24, TPOOL of 5, FC to 6
+     - a TPOOL behind an FC with every layer running in every hop, warm-up
+       of 8 hops
+   * - ``stream_fc_tpool_s2``
+     - as above with ``SX2`` in the CONV and the DW layer and an FC 32 to
+       72, 50%
+     - the hidden FC gets a new step every fourth hop and repeats it in
+       between, TPOOL over two vector words, warm-up of 12 hops
+   * - ``stream_fc_tpool_random_224``
+     - convolutions drawn as for ``stream_random`` (here ``LY0`` = 3 and two
+       ``SX2`` layers), GAPOOL, FC to 8 to 100 channels, TPOOL of 2 to 12, FC
+       to the classes
+     - a TPOOL behind an FC with an irregular decimation, warm-up of 19
+       hops
    * - ``bad_stream_*``, ``bad_ring_*``, ``bad_tpool_*``, ``bad_out_buffer``,
        ``bad_foot0_769``
      - ``stream_small`` (or ``mixed``) with one field changed
@@ -807,6 +828,32 @@ run in which no event followed the warm-up.
    * - ``test-top-onnx-stream``
      - ``stream_ref_0`` for 184 hops with ``+dump``
      - The float check below on the 100 decisions after the warm-up
+   * - ``test-top-stream-fc-tpool``
+     - ``stream_fc_tpool`` for 21 hops, rebound (so the stream restarts on
+       an odd hop), then 40 hops, with ``+dump`` and ``+causal``
+     - As ``stream_run`` with the ``WARMUP`` of 8 (``+warmup``), events in
+       both streams, and the logits of every hop of both streams against
+       the packer's NumPy pass (below)
+   * - ``test-top-stream-fc-tpool-s2``
+     - ``stream_fc_tpool_s2`` for 23 hops, rebound, then 48 hops
+     - As above with a ``WARMUP`` of 12. The odd hops hand over the copy,
+       both FC layers and the TPOOL only
+   * - ``test-top-stream-fc-tpool-random-224``
+     - ``stream_fc_tpool_random_224`` for 41 hops, rebound, then 60 hops
+     - As above, with the ``WARMUP`` the packer computes
+
+The ``test-top-stream-fc-tpool`` targets run ``dv/top/stream_numpy_test.sh``,
+which runs ``stream_run`` with a dump and then ``tv_pack.py
+stream-dump-check`` on it. The testbench fails on any logit of the block
+that differs from the C model, and the dump holds every newest frame with
+the C model's logits, so the check holds the block to the NumPy pass
+(``stream_logits`` in the packer) in every hop, warm-up hops included. A
+line with stream hop 0 starts a new stream, a gap fails the check, and so
+does a dump with fewer than two streams or a stream with no hop past its
+warm-up. Note that the NumPy pass writes the FC output once per hop and runs
+the TPOOL behind it over hops, so a block that fed the TPOOL only with new
+FC input steps would differ from it in almost every hop of
+``stream_fc_tpool_s2``.
 
 Buffer checker
 --------------
@@ -920,10 +967,14 @@ they cannot be imported.
 For a streaming model the float network is the causal network itself. Each
 convolution and pooling layer has an explicit left padding of KW - 1 steps and
 no right padding, GAPOOL sums the rows of each step, TPOOL sums the newest N
-vector steps with zeros before the stream start, and FC runs on every step.
-One run over every frame since the stream start gives the logits of every hop,
+vector steps with zeros before the stream start, and FC runs in every hop on
+the newest step of its input. The graph holds each input step of the first
+FC over the D hops until the next one, where D is 2 to the number of ``SX2``
+layers, so the FC and the layers behind it have one step per hop. One run
+over every frame since the stream start gives the logits of every hop,
 because no output depends on a later frame. The logits of hop *n* are output
-step floor(*n* / D), where D is 2 to the number of ``SX2`` layers. The
+step *n* of a network with an FC, and output step floor(*n* / D) of one that
+ends in a TPOOL without an FC. The
 check first runs the packer's integer reference of the same network over the
 same frames, which must give the dump's logits in every hop, and then counts
 the decisions from hop ``WARMUP`` on. A dump line of a streaming run holds the

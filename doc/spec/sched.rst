@@ -547,6 +547,14 @@ the layers in order, and for each layer reads its descriptor and its state:
   step. A layer that does not run is not presented, and the next layer gets
   no step.
 
+Every layer runs in hop 0 of a stream, so an FC layer runs in every hop, and
+whatever follows it gets a step in every hop. A TPOOL behind an FC therefore
+takes a step and runs in every hop. Behind an SX2 layer the FC reads the same
+newest slot in the hops without a new step, so consecutive slots of the
+TPOOL ring hold the same FC output, and its N terms cover the newest N hops
+(see Time pooling behind a fully connected layer in the interface
+specification). This follows from the rules above with no special case.
+
 A skipped layer costs its slot read and the four cycles of the ring pipeline.
 The decision follows the last layer if it runs, with ``sched_det_warm`` set
 while the hop count is below WARMUP. The hop count moves on by one when the

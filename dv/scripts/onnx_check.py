@@ -110,11 +110,17 @@ def stream_graph(model, steps):
     """
     g = Graph()
     x = "features"
-    height, width = tv_pack.BANDS, steps
+    height, width, factor = tv_pack.BANDS, steps, 1
     for layer in model.layers:
         shape = (1, -1, 1, 1)
+        if layer.kind == tv_pack.FC and factor > 1:
+            # the FC runs in every hop on the newest step, so its input is held over the hops
+            hold = np.kron(np.eye(width, dtype=np.float32), np.ones((1, factor), np.float32))
+            x = g.node("MatMul", [x, g.const(hold)])
+            width, factor = width * factor, 1
         if layer.kind in (tv_pack.CONV, tv_pack.DWCONV, tv_pack.PWCONV, tv_pack.AVGPOOL):
             acc, height, width = g.conv(x, layer, height, width, layer.kw - 1, 0)
+            factor *= 2 if layer.sx2 else 1
         elif layer.kind == tv_pack.GAPOOL:
             acc = g.node("ReduceSum", [x, g.const(np.array([2], np.int64))], keepdims=1)
         elif layer.kind == tv_pack.TPOOL:
@@ -190,12 +196,13 @@ def check_streams(streams, onnx, onnxruntime):
             raise ValueError(f"{image} is not a streaming model")
         steps = len(stream["frames"])
         factor = decimation(model)
+        held = any(layer.kind == tv_pack.FC for layer in model.layers)
         width = -(-steps // factor) * factor
         frames = np.zeros((40, width), np.int64)
         frames[:, :steps] = np.stack(stream["frames"], axis=1)
 
         # the dump's logits come from the C model; the NumPy reference must agree
-        reference = tv_pack.forward(model, frames)[-1][0]
+        reference = tv_pack.stream_logits(model, np.stack(stream["frames"]))
         graph = stream_graph(model, width)
         onnx.checker.check_model(graph)
         session = onnxruntime.InferenceSession(graph.SerializeToString(),
@@ -204,10 +211,13 @@ def check_streams(streams, onnx, onnxruntime):
         float_out = np.asarray(output[0]).reshape(model.layers[-1].out_ch, -1)
 
         for step, (hop, logits) in enumerate(zip(stream["hops"], stream["logits"])):
+            expected = reference[step]
+            if (expected is None) != (logits is None):
+                raise ValueError(f"hop {hop} model {stream['model']} step {step}: NumPy logits "
+                                 f"{expected}, dump {logits}")
             if logits is None:
                 continue
-            index = step // factor
-            expected = reference[:model.n_classes, index]
+            index = step if held else step // factor
             if not np.array_equal(expected, logits):
                 raise ValueError(f"hop {hop} model {stream['model']} step {step}: NumPy logits "
                                  f"{expected.tolist()}, dump {logits.tolist()}")

@@ -538,6 +538,47 @@ def write_stream_expected(path, model, frames, restart):
             handle.write(bytes([logits is not None]) + data.tobytes())
 
 
+def check_stream_dump(path, streams_min=1):
+    """Logits of every streaming hop in a testbench dump against the causal network. A stream
+    starts at stream hop 0, and each must run past its warm-up."""
+    streams = {}
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if len(fields) != 6 or len(fields[4]) != 2 * BANDS:
+            continue
+        position, image, stream_hop = int(fields[1]), fields[2], int(fields[3])
+        runs = streams.setdefault(position, [])
+        if stream_hop == 0:
+            runs.append((image, [], []))
+        elif not runs or runs[-1][0] != image or len(runs[-1][1]) != stream_hop:
+            print(f"FAIL line {number}: stream hop {stream_hop} of model {position}"
+                  " follows no stream")
+            return False
+        runs[-1][1].append(np.frombuffer(bytes.fromhex(fields[4]), dtype=np.int8))
+        runs[-1][2].append(None if fields[5] == "-" else [int(v) for v in fields[5].split(",")])
+
+    ok, count = True, 0
+    for position, runs in sorted(streams.items()):
+        for image, frames, logits in runs:
+            model = parse(open(image, "rb").read())
+            expected = stream_logits(model, np.stack(frames))
+            wrong = [n for n, (want, got) in enumerate(zip(expected, logits))
+                     if (want is None) != (got is None) or
+                     (got is not None and list(np.asarray(want).astype(np.int8)) != got)]
+            decisions = sum(got is not None for got in logits[model.warmup:])
+            print(f"model {position} {image}: {len(frames)} hops, warm-up {model.warmup},"
+                  f" {decisions} decisions, {len(wrong)} hops differ")
+            for n in wrong[:4]:
+                print(f"  stream hop {n}: logits {logits[n]}, NumPy {expected[n]}")
+            ok &= not wrong and decisions > 0
+            count += 1
+    if count < streams_min:
+        print(f"FAIL {count} streams in the dump, want {streams_min}")
+        return False
+    print("PASS stream dump" if ok else "FAIL stream dump")
+    return ok
+
+
 def write_expected(path, model, feature_map):
     outputs = forward(model, feature_map)
     with open(path, "wb") as handle:
@@ -1152,6 +1193,71 @@ BUILDERS.update({"stream_ref": stream_ref_model, "stream_small": stream_small_mo
 for _stride in CONV5_PLANS:
     BUILDERS["conv5_s%d%d" % _stride] = (
         lambda stride: lambda **args: conv5_model(stride, **args))(_stride)
+
+
+# Streaming networks with a time pooling behind a fully connected layer
+
+def stream_fc_tpool_model(seed=1, sparsity=0.5, classes=None, decimate=0, **options):
+    """GAPOOL, FC, TPOOL of 5 and FC. With `decimate` the first layer and a depthwise layer
+    have SX2, so the hidden FC gets a new step every fourth hop and repeats it in between."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 6
+    hidden = 72 if decimate else 24
+    layers = [stream_layer(rng, CONV, 1, 16, stride=(2, 1 + decimate), sparsity=sparsity),
+              stream_layer(rng, DWCONV, 16, 16, stride=(1, 1 + decimate), sparsity=sparsity),
+              stream_layer(rng, PWCONV, 16, 32, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity),
+              Layer(kind=GAPOOL, in_ch=32, out_ch=32),
+              make_layer(rng, FC, 32, hidden, sparsity=sparsity),
+              Layer(kind=TPOOL, in_ch=hidden, out_ch=hidden, tpool_n=5),
+              make_layer(rng, FC, hidden, classes, clamp=CLAMP_NONE, sparsity=sparsity)]
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+FC_TPOOL_TERMS_MAX = 12000
+FC_TPOOL_WARMUP_MAX = 60
+
+
+def stream_fc_tpool_random_model(seed=1, sparsity=1.0, classes=None, **options):
+    """A drawn streaming network whose head is GAPOOL, FC, TPOOL and FC."""
+    rng = np.random.default_rng(seed)
+    for _attempt in range(500):
+        drawn = draw_stream(rng, sparsity, None)
+        if drawn is None:
+            continue
+        layers = drawn.layers[:[layer.kind for layer in drawn.layers].index(GAPOOL) + 1]
+        channels = layers[-1].out_ch
+        hidden = int(rng.choice([8, 16, 40, 64, 100]))
+        n_classes = classes or int(rng.integers(2, 17))
+        clamp = int(rng.choice([CLAMP_NONE, CLAMP_RELU]))
+        layers += [make_layer(rng, FC, channels, hidden, clamp=clamp,
+                              sparsity=draw_sparsity(rng, sparsity)),
+                   Layer(kind=TPOOL, in_ch=hidden, out_ch=hidden,
+                         tpool_n=int(rng.integers(2, 13))),
+                   make_layer(rng, FC, hidden, n_classes, clamp=CLAMP_NONE,
+                              sparsity=draw_sparsity(rng, sparsity))]
+        model = Model(layers=layers, n_classes=n_classes, ly0=drawn.ly0, lx0=0, stream=1)
+        allocate_rings(model)
+        weight_bytes = 0
+        for layer in layers:
+            if layer.kind == FC:
+                weight_bytes += 32 * -(-layer.out_ch // 64) * layer.in_ch
+            elif layer.weighted:
+                nonzero = np.count_nonzero(layer.weights)
+                weight_bytes += nonzero + nonzero // 15 + layer.out_ch
+        if max(model.foot) > WORDS or weight_bytes > WEIGHT_BYTES_BUDGET:
+            continue
+        if sum(stream_terms_per_layer(model)) > FC_TPOOL_TERMS_MAX:
+            continue
+        if stream_warmup(model, FC_TPOOL_WARMUP_MAX) >= FC_TPOOL_WARMUP_MAX:
+            continue
+        apply_options(model.layers, rng, **options)
+        return stream_finish(model, rng)
+    raise ValueError("no legal streaming network with FC and TPOOL drawn")
+
+
+BUILDERS.update({"stream_fc_tpool": stream_fc_tpool_model,
+                 "stream_fc_tpool_s2": lambda **args: stream_fc_tpool_model(decimate=1, **args),
+                 "stream_fc_tpool_random": stream_fc_tpool_random_model})
 
 
 # Layer rules, as tv_sched checks them
@@ -1940,6 +2046,10 @@ def main():
     stream_expect.add_argument("--restart", type=int, default=0,
                                help="hop at which the stream restarts")
     stream_expect.add_argument("-o", "--output", required=True)
+    dump_check = sub.add_parser("stream-dump-check",
+                                help="check the logits of a testbench dump against the NumPy pass")
+    dump_check.add_argument("dump")
+    dump_check.add_argument("--streams", type=int, default=1, help="streams the dump must hold")
     terms = sub.add_parser("terms", help="print column terms per layer")
     terms.add_argument("image")
     check = sub.add_parser("check", help="print the first broken layer rule of an image")
@@ -1970,6 +2080,8 @@ def main():
         frames = np.fromfile(args.frames, dtype=np.int8).reshape(-1, BANDS)
         write_stream_expected(args.output, model, frames, args.restart)
         return 0
+    if args.command == "stream-dump-check":
+        return 0 if check_stream_dump(args.dump, args.streams) else 1
     if args.command == "terms":
         counts = terms_per_layer(parse(open(args.image, "rb").read()))
         for index, count in enumerate(counts):

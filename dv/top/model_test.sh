@@ -38,7 +38,9 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_tpool 15 0.5 40" "stream_random 301 0.5 300" \
             "stream_sx2 6 0.5 320" "stream_long 7 0.5 420" "stream_c128 8 0.5 100" \
             "stream_c256 9 0.8 80" "stream_random 10 1.0 300" "stream_random 11 1.0 300" \
-            "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450"; do
+            "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450" \
+            "stream_fc_tpool 16 0.5 60" "stream_fc_tpool_s2 17 0.8 90 --empty-last --minus8" \
+            "stream_fc_tpool_random 302 1.0 120" "stream_fc_tpool_random 303 0.5 120"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))

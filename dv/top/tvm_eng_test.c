@@ -510,13 +510,18 @@ static void test_stream(const char *path, const char *frames_path, const char *e
                       (result->has_logits &&
                        memcmp(packer + 1, result->logits, (size_t)model->n_classes));
 
-    /* hop 0 runs every layer, and odd hops after a decimating first layer run only FC layers */
+    /* hop 0 runs every layer, and odd hops after a decimating first layer run only the first
+       FC layer and the vector layers behind it */
+    int first_fc = model->n_layers;
+    for (int l = model->n_layers - 1; l >= 0; l--)
+      if (model->layer[l].kind == TVM_ENG_KIND_FC)
+        first_fc = l;
     for (int l = 0; l < model->n_layers; l++) {
-      int fc = model->layer[l].kind == TVM_ENG_KIND_FC;
       CHECK(stream_hop || result->layer[l].ran, "%s hop %d: layer %d idle at the stream start",
             path, hop, l);
-      CHECK(!(model->layer[0].sx2 && (stream_hop & 1)) || fc || !result->layer[l].ran,
-            "%s hop %d: layer %d runs on an odd step of layer 0", path, hop, l);
+      CHECK(!(model->layer[0].sx2 && (stream_hop & 1)) || result->layer[l].ran == (l >= first_fc),
+            "%s hop %d: layer %d %s on an odd step of layer 0", path, hop, l,
+            result->layer[l].ran ? "runs" : "is idle");
     }
 
     logits += result->has_logits;
