@@ -174,21 +174,22 @@ module tv_loop (
   // TPOOL masks the channels past IN_CH in the last word of the vector
   wire new_tpool = sched_lcfg_kind == TV_KIND_TPOOL;
   wire [TV_CH_W-1:0] new_in_ch_last = sched_lcfg_in_ch - 1'b1;
-  wire [TV_LOOP_TAIL_W-1:0] new_vector_tail = {1'b0, new_in_ch_last[5:0]} + 1'b1;
-  wire unused_new_in_ch_last = ^new_in_ch_last[TV_CH_W-1:6];
+  wire [TV_LOOP_TAIL_W-1:0] new_vector_tail = {
+    {(TV_LOOP_TAIL_W - TV_OFFSET_W) {1'b0}}, new_in_ch_last[TV_OFFSET_W-1:0]
+  } + 1'b1;
+  wire unused_new_in_ch_last = ^new_in_ch_last[TV_CH_W-1:TV_OFFSET_W];
 
-  // Segment size in bytes, IN_CH x R0 with R0 = 5 << row_shift
+  // Segment size in bytes, IN_CH x R0 with R0 = 5 << row_shift. The top bit
+  // of R0 is bit row_shift + 2, and the highest one set wins.
   reg [TV_LOOP_ROW_SHIFT_W-1:0] new_row_shift;
+  integer shift;
 
   always @(*) begin
-    if (sched_lcfg_sub_rows[5]) begin
-      new_row_shift = 2'd3;
-    end else if (sched_lcfg_sub_rows[4]) begin
-      new_row_shift = 2'd2;
-    end else if (sched_lcfg_sub_rows[3]) begin
-      new_row_shift = 2'd1;
-    end else begin
-      new_row_shift = 2'd0;
+    new_row_shift = {TV_LOOP_ROW_SHIFT_W{1'b0}};
+    for (shift = 1; shift < (1 << TV_LOOP_ROW_SHIFT_W); shift = shift + 1) begin
+      if (sched_lcfg_sub_rows[shift+2]) begin
+        new_row_shift = shift[TV_LOOP_ROW_SHIFT_W-1:0];
+      end
     end
   end
 
@@ -398,13 +399,13 @@ module tv_loop (
       walk_word - {{(TV_ACT_ADDR_W - TV_RING_WORDS_W) {1'b0}}, head_ring_words};
   wire walk_dead = gen_step >= head_ring_steps;
   wire [TV_ACT_ADDR_W-1:0] walk_read = walk_word + {{(TV_ACT_ADDR_W - TV_CH_IDX_W) {1'b0}}, gen_ch};
-  wire unused_walk = walk_depth_last[TV_RING_DEPTH_W-1];
+  wire unused_walk = ^walk_depth_last[TV_RING_DEPTH_W-1:TV_RING_SLOT_W];
 
   // A TPOOL channel loop runs over the 64-channel words of the vector
   wire [TV_CH_W-1:0] gen_ch_count = head_tpool ? head_in_pw[TV_CH_W-1:0] : head_out_ch;
   wire unused_head_in_pw = ^head_in_pw[TV_ACT_ADDR_W-1:TV_CH_W];
   wire gen_inner_end = head_gapool ? gen_word_end : head_tpool ? gen_step_end : gen_tap_end;
-  wire gen_ch_end = {1'b0, gen_ch} == gen_ch_count - 1'b1;
+  wire gen_ch_end = {{(TV_CH_W - TV_CH_IDX_W) {1'b0}}, gen_ch} == gen_ch_count - 1'b1;
 
   // Source select
   wire src_valid = head_valid && (head_pool || wdec_term_valid);
@@ -558,7 +559,8 @@ module tv_loop (
 
   // A streaming GAPOOL term reads segment gen_word, which the pipeline takes
   // as the output segment of a 1x1 tap
-  wire [2:0] item_py = (head_streaming && head_gapool) ? gen_word[2:0] : tile_py;
+  wire [TV_LOOP_PHASE_W-1:0] item_py = (head_streaming && head_gapool) ?
+      gen_word[TV_LOOP_PHASE_W-1:0] : tile_py;
 
   tv_loop_addr u_addr (
       .clk              (clk),

@@ -155,8 +155,8 @@ module tv_loop_addr (
   wire unused_s1_kx = ^s1_kx[TV_TAPS_W-1:TV_K_W];
 
   // Channel times five, the odd factor of R0
-  wire [TV_CH_IDX_W+2:0] s1_chan_wide = {3'b000, s1_chan};
-  wire [TV_CH_IDX_W+2:0] s1_chan_mul5 = (s1_chan_wide << 2) + s1_chan_wide;
+  wire [TV_LOOP_CHAN5_W-1:0] s1_chan_wide = {{(TV_LOOP_CHAN5_W - TV_CH_IDX_W) {1'b0}}, s1_chan};
+  wire [TV_LOOP_CHAN5_W-1:0] s1_chan_mul5 = (s1_chan_wide << 2) + s1_chan_wide;
 
   // Stage 2: input phase, sub-plane shift and channel base
   reg s2_valid;
@@ -173,7 +173,7 @@ module tv_loop_addr (
   reg [2:0] s2_px;
   reg s2_dead;
   reg s2_edge;
-  reg [TV_CH_IDX_W+2:0] s2_chan_mul5;
+  reg [TV_LOOP_CHAN5_W-1:0] s2_chan_mul5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,8 +211,10 @@ module tv_loop_addr (
 
   // A streaming GAPOOL term carries its input segment in py and has no tap
   wire s2_segment_read = s2_cfg[TV_LC_KIND+:TV_KIND_W] == TV_KIND_GAPOOL;
-  wire signed [TV_LOOP_Q_W-1:0] s2_qy = s2_segment_read ? {3'b000, s2_py} :
-      (s2_cfg[TV_LC_SY2] ? {2'b00, s2_py, 1'b0} : {3'b000, s2_py}) + {3'b000, s2_ky} - {3'b000, s2_pad_y};
+  wire [TV_LOOP_Q_W-1:0] s2_py_wide = {{(TV_LOOP_Q_W - TV_LOOP_PHASE_W) {1'b0}}, s2_py};
+  wire signed [TV_LOOP_Q_W-1:0] s2_qy = s2_segment_read ? s2_py_wide :
+      (s2_cfg[TV_LC_SY2] ? (s2_py_wide << 1) : s2_py_wide) +
+      {{(TV_LOOP_Q_W - TV_K_W) {1'b0}}, s2_ky} - {{(TV_LOOP_Q_W - TV_PAD_W) {1'b0}}, s2_pad_y};
   wire signed [TV_LOOP_Q_W-1:0] s2_qx = (s2_cfg[TV_LC_SX2] ? {2'b00, s2_px, 1'b0} : {3'b000, s2_px}) +
       {3'b000, s2_kx} - {3'b000, s2_pad_x};
   wire [2:0] s2_phase_mask_y = ~(3'b111 << s2_in_ly);
@@ -226,30 +228,18 @@ module tv_loop_addr (
   wire [TV_LOOP_ROW_SHIFT_W-1:0] s2_row_shift = s2_cfg[TV_LC_ROWSHIFT+:TV_LOOP_ROW_SHIFT_W];
   reg [TV_ACT_ADDR_W-1:0] s2_slot_base;
   reg s2_live;
+  integer tap;
 
+  // A column past the last tap reads tap 0
   always @(*) begin
-    case (s2_kx)
-      3'd1: begin
-        s2_slot_base = s2_tap_bases[1*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
-        s2_live = s2_tap_live[1];
+    s2_slot_base = s2_tap_bases[0+:TV_ACT_ADDR_W];
+    s2_live = s2_tap_live[0];
+    for (tap = 1; tap < TV_STREAM_TAPS; tap = tap + 1) begin
+      if (s2_kx == tap[TV_K_W-1:0]) begin
+        s2_slot_base = s2_tap_bases[tap*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
+        s2_live = s2_tap_live[tap];
       end
-      3'd2: begin
-        s2_slot_base = s2_tap_bases[2*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
-        s2_live = s2_tap_live[2];
-      end
-      3'd3: begin
-        s2_slot_base = s2_tap_bases[3*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
-        s2_live = s2_tap_live[3];
-      end
-      3'd4: begin
-        s2_slot_base = s2_tap_bases[4*TV_ACT_ADDR_W+:TV_ACT_ADDR_W];
-        s2_live = s2_tap_live[4];
-      end
-      default: begin
-        s2_slot_base = s2_tap_bases[0+:TV_ACT_ADDR_W];
-        s2_live = s2_tap_live[0];
-      end
-    endcase
+    end
     if (s2_segment_read) begin
       s2_slot_base = s2_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W];
       s2_live = 1'b1;
@@ -257,7 +247,7 @@ module tv_loop_addr (
   end
 
   wire [TV_LOOP_LINE_W-1:0] s2_chan_bytes = {
-    {(TV_LOOP_LINE_W - TV_CH_IDX_W - 3) {1'b0}}, s2_chan_mul5
+    {(TV_LOOP_LINE_W - TV_LOOP_CHAN5_W) {1'b0}}, s2_chan_mul5
   } << s2_row_shift;
 
   // Stage 3: sub-plane base, run start and column validity
@@ -353,7 +343,7 @@ module tv_loop_addr (
   wire [TV_LOOP_LINE_W-1:0] s3_line_offset = (s3_phase_y[0] ? s3_seg_bytes : {TV_LOOP_LINE_W{1'b0}}) +
       (s3_phase_y[1] ? (s3_seg_bytes << 1) : {TV_LOOP_LINE_W{1'b0}}) +
       (s3_phase_y[2] ? (s3_seg_bytes << 2) : {TV_LOOP_LINE_W{1'b0}}) + s3_chan_bytes;
-  wire [TV_LOOP_LINE_W-1:0] s3_line_base = {s3_slot_base, 6'd0} + {
+  wire [TV_LOOP_LINE_W-1:0] s3_line_base = {s3_slot_base, {TV_OFFSET_W{1'b0}}} + {
     {(TV_LOOP_LINE_W - TV_LOOP_Q_W) {s3_shift_y[TV_LOOP_Q_W-1]}}, s3_shift_y
   };
   wire signed [TV_LOOP_LANE_W-1:0] s3_shift_lane = {
@@ -471,7 +461,7 @@ module tv_loop_addr (
   end
 
   wire [TV_ACT_ADDR_W-1:0] s4_vector_word = s4_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W] +
-      {{(TV_ACT_ADDR_W - 2) {1'b0}}, s4_chan[7:6]};
+      {{(TV_ACT_ADDR_W - TV_CH_IDX_W + TV_OFFSET_W) {1'b0}}, s4_chan[TV_CH_IDX_W-1:TV_OFFSET_W]};
 
   // The first read of a layer moves into the output register here. Every read
   // of the layer before has left by now, so tv_sched can switch the watermark

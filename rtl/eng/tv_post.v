@@ -124,6 +124,9 @@ module tv_post (
   localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
   localparam integer PART_LAST = PARTS - 1;
 
+  // Words of 64 channels in a vector
+  localparam integer GROUP_W = TV_CH_IDX_W - TV_OFFSET_W;
+
   // Layer configs, current and next
   reg [1:0] cfg_valid;
   reg [TV_POST_CFG_W-1:0] cfg0;
@@ -144,7 +147,7 @@ module tv_post (
 
   // A streaming layer keeps R0 in the tail field, the bytes kept of each line
   wire [TV_POST_CTL_KEEP_W-1:0] lcfg_keep = sched_lcfg_stream ?
-      {1'b0, sched_lcfg_sub_rows} : lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0];
+      {{(TV_POST_CTL_KEEP_W - TV_SUBROWS_W) {1'b0}}, sched_lcfg_sub_rows} : lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0];
   wire lcfg_vector = sched_lcfg_out_vector || (sched_lcfg_kind == TV_KIND_TPOOL);
 
   wire [TV_POST_CFG_W-1:0] cfg_in = {
@@ -338,7 +341,8 @@ module tv_post (
   wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
   wire fc_lane_used = (fc_lane < cur_out_ch);
   wire sub_first = (sub == 6'd0);
-  wire sub_last = cur_plane ? (sub == PART_LAST[5:0]) : (cur_group ? (sub == 6'd63) : 1'b1);
+  wire sub_last = cur_plane ? (sub == PART_LAST[TV_OFFSET_W-1:0]) :
+      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) : 1'b1);
   wire need_record = !is_mark && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
@@ -455,11 +459,12 @@ module tv_post (
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
   wire job_zero = cur_group && !fc_lane_used;
   wire job_write = !is_mark && (cur_plane ? (sub_last && !cur_line) :
-      (cur_group ? (sub == 6'd63) : ((chan[5:0] == 6'd63) || (chan == cur_out_last))));
+      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) :
+      ((chan[TV_OFFSET_W-1:0] == {TV_OFFSET_W{1'b1}}) || (chan == cur_out_last))));
   wire [TV_ACT_ADDR_W-1:0] job_offset = cur_line ?
       line_byte[TV_POST_SLOT_BYTE_W-1:TV_POST_SLOT_BYTE_W-TV_ACT_ADDR_W] :
-      (cur_plane ? plane_addr : (cur_group ? {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[1:0]} :
-      {{(TV_ACT_ADDR_W - 2) {1'b0}}, chan[7:6]}));
+      (cur_plane ? plane_addr : (cur_group ? {{(TV_ACT_ADDR_W - GROUP_W) {1'b0}}, chan[GROUP_W-1:0]} :
+      {{(TV_ACT_ADDR_W - GROUP_W) {1'b0}}, chan[TV_CH_IDX_W-1:TV_OFFSET_W]}));
   wire [TV_ACT_ADDR_W-1:0] job_addr = cur_base + job_offset;
 
   wire [TV_POST_CTL_W-1:0] job_ctl;
@@ -476,7 +481,7 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_LAYER_DONE] = is_mark && layer_end;
   assign job_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W] = job_keep;
   assign job_ctl[TV_POST_CTL_LINE] = cur_line;
-  assign job_ctl[TV_POST_CTL_START+:6] = line_byte[5:0];
+  assign job_ctl[TV_POST_CTL_START+:TV_OFFSET_W] = line_byte[TV_OFFSET_W-1:0];
 
   // Requantizer
   wire                     out_valid;

@@ -37,7 +37,7 @@ module tv_post_combine (
   input wire line_valid;
   input wire [TV_POST_LINE_W-1:0] line_data;
   input wire [TV_ACT_ADDR_W-1:0] line_word;
-  input wire [5:0] line_start;
+  input wire [TV_OFFSET_W-1:0] line_start;
   input wire [TV_POST_CTL_KEEP_W-1:0] line_bytes;
   input wire line_buf;
   input wire mark_valid;
@@ -59,7 +59,7 @@ module tv_post_combine (
   reg a_layer_done;
   reg [TV_POST_LINE_W-1:0] a_data;
   reg [TV_ACT_ADDR_W-1:0] a_word;
-  reg [5:0] a_start;
+  reg [TV_OFFSET_W-1:0] a_start;
   reg [TV_POST_CTL_KEEP_W-1:0] a_bytes;
   reg a_buf;
 
@@ -92,27 +92,27 @@ module tv_post_combine (
   // Open word
   reg [TV_WORD_W-1:0] open_data;
   reg [TV_ACT_ADDR_W-1:0] open_word;
-  reg [5:0] open_fill;
+  reg [TV_OFFSET_W-1:0] open_fill;
 
   // Merge
   // A line at byte 0 starts a new word, so whatever the open word holds
   // from an earlier layer or from before a reset is dropped.
   wire [SPAN_W-1:0] shifted = {{TV_WORD_W{1'b0}}, a_data} << {a_start, 3'd0};
-  wire [TV_WORD_W-1:0] kept = (a_start == 6'd0) ? {TV_WORD_W{1'b0}} : open_data;
+  wire [TV_WORD_W-1:0] kept = (a_start == {TV_OFFSET_W{1'b0}}) ? {TV_WORD_W{1'b0}} : open_data;
   wire [TV_WORD_W-1:0] merged = kept | shifted[TV_WORD_W-1:0];
   wire [TV_WORD_W-1:0] spill = {{(TV_WORD_W - TV_POST_LINE_W) {1'b0}}, shifted[SPAN_W-1:TV_WORD_W]};
-  wire [6:0] line_end = {1'b0, a_start} + a_bytes;
-  wire word_full = line_end[6];
+  wire [TV_OFFSET_W:0] line_end = {1'b0, a_start} + a_bytes;
+  wire word_full = line_end[TV_OFFSET_W];
   wire line_write = a_line && word_full;
-  wire flush_write = a_flush && (open_fill != 6'd0);
+  wire flush_write = a_flush && (open_fill != {TV_OFFSET_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_fill <= 6'd0;
+      open_fill <= {TV_OFFSET_W{1'b0}};
     end else if (a_line) begin
-      open_fill <= line_end[5:0];
+      open_fill <= line_end[TV_OFFSET_W-1:0];
     end else if (a_flush) begin
-      open_fill <= 6'd0;
+      open_fill <= {TV_OFFSET_W{1'b0}};
     end
   end
 

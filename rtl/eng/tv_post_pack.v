@@ -128,7 +128,7 @@ module tv_post_pack (
       .line_valid     (out_line && (out_kind == TV_POST_JOB_HI)),
       .line_data      (out_kept[TV_POST_LINE_W-1:0]),
       .line_word      (out_ctl[TV_POST_CTL_ADDR+:TV_ACT_ADDR_W]),
-      .line_start     (out_ctl[TV_POST_CTL_START+:6]),
+      .line_start     (out_ctl[TV_POST_CTL_START+:TV_OFFSET_W]),
       .line_bytes     (out_keep),
       .line_buf       (out_ctl[TV_POST_CTL_BUF]),
       .mark_valid     (out_line && (out_kind == TV_POST_JOB_MARK)),

@@ -57,34 +57,35 @@ module tv_sched_copy (
 
   localparam integer PY_W = 3;
   localparam integer Q_W = 3;
+  localparam integer LINE_W = TV_FEAT_BANDS * TV_ACT_W;
 
-  reg                        active;
-  reg                        copy_chan;
-  reg                        copy_stream;
-  reg  [  TV_ACT_ADDR_W-1:0] stream_word;
-  reg                        stream_write;
-  reg  [TV_FEAT_BANDS*8-1:0] stream_line;
-  wire [            Q_W-1:0] group_last = (3'd1 << lx0) - 3'd1;
-  wire [  TV_ACT_ADDR_W-1:0] py_stride = {4'd0, sub_words} << lx0;
+  reg                      active;
+  reg                      copy_chan;
+  reg                      copy_stream;
+  reg  [TV_ACT_ADDR_W-1:0] stream_word;
+  reg                      stream_write;
+  reg  [       LINE_W-1:0] stream_line;
+  wire [          Q_W-1:0] group_last = (3'd1 << lx0) - 3'd1;
+  wire [TV_ACT_ADDR_W-1:0] py_stride = {4'd0, sub_words} << lx0;
 
   // Issue walker
-  reg                        issue_active;
+  reg                      issue_active;
   // write_ahead is the number of cycles until the write-out of the last issued
   // group would end if the ring answered one cycle after each read. Arrivals
   // keep the issue spacing, so holding a group's first read until that
   // write-out has started keeps every row off staging bytes still waiting to
   // go out, whatever the ring latency.
-  reg  [                4:0] write_ahead;
-  reg  [           PY_W-1:0] issue_py;
-  reg  [   TV_SUBROWS_W-1:0] issue_row;
-  reg  [            Q_W-1:0] issue_q;
+  reg  [              4:0] write_ahead;
+  reg  [         PY_W-1:0] issue_py;
+  reg  [ TV_SUBROWS_W-1:0] issue_row;
+  reg  [          Q_W-1:0] issue_q;
 
-  wire                       issue_fire = ring_rd_valid && ring_rd_ready;
-  wire                       issue_py_end = (issue_row == sub_rows - 1'b1);
-  wire                       issue_group_end = (issue_q == group_last) || issue_py_end;
-  wire                       issue_all_end = issue_py_end && (issue_py == (3'd1 << ly0) - 3'd1);
-  wire [                4:0] group_size = {1'b0, group_last} + 5'd1;
-  wire                       issue_hold = (issue_q == {Q_W{1'b0}}) && (write_ahead > group_size);
+  wire                     issue_fire = ring_rd_valid && ring_rd_ready;
+  wire                     issue_py_end = (issue_row == sub_rows - 1'b1);
+  wire                     issue_group_end = (issue_q == group_last) || issue_py_end;
+  wire                     issue_all_end = issue_py_end && (issue_py == (3'd1 << ly0) - 3'd1);
+  wire [              4:0] group_size = {1'b0, group_last} + 5'd1;
+  wire                     issue_hold = (issue_q == {Q_W{1'b0}}) && (write_ahead > group_size);
 
   assign ring_rd_valid = issue_active && !issue_hold;
   assign ring_rd_chan  = copy_chan;
@@ -337,7 +338,7 @@ module tv_sched_copy (
   // Newest frame of each band
   always @(posedge clk) begin
     if (ring_rvalid && copy_stream) begin
-      stream_line <= {ring_rdata[TV_WORD_W-1-:8], stream_line[TV_FEAT_BANDS*8-1:8]};
+      stream_line <= {ring_rdata[TV_WORD_W-1-:TV_ACT_W], stream_line[LINE_W-1:TV_ACT_W]};
     end
   end
 
@@ -350,7 +351,7 @@ module tv_sched_copy (
       wr_valid <= job_active || stream_write;
       if (stream_write) begin
         wr_word <= stream_word;
-        wr_data <= {{(TV_WORD_W - TV_FEAT_BANDS * 8) {1'b0}}, stream_line};
+        wr_data <= {{(TV_WORD_W - LINE_W) {1'b0}}, stream_line};
       end else if (job_active) begin
         wr_word <= job_word;
         wr_data <= gather;

@@ -62,6 +62,12 @@ module tv_sched_desc (
   `include "tv_defs.vh"
   `include "tv_sched_defs.vh"
 
+  // Group width and field constants
+  localparam integer GROUPS_W = TV_CH_W - TV_OFFSET_W;
+  localparam [TV_K_W-1:0] KERNEL_ONE = {{(TV_K_W - 1) {1'b0}}, 1'b1};
+  localparam integer PAD_MAX = TV_K_MAX - 1;
+  localparam [TV_ACT_ADDR_W-1:0] WORDS_ONE = {{(TV_ACT_ADDR_W - 1) {1'b0}}, 1'b1};
+
   input wire clk;
   input wire rst_n;
   input wire restart;
@@ -211,26 +217,34 @@ module tv_sched_desc (
 
   // Streaming layer rules on the fields alone
   wire d_time_kernel = d_is_conv || (d_kind == TV_KIND_AVGPOOL);
+  wire d_kernel_1x1 = (d_kh == KERNEL_ONE) && (d_kw == KERNEL_ONE);
+  wire d_pad_none = (d_pad_y == {TV_PAD_W{1'b0}}) && (d_pad_x == {TV_PAD_W{1'b0}});
   wire [TV_RING_DEPTH_W-1:0] d_kw_wide = {{(TV_RING_DEPTH_W - TV_K_W) {1'b0}}, d_kw};
   wire d_depth_ok = (d_depth != {TV_RING_DEPTH_W{1'b0}}) &&
       (d_depth <= TV_RING_DEPTH_MAX[TV_RING_DEPTH_W-1:0]);
   wire d_time_ok = !d_time_kernel || ((d_pad_x == d_kw - 1'b1) && (d_depth >= d_kw_wide));
-  wire d_tpool_ok = !d_is_tpool || ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) &&
-      (d_pad_x == 3'd0) && (d_tpool_n != {TV_TPOOL_N_W{1'b0}}) &&
+  wire d_tpool_ok = !d_is_tpool || (d_kernel_1x1 && d_pad_none &&
+      (d_tpool_n != {TV_TPOOL_N_W{1'b0}}) &&
       (d_tpool_n <= TV_TPOOL_N_MAX[TV_TPOOL_N_W-1:0]) && (d_depth >= d_tpool_n));
   wire d_ring_order = run_first ? !d_ring_buf : (d_ring_buf != run_ring_buf);
   wire d_stream_ok = d_depth_ok && d_time_ok && d_tpool_ok && d_ring_order &&
       (!last_s1 || (d_out_buf != d_ring_buf));
 
   // One step of the input: R0 << ly bytes per channel, R0 << ly = 5 << (3 - LY0 + ly)
-  wire [1:0] d_line_log2 = 2'd3 - ly0 + run_ly;
-  wire [TV_SCHED_OFFSET_W-1:0] d_ch_times5 = {7'd0, d_in_ch} + {5'd0, d_in_ch, 2'd0};
+  wire [TV_LEVEL_W-1:0] d_line_log2 = TV_LEVEL_MAX[TV_LEVEL_W-1:0] - ly0 + run_ly;
+  wire [TV_SCHED_OFFSET_W-1:0] d_in_ch_wide = {{(TV_SCHED_OFFSET_W - TV_CH_W) {1'b0}}, d_in_ch};
+  wire [TV_SCHED_OFFSET_W-1:0] d_ch_times5 = d_in_ch_wide + (d_in_ch_wide << 2);
   wire [TV_SCHED_OFFSET_W-1:0] d_step_bytes = d_ch_times5 << d_line_log2;
 
   // A write pointer is below R, so a legal ring keeps the slot offset below 768
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TV_SCHED_OFFSET_W-1:0] d_slot_offset = wp * d_words;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Word counts of an input and an output
+  wire [TV_ACT_ADDR_W-1:0] d_in_groups_wide = {{(TV_ACT_ADDR_W - GROUPS_W) {1'b0}}, d_in_groups};
+  wire [TV_ACT_ADDR_W-1:0] d_out_groups_wide = {{(TV_ACT_ADDR_W - GROUPS_W) {1'b0}}, d_out_groups};
+  wire [TV_ACT_ADDR_W-1:0] sub_words_wide = {{(TV_ACT_ADDR_W - TV_SUBWORDS_W) {1'b0}}, sub_words};
 
   // Decoded layer, second stage
   reg valid_s2;
@@ -259,8 +273,8 @@ module tv_sched_desc (
   reg [TV_SCHED_OFFSET_W-1:0] span_s2;
   reg [TV_ACT_ADDR_W-1:0] slot_offset_s2;
   reg [TV_SCHED_OFFSET_W-1:0] step_bytes_s2;
-  reg [2:0] in_groups_s2;
-  reg [2:0] out_groups_s2;
+  reg [GROUPS_W-1:0] in_groups_s2;
+  reg [GROUPS_W-1:0] out_groups_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,8 +304,8 @@ module tv_sched_desc (
       span_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
       slot_offset_s2 <= {TV_ACT_ADDR_W{1'b0}};
       step_bytes_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
-      in_groups_s2 <= 3'd0;
-      out_groups_s2 <= 3'd0;
+      in_groups_s2 <= {GROUPS_W{1'b0}};
+      out_groups_s2 <= {GROUPS_W{1'b0}};
     end else begin
       valid_s2 <= valid_s1;
       if (valid_s1) begin
@@ -313,27 +327,27 @@ module tv_sched_desc (
             ({1'b0, h_foot1} <= TV_SCHED_FOOT_MAX) && (!h_stream || (h_lx0 == 4'd0));
 
         // Layer rules that need no arithmetic
-        fields_ok_s2 <= (d_kind <= (stream ? TV_KIND_TPOOL : TV_KIND_FC)) && (d_kh >= 3'd1) && (d_kh <= TV_K_MAX[2:0]) &&
-            (d_kw >= 3'd1) && (d_kw <= TV_K_MAX[2:0]) && (d_pad_y <= 3'd4) && (d_pad_x <= 3'd4) &&
+        fields_ok_s2 <= (d_kind <= (stream ? TV_KIND_TPOOL : TV_KIND_FC)) && (d_kh >= KERNEL_ONE) &&
+            (d_kh <= TV_K_MAX[TV_K_W-1:0]) && (d_kw >= KERNEL_ONE) && (d_kw <= TV_K_MAX[TV_K_W-1:0]) &&
+            (d_pad_y <= PAD_MAX[TV_PAD_W-1:0]) && (d_pad_x <= PAD_MAX[TV_PAD_W-1:0]) &&
             (d_clamp != 2'd3) && !d_relu6[TV_ACT_W-1] && (d_in_ch == run_ch) &&
-            ((d_kind != TV_KIND_PWCONV) ||
-             ((d_kh == 3'd1) && (d_kw == 3'd1) && (d_pad_y == 3'd0) && (d_pad_x == 3'd0))) &&
+            ((d_kind != TV_KIND_PWCONV) || (d_kernel_1x1 && d_pad_none)) &&
             (!d_same_ch || (d_in_ch == d_out_ch)) &&
-            ((d_is_fc || d_is_tpool) ? (run_vector && (d_kh == 3'd1) && (d_kw == 3'd1)) :
-             !run_vector) &&
+            ((d_is_fc || d_is_tpool) ? (run_vector && d_kernel_1x1) : !run_vector) &&
             (d_out_vector ? (!d_sy2 && !d_sx2) :
-             ((!d_sy2 || (run_ly != 2'd0)) && (!d_sx2 || stream || (run_lx != 2'd0)))) &&
+             ((!d_sy2 || (run_ly != {TV_LEVEL_W{1'b0}})) &&
+              (!d_sx2 || stream || (run_lx != {TV_LEVEL_W{1'b0}})))) &&
             (d_p_offset[2:0] == 3'd0) && (!d_is_fc || (d_w_offset[4:0] == 5'd0)) &&
             (!last_s1 || (d_out_vector && (d_out_ch == {4'd0, n_classes})));
         kind_s2 <= d_kind;
         in_ch_s2 <= d_in_ch;
         out_ch_s2 <= d_out_ch;
         if (stream) begin
-          in_words_s2  <= run_vector ? {7'd0, d_in_groups} : 10'd1 << run_ly;
-          out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : 10'd1 << d_out_ly;
+          in_words_s2  <= run_vector ? d_in_groups_wide : WORDS_ONE << run_ly;
+          out_words_s2 <= d_out_vector ? d_out_groups_wide : WORDS_ONE << d_out_ly;
         end else begin
-          in_words_s2  <= run_vector ? {7'd0, d_in_groups} : {4'd0, sub_words} << d_in_level;
-          out_words_s2 <= d_out_vector ? {7'd0, d_out_groups} : {4'd0, sub_words} << d_out_level;
+          in_words_s2  <= run_vector ? d_in_groups_wide : sub_words_wide << d_in_level;
+          out_words_s2 <= d_out_vector ? d_out_groups_wide : sub_words_wide << d_out_level;
         end
         in_groups_s2 <= d_in_groups;
         out_groups_s2 <= d_out_groups;
@@ -357,12 +371,14 @@ module tv_sched_desc (
   wire [TV_SCHED_CAP_W-1:0] in_fill = in_ch_s2 * in_words_s2[6:0];
   wire [TV_SCHED_CAP_W-1:0] out_fill = out_ch_s2 * out_words_s2[6:0];
   wire [TV_SCHED_SUM_W-1:0] limit_wide = {1'b0, image_limit};
-  wire [TV_SCHED_CAP_W-1:0] in_need = run_vector ? {12'd0, in_groups_s2} : in_fill;
-  wire [TV_SCHED_CAP_W-1:0] out_need = out_vector_s2 ? {12'd0, out_groups_s2} : out_fill;
+  wire [TV_SCHED_CAP_W-1:0] in_need = run_vector ? {{(TV_SCHED_CAP_W - GROUPS_W) {1'b0}}, in_groups_s2} :
+      in_fill;
+  wire [TV_SCHED_CAP_W-1:0] out_need = out_vector_s2 ?
+      {{(TV_SCHED_CAP_W - GROUPS_W) {1'b0}}, out_groups_s2} : out_fill;
   wire [TV_FOOT_W-1:0] in_foot = run_buf ? foot1 : foot0;
   wire [TV_FOOT_W-1:0] out_foot = run_buf ? foot0 : foot1;
-  wire in_fits = stream || ({1'b0, in_need} <= in_foot);
-  wire out_fits = stream || ({1'b0, out_need} <= out_foot);
+  wire in_fits = stream || ({{(TV_FOOT_W - TV_SCHED_CAP_W) {1'b0}}, in_need} <= in_foot);
+  wire out_fits = stream || ({{(TV_FOOT_W - TV_SCHED_CAP_W) {1'b0}}, out_need} <= out_foot);
   wire p_fits = (p_end_s2 <= limit_wide);
   wire w_fits = !weights_s2 || (w_end_s2 <= limit_wide);
   wire dense_fits = (kind_s2 != TV_KIND_FC) || ({1'b0, w_bytes_s2} >= dense_bytes_s2);
@@ -373,17 +389,22 @@ module tv_sched_desc (
   wire [TV_RING_WORDS_W-1:0] words_s2 = raw_s2[TV_LD_RING_WORDS_LSB+:TV_RING_WORDS_W];
   wire [TV_ACT_ADDR_W-1:0] out_base_s2 = raw_s2[TV_LD_OUT_BASE_LSB+:TV_ACT_ADDR_W];
   wire out_buf_s2 = raw_s2[TV_LD_OUT_BUF];
-  wire [TV_SCHED_OFFSET_W-1:0] ring_base_wide = {6'd0, ring_base_s2};
-  wire [TV_SCHED_OFFSET_W-1:0] out_base_wide = {6'd0, out_base_s2};
+  wire [TV_SCHED_OFFSET_W-1:0] ring_base_wide = {
+    {(TV_SCHED_OFFSET_W - TV_ACT_ADDR_W) {1'b0}}, ring_base_s2
+  };
+  wire [TV_SCHED_OFFSET_W-1:0] out_base_wide = {
+    {(TV_SCHED_OFFSET_W - TV_ACT_ADDR_W) {1'b0}}, out_base_s2
+  };
   wire [TV_SCHED_OFFSET_W-1:0] ring_end = ring_base_wide + span_s2;
-  wire [TV_SCHED_OFFSET_W-1:0] out_end = out_base_wide + {13'd0, out_groups_s2};
+  wire [TV_SCHED_OFFSET_W-1:0] out_end = out_base_wide + {{(TV_SCHED_OFFSET_W - GROUPS_W) {1'b0}}, out_groups_s2};
   wire [TV_SCHED_OFFSET_W-1:0] ring_start_min = ring_buf_s2 ? run_end1 : run_end0;
   wire [TV_SCHED_OFFSET_W-1:0] out_start_min = out_buf_s2 ? run_end1 : run_end0;
   wire [TV_FOOT_W-1:0] ring_foot = ring_buf_s2 ? foot1 : foot0;
   wire [TV_FOOT_W-1:0] out_word_foot = out_buf_s2 ? foot1 : foot0;
   wire ring_fits = (ring_base_wide >= ring_start_min) && (ring_end <= ring_foot);
-  wire step_fits = run_vector ? ({5'd0, in_groups_s2} <= words_s2) :
-      ({2'd0, words_s2, 6'd0} >= step_bytes_s2);
+  wire step_fits = run_vector ? ({{(TV_RING_WORDS_W - GROUPS_W) {1'b0}}, in_groups_s2} <= words_s2) :
+      ({{(TV_SCHED_OFFSET_W - TV_RING_WORDS_W - TV_OFFSET_W) {1'b0}}, words_s2, {TV_OFFSET_W{1'b0}}} >=
+       step_bytes_s2);
   wire [TV_ACT_ADDR_W-1:0] ring_region = ring_buf_s2 ? region_base1 : region_base0;
   wire [TV_ACT_ADDR_W-1:0] out_region = out_buf_s2 ? region_base1 : region_base0;
   wire out_word_fits = !last_s2 || ((out_base_wide >= out_start_min) && (out_end <= out_word_foot));

@@ -65,6 +65,10 @@ localparam integer TV_LOOP_ROW_SHIFT_W = 2;
 localparam integer TV_LOOP_LINE_W = 16;
 localparam integer TV_LOOP_LANE_W = 8;
 
+// Sub-plane phase of a tile, and a channel index times five
+localparam integer TV_LOOP_PHASE_W = 3;
+localparam integer TV_LOOP_CHAN5_W = TV_CH_IDX_W + 3;
+
 // Signed widths of the address arithmetic
 localparam integer TV_LOOP_OFF_W = 5;
 localparam integer TV_LOOP_Q_W = 6;
