@@ -16,7 +16,7 @@ PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
-	tv_post_requant4 tv_post_param tv_post_stage tv_post_pool tv_post_pack \
+	tv_post_requant4 tv_post_param \
 	tv_sched_copy tv_sched_desc
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
 
@@ -49,9 +49,6 @@ PNR_MODULE_tv_loop_gated := tv_pnr_loop_gated
 PNR_FILES_tv_loop_gated := syn/pnr/tv_pnr_loop_gated.v
 
 # Flow settings of one run, as NAME=VALUE words
-# tv_post_stage has about 3,100 ports (a 1,536-bit bank in and one out), which
-# need a larger core than the default use gives.
-PNR_VARS_tv_post_stage := CORE_UTILIZATION=35
 
 # Runs with memory macros place them with syn/pnr/macro_place.tcl, in column
 # pairs whose pin edges face a shared channel. Every signal pin of a fakeram
@@ -163,11 +160,15 @@ PNR_GLUE_tv_fft := tv_fft_stage tv_fft_twiddle tv_fft_split
 PNR_GLUE_tv_det := tv_det_softmax tv_det_smooth tv_det_fifo
 PNR_GLUE_tv_mel := tv_mel_power tv_mel_band tv_mel_ring tv_mel_walk
 PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
-PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_stage tv_post_pool tv_post_pack
+# The glue of tv_post keeps its staging entries, lane-sum tree and word
+# assembly, so the 1,536-bit banks between them stay inside the run. With
+# those three as black boxes too, their pins made 9,536 ports, and the die
+# that IO placement needed for them did not route in 24 GB.
+PNR_GLUE_tv_post := tv_post_requant tv_post_param
 PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
-PNR_VARS_tv_post_glue := CORE_UTILIZATION=2
+PNR_VARS_tv_post_glue := CORE_UTILIZATION=40
 PNR_VARS_tv_mel_glue := CORE_UTILIZATION=4
 PNR_VARS_tv_fft_glue := CORE_UTILIZATION=20
 PNR_VARS_tv_sched_glue := CORE_UTILIZATION=6
