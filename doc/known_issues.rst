@@ -123,8 +123,6 @@ Weaknesses
   counts a layer that is skipped because its model stopped at
   ``STREAM_BAD``, so it can be reached without a stride-2 layer resting on an
   odd step. ``test-top-stream-s2r3`` checks the odd steps against the C model.
-- ``sched_size``: ``tv_sched.v`` holds about 650 lines of logic, a little
-  past the 600 at which a module is split.
 - ``gate_hop_features``: the gate-level hop sees the features only through
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half

@@ -35,6 +35,7 @@ rtl/eng/tv_sched_bind.v
 rtl/eng/tv_sched_copy.v
 rtl/eng/tv_sched_desc.v
 rtl/eng/tv_sched_stream.v
+rtl/eng/tv_sched_track.v
 rtl/eng/tv_wdec.v
 rtl/eng/tv_wdec_csd.v
 rtl/eng/tv_wdec_decode.v

@@ -55,6 +55,47 @@ layers that have a new input step (see `Streaming models`_). tv_sched runs on
      - tv_clock_gate
      - Engine clock enable
 
+Structure
+---------
+
+tv_sched itself holds the model sequencer and everything that works layer by
+layer: the slot reads, the stream reports of tv_loop, the layer hand-off and
+the multiplexing of the layer configuration. The rest sits in five
+submodules, connected by name.
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - tv_sched outputs it drives
+   * - ``tv_sched_bind``
+     - Pending binds and their header reads, the footprint check, the
+       bindings and the stream restarts they owe, the region bases
+     - ``sched_bound``, ``sched_pending``, ``sched_model_slot``,
+       ``sched_err_bind``, ``sched_det_clear``
+   * - ``tv_sched_desc``
+     - Header and layer descriptor checks and the derived layer fields
+     - the ``sched_lcfg_*`` fields of the descriptor
+   * - ``tv_sched_copy``
+     - Feature copy from a tv_mel ring into buffer 0
+     - ``sched_ring_rd_*``, ``sched_copy_wr_*``
+   * - ``tv_sched_stream``
+     - Stream state of every position and layer, and the ring fields of a
+       streaming layer
+     - none
+   * - ``tv_sched_track``
+     - Frame handshake, hop timing, engine clock enable, read watermark and
+       decision requests to tv_det
+     - ``sched_frame_ack``, ``sched_err_overrun``, ``sched_busy``,
+       ``sched_hop_done``, ``sched_hop_cycles``, ``sched_eng_clk_en``,
+       ``sched_rd_wm_*``, and ``sched_det_*`` except ``sched_det_clear``
+
+The sequencer tells ``tv_sched_track`` when a model is selected, when the
+hop has reached its end state and when a model's last layer has been handed
+over. It gets back the hop start, the overrun and the hop completion, and the
+count of layers tv_post has finished, which ends the drain of a model.
+
 Hop start and overrun
 ---------------------
 

@@ -116,7 +116,7 @@ module tv_sched (
   // Frames and feature rings
   input wire mel_frame_valid;
   input wire [TV_HOP_W-1:0] mel_frame_hop;
-  output reg sched_frame_ack;
+  output wire sched_frame_ack;
   output reg sched_copy_hold;
   output wire sched_ring_rd_valid;
   output wire sched_ring_rd_chan;
@@ -137,9 +137,9 @@ module tv_sched (
   output wire [2*TV_SLOT_W-1:0] sched_model_slot;
   output wire [TV_SLOTS-1:0] sched_slot_busy;
   output wire sched_busy;
-  output reg sched_hop_done;
-  output reg [31:0] sched_hop_cycles;
-  output reg sched_err_overrun;
+  output wire sched_hop_done;
+  output wire [31:0] sched_hop_cycles;
+  output wire sched_err_overrun;
   output reg sched_err_model;
   output wire sched_err_bind;
   output reg sched_err_stream;
@@ -157,7 +157,7 @@ module tv_sched (
   output wire sched_copy_wr_valid;
   output wire [TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
   output wire [TV_WORD_W-1:0] sched_copy_wr_data;
-  output reg sched_eng_clk_en;
+  output wire sched_eng_clk_en;
 
   // Layer configuration
   output wire sched_lcfg_valid;
@@ -208,25 +208,21 @@ module tv_sched (
   input wire loop_stream_err;
   input wire post_tile_done;
   input wire post_layer_done;
-  output reg [TV_TILE_W-1:0] sched_rd_wm_tiles;
-  output reg sched_rd_wm_all;
+  output wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
+  output wire sched_rd_wm_all;
 
   // Detection
-  output reg sched_det_start;
-  output reg sched_det_model;
-  output reg [TV_CLASS_W:0] sched_det_nclass;
-  output reg [TV_HOP_W-1:0] sched_det_hop;
+  output wire sched_det_start;
+  output wire sched_det_model;
+  output wire [TV_CLASS_W:0] sched_det_nclass;
+  output wire [TV_HOP_W-1:0] sched_det_hop;
   output wire [TV_MODELS-1:0] sched_det_clear;
   output wire sched_det_warm;
   input wire det_done;
 
   reg  [TV_SCHED_ST_W-1:0] state;
-  reg                      hop_active;
   reg                      model;
   reg  [              4:0] layer;
-  reg  [              5:0] layers_done;
-  reg  [              5:0] layers_issued;
-  reg  [    TV_TILE_W-1:0] drain_tiles;
   reg  [              5:0] streams_seen;
   reg  [              5:0] streams_good;
   reg                      stream_failed;
@@ -237,12 +233,11 @@ module tv_sched (
   reg  [TV_ACT_ADDR_W-1:0] region_base0;
   reg  [TV_ACT_ADDR_W-1:0] region_base1;
 
-  // Frame handshake
-  wire                     frame_seen = mel_frame_valid && !sched_frame_ack;
-  wire                     hop_start = frame_seen && !hop_active;
+  // Hop events
+  wire                     hop_start;
+  wire                     overrun;
   wire                     completion;
-
-  assign sched_busy = hop_active;
+  wire [              5:0] layers_done;
 
   // Binds
   wire                     bind_busy;
@@ -270,7 +265,7 @@ module tv_sched (
       .fetch_ok       (state == TV_SCHED_IDLE),
       .hop_start      (hop_start),
       .mel_frame_hop  (mel_frame_hop),
-      .overrun        (frame_seen && hop_active),
+      .overrun        (overrun),
       .stream_error   (model_error),
       .error_model    (model),
       .busy           (bind_busy),
@@ -303,62 +298,6 @@ module tv_sched (
       assign sched_slot_busy[s] = bind_slot_busy[s] || (model_active && (run_slot_sel == s));
     end
   endgenerate
-
-  // Hop bookkeeping
-  reg [TV_HOP_W-1:0] hop_number;
-  reg [        31:0] cycle_count;
-  reg [        31:0] decision_cycles;
-  reg                decided;
-  reg [         1:0] clock_tail;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_frame_ack <= 1'b0;
-      sched_err_overrun <= 1'b0;
-      hop_active <= 1'b0;
-      hop_number <= {TV_HOP_W{1'b0}};
-      cycle_count <= 32'd0;
-      decision_cycles <= 32'd0;
-      decided <= 1'b0;
-      sched_hop_done <= 1'b0;
-      sched_hop_cycles <= 32'd0;
-      clock_tail <= 2'd0;
-      sched_eng_clk_en <= 1'b0;
-    end else begin
-      sched_frame_ack   <= frame_seen;
-      sched_err_overrun <= frame_seen && hop_active;
-
-      if (hop_start) begin
-        hop_active  <= 1'b1;
-        hop_number  <= mel_frame_hop;
-        cycle_count <= 32'd0;
-        decided     <= 1'b0;
-      end else begin
-        if (completion) begin
-          hop_active <= 1'b0;
-        end
-        cycle_count <= cycle_count + 1'b1;
-      end
-
-      // The hop is timed to its last decision, even if the engine drains later
-      if (hop_active && det_done) begin
-        decision_cycles <= cycle_count;
-        decided <= 1'b1;
-      end
-      sched_hop_done <= completion;
-      if (completion) begin
-        sched_hop_cycles <= det_done ? cycle_count : (decided ? decision_cycles : cycle_count);
-      end
-
-      // The gate stays open a few cycles past the hop so tv_post's last pulses settle
-      if (completion) begin
-        clock_tail <= TV_SCHED_CLK_TAIL;
-      end else if (clock_tail != 2'd0) begin
-        clock_tail <= clock_tail - 1'b1;
-      end
-      sched_eng_clk_en <= hop_active || (clock_tail != 2'd0);
-    end
-  end
 
   // Loaded size of the model's slot, registered well ahead of its header
   always @(posedge clk or negedge rst_n) begin
@@ -537,38 +476,9 @@ module tv_sched (
       .busy         (copy_busy)
   );
 
-  // Read watermark
-  // We register both outputs from the next counter values, so the watermark
-  // of a new layer is in place in the cycle after loop_layer_next, which is
-  // when that layer's first read reaches the tv_loop output.
-  wire model_select = (state == TV_SCHED_SELECT);
-  wire [5:0] issued_next = model_select ? 6'd0 : layers_issued + {5'd0, loop_layer_next};
-  wire [5:0] done_next = model_select ? 6'd0 : layers_done + {5'd0, post_layer_done};
-  wire tiles_full = drain_tiles == {TV_TILE_W{1'b1}};
-  wire [TV_TILE_W-1:0] drain_next = post_layer_done ? {TV_TILE_W{1'b0}} :
-      drain_tiles + {{(TV_TILE_W - 1) {1'b0}}, post_tile_done && !tiles_full};
-  wire                 producer_done = (issued_next == 6'd1) ? !copy_busy :
-      ((issued_next != 6'd0) && (done_next >= issued_next - 1'b1));
-  wire producer_draining = (issued_next >= 6'd2) && (done_next == issued_next - 6'd2);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      layers_issued <= 6'd0;
-      layers_done <= 6'd0;
-      drain_tiles <= {TV_TILE_W{1'b0}};
-      sched_rd_wm_all <= 1'b0;
-      sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
-    end else begin
-      layers_issued <= issued_next;
-      layers_done <= done_next;
-      drain_tiles <= drain_next;
-      sched_rd_wm_all <= producer_done;
-      sched_rd_wm_tiles <= (!producer_done && producer_draining && !stream) ?
-          drain_next : {TV_TILE_W{1'b0}};
-    end
-  end
-
   // Stream checks, one report per layer in layer order
+  wire model_select = (state == TV_SCHED_SELECT);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       streams_seen  <= 6'd0;
@@ -601,45 +511,43 @@ module tv_sched (
 
   assign sched_lcfg_valid = (state == TV_SCHED_RUN_HAND) && stream_clear;
 
-  // Detection hand-off
-  reg  det_pending;
-  reg  det_warm;
-  reg  det_outstanding;
-  wire det_idle = !det_outstanding || det_done;
-  wire det_want = det_pending || (hand_done && sched_lcfg_last);
-
-  assign completion = (state == TV_SCHED_HOP_END) && !det_pending && det_idle;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_pending <= 1'b0;
-      det_outstanding <= 1'b0;
-      sched_det_start <= 1'b0;
-      sched_det_model <= 1'b0;
-      sched_det_nclass <= 5'd0;
-      sched_det_hop <= {TV_HOP_W{1'b0}};
-      det_warm <= 1'b0;
-    end else begin
-      sched_det_start <= det_want && det_idle;
-      if (hand_done && sched_lcfg_last) begin
-        sched_det_model <= model;
-        sched_det_nclass <= n_classes;
-        sched_det_hop <= hop_number;
-        det_warm <= stream && (hop_count < warmup);
-      end
-      if (det_want && det_idle) begin
-        det_pending <= 1'b0;
-        det_outstanding <= 1'b1;
-      end else begin
-        if (hand_done && sched_lcfg_last) begin
-          det_pending <= 1'b1;
-        end
-        if (det_done) begin
-          det_outstanding <= 1'b0;
-        end
-      end
-    end
-  end
+  // Hop, read watermark and decisions
+  tv_sched_track u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mel_frame_valid  (mel_frame_valid),
+      .mel_frame_hop    (mel_frame_hop),
+      .sched_frame_ack  (sched_frame_ack),
+      .sched_err_overrun(sched_err_overrun),
+      .hop_start        (hop_start),
+      .hop_active       (sched_busy),
+      .overrun          (overrun),
+      .hop_end          (state == TV_SCHED_HOP_END),
+      .completion       (completion),
+      .sched_hop_done   (sched_hop_done),
+      .sched_hop_cycles (sched_hop_cycles),
+      .sched_eng_clk_en (sched_eng_clk_en),
+      .model_select     (model_select),
+      .stream           (stream),
+      .copy_busy        (copy_busy),
+      .loop_layer_next  (loop_layer_next),
+      .post_tile_done   (post_tile_done),
+      .post_layer_done  (post_layer_done),
+      .layers_done      (layers_done),
+      .sched_rd_wm_tiles(sched_rd_wm_tiles),
+      .sched_rd_wm_all  (sched_rd_wm_all),
+      .last_handed      (hand_done && sched_lcfg_last),
+      .model            (model),
+      .n_classes        (n_classes),
+      .hop_count        (hop_count),
+      .warmup           (warmup),
+      .sched_det_start  (sched_det_start),
+      .sched_det_model  (sched_det_model),
+      .sched_det_nclass (sched_det_nclass),
+      .sched_det_hop    (sched_det_hop),
+      .sched_det_warm   (sched_det_warm),
+      .det_done         (det_done)
+  );
 
   // Model sequencer
   wire later_bound = !model && bound[1];
@@ -879,6 +787,5 @@ module tv_sched (
   assign sched_lcfg_ring_steps = stream ? ring_steps : {TV_RING_DEPTH_W{1'b0}};
   assign sched_lcfg_ring_top = stream ? ring_top : {TV_ACT_ADDR_W{1'b0}};
   assign sched_lcfg_tpool_n = stream ? tpool_n : {TV_TPOOL_N_W{1'b0}};
-  assign sched_det_warm = det_warm;
 
 endmodule

@@ -165,6 +165,7 @@ PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
 # those three as black boxes too, their pins made 9,536 ports, and the die
 # that IO placement needed for them did not route in 24 GB.
 PNR_GLUE_tv_post := tv_post_requant tv_post_param
+# tv_sched_bind, tv_sched_stream and tv_sched_track are small and stay in the glue
 PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
