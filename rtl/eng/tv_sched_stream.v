@@ -91,7 +91,7 @@ module tv_sched_stream (
 
   // Advanced state, first stage
   wire [TV_RING_DEPTH_W-1:0] last_slot = depth - 1'b1;
-  wire wrap = ({1'b0, wp} == last_slot);
+  wire wrap = ({{(TV_RING_DEPTH_W - TV_RING_SLOT_W) {1'b0}}, wp} == last_slot);
   wire [TV_RING_SLOT_W-1:0] wp_taken = wrap ? {TV_RING_SLOT_W{1'b0}} : wp + 1'b1;
   wire [TV_RING_DEPTH_W-1:0] steps_taken = (steps >= depth) ? depth : steps + 1'b1;
   wire [TV_RING_DEPTH_W-1:0] steps_now = take ? steps_taken : steps;
@@ -202,6 +202,7 @@ module tv_sched_stream (
 
   always @(posedge clk or negedge rst_n) begin : b_stage
     reg [TV_K_W-1:0] distance;
+    reg [TV_RING_DEPTH_W-1:0] distance_wide;
     if (!rst_n) begin
       b_valid   <= 1'b0;
       b_product <= {TV_SCHED_OFFSET_W{1'b0}};
@@ -223,9 +224,10 @@ module tv_sched_stream (
         b_run <= a_run;
         for (k = 0; k < TV_STREAM_TAPS; k = k + 1) begin
           distance = kw - 1'b1 - k[TV_K_W-1:0];
-          b_used[k] <= (k[TV_K_W-1:0] < kw) && ({4'd0, distance} < depth);
-          b_wrap[k] <= ({3'd0, a_newest} < {6'd0, distance});
-          b_live[k] <= (k[TV_K_W-1:0] < kw) && ({4'd0, distance} < a_steps);
+          distance_wide = {{(TV_RING_DEPTH_W - TV_K_W) {1'b0}}, distance};
+          b_used[k] <= (k[TV_K_W-1:0] < kw) && (distance_wide < depth);
+          b_wrap[k] <= ({{(TV_RING_DEPTH_W - TV_RING_SLOT_W) {1'b0}}, a_newest} < distance_wide);
+          b_live[k] <= (k[TV_K_W-1:0] < kw) && (distance_wide < a_steps);
           case (distance)
             3'd1: b_back[k] <= words_1;
             3'd2: b_back[k] <= words_2;

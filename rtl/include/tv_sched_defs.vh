@@ -8,7 +8,9 @@ localparam [TV_SLOT_ADDR_W-1:0] TV_SCHED_HEADER_WORD = 10'd0;
 // Activation capacity per buffer in words
 localparam integer TV_SCHED_CAP_W = 15;
 localparam [TV_SCHED_CAP_W-1:0] TV_SCHED_CAPACITY = 15'd768;
-localparam [TV_FOOT_W:0] TV_SCHED_FOOT_MAX = 17'd768;
+localparam [TV_FOOT_W:0] TV_SCHED_FOOT_MAX = {
+  {(TV_FOOT_W + 1 - TV_SCHED_CAP_W) {1'b0}}, TV_SCHED_CAPACITY
+};
 
 // Stream state of one model position
 localparam integer TV_SCHED_LAYER_W = 5;
