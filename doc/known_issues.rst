@@ -111,18 +111,10 @@ Weaknesses
   ``tv_pack.py stream-expect`` in ``test-top-model`` and
   ``stream-dump-check`` in the ``test-top-stream-fc-tpool`` tests), and the
   float network in ``test-top-onnx-stream``.
-- ``stream_copy_buffer``: the feature copy has no buffer bit and writes
-  buffer 0 only, which the layer rules require of layer 0's ring. The
-  testbench checks the copy's word and data but cannot check its buffer.
-- ``stream_checker_order``: the engine checker finds a model's position from
-  the order of the hop (copies, hand-offs and errors). A streaming model that
-  hands over no layer, followed by a model that fails its header check, would
-  be taken for the failing one. No image of the tests does this, because
-  every streaming network ends in a layer that runs in every hop.
-- ``cover_stride2_skip``: the cover point ``c_stream_stride2_skip`` also
-  counts a layer that is skipped because its model stopped at
-  ``STREAM_BAD``, so it can be reached without a stride-2 layer resting on an
-  odd step. ``test-top-stream-s2r3`` checks the odd steps against the C model.
+- ``checker_shared_slot``: with both positions bound to one slot the engine
+  checker cannot tell them apart at the ports of tv_sched, so it counts off
+  the copies and MODEL_BAD pulses of the hop in model order. No test binds
+  both positions to one slot, so that path has never run.
 - ``gate_hop_features``: the gate-level hop sees the features only through
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half

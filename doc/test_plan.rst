@@ -712,6 +712,9 @@ run in which no event followed the warm-up.
    * - ``stream_c128``, ``stream_c256``
      - 128 and 256 channels into GAPOOL and TPOOL
      - two and four ``TPOOL`` passes
+   * - ``stream_decimate``
+     - CONV 3x3 stride 2 (1 to 8), PW 8 to 6, GAPOOL as the last layer
+     - odd hops run the copy alone and hand over no layer
    * - ``stream_random_201``, ``202``, ``204``, ``207``
      - drawn by the packer: ``LY0`` 0 to 3, one to six layers with kernels
        up to 5 x 5, ``SX2`` with probability 0.3, up to 256 channels,
@@ -813,6 +816,13 @@ run in which no event followed the warm-up.
        the first cycle after reset, then both rebound
      - The new streams never read the old ring contents, events after the
        warm-up
+   * - ``test-top-stream-bad-header``
+     - ``stream_decimate`` with every class on, and ``bad_magic`` as model 1,
+       10 hops run one at a time
+     - Even hops hand over every layer and decide, odd hops hand over none.
+       MODEL_BAD in every hop, and every class fires once after the
+       warm-up, so model 1's error never restarts model 0. The engine
+       checker must put the MODEL_BAD of an odd hop on model 1
    * - ``test-top-model-bad-stream``
      - ``model_bad`` with every ``bad_stream`` image
      - MODEL_BAD for each streaming rule, ``TPOOL`` in a full model and a
@@ -869,7 +879,10 @@ For full-recompute layers the checks are those of release 1.0. Every word is
 written at most once per producer (one layer, or one feature copy), a read
 of a lane that is not masked must find its word written by the current
 producer of that buffer, and a producer may not write a buffer while reads
-of it are still in flight.
+of it are still in flight. The copy has no buffer field of its own, so the
+checker takes the buffer from the write select inside tv_act
+(``u_act.wr_valid`` and ``u_act.wr_buf``) and fails every copy write that
+does not reach buffer 0 there.
 
 For a streaming layer it checks the following.
 
@@ -894,18 +907,22 @@ For a streaming layer it checks the following.
   given by ``ring_top``, ``ring_depth`` and ``ring_words``, ``tap_live``
   matches ``ring_steps``, and each live ``tap_base`` points at its slot.
 
-The model position of a write or read comes from the hop order. The models
-that ``sched_bound`` shows when the hop's first model starts run in order,
-and a copy starts the next one. A MODEL_BAD pulse ends the current model if
-it has copied and handed over no layer (a broken layer rule), and otherwise
-the next one, which failed before its copy. Note that a streaming model whose
-hop hands over no layer at all, followed by a model that fails its header,
-would be taken for the failing one. No test image has such a network,
-because each ends in an FC layer that runs every hop.
+The model position of a copy, a layer and a MODEL_BAD or STREAM_BAD pulse
+is the bound model whose slot in ``sched_model_slot`` is the one that
+``sched_slot_sel`` selects, which tv_sched holds for the whole of a model.
+No port of tv_sched carries the model index itself. When both positions
+are bound to one slot they run the same image, so they pass or fail its
+header and layer checks together. The checker then counts off the copies
+and the MODEL_BAD pulses of the hop in model order, and gives a layer or a
+STREAM_BAD to the model of the last copy. A layer handed over on another
+slot than that of the last copy is a violation.
 
 A planted fault that ties the watermark input of tv_loop high makes the
-checker fire in ``test-top-mixed``, and ``dv/unit/sched/tb_engine_sva.sv``
-runs it on a legal sequence and on one of each full-mode fault.
+checker fire in ``test-top-mixed``, and one in tv_act that sends word 3 of
+every copy to buffer 1 makes it fire in ``test-top-minimal``.
+``dv/unit/sched/tb_engine_sva.sv`` runs it on a legal sequence, on one of
+each full-mode fault, on a copy into buffer 1 and on a copy while no bound
+model has the selected slot.
 
 Performance figures
 ===================
@@ -1064,7 +1081,7 @@ Cover points
 ============
 
 Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``, except
-the three streaming points that need the stream record of the buffer checker,
+the four streaming points that need the stream record of the buffer checker,
 which are in ``dv/sva/tv_engine_sva.sv``.
 ``make coverage`` reads the counts from the merged coverage data of the test
 run and fails if any of them is zero or missing.
@@ -1107,7 +1124,12 @@ run and fails if any of them is zero or missing.
      - ``c_apb_first_cycle``, ``c_pcm_first_cycle`` (tv_top)
    * - A stride-2 streaming layer that takes a step and does not run
      - ``c_stream_stride2_skip`` (tv_engine_sva, a step written into the
-       ring of an ``SX2`` layer in a hop that does not hand that layer over)
+       ring of an ``SX2`` layer in a hop that does not hand that layer over,
+       of a model that stopped at neither MODEL_BAD nor STREAM_BAD)
+   * - A streaming layer skipped because its model stopped
+     - ``c_stream_stop_skip`` (tv_engine_sva, STREAM_BAD of a model whose
+       failing layer is not its last, so the next layer has a step and is
+       not handed over)
    * - A stream restart after an odd number of hops
      - ``c_stream_restart_odd`` (tv_engine_sva)
    * - A dead tap

@@ -1260,6 +1260,19 @@ BUILDERS.update({"stream_fc_tpool": stream_fc_tpool_model,
                  "stream_fc_tpool_random": stream_fc_tpool_random_model})
 
 
+def stream_decimate_model(seed=1, sparsity=0.5, classes=None, **options):
+    """A time-decimating first layer ahead of a GAPOOL head, so odd hops hand over no layer."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 6
+    layers = [stream_layer(rng, CONV, 1, 8, stride=(2, 2), sparsity=sparsity),
+              stream_layer(rng, PWCONV, 8, classes, (1, 1), clamp=CLAMP_NONE, sparsity=sparsity),
+              Layer(kind=GAPOOL, in_ch=classes, out_ch=classes)]
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+BUILDERS["stream_decimate"] = stream_decimate_model
+
+
 # Layer rules, as tv_sched checks them
 
 def check_rules(image):

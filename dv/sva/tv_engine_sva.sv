@@ -19,11 +19,15 @@ module tv_engine_sva (
     input logic        post_layer_done,
     input logic        sched_copy_wr_valid,
     input logic [ 9:0] sched_copy_wr_word,
+    input logic        act_wr_valid,
+    input logic        act_wr_buf,
     input logic        sched_ring_rd_valid,
     input logic        mel_ring_rd_ready,
     input logic [ 5:0] sched_ring_rd_band,
     input logic        sched_busy,
     input logic [ 1:0] sched_bound,
+    input logic [ 3:0] sched_model_slot,
+    input logic [ 1:0] sched_slot_sel,
     input logic [ 1:0] sched_det_clear,
     input logic        sched_err_overrun,
     input logic        sched_err_model,
@@ -43,6 +47,7 @@ module tv_engine_sva (
     input logic [ 9:0] sched_lcfg_out_plane_words,
     input logic        sched_lcfg_in_vector,
     input logic        sched_lcfg_stream,
+    input logic        sched_lcfg_last,
     input logic [ 9:0] sched_lcfg_in_base,
     input logic [ 9:0] sched_lcfg_out_base,
     input logic [49:0] sched_lcfg_tap_base,
@@ -62,6 +67,7 @@ module tv_engine_sva (
 
   typedef struct {
     bit        stream;
+    bit        last;
     int        kind;
     int        kw;
     bit        sx2;
@@ -117,27 +123,23 @@ module tv_engine_sva (
   bit post_known;
   int runs;
 
-  // Hops and restarts seen on clk, since a bind's clear can come before the
-  // engine clock runs. Each restart request holds the first hop it applies to.
+  // Hops, restarts and model stops seen on clk, since a bind's clear can come
+  // before the engine clock runs. Each restart request holds the first hop it
+  // applies to, and a stop the hop in which its model stopped.
   int hops;
   bit busy_q;
-  int model_errors;
-  int stream_errors;
-  int restart_clk[2][$];
+  int hop_model_errors;
+  int restart[2][$];
+  int stop_hop[2];
+  int stream_stop_hop[2];
 
-  // Model positions in hop order, advanced by copies and MODEL_BAD
+  // Model of the running copy and its layers, and the stream epoch of each
+  // position
   int seq_hop;
-  bit order_taken;
-  int order[$];
-  int cursor;
-  bit started;
+  int hop_copies;
   int position;
-  int model_errors_seen;
-  int layers_handed;
-  int stream_errors_seen;
-  int restart_eng[2][$];
-  int restart_clk_seen[2];
-  int restart_eng_seen[2];
+  bit handed_on;
+  int restart_seen[2];
   int epoch[2];
   int stream_copies[2];
 
@@ -154,6 +156,7 @@ module tv_engine_sva (
 
   // Cover flags, each high for one engine cycle
   bit hit_stride2_skip;
+  bit hit_stop_skip;
   bit hit_restart_odd;
   bit hit_line_straddle;
 
@@ -210,6 +213,7 @@ module tv_engine_sva (
   function automatic layer_t config_now();
     layer_t layer;
     layer.stream = sched_lcfg_stream;
+    layer.last = sched_lcfg_last;
     layer.kind = int'(sched_lcfg_kind);
     layer.kw = int'(sched_lcfg_kw);
     layer.sx2 = sched_lcfg_sx2;
@@ -317,36 +321,38 @@ module tv_engine_sva (
     stamp_run[buffer][word] = run;
   endfunction
 
-  // The model that the next copy or MODEL_BAD belongs to, from the bound
-  // positions when the hop's first model starts
-  function automatic void take_order();
-    if (order_taken) return;
-    order.delete();
-    for (int m = 0; m < 2; m++) if (sched_bound[m]) order.push_back(m);
-    order_taken = 1'b1;
+  // Model position that tv_sched works on, from the slot it selects. Two
+  // positions bound to one slot run one image and pass or fail its checks
+  // together, so there the n-th copy or MODEL_BAD of the hop is model n.
+  function automatic bit slot_shared();
+    return sched_bound == 2'b11 && sched_model_slot[1:0] == sched_model_slot[3:2];
   endfunction
 
-  function automatic int model_at(int index);
-    return index < order.size() ? order[index] : 0;
+  function automatic int selected_model();
+    for (int m = 0; m < 2; m++)
+      if (sched_bound[m] && sched_model_slot[m*2+:2] == sched_slot_sel) return m;
+    return -1;
   endfunction
 
-  // Restart requests whose hop has come take effect when the model starts
+  // Restart requests whose hop has come take effect when the model starts.
+  // The rings of the old stream are forgotten.
   function automatic void start_model(int m);
-    bit restart = 1'b0;
-    while (restart_clk_seen[m] < restart_clk[m].size() &&
-           restart_clk[m][restart_clk_seen[m]] <= seq_hop) begin
-      restart_clk_seen[m]++;
-      restart = 1'b1;
+    bit restarted = 1'b0;
+    int stale[$];
+    while (restart_seen[m] < restart[m].size() && restart[m][restart_seen[m]] <= seq_hop) begin
+      restart_seen[m]++;
+      restarted = 1'b1;
     end
-    while (restart_eng_seen[m] < restart_eng[m].size() &&
-           restart_eng[m][restart_eng_seen[m]] <= seq_hop) begin
-      restart_eng_seen[m]++;
-      restart = 1'b1;
-    end
-    if (restart) begin
+    if (restarted) begin
       if (stream_copies[m] % 2 == 1) hit_restart_odd = 1'b1;
       epoch[m]++;
       stream_copies[m] = 0;
+      foreach (ring_first[key]) if (key / 2048 == m) stale.push_back(key);
+      foreach (stale[i]) begin
+        ring_first.delete(stale[i]);
+        ring_end.delete(stale[i]);
+        ring_sx2.delete(stale[i]);
+      end
     end
     position = m;
   endfunction
@@ -360,36 +366,64 @@ module tv_engine_sva (
     return 1'b0;
   endfunction
 
+  // A model that stopped at MODEL_BAD or STREAM_BAD skips its layers for
+  // that reason alone. After a STREAM_BAD the failing layer's step lies in the
+  // ring of the next layer, unless the failing layer was the last.
   function automatic void close_steps();
-    foreach (steps_word[i])
-      foreach (ring_first[key])
-        if (key / 2048 == position && (key / 1024) % 2 == steps_buffer[i] &&
-            steps_word[i] >= ring_first[key] && steps_word[i] < ring_end[key] &&
-            ring_sx2[key] && !was_handed(key))
-          hit_stride2_skip = 1'b1;
+    if (stop_hop[position] == seq_hop) begin
+      if (stream_stop_hop[position] == seq_hop && handed_on) hit_stop_skip = 1'b1;
+    end else begin
+      foreach (steps_word[i])
+        foreach (ring_first[key])
+          if (key / 2048 == position && (key / 1024) % 2 == steps_buffer[i] &&
+              steps_word[i] >= ring_first[key] && steps_word[i] < ring_end[key] &&
+              ring_sx2[key] && !was_handed(key))
+            hit_stride2_skip = 1'b1;
+    end
     steps_buffer.delete();
     steps_word.delete();
     handed.delete();
+    handed_on = 1'b0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hops = 0;
       busy_q = 1'b0;
-      model_errors = 0;
-      stream_errors = 0;
-      for (int m = 0; m < 2; m++) restart_clk[m].delete();
+      hop_model_errors = 0;
+      for (int m = 0; m < 2; m++) begin
+        restart[m].delete();
+        stop_hop[m] = -1;
+        stream_stop_hop[m] = -1;
+      end
     end else begin
-      if (sched_busy && !busy_q) hops++;
+      if (sched_busy && !busy_q) begin
+        hops++;
+        hop_model_errors = 0;
+      end
       busy_q = sched_busy;
-      if (sched_err_model) model_errors++;
-      if (sched_err_stream) stream_errors++;
 
       // A bind clears the model at its own hop start, an overrun restarts
       // every stream from the next hop
       for (int m = 0; m < 2; m++) begin
-        if (sched_det_clear[m]) restart_clk[m].push_back(hops);
-        if (sched_err_overrun) restart_clk[m].push_back(hops + 1);
+        if (sched_det_clear[m]) restart[m].push_back(hops);
+        if (sched_err_overrun) restart[m].push_back(hops + 1);
+      end
+
+      // MODEL_BAD and STREAM_BAD restart the failing model from the next hop.
+      // A STREAM_BAD comes after the copy of its own model.
+      if (sched_err_model || sched_err_stream) begin
+        automatic int m = selected_model();
+        if (slot_shared()) m = sched_err_model ? hop_model_errors : position;
+        if (m < 0 || m > 1) begin
+          report($sformatf("error pulse (MODEL_BAD %0d, STREAM_BAD %0d) with no bound model on slot %0d",
+                           sched_err_model, sched_err_stream, sched_slot_sel));
+        end else begin
+          restart[m].push_back(hops + 1);
+          stop_hop[m] = hops;
+          if (sched_err_stream) stream_stop_hop[m] = hops;
+        end
+        if (sched_err_model) hop_model_errors++;
       end
     end
   end
@@ -413,14 +447,9 @@ module tv_engine_sva (
       post_known = 1'b0;
       runs = 0;
       seq_hop = 0;
-      order_taken = 1'b0;
-      order.delete();
-      cursor = 0;
-      started = 1'b0;
+      hop_copies = 0;
       position = 0;
-      model_errors_seen = 0;
-      layers_handed = 0;
-      stream_errors_seen = 0;
+      handed_on = 1'b0;
       ring_first.delete();
       ring_end.delete();
       ring_sx2.delete();
@@ -428,57 +457,39 @@ module tv_engine_sva (
       steps_word.delete();
       handed.delete();
       for (int m = 0; m < 2; m++) begin
-        restart_eng[m].delete();
-        restart_clk_seen[m] = 0;
-        restart_eng_seen[m] = 0;
+        restart_seen[m] = 0;
         epoch[m] = 0;
         stream_copies[m] = 0;
       end
       hit_stride2_skip = 1'b0;
+      hit_stop_skip = 1'b0;
       hit_restart_odd = 1'b0;
       hit_line_straddle = 1'b0;
     end else begin
       hit_stride2_skip = 1'b0;
+      hit_stop_skip = 1'b0;
       hit_restart_odd = 1'b0;
       hit_line_straddle = 1'b0;
 
-      // Hop start and MODEL_BAD or STREAM_BAD, which restart a stream from
-      // the next hop
+      // Hop start
       if (hops != seq_hop) begin
-        seq_hop = hops;
-        order_taken = 1'b0;
-        cursor = 0;
-        started = 1'b0;
         close_steps();
-      end
-      // A model that fails a layer rule has copied and handed over no layer.
-      // A MODEL_BAD after a model that handed over layers belongs to the next
-      // model, which failed before its copy.
-      while (model_errors_seen != model_errors) begin
-        model_errors_seen++;
-        take_order();
-        if (started && layers_handed != 0) cursor++;
-        restart_eng[model_at(cursor)].push_back(seq_hop + 1);
-        cursor++;
-        started = 1'b0;
-      end
-      while (stream_errors_seen != stream_errors) begin
-        stream_errors_seen++;
-        take_order();
-        restart_eng[model_at(cursor)].push_back(seq_hop + 1);
+        seq_hop = hops;
+        hop_copies = 0;
       end
 
-      // A copy starts with its read of band 0. It also starts the next bound
-      // model of the hop, whose layers come only after the last write of the
-      // model before it.
+      // A copy starts with its read of band 0. It also starts the model,
+      // whose layers come only after the last write of the model before it.
       if (sched_ring_rd_valid && mel_ring_rd_ready && sched_ring_rd_band == 6'd0) begin
+        automatic int m = slot_shared() ? hop_copies : selected_model();
         copy_fresh = 1'b1;
         close_steps();
-        take_order();
-        if (started) cursor++;
-        started = 1'b1;
-        layers_handed = 0;
-        start_model(model_at(cursor));
+        hop_copies++;
+        if (m < 0 || m > 1) begin
+          report($sformatf("copy starts with no bound model on slot %0d", sched_slot_sel));
+          m = 0;
+        end
+        start_model(m);
         stream_copies[position]++;
       end
 
@@ -521,8 +532,13 @@ module tv_engine_sva (
       end
 
       // Every word written once per producer, and only after the old
-      // contents have been read
+      // contents have been read. The copy has no buffer input at tv_act, so
+      // its buffer is taken from the write select there.
       if (sched_copy_wr_valid) begin
+        if (!act_wr_valid)
+          report($sformatf("copy of word %0d makes no write at tv_act", sched_copy_wr_word));
+        else if (act_wr_buf)
+          report($sformatf("copy of word %0d is written into buffer 1", sched_copy_wr_word));
         if (copy_fresh) begin
           if (pending[0] != 0) report("copy starts while reads of buffer 0 are in flight");
           for (int w = 0; w < 768; w++) written[0][w] = 1'b0;
@@ -588,7 +604,10 @@ module tv_engine_sva (
       if (sched_lcfg_valid && loop_lcfg_ready) begin
         automatic layer_t layer = config_now();
         layer.position = position;
-        layers_handed++;
+        if (!slot_shared() && selected_model() != position)
+          report($sformatf("layer handed over on slot %0d after the copy of model %0d",
+                           sched_slot_sel, position));
+        handed_on = layer.stream && !layer.last;
         if (layer.stream) begin
           automatic int key = ring_key(position, layer.in_buf, layer.ring_top);
           check_ring(layer);
@@ -627,6 +646,9 @@ module tv_engine_sva (
   c_stream_stride2_skip :
   cover property (@(posedge eclk) hit_stride2_skip);
 
+  c_stream_stop_skip :
+  cover property (@(posedge eclk) hit_stop_skip);
+
   c_stream_restart_odd :
   cover property (@(posedge eclk) hit_restart_odd);
 
@@ -654,11 +676,15 @@ bind tv_top tv_engine_sva u_engine_sva (
     .post_layer_done           (post_layer_done),
     .sched_copy_wr_valid       (sched_copy_wr_valid),
     .sched_copy_wr_word        (sched_copy_wr_word),
+    .act_wr_valid              (u_act.wr_valid),
+    .act_wr_buf                (u_act.wr_buf),
     .sched_ring_rd_valid       (sched_ring_rd_valid),
     .mel_ring_rd_ready         (mel_ring_rd_ready),
     .sched_ring_rd_band        (sched_ring_rd_band),
     .sched_busy                (sched_busy),
     .sched_bound               (sched_bound),
+    .sched_model_slot          (sched_model_slot),
+    .sched_slot_sel            (sched_slot_sel),
     .sched_det_clear           (sched_det_clear),
     .sched_err_overrun         (sched_err_overrun),
     .sched_err_model           (sched_err_model),
@@ -678,6 +704,7 @@ bind tv_top tv_engine_sva u_engine_sva (
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_in_vector      (sched_lcfg_in_vector),
     .sched_lcfg_stream         (sched_lcfg_stream),
+    .sched_lcfg_last           (sched_lcfg_last),
     .sched_lcfg_in_base        (sched_lcfg_in_base),
     .sched_lcfg_out_base       (sched_lcfg_out_base),
     .sched_lcfg_tap_base       (sched_lcfg_tap_base),

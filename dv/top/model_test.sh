@@ -35,7 +35,7 @@ done
 # streaming networks over enough hops to pass warm-up, restarted on an odd hop
 for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" \
             "stream_small 3 0.5 60" "stream_small 4 0.3 50 --tail-escape" "stream_s2r3 5 0.5 90" \
-            "stream_tpool 15 0.5 40" "stream_random 301 0.5 300" \
+            "stream_tpool 15 0.5 40" "stream_decimate 23 0.5 40" "stream_random 301 0.5 300" \
             "stream_sx2 6 0.5 320" "stream_long 7 0.5 420" "stream_c128 8 0.5 100" \
             "stream_c256 9 0.8 80" "stream_random 10 1.0 300" "stream_random 11 1.0 300" \
             "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450" \

@@ -441,6 +441,7 @@ module tb_top;
   int det_pushes, det_drops, drops_seen = 0;
   int decisions_started = 0, last_logits_seen = 0, pops_seen = 0, pops_meeting_arrivals = 0;
   int decisions_of[2] = '{0, 0};
+  int layers_taken = 0;
   bit pop_before = 1'b0;
   longint last_hop_cycles;
   int frames_seen = 0;
@@ -476,6 +477,7 @@ module tb_top;
         tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
 
       if (u_dut.sched_err_model) model_errors_seen++;
+      if (u_dut.sched_lcfg_valid && u_dut.loop_lcfg_ready) layers_taken++;
 
       if (u_dut.u_sched.sched_err_stream) begin
         stream_errors_seen++;
@@ -2020,6 +2022,58 @@ module tb_top;
              model_errors_seen);
   endtask
 
+  // A streaming model whose odd hops hand over no layer, followed in every hop by a model that
+  // fails its header check: +model0=NAME (streaming), +model1=NAME (bad header) and +hops=N
+  // (warm-up plus 8 by default). With every class of model 0 on at once, its classes fire
+  // exactly once, which they would not if the MODEL_BAD of model 1 restarted its stream.
+  task automatic test_stream_bad_header();
+    string names[2];
+    int hops, layers;
+    hops = -1;
+    if (!$value$plusargs("model0=%s", names[0]) || !$value$plusargs("model1=%s", names[1])) begin
+      fail("stream test without +model0 and +model1");
+      return;
+    end
+    void'($value$plusargs("hops=%d", hops));
+    for (int m = 0; m < 2; m++) if (load_image(m, names[m]) <= 0) return;
+    if (!image_streams(0) || tvm_dpi_image_status(0) != 0)
+      fail($sformatf("%s is not a legal streaming image", names[0]));
+    if (tvm_dpi_image_status(1) != int'(TV_ERR_MODEL_BAD))
+      fail($sformatf("%s: the C model gives status %0d", names[1], tvm_dpi_image_status(1)));
+    layers = tvm_dpi_image_byte(0, 4);
+    if (hops < 0) hops = image_warmup(0) + 8;
+    watchdog_limit = 2_000_000 + 400_000 * longint'(hops);
+
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    for (int m = 0; m < 2; m++) load(m, m, 0);
+    stream_thresholds(0, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    bind_at_next_frame(1, 1, 1, 1'b1);
+
+    // even hops of the stream run every layer and decide, odd hops hand over nothing
+    for (int hop = 0; hop < hops; hop++) begin
+      int runs_before, taken_before, decisions_before;
+      string what;
+      what = $sformatf("hop %0d", hop);
+      runs_before = tvm_dpi_runs_checked();
+      taken_before = layers_taken;
+      decisions_before = decisions_of[0];
+      run_paced(1);
+      if (tvm_dpi_runs_checked() - runs_before != (hop % 2 == 0 ? 1 : 0))
+        fail($sformatf("%s: %0d model runs checked", what, tvm_dpi_runs_checked() - runs_before));
+      if (layers_taken - taken_before != (hop % 2 == 0 ? layers : 0))
+        fail($sformatf("%s: %0d layers handed over", what, layers_taken - taken_before));
+      if (decisions_of[0] - decisions_before != (hop % 2 == 0 ? 1 : 0))
+        fail($sformatf("%s: %0d decisions", what, decisions_of[0] - decisions_before));
+      if (decisions_of[1] != 0) fail($sformatf("%s: the model with the bad header decided", what));
+      expect_error_then_clear(TV_ERR_MODEL_BAD, "MODEL_BAD", what);
+    end
+    expect_stream_events(image_classes(0), "model 0 beside the bad header");
+    $display("hops %0d, MODEL_BAD %0d, layers handed over %0d", hops, model_errors_seen,
+             layers_taken);
+  endtask
+
   // Binds, an unbind and rebinds in mid-stream. With every class on at once, the events show
   // which stream restarted and when.
   task automatic test_stream_binds();
@@ -2170,6 +2224,7 @@ module tb_top;
       "stream_refused": test_stream_refused();
       "stream_restart": test_stream_restart();
       "stream_binds": test_stream_binds();
+      "stream_bad_header": test_stream_bad_header();
       "stream_reset": test_stream_reset();
       default: fail({"unknown test ", test_name});
     endcase
@@ -2184,7 +2239,8 @@ module tb_top;
     if (drops_seen != tvm_dpi_event_overflows())
       fail($sformatf("%0d events dropped, want %0d", drops_seen, tvm_dpi_event_overflows()));
     $display("cover: %0d APB transfers, %0d back to back", apb_transfers, apb_back_to_back);
-    if (model_errors_seen > 0 && test_name != "model_bad" && test_name != "stream_restart")
+    if (model_errors_seen > 0 && test_name != "model_bad" && test_name != "stream_restart" &&
+        test_name != "stream_bad_header")
       fail($sformatf("%0d MODEL_BAD pulses with only good images bound", model_errors_seen));
     if (model_errors_seen != tvm_dpi_aborted_runs())
       fail($sformatf("%0d MODEL_BAD pulses, want %0d", model_errors_seen, tvm_dpi_aborted_runs()));

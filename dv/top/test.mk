@@ -163,3 +163,10 @@ test-top-stream-random-207:
 # Float agreement of the streaming reference network after its warm-up
 test-top-onnx-stream:
 	@$(RUN_TEST) top_onnx_stream bash dv/top/onnx_stream_test.sh
+
+# A streaming model that hands over no layer in its odd hops, with a bad header after it
+TESTS += test-top-stream-bad-header
+
+test-top-stream-bad-header:
+	@$(RUN_TEST) top_stream_bad_header bash dv/top/run.sh stream_bad_header \
+		+model0=stream_decimate +model1=bad_magic

@@ -23,12 +23,18 @@ module tb_engine_sva;
   logic        sched_ring_rd_valid = 1'b0;
   logic        mel_ring_rd_ready = 1'b1;
   logic [ 5:0] sched_ring_rd_band = '0;
+  logic        copy_to_buffer1 = 1'b0;
+  wire         act_wr_valid = post_wr_valid || sched_copy_wr_valid;
+  wire         act_wr_buf = sched_copy_wr_valid ? copy_to_buffer1 : post_wr_buf;
   int          errors = 0;
 
-  // Scheduler side held idle, so only the buffer checks see traffic
+  // Scheduler side held idle with model 0 bound to slot 0, so only the buffer
+  // checks see traffic
   logic        clk;
   logic        sched_busy = 1'b0;
-  logic [ 1:0] sched_bound = '0;
+  logic [ 1:0] sched_bound = 2'b01;
+  logic [ 3:0] sched_model_slot = 4'b1100;
+  logic [ 1:0] sched_slot_sel = 2'd0;
   logic [ 1:0] sched_det_clear = '0;
   logic        sched_err_overrun = 1'b0;
   logic        sched_err_model = 1'b0;
@@ -48,6 +54,7 @@ module tb_engine_sva;
   logic [ 9:0] sched_lcfg_out_plane_words = '0;
   logic        sched_lcfg_in_vector = 1'b0;
   logic        sched_lcfg_stream = 1'b0;
+  logic        sched_lcfg_last = 1'b0;
   logic [ 9:0] sched_lcfg_in_base = '0;
   logic [ 9:0] sched_lcfg_out_base = '0;
   logic [49:0] sched_lcfg_tap_base = '0;
@@ -151,6 +158,14 @@ module tb_engine_sva;
     copy_write(5);
     copy_write(5);
     expect_count(5, "copy word written twice");
+    copy_to_buffer1 = 1'b1;
+    copy_write(6);
+    copy_to_buffer1 = 1'b0;
+    expect_count(6, "copy into buffer 1");
+    sched_slot_sel = 2'd1;
+    sched_ring_rd_valid = 1'b1;
+    step();
+    expect_count(7, "copy with no model bound to the selected slot");
 
     if (errors == 0) $display("PASS engine_sva");
     else $display("FAIL engine_sva");
