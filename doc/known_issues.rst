@@ -101,10 +101,13 @@ Weaknesses
   eight flops without reset of the library, and the netlist has no latch.
   The planted faults of the gate-level tests were last run against the hop
   from X, not with the random start.
-- ``stream_events``: the tests of the reference streaming network see only
-  one to three events after warm-up, because the scores move slowly behind a
-  ``TPOOL`` of 32 steps. The event count of every decision is compared with
-  the C model, but few decisions turn a class on.
+- ``stream_events_classes``: the streaming event tests turn only 6 of the 12
+  classes of ``stream_ref_t4`` and 6 of the 15 of ``stream_random_351`` on
+  and off. Under the tone and chirp of the testbench's PCM the other classes
+  keep a score that hardly moves, mostly 0. In 7 of the 12 classes that turn
+  on, OFF lies at most 1 below ON, because the thresholds are chosen first
+  for a class that turns on again and meets its refractory count, and only
+  then for a hysteresis band.
 - ``stream_self_check``: the check that streaming results equal the full-mode
   computation of the causal network compares the C model with itself. Only
   the logits have an independent reference (the packer's NumPy forward pass,

@@ -737,6 +737,15 @@ run in which no event followed the warm-up.
        to the classes
      - a TPOOL behind an FC with an irregular decimation, warm-up of 19
        hops
+   * - ``stream_ref_t4``
+     - the reference streaming network with a TPOOL of 4 steps
+       (``stream_ref_t4``, seed 22)
+     - warm-up of 28 hops, scores that move from hop to hop
+   * - ``stream_random_351``
+     - drawn by the packer (seed 351, layer sparsity up to 70%): CONV 4x1,
+       DW 1x5, AVGPOOL 2x3 with ``SY2`` and ``SX2``, CONV 1x5 with ``SY2``,
+       GAPOOL, TPOOL of 4, FC to 15
+     - warm-up of 20 hops, scores that move from hop to hop
    * - ``bad_stream_*``, ``bad_ring_*``, ``bad_tpool_*``, ``bad_out_buffer``,
        ``bad_foot0_769``
      - ``stream_small`` (or ``mixed``) with one field changed
@@ -851,6 +860,14 @@ run in which no event followed the warm-up.
    * - ``test-top-stream-fc-tpool-random-224``
      - ``stream_fc_tpool_random_224`` for 41 hops, rebound, then 60 hops
      - As above, with the ``WARMUP`` the packer computes
+   * - ``test-top-stream-events-ref``
+     - ``stream_events`` on ``stream_ref_t4``, channel 0, smoothing of 2
+       hops, an overrun between the streams
+     - As described under `Streaming event tests`_
+   * - ``test-top-stream-events-random``
+     - ``stream_events`` on ``stream_random_351``, channel 1, smoothing of
+       3 hops, a bind between the streams
+     - As above
 
 The ``test-top-stream-fc-tpool`` targets run ``dv/top/stream_numpy_test.sh``,
 which runs ``stream_run`` with a dump and then ``tv_pack.py
@@ -864,6 +881,74 @@ warm-up. Note that the NumPy pass writes the FC output once per hop and runs
 the TPOOL behind it over hops, so a block that fed the TPOOL only with new
 FC input steps would differ from it in almost every hop of
 ``stream_fc_tpool_s2``.
+
+Streaming event tests
+---------------------
+
+The event tests make classes turn on, off and on again on a stream, with
+thresholds chosen from the C model's own scores.
+``dv/top/stream_events_test.sh`` runs the testbench test ``stream_events``
+twice. Each run writes ``DET_CFG``,
+loads one streaming image, pushes a threshold descriptor for every class and
+binds the model. It then runs two streams of the warm-up plus ``+hops`` hops
+(40 for ``stream_ref_t4``, 48 for ``stream_random_351``), in stretches of 4
+hops with the events read back after each, and restarts the stream between
+them. The ``overrun`` restart lets the frame after a hop that runs every
+layer end while that hop still runs, and the ``bind`` restart binds the
+model again.
+
+The PCM noise of this test is drawn from the sample index instead of
+``$urandom``, so both runs hear the same frames and restart on the same hop,
+although their bus traffic differs. The first run keeps the reset thresholds
+(``+calibrate``) and writes the smoothed scores of every decision of the C
+model. ``dv/scripts/event_thresholds.py`` picks ON, OFF and REFRACTORY for
+each class from the levels that class reaches. It prefers, in this order, a
+class that turns on in both streams, turns on again within a stream, meets
+its refractory count, and has OFF up to 2 below ON. It runs the detection
+rules over the scores to check the counts below and writes the event line it
+expects. The second run programs those thresholds and must write the same
+scores as the first and print the expected event line.
+
+The second run fails unless it sees the following.
+
+* At least 20 events (``+min_events``), none of them dropped.
+* A class with two events in one stream, which it can only have by turning
+  off between them.
+* A class with events in both streams.
+* A decision in which a class at or above ON was held off by its refractory
+  count, as counted by the C model.
+
+Every event is compared with the head of the C model's FIFO as it is popped,
+and the number of events of every decision with the model's, as in every
+top-level test. The C model also counts the off transitions, which the ports
+do not show. The design's off transitions are seen only through the next
+event of a class, so a late or missing one after the last event of a class in
+a stream goes unnoticed.
+
+.. list-table:: Event counts of the second run
+   :header-rows: 1
+
+   * - Target
+     - Hops
+     - Events (first stream, second stream)
+     - Off transitions (C model)
+     - Events again within a stream
+     - Classes on again after the restart
+     - Refractory holds
+   * - ``test-top-stream-events-ref``
+     - 138
+     - 37 (20, 17)
+     - 30
+     - 25, in 6 classes
+     - 6
+     - 5
+   * - ``test-top-stream-events-random``
+     - 136
+     - 26 (12, 14)
+     - 22
+     - 14, in 6 classes
+     - 6
+     - 4
 
 Buffer checker
 --------------
@@ -1068,7 +1153,8 @@ Design-review cases
    * - M2
      - A restart keeps the old smoothing and hysteresis state
      - ``test-top-stream-restart`` (overrun with every class on),
-       ``test-top-stream-binds``
+       ``test-top-stream-binds``, ``test-top-stream-events-ref`` and
+       ``-random`` (classes on again after an overrun and a bind)
    * - M3
      - ``WARMUP`` needs more than 8 bits
      - ``test-top-stream-long`` (258 hops), ``test-top-model``

@@ -1013,8 +1013,8 @@ def stream_model(layers, rng, classes, ly0, **options):
     return stream_finish(model, rng)
 
 
-def stream_ref_model(seed=1, sparsity=0.5, classes=None, **options):
-    """The reference model made causal, with GAPOOL and a TPOOL of 32 steps."""
+def stream_ref_model(seed=1, sparsity=0.5, classes=None, tpool_n=32, **options):
+    """The reference model made causal, with GAPOOL and a TPOOL of tpool_n steps."""
     rng = np.random.default_rng(seed)
     classes = classes or 12
     layers = [stream_layer(rng, CONV, 1, 64, stride=(2, 2), sparsity=sparsity)]
@@ -1024,7 +1024,7 @@ def stream_ref_model(seed=1, sparsity=0.5, classes=None, **options):
                                    relu6_max=96 if relu6 else 0, sparsity=sparsity))
         layers.append(stream_layer(rng, PWCONV, 64, 64, (1, 1), clamp=CLAMP_NONE,
                                    sparsity=sparsity))
-    layers += stream_head(rng, sparsity, 64, classes, 32)
+    layers += stream_head(rng, sparsity, 64, classes, tpool_n)
     return stream_model(layers, rng, classes, 1, **options)
 
 
@@ -1193,6 +1193,9 @@ BUILDERS.update({"stream_ref": stream_ref_model, "stream_small": stream_small_mo
 for _stride in CONV5_PLANS:
     BUILDERS["conv5_s%d%d" % _stride] = (
         lambda stride: lambda **args: conv5_model(stride, **args))(_stride)
+
+# The reference streaming network with a TPOOL of 4 steps, whose scores move from hop to hop
+BUILDERS["stream_ref_t4"] = lambda **args: stream_ref_model(tpool_n=4, **args)
 
 
 # Streaming networks with a time pooling behind a fully connected layer

@@ -40,7 +40,8 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_c256 9 0.8 80" "stream_random 10 1.0 300" "stream_random 11 1.0 300" \
             "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450" \
             "stream_fc_tpool 16 0.5 60" "stream_fc_tpool_s2 17 0.8 90 --empty-last --minus8" \
-            "stream_fc_tpool_random 302 1.0 120" "stream_fc_tpool_random 303 0.5 120"; do
+            "stream_fc_tpool_random 302 1.0 120" "stream_fc_tpool_random 303 0.5 120" \
+            "stream_ref_t4 22 0.5 120" "stream_random 351 0.7 150"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))

@@ -67,6 +67,10 @@ module tb_top;
   import "DPI-C" function int tvm_dpi_bind_refusals();
   import "DPI-C" function int tvm_dpi_stream_checks();
   import "DPI-C" function int tvm_dpi_warm_decisions();
+  import "DPI-C" function void tvm_dpi_scores_open(input string path);
+  import "DPI-C" function void tvm_dpi_scores_close();
+  import "DPI-C" function int tvm_dpi_off_transitions();
+  import "DPI-C" function int tvm_dpi_refractory_holds();
 
   localparam int unsigned ImageBase = 32'h2010_0000;
   localparam int unsigned ImageStride = 32'h0001_0000;
@@ -374,13 +378,26 @@ module tb_top;
   longint pcm_sent = 0;
   bit pcm_expect_ready = 1'b0;
   bit pcm_pace = 1'b0;
+  bit pcm_steady = 1'b0;
+  int pcm_noise_seed = 1;
+
+  // Noise drawn from the sample index alone, so that a second run of a test hears the same
+  // samples whatever its bus traffic draws from $urandom
+  function automatic int steady_noise(longint n);
+    int unsigned x;
+    x = 32'(n) * 32'h9E37_79B1 ^ 32'(pcm_noise_seed) * 32'h85EB_CA6B;
+    x ^= x >> 16;
+    x *= 32'h7FEB_352D;
+    x ^= x >> 15;
+    return int'(x % 4001);
+  endfunction
 
   function automatic logic [31:0] pcm_sample(longint n);
     real phase0, phase1, noise;
     int ch0, ch1;
     phase0 = 2.0 * 3.14159265358979 * 440.0 * real'(n) / 16000.0;
     phase1 = 2.0 * 3.14159265358979 * (1200.0 + 0.05 * real'(n % 16000)) * real'(n) / 16000.0;
-    noise = real'($urandom_range(0, 4000)) - 2000.0;
+    noise = real'(pcm_steady ? steady_noise(n) : $urandom_range(0, 4000)) - 2000.0;
     ch0 = int'(8000.0 * $sin(phase0) + noise);
     ch1 = int'(2000.0 * $sin(phase1));
     return {16'(ch1), 16'(ch0)};
@@ -596,6 +613,9 @@ module tb_top;
     repeat (20) @(posedge clk);
   endtask
 
+  // EVENT_HOP and EVENT_INFO of every event popped
+  int popped_hop[$], popped_info[$];
+
   // Reads the head event, compares it with the model and pops it
   task automatic pop_event(input int index);
     logic [31:0] hop, info;
@@ -610,6 +630,8 @@ module tb_top;
     if (int'(hop) < event_floor[info[12]])
       fail($sformatf("event %0d of model %0d at hop %0d, inside the warm-up that ends at hop %0d",
                      index, info[12], hop, event_floor[info[12]]));
+    popped_hop.push_back(int'(hop));
+    popped_info.push_back(int'(info));
     apb_write(12'(TV_REG_EVENT_POP), 32'h0);
 
     // the pop pulse reaches the model in the cycle after the access
@@ -1688,11 +1710,16 @@ module tb_top;
 
   // Paced PCM holds back the last sample of a frame until the hop of the frame before it has
   // ended. A hop then lasts as long as its engine work, and no frame lands on a running hop.
+  // The frame numbered overrun_frame ends instead while the hop of the frame before it runs.
+  longint overrun_frame = -1;
+
   task automatic pace_frame();
     longint start;
+    bit land;
     if (pcm_sent % 256 != 255) return;
+    land = pcm_sent / 256 == overrun_frame;
     start = cycle;
-    while (rst_n && pcm_on && (frames_seen < pcm_sent / 256 || hop_running)) begin
+    while (rst_n && pcm_on && (frames_seen < pcm_sent / 256 || hop_running != land)) begin
       if (cycle - start > 1_000_000) begin
         fail($sformatf("frame %0d did not end its hop", pcm_sent / 256 - 1));
         return;
@@ -1752,11 +1779,13 @@ module tb_top;
     pcm_stall_pct = stall_pct;
   endtask
 
-  // Hops in stretches of 16, with the events popped after each stretch
+  // Hops in stretches of stretch_hops, with the events popped after each stretch
+  int stretch_hops = 16;
+
   task automatic run_stream_hops(input int count, inout int events);
     int popped;
-    for (int done = 0; done < count; done += 16) begin
-      run_paced(count - done < 16 ? count - done : 16);
+    for (int done = 0; done < count; done += stretch_hops) begin
+      run_paced(count - done < stretch_hops ? count - done : stretch_hops);
       check_events(popped);
       events += popped;
     end
@@ -2169,13 +2198,161 @@ module tb_top;
     expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error after reset");
   endtask
 
+  // An overrun on a chosen frame, the one after the next hop of model 0 that runs every layer
+  // of a network with SX2 in layer 0. That frame ends while the hop runs, so the hop numbers of
+  // the overrun and of the restart are the same in every run of the test.
+  task automatic overrun_after_layer_hop(inout int events);
+    logic [31:0] hop;
+    int overruns;
+    apb_read(12'(TV_REG_HOP), hop);
+    if ((int'(hop) + 1 - stream_start[0]) % 2 != 0) begin
+      run_stream_hops(1, events);
+      apb_read(12'(TV_REG_HOP), hop);
+    end
+    overruns = overruns_seen;
+    overrun_frame = pcm_sent / 256 + 1;
+    run_stream_hops(2, events);
+    overrun_frame = -1;
+    if (overruns_seen != overruns + 1 || stream_start[0] != int'(hop) + 3)
+      fail($sformatf("forced overrun: %0d overruns and a stream start at hop %0d, want one at %0d",
+                     overruns_seen - overruns, stream_start[0], hop + 3));
+    expect_error_then_clear(TV_ERR_OVERRUN, "OVERRUN", "forced overrun");
+  endtask
+
+  // Two streams of one model, restarted between them, with thresholds chosen from the C model's
+  // scores of an earlier run, so that classes turn on, off and on again. +model0=NAME, +chan=N,
+  // +smooth=N hops of smoothing, +hops=N decisions per stream, +restart=bind or overrun,
+  // +thresholds=FILE with lines of class, ON, OFF and REFRACTORY, +scores=FILE for the C model's
+  // smoothed scores, +min_events=N. +calibrate keeps the reset thresholds and counts nothing.
+  task automatic test_stream_events();
+    string name, restart, path;
+    int chan, smooth, hops, classes, min_events, file, cls, on_level, off_level, refractory;
+    int on[16], off[16], refr[16], counts[2][16];
+    int events, second_start, first_events, refires, cycling, again, runs_before, hops_before;
+    bit calibrate;
+    chan = 0;
+    smooth = 1;
+    hops = 40;
+    restart = "bind";
+    min_events = 20;
+    if (!$value$plusargs("model0=%s", name)) begin
+      fail("stream events test without +model0");
+      return;
+    end
+    void'($value$plusargs("chan=%d", chan));
+    void'($value$plusargs("smooth=%d", smooth));
+    void'($value$plusargs("hops=%d", hops));
+    void'($value$plusargs("restart=%s", restart));
+    void'($value$plusargs("min_events=%d", min_events));
+    calibrate = $test$plusargs("calibrate");
+    if (restart != "bind" && restart != "overrun") fail({"unknown restart ", restart});
+    if (smooth < 1 || smooth > 16) fail($sformatf("smoothing of %0d hops", smooth));
+    if (load_image(0, name) <= 0) return;
+    if (tvm_dpi_image_status(0) != 0 || !image_streams(0))
+      fail($sformatf("%s is not a good streaming image", name));
+    classes = image_classes(0);
+
+    for (int c = 0; c < 16; c++) begin
+      on[c] = 255;
+      off[c] = 0;
+      refr[c] = 0;
+      counts[0][c] = 0;
+      counts[1][c] = 0;
+    end
+    if (!calibrate) begin
+      if (!$value$plusargs("thresholds=%s", path)) begin
+        fail("stream events test without +thresholds or +calibrate");
+        return;
+      end
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        fail({"cannot read ", path});
+        return;
+      end
+      while ($fscanf(file, "%d %d %d %d", cls, on_level, off_level, refractory) == 4) begin
+        if (cls < 0 || cls >= classes) fail($sformatf("%s: class %0d", path, cls));
+        else begin
+          on[cls] = on_level;
+          off[cls] = off_level;
+          refr[cls] = refractory;
+        end
+      end
+      $fclose(file);
+    end
+    if ($value$plusargs("scores=%s", path)) tvm_dpi_scores_open(path);
+    pcm_steady = 1'b1;
+    stretch_hops = 4;
+    watchdog_limit = 2_000_000 + 150_000 * longint'(2 * (image_warmup(0) + hops) + 4);
+
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    apb_write(12'(TV_REG_DET_CFG), 32'(smooth - 1));
+    tvm_dpi_det_cfg(smooth - 1);
+    configure_front_end();
+    load(0, 0, 0);
+    for (int c = 0; c < classes; c++) thresh(0, c, on[c], off[c], refr[c]);
+    bind_at_next_frame(0, 0, chan, 1'b1);
+    events = 0;
+    runs_before = tvm_dpi_runs_checked();
+    hops_before = hops_started;
+    popped_hop.delete();
+    popped_info.delete();
+    run_stream_hops(model_warmup[0] + hops, events);
+
+    if (restart == "overrun") overrun_after_layer_hop(events);
+    else bind_at_next_frame(0, 0, chan, 1'b1);
+    second_start = stream_start[0];
+    run_stream_hops(model_warmup[0] + hops, events);
+
+    // A class with two events in one stream turned off between them
+    first_events = 0;
+    for (int k = 0; k < popped_info.size(); k++) begin
+      int second;
+      second = popped_hop[k] >= second_start;
+      first_events += !second;
+      counts[second][(popped_info[k] >> 8) & 15]++;
+    end
+    refires = 0;
+    cycling = 0;
+    again = 0;
+    for (int c = 0; c < classes; c++) begin
+      for (int k = 0; k < 2; k++) refires += counts[k][c] > 1 ? counts[k][c] - 1 : 0;
+      cycling += counts[0][c] > 1 || counts[1][c] > 1;
+      again += counts[0][c] > 0 && counts[1][c] > 0;
+    end
+
+    if (tvm_dpi_runs_checked() - runs_before != hops_started - hops_before)
+      fail($sformatf("%0d model runs checked in %0d hops", tvm_dpi_runs_checked() - runs_before,
+                     hops_started - hops_before));
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+    if (events != popped_info.size())
+      fail($sformatf("%0d events popped, %0d recorded", events, popped_info.size()));
+    if (!calibrate) begin
+      if (drops_seen > 0) fail($sformatf("%0d events dropped, which the counts miss", drops_seen));
+      if (events < min_events) fail($sformatf("%0d events, want at least %0d", events, min_events));
+      if (cycling == 0) fail("no class turned off and on again within a stream");
+      if (again == 0) fail("no class turned on again after the restart");
+      if (tvm_dpi_refractory_holds() == 0) fail("no class was held off by its refractory count");
+    end
+    $display("smoothing %0d hops, %s restart at hop %0d, hops %0d", smooth, restart, second_start,
+             hops_started - hops_before);
+    $display("events %0d (%0d before the restart, %0d after)", events, first_events,
+             events - first_events);
+    $display("off transitions %0d in the C model, %0d seen as an event again in %0d classes",
+             tvm_dpi_off_transitions(), refires, cycling);
+    $display("classes on again after the restart %0d, refractory holds %0d", again,
+             tvm_dpi_refractory_holds());
+  endtask
+
   initial begin
     string dump_path;
     int seed;
     if ($value$plusargs("test=%s", test_name)) ;
     if ($value$plusargs("images=%s", image_dir)) ;
     if ($value$plusargs("watchdog=%d", watchdog_limit)) ;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      pcm_noise_seed = seed;
+    end
     if ($value$plusargs("dump=%s", dump_path)) tvm_dpi_dump_open(dump_path);
     if ($test$plusargs("slow_bus")) begin
       u_mem.ar_ready_pct = 20;
@@ -2226,10 +2403,12 @@ module tb_top;
       "stream_binds": test_stream_binds();
       "stream_bad_header": test_stream_bad_header();
       "stream_reset": test_stream_reset();
+      "stream_events": test_stream_events();
       default: fail({"unknown test ", test_name});
     endcase
 
     tvm_dpi_dump_close();
+    tvm_dpi_scores_close();
     if (thresh_expected.size() != 0)
       fail($sformatf("%0d threshold writes never reached tv_det", thresh_expected.size()));
     tvm_dpi_cover_report();

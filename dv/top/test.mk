@@ -107,7 +107,8 @@ TESTS += test-top-stream-ref30 test-top-stream-ref50 test-top-stream-ref80 test-
 	test-top-stream-s2r3 test-top-stream-sx2 test-top-stream-sy4 test-top-stream-long \
 	test-top-stream-c128 test-top-stream-c256 test-top-stream-restart test-top-stream-binds \
 	test-top-stream-reset test-top-model-bad-stream $(STREAM_RANDOM:%=test-top-stream-random-%) \
-	test-top-stream-random-207 test-top-onnx-stream
+	test-top-stream-random-207 test-top-onnx-stream test-top-stream-events-ref \
+	test-top-stream-events-random
 
 test-top-stream-ref30:
 	@$(RUN_TEST) top_stream_ref30 bash dv/top/run.sh stream_run +model0=stream_ref_30 +perf
@@ -159,6 +160,15 @@ $(STREAM_RANDOM:%=test-top-stream-random-%): test-top-stream-random-%:
 # A random network with a short warm-up, run past it with events
 test-top-stream-random-207:
 	@$(RUN_TEST) top_stream_random_207 bash dv/top/run.sh stream_run +model0=stream_random_207 +causal
+
+# Thresholds chosen from the C model's scores of a first run, so that classes turn on, off
+# and on again, with an overrun or a bind between two streams
+test-top-stream-events-ref:
+	@$(RUN_TEST) top_stream_events_ref bash dv/top/stream_events_test.sh stream_ref_t4 +chan=0 \
+		+smooth=2 +hops=40 +restart=overrun
+test-top-stream-events-random:
+	@$(RUN_TEST) top_stream_events_random bash dv/top/stream_events_test.sh stream_random_351 \
+		+chan=1 +smooth=3 +hops=48 +restart=bind
 
 # Float agreement of the streaming reference network after its warm-up
 test-top-onnx-stream:

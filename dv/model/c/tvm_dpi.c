@@ -111,7 +111,8 @@ static struct {
 } cover;
 static int reported;
 static int runs_checked;
-static FILE *dump;
+static FILE *dump, *scores;
+static int off_transitions, refractory_holds;
 
 static void error(const char *format, ...)
 {
@@ -909,6 +910,17 @@ void tvm_dpi_det_done(int pushes, int drops, long long cycle)
   /* The engine model's own FIFO only collects this decision's events in class order */
   det.fifo_head = det.fifo_count = 0;
   int events = tvm_eng_det_hysteresis(&det, run->model, n, run->hop, smoothed);
+  const tvm_eng_det_model *after = &det.model[run->model];
+  for (int c = 0; c < n; c++) {
+    off_transitions += before.on[c] && !after->on[c];
+    refractory_holds += before.refr[c] > 0 && !before.on[c] && smoothed[c] >= before.on_thr[c];
+  }
+  if (scores) {
+    fprintf(scores, "%u %d %u", run->hop, run->model, run->result->stream_hop);
+    for (int c = 0; c < n; c++)
+      fprintf(scores, " %d", smoothed[c]);
+    fprintf(scores, "\n");
+  }
   if (pushes + drops != events || decision_arrivals != events) {
     error("hop %u model %d: %d events stored and %d dropped, want %d in all", run->hop,
           run->model, pushes, drops, events);
@@ -1087,6 +1099,29 @@ void tvm_dpi_dump_close(void)
     fclose(dump);
   dump = NULL;
 }
+
+/* Smoothed scores of every decision: hop, model, hop of the stream, one score per class */
+void tvm_dpi_scores_open(const char *path)
+{
+  if (scores)
+    fclose(scores);
+  scores = fopen(path, "w");
+  if (!scores)
+    error("cannot write %s", path);
+}
+
+void tvm_dpi_scores_close(void)
+{
+  if (scores)
+    fclose(scores);
+  scores = NULL;
+}
+
+/* Classes that turned off, and decisions in which a class that is off reached ON while its
+   refractory count held it back */
+int tvm_dpi_off_transitions(void) { return off_transitions; }
+
+int tvm_dpi_refractory_holds(void) { return refractory_holds; }
 
 /* Binds dropped because the pair did not fit in the buffers */
 int tvm_dpi_bind_refusals(void) { return bind_refusals; }
