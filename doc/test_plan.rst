@@ -1249,7 +1249,7 @@ Formal proofs
 with a limit of 300 seconds each. It prints one line per proof with its mode,
 depth and verdict. Only a PASS from sby counts, so a failed, undecided
 (UNKNOWN) or timed-out proof fails the target unless it is listed as a known
-issue. With two jobs the target takes about two minutes.
+issue. With two jobs the target takes two to three minutes.
 
 Each harness instantiates the unit and leaves its inputs free, apart from the
 interface rules in the table. It reads internal state only for the invariants
@@ -1317,14 +1317,47 @@ tracked item, and runs in the unit and top-level tests.
        with a pending bind only with REPLACE; a running model reads its bound
        slot
      - the loader completes only a load it was sent
+   * - ``formal_sched_stream``
+     - prove, k = 12
+     - tv_sched_stream, layers 0 to 2 of both positions, R of 1 to 64, KW of
+       1 to 5
+     - every write pointer below its R; every step count and phase flop as
+       counted from the restart; a handed layer runs by the run rule, so a
+       stride-2 layer exactly on phase 0; a restart clears the position,
+       hop count included, for the next cycle; no tap of a step before the
+       restart is live, and ``tap_live`` is d < ``ring_steps``
+     - layer and ring fields held from the cycle before the start to the
+       result, with no write or restart in that cycle; no restart while a
+       layer is in the ring pipeline; ring fields change only with a restart
 
-``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18) and
-``formal_sched_slots_cover`` (depth 20) show that the cases above are reached.
-They reach a full hand-off queue and a bank refilled as it leaves, a clean and
-a failed load completing, and a load or a replacing bind while a model is
-bound. The tv_dma proof is bounded. Depth 18 holds a reset and one 9-beat
-load, the smallest legal image, to its completion. The CRC-32 function itself
-is checked in simulation.
+``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18),
+``formal_sched_slots_cover`` (depth 20) and ``formal_sched_stream_cover``
+(depth 24) show that the cases above are reached. They reach a full hand-off
+queue and a bank refilled as it leaves, a clean and a failed load completing,
+a load or a replacing bind while a model is bound, and, in the stream state,
+a pointer wrap at R > 2, a pre-start tap masked beside a live one, a
+stride-2 layer that rests on a phase of 1 and produces again on 0, and a
+restart on an odd step after which that layer produces on its first step.
+One cover is the case that a pointer and a step count alone cannot tell
+apart. A stride-2 layer with R = 3 rests on input step 3, where its pointer
+is at slot 0 and its count saturated at 3, the same as before step 6, on
+which it must produce.
+
+The tv_dma proof is bounded. Depth 18 holds a reset and one 9-beat load, the
+smallest legal image, to its completion. The CRC-32 function itself is
+checked in simulation.
+
+tv_sched_stream has no parameter for the number of layers, so the stream
+harness tracks layers 0 to 2 of each position and keeps ``layer`` below 3 by
+an assumption. The entries of the other layers are never addressed. R, KW,
+``SX2`` and the FC flag of each tracked layer are free, legal values that
+change only with a restart of their position. The harness counts the steps of
+every layer since its restart (saturating at 64) with their parity, and
+checks the flops and the four-cycle ring pipeline against that count. A run
+with all 32 layers had not finished its base case after eleven minutes. The
+bound checker keeps the same count for all 64 entries, learns the ring fields
+of a layer at its first start after a restart, and asserts the harness
+assumptions as properties of tv_sched.
 
 Mutants
 =======

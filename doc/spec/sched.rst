@@ -778,9 +778,17 @@ output word beside the last ring, a strided TPOOL, and TPOOL in a full model)
 must raise ``sched_err_model`` in every hop with no hand-off, and a bad
 stream must owe its restart and detector clear to the next hop.
 
-The stream checker asserts that a write pointer stays below R and a step
-count at most R when a layer takes a step, that a phase flop changes only
-with a step of an SX2 layer or a restart, that a restart leaves every
-pointer, count and phase of the position at zero, and that every decision
-carries the ``sched_det_warm`` of its model's hop count. The copy checker
-asserts that a streaming copy makes no full-mode write job.
+The stream checker counts, for every position and layer, the steps taken
+since the last restart, and checks the stream state against that count. Every
+write pointer stays below R, every step count is the count saturated at R,
+and the phase flop of an SX2 layer is the parity of the count (0 for other
+layers). A layer runs by the rule above, so a stride-2 layer runs exactly
+when its phase was 0. A restart leaves every pointer, count, phase and the hop
+count of the position at zero in the next cycle, and no tap whose distance is
+not below the count is live. The checker also asserts what the ring pipeline
+needs from tv_sched: the layer and its ring fields are held from the cycle
+before the start until the result, no write or restart falls in that cycle,
+a restart never meets a layer in the pipeline, and a layer's ring fields
+change only with a restart. The warm-up checker asserts that every decision
+carries the ``sched_det_warm`` of its model's hop count, and the copy checker
+that a streaming copy makes no full-mode write job.

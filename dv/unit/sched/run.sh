@@ -8,7 +8,7 @@ mkdir -p "$out"
 verilator_build "$out/obj" "$out/build.log" --cc --exe --main --assert --timing -Wall -Wno-fatal \
   -Irtl/include rtl/eng/tv_sched.v rtl/eng/tv_sched_bind.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_copy.v \
   rtl/eng/tv_sched_stream.v rtl/eng/tv_sched_track.v \
-  dv/sva/tv_sched_sva.sv dv/unit/sched/tb_sched.sv \
+  dv/sva/tv_sched_sva.sv dv/sva/tv_sched_stream_sva.sv dv/unit/sched/tb_sched.sv \
   --top-module tb_sched || {
   tail -n 30 "$out/build.log"
   exit 1

@@ -1,0 +1,219 @@
+// Stream state of tv_sched_stream against the checker's own count of steps
+// since each restart
+
+module tv_sched_stream_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] restart,
+    input logic [ 5:0] entry,
+    input logic        start,
+    input logic        take,
+    input logic        commit,
+    input logic        in_pipe,
+    input logic        fc,
+    input logic        sx2,
+    input logic [ 2:0] kw,
+    input logic [ 6:0] depth,
+    input logic [ 5:0] wp,
+    input logic [ 6:0] steps,
+    input logic        phase,
+    input logic        wrap,
+    input logic [ 5:0] wp_taken,
+    input logic [ 6:0] steps_taken,
+    input logic [ 5:0] wp_mem     [64],
+    input logic [ 6:0] steps_mem  [64],
+    input logic [63:0] phase_mem,
+    input logic [15:0] hops       [ 2],
+    input logic        done,
+    input logic        run,
+    input logic [ 4:0] tap_live
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Steps since the restart, saturating at the largest R, their parity, and
+  // the ring fields each layer was started with
+  logic [6:0] count[64];
+  logic [63:0] parity;
+  logic [63:0] known;
+  logic [6:0] depth_seen[64];
+  logic [2:0] kw_seen[64];
+  logic [63:0] sx2_seen;
+  logic [63:0] fc_seen;
+
+  wire [6:0] count_now = count[entry];
+  wire [6:0] count_after = (take && count_now != 7'd64) ? count_now + 7'd1 : count_now;
+  wire [6:0] held_after = (count_after < depth) ? count_after : depth;
+  wire expect_run = fc ? (count_after != 7'd0) : (take && !(sx2 && parity[entry]));
+  wire stride2 = sx2 && !fc && take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 64; e++) begin
+        count[e] <= 7'd0;
+        depth_seen[e] <= 7'd0;
+        kw_seen[e] <= 3'd0;
+      end
+      parity <= '0;
+      known <= '0;
+      sx2_seen <= '0;
+      fc_seen <= '0;
+    end else begin
+      for (int e = 0; e < 64; e++) begin
+        if (restart[e/32]) begin
+          count[e]  <= 7'd0;
+          parity[e] <= 1'b0;
+          known[e]  <= 1'b0;
+        end
+      end
+      if (start) begin
+        known[entry] <= 1'b1;
+        depth_seen[entry] <= depth;
+        kw_seen[entry] <= kw;
+        sx2_seen[entry] <= sx2;
+        fc_seen[entry] <= fc;
+      end
+      if (commit) begin
+        count[entry]  <= count_after;
+        parity[entry] <= !parity[entry];
+      end
+    end
+  end
+
+  // Taps of the handed layer that lie before the restart, and the live ones
+  logic [4:0] tap_before;
+  logic [4:0] tap_expected;
+
+  always_comb begin
+    for (int k = 0; k < 5; k++) begin
+      tap_before[k]   = (k < int'(kw)) && (int'(kw) - 1 - k >= int'(count_after));
+      tap_expected[k] = (k < int'(kw)) && (int'(kw) - 1 - k < int'(held_after));
+    end
+  end
+
+  // State of every layer against the count
+  logic ring_ok;
+  logic steps_ok;
+  logic phase_ok;
+  logic [1:0] position_clear;
+
+  always_comb begin
+    ring_ok  = 1'b1;
+    steps_ok = 1'b1;
+    phase_ok = 1'b1;
+    for (int e = 0; e < 64; e++) begin
+      if (known[e] ? ({1'b0, wp_mem[e]} >= depth_seen[e]) : (wp_mem[e] != 6'd0)) ring_ok = 1'b0;
+      if (steps_mem[e] != (!known[e] ? 7'd0 :
+          (count[e] < depth_seen[e]) ? count[e] : depth_seen[e])) begin
+        steps_ok = 1'b0;
+      end
+      if (phase_mem[e] != (known[e] && sx2_seen[e] && parity[e])) phase_ok = 1'b0;
+    end
+    for (int m = 0; m < 2; m++) begin
+      position_clear[m] = (phase_mem[m*32+:32] == 32'd0) && (hops[m] == 16'd0);
+      for (int e = m * 32; e < (m + 1) * 32; e++) begin
+        if (wp_mem[e] != 6'd0 || steps_mem[e] != 7'd0) position_clear[m] = 1'b0;
+      end
+    end
+  end
+
+  // Caller rules: the state is read a cycle ahead of the start, the layer and
+  // its ring fields stay put in the ring pipeline, a restart finds it empty,
+  // and ring fields change only with a restart
+  a_start_fresh :
+  assert property (start |-> $stable(entry) && !$past(commit) && !$past(|restart));
+  a_pipe_held :
+  assert property (in_pipe |-> $stable(entry) && $stable({fc, sx2, kw, depth}));
+  a_restart_idle :
+  assert property (|restart |-> !start && !in_pipe);
+  a_fields_kept :
+  assert property (start && known[entry] |-> depth == depth_seen[entry] && kw == kw_seen[entry] &&
+      sx2 == sx2_seen[entry] && fc == fc_seen[entry]);
+
+  // Write pointer below R
+  a_wp_in_ring :
+  assert property (commit |-> {1'b0, wp_taken} < depth);
+  a_wp_read :
+  assert property (start |-> {1'b0, wp} < depth);
+  a_ring_state :
+  assert property (ring_ok);
+  a_steps_saturate :
+  assert property (commit |-> steps_taken <= depth && steps_taken != 7'd0);
+  a_steps_state :
+  assert property (steps_ok);
+
+  // Phase toggles with every input step of a stride-2 layer, and the layer
+  // produces exactly when it was 0
+  a_phase_state :
+  assert property (phase_ok);
+  a_phase_with_step :
+  assert property ($changed(phase_mem) |-> $past(|restart || (commit && sx2)));
+  a_phase_read :
+  assert property (start |-> phase == (sx2 && parity[entry]));
+
+  a_run_rule :
+  assert property (done |-> run == $past(expect_run, 4));
+  a_done_follows :
+  assert property (start |-> ##4 done);
+  a_done_start :
+  assert property (done |-> $past(start, 4));
+
+  // A restart clears the position for the next cycle, so the first start
+  // after it reads slot 0, no steps and phase 0
+  a_restart_clears0 :
+  assert property (restart[0] |=> position_clear[0]);
+  a_restart_clears1 :
+  assert property (restart[1] |=> position_clear[1]);
+  a_restart_first :
+  assert property (start && count_now == 7'd0 |-> wp == 6'd0 && steps == 7'd0 && !phase);
+
+  // Taps of steps before the restart are not live
+  a_taps_before :
+  assert property (done |-> (tap_live & $past(tap_before, 4)) == 5'd0);
+  a_taps_live :
+  assert property (done |-> tap_live == $past(tap_expected, 4));
+
+  c_restart_state :
+  cover property (restart[0] && !position_clear[0]);
+  c_stride2_run :
+  cover property ((start && stride2 && !phase) ##4 (done && run));
+  c_stride2_rest :
+  cover property ((start && stride2 && phase) ##4 (done && !run));
+  c_wrap :
+  cover property (commit && wrap && depth > 7'd1);
+  c_stride2_wrap :
+  cover property (commit && sx2 && wp_taken == 6'd0);
+  c_tap_before :
+  cover property (start && expect_run && tap_before != 5'd0);
+
+endmodule
+
+bind tv_sched_stream tv_sched_stream_sva u_stream_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restart    (restart),
+    .entry      (entry),
+    .start      (start),
+    .take       (take),
+    .commit     (commit),
+    .in_pipe    (a_valid || b_valid || c_valid),
+    .fc         (fc),
+    .sx2        (sx2),
+    .kw         (kw),
+    .depth      (depth),
+    .wp         (wp),
+    .steps      (steps),
+    .phase      (phase),
+    .wrap       (wrap),
+    .wp_taken   (wp_taken),
+    .steps_taken(steps_taken),
+    .wp_mem     (wp_mem),
+    .steps_mem  (steps_mem),
+    .phase_mem  (phase_mem),
+    .hops       (hops),
+    .done       (done),
+    .run        (run),
+    .tap_live   (tap_live)
+);

@@ -225,7 +225,7 @@ of the 384 MHz clock.
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,650 of 4,662), 99.6% of branches (2,390 of 2,399), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 22 reached | `coverage` |
-| SymbiYosys proofs | all pass | 9 of 9 (six proofs, three covers), the tv_dma proof bounded at depth 18 | `formal` |
+| SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 8.4 minutes (`make check` 501 s, 114 tests) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 23.3 minutes (`make check` 1,396 s, 114 tests) | `check` |
