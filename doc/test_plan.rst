@@ -1387,6 +1387,31 @@ only when its line is gone or it does not build, and it stays in the header
 as a comment. ``draw.py --drop ID --data 1`` (or ``--control 1``) then adds
 a replacement from the same order.
 
+Rows m32 to m39 were added for streaming convolution, four of each class.
+They come from the streaming lines, which the script defines with two
+limits. ``--files`` keeps the lines of ``rtl/eng/tv_sched*.v``,
+``tv_loop*.v``, ``tv_post*.v`` and ``tv_det*.v``, and ``--since 4368882``
+keeps the lines that ``git blame`` dates after the release 1.0 RTL. Blame
+ignores whitespace and follows a line moved within a file or into another
+file of the same commit, so the release 1.0 lines that moved into
+tv_sched_track are not counted as new. The limits only skip lines of the same
+``shuf`` order, so a draw without them is unchanged, and the header records
+the options of each draw. Each row runs the unit test of its file, because
+all four unit testbenches run streaming layers. ``--target GLOB=TARGET``
+gives rows drawn from matching files another test, such as a top-level
+streaming test, and none of the rows so far needs it.
+
+A survivor whose fault cannot change any output is proved equivalent instead.
+Its eqy configuration ``dv/mutants/equiv/<id>.eqy`` compares the planted
+module with the unmutated one, and ``run.py`` runs that proof in place of the
+row's test. For m36 (the reset value of the pending footprint in
+tv_sched_bind) Yosys ``sim`` first writes the state after a held reset as the
+initial value of every register in both designs. Only the ports are matched,
+so the state of both lies in one partition, and PDR proves every output equal
+from reset onwards. The proof takes a few seconds. It fails, as it should,
+when the footprint that a header fetch writes or the reset value of ``busy``
+is changed instead, and when the designs start from undefined values.
+
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
 the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,
 replaces the old text (it must appear exactly once on its line, or once in
@@ -1411,10 +1436,17 @@ on its own share of the cores.
      - the test ran past the wall-clock limit (600 s for a unit test)
    * - line gone
      - the old text is no longer in the file
+   * - equivalent
+     - the row's eqy proof passed
+   * - not proved
+     - the row's eqy proof failed, was undecided or ran out of time
 
-The target fails on any row that is not killed, unless the table waives
-that survivor with a reason (two rows at most).
+The target fails on any row that is not killed or proved equivalent, unless
+the table waives that survivor with a reason (two rows at most).
 
-In the last run 29 of the 30 rows were killed, and m24 is waived because its
-two accumulator banks are symmetric, so no test or checker can tell a start
-in bank 1 from a start in bank 0 (``make mutants``).
+The table holds 38 rows. The 30 earlier rows were last run with 29 killed,
+and m24 is waived because its two accumulator banks are symmetric, so no test
+or checker can tell a start in bank 1 from a start in bank 0. Of the eight
+streaming rows, run on their own, seven were killed by their unit tests and
+m36 was proved equivalent. That makes 36 killed, one proved equivalent and
+one waived.

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import fnmatch
 import os
 import re
 import subprocess
@@ -185,7 +186,10 @@ def control(code):
     return any(word in name.lower() for name in IDENT.findall(code) for word in CONTROL_WORDS)
 
 
-def target_for(path):
+def target_for(path, overrides=()):
+    for pattern, target in overrides:
+        if fnmatch.fnmatch(path, pattern):
+            return target
     name = os.path.basename(path)
     for prefix, target in TARGETS:
         if name.startswith(prefix):
@@ -229,6 +233,31 @@ def candidates(commit):
     return pools
 
 
+def changed_lines(commit, since, paths):
+    """Keys of the lines of paths added or changed after commit since."""
+    # Blame ignores whitespace and follows lines moved within a file or into
+    # another file of the same commit, so a split or a reformat keeps a line's age
+    newer = set(git("rev-list", f"{since}..{commit}").split())
+    keys = set()
+    for path in paths:
+        blame = git("blame", "--porcelain", "-w", "-M", "-C", commit, "--", path)
+        for match in re.finditer(r"^([0-9a-f]{40}) \d+ (\d+)", blame, re.MULTILINE):
+            if match.group(1) in newer:
+                keys.add(f"{path}:{match.group(2)}")
+    return keys
+
+
+def allowed_lines(pools, commit, files, since):
+    """Candidate keys inside the file globs and, with since, changed after it."""
+    keys = {key for pool in pools.values() for key in pool}
+    if files:
+        keys = {key for key in keys
+                if any(fnmatch.fnmatch(key.rsplit(":", 1)[0], pattern) for pattern in files)}
+    if since:
+        keys &= changed_lines(commit, since, sorted({key.rsplit(":", 1)[0] for key in keys}))
+    return keys
+
+
 LEFT = re.compile(r"^# (m\d+) left the table \(([^)]*)\): (\S+):(\d+) (.*)$")
 
 
@@ -255,15 +284,33 @@ def main():
                         help="take a row out before drawing")
     parser.add_argument("--reason", default="line gone", choices=["line gone", "no build"])
     parser.add_argument("--commit", default="HEAD", help="RTL to draw from")
+    parser.add_argument("--files", action="append", default=[], metavar="GLOB",
+                        help="draw only from files matching one of these globs")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines added or changed after this commit")
+    parser.add_argument("--target", action="append", default=[], metavar="GLOB=TARGET",
+                        help="test for rows drawn from matching files, in place of the unit test")
     parser.add_argument("--list", action="store_true", help="print the candidate counts only")
     args = parser.parse_args()
+    overrides = [tuple(item.split("=", 1)) for item in args.target]
+    if any(len(item) != 2 for item in overrides):
+        parser.error("--target takes GLOB=TARGET")
 
     commit = git("rev-parse", "--short", args.commit).strip()
     pools = candidates(commit)
+    allowed = None
+    if args.files or args.since:
+        allowed = allowed_lines(pools, commit, args.files, args.since)
     if args.list:
         for kind, pool in pools.items():
-            print(f"{kind}: {len(pool)} lines")
+            count = len(pool) if allowed is None else len(allowed & set(pool))
+            print(f"{kind}: {count} lines")
         return 0
+
+    limits = [f"--files {pattern}" for pattern in args.files]
+    limits += [f"--since {args.since}"] if args.since else []
+    limits += [f"--target {item}" for item in args.target]
+    options = f" ({' '.join(limits)})" if limits else ""
 
     header, rows, left = read_table(args.table)
     if not header:
@@ -271,7 +318,7 @@ def main():
             "# Deliberate faults for checking the tests. Each row is planted only in a",
             "# throwaway copy of the tree by dv/mutants/run.py, never in the product.",
             f"# Rows come from dv/mutants/draw.py with shuf seeded by \"{SEED}\",",
-            f"# drawn from the RTL of commit {commit}.",
+            f"# drawn from the RTL of commit {commit}{options}.",
         ]
     fresh = not rows and not left
     wanted = {
@@ -294,12 +341,15 @@ def main():
     number = max([int(row["id"][1:]) for row in rows] + [int(key[1:]) for key in left] + [0])
     added = []
 
-    # Later draws keep the order of the first and skip lines already taken
+    # Later draws keep the order of the first and skip lines already taken.
+    # The file and commit limits skip lines of the same order.
     for kind in ("control", "data"):
         pool = pools[kind]
         for key in shuf(sorted(pool), f"{SEED}/{kind}"):
             if wanted[kind] == 0:
                 break
+            if allowed is not None and key not in allowed:
+                continue
             path, line_number = key.rsplit(":", 1)
             line, faults = pool[key]
             if (path, line.strip()) in taken:
@@ -311,7 +361,7 @@ def main():
             rows.append({
                 "id": f"m{number:02d}", "class": kind, "file": path, "line": line_number,
                 "operator": operator, "old": line.strip(), "new": new.strip(),
-                "target": target_for(path), "result": "not run",
+                "target": target_for(path, overrides), "result": "not run",
             })
             added.append(f"m{number:02d}")
             taken.add((path, line.strip()))
@@ -321,7 +371,7 @@ def main():
         print(f"not enough candidate lines: {wanted}", file=sys.stderr)
         return 1
     if added and not fresh:
-        header.append(f"# {', '.join(added)} drawn from the RTL of commit {commit}.")
+        header.append(f"# {', '.join(added)} drawn from the RTL of commit {commit}{options}.")
     write_table(args.table, header, rows)
     return 0
 

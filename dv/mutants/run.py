@@ -18,6 +18,7 @@ LINT = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-I
 BUILD_LOGS = ("build.log", "radix.log", "sva_build.log", "verilator.log")
 ACCEPTED = ("waived",)
 MAX_WAIVED = 2
+EQUIVALENT = "equivalent"
 
 
 def read_table(path):
@@ -36,6 +37,8 @@ def write_results(path, columns, rows, results):
         if verdict is None:
             continue
         if verdict["result"] == "survived" and row["result"].startswith(ACCEPTED):
+            continue
+        if verdict["result"] == EQUIVALENT and row["result"].startswith(EQUIVALENT):
             continue
         row["result"] = verdict["result"]
     with open(path, "w") as handle:
@@ -114,6 +117,33 @@ def time_limit(target):
     return 1800 if target.startswith(("test-top", "test-fe")) else 600
 
 
+def equivalence_config(tree, row):
+    """The eqy configuration that proves a row equivalent, if it has one."""
+    if row is None:
+        return None
+    path = os.path.join(tree, "dv", "mutants", "equiv", row["id"] + ".eqy")
+    return path if os.path.exists(path) else None
+
+
+def prove(folder, tree, config, cpus, start):
+    """Run eqy on the planted copy against the unmutated RTL under gold/."""
+    shutil.copytree(os.path.join(tree, "rtl"), os.path.join(folder, "gold"))
+    jobs = str(len(cpus.split(",")))
+    command = ["taskset", "-c", cpus, "timeout", "600", "eqy", "-f", "-j", jobs, "-d", "eqy",
+               os.path.relpath(config, tree)]
+    status = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
+        handle.write(status.stdout + status.stderr)
+    seconds = round(time.time() - start)
+    proved = (status.returncode == 0 and os.path.exists(os.path.join(folder, "eqy", "PASS"))
+              and "Successfully proved designs equivalent" in status.stdout)
+    if proved:
+        return {"result": EQUIVALENT, "seconds": seconds, "detail": "eqy"}
+    detail = "timeout" if status.returncode == 124 else (status.stdout.strip().splitlines()
+                                                         or [""])[-1][:120]
+    return {"result": "not proved", "seconds": seconds, "detail": detail}
+
+
 def run_one(folder, tree, row, target, cpus, cache):
     """Copy, plant, build check and test. Returns the verdict for one row."""
     start = time.time()
@@ -127,6 +157,11 @@ def run_one(folder, tree, row, target, cpus, cache):
         if lint.returncode != 0:
             error = next((line for line in lint.stderr.splitlines() if "%Error" in line), "")
             return {"result": "no build", "seconds": round(time.time() - start), "detail": error}
+
+        # A row proved equivalent is checked by its proof, which its test cannot fail
+        config = equivalence_config(tree, row)
+        if config:
+            return prove(folder, tree, config, cpus, start)
 
     command = ["taskset", "-c", cpus, "timeout", str(time_limit(target)), "make",
                "--no-print-directory", "BUILD=build", target]
@@ -209,7 +244,7 @@ def main():
         for row in chosen:
             verdict = mutants[row["id"]].result()
             results[row["id"]] = verdict
-            accepted = verdict["result"] == "killed" or (
+            accepted = verdict["result"] in ("killed", EQUIVALENT) or (
                 verdict["result"] == "survived" and row["result"].startswith(ACCEPTED))
             note = " (waived)" if verdict["result"] == "survived" and accepted else ""
             print(f"{row['id']} {verdict['result']}{note} {row['target']} "
@@ -229,8 +264,9 @@ def main():
         print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
         status = 1
     killed = sum(1 for verdict in results.values() if verdict["result"] == "killed")
+    proved = sum(1 for verdict in results.values() if verdict["result"] == EQUIVALENT)
     if chosen:
-        print(f"{killed} of {len(chosen)} mutants killed")
+        print(f"{killed} of {len(chosen)} mutants killed, {proved} proved equivalent")
 
     if args.record:
         write_results(args.table, columns, rows, results)
