@@ -1444,9 +1444,13 @@ on its own share of the cores.
 The target fails on any row that is not killed or proved equivalent, unless
 the table waives that survivor with a reason (two rows at most).
 
-The table holds 38 rows. The 30 earlier rows were last run with 29 killed,
+The table holds 40 rows. The 30 earlier rows were last run with 29 killed,
 and m24 is waived because its two accumulator banks are symmetric, so no test
 or checker can tell a start in bank 1 from a start in bank 0. Of the eight
-streaming rows, run on their own, seven were killed by their unit tests and
-m36 was proved equivalent. That makes 36 killed, one proved equivalent and
-one waived.
+rows drawn from the streaming lines of tv_sched, tv_loop, tv_post and tv_det,
+seven were killed by their unit tests and m36 was proved equivalent. None of
+them fell in tv_det, so two more were drawn from its streaming lines alone.
+m40 is killed, and m41 is waived: it changes the reset value of
+``start_warm``, which is written with every decision start before anything
+reads it, and eqy could not run the proof of tv_det with its children as
+black boxes. That makes 37 killed, one proved equivalent and two waived.

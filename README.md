@@ -109,7 +109,7 @@ which runs, in this order:
 | `make test` | every unit and top-level test, closing with a line of the form `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged from the runs of `make test` (the suite is not run twice), per unit and for the design, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
-| `make mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
+| `make mutants` | the 40 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit
