@@ -118,6 +118,12 @@ Weaknesses
   checker cannot tell them apart at the ports of tv_sched, so it counts off
   the copies and MODEL_BAD pulses of the hop in model order. No test binds
   both positions to one slot, so that path has never run.
+- ``literal_pads``: the streaming lines write their pads and compare widths
+  from the localparams, but some lines from before streaming still pad with
+  literal widths that hold only for today's values (for example
+  ``{5'd0, d_out_ch, 3'd0}`` and ``in_words_s2[6:0]`` in tv_sched_desc and
+  ``{4'd0, s3_j}`` in tv_loop_addr). A change of those localparams must be
+  checked there by hand.
 - ``gate_hop_features``: the gate-level hop sees the features only through
   the two networks, on one frame. A single feature of that frame off by one
   LSB changes no event, and one off by four changes an event in about half
