@@ -101,16 +101,17 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` on the RTL of this repository gives 659,917 cells, of which 43
+``make synth`` on the RTL of this repository gives 660,351 cells, of which 43
 are memory macros and one is the clock gate. There are 68,993 flops (13,815
-with asynchronous reset), and the area is 176,888 um2, of which 82,600 um2 is
-the thirty ``fakeram7_256x256`` macros.
+with asynchronous reset), and the area is 176,781 um2, of which 82,600 um2 is
+the thirty ``fakeram7_256x256`` macros. Its Yosys step took 38 minutes at a
+peak of 2.6 GB, beside layout runs.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "378 ps", "48 ps", "none"
-   "``bc``", "777 ps", "-2 ps", "46 (hold)"
+   "``wc``", "402 ps", "48 ps", "none"
+   "``bc``", "761 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -133,31 +134,30 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "``u_post``", 378, 42, 4, "``u_requant.g_lane[19].v_s1[2]``", "``u_requant.g_lane[19].pp_s2[1][32]``"
-   "``u_mel``", 407, 27, 15, "``u_power.u_queue.rd_ptr[1]``", "``u_walk.u_weigh1.low_m1[38]``"
-   "ports", 492, 7, 3, "``paddr[1]``", "``prdata[3]``"
-   "``u_sched``", 535, 40, 4, "``u_bind.pend_foot1[16]``", "``u_bind.bound_foot0[14]``"
-   "``u_det``", 573, 40, 3, "``u_softmax.post_index[1]``", "``u_softmax.mul_p1[30]``"
-   "``u_fft``", 655, 42, 1, "``u_stage2.u_third.out_im[1]``", "``u_twiddle2.yc_s1[35]``"
-   "``u_pcm``", 764, 39, 2, "``u_reg.preemph[2]``", "``u_preemph1.product_s1[30]``"
-   "``u_reg``", 792, 31, 2, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
+   "``u_mel``", 402, 42, 4, "``u_power.u_queue.rd_ptr[2]``", "``u_walk.u_weigh1.high_m1[39]``"
+   "``u_post``", 426, 43, 2, "``u_requant.round_s3[8]``", "``u_requant.g_lane[0].q_s4[57]``"
+   "ports", 452, 8, 5, "``paddr[1]``", "``prdata[14]``"
+   "``u_sched``", 479, 43, 4, "``u_bind.pend_foot0[16]``", "``u_bind.bound_foot0[11]``"
+   "``u_det``", 562, 42, 1, "``u_smooth.row_value_h2[0]``", "``u_smooth.sum_h3[11]``"
+   "``u_fft``", 630, 42, 2, "``u_stage2.u_rotator.by_s1[2]``", "``u_stage2.u_rotator.out_im[18]``"
+   "``u_pcm``", 736, 43, 1, "``u_window0.shifted_s1[2]``", "``u_window0.product_s2[31]``"
+   "``u_reg``", 804, 31, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[31]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
-budgets. The mel weight products, the requantizer, the softmax, the twiddle
-multipliers and the window are multiplier and adder stages of about 40
-cells. In ``u_sched`` the worst path is the footprint check of a due bind,
+budgets. The mel weight products, the requantizer, the smoothing sum, the
+softmax, the rotators and the window are multiplier and adder stages of about
+40 cells. In ``u_sched`` the worst path is the footprint check of a due bind,
 which adds the pending and the bound footprints and selects the new binding
-in one cycle from flops. The smoothing sum of ``u_det``, whose row mask is a
-register, keeps 619 ps. Every other unit keeps at least 1,049 ps, and
-``u_loop`` and ``u_act`` keep more than 1,400 ps. The worst paths into
+in one cycle from flops. Every other unit keeps at least 1,026 ps, and
+``u_loop`` and ``u_act`` keep more than 1,450 ps. The worst paths into
 ``u_act`` and ``u_reg`` start at the read pointer of tv_col's hand-off queue,
 which drives ``col_stall``.
 
 Layout
 ======
 
-At 659,917 cells the block is far past what one layout run can take on a 24 GB
+At 660,351 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -214,8 +214,8 @@ clock arrives about 50 ps after that of the flops driving them, ended up to
 15.5 ps short at ``bc`` with 10 ps (``make pnr-tv_dma``).
 
 The default core use is 45%. Runs with many ports take less, so that IO
-placement finds slots for them (35% for ``tv_post_stage`` with about 3,100
-ports, and 2%, 4% and 20% for the glue of tv_post, tv_mel and tv_fft).
+placement finds slots for them (40%, 4% and 20% for the glue of tv_post,
+tv_mel and tv_fft, and 6% for that of tv_sched).
 ``tv_mel_walk_glue`` uses 20% because its two 46 um tall table macros do not
 fit the core at 45%. A run uses at most 4 threads by default (``NUM_CORES``),
 and a run that routes alone on the machine may take six.
@@ -270,14 +270,12 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below was made on the RTL of release 1.0. Since then tv_sched,
-tv_loop, tv_post and tv_det have gained the streaming path, so the runs that
-hold their changed modules (``tv_sched_copy``, ``tv_sched_desc``,
-``tv_sched_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_post_pack`` and
-``tv_det_smooth``, and the glue of tv_det) stand for that RTL only and have
-not been made again (``streaming_signoff``). Every other run holds modules
-that are unchanged. Cells come from the run's own synthesis, slack (ps) is the worst after routing, and peak memory is that
-of the largest flow step. A run that has not passed names its entry in the
+Every run below was made on the RTL of this repository except
+``tv_sched_copy``, ``tv_sched_desc``, ``tv_sched_glue`` and
+``tv_loop_gated``, whose figures come from the RTL of release 1.0. tv_sched
+and tv_loop have gained the streaming path since then, and those four runs
+have not been made again (``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
+routing, and peak memory is that of the largest flow step. A run that has not passed names its entry in the
 known-issues list (Known issues, Missed targets and open figures).
 
 .. csv-table::
@@ -304,7 +302,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", 659, 84, 890, 35, 0, 0, 13.6, "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
-   "``tv_loop``", "whole", "``tv_loop``", "10,934", "none", 344, 83, 714, 36, 0, 0, 4.6, "``pnr-tv_loop``"
+   "``tv_loop``", "whole", "``tv_loop``", "14,715", "none", 408, 83, 740, 32, 0, 0, 5.6, "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "10,951", "none", 655, 55, 855, 23, 0, 0, 4.6, "``pnr-tv_loop_gated``"
    "``tv_wdec``", "whole", "``tv_wdec``", "25,625", "none", 660, 50, 1294, 22, 0, 0, 8.5, "``pnr-tv_wdec``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_act``"
@@ -312,25 +310,34 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "``pnr-tv_col``"
    "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", 505, 54, 1175, 24, 0, 0, 9.1, "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "``pnr-tv_post_param``"
-   "``tv_post_stage``", "split", "``tv_post_stage``, core use 35%", "13,755", "none", 798, 91, 1280, 42, 0, 0, 6.4, "``pnr-tv_post_stage``"
-   "``tv_post_pool``", "split", "``tv_post_pool``", "8,141", "none", 806, 104, 1334, 42, 0, 0, 3.3, "``pnr-tv_post_pool``"
-   "``tv_post_pack``", "split", "``tv_post_pack``", "6,874", "none", 983, 83, 1412, 35, 0, 0, 3.9, "``pnr-tv_post_pack``"
-   "``tv_post_glue``", "glue", "``tv_post``, core use 2%", "14,126", "none", "not passed (``pnr_post_glue``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_post_glue``"
+   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "51,817", "none", 286, 68, 680, 32, 0, 0, 16.6, "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
-   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,558", "none", 403, 60, 1320, 25, 0, 0, 8.2, "``pnr-tv_det_smooth``"
+   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,727", "none", 347, 57, 1286, 24, 0, 0, 7.9, "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
-   "``tv_det_glue``", "glue", "``tv_det``", "7,333", "none", 521, 81, 956, 35, 0, 0, 3.2, "``pnr-tv_det_glue``"
+   "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "``pnr-tv_det_glue``"
 
-Thirty-four runs pass. The worst setup slack among them is 214 ps
-(``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
-``rd_data``, which uses both port budgets) and the worst hold slack 7 ps
-(``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
-which is below the 10 ps that repair aims at but not negative. The figures of
-``tv_pcm``, ``tv_fft_twiddle1``, ``tv_fft_twiddle2``, ``tv_post_pool``,
-``tv_post_pack`` and ``tv_loop_gated`` come from runs that repaired hold with
-no margin. ``tv_fft_twiddle1`` was laid out with port delays counted from the
-clock port, and its slack is that of the routed design timed against the
-present SDC.
+Thirty-two runs make up ``make pnr``, and each has passed. The worst setup
+slack among them is 214 ps (``tv_mel_acc`` at ``wc``, on the combinational
+read path from ``rd_band`` to ``rd_data``, which uses both port budgets) and
+the worst hold slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop
+stages of the row pipeline), which is below the 10 ps that repair aims at but
+not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1``,
+``tv_fft_twiddle2`` and ``tv_loop_gated`` come from runs that repaired hold
+with no margin. ``tv_fft_twiddle1`` was laid out with port delays counted
+from the clock port, and its slack is that of the routed design timed
+against the present SDC.
+
+tv_post is laid out as its requantizer at four lanes, its parameter reader
+and its glue, which keeps the staging entries, the lane-sum tree and the word
+assembly with the write combiner inside. Those three had runs of their own
+before, and their pins then made the glue's 9,536 ports, for which IO
+placement needed a die that did not route in 24 GB. With them inside, the
+glue has 51,817 cells and 4,067 ports, the banks between the staging entries,
+the tree and the job mux stay inside the run, and the core takes 40% use.
+It routed alone on the machine with six threads, and detailed routing took
+33 minutes at a peak of 16.6 GB. Its worst setup path runs from the
+``u_param_rec_valid`` input to the ``u_requant_in_bias_next`` outputs
+(286 ps at ``wc``), through both port budgets.
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
