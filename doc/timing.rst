@@ -271,10 +271,10 @@ Layout results
 --------------
 
 Every run below was made on the RTL of this repository except
-``tv_sched_copy``, ``tv_sched_desc``, ``tv_sched_glue`` and
-``tv_loop_gated``, whose figures come from the RTL of release 1.0. tv_sched
-and tv_loop have gained the streaming path since then, and those four runs
-have not been made again (``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
+``tv_sched_copy``, ``tv_sched_desc`` and ``tv_sched_glue``, whose figures
+come from the RTL of release 1.0. tv_sched has gained the streaming path
+since then, and those three runs have not been made again
+(``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
 routing, and peak memory is that of the largest flow step. A run that has not passed names its entry in the
 known-issues list (Known issues, Missed targets and open figures).
 
@@ -303,7 +303,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "14,715", "none", 408, 83, 740, 32, 0, 0, 5.6, "``pnr-tv_loop``"
-   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "10,951", "none", 655, 55, 855, 23, 0, 0, 4.6, "``pnr-tv_loop_gated``"
+   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "12,751", "none", 714, 36, 892, 16, 0, 0, 5.2, "``pnr-tv_loop_gated``"
    "``tv_wdec``", "whole", "``tv_wdec``", "25,625", "none", 660, 50, 1294, 22, 0, 0, 8.5, "``pnr-tv_wdec``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "``pnr-tv_act128``"
@@ -321,11 +321,11 @@ slack among them is 214 ps (``tv_mel_acc`` at ``wc``, on the combinational
 read path from ``rd_band`` to ``rd_data``, which uses both port budgets) and
 the worst hold slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop
 stages of the row pipeline), which is below the 10 ps that repair aims at but
-not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1``,
-``tv_fft_twiddle2`` and ``tv_loop_gated`` come from runs that repaired hold
-with no margin. ``tv_fft_twiddle1`` was laid out with port delays counted
-from the clock port, and its slack is that of the routed design timed
-against the present SDC.
+not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1`` and
+``tv_fft_twiddle2`` come from runs that repaired hold with no margin.
+``tv_fft_twiddle1`` was laid out with port delays counted from the clock
+port, and its slack is that of the routed design timed against the present
+SDC.
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader
 and its glue, which keeps the staging entries, the lane-sum tree and the word
@@ -381,15 +381,14 @@ at most 48 ps, set by the hold at ``bc`` from
 ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
 832 ps or more in both directions.
 
-In the harness run (2,264 gated and 127 free flops), clock tree synthesis
-balances the two trees with four delay buffers ahead of the free flops. After
-routing, ``make pnr-gated-run`` reports:
+In the harness run (2,424 gated and 127 free flops), clock tree synthesis
+balances the two trees. After routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1327 ps", "55 ps", "1472 ps", "70 ps"
-   "``bc``", "1952 ps", "31 ps", "2011 ps", "23 ps"
+   "``wc``", "1271 ps", "36 ps", "1690 ps", "98 ps"
+   "``bc``", "1915 ps", "17 ps", "2145 ps", "43 ps"
 
 In tv_top the gated tree is more than ten times larger, and no run holds it
 together with tv_sched.
