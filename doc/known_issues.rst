@@ -14,24 +14,21 @@ None.
 Missed targets and open figures
 ===============================
 
-- ``streaming_signoff``: tv_sched, tv_loop, tv_post and tv_det gained the
-  streaming path after the last layout runs. ``make synth`` was made again
-  and meets setup at 2604 ps at both corners, and its netlist passes
-  ``make gate``, but the layout runs that hold the changed modules
-  (``tv_sched_copy``, ``tv_sched_desc``, ``tv_sched_glue``, ``tv_loop``,
-  ``tv_loop_gated``, ``tv_post_pack``, ``tv_det_smooth`` and
-  ``tv_det_glue``) were not, so their figures stand for the release 1.0 RTL
-  only. The gate-level hops of the reference streaming network
-  (``make gate-hop-stream`` and ``gate-hop-stream-decide``) pass on the RTL
-  but have not been run on the netlist, so streaming is checked in RTL
-  simulation only.
-
+- ``streaming_signoff``: the layout runs ``tv_sched_copy`` and
+  ``tv_sched_glue`` were made on the release 1.0 RTL, before tv_sched gained
+  the streaming path, and have not been made again, so their figures stand
+  for that RTL only and ``make pnr`` has not been run to its end on the
+  present RTL. Every other run of ``make pnr`` passes on it. The gate-level
+  hops of the reference streaming network (``make gate-hop-stream`` and
+  ``gate-hop-stream-decide``) pass on the RTL but have not been run to their
+  end on the netlist, so streaming is checked in RTL simulation only.
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
-  The glue of tv_post has no layout (``pnr_post_glue``), tv_act and the
-  requantizer of tv_post are laid out only at reduced size, and no run holds
-  the paths between units or the whole gated clock tree. ``make synth`` meets
-  2604 ps for setup at both corners, and the 34 runs that pass keep at least
-  7 ps of hold slack (``tv_mel_ring``, fast corner).
+  tv_act and the requantizer of tv_post are laid out only at reduced size,
+  two runs of tv_sched stand for the release 1.0 RTL (``streaming_signoff``),
+  and no run holds the paths between units or the whole gated clock tree.
+  ``make synth`` meets 2604 ps for setup at both corners, and the runs of
+  ``make pnr`` keep at least 7 ps of hold slack (``tv_mel_ring``, fast
+  corner).
 - ``pnr_act``: tv_act at its full size (768 words per buffer, sixteen
   ``fakeram7_256x256``) has no layout, so ``make pnr-tv_act`` does not pass
   and is not part of ``make pnr``. Its detailed routing peaked at 21.3 GB in
@@ -41,29 +38,17 @@ Missed targets and open figures
   four threads, at a peak of 20.7 GB. The full size, on a die twice as tall
   (430 x 216 um against 430 x 111 um) with 3.6 times the macro area, is not
   expected to fit on a 24 GB machine.
-- ``pnr_post_glue``: the glue of tv_post (14,126 cells and 9,536 ports, the
-  pins of its children) has no layout, so ``make pnr-tv_post_glue`` and
-  ``make pnr`` do not pass. Its detailed routing does not fit in 24 GB. Alone
-  on the machine with two threads, at 2% core use (a 252 um die, which IO
-  placement needs for the ports) it reached 24.4 GB at a fifth of its first
-  iteration, and at 1% core use (a 355 um die) 23.2 GB at a tenth, with the
-  machine out of memory both times, and both runs were stopped there. Both
-  had routed with no violation so far. Global routing at 2% leaves no
-  overflow on 715,498 um of wire; at 1% the global-route estimate already
-  misses setup by 33 ps. The memory grew faster on the larger die, with no
-  violation to repair, so we expect the glue to need another partition, with
-  fewer ports, before it can be laid out; that has not been tried.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
   did not route whole. Its detailed routing, with other jobs on the machine,
   stopped making progress at 30% of the first iteration at 15.0 GB, so
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
   (``tv_sched_copy`` routed alone in 55 minutes at 13.6 GB).
-- ``gated_clock_skew``: the block's gated tree (29,824 flops and macros) has
+- ``gated_clock_skew``: the block's gated tree (31,340 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
-  most 42 ps and lead by at most 51 ps (``make pnr-gated-skew``). Only the
-  harness run shows clock tree synthesis balancing the two trees, with 31 ps
+  most 42 ps and lead by at most 45 ps (``make pnr-gated-skew``). Only the
+  harness run shows clock tree synthesis balancing the two trees, with 17 ps
   of hold slack from free to gated flops at the fast corner after routing
   (``make pnr-gated-run``).
 

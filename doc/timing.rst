@@ -271,10 +271,9 @@ Layout results
 --------------
 
 Every run below was made on the RTL of this repository except
-``tv_sched_copy``, ``tv_sched_desc`` and ``tv_sched_glue``, whose figures
-come from the RTL of release 1.0. tv_sched has gained the streaming path
-since then, and those three runs have not been made again
-(``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
+``tv_sched_copy`` and ``tv_sched_glue``, whose figures come from the RTL of
+release 1.0. tv_sched has gained the streaming path since then, and those two
+runs have not been made again (``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
 routing, and peak memory is that of the largest flow step. A run that has not passed names its entry in the
 known-issues list (Known issues, Missed targets and open figures).
 
@@ -300,7 +299,7 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", 659, 84, 890, 35, 0, 0, 13.6, "``pnr-tv_sched_copy``"
-   "``tv_sched_desc``", "split", "``tv_sched_desc``", "3,274", "none", 1235, 81, 1511, 34, 0, 0, 4.0, "``pnr-tv_sched_desc``"
+   "``tv_sched_desc``", "split", "``tv_sched_desc``", "6,001", "none", 1075, 80, 1462, 34, 0, 0, 3.9, "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "14,715", "none", 408, 83, 740, 32, 0, 0, 5.6, "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "12,751", "none", 714, 36, 892, 16, 0, 0, 5.2, "``pnr-tv_loop_gated``"
@@ -374,12 +373,12 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the 631,518-cell netlist 29,824 flops and macros sit behind the gate. The
+the 660,351-cell netlist 31,340 flops and macros sit behind the gate. The
 gated tree may lag by at most 42 ps, set by the hold at ``bc`` from
 ``u_sched.u_copy.wr_word`` into the write port of a tv_act macro, and lead by
-at most 48 ps, set by the hold at ``bc`` from
-``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
-832 ps or more in both directions.
+at most 45 ps, set by the hold at ``bc`` from ``u_wdec.u_fetch.main_addr``
+into the read port of a weight-slot macro. Setup leaves 804 ps or more in
+both directions.
 
 In the harness run (2,424 gated and 127 free flops), clock tree synthesis
 balances the two trees. After routing, ``make pnr-gated-run`` reports:

@@ -12,16 +12,15 @@ only the newest time step of every layer in each hop and keeps the steps its
 kernels still need in history rings that survive between hops. Every figure
 measured stands beside its target and the make target that measured it under
 measured results, and every miss is in the known-issues list
-(`doc/known_issues.rst`). The main ones: streaming runs in simulation and
-meets its cycle targets there, `make synth` meets setup at 2604 ps at both
-corners with it, and its netlist passes the gate-level tests of full-recompute
-models, but the layout runs of the changed parts of tv_sched, tv_loop,
-tv_post and tv_det were made on the release 1.0 RTL and have not been made
-again, and the gate-level hops of the reference streaming network have
-passed on the RTL only (`streaming_signoff`). `make pnr` does not pass, because the glue of tv_post
-does not lay out within 24 GB, and tv_act and the requantizer of tv_post are
-laid out only at reduced size, so 384 MHz is not signed off for the block as a
-whole.
+(`doc/known_issues.rst`). Streaming runs in simulation and meets its cycle
+targets there, `make synth` meets setup at 2604 ps at both corners with it,
+its netlist passes the reset, register and full-recompute hop tests, and the
+layout runs of the changed parts of tv_loop, tv_post and tv_det pass on it.
+The three layout runs of tv_sched and the gate-level hops of the reference
+streaming network on the netlist have not been made on the present RTL
+(`streaming_signoff`), so `make pnr` has not been run to its end on it.
+tv_act and the requantizer of tv_post are laid out only at reduced size, so
+384 MHz is not signed off for the block as a whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
@@ -135,15 +134,15 @@ the mel table walk and the glue, which come from their own runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into staging (13,755), lane-sum tree (8,141), word assembly (6,874) and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,193 in its own run) and descriptor unit (3,274) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,193 in its own run) and descriptor unit (3,274) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (7,036) and tv_sched (3,430); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) and tv_sched (3,430); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-Thirty-four runs pass layout at both corners, all from the RTL of this
-repository (listed under measured results). `make pnr` does not pass, because
-tv_post_glue does not fit in 24 GB: alone on the machine, its detailed routing
-used all the memory in its first iteration at 2% and at 1% core use.
+`make pnr` holds 32 runs, and each has passed layout at both corners
+(listed under measured results). All but the three runs of tv_sched were made
+on the RTL of this repository. Those three were made on the release 1.0 RTL,
+before tv_sched gained the streaming path, and have not been made again.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -170,27 +169,24 @@ parameters.
 | `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 |
 | `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |
 | `tv_sched_copy` | split | 659 | 84 | 890 | 35 | 0 | 0 | 13.6 |
-| `tv_sched_desc` | split | 1235 | 81 | 1511 | 34 | 0 | 0 | 4.0 |
+| `tv_sched_desc` | split | 1075 | 80 | 1462 | 34 | 0 | 0 | 3.9 |
 | `tv_sched_glue` | glue | 586 | 83 | 827 | 38 | 0 | 0 | 7.5 |
-| `tv_loop` | whole | 344 | 83 | 714 | 36 | 0 | 0 | 4.6 |
-| `tv_loop_gated` | harness | 655 | 55 | 855 | 23 | 0 | 0 | 4.6 |
+| `tv_loop` | whole | 408 | 83 | 740 | 32 | 0 | 0 | 5.6 |
+| `tv_loop_gated` | harness | 714 | 36 | 892 | 16 | 0 | 0 | 5.2 |
 | `tv_wdec` | whole | 660 | 50 | 1294 | 22 | 0 | 0 | 8.5 |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |
 | `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 |
 | `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 |
 | `tv_post_requant4` | reduced | 505 | 54 | 1175 | 24 | 0 | 0 | 9.1 |
 | `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 |
-| `tv_post_stage` | split | 798 | 91 | 1280 | 42 | 0 | 0 | 6.4 |
-| `tv_post_pool` | split | 806 | 104 | 1334 | 42 | 0 | 0 | 3.3 |
-| `tv_post_pack` | split | 983 | 83 | 1412 | 35 | 0 | 0 | 3.9 |
-| `tv_post_glue` | glue | not passed (`pnr_post_glue`) | | | | | | |
+| `tv_post_glue` | glue | 286 | 68 | 680 | 32 | 0 | 0 | 16.6 |
 | `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 |
-| `tv_det_smooth` | split | 403 | 60 | 1320 | 25 | 0 | 0 | 8.2 |
+| `tv_det_smooth` | split | 347 | 57 | 1286 | 24 | 0 | 0 | 7.9 |
 | `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 |
-| `tv_det_glue` | glue | 521 | 81 | 956 | 35 | 0 | 0 | 3.2 |
+| `tv_det_glue` | glue | 459 | 61 | 955 | 28 | 0 | 0 | 6.7 |
 
-`make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass
-either, and neither is part of `make pnr`, which lays out tv_sched as its two
+`make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass,
+and neither is part of `make pnr`, which lays out tv_sched as its two
 parts and its glue. `doc/timing.rst` has the figures of every run, and the
 known-issues list gives the reason for each miss.
 
@@ -217,29 +213,26 @@ of the 384 MHz clock.
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
 | Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 378 ps and 777 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | 34 runs clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed: tv_act at full size, tv_sched whole, tv_post_glue (detailed routing past 24 GB) | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_post_param`, `pnr-tv_post_stage`, `pnr-tv_post_pool`, `pnr-tv_post_pack`, `pnr-tv_det_glue`, `pnr-tv_fft_glue`, `pnr-tv_mel_glue`, `pnr-tv_mel_walk_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
-| Free and gated clock trees after layout (harness run) | no negative slack | hold 31 ps from free to gated flops and 23 ps back at the fast corner | `pnr-gated-run` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). The three runs of tv_sched come from the release 1.0 RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 17 ps from free to gated flops and 43 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,650 of 4,662), 99.6% of branches (2,390 of 2,399), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 22 reached | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,644 of 4,656), 99.6% of branches (2,385 of 2,394), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 23 reached | `coverage` |
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 29 of 30 killed, m24 waived | `mutants` |
+| One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 8.4 minutes (`make check` 501 s, 114 tests) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 23.3 minutes (`make check` 1,396 s, 114 tests) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis figures and the
-gate-level results come from the RTL of this repository. The gated-tree
-figures and the layout runs of the parts of tv_sched, tv_loop, tv_post and
-tv_det that gained the streaming path come from the release 1.0 RTL. Every
-unit but the glue of tv_post has passed layout on that RTL, tv_act and the
-requantizer of tv_post at reduced size, so the block as a whole is not signed
-off at 384 MHz. The release ships with that miss and the others of the
-known-issues list.
+`make fe-accuracy` measures the RTL directly. The synthesis figures, the
+gate-level results and every layout run but the three of tv_sched come from
+the RTL of this repository. Those three come from the release 1.0 RTL, and
+tv_act and the requantizer of tv_post are laid out at reduced size, so the
+block as a whole is not signed off at 384 MHz.
 
 ## Known issues
 
