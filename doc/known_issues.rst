@@ -18,7 +18,12 @@ Missed targets and open figures
   ``tv_sched_glue`` were made on the release 1.0 RTL, before tv_sched gained
   the streaming path, and have not been made again, so their figures stand
   for that RTL only and ``make pnr`` has not been run to its end on the
-  present RTL. Every other run of ``make pnr`` passes on it. The gate-level
+  present RTL. Every other run of ``make pnr`` passes on it. The glue of
+  tv_sched now also holds the bind, stream-state and hop-tracking units
+  (15,202 cells against 3,430, at the same 6% core use), and its one run on
+  the present RTL was killed by the kernel at 15.9 GB in detailed routing
+  while gate-level simulations shared the machine, so it is not an attempt.
+  The gate-level
   hops of the reference streaming network (``make gate-hop-stream`` and
   ``gate-hop-stream-decide``) pass on the RTL but have not been run to their
   end on the netlist, so streaming is checked in RTL simulation only.

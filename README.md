@@ -16,8 +16,8 @@ measured results, and every miss is in the known-issues list
 targets there, `make synth` meets setup at 2604 ps at both corners with it,
 its netlist passes the reset, register and full-recompute hop tests, and the
 layout runs of the changed parts of tv_loop, tv_post and tv_det pass on it.
-The three layout runs of tv_sched and the gate-level hops of the reference
-streaming network on the netlist have not been made on the present RTL
+Two of the three layout runs of tv_sched and the gate-level hops of the
+reference streaming network on the netlist have not been made on the present RTL
 (`streaming_signoff`), so `make pnr` has not been run to its end on it.
 tv_act and the requantizer of tv_post are laid out only at reduced size, so
 384 MHz is not signed off for the block as a whole.
@@ -140,9 +140,9 @@ the mel table walk and the glue, which come from their own runs.
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
 `make pnr` holds 32 runs, and each has passed layout at both corners
-(listed under measured results). All but the three runs of tv_sched were made
-on the RTL of this repository. Those three were made on the release 1.0 RTL,
-before tv_sched gained the streaming path, and have not been made again.
+(listed under measured results). All but `tv_sched_copy` and `tv_sched_glue` were
+made on the RTL of this repository. Those two were made on the release 1.0
+RTL, before tv_sched gained the streaming path, and have not been made again.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -214,7 +214,7 @@ of the 384 MHz clock.
 | Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). The three runs of tv_sched come from the release 1.0 RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). `tv_sched_copy` and `tv_sched_glue` come from the release 1.0 RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 17 ps from free to gated flops and 43 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
@@ -229,8 +229,9 @@ of the 384 MHz clock.
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis figures, the
-gate-level results and every layout run but the three of tv_sched come from
-the RTL of this repository. Those three come from the release 1.0 RTL, and
+gate-level results and every layout run but `tv_sched_copy` and
+`tv_sched_glue` come from the RTL of this repository. Those two come from the
+release 1.0 RTL, and
 tv_act and the requantizer of tv_post are laid out at reduced size, so the
 block as a whole is not signed off at 384 MHz.
 
