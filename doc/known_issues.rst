@@ -23,10 +23,8 @@ Missed targets and open figures
   (15,202 cells against 3,430, at the same 6% core use), and its one run on
   the present RTL was killed by the kernel at 15.9 GB in detailed routing
   while gate-level simulations shared the machine, so it is not an attempt.
-  The gate-level
-  hops of the reference streaming network (``make gate-hop-stream`` and
-  ``gate-hop-stream-decide``) pass on the RTL but have not been run to their
-  end on the netlist, so streaming is checked in RTL simulation only.
+  On the netlist ``make gate-hop-stream`` passes with seed 1, and
+  ``gate-hop-stream-decide`` has been run on the RTL only.
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
   tv_act and the requantizer of tv_post are laid out only at reduced size,
   two runs of tv_sched stand for the release 1.0 RTL (``streaming_signoff``),

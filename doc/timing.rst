@@ -426,7 +426,7 @@ quarter period before the edge, because the netlist's flops have no delay.
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
    "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), every control output known.", "pass with seeds 1 and 2", "pass", "15,152"
-   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop and no event, every control output known.", "not run to its end", "pass", "26,430"
+   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop and no event, every control output known.", "pass with seed 1", "pass", "26,430"
    "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "26,502"
 
 The reset test starts the netlist from X as after power-up. The hop starts
@@ -441,8 +441,8 @@ loads the term alone, and the netlist builds one bit of that sum as ``f AND
 NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
 but X in simulation while the old bit is still X. Each seed takes 36 to 60
 minutes and about 3.7 GB, and ``make -j2 gate-hop`` runs both side by side.
-On the present netlist the two seeds passed in 53 and 54 minutes beside the
-streaming hop, which had not ended after more than an hour.
+On the present netlist the two seeds passed in 53 and 54 minutes, and the
+streaming hop with seed 1 in 76 minutes, side by side.
 
 The streaming hops bind the reference streaming network alone at position 0,
 because the ``minimal`` images (640 words in buffer 1) do not fit beside it,

@@ -14,11 +14,10 @@ measured stands beside its target and the make target that measured it under
 measured results, and every miss is in the known-issues list
 (`doc/known_issues.rst`). Streaming runs in simulation and meets its cycle
 targets there, `make synth` meets setup at 2604 ps at both corners with it,
-its netlist passes the reset, register and full-recompute hop tests, and the
-layout runs of the changed parts of tv_loop, tv_post and tv_det pass on it.
-Two of the three layout runs of tv_sched and the gate-level hops of the
-reference streaming network on the netlist have not been made on the present RTL
-(`streaming_signoff`), so `make pnr` has not been run to its end on it.
+its netlist passes the reset, register, full-recompute hop and streaming hop
+tests, and the layout runs of the changed parts of tv_loop, tv_post and tv_det
+pass on it. Two of the three layout runs of tv_sched have not been made on the
+present RTL (`streaming_signoff`), so `make pnr` has not been run to its end on it.
 tv_act and the requantizer of tv_post are laid out only at reduced size, so
 384 MHz is not signed off for the block as a whole.
 
@@ -219,7 +218,7 @@ of the 384 MHz clock.
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
-| Synthesized netlist: one hop of the reference streaming network, registers and term count against the C models | pass | passes on the RTL (26,430 cycles); not run to its end on the netlist | `gate-hop-stream` |
+| Synthesized netlist: one hop of the reference streaming network, registers and term count against the C models | pass | pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,644 of 4,656), 99.6% of branches (2,385 of 2,394), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 23 reached | `coverage` |
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
