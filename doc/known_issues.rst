@@ -14,20 +14,8 @@ None.
 Missed targets and open figures
 ===============================
 
-- ``streaming_signoff``: the layout runs ``tv_sched_copy`` and
-  ``tv_sched_glue`` were made on the release 1.0 RTL, before tv_sched gained
-  the streaming path, and have not been made again, so their figures stand
-  for that RTL only and ``make pnr`` has not been run to its end on the
-  present RTL. Every other run of ``make pnr`` passes on it. The glue of
-  tv_sched now also holds the bind, stream-state and hop-tracking units
-  (15,202 cells against 3,430, at the same 6% core use), and its one run on
-  the present RTL was killed by the kernel at 15.9 GB in detailed routing
-  while gate-level simulations shared the machine, so it is not an attempt.
-  On the netlist ``make gate-hop-stream`` passes with seed 1, and
-  ``gate-hop-stream-decide`` has been run on the RTL only.
 - ``timing``: the 384 MHz clock is not signed off for the block as a whole.
   tv_act and the requantizer of tv_post are laid out only at reduced size,
-  two runs of tv_sched stand for the release 1.0 RTL (``streaming_signoff``),
   and no run holds the paths between units or the whole gated clock tree.
   ``make synth`` meets 2604 ps for setup at both corners, and the runs of
   ``make pnr`` keep at least 7 ps of hold slack (``tv_mel_ring``, fast
@@ -46,7 +34,7 @@ Missed targets and open figures
   stopped making progress at 30% of the first iteration at 15.0 GB, so
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
-  (``tv_sched_copy`` routed alone in 55 minutes at 13.6 GB).
+  (``tv_sched_copy`` routed alone in 44 minutes at 14.0 GB).
 - ``gated_clock_skew``: the block's gated tree (31,340 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at

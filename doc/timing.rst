@@ -270,10 +270,7 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below was made on the RTL of this repository except
-``tv_sched_copy`` and ``tv_sched_glue``, whose figures come from the RTL of
-release 1.0. tv_sched has gained the streaming path since then, and those two
-runs have not been made again (``streaming_signoff``). Cells come from the run's own synthesis, slack (ps) is the worst after
+Every run below was made on the RTL of this repository. Cells come from the run's own synthesis, slack (ps) is the worst after
 routing, and peak memory is that of the largest flow step. A run that has not passed names its entry in the
 known-issues list (Known issues, Missed targets and open figures).
 
@@ -298,9 +295,9 @@ known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
-   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,193", "none", 659, 84, 890, 35, 0, 0, 13.6, "``pnr-tv_sched_copy``"
+   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,971", "none", 580, 82, 896, 32, 0, 0, 14.0, "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "6,001", "none", 1075, 80, 1462, 34, 0, 0, 3.9, "``pnr-tv_sched_desc``"
-   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "3,430", "none", 586, 83, 827, 38, 0, 0, 7.5, "``pnr-tv_sched_glue``"
+   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "14,715", "none", 408, 83, 740, 32, 0, 0, 5.6, "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "12,751", "none", 714, 36, 892, 16, 0, 0, 5.2, "``pnr-tv_loop_gated``"
    "``tv_wdec``", "whole", "``tv_wdec``", "25,625", "none", 660, 50, 1294, 22, 0, 0, 8.5, "``pnr-tv_wdec``"
@@ -342,7 +339,10 @@ tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
 tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
 flops of the staging array and its byte permutations, routed alone with six
-threads in 55 minutes at a peak of 13.6 GB. ``tv_dma``, with its 40 ps hold
+threads in 44 minutes at a peak of 14.0 GB. The glue, which holds the bind,
+stream-state and hop-tracking units beside the pins of the other two, routed
+alone with four threads at a peak of 16.5 GB, on a 184 um die whose 6% core
+use gives IO placement slots for those pins. ``tv_dma``, with its 40 ps hold
 margin, routed alone with six threads in 19 minutes at 15.9 GB and keeps 30
 ps of hold slack at ``bc``.
 

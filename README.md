@@ -7,7 +7,7 @@ depthwise-separable networks per 16 ms hop on a 64-lane bit-serial column.
 Firmware loads model images over AXI4, binds models to slots and channels, sets
 per-class thresholds and reads detection events through APB4 registers.
 
-This is release 1.0 with streaming models added. A streaming model computes
+This is release 1.1, which adds streaming models. A streaming model computes
 only the newest time step of every layer in each hop and keeps the steps its
 kernels still need in history rings that survive between hops. Every figure
 measured stands beside its target and the make target that measured it under
@@ -15,9 +15,7 @@ measured results, and every miss is in the known-issues list
 (`doc/known_issues.rst`). Streaming runs in simulation and meets its cycle
 targets there, `make synth` meets setup at 2604 ps at both corners with it,
 its netlist passes the reset, register, full-recompute hop and streaming hop
-tests, and the layout runs of the changed parts of tv_loop, tv_post and tv_det
-pass on it. Two of the three layout runs of tv_sched have not been made on the
-present RTL (`streaming_signoff`), so `make pnr` has not been run to its end on it.
+tests, and every run of `make pnr` passes on the RTL of this repository.
 tv_act and the requantizer of tv_post are laid out only at reduced size, so
 384 MHz is not signed off for the block as a whole.
 
@@ -133,15 +131,13 @@ the mel table walk and the glue, which come from their own runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,193 in its own run) and descriptor unit (3,274) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,971 in its own run) and descriptor unit (3,274) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) and tv_sched (3,430); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) and tv_sched (15,202, with its bind, stream-state and hop-tracking units inside); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-`make pnr` holds 32 runs, and each has passed layout at both corners
-(listed under measured results). All but `tv_sched_copy` and `tv_sched_glue` were
-made on the RTL of this repository. Those two were made on the release 1.0
-RTL, before tv_sched gained the streaming path, and have not been made again.
+`make pnr` holds 32 runs, and each has passed layout at both corners on the
+RTL of this repository (listed under measured results).
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -167,9 +163,9 @@ parameters.
 | `tv_mel_walk_glue` | glue | 536 | 64 | 804 | 30 | 0 | 0 | 2.9 |
 | `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 |
 | `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |
-| `tv_sched_copy` | split | 659 | 84 | 890 | 35 | 0 | 0 | 13.6 |
+| `tv_sched_copy` | split | 580 | 82 | 896 | 32 | 0 | 0 | 14.0 |
 | `tv_sched_desc` | split | 1075 | 80 | 1462 | 34 | 0 | 0 | 3.9 |
-| `tv_sched_glue` | glue | 586 | 83 | 827 | 38 | 0 | 0 | 7.5 |
+| `tv_sched_glue` | glue | 316 | 83 | 745 | 32 | 0 | 0 | 16.5 |
 | `tv_loop` | whole | 408 | 83 | 740 | 32 | 0 | 0 | 5.6 |
 | `tv_loop_gated` | harness | 714 | 36 | 892 | 16 | 0 | 0 | 5.2 |
 | `tv_wdec` | whole | 660 | 50 | 1294 | 22 | 0 | 0 | 8.5 |
@@ -213,7 +209,7 @@ of the 384 MHz clock.
 | Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). `tv_sched_copy` and `tv_sched_glue` come from the release 1.0 RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 17 ps from free to gated flops and 43 ps back at the fast corner | `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
@@ -224,15 +220,13 @@ of the 384 MHz clock.
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 12.9 minutes (`make check` 770 s, 120 tests), beside three gate-level simulations | `check` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 23.3 minutes (`make check` 1,396 s) with the 114 tests of an earlier tree; not measured with the present 120 | `check` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 25.1 minutes (`make check` 1,505 s, 120 tests), beside two layout runs | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis figures, the
-gate-level results and every layout run but `tv_sched_copy` and
-`tv_sched_glue` come from the RTL of this repository. Those two come from the
-release 1.0 RTL, and
-tv_act and the requantizer of tv_post are laid out at reduced size, so the
+gate-level results and every layout run come from the RTL of this
+repository. tv_act and the requantizer of tv_post are laid out at reduced size, so the
 block as a whole is not signed off at 384 MHz.
 
 ## Known issues
