@@ -270,9 +270,10 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below was made on the RTL of this repository. Cells come from the run's own synthesis, slack (ps) is the worst after
-routing, and peak memory is that of the largest flow step. A run that has not passed names its entry in the
-known-issues list (Known issues, Missed targets and open figures).
+Every run below was made on the RTL of this repository. Cells come from the
+run's own synthesis, slack (ps) is the worst after routing, and peak memory is
+that of the largest flow step. A run that has not passed names its entry in
+the known-issues list (Known issues, Missed targets and open figures).
 
 .. csv-table::
    :header: "Run", "Form", "Module and parameters", "Cells", "Macros", "Setup ``wc``", "Hold ``wc``", "Setup ``bc``", "Hold ``bc``", "DRC", "Unrouted", "Peak (GB)", "Make target"
@@ -338,11 +339,13 @@ It routed alone on the machine with six threads, and detailed routing took
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
 tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
-flops of the staging array and its byte permutations, routed alone with six
-threads in 44 minutes at a peak of 14.0 GB. The glue, which holds the bind,
-stream-state and hop-tracking units beside the pins of the other two, routed
-alone with four threads at a peak of 16.5 GB, on a 184 um die whose 6% core
-use gives IO placement slots for those pins. ``tv_dma``, with its 40 ps hold
+flops of the staging array and its byte permutations, took 44 minutes from
+global routing to the final report with six threads, at a peak of 14.0 GB. The
+glue, which holds the bind, stream-state and hop-tracking units beside the
+pins of the other two, routed with four threads at a peak of 16.5 GB, on a
+184 um die whose 6% core use gives IO placement slots for those pins. No other
+layout or gate-level job shared the machine with either run, but a 2-core RTL
+test run did for the glue's routing and the first minutes of the copy's. ``tv_dma``, with its 40 ps hold
 margin, routed alone with six threads in 19 minutes at 15.9 GB and keeps 30
 ps of hold slack at ``bc``.
 

@@ -226,8 +226,8 @@ The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis figures, the
 gate-level results and every layout run come from the RTL of this
-repository. tv_act and the requantizer of tv_post are laid out at reduced size, so the
-block as a whole is not signed off at 384 MHz.
+repository. tv_act and the requantizer of tv_post are laid out at reduced
+size, so the block as a whole is not signed off at 384 MHz.
 
 ## Known issues
 
