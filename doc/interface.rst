@@ -1178,6 +1178,334 @@ record scales the sum. Global average pooling sums every real pixel of the
 plane and requantizes that sum. A fully connected output is the sum over inputs
 of weight times input.
 
+.. _Activation zero-skipping:
+
+Activation zero-skipping
+========================
+
+After ReLU many activations are zero, and where a channel is dead or a
+region of the map is silent, whole input words are zero. The column
+broadcasts one weight term to 64 lanes that hold 64 different pixels, so a
+single zero pixel saves nothing. A weight whose input is zero in every lane
+of the tile, however, adds exactly zero to every accumulator. We drop such
+weights before they become terms. For every pass tv_loop builds a dead-input
+mask with one bit per input channel (per input element of a fully connected
+layer), and tv_wdec drops every nonzero weight whose input the mask marks
+dead. A dropped weight costs at most one decode cycle and no column cycle.
+
+Results are bit-identical with skipping on and off. A dropped weight's input
+is zero or masked in every lane, so every accumulator ends with the same
+sum. A filter that loses all its weights becomes an empty filter, and its
+bias-only output is the requantization of that same zero sum. Every layer
+output, logit and event is therefore unchanged, and only the hop's cycles,
+``PERF_COL_BUSY`` and ``PERF_DROPPED`` differ.
+
+Full-mode convolutions (CONV, DWCONV and PWCONV) and fully connected layers
+skip. In this release the convolution layers of a streaming model do not
+(see `Streaming layers and skipping`_). Average pooling, ``GAPOOL`` and
+``TPOOL`` never skip.
+
+Enable
+------
+
+``CTRL.ZERO_SKIP`` turns skipping on, and it resets to 1. tv_sched takes the
+bit when a frame-ready starts a hop, and the whole hop, both models
+included, runs with that value. A write of ``CTRL`` while a hop runs
+therefore takes effect at the next hop. Firmware that writes ``CTRL`` must
+keep bit 2 set to keep skipping on, for example 0x5 rather than 0x1 to start
+the front end.
+
+With skipping off every mask bit is 0, no mask is built, no pass waits for
+one and nothing is dropped.
+
+Zero flags
+----------
+
+tv_act keeps one zero flag per 64-byte word of each activation buffer (2 x
+768 flags, held in flops). Every write into a buffer is a whole word, from tv_post
+or from the feature copy. The write sets the word's flag when all 64 bytes
+are 0 and clears it otherwise, at the same clock edge as the RAM write. Tail
+bytes of a sub-plane are written as 0 (see `Activation layout`_), so a word
+with tail bytes is flagged when its real bytes are zero.
+
+Reset clears every flag. A clear flag means "not known to be zero", so the
+buffer contents that survive a reset never cause a skip. The flags follow
+every write whether skipping is on or off, ring writes of streaming models
+included, but in this release only the masks of full-mode convolutions read
+them.
+
+Dead inputs of a convolution pass
+---------------------------------
+
+The mask of a full-mode convolution pass covers tile *t* of the layer, with
+output sub-plane (*py*, *px*) and word *j* of that sub-plane as in the tile
+numbering of `Loop sequencer (tv_loop)`_. For each tap (*ky*, *kx*) we take
+the start of the tap's 64-byte run relative to the start of a channel's
+input plane:
+
+    B_rel = 64 * (sp_in * Wsp + j) + shift_y * P + shift_x
+
+Here sp_in, shift_y and shift_x are exactly as for the tap's read (see
+Full-mode taps in the loop sequencer section), with floors taken on the
+two's complement value. The run covers word w0 = floor(B_rel / 64) of the
+channel's plane, and also word w0 + 1 when B_rel mod 64 is not 0. The word
+set S of the pass is the union of these words over every tap, keeping only
+words from 0 to in_plane_words - 1. A word outside that range belongs to no
+real input of the channel, and only masked lanes read it.
+
+Input channel *c* (0 to ``IN_CH`` - 1) is dead for the pass when the flag of
+word in_base + *c* x in_plane_words + *w* of the layer's input buffer is set
+for every *w* in S. When S is empty, every channel is dead. Mask bits from
+``IN_CH`` up are 0. In terms of data, channel *c* is dead when every word of
+S in its input plane, as written by the producing layer or by the feature
+copy, holds 64 zero bytes. S depends only on the layer and the tile, so one
+set serves every channel of the pass.
+
+.. list-table:: Dead-input mask per layer kind
+   :header-rows: 1
+   :widths: 20 22 30 28
+
+   * - Layer
+     - Bit *c* of the mask
+     - Test
+     - A dead bit drops
+   * - CONV
+     - input channel *c*
+     - flags of S, rule above
+     - the weights of input channel *c* in every filter
+   * - DWCONV
+     - channel *c*
+     - flags of S, rule above
+     - every weight of filter *c*, which becomes an empty filter
+   * - PWCONV
+     - input channel *c*
+     - flag of the one word of S, word *j* of sub-plane sp_in
+     - the weights of input channel *c* in every filter
+   * - FC, both modes
+     - input element *c*
+     - input byte *c* is 0 (see `Masks of fully connected layers`_)
+     - the dense word of element *c* in every group
+   * - Streaming CONV, DWCONV, PWCONV
+     - always 0
+     - none
+     - nothing
+   * - AVGPOOL, ``GAPOOL``, ``TPOOL``
+     - no mask
+     - none
+     - nothing
+
+S is empty when the run of every tap lies outside the channel's plane, so
+that the tile reads padding only. For example, a 1 x 1 convolution with
+``PAD_Y`` = 1 at level (0, 0) has R = 40, P = 64 and Wsp = 40. Tile 0 is
+row 0, and its tap reads row -1 from B_rel = -64, which is word -1, outside
+the plane. Every channel is dead, the pass has no term, and tile 0 is
+bias-only in every output channel, as the padding gives.
+
+Masks of fully connected layers
+-------------------------------
+
+A fully connected layer reads its input vector as data, so its mask comes
+from the input bytes. Element *i* (0 to ``IN_CH`` - 1) is dead when byte *i*
+of the vector is 0, the byte that the term of element *i* reads (byte *i* &
+63 of word in_base + (*i* >> 6)). tv_loop reads the zero bits of those
+ceil(``IN_CH`` / 64) words from tv_act before the pass. The rule is the same
+in full-recompute and streaming models. In a streaming model the vector is
+the newest step of the layer's input ring.
+
+A dead element's dense word is not fetched and gives no term, in every
+group. tv_wdec sends the live elements of each group in rising order, with
+``first`` on the first term of the lowest live element and ``last`` on the
+final term of the highest.
+
+A dense pass is never empty, because each lane must still add its own
+output's bias and tv_post needs a bank to do that. When every element is
+dead, each group still fetches and sends element 0, with ``first`` and
+``last``. Its input is zero, so the outputs are the bias-only results that
+the layer gives without skipping, and the group costs one or two column
+cycles. The pass ends with one end-of-pass token with an empty count of 0
+after the last group, as before.
+
+Dropped weights and tags
+------------------------
+
+tv_wdec decodes every position exactly as with skipping off, so a stream
+error happens at the same entry whatever the mask. A nonzero weight at
+(*oc*, *ic*, tap) of a convolution pass is dropped when mask bit *ic* is set
+(for DWCONV, bit *oc*). It never enters the weight FIFO and gives no term. The
+tags and empty-filter counts then follow the live weights:
+
+* ``first`` goes on the first term of the first live weight of a filter and
+  ``last`` on the last term of its last live weight.
+* A filter whose weights are all dropped is an empty filter. It is counted
+  in the empty count of the next first term, or of the end-of-pass token,
+  exactly like a fully pruned filter, and tv_post writes its bias-only tile.
+  A pass in which every weight is dropped is a lone end-of-pass token with
+  an empty count of ``OUT_CH``.
+* A failed pass delivers the live terms of the weights placed before the
+  failing entry, with ``last`` on the last of them. Its end-of-pass token
+  counts every filter after the last filter that had a live term, or
+  ``OUT_CH`` when none had one. The layer's output and ``STREAM_BAD`` are
+  the same as with skipping off.
+
+Mask timing
+-----------
+
+A pass request goes to tv_wdec only together with its mask, so a pass waits
+for its mask. tv_loop builds the mask of the next pass while earlier passes
+run, and the builder's timing is given in `Loop sequencer (tv_loop)`_. Its
+cost shows in the cost figure of `Performance figures`_.
+
+The mask never depends on timing. Before it reads any flag of a full-mode
+pass, the builder waits until the producing layer, or the feature copy for
+layer 0, has written every word of S, as shown by the same watermark that
+holds the reads. An FC mask waits until the producer has finished. A flag
+is therefore always read after the producer's write of this hop, and the C
+reference model computes every mask from the layer outputs alone.
+
+.. _Dropped count:
+
+Dropped count
+-------------
+
+Each pass has a dropped count, and ``PERF_DROPPED`` holds the sum over every
+pass of the last completed hop, both models included. It is 0 after reset
+and in a hop run with skipping off, and it wraps at 2^32. The C reference
+model predicts it exactly for every hop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Pass
+     - Dropped count
+   * - Convolution
+     - Nonzero weights dropped, that is, the nonzero weights placed before
+       the pass ends (before the failing entry of a failed pass) whose mask
+       bit is set.
+   * - Fully connected
+     - Over every group, ``IN_CH`` minus the live elements, or ``IN_CH`` - 1
+       for a group in which every element is dead.
+
+Streaming layers and skipping
+-----------------------------
+
+In this release the convolution layers of a streaming model do not skip.
+Their mask has every bit at 0, they never wait for a mask, and they run as
+with skipping off. A ring slot packs the segment lines of many channels
+into each word (a slot of the reference streaming network holds 64 lines of
+20 bytes in 20 words), so a word flag would seldom show a dead channel.
+Streaming FC layers skip by the rules of `Masks of fully connected layers`_.
+
+Examples
+--------
+
+The examples use the reference network at model position 0, so in_base is
+0. Its input has level (1, 1), so R = 20, P = 32 and Wsp = 10. After the
+stride-2 first layer every plane is one 20 x 32 sub-plane of ten words,
+in_plane_words is 10, and each word holds two rows.
+
+*A pointwise tile with three dead input channels.* Layer 2, the first
+pointwise layer, reads buffer 0. In tile 4 the only tap has B_rel = 256, so
+S = {4}, which holds rows 8 and 9 of each channel. Suppose channels 3, 17
+and 40 of layer 1's output are zero in rows 8 and 9. The flags of words 34,
+174 and 404 of buffer 0 are set and the mask has bits 3, 17 and 40. Every
+nonzero weight of input channels 3, 17 and 40 is dropped from the 64
+filters, about 96 weights and 147 terms at 50% sparsity, and the pass's
+dropped count is their exact number. A filter whose first nonzero weight
+sits at input channel 3 gets ``first`` on its next live weight. Every tile
+has its own mask, so channel 3 is live in tile 5 unless rows 10 and 11 are
+zero as well.
+
+*A depthwise layer with a dead filter.* Layer 1, the first depthwise layer
+(3 x 3, pad 1, stride 1), reads buffer 1. Its taps shift by -1, 0 and 1 row
+(32 bytes) and column, so B_rel runs from 64 *j* - 33 to 64 *j* + 33. The
+word set is {0, 1} for tile 0, {*j* - 1, *j*, *j* + 1} for tiles 1 to 8 and
+{8, 9} for tile 9. When channel 5 of layer 0's output is zero everywhere,
+bit 5 is set in all ten passes. Every weight of filter 5 is dropped in
+every pass, and filter 5 becomes an empty filter, counted on the first term
+of filter 6 (or on the end-of-pass token when filters 6 to 63 have no live
+term). tv_post writes bias-only tiles for channel 5, which is what the full
+computation gives from a zero input. With four nonzero weights in filter 5
+the layer drops 40 weights. A channel 9 that is zero only in rows 0 to 5
+(words 0 to 2) is dead in tiles 0 and 1 and live in tile 2, whose set {1,
+2, 3} includes rows 6 and 7.
+
+*A stride-2 layer on a level-(1, 1) plane.* Layer 0 is a 3 x 3 convolution
+with pad 1 and stride 2 on both axes, from the one-channel feature map in
+buffer 0.
+Its input plane is four sub-planes of ten words (in_plane_words = 40), and
+output tile *t* is word *j* = *t* of the only output sub-plane. On each
+axis the tap offsets -1, 0 and 1 give input phases 1, 0 and 1 and shifts
+-1, 0 and 0. Tile 0 gets the following words.
+
+.. list-table:: Word set of tile 0 of the reference network's first layer
+   :header-rows: 1
+
+   * - Tap (*ky*, *kx*)
+     - sp_in
+     - B_rel
+     - Words
+   * - (0, 0)
+     - 3
+     - 1887
+     - 29, 30
+   * - (0, 1)
+     - 2
+     - 1248
+     - 19, 20
+   * - (0, 2)
+     - 3
+     - 1888
+     - 29, 30
+   * - (1, 0)
+     - 1
+     - 639
+     - 9, 10
+   * - (1, 1)
+     - 0
+     - 0
+     - 0
+   * - (1, 2)
+     - 1
+     - 640
+     - 10
+   * - (2, 0)
+     - 3
+     - 1919
+     - 29, 30
+   * - (2, 1)
+     - 2
+     - 1280
+     - 20
+   * - (2, 2)
+     - 3
+     - 1920
+     - 30
+
+So S = {0, 9, 10, 19, 20, 29, 30}, and in general S = {*j*, *j* + 9, *j* +
+10, *j* + 19, *j* + 20, *j* + 29, *j* + 30}, for example {3, 12, 13, 22,
+23, 32, 33} for tile 3. Words 9, 19 and 29 are the last words of sub-planes
+0, 1 and 2 (bands 36 to 39), and in tile 0 only lanes masked as padding
+read them. The rule does not look at lane masks, so these words count
+because they lie inside the channel's plane, and tile 0 is dead only when
+they are zero too. The layer has a single input channel, so
+a dead mask drops every weight of the pass. The pass is then a lone
+end-of-pass token with an empty count of 64, and the tile is bias-only in
+all 64 channels.
+
+*A fully connected layer with every input zero.* Layer 12, the FC layer
+from 64 inputs to 12 classes, reads the ``GAPOOL`` vector in word 0 of
+buffer 0. When every input is zero, one read of word 0 returns 64 zero bits
+and every element is dead. The only group (``OUT_CH`` = 12) fetches and
+sends element 0 alone, one or two terms with ``first`` and ``last``, and
+the logits are the requantized biases, as without skipping. The dropped
+count is 63, and the pass takes one or two column cycles instead of 64 to
+128. The FC of the reference streaming network works the same way on the
+newest ``TPOOL`` step. In hop 0 of a stream ``TPOOL`` averages one step
+with 31 zero steps, so that vector can be all zero. With only elements
+0 and 63 dead, ``first`` goes on element 1, ``last`` on the final term of
+element 62, and the dropped count is 2.
+
 Detection
 =========
 
@@ -1256,6 +1584,13 @@ Where requests meet
    * - A streaming hop during warm-up.
      - Every layer that is due runs and the logits reach the detector, which
        takes them and makes no decision.
+   * - A write of ``CTRL.ZERO_SKIP`` while a hop runs.
+     - The running hop keeps the value it started with. The new value
+       applies from the next hop.
+   * - A write of ``CTRL`` in the cycle of the frame-ready that starts a
+       hop.
+     - The order is free. The hop runs with the old or the new
+       ``ZERO_SKIP``, and its results are the same with both.
 
 Performance figures
 ===================
