@@ -187,7 +187,9 @@ same map to software and to the testbench.
      - ``CTRL``
      - RW
      - [0] ``RUN``: PCM is accepted and the front end runs. [1]
-       ``PREEMPH_EN``: pre-emphasis on.
+       ``PREEMPH_EN``: pre-emphasis on. [2] ``ZERO_SKIP``: activation
+       zero-skipping on (see `Activation zero-skipping`_). ``CTRL`` resets
+       to 0x4, so skipping is on after reset.
    * - 0x008
      - ``PREEMPH``
      - RW
@@ -289,8 +291,14 @@ same map to software and to the testbench.
      - ``DET_CFG``
      - RW
      - [3:0] smoothing length minus one for model 0, [7:4] for model 1.
+   * - 0x084
+     - ``PERF_DROPPED``
+     - RO
+     - Weights dropped by zero-skipping in the last completed hop (see
+       `Dropped count`_). 0 after reset.
 
-Every read-write register resets to 0 unless its section says otherwise.
+Every read-write register resets to 0 unless its row or section says
+otherwise.
 ``PREEMPH``, the ``MEL_*`` registers and ``DET_CFG`` should be written while
 ``CTRL.RUN`` is 0. A change while the front end runs takes effect at a sample
 or frame boundary that is not specified.
