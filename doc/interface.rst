@@ -1216,12 +1216,11 @@ skip. In this release the convolution layers of a streaming model do not
 Enable
 ------
 
-``CTRL.ZERO_SKIP`` turns skipping on, and it resets to 1. tv_sched takes the
-bit when a frame-ready starts a hop, and the whole hop, both models
-included, runs with that value. A write of ``CTRL`` while a hop runs
-therefore takes effect at the next hop. Firmware that writes ``CTRL`` must
-keep bit 2 set to keep skipping on, for example 0x5 rather than 0x1 to start
-the front end.
+``CTRL.ZERO_SKIP`` turns skipping on. tv_sched takes the bit when a
+frame-ready starts a hop, and the whole hop, both models included, runs with
+that value. A write of ``CTRL`` while a hop runs therefore takes effect at the
+next hop. Firmware that writes ``CTRL`` must keep bit 2 set to keep skipping
+on, for example 0x5 rather than 0x1 to start the front end.
 
 With skipping off every mask bit is 0, no mask is built, no pass waits for
 one and nothing is dropped.
@@ -1376,9 +1375,9 @@ Dropped count
 -------------
 
 Each pass has a dropped count, and ``PERF_DROPPED`` holds the sum over every
-pass of the last completed hop, both models included. It is 0 after reset
-and in a hop run with skipping off, and it wraps at 2^32. The C reference
-model predicts it exactly for every hop.
+pass of the last completed hop, both models included. It is 0 for a hop
+run with skipping off, and it wraps at 2^32. The C reference model predicts
+it exactly for every hop.
 
 .. list-table::
    :header-rows: 1
@@ -1615,6 +1614,68 @@ targets refer to.
 * Frame-ready-to-decision window: from the frame-ready that starts a hop to the
   last detection decision of that hop (``PERF_HOP_CYCLES``).
 * Minimum PCM sample spacing: see `PCM ingress and window`_.
+* Live terms of a hop: the terms of the hop less the terms of every weight
+  whose input is dead. In a full-mode convolution pass and in an FC pass the
+  input is dead where the pass's mask with skipping on says so (see
+  `Activation zero-skipping`_), and an FC group with no live element keeps the
+  terms of element 0. In a streaming convolution pass, for this figure, input
+  channel *c* (for DWCONV, filter *c*) is dead when every segment line of
+  channel *c* is zero in each step that a live kernel column of the pass
+  reads. Outside streaming convolution layers the live terms are exactly the
+  terms that the column retires with skipping on. Streaming convolution layers
+  do not skip in this release, so there the column retires more than the live
+  terms.
+* Nonzero weights decoded in a hop: over every convolution pass of the hop,
+  the nonzero weights of the pass's layer, dropped ones included, because
+  every pass decodes the whole weight stream. That is the passes times the
+  nonzero weights of each convolution layer that runs.
+* Dropped weights of a hop: the sum of the dropped counts of its passes
+  (see `Dropped count`_), which ``PERF_DROPPED`` shows.
+* Column busy on live terms of a layer: the layer's live terms divided by the
+  cycles from its first retired term to its last. Where the column retires
+  exactly the live terms, this equals the column-busy figure.
+* Cost of skipping: for a hop with no dead input, ``PERF_HOP_CYCLES`` with
+  ``CTRL.ZERO_SKIP`` at 1 less ``PERF_HOP_CYCLES`` of the same hop with it at
+  0, with the same images, bindings and input. A hop has no dead input when
+  its live terms equal its terms, and then ``PERF_DROPPED`` is 0.
+
+Zero-skipping targets
+---------------------
+
+The dead-channel networks are the reference network and the reference
+streaming network at 50% sparsity in which 25% or 50% of the output channels
+of each hidden layer are dead. A dead channel is 0 at every output pixel in
+every hop, and the hidden layers are the convolution layers, from layer 0 to
+the last pointwise layer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Target
+   * - Layer outputs, logits and events of every network of the tests
+     - identical with skipping on and off
+   * - ``PERF_DROPPED`` in every hop
+     - equal to the dropped count of the C reference model
+   * - Every other performance target of the block, networks with no dead
+       input
+     - met with skipping on
+   * - Cost of skipping in a hop that runs a convolution
+     - at most 2% of the hop's cycles with skipping off
+   * - Cost of skipping in a hop of copy and FC only
+     - at most 16 cycles
+   * - Dead-channel networks at 25% and 50%, frame-ready to decision
+     - at most 1.15 x max(live terms, nonzero weights decoded)
+   * - Dead-channel networks at 25%, column busy on live terms in standard
+       and pointwise convolution layers
+     - at least 92%
+
+For example, the reference network decodes 11,968 nonzero weights per tile
+at 50% sparsity (288 in layer 0, 288 in each depthwise and 2,048 in each
+pointwise layer), 119,680 in a hop whatever the masks. At 50% dead these
+exceed the live terms and give a limit of 137,632 cycles. At 25% dead the
+live terms are the larger.
 
 RAM wrappers
 ============
