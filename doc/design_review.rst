@@ -228,3 +228,61 @@ limits, errors and mode changes, and the budgets.
      - One ``TPOOL`` pass per 64-channel word.
      - ``top_stream_c128``, ``top_stream_c256`` and the random streaming
        networks
+
+Activation zero-skipping
+========================
+
+The zero-skipping plan was reviewed before its design work by a reviewer who
+had only the requirements and the whole plan, and who worked ordinary
+operation, limits, errors and mode changes, and the budgets. The reviewer
+recomputed the full-mode budgets of the reference network at 50% sparsity
+and found them sound. Its convolutions retire 183,520 terms in a hop, and
+the hop becomes bound by decoding once more than 35% of the weights are
+dropped. With 50% of the channels dead the hop takes about 121,220 cycles
+against a target of 137,632. On no legal sub-plane does the mask of a
+layer's first pass wait for the watermark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - A fully connected layer in dense mode gets an all-zero input vector,
+       as in the first even hop after a stream restart, where ``TPOOL``
+       divides one step by 32, or from silence through ReLU. No weight word
+       is fetched, no term carries ``last``, the bank never reaches tv_post
+       and the hop never ends. Closing the group as an empty filter instead
+       would give all 12 logits the bias of class 0. The same hang follows
+       when only the last input element is dead and ``last`` stays on it.
+     - high
+     - A dense pass is never empty. With every element dead it still runs
+       element 0, whose input is zero, so the results do not change. In
+       dense mode ``first`` and ``last`` go to the lowest and highest live
+       elements, which the mask gives before the pass, and in run-length
+       mode to the first and last live weights.
+     - ``top_zero_fc`` (full mode, every element dead, and the first and
+       the last element dead) and ``top_zero_fc_stream`` (the first even
+       hop after a stream restart), results and dropped count against the
+       C model
+   * - Z2
+     - A streaming ring slot packs 20-byte lines of several channels into
+       each word, so word flags find a dead channel only when its
+       neighbours are dead too. That finds 10% of the dead channels at 50%
+       dead and 1.2% at 25%, and the reference streaming network at 50%
+       dead takes about 20,100 cycles against a target of 13,763. Building
+       masks from word flags at each streaming barrier (403 flags per even
+       hop) would also add about 250 cycles to a hop with no margin left.
+     - high
+     - Every ring that a convolution reads carries one bitmap word per
+       slot, one bit per channel, written by tv_post and by the feature
+       copy, and the streaming masks are built from these bits. This fix is
+       not in this release. Streaming convolution layers do not skip yet,
+       so the failing case cannot occur, and they run as with skipping off.
+     - ``top_zero_stream_perf_ref25`` and ``top_zero_stream_perf_ref50``,
+       which measure the miss of the dead-channel targets of the reference
+       streaming network
