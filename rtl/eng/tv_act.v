@@ -6,6 +6,8 @@
 // The whole read pipeline freezes while col_stall is high. The RAM output is
 // only good in the cycle after the read, so a copy of it is always kept and
 // used when a stall holds the read past that cycle.
+// Beside the data we keep one zero flag per word, shown to tv_loop as a window
+// of 64 flags, and a byte-zero read that borrows bank cycles the reads leave free.
 module tv_act (
     clk,
     rst_n,
@@ -27,7 +29,16 @@ module tv_act (
     post_wr_data,
     sched_copy_wr_valid,
     sched_copy_wr_word,
-    sched_copy_wr_data
+    sched_copy_wr_data,
+    loop_zf_buf,
+    loop_zf_word,
+    act_zf_flags,
+    loop_zb_valid,
+    act_zb_ready,
+    loop_zb_buf,
+    loop_zb_word,
+    act_zb_valid,
+    act_zb_zero
 );
 
   `include "tv_defs.vh"
@@ -67,6 +78,19 @@ module tv_act (
   input wire [TV_ACT_ADDR_W-1:0] sched_copy_wr_word;
   input wire [TV_WORD_W-1:0] sched_copy_wr_data;
 
+  // Zero flag window
+  input wire loop_zf_buf;
+  input wire [TV_ACT_ADDR_W-1:0] loop_zf_word;
+  output reg [TV_ACT_ZF_WINDOW-1:0] act_zf_flags;
+
+  // Byte-zero reads
+  input wire loop_zb_valid;
+  output wire act_zb_ready;
+  input wire loop_zb_buf;
+  input wire [TV_ACT_ADDR_W-1:0] loop_zb_word;
+  output reg act_zb_valid;
+  output reg [TV_WORD_BYTES-1:0] act_zb_zero;
+
   localparam integer COARSE_W = TV_ACT_COARSE_BYTES * 8;
 
   // Bank rows, and the last row and word
@@ -102,6 +126,14 @@ module tv_act (
   assign act_rd_ready = advance && !(wr_valid && (wr_buf == loop_rd_buf));
   wire rd_fire = loop_rd_valid && act_rd_ready;
 
+  // Byte-zero accept
+  // A byte-zero read takes one bank in a cycle that no term read or write to
+  // its buffer wants. It may hit a bank that a held term read used, which is
+  // safe because that read works from the hold register by then.
+  assign act_zb_ready = !rd_fire && !(wr_valid && (wr_buf == loop_zb_buf));
+  wire zb_fire = loop_zb_valid && act_zb_ready;
+  wire [TV_ACT_BANK_ADDR_W-1:0] zb_row = bank_row(loop_zb_word);
+
   // Read rows. w+1 wraps at 1024, so a word of -1 still fetches word 0.
   wire [TV_ACT_ADDR_W-1:0] rd_word_next = loop_rd_word + 1'b1;
   wire [TV_ACT_BANK_ADDR_W-1:0] rd_row_even = loop_rd_word[0] ? bank_row(
@@ -125,6 +157,8 @@ module tv_act (
       localparam BANK_ODD = (b % 2 == 1) ? 1'b1 : 1'b0;
       wire rd_sel = rd_fire && (loop_rd_buf == BANK_BUF);
       wire wr_sel = wr_valid && (wr_buf == BANK_BUF) && (wr_word[0] == BANK_ODD);
+      wire zb_sel = zb_fire && (loop_zb_buf == BANK_BUF) && (loop_zb_word[0] == BANK_ODD);
+      wire [TV_ACT_BANK_ADDR_W-1:0] rd_row = BANK_ODD ? rd_row_odd : rd_row_even;
 
       tv_ram_sp #(
           .WIDTH (TV_WORD_W),
@@ -132,9 +166,9 @@ module tv_act (
           .ADDR_W(TV_ACT_BANK_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .en   (rd_sel | wr_sel),
+          .en   (rd_sel | wr_sel | zb_sel),
           .we   (wr_sel),
-          .addr (wr_sel ? wr_row : (BANK_ODD ? rd_row_odd : rd_row_even)),
+          .addr (wr_sel ? wr_row : (zb_sel ? zb_row : rd_row)),
           .wdata(wr_data),
           .rdata(ram_rdata[b])
       );
@@ -175,8 +209,8 @@ module tv_act (
   end
 
   // Read data hold
-  // The banks promise their output for one cycle only, and a post write to the
-  // same bank during a stall may replace it. We copy the pair in that cycle
+  // The banks promise their output for one cycle only, and a post write or a
+  // byte-zero read of the same bank during a stall may replace it. We copy the pair in that cycle
   // whatever col_stall does and read the copy once the stall ends.
   wire [TV_WORD_W-1:0] s1_even_ram = s1_buf ? ram_rdata[2] : ram_rdata[0];
   wire [TV_WORD_W-1:0] s1_odd_ram = s1_buf ? ram_rdata[3] : ram_rdata[1];
@@ -277,6 +311,98 @@ module tv_act (
     if (advance && s3_valid) begin
       act_out_data <= s3_masked;
       act_out_tag  <= s3_tag;
+    end
+  end
+
+  // Zero flags
+  // A write above the last word lands in the last row of its bank, so its
+  // flag goes to that word as well.
+  wire [TV_ACT_ADDR_W-1:0] wr_flag_word = {wr_row, wr_word[0]};
+  wire wr_zero = ~|wr_data;
+  reg [WORDS-1:0] zero_flags0;
+  reg [WORDS-1:0] zero_flags1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_flags0 <= {WORDS{1'b0}};
+      zero_flags1 <= {WORDS{1'b0}};
+    end else if (wr_valid) begin
+      if (wr_buf) begin
+        zero_flags1[wr_flag_word] <= wr_zero;
+      end else begin
+        zero_flags0[wr_flag_word] <= wr_zero;
+      end
+    end
+  end
+
+  // Flag window
+  // We shift right by the word address, top bit first, and keep after each
+  // stage only the bits that the lower stages can still bring into the
+  // window. The stages narrow from 575 bits to 64, which costs far less than
+  // a 768:1 mux per window bit.
+  localparam integer SPAN_W = (1 << TV_ACT_ADDR_W) + TV_ACT_ZF_WINDOW - 1;
+
+  wire [ WORDS-1:0] zf_flags = loop_zf_buf ? zero_flags1 : zero_flags0;
+  wire [SPAN_W-1:0] zf_span = {{(SPAN_W - WORDS) {1'b0}}, zf_flags};
+
+  genvar s;
+  generate
+    for (s = 0; s < TV_ACT_ADDR_W; s = s + 1) begin : g_shift
+      localparam integer STEP = 1 << s;
+      localparam integer OUT_W = TV_ACT_ZF_WINDOW + STEP - 1;
+      wire [OUT_W+STEP-1:0] in_bits;
+      wire [OUT_W-1:0] out_bits = loop_zf_word[s] ? in_bits[STEP+:OUT_W] : in_bits[OUT_W-1:0];
+      if (s == TV_ACT_ADDR_W - 1) begin : g_top
+        assign in_bits = zf_span;
+      end else begin : g_lower
+        assign in_bits = g_shift[s+1].out_bits;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_zf_flags <= {TV_ACT_ZF_WINDOW{1'b0}};
+    end else begin
+      act_zf_flags <= g_shift[0].out_bits;
+    end
+  end
+
+  // Byte-zero read: RAM output, raw capture, zero test
+  reg                     zb_s1_valid;
+  reg [              1:0] zb_s1_bank;
+  reg                     zb_s2_valid;
+  reg [    TV_WORD_W-1:0] zb_s2_word;
+  reg [TV_WORD_BYTES-1:0] zb_s2_zero;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zb_s1_valid  <= 1'b0;
+      zb_s2_valid  <= 1'b0;
+      act_zb_valid <= 1'b0;
+    end else begin
+      zb_s1_valid  <= zb_fire;
+      zb_s2_valid  <= zb_s1_valid;
+      act_zb_valid <= zb_s2_valid;
+    end
+  end
+
+  integer byte_index;
+  always @(*) begin
+    for (byte_index = 0; byte_index < TV_WORD_BYTES; byte_index = byte_index + 1) begin
+      zb_s2_zero[byte_index] = ~|zb_s2_word[byte_index*8+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (zb_fire) begin
+      zb_s1_bank <= {loop_zb_buf, loop_zb_word[0]};
+    end
+    if (zb_s1_valid) begin
+      zb_s2_word <= ram_rdata[zb_s1_bank];
+    end
+    if (zb_s2_valid) begin
+      act_zb_zero <= zb_s2_zero;
     end
   end
 
