@@ -7,7 +7,4 @@ localparam integer TV_ACT_RD_LATENCY = 4;
 
 // Coarse funnel keeps 64 bytes plus the 7 the fine stage may still skip
 localparam integer TV_ACT_COARSE_BYTES = 71;
-
-// Zero flags shown per window request
-localparam integer TV_ACT_ZF_WINDOW = 64;
 /* verilator lint_on UNUSEDPARAM */

@@ -217,6 +217,7 @@ localparam integer TV_WORD_W = 512;
 localparam integer TV_ACT_WORDS = 768;
 localparam integer TV_ACT_ADDR_W = 10;
 localparam integer TV_ACT_BANK_ADDR_W = 9;
+localparam integer TV_ACT_ZF_WINDOW = 64;
 localparam integer TV_OFFSET_W = 6;
 localparam integer TV_TILE_W = 10;
 localparam integer TV_FEAT_BANDS = 40;
