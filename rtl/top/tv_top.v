@@ -234,6 +234,10 @@ module tv_top (
   wire                                    act_out_valid;
   wire [                   TV_WORD_W-1:0] act_out_data;
   wire [                    TV_TAG_W-1:0] act_out_tag;
+  wire [            TV_ACT_ZF_WINDOW-1:0] act_zf_flags;
+  wire                                    act_zb_ready;
+  wire                                    act_zb_valid;
+  wire [               TV_WORD_BYTES-1:0] act_zb_zero;
 
   // tv_col
   wire                                    col_stall;
@@ -697,8 +701,20 @@ module tv_top (
       .post_wr_data       (post_wr_data),
       .sched_copy_wr_valid(sched_copy_wr_valid),
       .sched_copy_wr_word (sched_copy_wr_word),
-      .sched_copy_wr_data (sched_copy_wr_data)
+      .sched_copy_wr_data (sched_copy_wr_data),
+      .loop_zf_buf        (1'b0),
+      .loop_zf_word       ({TV_ACT_ADDR_W{1'b0}}),
+      .act_zf_flags       (act_zf_flags),
+      .loop_zb_valid      (1'b0),
+      .act_zb_ready       (act_zb_ready),
+      .loop_zb_buf        (1'b0),
+      .loop_zb_word       ({TV_ACT_ADDR_W{1'b0}}),
+      .act_zb_valid       (act_zb_valid),
+      .act_zb_zero        (act_zb_zero)
   );
+
+  // Zero ports not yet taken by tv_loop
+  wire unused_act_zero = ^{act_zf_flags, act_zb_ready, act_zb_valid, act_zb_zero};
 
   tv_col u_col (
       .clk          (eclk),
