@@ -1,22 +1,38 @@
 // Bound checker for tv_act
-module tv_act_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         loop_rd_valid,
-    input logic         act_rd_ready,
-    input logic         loop_rd_buf,
-    input logic [  9:0] loop_rd_word,
-    input logic [  5:0] loop_rd_offset,
-    input logic [ 63:0] loop_rd_mask,
-    input logic         loop_rd_bcast,
-    input logic [289:0] loop_rd_tag,
-    input logic         col_stall,
-    input logic         act_out_valid,
-    input logic [511:0] act_out_data,
-    input logic [289:0] act_out_tag,
-    input logic         post_wr_valid,
-    input logic         post_wr_buf,
-    input logic         sched_copy_wr_valid
+module tv_act_sva #(
+    parameter int WORDS = 768
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             loop_rd_valid,
+    input logic             act_rd_ready,
+    input logic             loop_rd_buf,
+    input logic [      9:0] loop_rd_word,
+    input logic [      5:0] loop_rd_offset,
+    input logic [     63:0] loop_rd_mask,
+    input logic             loop_rd_bcast,
+    input logic [    289:0] loop_rd_tag,
+    input logic             col_stall,
+    input logic             act_out_valid,
+    input logic [    511:0] act_out_data,
+    input logic [    289:0] act_out_tag,
+    input logic             post_wr_valid,
+    input logic             post_wr_buf,
+    input logic [      9:0] post_wr_word,
+    input logic [    511:0] post_wr_data,
+    input logic             sched_copy_wr_valid,
+    input logic [      9:0] sched_copy_wr_word,
+    input logic [    511:0] sched_copy_wr_data,
+    input logic [WORDS-1:0] zero_flags0,
+    input logic [WORDS-1:0] zero_flags1,
+    input logic             loop_zf_buf,
+    input logic [      9:0] loop_zf_word,
+    input logic [     63:0] act_zf_flags,
+    input logic             loop_zb_valid,
+    input logic             act_zb_ready,
+    input logic             loop_zb_buf,
+    input logic [      9:0] loop_zb_word,
+    input logic             act_zb_valid
 );
 
   default clocking cb @(posedge clk);
@@ -74,6 +90,71 @@ module tv_act_sva (
   a_latency :
   assert property (rd_fire ##1 (!col_stall) [* 3] |=> act_out_valid);
 
+  // Zero flags. A write above the last word lands on the last row of its bank.
+  localparam int LAST = WORDS - 1;
+  localparam int INDEX_W = $clog2(WORDS);
+
+  wire [  9:0] wr_word = sched_copy_wr_valid ? sched_copy_wr_word : post_wr_word;
+  wire [511:0] wr_data = sched_copy_wr_valid ? sched_copy_wr_data : post_wr_data;
+  wire [  9:0] wr_top_word = 10'(LAST - 1 + int'(wr_word[0]));
+  wire [  9:0] wr_flag_word = (int'(wr_word) > LAST) ? wr_top_word : wr_word;
+  wire         wr_zero = wr_data == '0;
+
+  function automatic logic flag_of(input logic buffer, input int word);
+    return buffer ? zero_flags1[INDEX_W'(word)] : zero_flags0[INDEX_W'(word)];
+  endfunction
+
+  // Last write, checked against its flag after the edge
+  logic       wr_last;
+  logic       wr_last_buf;
+  logic [9:0] wr_last_word;
+  logic       wr_last_zero;
+  always_ff @(posedge clk) begin
+    wr_last      <= wr_any;
+    wr_last_buf  <= wr_buf;
+    wr_last_word <= wr_flag_word;
+    wr_last_zero <= wr_zero;
+  end
+
+  a_flag_follows_write :
+  assert property (wr_last |-> flag_of(wr_last_buf, int'(wr_last_word)) == wr_last_zero);
+
+  // Checked while reset is asserted, so without the default disable
+  wire reset_state = zero_flags0 == '0 && zero_flags1 == '0 && act_zf_flags == '0 && !act_zb_valid;
+
+  a_reset_clears :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> reset_state);
+
+  // Flag window, from the flags before the edge
+  logic [63:0] window;
+  int          window_word;
+  always_comb begin
+    for (int k = 0; k < 64; k++) begin
+      window_word = int'(loop_zf_word) + k;
+      window[k]   = window_word <= LAST && flag_of(loop_zf_buf, window_word);
+    end
+  end
+
+  a_flag_window :
+  assert property (act_zf_flags == $past(window));
+
+  // Byte-zero reads
+  wire zb_fire = loop_zb_valid && act_zb_ready;
+
+  a_zb_ready :
+  assert property (act_zb_ready == !(rd_fire || (wr_any && (wr_buf == loop_zb_buf))));
+
+  a_zb_latency :
+  assert property (zb_fire |-> ##3 act_zb_valid);
+
+  a_zb_no_extra :
+  assert property (act_zb_valid |-> $past(zb_fire, 3));
+
+  c_zb_during_stall :
+  cover property (zb_fire && col_stall);
+  c_window_past_end :
+  cover property (int'(loop_zf_word) + 63 > LAST);
+
   c_read_under_write :
   cover property (loop_rd_valid && wr_any && (wr_buf != loop_rd_buf) && rd_fire);
   c_broadcast :
@@ -81,7 +162,9 @@ module tv_act_sva (
 
 endmodule
 
-bind tv_act tv_act_sva u_tv_act_sva (
+bind tv_act tv_act_sva #(
+    .WORDS(WORDS)
+) u_tv_act_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .loop_rd_valid      (loop_rd_valid),
@@ -98,5 +181,19 @@ bind tv_act tv_act_sva u_tv_act_sva (
     .act_out_tag        (act_out_tag),
     .post_wr_valid      (post_wr_valid),
     .post_wr_buf        (post_wr_buf),
-    .sched_copy_wr_valid(sched_copy_wr_valid)
+    .post_wr_word       (post_wr_word),
+    .post_wr_data       (post_wr_data),
+    .sched_copy_wr_valid(sched_copy_wr_valid),
+    .sched_copy_wr_word (sched_copy_wr_word),
+    .sched_copy_wr_data (sched_copy_wr_data),
+    .zero_flags0        (zero_flags0),
+    .zero_flags1        (zero_flags1),
+    .loop_zf_buf        (loop_zf_buf),
+    .loop_zf_word       (loop_zf_word),
+    .act_zf_flags       (act_zf_flags),
+    .loop_zb_valid      (loop_zb_valid),
+    .act_zb_ready       (act_zb_ready),
+    .loop_zb_buf        (loop_zb_buf),
+    .loop_zb_word       (loop_zb_word),
+    .act_zb_valid       (act_zb_valid)
 );
