@@ -1,4 +1,4 @@
-// tv_act unit test: random reads, writes and stalls against a memory model
+// tv_act unit test: reads, writes, zero flags and stalls against a memory model
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -18,6 +18,8 @@ namespace {
 constexpr int kWords = TV_ACT_TEST_WORDS;
 constexpr int kBytes = 64;
 constexpr int kLatency = 4;
+constexpr int kZeroLatency = 3;
+constexpr int kWindow = 64;
 constexpr int kTagWords = 10;  // 290 bits
 
 struct Word {
@@ -28,6 +30,19 @@ struct Expected {
   uint8_t data[kBytes];
   uint32_t tag[kTagWords];
   int advances;
+  int buf;
+  bool late;  // stalled in the cycle after its RAM read
+};
+
+struct ZeroRead {
+  bool valid = false;
+  int buf = 0;
+  int word = 0;
+};
+
+struct ZeroResult {
+  uint64_t zero;
+  long due;
 };
 
 struct Request {
@@ -57,6 +72,34 @@ uint8_t get_byte(const W &wide, int i) {
 // last word lands in the last row of its bank
 int clamp_word(int w) { return w > kWords - 1 ? kWords - 2 + (w & 1) : w; }
 
+bool all_zero(const Word &w) {
+  for (uint8_t b : w.b)
+    if (b) return false;
+  return true;
+}
+
+// Mostly words that are all zero or have one nonzero byte, since those are
+// the words the flags and byte-zero reads must tell apart
+struct WriteShapes {
+  long zero = 0, single = 0;
+};
+
+Word make_word(std::mt19937_64 &rng, WriteShapes &shapes) {
+  Word w{};
+  const int shape = rng() % 100;
+  if (shape < 30) {
+    ++shapes.zero;
+  } else if (shape < 55) {
+    w.b[rng() % kBytes] = 1 + rng() % 255;
+    ++shapes.single;
+  } else if (shape < 75) {
+    for (auto &b : w.b) b = (rng() % 4 == 0) ? rng() : 0;
+  } else {
+    for (auto &b : w.b) b = rng();
+  }
+  return w;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -69,13 +112,22 @@ int main(int argc, char **argv) {
   std::vector<Word> mem[2];
   mem[0].resize(kWords);
   mem[1].resize(kWords);
+  std::vector<bool> flags[2];
+  flags[0].assign(kWords, false);
+  flags[1].assign(kWords, false);
   std::deque<Expected> pending;
+  std::deque<ZeroResult> zero_pending;
   Request req;
+  ZeroRead zreq;
+  WriteShapes shapes;
   long errors = 0;
   size_t resets_in_flight = 0;
   long reads = 0, writes = 0, copies = 0, blocked = 0, stalls = 0, bcasts = 0, edges = 0;
   long late_reads = 0;
   bool accepted_last = false;
+  long windows = 0, windows_past_end = 0, window_flags_set = 0;
+  long zero_reads = 0, zero_reads_high = 0, zero_bytes_seen = 0, zero_over_held = 0;
+  long zero_dropped = 0;
 
   top->clk = 0;
   top->rst_n = 0;
@@ -83,6 +135,7 @@ int main(int argc, char **argv) {
   top->col_stall = 0;
   top->post_wr_valid = 0;
   top->sched_copy_wr_valid = 0;
+  top->loop_zb_valid = 0;
   top->eval();
   for (int i = 0; i < 4; ++i) {
     top->clk = 1;
@@ -106,12 +159,20 @@ int main(int argc, char **argv) {
       top->post_wr_valid = 0;
       top->sched_copy_wr_valid = 0;
       top->col_stall = 0;
-      if (cycle == kResetAt) resets_in_flight = pending.size();
+      top->loop_zb_valid = 0;
+      if (cycle == kResetAt) {
+        resets_in_flight = pending.size();
+        zero_dropped = zero_pending.size();
+      }
       pending.clear();
+      zero_pending.clear();
       req.valid = false;
+      zreq.valid = false;
       accepted_last = false;
+      flags[0].assign(kWords, false);
+      flags[1].assign(kWords, false);
       top->eval();
-      if (top->act_out_valid) ++errors;
+      if (top->act_out_valid || top->act_zb_valid || top->act_zf_flags) ++errors;
       top->clk = 1;
       top->eval();
       top->clk = 0;
@@ -124,8 +185,7 @@ int main(int argc, char **argv) {
     // Writes: fill both buffers first, then random traffic
     bool post_wr = false, copy_wr = false;
     int wr_buf = 0, wr_word = 0;
-    Word wr_data;
-    for (auto &b : wr_data.b) b = rng();
+    const Word wr_data = make_word(rng, shapes);
     if (filling) {
       post_wr = true;
       wr_buf = cycle / kWords;
@@ -179,6 +239,39 @@ int main(int argc, char **argv) {
     for (int i = 0; i < kTagWords; ++i) top->loop_rd_tag[i] = req.tag[i];
     const bool stall = !filling && chance(stall_percent);
     top->col_stall = stall;
+
+    // Byte-zero reads hold their fields until taken
+    if (!filling && !zreq.valid && chance(45)) {
+      zreq.valid = true;
+      zreq.buf = rng() & 1;
+      int pick = rng() % 100;
+      if (pick < 5) {
+        zreq.word = kWords - 1;
+      } else if (pick < 10) {
+        zreq.word = kWords + rng() % (1024 - kWords);
+      } else {
+        zreq.word = rng() % kWords;
+      }
+    }
+    top->loop_zb_valid = zreq.valid;
+    top->loop_zb_buf = zreq.valid ? zreq.buf : (rng() & 1);
+    top->loop_zb_word = zreq.valid ? zreq.word : (rng() & 1023);
+
+    // Flag window, anywhere, but often at or past the last word
+    const int window_buf = rng() & 1;
+    int window_word;
+    const int window_pick = rng() % 100;
+    if (window_pick < 20) {
+      window_word = kWords - kWindow + rng() % kWindow;
+    } else if (window_pick < 30) {
+      window_word = kWords + rng() % (1024 - kWords);
+    } else if (window_pick < 35) {
+      window_word = kWords - 1;
+    } else {
+      window_word = rng() % 1024;
+    }
+    top->loop_zf_buf = window_buf;
+    top->loop_zf_word = window_word;
     top->eval();
 
     // Ready rule
@@ -194,8 +287,65 @@ int main(int argc, char **argv) {
     if (stall) ++stalls;
 
     // A stall right after an accept keeps the read in stage 1 past its RAM cycle
-    if (stall && accepted_last) ++late_reads;
+    if (stall && accepted_last) {
+      ++late_reads;
+      pending.back().late = true;
+    }
     accepted_last = req.valid && top->act_rd_ready;
+
+    // Byte-zero ready and result
+    const bool term_taken = req.valid && top->act_rd_ready;
+    const bool write_zero_buf =
+        (post_wr || copy_wr) && (wr_buf == static_cast<int>(top->loop_zb_buf));
+    const bool zero_ready_expected = !term_taken && !write_zero_buf;
+    if (top->act_zb_ready != zero_ready_expected) {
+      if (errors < 10)
+        printf("cycle %ld: act_zb_ready %d, expected %d\n", cycle, top->act_zb_ready,
+               zero_ready_expected);
+      ++errors;
+    }
+    const bool zero_due = !zero_pending.empty() && zero_pending.front().due == cycle;
+    if (top->act_zb_valid != zero_due) {
+      if (errors < 10)
+        printf("cycle %ld: act_zb_valid %d, expected %d\n", cycle, top->act_zb_valid, zero_due);
+      ++errors;
+    }
+    if (zero_due) {
+      if (top->act_zb_valid && top->act_zb_zero != zero_pending.front().zero) {
+        if (errors < 10)
+          printf("cycle %ld: act_zb_zero %016llx, expected %016llx\n", cycle,
+                 static_cast<unsigned long long>(top->act_zb_zero),
+                 static_cast<unsigned long long>(zero_pending.front().zero));
+        ++errors;
+      }
+      zero_pending.pop_front();
+    }
+    if (zreq.valid && top->act_zb_ready) {
+      const Word &w = mem[zreq.buf][clamp_word(zreq.word)];
+      uint64_t zero = 0;
+      for (int i = 0; i < kBytes; ++i)
+        if (w.b[i] == 0) zero |= 1ULL << i;
+      zero_pending.push_back({zero, cycle + kZeroLatency});
+      for (const auto &e : pending)
+        if (e.late && e.advances == 1 && e.buf == zreq.buf) {
+          ++zero_over_held;
+          break;
+        }
+      zero_bytes_seen += __builtin_popcountll(zero);
+      if (zreq.word > kWords - 1) ++zero_reads_high;
+      ++zero_reads;
+      zreq.valid = false;
+    }
+
+    // Flag window as the flags stand before this edge
+    uint64_t window_expected = 0;
+    for (int k = 0; k < kWindow; ++k) {
+      const int w = window_word + k;
+      if (w <= kWords - 1 && flags[window_buf][w]) window_expected |= 1ULL << k;
+    }
+    if (window_word + kWindow - 1 > kWords - 1) ++windows_past_end;
+    window_flags_set += __builtin_popcountll(window_expected);
+    ++windows;
 
     // Output check
     const bool head_due = !pending.empty() && pending.front().advances == kLatency;
@@ -239,6 +389,8 @@ int main(int argc, char **argv) {
       }
       for (int i = 0; i < kTagWords; ++i) e.tag[i] = req.tag[i];
       e.advances = 0;
+      e.buf = req.buf;
+      e.late = false;
       pending.push_back(e);
       req.valid = false;
       ++reads;
@@ -249,6 +401,7 @@ int main(int argc, char **argv) {
     // Writes land at the edge
     if (post_wr || copy_wr) {
       mem[wr_buf][clamp_word(wr_word)] = wr_data;
+      flags[wr_buf][clamp_word(wr_word)] = all_zero(wr_data);
       if (copy_wr) ++copies;
       else ++writes;
     }
@@ -261,6 +414,14 @@ int main(int argc, char **argv) {
     top->eval();
     top->clk = 0;
     top->eval();
+
+    if (top->act_zf_flags != window_expected) {
+      if (errors < 10)
+        printf("cycle %ld: window of buffer %d word %d is %016llx, expected %016llx\n", cycle,
+               window_buf, window_word, static_cast<unsigned long long>(top->act_zf_flags),
+               static_cast<unsigned long long>(window_expected));
+      ++errors;
+    }
   }
   top->final();
 
@@ -269,8 +430,17 @@ int main(int argc, char **argv) {
          reads, bcasts, writes, copies, blocked, stalls, pending.size());
   printf("reads stalled in the cycle after their RAM read %ld\n", late_reads);
   printf("reads dropped by the reset %zu\n", resets_in_flight);
+  printf("zero words written %ld, single-byte words %ld\n", shapes.zero, shapes.single);
+  printf("flag windows %ld (past the last word %ld), flags seen set %ld\n", windows,
+         windows_past_end, window_flags_set);
+  printf("byte-zero reads %ld (above the last word %ld, over a held read %ld, dropped by the "
+         "reset %ld), zero bytes seen %ld\n",
+         zero_reads, zero_reads_high, zero_over_held, zero_dropped, zero_bytes_seen);
   if (reads < 20000 || blocked < 1000 || stalls < 5000 || copies < 1000 || late_reads < 1000 ||
-      resets_in_flight == 0) {
+      resets_in_flight == 0 || shapes.zero < 5000 || shapes.single < 5000 ||
+      windows_past_end < 10000 || window_flags_set < 100000 || zero_reads < 10000 ||
+      zero_reads_high < 200 || zero_over_held < 1000 || zero_dropped == 0 ||
+      zero_bytes_seen < 100000) {
     printf("FAIL act_unit: stimulus too thin\n");
     return 1;
   }
