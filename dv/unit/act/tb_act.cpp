@@ -78,12 +78,12 @@ bool all_zero(const Word &w) {
   return true;
 }
 
-// Mostly words that are all zero or have one nonzero byte, since those are
-// the words the flags and byte-zero reads must tell apart
 struct WriteShapes {
   long zero = 0, single = 0;
 };
 
+// Mostly words that are all zero or have one nonzero byte, since those are
+// the words the flags and byte-zero reads must tell apart
 Word make_word(std::mt19937_64 &rng, WriteShapes &shapes) {
   Word w{};
   const int shape = rng() % 100;
