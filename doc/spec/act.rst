@@ -80,14 +80,66 @@ the other buffer proceeds in parallel. A write that lands after a read was
 accepted does not change that read's data, even when it hits the bank that
 was read while the read is held by a stall.
 
+Zero flags
+----------
+
+tv_act keeps one zero flag for every word of both buffers, in flops. A write
+through either port sets the flag of its word when all 64 bytes are 0 and
+clears it otherwise, at the same clock edge as the RAM write. A write above
+the last word sets the flag of the word it lands in. tv_loop uses the flags to
+find input channels that are zero over a whole tile, and they are kept whether
+skipping is enabled or not.
+
+tv_loop reads the flags through a window of 64 that always answers. It
+presents ``loop_zf_buf`` and ``loop_zf_word`` in cycle n, and in cycle n + 1
+bit ``k`` of ``act_zf_flags`` is the flag of word ``loop_zf_word + k`` as it
+stood at the start of cycle n, so a write in cycle n is not seen. Bits that
+fall past the last word are 0, and the window never wraps. For example, a
+window at word 740 returns the flags of words 740 to 767 in bits 0 to 27 and
+0 in bits 28 to 63. We select the buffer's flags and shift them with a
+ten-stage log shifter that drops at each stage the bits no later stage can
+bring into the window.
+
+A fully connected layer needs to know which bytes of its input vector are 0,
+which a word flag cannot tell. For this tv_loop makes a byte-zero read of a
+word through ``loop_zb_*``. A request accepted in cycle n gives
+``act_zb_valid`` for exactly one cycle in n + 3, with bit ``j`` of
+``act_zb_zero`` set when byte ``j`` of the word is 0.
+
+.. list-table:: Byte-zero pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - n
+     - Request accepted, the word's bank enabled
+   * - n + 1
+     - RAM output captured raw in flops
+   * - n + 2
+     - One zero test per byte, registered
+   * - n + 3
+     - ``act_zb_valid`` and ``act_zb_zero`` on the port
+
+The read takes one bank in a cycle that the term reads and writes leave free.
+``act_zb_ready`` is 0 in a cycle in which a term read is accepted
+(``loop_rd_valid`` and ``act_rd_ready`` both 1) or a write goes to buffer
+``loop_zb_buf``, and 1 in every other cycle. ``col_stall`` does not hold this
+port, and its result is not frozen by a stall. An address above the last word
+reads the last row of its bank, as a term read does.
+
+A byte-zero read can hit a bank in the cycles in which a stall holds a term
+read in stage 1. The term read has its pair in the hold register by then, so
+its data does not change, just as under a write to the same bank.
+
 Size
 ----
 
 The parameter ``WORDS`` sets the words per buffer: an even number from 4 to
 768, 768 by default, which is what the block uses. Each bank then has
-``WORDS / 2`` rows, and every rule above holds with ``WORDS - 1`` in place of
-767 and ``WORDS / 2 - 1`` in place of 383: any address above ``WORDS - 1``
-reads or writes the last row of its bank. The ports keep their widths. Only
+``WORDS / 2`` rows and each buffer ``WORDS`` zero flags, and every rule above
+holds with ``WORDS - 1`` in place of 767 and ``WORDS / 2 - 1`` in place of
+383: any address above ``WORDS - 1`` reads or writes the last row of its bank,
+and the flag window reads 0 past word ``WORDS - 1``. The ports keep their widths. Only
 the layout run ``tv_act128`` uses another size (128 words, so each bank is
 one pair of ``fakeram7_64x256`` macros and the unit holds eight instead of
 sixteen), because the detailed routing of the full size does not fit beside
@@ -96,9 +148,11 @@ any other work in the machine's memory.
 Reset
 -----
 
-``rst_n`` empties the read pipeline, so ``act_out_valid`` is 0 during and
-right after reset, and a request can be accepted in the first cycle after it.
-The buffers keep their contents.
+``rst_n`` empties the read pipeline and the byte-zero pipeline, so
+``act_out_valid`` and ``act_zb_valid`` are 0 during and right after reset, and
+a request can be accepted in the first cycle after it. The buffers keep their
+contents. Reset clears every zero flag and ``act_zf_flags``, because a cleared
+flag only means that the word is not known to be zero.
 
 Ports
 -----
@@ -154,6 +208,28 @@ Ports
      - in
      - 1, 10, 512
      - Feature copy into buffer 0
+   * - ``loop_zf_buf``, ``loop_zf_word``
+     - in
+     - 1, 10
+     - Buffer and first word of the flag window
+   * - ``act_zf_flags``
+     - out
+     - 64
+     - Flag window, bit ``k`` is the flag of word ``loop_zf_word + k`` one
+       cycle earlier, 0 past the last word
+   * - ``loop_zb_valid``, ``act_zb_ready``
+     - in, out
+     - 1
+     - Byte-zero handshake. ``act_zb_ready = !(term read accepted) && !(write
+       to loop_zb_buf)``
+   * - ``loop_zb_buf``, ``loop_zb_word``
+     - in
+     - 1, 10
+     - Buffer and word of the byte-zero read
+   * - ``act_zb_valid``, ``act_zb_zero``
+     - out
+     - 1, 64
+     - Byte-zero result, bit ``j`` is 1 when byte ``j`` of the word is 0
 
 Verification
 ------------
@@ -167,6 +243,19 @@ four-cycle latency of every read. Its banks use a strict RAM model with the
 same module name as the behavioural one, whose output is right only in the
 cycle after a read and inverted in every other cycle, so a stage that samples
 the RAM late fails the compare. The test requires at least 1,000 reads that
-stall in the cycle after their RAM read. The bound checker asserts the
-exclusive write ports, the ready rule, the held request and output, and the
-latency.
+stall in the cycle after their RAM read.
+
+Its memory model also keeps the zero flags. About 30% of the written words are
+all zero and 25% have a single nonzero byte. Every cycle the test asks for a
+window at a random word, a quarter of them at or past the last word, and
+checks ``act_zf_flags`` in the next cycle. Byte-zero reads, some of them above
+the last word, are mixed with the term reads, writes and stalls, and the test
+checks ``act_zb_ready`` every cycle and the result and three-cycle latency of
+every read. It requires at least 1,000 byte-zero reads of the buffer of a term
+read that a stall holds in stage 1, whose data must still be right.
+
+The bound checker asserts the exclusive write ports, the ready rule, the held
+request and output, and the latency. For the zero flags it asserts that every
+write leaves its word's flag equal to the test of its data for zero, that
+reset clears the flags, and the window, and for the byte-zero port the ready
+rule and the exact three-cycle latency.
