@@ -33,14 +33,18 @@
 #define TV_REG_MEL_TAB_ADDR    0x070u
 #define TV_REG_MEL_TAB_DATA    0x074u
 #define TV_REG_DET_CFG         0x080u
+#define TV_REG_PERF_DROPPED    0x084u
 
 #define TV_ID_VALUE 0x54564B31u
 
 /* CTRL bit positions and masks */
 #define TV_CTRL_RUN             0
 #define TV_CTRL_PREEMPH_EN      1
+#define TV_CTRL_ZERO_SKIP       2
 #define TV_CTRL_RUN_MASK        (1u << TV_CTRL_RUN)
 #define TV_CTRL_PREEMPH_EN_MASK (1u << TV_CTRL_PREEMPH_EN)
+#define TV_CTRL_ZERO_SKIP_MASK  (1u << TV_CTRL_ZERO_SKIP)
+#define TV_CTRL_RESET           TV_CTRL_ZERO_SKIP_MASK
 
 /* PREEMPH */
 #define TV_PREEMPH_COEF_POS  0

@@ -1,4 +1,4 @@
-// Bound checkers for tv_reg: APB completer rules and the descriptor queue
+// Bound checkers for tv_reg: APB completer rules, counters and the descriptor queue
 
 module tv_reg_sva (
     input logic        clk,
@@ -11,6 +11,7 @@ module tv_reg_sva (
     input logic        pslverr,
     input logic        irq,
     input logic        reg_run,
+    input logic        reg_zero_skip,
     input logic        reg_mtab_wr,
     input logic        reg_mtab_rd,
     input logic        reg_evt_pop,
@@ -21,7 +22,12 @@ module tv_reg_sva (
     input logic        reg_bind_valid,
     input logic        reg_thresh_valid,
     input logic        det_busy,
-    input logic        dma_load_done
+    input logic        dma_load_done,
+    input logic        sched_busy,
+    input logic        sched_hop_done,
+    input logic        wdec_drop_valid,
+    input logic [15:0] wdec_drop_count,
+    input logic [31:0] perf_dropped
 );
 
   localparam logic [11:0] TabData = 12'h074;
@@ -29,6 +35,7 @@ module tv_reg_sva (
   // Quiet in reset
   always @(posedge clk) begin
     if (!rst_n) a_quiet_in_reset : assert (!pready && !irq);
+    if (!rst_n) a_ctrl_reset : assert (reg_zero_skip && !reg_run);
   end
 
   // Requester rules the completer relies on
@@ -86,6 +93,20 @@ module tv_reg_sva (
   end
 
   a_slot_sizes : assert property (@(posedge clk) disable iff (!rst_n) reg_slot_bytes == sizes_expected);
+
+  // PERF_DROPPED takes the reports of one hop, and only at its end
+  logic [31:0] drop_sum;
+  wire  [31:0] drop_sum_next = drop_sum + ((wdec_drop_valid && sched_busy) ? 32'(wdec_drop_count) : 32'd0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drop_sum <= '0;
+    else drop_sum <= sched_hop_done ? '0 : drop_sum_next;
+  end
+
+  a_dropped_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(perf_dropped) |-> $past(sched_hop_done));
+  a_dropped_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_hop_done |=> perf_dropped == $past(drop_sum_next));
 
 endmodule
 

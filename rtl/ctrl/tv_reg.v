@@ -19,6 +19,7 @@ module tv_reg (
     irq,
     reg_run,
     reg_preemph_en,
+    reg_zero_skip,
     reg_preemph_coef,
     reg_mel_floor,
     reg_mel_ctrl,
@@ -56,6 +57,8 @@ module tv_reg (
     sched_err_bind,
     sched_err_stream,
     col_retire,
+    wdec_drop_valid,
+    wdec_drop_count,
     reg_thresh_valid,
     reg_thresh_model,
     reg_thresh_class,
@@ -95,6 +98,7 @@ module tv_reg (
   // Configuration
   output wire reg_run;
   output wire reg_preemph_en;
+  output wire reg_zero_skip;
   output wire [15:0] reg_preemph_coef;
   output wire [31:0] reg_mel_floor;
   output wire [31:0] reg_mel_ctrl;
@@ -136,6 +140,8 @@ module tv_reg (
   input wire sched_err_bind;
   input wire sched_err_stream;
   input wire col_retire;
+  input wire wdec_drop_valid;
+  input wire [15:0] wdec_drop_count;
 
   // Thresholds and events
   output wire reg_thresh_valid;
@@ -155,7 +161,7 @@ module tv_reg (
   input wire [TV_SCORE_W-1:0] det_evt_score;
 
   // Registers
-  reg  [                  1:0] ctrl;
+  reg  [                  2:0] ctrl;
   reg  [                 15:0] preemph;
   reg  [         TV_IRQ_W-1:0] irq_status;
   reg  [         TV_IRQ_W-1:0] irq_enable;
@@ -169,6 +175,8 @@ module tv_reg (
   reg  [                 31:0] perf_col_busy;
   reg  [                 31:0] col_busy_count;
   reg  [                 31:0] perf_overruns;
+  reg  [                 31:0] perf_dropped;
+  reg  [                 31:0] dropped_count;
   reg  [                 31:0] mel_floor;
   reg  [                 31:0] mel_ctrl;
   reg  [                 31:0] mel_scale;
@@ -207,7 +215,7 @@ module tv_reg (
     read_value = 32'd0;
     case (paddr)
       TV_REG_ID: read_value = TV_ID_VALUE;
-      TV_REG_CTRL: read_value = {30'd0, ctrl};
+      TV_REG_CTRL: read_value = {29'd0, ctrl};
       TV_REG_PREEMPH: read_value = {16'd0, preemph};
       TV_REG_STATUS:
       read_value = {
@@ -241,6 +249,7 @@ module tv_reg (
       TV_REG_PERF_HOP_CYCLES: read_value = perf_hop_cycles;
       TV_REG_PERF_COL_BUSY: read_value = perf_col_busy;
       TV_REG_PERF_OVERRUNS: read_value = perf_overruns;
+      TV_REG_PERF_DROPPED: read_value = perf_dropped;
       TV_REG_MEL_FLOOR: read_value = mel_floor;
       TV_REG_MEL_CTRL: read_value = mel_ctrl;
       TV_REG_MEL_SCALE: read_value = mel_scale;
@@ -349,7 +358,7 @@ module tv_reg (
   // Configuration registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl <= 2'd0;
+      ctrl <= TV_CTRL_RESET;
       preemph <= 16'd0;
       mel_floor <= TV_MEL_FLOOR_RESET;
       mel_ctrl <= TV_MEL_CTRL_RESET;
@@ -361,7 +370,7 @@ module tv_reg (
       desc_word[3] <= 32'd0;
     end else if (write_ok) begin
       case (paddr)
-        TV_REG_CTRL: ctrl <= written[1:0];
+        TV_REG_CTRL: ctrl <= written[2:0];
         TV_REG_PREEMPH: preemph <= written[15:0];
         TV_REG_MEL_FLOOR: mel_floor <= written;
         TV_REG_MEL_CTRL: mel_ctrl <= written;
@@ -378,6 +387,7 @@ module tv_reg (
 
   assign reg_run = ctrl[TV_CTRL_RUN];
   assign reg_preemph_en = ctrl[TV_CTRL_PREEMPH_EN];
+  assign reg_zero_skip = ctrl[TV_CTRL_ZERO_SKIP];
   assign reg_preemph_coef = preemph;
   assign reg_mel_floor = mel_floor;
   assign reg_mel_ctrl = mel_ctrl;
@@ -471,20 +481,27 @@ module tv_reg (
 
   // Performance counters
   wire [31:0] col_busy_next = col_busy_count + {31'd0, col_retire && sched_busy};
+  wire [31:0] dropped_next = dropped_count +
+      ((wdec_drop_valid && sched_busy) ? {16'd0, wdec_drop_count} : 32'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perf_hop_cycles <= 32'd0;
       perf_col_busy   <= 32'd0;
       col_busy_count  <= 32'd0;
+      perf_dropped    <= 32'd0;
+      dropped_count   <= 32'd0;
       perf_overruns   <= 32'd0;
     end else begin
       if (sched_hop_done) begin
         perf_hop_cycles <= sched_hop_cycles;
         perf_col_busy   <= col_busy_next;
         col_busy_count  <= 32'd0;
+        perf_dropped    <= dropped_next;
+        dropped_count   <= 32'd0;
       end else begin
         col_busy_count <= col_busy_next;
+        dropped_count  <= dropped_next;
       end
       if (sched_err_overrun) begin
         perf_overruns <= perf_overruns + 1'b1;

@@ -52,12 +52,14 @@ localparam [TV_APB_ADDR_W-1:0] TV_REG_MEL_SCALE = 12'h068;
 localparam [TV_APB_ADDR_W-1:0] TV_REG_MEL_TAB_ADDR = 12'h070;
 localparam [TV_APB_ADDR_W-1:0] TV_REG_MEL_TAB_DATA = 12'h074;
 localparam [TV_APB_ADDR_W-1:0] TV_REG_DET_CFG = 12'h080;
+localparam [TV_APB_ADDR_W-1:0] TV_REG_PERF_DROPPED = 12'h084;
 
 localparam [31:0] TV_ID_VALUE = 32'h5456_4B31;
 
 // CTRL fields
 localparam integer TV_CTRL_RUN = 0;
 localparam integer TV_CTRL_PREEMPH_EN = 1;
+localparam integer TV_CTRL_ZERO_SKIP = 2;
 
 // IRQ_STATUS and IRQ_ENABLE fields
 localparam integer TV_IRQ_EVENT = 0;

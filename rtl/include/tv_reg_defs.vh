@@ -21,7 +21,8 @@ localparam [1:0] TV_MTAB_IDLE = 2'd0;
 localparam [1:0] TV_MTAB_WAIT = 2'd1;
 localparam [1:0] TV_MTAB_DONE = 2'd2;
 
-// Reset values of the raw configuration registers
+// Reset values of the configuration registers
+localparam [2:0] TV_CTRL_RESET = 3'b100;
 localparam [31:0] TV_MEL_FLOOR_RESET = 32'h0000_0000;
 localparam [31:0] TV_MEL_CTRL_RESET = 32'h0000_0000;
 localparam [31:0] TV_MEL_SCALE_RESET = 32'h0000_0000;

@@ -23,6 +23,8 @@ module tb_reg;
   localparam logic [11:0] RegPerfHop = 12'h054, RegPerfCol = 12'h058, RegPerfOver = 12'h05C;
   localparam logic [11:0] RegMelFloor = 12'h060, RegMelCtrl = 12'h064, RegMelScale = 12'h068;
   localparam logic [11:0] RegTabAddr = 12'h070, RegTabData = 12'h074, RegDetCfg = 12'h080;
+  localparam logic [11:0] RegPerfDrop = 12'h084;
+  localparam logic [31:0] CtrlReset = 32'h4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -40,6 +42,7 @@ module tb_reg;
   // Unit outputs
   logic reg_run, reg_preemph_en, reg_mtab_wr, reg_mtab_rd, reg_load_valid, reg_bind_valid;
   logic reg_bind_model, reg_bind_chan, reg_thresh_valid, reg_thresh_model, reg_evt_pop;
+  logic reg_zero_skip;
   logic [15:0] reg_preemph_coef, reg_load_bytes;
   logic [31:0] reg_mel_floor, reg_mel_ctrl, reg_mel_scale, reg_mtab_wdata, reg_det_cfg;
   logic [31:0] reg_load_src, reg_bind_at_hop;
@@ -58,6 +61,8 @@ module tb_reg;
   logic sched_busy = 1'b0, sched_hop_done = 1'b0, sched_err_overrun = 1'b0;
   logic sched_err_model = 1'b0, sched_err_bind = 1'b0, col_retire = 1'b0;
   logic sched_err_stream = 1'b0;
+  logic wdec_drop_valid = 1'b0;
+  logic [15:0] wdec_drop_count = '0;
   logic [47:0] reg_slot_bytes;
   logic det_busy = 1'b0, det_evt_push = 1'b0, det_err_ovf = 1'b0, det_evt_model;
   logic [4:0] det_evt_count;
@@ -354,7 +359,10 @@ module tb_reg;
       model = ((model & ~bytes) | (value & bytes)) & implemented;
       expect_reg(addr, model, "strobe");
       case (addr)
-        RegCtrl: if (reg_preemph_en != model[1]) fail("reg_preemph_en");
+        RegCtrl: begin
+          if (reg_preemph_en != model[1]) fail("reg_preemph_en");
+          if (reg_zero_skip != model[2]) fail("reg_zero_skip");
+        end
         RegPreemph: if (reg_preemph_coef != model[15:0]) fail("reg_preemph_coef");
         RegMelFloor: if (reg_mel_floor != model) fail("reg_mel_floor");
         RegMelCtrl: if (reg_mel_ctrl != model) fail("reg_mel_ctrl");
@@ -370,9 +378,10 @@ module tb_reg;
     logic [11:0] rw_addr[12] = '{RegCtrl, RegPreemph, RegIrqEnable, RegDesc0, RegDesc0 + 4,
                                  RegDesc0 + 8, RegDesc0 + 12, RegMelFloor, RegMelCtrl,
                                  RegMelScale, RegTabAddr, RegDetCfg};
-    logic [31:0] rw_mask[12] = '{32'h2, 32'hFFFF, 32'h7, '1, '1, '1, '1, '1, '1, '1, 32'h1FF, '1};
+    logic [31:0] rw_mask[12] = '{32'h6, 32'hFFFF, 32'h7, '1, '1, '1, '1, '1, '1, '1, 32'h1FF, '1};
     logic [31:0] model[12];
-    logic [11:0] ro_addr[6] = '{RegId, RegErrFirst, RegDescDone, RegEventCount, RegHop, RegPerfHop};
+    logic [11:0] ro_addr[7] = '{RegId, RegErrFirst, RegDescDone, RegEventCount, RegHop, RegPerfHop,
+                                RegPerfDrop};
     for (int r = 0; r < 12; r++) begin
       logic [31:0] data;
       rd(rw_addr[r], data);
@@ -393,10 +402,10 @@ module tb_reg;
         expect_reg(rw_addr[r], model[r], "random traffic");
       end else if (pick < 90) begin
         logic [31:0] data;
-        rd(ro_addr[$urandom_range(5)], data);
-        wr(ro_addr[$urandom_range(5)], $urandom());
+        rd(ro_addr[$urandom_range(6)], data);
+        wr(ro_addr[$urandom_range(6)], $urandom());
       end else begin
-        logic [11:0] hole = 12'h084 + 12'(4 * $urandom_range(990));
+        logic [11:0] hole = 12'h088 + 12'(4 * $urandom_range(989));
         logic [31:0] data;
         rd(hole, data, 1);
         if (data != 0) fail("hole read data");
@@ -404,6 +413,71 @@ module tb_reg;
       end
     end
     if (tab_writes != 0 || issued.size() != 0 || pops != 0) fail("plain traffic caused side effects");
+  endtask
+
+  // Drop reports from the tv_wdec stand-in. drop_hop runs one hop of the
+  // given length with random reports, reading PERF_DROPPED on the side, and
+  // returns the testbench's own sum. With busy_at_done clear, sched_busy
+  // falls with sched_hop_done as tv_sched drives it.
+  longint unsigned drop_sum_wide;
+  int busy_terms_drop;
+
+  task automatic drop_hop(int cycles, bit busy_at_done, int unsigned previous,
+                          output int unsigned sum, input logic [15:0] fixed = 16'h0);
+    bit running = 1;
+    drop_sum_wide = 0;
+    busy_terms_drop = 0;
+    @(posedge clk);
+    sched_busy <= 1'b1;
+    fork
+      begin
+        for (int k = 0; k < cycles; k++) begin
+          bit valid = (k == cycles - 1) || (fixed != 0) || ($urandom_range(99) < 40);
+          bit busy = (k == cycles - 1) ? busy_at_done : 1'b1;
+          logic [15:0] count;
+          case ($urandom_range(9))
+            0: count = 16'h0;
+            1: count = 16'hFFFF;
+            default: count = 16'($urandom());
+          endcase
+          if (fixed != 0) count = fixed;
+          wdec_drop_valid <= valid;
+          wdec_drop_count <= count;
+          col_retire <= valid;
+          sched_busy <= busy;
+          sched_hop_done <= (k == cycles - 1);
+          @(posedge clk);
+          if (valid && busy) begin
+            drop_sum_wide += count;
+            busy_terms_drop++;
+          end
+        end
+        wdec_drop_valid <= 1'b0;
+        col_retire <= 1'b0;
+        sched_busy <= 1'b0;
+        sched_hop_done <= 1'b0;
+        running = 0;
+      end
+      begin
+        while (running) begin
+          logic [31:0] value;
+          rd(RegPerfDrop, value);
+          if (running && value !== previous)
+            fail($sformatf("PERF_DROPPED %0d during a hop, expected %0d", value, previous));
+        end
+      end
+    join
+    sum = 32'(drop_sum_wide);
+  endtask
+
+  // Reports while no hop runs are not counted
+  task automatic drop_idle(int cycles);
+    repeat (cycles) begin
+      wdec_drop_valid <= 1'b1;
+      wdec_drop_count <= 16'($urandom());
+      @(posedge clk);
+    end
+    wdec_drop_valid <= 1'b0;
   endtask
 
   // Completion bookkeeping from DESC_DONE
@@ -450,7 +524,9 @@ module tb_reg;
     if (data != 32'h5456_4B31) fail($sformatf("ID %h", data));
 
     // Reset values
-    expect_reg(RegCtrl, 0);
+    expect_reg(RegCtrl, CtrlReset, "CTRL");
+    if (!reg_zero_skip || reg_run || reg_preemph_en) fail("CTRL outputs after reset");
+    expect_reg(RegPerfDrop, 0);
     expect_reg(RegPreemph, 0);
     expect_reg(RegStatus, 32'h0001_E000, "STATUS");
     expect_reg(RegIrqStatus, 0);
@@ -472,7 +548,7 @@ module tb_reg;
     for (int i = 0; i < 4; i++) expect_reg(RegDesc0 + 12'(4 * i), 0);
 
     // Read-write registers with byte strobes
-    check_rw(RegCtrl, 32'h3);
+    check_rw(RegCtrl, 32'h7);
     check_rw(RegPreemph, 32'hFFFF);
     check_rw(RegIrqEnable, 32'h7);
     for (int i = 0; i < 4; i++) check_rw(RegDesc0 + 12'(4 * i), '1);
@@ -486,6 +562,17 @@ module tb_reg;
     wr(RegCtrl, 32'h0);
     if (reg_run) fail("reg_run not cleared");
 
+    // ZERO_SKIP on its own, and a RUN write that leaves it clear
+    wr(RegCtrl, 32'h4);
+    if (!reg_zero_skip || reg_run) fail("ZERO_SKIP write");
+    expect_reg(RegCtrl, 32'h4, "ZERO_SKIP set");
+    wr(RegCtrl, 32'h0, 4'h0);
+    expect_reg(RegCtrl, 32'h4, "CTRL write without strobes");
+    wr(RegCtrl, 32'hFFFF_FFF9);
+    if (reg_zero_skip || !reg_run) fail("RUN write clears ZERO_SKIP");
+    expect_reg(RegCtrl, 32'h1, "ZERO_SKIP cleared");
+    wr(RegCtrl, 32'h0);
+
     // Read-only registers ignore writes
     wr(RegId, '1);
     wr(RegStatus, '1);
@@ -494,10 +581,12 @@ module tb_reg;
     wr(RegEventCount, '1);
     wr(RegHop, '1);
     wr(RegPerfHop, '1);
+    wr(RegPerfDrop, '1);
     expect_reg(RegId, 32'h5456_4B31);
     expect_reg(RegErrFirst, 0);
     expect_reg(RegDescDone, 0);
     expect_reg(RegPerfHop, 0);
+    expect_reg(RegPerfDrop, 0);
     expect_reg(RegStatus, 32'h0001_E000, "STATUS");
     rd(RegDescPush, data);
     rd(RegEventPop, data);
@@ -506,8 +595,8 @@ module tb_reg;
 
     // Unmapped addresses
     begin
-      automatic logic [11:0] holes[10] = '{12'h038, 12'h03C, 12'h06C, 12'h078, 12'h07C, 12'h084, 12'hFFC,
-                                 12'h005, 12'h006, 12'h800};
+      automatic logic [11:0] holes[10] = '{12'h038, 12'h03C, 12'h06C, 12'h078, 12'h07C, 12'h088, 12'hFFC,
+                                 12'h085, 12'h006, 12'h800};
       wr(RegMelFloor, 32'h1234_5678);
       foreach (holes[i]) begin
         rd(holes[i], data, 1);
@@ -765,6 +854,28 @@ module tb_reg;
       expect_reg(RegPerfCol, busy_terms, "PERF_COL_BUSY");
     end
 
+    // Dropped weights. A report in the cycle of sched_hop_done counts in the
+    // hop that ends, as col_retire does, as long as sched_busy is still high.
+    begin
+      automatic int unsigned last_hop = 0;
+      automatic int unsigned sum = 0;
+      drop_hop(300, 1'b1, 0, sum);
+      expect_reg(RegPerfDrop, sum, "PERF_DROPPED, report with the hop done");
+      last_hop = sum;
+      drop_idle(40);
+      expect_reg(RegPerfDrop, last_hop, "PERF_DROPPED after reports between hops");
+      drop_hop(300, 1'b0, last_hop, sum);
+      expect_reg(RegPerfDrop, sum, "PERF_DROPPED, busy falling with the hop done");
+      last_hop = sum;
+      drop_hop(2, 1'b1, last_hop, sum);
+      expect_reg(RegPerfDrop, sum, "PERF_DROPPED of a two-cycle hop");
+      last_hop = sum;
+      drop_hop(70000, 1'b1, last_hop, sum, 16'hFFFF);
+      if (drop_sum_wide <= 64'h1_0000_0000) fail("PERF_DROPPED wrap not reached");
+      expect_reg(RegPerfDrop, sum, "PERF_DROPPED after wrapping");
+      expect_reg(RegPerfCol, busy_terms_drop, "PERF_COL_BUSY beside the drop reports");
+    end
+
     // Mel table port
     wr(RegTabAddr, 510);
     if (reg_mtab_addr != 9'd510) fail("reg_mtab_addr");
@@ -815,6 +926,8 @@ module tb_reg;
     expect_reg(RegDescDone, 0);
     expect_reg(RegIrqStatus, 0);
     expect_reg(RegIrqEnable, 0);
+    expect_reg(RegCtrl, CtrlReset, "CTRL after a reset");
+    expect_reg(RegPerfDrop, 0, "PERF_DROPPED after a reset");
     done_seen = 0;
     push_load(2, 32'h3000, 80);
     one(0, 1);
