@@ -36,6 +36,10 @@ Ports
      - out
      - 1, 1, 16
      - ``CTRL.RUN``, ``CTRL.PREEMPH_EN`` and ``PREEMPH``.
+   * - ``reg_zero_skip``
+     - out
+     - 1
+     - ``CTRL.ZERO_SKIP``, to tv_sched.
    * - ``reg_mel_floor``, ``reg_mel_ctrl``, ``reg_mel_scale``, ``reg_det_cfg``
      - out
      - 32 each
@@ -80,6 +84,10 @@ Ports
      - in
      - 1, 32, 1
      - Performance counter inputs.
+   * - ``wdec_drop_valid``, ``wdec_drop_count``
+     - in
+     - 1, 16
+     - Weights dropped by one pass of tv_wdec, for ``PERF_DROPPED``.
    * - ``sched_err_overrun``, ``sched_err_model``, ``sched_err_bind``,
        ``sched_err_stream``, ``det_err_ovf``
      - in
@@ -140,7 +148,7 @@ follows.
    * - RO
      - Writes are ignored, without an error.
 
-Unimplemented bits read as 0 in ``CTRL`` (31:2), ``PREEMPH`` (31:16),
+Unimplemented bits read as 0 in ``CTRL`` (31:3), ``PREEMPH`` (31:16),
 ``IRQ_ENABLE`` (31:3), ``ERR_STATUS`` (0 and 31:11) and ``MEL_TAB_ADDR``
 (31:9). ``MEL_FLOOR``, ``MEL_CTRL``, ``MEL_SCALE``, ``DET_CFG`` and
 ``DESC0`` to ``DESC3`` keep all 32 bits as written. Reads of ``DESC_PUSH`` and
@@ -290,6 +298,27 @@ cycle with ``sched_hop_done``. ``PERF_COL_BUSY`` counts the cycles with
 ``sched_hop_done`` up to and including the next, and takes the count at that
 ``sched_hop_done``. All three wrap at 2^32.
 
+``PERF_DROPPED`` is made the same way from the weight drop reports. tv_wdec
+gives one report per pass with ``wdec_drop_valid``, and we add its
+``wdec_drop_count`` to a running sum when ``sched_busy`` is high in the same
+cycle. The sum, including a report in the cycle of ``sched_hop_done``, is
+taken into ``PERF_DROPPED`` at that pulse and starts again from 0. Reports
+outside a hop are ignored, and the register wraps at 2^32 as well.
+
+For example, a hop whose passes report 12, 0 and 40 dropped weights reads 52
+in ``PERF_DROPPED`` from the cycle after its ``sched_hop_done`` until the next
+hop ends, whatever the reports of that next hop.
+
+Zero-skipping
+-------------
+
+``CTRL.ZERO_SKIP`` (bit 2) turns activation zero-skipping on, and it is the
+only ``CTRL`` bit that resets to 1, so ``CTRL`` reads 0x4 after reset. The bit
+goes straight out on ``reg_zero_skip``. tv_sched samples it when a hop starts,
+so a write during a hop takes effect from the next hop. Note that software
+which writes ``CTRL`` as a whole must keep bit 2 set to keep skipping on. A
+plain write of ``TV_CTRL_RUN_MASK`` turns it off.
+
 Where requests meet
 -------------------
 
@@ -314,6 +343,11 @@ Where requests meet
      - ``irq`` follows both new values in the next cycle.
    * - ``col_retire`` in the cycle of ``sched_hop_done``.
      - Counted in the value taken into ``PERF_COL_BUSY``.
+   * - ``wdec_drop_valid`` in the cycle of ``sched_hop_done``.
+     - Counted in the value taken into ``PERF_DROPPED`` if ``sched_busy`` is
+       high in that cycle. tv_sched lowers ``sched_busy`` in that very cycle,
+       so in the block such a report would be lost. None comes that late,
+       because every pass has reported before its layer is written.
    * - ``EVENT_POP`` on an empty FIFO.
      - No pop reaches tv_det.
    * - A THRESH whose wait ends in the cycle of ``sched_det_start``.
@@ -322,7 +356,8 @@ Where requests meet
 Reset
 -----
 
-``rst_n`` clears every register to its reset value (0, apart from ``ID``),
+``rst_n`` clears every register to its reset value (0, apart from ``ID`` and
+``CTRL``, which resets to 0x4),
 empties the queue and abandons the running descriptor without a completion.
 ``irq`` and ``pready`` are 0 in reset. The ``MEL_*`` and ``DET_CFG`` reset
 values are the localparams ``TV_MEL_*_RESET`` and ``TV_DET_CFG_RESET``, all
@@ -341,11 +376,16 @@ registers, unmapped and unaligned offsets, 400 random back-to-back transfers, W1
 ``ERR_FIRST`` ordering, every descriptor rejection and its status, IRQ on
 completion, ``STREAM_BAD`` in ``ERR_STATUS``, ``ERR_FIRST`` and ``irq``, a full queue with the ninth push refused and the eight executed in
 order, the threshold wait on ``det_busy``, event reads and pops, the
-performance counters, mel table wait states and locking, and a reset with a
+performance counters, mel table wait states and locking,
+``CTRL.ZERO_SKIP`` with its reset value and a ``CTRL`` write that clears it,
+``PERF_DROPPED`` against the testbench's own sum of random reports (a report
+in the cycle of ``sched_hop_done`` with ``sched_busy`` high and low, reports
+between hops, reads during a hop and a hop whose sum wraps past 2^32), and a reset with a
 load running followed by an access in the first cycle after reset. The same
 run compiles ``sw/tv_regs.h`` and compares its values with ``tv_defs.vh``.
 A monitor compares ``reg_slot_bytes`` in every cycle with the sizes of the
 loads the testbench has seen requested, and explicit checks follow rejected,
 failed and successful loads and a reset. The bound checker ``tv_reg_sva``
-checks the APB rules, single-cycle strobes, the queue level and the slot
-sizes.
+checks the APB rules, single-cycle strobes, the queue level, the slot
+sizes, the ``CTRL`` outputs in reset, and that ``PERF_DROPPED`` changes only
+after ``sched_hop_done`` and then holds the sum of that hop's reports.
