@@ -25,6 +25,8 @@ module tv_sched_sva (
     input logic        sched_copy_wr_valid,
     input logic [ 9:0] sched_copy_wr_word,
     input logic        sched_eng_clk_en,
+    input logic        reg_zero_skip,
+    input logic        sched_zero_skip,
     input logic        sched_lcfg_valid,
     input logic        loop_lcfg_ready,
     input logic        post_lcfg_ready,
@@ -36,6 +38,7 @@ module tv_sched_sva (
     input logic [ 9:0] sched_lcfg_in_plane_words,
     input logic [ 9:0] sched_lcfg_out_plane_words,
     input logic        sched_lcfg_last,
+    input logic        sched_lcfg_stream,
     input logic        loop_layer_next,
     input logic        loop_stream_done,
     input logic        loop_stream_err,
@@ -43,6 +46,10 @@ module tv_sched_sva (
     input logic        post_layer_done,
     input logic [ 9:0] sched_rd_wm_tiles,
     input logic        sched_rd_wm_all,
+    input logic        loop_mb_layer_next,
+    input logic [ 9:0] sched_mb_wm_tiles,
+    input logic        sched_mb_wm_all,
+    input logic        model_select,
     input logic        sched_det_start,
     input logic [ 4:0] sched_det_nclass,
     input logic [ 1:0] sched_det_clear,
@@ -104,6 +111,50 @@ module tv_sched_sva (
   ));
   a_wm_tiles_split :
   assert property (sched_rd_wm_all |-> sched_rd_wm_tiles == 10'd0);
+
+  // Skipping enable, taken at hop start and held for the hop
+  a_skip_at_start :
+  assert property (hop_start |-> sched_zero_skip == $past(reg_zero_skip));
+  a_skip_held :
+  assert property ($changed(sched_zero_skip) |-> hop_start);
+
+  // Builder watermark. It never closes again and its tile count never falls
+  // while the builder stays on one layer of one model.
+  a_mb_split :
+  assert property (sched_mb_wm_all |-> sched_mb_wm_tiles == 10'd0);
+  a_mb_stream :
+  assert property (sched_lcfg_stream |-> sched_mb_wm_tiles == 10'd0);
+  a_mb_copy :
+  assert property (sched_copy_wr_valid |-> !sched_mb_wm_all);
+  a_mb_quiet :
+  assert property (!loop_mb_layer_next && !post_tile_done && !post_layer_done |=> $stable(
+      sched_mb_wm_tiles
+  ));
+  a_mb_no_close :
+  assert property (!loop_mb_layer_next && !model_select && sched_mb_wm_all |=> sched_mb_wm_all);
+  a_mb_grows :
+  assert property (!loop_mb_layer_next && !model_select |=> sched_mb_wm_all ||
+      sched_mb_wm_tiles >= $past(sched_mb_wm_tiles));
+
+  // With the builder and tv_loop on the same layer both watermarks agree
+  logic signed [6:0] mb_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mb_lead <= '0;
+    else if (model_select) mb_lead <= '0;
+    else mb_lead <= mb_lead + 7'(loop_mb_layer_next) - 7'(loop_layer_next);
+  end
+
+  a_mb_same_layer :
+  assert property (mb_lead == 7'sd0 |-> sched_mb_wm_all == sched_rd_wm_all &&
+      sched_mb_wm_tiles == sched_rd_wm_tiles);
+
+  c_mb_ahead :
+  cover property (mb_lead > 7'sd0 && sched_mb_wm_tiles != 10'd0);
+  c_mb_behind :
+  cover property (mb_lead < 7'sd0);
+  c_skip_off :
+  cover property (hop_start && !sched_zero_skip);
 
   // Slot reads
   a_slot_held :
@@ -276,6 +327,8 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_copy_wr_valid       (sched_copy_wr_valid),
     .sched_copy_wr_word        (sched_copy_wr_word),
     .sched_eng_clk_en          (sched_eng_clk_en),
+    .reg_zero_skip             (reg_zero_skip),
+    .sched_zero_skip           (sched_zero_skip),
     .sched_lcfg_valid          (sched_lcfg_valid),
     .loop_lcfg_ready           (loop_lcfg_ready),
     .post_lcfg_ready           (post_lcfg_ready),
@@ -287,6 +340,7 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_lcfg_in_plane_words (sched_lcfg_in_plane_words),
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_last           (sched_lcfg_last),
+    .sched_lcfg_stream         (sched_lcfg_stream),
     .loop_layer_next           (loop_layer_next),
     .loop_stream_done          (loop_stream_done),
     .loop_stream_err           (loop_stream_err),
@@ -294,6 +348,10 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .post_layer_done           (post_layer_done),
     .sched_rd_wm_tiles         (sched_rd_wm_tiles),
     .sched_rd_wm_all           (sched_rd_wm_all),
+    .loop_mb_layer_next        (loop_mb_layer_next),
+    .sched_mb_wm_tiles         (sched_mb_wm_tiles),
+    .sched_mb_wm_all           (sched_mb_wm_all),
+    .model_select              (model_select),
     .sched_det_start           (sched_det_start),
     .sched_det_nclass          (sched_det_nclass),
     .sched_det_clear           (sched_det_clear),

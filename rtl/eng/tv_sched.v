@@ -50,6 +50,8 @@ module tv_sched (
     sched_copy_wr_word,
     sched_copy_wr_data,
     sched_eng_clk_en,
+    reg_zero_skip,
+    sched_zero_skip,
     sched_lcfg_valid,
     loop_lcfg_ready,
     post_lcfg_ready,
@@ -98,6 +100,9 @@ module tv_sched (
     post_layer_done,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    loop_mb_layer_next,
+    sched_mb_wm_tiles,
+    sched_mb_wm_all,
     sched_det_start,
     sched_det_model,
     sched_det_nclass,
@@ -159,6 +164,10 @@ module tv_sched (
   output wire [TV_WORD_W-1:0] sched_copy_wr_data;
   output wire sched_eng_clk_en;
 
+  // Skipping enable, sampled at hop start
+  input wire reg_zero_skip;
+  output wire sched_zero_skip;
+
   // Layer configuration
   output wire sched_lcfg_valid;
   input wire loop_lcfg_ready;
@@ -210,6 +219,11 @@ module tv_sched (
   input wire post_layer_done;
   output wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   output wire sched_rd_wm_all;
+
+  // Builder watermark
+  input wire loop_mb_layer_next;
+  output wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
+  output wire sched_mb_wm_all;
 
   // Detection
   output wire sched_det_start;
@@ -511,42 +525,47 @@ module tv_sched (
 
   assign sched_lcfg_valid = (state == TV_SCHED_RUN_HAND) && stream_clear;
 
-  // Hop, read watermark and decisions
+  // Hop, watermarks, skipping enable and decisions
   tv_sched_track u_track (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .mel_frame_valid  (mel_frame_valid),
-      .mel_frame_hop    (mel_frame_hop),
-      .sched_frame_ack  (sched_frame_ack),
-      .sched_err_overrun(sched_err_overrun),
-      .hop_start        (hop_start),
-      .hop_active       (sched_busy),
-      .overrun          (overrun),
-      .hop_end          (state == TV_SCHED_HOP_END),
-      .completion       (completion),
-      .sched_hop_done   (sched_hop_done),
-      .sched_hop_cycles (sched_hop_cycles),
-      .sched_eng_clk_en (sched_eng_clk_en),
-      .model_select     (model_select),
-      .stream           (stream),
-      .copy_busy        (copy_busy),
-      .loop_layer_next  (loop_layer_next),
-      .post_tile_done   (post_tile_done),
-      .post_layer_done  (post_layer_done),
-      .layers_done      (layers_done),
-      .sched_rd_wm_tiles(sched_rd_wm_tiles),
-      .sched_rd_wm_all  (sched_rd_wm_all),
-      .last_handed      (hand_done && sched_lcfg_last),
-      .model            (model),
-      .n_classes        (n_classes),
-      .hop_count        (hop_count),
-      .warmup           (warmup),
-      .sched_det_start  (sched_det_start),
-      .sched_det_model  (sched_det_model),
-      .sched_det_nclass (sched_det_nclass),
-      .sched_det_hop    (sched_det_hop),
-      .sched_det_warm   (sched_det_warm),
-      .det_done         (det_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mel_frame_valid   (mel_frame_valid),
+      .mel_frame_hop     (mel_frame_hop),
+      .sched_frame_ack   (sched_frame_ack),
+      .sched_err_overrun (sched_err_overrun),
+      .hop_start         (hop_start),
+      .hop_active        (sched_busy),
+      .overrun           (overrun),
+      .hop_end           (state == TV_SCHED_HOP_END),
+      .completion        (completion),
+      .sched_hop_done    (sched_hop_done),
+      .sched_hop_cycles  (sched_hop_cycles),
+      .sched_eng_clk_en  (sched_eng_clk_en),
+      .reg_zero_skip     (reg_zero_skip),
+      .sched_zero_skip   (sched_zero_skip),
+      .model_select      (model_select),
+      .stream            (stream),
+      .copy_busy         (copy_busy),
+      .loop_layer_next   (loop_layer_next),
+      .post_tile_done    (post_tile_done),
+      .post_layer_done   (post_layer_done),
+      .layers_done       (layers_done),
+      .sched_rd_wm_tiles (sched_rd_wm_tiles),
+      .sched_rd_wm_all   (sched_rd_wm_all),
+      .loop_mb_layer_next(loop_mb_layer_next),
+      .sched_mb_wm_tiles (sched_mb_wm_tiles),
+      .sched_mb_wm_all   (sched_mb_wm_all),
+      .last_handed       (hand_done && sched_lcfg_last),
+      .model             (model),
+      .n_classes         (n_classes),
+      .hop_count         (hop_count),
+      .warmup            (warmup),
+      .sched_det_start   (sched_det_start),
+      .sched_det_model   (sched_det_model),
+      .sched_det_nclass  (sched_det_nclass),
+      .sched_det_hop     (sched_det_hop),
+      .sched_det_warm    (sched_det_warm),
+      .det_done          (det_done)
   );
 
   // Model sequencer

@@ -1,8 +1,9 @@
 // Hop side of the scheduler. We answer every frame from tv_mel, start a hop
 // when none runs, time it to its last decision and keep the engine clock open
 // for the hop and a short tail. Beside that we count the layers tv_loop issues
-// and tv_post finishes to give the read watermark, and we hand each model's
-// last layer on to tv_det as a decision request, one at a time.
+// and builds masks for, and the layers tv_post finishes, to give the read and
+// builder watermarks, and we hand each model's last layer on to tv_det as a
+// decision request, one at a time. The zero-skip enable is taken at hop start.
 module tv_sched_track (
     clk,
     rst_n,
@@ -18,6 +19,8 @@ module tv_sched_track (
     sched_hop_done,
     sched_hop_cycles,
     sched_eng_clk_en,
+    reg_zero_skip,
+    sched_zero_skip,
     model_select,
     stream,
     copy_busy,
@@ -27,6 +30,9 @@ module tv_sched_track (
     layers_done,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    loop_mb_layer_next,
+    sched_mb_wm_tiles,
+    sched_mb_wm_all,
     last_handed,
     model,
     n_classes,
@@ -62,6 +68,10 @@ module tv_sched_track (
   output reg [31:0] sched_hop_cycles;
   output reg sched_eng_clk_en;
 
+  // Skipping enable
+  input wire reg_zero_skip;
+  output reg sched_zero_skip;
+
   // Layer progress and read watermark
   input wire model_select;
   input wire stream;
@@ -72,6 +82,9 @@ module tv_sched_track (
   output reg [5:0] layers_done;
   output reg [TV_TILE_W-1:0] sched_rd_wm_tiles;
   output reg sched_rd_wm_all;
+  input wire loop_mb_layer_next;
+  output reg [TV_TILE_W-1:0] sched_mb_wm_tiles;
+  output reg sched_mb_wm_all;
 
   // Decisions
   input wire last_handed;
@@ -112,15 +125,17 @@ module tv_sched_track (
       sched_hop_cycles <= 32'd0;
       clock_tail <= 2'd0;
       sched_eng_clk_en <= 1'b0;
+      sched_zero_skip <= 1'b0;
     end else begin
       sched_frame_ack   <= frame_seen;
       sched_err_overrun <= overrun;
 
       if (hop_start) begin
-        hop_active  <= 1'b1;
-        hop_number  <= mel_frame_hop;
-        cycle_count <= 32'd0;
-        decided     <= 1'b0;
+        hop_active      <= 1'b1;
+        hop_number      <= mel_frame_hop;
+        cycle_count     <= 32'd0;
+        decided         <= 1'b0;
+        sched_zero_skip <= reg_zero_skip;
       end else begin
         if (completion) begin
           hop_active <= 1'b0;
@@ -148,34 +163,51 @@ module tv_sched_track (
     end
   end
 
-  // Read watermark
-  // We register both outputs from the next counter values, so the watermark
-  // of a new layer is in place in the cycle after loop_layer_next, which is
-  // when that layer's first read reaches the tv_loop output.
+  // Read and builder watermarks
+  // We register both pairs from the next counter values, so the watermark
+  // of a new layer is in place in the cycle after its layer pulse, which for
+  // tv_loop is when that layer's first read reaches its output. The builder
+  // has its own count of begun layers and shares the drain side.
   reg [5:0] layers_issued;
+  reg [5:0] layers_built;
   reg [TV_TILE_W-1:0] drain_tiles;
   wire [5:0] issued_next = model_select ? 6'd0 : layers_issued + {5'd0, loop_layer_next};
+  wire [5:0] built_next = model_select ? 6'd0 : layers_built + {5'd0, loop_mb_layer_next};
   wire [5:0] done_next = model_select ? 6'd0 : layers_done + {5'd0, post_layer_done};
   wire tiles_full = drain_tiles == {TV_TILE_W{1'b1}};
   wire [TV_TILE_W-1:0] drain_next = post_layer_done ? {TV_TILE_W{1'b0}} :
       drain_tiles + {{(TV_TILE_W - 1) {1'b0}}, post_tile_done && !tiles_full};
+
+  // Producer of the layer tv_loop issues
   wire producer_done = (issued_next == 6'd1) ? !copy_busy :
       ((issued_next != 6'd0) && (done_next >= issued_next - 1'b1));
   wire producer_draining = (issued_next >= 6'd2) && (done_next == issued_next - 6'd2);
 
+  // Producer of the layer the mask builder works on
+  wire built_producer_done = (built_next == 6'd1) ? !copy_busy :
+      ((built_next != 6'd0) && (done_next >= built_next - 1'b1));
+  wire built_producer_draining = (built_next >= 6'd2) && (done_next == built_next - 6'd2);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layers_issued <= 6'd0;
+      layers_built <= 6'd0;
       layers_done <= 6'd0;
       drain_tiles <= {TV_TILE_W{1'b0}};
       sched_rd_wm_all <= 1'b0;
       sched_rd_wm_tiles <= {TV_TILE_W{1'b0}};
+      sched_mb_wm_all <= 1'b0;
+      sched_mb_wm_tiles <= {TV_TILE_W{1'b0}};
     end else begin
       layers_issued <= issued_next;
+      layers_built <= built_next;
       layers_done <= done_next;
       drain_tiles <= drain_next;
       sched_rd_wm_all <= producer_done;
       sched_rd_wm_tiles <= (!producer_done && producer_draining && !stream) ?
+          drain_next : {TV_TILE_W{1'b0}};
+      sched_mb_wm_all <= built_producer_done;
+      sched_mb_wm_tiles <= (!built_producer_done && built_producer_draining && !stream) ?
           drain_next : {TV_TILE_W{1'b0}};
     end
   end

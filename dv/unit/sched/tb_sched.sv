@@ -46,6 +46,8 @@ module tb_sched;
   logic [  9:0] sched_copy_wr_word;
   logic [511:0] sched_copy_wr_data;
   logic         sched_eng_clk_en;
+  logic         reg_zero_skip = 1'b1;
+  logic         sched_zero_skip;
   logic         sched_lcfg_valid;
   logic         loop_lcfg_ready;
   logic         post_lcfg_ready;
@@ -94,6 +96,9 @@ module tb_sched;
   logic         post_layer_done;
   logic [  9:0] sched_rd_wm_tiles;
   logic         sched_rd_wm_all;
+  logic         loop_mb_layer_next;
+  logic [  9:0] sched_mb_wm_tiles;
+  logic         sched_mb_wm_all;
   logic         sched_det_start;
   logic         sched_det_model;
   logic [  4:0] sched_det_nclass;
@@ -109,6 +114,15 @@ module tb_sched;
   int errors = 0;
   int cycle = 0;
   always @(posedge clk) cycle++;
+
+  // A stand-in that waits for ever must not hang the run
+  always @(posedge clk) begin
+    if (cycle == 1_000_000) begin
+      $display("ERROR [%0d] watchdog: the test did not finish", cycle);
+      $display("FAIL sched_unit (watchdog)");
+      $finish;
+    end
+  end
 
   task automatic fail(string text);
     $display("ERROR [%0d] %s", cycle, text);
@@ -490,6 +504,7 @@ module tb_sched;
     config_t c;
     int layer;
     bit no_wait;
+    bit stream;
   } job_t;
 
   config_t seen_cfg[2][$];
@@ -558,6 +573,37 @@ module tb_sched;
   int overlap_starts = 0;
   int lagging_starts = 0;
 
+  // Mask builder of tv_loop. It begins every layer tv_loop takes, in order,
+  // either as soon as it can or only after tv_loop has started that layer,
+  // and always before tv_post has written that layer. With build_gates set
+  // it also builds one mask per tile under the builder watermark, and
+  // tv_loop reads a tile only once its mask is built.
+  // build_layer is the layer it works on, -1 from the end of a model until
+  // the next model's first layer.
+  job_t build_queue[$];
+  bit build_gates = 0;
+  int build_mode = -1;
+  int build_layer = -1;
+  int build_need0 = 0;
+  bit build_stream_layer = 0;
+  bit build_closed = 0;
+  bit build_copy_started = 0;
+  int since_copy_write = 0;
+  bit loop_started[32];
+  bit built_began[32];
+  int built_tiles[32];
+
+  // Builder coverage
+  int build_ahead = 0;
+  int build_behind = 0;
+  int build_tile_reads = 0;
+  int build_vector_waits = 0;
+  int build_copy_waits = 0;
+  int build_model1 = 0;
+  int build_stream = 0;
+  int build_restarts = 0;
+  int build_barrier = 0;
+
   always @(negedge clk) begin
     loop_lcfg_ready <= sched_eng_clk_en && !loop_took && (loop_queue.size() < 2) && ($urandom_range(
         1, 100
@@ -602,6 +648,9 @@ module tb_sched;
         tiles_read[k] = 0;
         tiles_written[k] = 0;
         layer_written[k] = 0;
+        loop_started[k] = 0;
+        built_began[k] = 0;
+        built_tiles[k] = 0;
       end
     end
     // A layer waits for the good stream report of every layer before it
@@ -617,12 +666,14 @@ module tb_sched;
       loop_took <= 1'b1;
       loop_queue.push_back(
           '{c: c, layer: hand_layer,
-          no_wait: (hand_layer > 0) && (c.kind <= 2) && ($urandom_range(1, 100) <= no_wait_percent)
+          no_wait: (hand_layer > 0) && (c.kind <= 2) && ($urandom_range(1, 100) <= no_wait_percent),
+          stream: sched_lcfg_stream
           });
+      build_queue.push_back(loop_queue[$]);
     end
     if (post_take) begin
       post_took <= 1'b1;
-      post_queue.push_back('{c: c, layer: hand_layer, no_wait: 1'b0});
+      post_queue.push_back('{c: c, layer: hand_layer, no_wait: 1'b0, stream: sched_lcfg_stream});
     end
     if (!sched_lcfg_valid) begin
       loop_took <= 1'b0;
@@ -655,7 +706,10 @@ module tb_sched;
       hand_layer = c.last ? 0 : hand_layer + 1;
     end
 
-    if (sched_ring_rd_valid && mel_ring_rd_ready && sched_ring_rd_band == 6'd0) copy_words = 0;
+    if (sched_ring_rd_valid && mel_ring_rd_ready && sched_ring_rd_band == 6'd0) begin
+      copy_words = 0;
+      if (build_layer < 0) build_copy_started = 1;
+    end
     if (sched_copy_wr_valid) begin
       if (!sched_eng_clk_en) fail("copy write with the engine clock off");
       // The slot select tells which model's copy this is
@@ -685,6 +739,11 @@ module tb_sched;
     end
   endtask
 
+  // Input words reached by tile t of tiles; the last tile needs all of them
+  function automatic int tile_need(job_t j, int t, int tiles);
+    return (t == tiles - 1) ? j.c.in_words + 1 : ((t + 1) * j.c.in_words + tiles - 1) / tiles;
+  endfunction
+
   // tv_loop: pulse loop_layer_next, then read tile by tile under the watermark
   task automatic loop_engine();
     forever begin
@@ -698,14 +757,16 @@ module tb_sched;
       @(posedge clk);
       loop_layer = j.layer;
       loop_in_words = j.c.in_words;
+      loop_started[j.layer] = 1;
       if (j.layer > 0 && !layer_written[j.layer-1]) overlap_starts++;
       if (j.layer > 1 && !layer_written[j.layer-2]) lagging_starts++;
       @(negedge clk);
       loop_layer_next = 1'b0;
       tiles = j.c.out_vec ? 1 : j.c.out_words;
       for (int t = 0; t < tiles; t++) begin
-        // Input words reached by this tile; the last tile needs all of them
-        need = (t == tiles - 1) ? j.c.in_words + 1 : ((t + 1) * j.c.in_words + tiles - 1) / tiles;
+        // A pass goes out only once its mask is built, when the builder gates
+        while (build_gates && built_tiles[j.layer] <= t) @(negedge clk);
+        need = tile_need(j, t, tiles);
         while (!j.no_wait && !(sched_rd_wm_all || (!j.c.in_vec && sched_rd_wm_tiles >= need))) begin
           if (j.layer == 0) wm_low_reads++;
           if (j.c.in_vec) vector_waits++;
@@ -721,6 +782,95 @@ module tb_sched;
       void'(loop_queue.pop_front());
     end
   endtask
+
+  task automatic build_engine();
+    forever begin
+      job_t j;
+      int mode, tiles;
+      while (build_queue.size() == 0) @(posedge clk);
+      j = build_queue[0];
+      mode = (build_mode >= 0) ? build_mode : $urandom_range(0, 1);
+      if (mode == 1) while (!loop_started[j.layer]) @(posedge clk);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      @(negedge clk);
+      loop_mb_layer_next = 1'b1;
+      @(posedge clk);
+      build_layer = j.layer;
+      build_need0 = j.stream ? 1 : j.c.in_words;
+      build_stream_layer = j.stream;
+      built_began[j.layer] = 1;
+      if (loop_started[j.layer]) build_behind++;
+      else build_ahead++;
+      if (dut.model) build_model1++;
+      if (j.stream) build_stream++;
+      @(negedge clk);
+      loop_mb_layer_next = 1'b0;
+      if (build_gates) begin
+        tiles = j.c.out_vec ? 1 : j.c.out_words;
+        for (int t = 0; t < tiles; t++) begin
+          int need = tile_need(j, t, tiles);
+          while (!(sched_mb_wm_all || (!j.c.in_vec && sched_mb_wm_tiles >= need))) begin
+            if (j.layer == 0) build_copy_waits++;
+            if (j.c.in_vec) build_vector_waits++;
+            @(negedge clk);
+          end
+          if (!sched_mb_wm_all) build_tile_reads++;
+          check_read(j, need);
+          built_tiles[j.layer] = t + 1;
+          repeat ($urandom_range(0, 2)) @(negedge clk);
+        end
+      end
+      void'(build_queue.pop_front());
+    end
+  endtask
+
+  // The builder watermark describes the producer of the builder's layer,
+  // compared in every cycle with the testbench's own counts
+
+  always @(negedge clk) begin
+    if (sched_copy_wr_valid) since_copy_write = 0;
+    else if (since_copy_write < 1000) since_copy_write++;
+    if (rst_n && build_layer == 0) begin
+      if (sched_mb_wm_tiles != 0) fail("builder tile watermark on the copy");
+      if (sched_mb_wm_all && copy_words < build_need0)
+        fail("builder watermark open before the copy is written");
+      if (!sched_mb_wm_all && build_copy_started && copy_words >= build_need0 &&
+          since_copy_write >= 2)
+        fail("builder watermark still closed two cycles after the last copy write");
+    end else if (rst_n && build_layer > 0) begin
+      bit expect_all;
+      int expect_tiles;
+      expect_all   = layer_written[build_layer-1];
+      expect_tiles = (expect_all || build_stream_layer) ? 0 : tiles_written[build_layer-1];
+      if (build_stream_layer && !expect_all && tiles_written[build_layer-1] != 0) build_barrier++;
+      if (sched_mb_wm_all != expect_all || sched_mb_wm_tiles != expect_tiles)
+        fail($sformatf(
+             "builder on layer %0d watermark %0d/%0d, expected %0d/%0d",
+             build_layer,
+             sched_mb_wm_all,
+             sched_mb_wm_tiles,
+             expect_all,
+             expect_tiles
+             ));
+    end else if (rst_n) begin
+      // Between models the old layer's watermark may stand until the next
+      // model restarts the counts, and then it stays closed
+      if (sched_mb_wm_tiles != 0) fail("builder tile watermark between models");
+      if (sched_mb_wm_all && build_closed) fail("builder watermark opened again between models");
+      if (sched_mb_wm_all && sched_copy_wr_valid) fail("builder watermark open at a copy write");
+      if (!sched_mb_wm_all && !build_closed) begin
+        build_closed = 1;
+        build_restarts++;
+      end
+    end
+  end
+
+  // End of a model for the builder checker
+  function automatic void build_model_end();
+    build_layer = -1;
+    build_closed = 0;
+    build_copy_started = 0;
+  endfunction
 
   // tv_loop stream reports: soon after the take, after the layer's first
   // read, or after the layer has been written, so a report can land before,
@@ -779,6 +929,7 @@ module tb_sched;
         stream_closed = 1;
         hand_layer = 0;
         loop_layer = -1;
+        build_model_end();
       end
       if (sched_err_stream) begin
         if (!stream_stopped) fail("STREAM_BAD without a stream error");
@@ -802,6 +953,9 @@ module tb_sched;
       for (int t = 0; t < tiles; t++) begin
         while (tiles_read[j.layer] <= t) @(posedge clk);
         repeat ($urandom_range(1, 4 + post_slow)) @(posedge clk);
+
+        // The builder begins every layer before its last write
+        if (t == tiles - 1) while (!built_began[j.layer]) @(posedge clk);
         @(negedge clk);
         post_tile_done  = 1'b1;
         post_layer_done = (t == tiles - 1);
@@ -811,7 +965,10 @@ module tb_sched;
         if (t == tiles - 1) begin
           layer_written[j.layer] = 1;
           layers_pending--;
-          if (j.c.last) loop_layer = -1;
+          if (j.c.last) begin
+            loop_layer = -1;
+            build_model_end();
+          end
         end
         @(negedge clk);
         post_tile_done  = 1'b0;
@@ -842,6 +999,39 @@ module tb_sched;
              expect_tiles
              ));
     end
+  end
+
+  // ------------------------------------------------------------------
+  // Skipping enable
+  // ------------------------------------------------------------------
+  // CTRL.ZERO_SKIP flips at random, during hops and between them. The value
+  // of the cycle in which tv_sched sees the frame must show from the ack on
+  // and hold until the next hop start.
+  logic skip_last = 1'b1;
+  logic skip_expect = 1'b0;
+  int skip_starts[2] = '{0, 0};
+  int skip_flips_in_hop = 0;
+
+  task automatic skip_flipper();
+    forever begin
+      repeat ($urandom_range(1, 40)) @(negedge clk);
+      reg_zero_skip = !reg_zero_skip;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_expect = 1'b0;
+    end else begin
+      if (sched_frame_ack && !sched_err_overrun) begin
+        skip_expect = skip_last;
+        skip_starts[skip_last]++;
+      end
+      if (sched_zero_skip !== skip_expect)
+        fail($sformatf("sched_zero_skip %b, expected %b", sched_zero_skip, skip_expect));
+      if (sched_busy && !sched_frame_ack && reg_zero_skip != skip_last) skip_flips_in_hop++;
+    end
+    skip_last = reg_zero_skip;
   end
 
   // ------------------------------------------------------------------
@@ -1541,13 +1731,48 @@ module tb_sched;
     if (errors_waiting_model == 0) fail("no stream error of model 0 with model 1 waiting");
   endtask
 
+  // The builder gates tv_loop, one mask per tile, and begins its layers
+  // ahead of tv_loop, behind it, or either at random, in both models
+  task automatic test_builder();
+    model_t a = base_model(1, 1, 12);
+    model_t b = base_model(0, 1, 4);
+    model_t deep = deep_model();
+    build_gates = 1;
+    for (int round = 0; round < 10; round++) begin
+      build_mode = (round < 4) ? round % 2 : -1;
+      post_slow = (round % 3 == 1) ? 12 : 0;
+      no_wait_percent = (round >= 8) ? 40 : 0;
+      run_stream_hop($sformatf("builder round %0d", round), (round & 1) ? deep : a,
+                     (round & 2) ? deep : b, 1, -1, -1);
+    end
+    build_mode = -1;
+    post_slow = 12;
+    run_stream_hop("builder on a model that stops", deep, b, 1, 4, -1);
+    run_stream_hop("builder on a model 1 that stops", a, deep, 1, -1, 6);
+    post_slow = 0;
+    no_wait_percent = 0;
+    build_gates = 0;
+    $display("builder: %0d layers begun ahead of tv_loop and %0d behind, %0d in model 1",
+             build_ahead, build_behind, build_model1);
+    $display(
+        "builder: %0d masks on the tile watermark, %0d cycles waiting for the copy, %0d for a vector, %0d restarts",
+        build_tile_reads, build_copy_waits, build_vector_waits, build_restarts);
+    if (build_ahead == 0 || build_behind == 0) fail("builder not both ahead of and behind tv_loop");
+    if (build_tile_reads == 0) fail("no mask went on the builder tile watermark");
+    if (build_copy_waits == 0) fail("builder never waited for the copy");
+    if (build_vector_waits == 0) fail("builder never waited for a vector producer");
+    if (build_model1 == 0) fail("builder never ran in model 1");
+    if (build_restarts == 0) fail("builder watermark never restarted between models");
+  endtask
+
   // ------------------------------------------------------------------
   // Streaming models
   // ------------------------------------------------------------------
   // A small causal network (strided conv, depthwise, pointwise, GAPOOL,
-  // TPOOL of 4 and FC) with its rings alternating buffers from buffer 0
-  function automatic model_t stream_model(int warmup);
-    model_t md = base_model(1, 0, 4);
+  // TPOOL of 4 and FC) with its rings alternating buffers from buffer 0.
+  // At LY0 = 2 the three convolutions write two tiles each.
+  function automatic model_t stream_model(int warmup, int ly0 = 1);
+    model_t md = base_model(ly0, 0, 4);
     md.stream = 1;
     md.warmup = warmup;
     md.n_layers = 6;
@@ -1705,6 +1930,7 @@ module tb_sched;
     model_t b = stream_model(0);
     int errs;
     int clears_before[2];
+    build_gates = 1;
 
     // Both positions unbound, then a streaming model at position 0
     send_bind(0, 3, 0, 0);
@@ -1802,6 +2028,29 @@ module tb_sched;
         end
       end
     end
+
+    // A stream with two-tile layers beside the first, so that the builder
+    // and tv_loop meet a producer that is half written
+    begin
+      model_t c = stream_model(0, 2);
+      load_slot(0, c);
+      send_bind(1, 0, 0, 0);
+      stream_restart(1);
+      post_slow = 12;
+      for (int h = 0; h < 8; h++) begin
+        clear_capture();
+        send_frame();
+        wait_hop_end();
+        check_stream_hop($sformatf("two-tile stream, hop %0d, model 0", h), 0, a, 1, 1);
+        check_stream_hop($sformatf("two-tile stream, hop %0d, model 1", h), 1, c, 0, 0);
+      end
+      post_slow = 0;
+    end
+    build_gates = 0;
+    $display("builder: %0d streaming layers begun, %0d cycles on a half-written stream producer",
+             build_stream, build_barrier);
+    if (build_stream == 0) fail("builder never began a streaming layer");
+    if (build_barrier == 0) fail("builder never met a half-written streaming producer");
   endtask
 
   // Streaming layer rules, one broken rule per case
@@ -1928,13 +2177,16 @@ module tb_sched;
     post_tile_done = 1'b0;
     post_layer_done = 1'b0;
     loop_layer_next = 1'b0;
+    loop_mb_layer_next = 1'b0;
     loop_stream_done = 1'b0;
     loop_stream_err = 1'b0;
     det_done = 1'b0;
     fork
       loop_engine();
+      build_engine();
       post_engine();
       stream_engine();
+      skip_flipper();
     join_none
     for (int c = 0; c < 2; c++)
     for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = 8'h0;
@@ -1955,8 +2207,14 @@ module tb_sched;
     test_overrun();
     test_overlap();
     test_streams();
+    test_builder();
     test_streaming();
     test_stream_checks();
+
+    $display("skipping enable: %0d hops started with it off, %0d on, %0d flips during hops",
+             skip_starts[0], skip_starts[1], skip_flips_in_hop);
+    if (skip_starts[0] == 0 || skip_starts[1] == 0 || skip_flips_in_hop == 0)
+      fail("skipping enable not sampled both ways or never flipped during a hop");
 
     $display("hops %0d, model errors %0d, bind errors %0d, overruns %0d, stream errors %0d",
              hop_done_count, model_errors, bind_errors, overruns, stream_errors_total);
