@@ -50,6 +50,7 @@ module tv_top (
   // Register outputs
   wire                                    reg_run;
   wire                                    reg_preemph_en;
+  wire                                    reg_zero_skip;
   wire [                            15:0] reg_preemph_coef;
   wire [                            31:0] reg_mel_floor;
   wire [                            31:0] reg_mel_ctrl;
@@ -182,6 +183,9 @@ module tv_top (
   wire                                    sched_det_warm;
   wire [                   TV_TILE_W-1:0] sched_rd_wm_tiles;
   wire                                    sched_rd_wm_all;
+  wire                                    sched_zero_skip;
+  wire [                   TV_TILE_W-1:0] sched_mb_wm_tiles;
+  wire                                    sched_mb_wm_all;
   wire                                    sched_det_start;
   wire                                    sched_det_model;
   wire [                    TV_CLASS_W:0] sched_det_nclass;
@@ -294,6 +298,7 @@ module tv_top (
       .irq              (irq),
       .reg_run          (reg_run),
       .reg_preemph_en   (reg_preemph_en),
+      .reg_zero_skip    (reg_zero_skip),
       .reg_preemph_coef (reg_preemph_coef),
       .reg_mel_floor    (reg_mel_floor),
       .reg_mel_ctrl     (reg_mel_ctrl),
@@ -331,6 +336,8 @@ module tv_top (
       .sched_err_bind   (sched_err_bind),
       .sched_err_stream (sched_err_stream),
       .col_retire       (col_retire),
+      .wdec_drop_valid  (1'b0),
+      .wdec_drop_count  (16'd0),
       .reg_thresh_valid (reg_thresh_valid),
       .reg_thresh_model (reg_thresh_model),
       .reg_thresh_class (reg_thresh_class),
@@ -505,6 +512,8 @@ module tv_top (
       .sched_copy_wr_word        (sched_copy_wr_word),
       .sched_copy_wr_data        (sched_copy_wr_data),
       .sched_eng_clk_en          (sched_eng_clk_en),
+      .reg_zero_skip             (reg_zero_skip),
+      .sched_zero_skip           (sched_zero_skip),
       .sched_lcfg_valid          (sched_lcfg_valid),
       .loop_lcfg_ready           (loop_lcfg_ready),
       .post_lcfg_ready           (post_lcfg_ready),
@@ -553,6 +562,9 @@ module tv_top (
       .post_layer_done           (post_layer_done),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
+      .loop_mb_layer_next        (1'b0),
+      .sched_mb_wm_tiles         (sched_mb_wm_tiles),
+      .sched_mb_wm_all           (sched_mb_wm_all),
       .sched_det_start           (sched_det_start),
       .sched_det_model           (sched_det_model),
       .sched_det_nclass          (sched_det_nclass),
@@ -561,6 +573,9 @@ module tv_top (
       .sched_det_warm            (sched_det_warm),
       .det_done                  (det_done)
   );
+
+  // Skipping outputs that no unit takes yet
+  wire unused_skip = ^{sched_zero_skip, sched_mb_wm_all, sched_mb_wm_tiles};
 
   tv_clock_gate u_eng_gate (
       .clk    (clk),
