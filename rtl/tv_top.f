@@ -23,6 +23,7 @@ rtl/eng/tv_det_smooth.v
 rtl/eng/tv_det_softmax.v
 rtl/eng/tv_loop.v
 rtl/eng/tv_loop_addr.v
+rtl/eng/tv_loop_mask.v
 rtl/eng/tv_post.v
 rtl/eng/tv_post_stage.v
 rtl/eng/tv_post_pool.v

@@ -46,6 +46,19 @@ module tv_loop (
     sched_lcfg_tpool_n,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    sched_zero_skip,
+    loop_mb_layer_next,
+    sched_mb_wm_tiles,
+    sched_mb_wm_all,
+    loop_zf_buf,
+    loop_zf_word,
+    act_zf_flags,
+    loop_zb_valid,
+    act_zb_ready,
+    loop_zb_buf,
+    loop_zb_word,
+    act_zb_valid,
+    act_zb_zero,
     loop_stream_done,
     loop_stream_err,
     loop_pass_valid,
@@ -56,6 +69,7 @@ module tv_loop (
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
+    loop_pass_dead,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
@@ -125,6 +139,19 @@ module tv_loop (
   input wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
+  input wire sched_zero_skip;
+  output wire loop_mb_layer_next;
+  input wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
+  input wire sched_mb_wm_all;
+  output wire loop_zf_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_zf_word;
+  input wire [TV_LANES-1:0] act_zf_flags;
+  output wire loop_zb_valid;
+  input wire act_zb_ready;
+  output wire loop_zb_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_zb_word;
+  input wire act_zb_valid;
+  input wire [TV_LANES-1:0] act_zb_zero;
   output reg loop_stream_done;
   output reg loop_stream_err;
   output wire loop_pass_valid;
@@ -135,6 +162,7 @@ module tv_loop (
   output wire [TV_TAPS_W-1:0] loop_pass_taps;
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
+  output wire [TV_LOOP_DEAD_W-1:0] loop_pass_dead;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
@@ -296,21 +324,22 @@ module tv_loop (
     end
   end
 
-  // Pass requests, possibly one layer ahead of the term stream
+  // Pass requests, possibly one layer ahead of the term stream. A request
+  // waits for its dead-input mask.
   reg pass_on_ahead;
   reg [TV_TILE_W-1:0] pass_count;
   wire pass_layer_valid = pass_on_ahead ? ahead_valid : head_valid;
   wire [TV_LC_W-1:0] pass_cfg = pass_on_ahead ? ahead_cfg : head_cfg;
   wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
-  wire unused_pass_cfg = ^{pass_cfg[TV_LC_W-1:TV_LC_TAIL], pass_cfg[TV_LC_INVEC],
-                           pass_cfg[TV_LC_OUTPW-1:TV_LC_INBUF], pass_cfg[TV_LC_INCH-1:TV_LC_KW]};
   wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL) ||
       (pass_kind == TV_KIND_TPOOL);
   wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
       (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire pass_all_sent = pass_count == pass_total;
+  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_on_ahead;
+  wire mask_ready;
 
-  assign loop_pass_valid = pass_layer_valid && !pass_all_sent;
+  assign loop_pass_valid = pass_layer_valid && !pass_all_sent && mask_ready;
   assign loop_pass_kind = pass_kind;
   assign loop_pass_w_offset = pass_cfg[TV_LC_WOFF+:TV_BYTES_W];
   assign loop_pass_w_bytes = pass_cfg[TV_LC_WBYTES+:TV_BYTES_W];
@@ -325,7 +354,7 @@ module tv_loop (
       pass_on_ahead <= 1'b0;
       pass_count    <= {TV_TILE_W{1'b0}};
     end else begin
-      if (pass_layer_valid && pass_all_sent && !pass_on_ahead) begin
+      if (pass_advance) begin
         pass_on_ahead <= !layer_done;
         pass_count    <= {TV_TILE_W{1'b0}};
       end else begin
@@ -338,6 +367,32 @@ module tv_loop (
       end
     end
   end
+
+  // Dead-input masks of the pass requests
+  tv_loop_mask u_mask (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sched_zero_skip  (sched_zero_skip),
+      .layer_valid      (pass_layer_valid),
+      .layer_cfg        (pass_cfg),
+      .layer_passes     (pass_total),
+      .layer_leave      (pass_advance),
+      .layer_begin      (loop_mb_layer_next),
+      .pass_take        (pass_take),
+      .mask_ready       (mask_ready),
+      .mask_dead        (loop_pass_dead),
+      .sched_mb_wm_tiles(sched_mb_wm_tiles),
+      .sched_mb_wm_all  (sched_mb_wm_all),
+      .loop_zf_buf      (loop_zf_buf),
+      .loop_zf_word     (loop_zf_word),
+      .act_zf_flags     (act_zf_flags),
+      .loop_zb_valid    (loop_zb_valid),
+      .act_zb_ready     (act_zb_ready),
+      .loop_zb_buf      (loop_zb_buf),
+      .loop_zb_word     (loop_zb_word),
+      .act_zb_valid     (act_zb_valid),
+      .act_zb_zero      (act_zb_zero)
+  );
 
   // Term source of the head layer
   wire [TV_KIND_W-1:0] head_kind = head_cfg[TV_LC_KIND+:TV_KIND_W];

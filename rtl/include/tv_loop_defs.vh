@@ -76,4 +76,19 @@ localparam integer TV_LOOP_BYTE_W = 13;
 localparam integer TV_LOOP_ROW_W = 11;
 localparam integer TV_LOOP_REL_W = 12;
 
+// Dead-input mask builder: one mask bit per input channel, the word set of
+// a pass in 64-word chunks, and the builder states
+localparam integer TV_LOOP_DEAD_W = 1 << TV_CH_IDX_W;
+localparam integer TV_LOOP_CHUNKS = TV_ACT_WORDS / TV_LANES;
+localparam integer TV_LOOP_CHUNK_W = 4;
+localparam integer TV_LOOP_GROUP_W = TV_CH_IDX_W - TV_OFFSET_W;
+localparam integer TV_LOOP_WORD_W = 13;
+localparam integer TV_LOOP_BUILD_W = 3;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_IDLE = 3'd0;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_TAPS = 3'd1;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_READ = 3'd2;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_FLUSH = 3'd3;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_VECTOR = 3'd4;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_DONE = 3'd5;
+
 /* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,549 @@
+// Dead-input mask builder of tv_loop.
+// For a full-mode convolution we walk the taps of the next pass, collect the
+// input words they read (the word set S), wait until the producer has written
+// all of them, and then read the zero flags of S for one input channel per
+// cycle. An FC layer reads the byte-zero bits of its input vector instead.
+// The next mask is built while the one before is offered, and a pass request
+// only goes out with a finished mask.
+module tv_loop_mask (
+    clk,
+    rst_n,
+    sched_zero_skip,
+    layer_valid,
+    layer_cfg,
+    layer_passes,
+    layer_leave,
+    layer_begin,
+    pass_take,
+    mask_ready,
+    mask_dead,
+    sched_mb_wm_tiles,
+    sched_mb_wm_all,
+    loop_zf_buf,
+    loop_zf_word,
+    act_zf_flags,
+    loop_zb_valid,
+    act_zb_ready,
+    loop_zb_buf,
+    loop_zb_word,
+    act_zb_valid,
+    act_zb_zero
+);
+
+  `include "tv_defs.vh"
+  `include "tv_loop_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_zero_skip;
+  input wire layer_valid;
+  input wire [TV_LC_W-1:0] layer_cfg;
+  input wire [TV_TILE_W-1:0] layer_passes;
+  input wire layer_leave;
+  output wire layer_begin;
+  input wire pass_take;
+  output wire mask_ready;
+  output wire [TV_LOOP_DEAD_W-1:0] mask_dead;
+  input wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
+  input wire sched_mb_wm_all;
+  output reg loop_zf_buf;
+  output reg [TV_ACT_ADDR_W-1:0] loop_zf_word;
+  input wire [TV_LANES-1:0] act_zf_flags;
+  output reg loop_zb_valid;
+  input wire act_zb_ready;
+  output reg loop_zb_buf;
+  output reg [TV_ACT_ADDR_W-1:0] loop_zb_word;
+  input wire act_zb_valid;
+  input wire [TV_LANES-1:0] act_zb_zero;
+
+  // Layer fields
+  wire [TV_KIND_W-1:0] kind = layer_cfg[TV_LC_KIND+:TV_KIND_W];
+  wire [TV_K_W-1:0] kw = layer_cfg[TV_LC_KW+:TV_K_W];
+  wire [TV_TAPS_W-1:0] taps = layer_cfg[TV_LC_TAPS+:TV_TAPS_W];
+  wire sy2 = layer_cfg[TV_LC_SY2];
+  wire sx2 = layer_cfg[TV_LC_SX2];
+  wire [TV_PAD_W-1:0] pad_y = layer_cfg[TV_LC_PADY+:TV_PAD_W];
+  wire [TV_PAD_W-1:0] pad_x = layer_cfg[TV_LC_PADX+:TV_PAD_W];
+  wire [TV_CH_W-1:0] in_ch = layer_cfg[TV_LC_INCH+:TV_CH_W];
+  wire in_buf = layer_cfg[TV_LC_INBUF];
+  wire [TV_LEVEL_W-1:0] in_ly = layer_cfg[TV_LC_INLY+:TV_LEVEL_W];
+  wire [TV_LEVEL_W-1:0] in_lx = layer_cfg[TV_LC_INLX+:TV_LEVEL_W];
+  wire [TV_LEVEL_W-1:0] out_lx = layer_cfg[TV_LC_OUTLX+:TV_LEVEL_W];
+  wire [TV_PITCH_LOG2_W-1:0] pitch_log2 = layer_cfg[TV_LC_PITCH+:TV_PITCH_LOG2_W];
+  wire [TV_SUBWORDS_W-1:0] sub_words = layer_cfg[TV_LC_SUBWORDS+:TV_SUBWORDS_W];
+  wire [TV_ACT_ADDR_W-1:0] in_pw = layer_cfg[TV_LC_INPW+:TV_ACT_ADDR_W];
+  wire [TV_ACT_ADDR_W-1:0] in_base = layer_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W];
+  wire streaming = layer_cfg[TV_LC_STREAM];
+  wire unused_cfg = ^{
+    layer_cfg[TV_LC_W-1:TV_LC_INBASE+TV_ACT_ADDR_W],
+    layer_cfg[TV_LC_STREAM-1:TV_LC_TAPS+TV_TAPS_W],
+    layer_cfg[TV_LC_TAPS-1:TV_LC_INPW+TV_ACT_ADDR_W],
+    layer_cfg[TV_LC_PITCH-1:TV_LC_SUBROWS],
+    layer_cfg[TV_LC_OUTLX-1:TV_LC_OUTLY],
+    layer_cfg[TV_LC_INBUF-1:TV_LC_OUTCH]
+  };
+
+  wire conv = (kind == TV_KIND_CONV) || (kind == TV_KIND_DWCONV) || (kind == TV_KIND_PWCONV);
+  wire vector = kind == TV_KIND_FC;
+  wire needed = sched_zero_skip && ((conv && !streaming) || vector);
+  wire [TV_CH_W-1:0] in_ch_last = in_ch - 1'b1;
+  wire [TV_LOOP_GROUP_W-1:0] group_last = in_ch_last[TV_CH_IDX_W-1:TV_OFFSET_W];
+  wire unused_in_ch_last = ^{in_ch_last[TV_CH_W-1:TV_CH_IDX_W], in_ch_last[TV_OFFSET_W-1:0]};
+
+  // Channels that exist in the layer
+  reg [TV_LOOP_DEAD_W-1:0] chan_below;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < TV_LOOP_DEAD_W; i = i + 1) begin
+      chan_below[i] = i[TV_CH_W-1:0] < in_ch;
+    end
+  end
+
+  // Layer progress. The pass side of tv_loop leaves a layer only after its
+  // last request was taken, so every layer begins exactly once.
+  reg begun;
+  reg [TV_LOOP_BUILD_W-1:0] state;
+  reg [TV_TILE_W-1:0] built;
+  reg [TV_LOOP_DEAD_W-1:0] build_mask;
+  reg offer_ready;
+  reg [TV_LOOP_DEAD_W-1:0] offer_mask;
+
+  assign layer_begin = layer_valid && !begun;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      begun <= 1'b0;
+    end else if (layer_leave) begin
+      begun <= 1'b0;
+    end else if (layer_begin) begin
+      begun <= 1'b1;
+    end
+  end
+
+  wire hand_off = (state == TV_LOOP_BUILD_DONE) && (!offer_ready || pass_take);
+  wire more_passes = built + 1'b1 != layer_passes;
+  wire pass_start = (layer_begin && needed && (layer_passes != {TV_TILE_W{1'b0}})) || (hand_off && more_passes);
+
+  assign mask_ready = !needed || offer_ready;
+  assign mask_dead  = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
+
+  // Output tile of the pass being built
+  reg [TV_SUBWORDS_W-1:0] tile_j;
+  reg [2:0] tile_py;
+  reg [2:0] tile_px;
+  wire tile_j_end = tile_j == sub_words - 1'b1;
+  wire tile_px_end = {1'b0, tile_px} == ((4'd1 << out_lx) - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      built   <= {TV_TILE_W{1'b0}};
+      tile_j  <= {TV_SUBWORDS_W{1'b0}};
+      tile_py <= 3'd0;
+      tile_px <= 3'd0;
+    end else if (layer_begin) begin
+      built   <= {TV_TILE_W{1'b0}};
+      tile_j  <= {TV_SUBWORDS_W{1'b0}};
+      tile_py <= 3'd0;
+      tile_px <= 3'd0;
+    end else if (hand_off) begin
+      built <= built + 1'b1;
+      if (!tile_j_end) begin
+        tile_j <= tile_j + 1'b1;
+      end else begin
+        tile_j <= {TV_SUBWORDS_W{1'b0}};
+        if (!tile_px_end) begin
+          tile_px <= tile_px + 1'b1;
+        end else begin
+          tile_px <= 3'd0;
+          tile_py <= tile_py + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tap walk, one tap per cycle
+  reg [TV_TAPS_W-1:0] tap;
+  reg [TV_K_W-1:0] tap_ky;
+  reg [TV_K_W-1:0] tap_kx;
+  wire tap_step = state == TV_LOOP_BUILD_TAPS;
+  wire tap_last = tap == taps - 1'b1;
+  wire tap_kx_end = tap_kx == kw - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap    <= {TV_TAPS_W{1'b0}};
+      tap_ky <= {TV_K_W{1'b0}};
+      tap_kx <= {TV_K_W{1'b0}};
+    end else if (pass_start) begin
+      tap    <= {TV_TAPS_W{1'b0}};
+      tap_ky <= {TV_K_W{1'b0}};
+      tap_kx <= {TV_K_W{1'b0}};
+    end else if (tap_step) begin
+      tap    <= tap + 1'b1;
+      tap_ky <= tap_kx_end ? tap_ky + 1'b1 : tap_ky;
+      tap_kx <= tap_kx_end ? {TV_K_W{1'b0}} : tap_kx + 1'b1;
+    end
+  end
+
+  // Input phase and shift of the tap, then its sub-plane and run start
+  wire [TV_LOOP_Q_W-1:0] tap_py = {{(TV_LOOP_Q_W - 3) {1'b0}}, tile_py};
+  wire [TV_LOOP_Q_W-1:0] tap_px = {{(TV_LOOP_Q_W - 3) {1'b0}}, tile_px};
+  wire signed [TV_LOOP_Q_W-1:0] tap_qy = (sy2 ? (tap_py << 1) : tap_py) +
+      {{(TV_LOOP_Q_W - TV_K_W) {1'b0}}, tap_ky} - {{(TV_LOOP_Q_W - TV_PAD_W) {1'b0}}, pad_y};
+  wire signed [TV_LOOP_Q_W-1:0] tap_qx = (sx2 ? (tap_px << 1) : tap_px) +
+      {{(TV_LOOP_Q_W - TV_K_W) {1'b0}}, tap_kx} - {{(TV_LOOP_Q_W - TV_PAD_W) {1'b0}}, pad_x};
+  wire [2:0] tap_phase_y = tap_qy[2:0] & ~(3'b111 << in_ly);
+  wire [2:0] tap_phase_x = tap_qx[2:0] & ~(3'b111 << in_lx);
+  wire signed [TV_LOOP_Q_W-1:0] tap_shift_y = tap_qy >>> in_ly;
+  wire signed [TV_LOOP_Q_W-1:0] tap_shift_x = tap_qx >>> in_lx;
+  wire [5:0] tap_sub_plane = ({3'b000, tap_phase_y} << in_lx) | {3'b000, tap_phase_x};
+  wire signed [TV_LOOP_BYTE_W-1:0] tap_run = ($signed(
+      {{(TV_LOOP_BYTE_W - TV_LOOP_Q_W) {tap_shift_y[TV_LOOP_Q_W-1]}}, tap_shift_y}
+  ) <<< pitch_log2) + $signed(
+      {{(TV_LOOP_BYTE_W - TV_LOOP_Q_W) {tap_shift_x[TV_LOOP_Q_W-1]}}, tap_shift_x}
+  );
+
+  // Stage 1: sub-plane and run start
+  reg t1_valid;
+  reg [5:0] t1_sub_plane;
+  reg signed [TV_LOOP_BYTE_W-1:0] t1_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid <= 1'b0;
+    end else begin
+      t1_valid <= tap_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    t1_sub_plane <= tap_sub_plane;
+    t1_run <= tap_run;
+  end
+
+  // Stage 2: first word of the run, and whether it spills into the next
+  reg t2_valid;
+  reg signed [TV_LOOP_WORD_W-1:0] t2_word;
+  reg t2_spill;
+  wire [11:0] t1_sub_base = t1_sub_plane * sub_words;
+  wire signed [TV_LOOP_WORD_W-1:0] t1_word = $signed(
+      {1'b0, t1_sub_base}
+  ) + $signed(
+      {{(TV_LOOP_WORD_W - TV_SUBWORDS_W) {1'b0}}, tile_j}
+  ) + (t1_run >>> TV_OFFSET_W);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid <= 1'b0;
+    end else begin
+      t2_valid <= t1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    t2_word  <= t1_word;
+    t2_spill <= t1_run[TV_OFFSET_W-1:0] != {TV_OFFSET_W{1'b0}};
+  end
+
+  // Stage 3: the words that lie in the channel's plane. We keep the lower
+  // one and whether the next one joins it, so a run starting at word -1 is
+  // just word 0.
+  reg t3_valid;
+  reg t3_any;
+  reg t3_pair;
+  reg [TV_ACT_ADDR_W-1:0] t3_low;
+  reg [TV_ACT_ADDR_W-1:0] t3_high;
+  wire signed [TV_LOOP_WORD_W-1:0] t2_next = t2_word + 1'b1;
+  wire signed [TV_LOOP_WORD_W-1:0] plane_words = $signed({3'b000, in_pw});
+  wire t2_first_in = !t2_word[TV_LOOP_WORD_W-1] && (t2_word < plane_words);
+  wire t2_next_in = t2_spill && !t2_next[TV_LOOP_WORD_W-1] && (t2_next < plane_words);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t3_valid <= 1'b0;
+      t3_any   <= 1'b0;
+    end else begin
+      t3_valid <= t2_valid;
+      t3_any   <= t2_valid && (t2_first_in || t2_next_in);
+    end
+  end
+
+  always @(posedge clk) begin
+    t3_pair <= t2_first_in && t2_next_in;
+    t3_low  <= t2_first_in ? t2_word[TV_ACT_ADDR_W-1:0] : t2_next[TV_ACT_ADDR_W-1:0];
+    t3_high <= t2_next_in ? t2_next[TV_ACT_ADDR_W-1:0] : t2_word[TV_ACT_ADDR_W-1:0];
+  end
+
+  // Word set of the pass, its 64-word chunks and its highest word. The low
+  // word is decoded in two halves of five bits.
+  reg [TV_ACT_WORDS-1:0] set_words;
+  reg [TV_LOOP_CHUNKS-1:0] set_chunks;
+  reg [TV_ACT_ADDR_W-1:0] set_max;
+  reg [TV_ACT_WORDS-1:0] t3_words;
+  wire [31:0] t3_low_upper = 32'd1 << t3_low[9:5];
+  wire [31:0] t3_low_lower = 32'd1 << t3_low[4:0];
+  wire [TV_LOOP_CHUNKS-1:0] t3_chunks = ({{(TV_LOOP_CHUNKS - 1) {1'b0}}, 1'b1} << t3_low[9:6]) |
+      ({{(TV_LOOP_CHUNKS - 1) {1'b0}}, 1'b1} << t3_high[9:6]);
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < TV_ACT_WORDS; w = w + 1) begin
+      t3_words[w] = t3_low_upper[w/32] && t3_low_lower[w%32];
+      if (w > 0) begin
+        t3_words[w] = t3_words[w] || (t3_pair && t3_low_upper[(w-1)/32] && t3_low_lower[(w-1)%32]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_chunks <= {TV_LOOP_CHUNKS{1'b0}};
+      set_max    <= {TV_ACT_ADDR_W{1'b0}};
+    end else if (pass_start) begin
+      set_chunks <= {TV_LOOP_CHUNKS{1'b0}};
+      set_max    <= {TV_ACT_ADDR_W{1'b0}};
+    end else if (t3_any) begin
+      set_chunks <= set_chunks | t3_chunks;
+      if (t3_high > set_max) begin
+        set_max <= t3_high;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_start) begin
+      set_words <= {TV_ACT_WORDS{1'b0}};
+    end else if (t3_any) begin
+      set_words <= set_words | t3_words;
+    end
+  end
+
+  // Flag window reads, one per channel and chunk of S, once every word of
+  // S is written
+  wire set_done = (state == TV_LOOP_BUILD_READ) && !t1_valid && !t2_valid && !t3_valid;
+  wire set_empty = set_chunks == {TV_LOOP_CHUNKS{1'b0}};
+  wire written = sched_mb_wm_all || (set_max < sched_mb_wm_tiles);
+  wire issue = set_done && !set_empty && written;
+  wire empty_pass = set_done && set_empty;
+
+  reg [TV_CH_IDX_W-1:0] read_chan;
+  reg [TV_ACT_ADDR_W-1:0] read_base;
+  reg read_fresh;
+  reg [TV_LOOP_CHUNKS-1:0] read_left;
+  wire [TV_LOOP_CHUNKS-1:0] read_chunks = read_fresh ? set_chunks : read_left;
+  wire [TV_LOOP_CHUNKS-1:0] read_rest = read_chunks & (read_chunks - 1'b1);
+  wire read_chan_end = read_rest == {TV_LOOP_CHUNKS{1'b0}};
+  wire read_last = read_chan_end && ({1'b0, read_chan} == in_ch_last);
+  reg [TV_LOOP_CHUNK_W-1:0] read_chunk;
+  reg [TV_LANES-1:0] read_words;
+  integer k;
+
+  // Lowest chunk left in this channel
+  always @(*) begin
+    read_chunk = {TV_LOOP_CHUNK_W{1'b0}};
+    read_words = set_words[0+:TV_LANES];
+    for (k = TV_LOOP_CHUNKS - 1; k >= 0; k = k - 1) begin
+      if (read_chunks[k]) begin
+        read_chunk = k[TV_LOOP_CHUNK_W-1:0];
+        read_words = set_words[k*TV_LANES+:TV_LANES];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_chan  <= {TV_CH_IDX_W{1'b0}};
+      read_base  <= {TV_ACT_ADDR_W{1'b0}};
+      read_fresh <= 1'b1;
+      read_left  <= {TV_LOOP_CHUNKS{1'b0}};
+    end else if (pass_start) begin
+      read_chan  <= {TV_CH_IDX_W{1'b0}};
+      read_base  <= {TV_ACT_ADDR_W{1'b0}};
+      read_fresh <= 1'b1;
+    end else if (issue) begin
+      read_fresh <= read_chan_end;
+      read_left  <= read_rest;
+      if (read_chan_end) begin
+        read_chan <= read_chan + 1'b1;
+        read_base <= read_base + in_pw;
+      end
+    end
+  end
+
+  // Between reads the window rests at the last word address, where it
+  // covers no word of the buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_zf_buf  <= 1'b0;
+      loop_zf_word <= {TV_ACT_ADDR_W{1'b1}};
+    end else if (issue) begin
+      loop_zf_buf  <= in_buf;
+      loop_zf_word <= in_base + read_base + {read_chunk, {TV_OFFSET_W{1'b0}}};
+    end else begin
+      loop_zf_word <= {TV_ACT_ADDR_W{1'b1}};
+    end
+  end
+
+  // Read stages: the window is on the port, then its flags are back
+  reg r1_valid;
+  reg r1_chan_end;
+  reg r1_last;
+  reg [TV_CH_IDX_W-1:0] r1_chan;
+  reg [TV_LANES-1:0] r1_words;
+  reg r2_valid;
+  reg r2_chan_end;
+  reg r2_last;
+  reg [TV_CH_IDX_W-1:0] r2_chan;
+  reg [TV_LANES-1:0] r2_words;
+  reg r2_live;
+
+  // A channel lives when any word of S in any of its chunks is not zero
+  wire chan_live = r2_live || |(r2_words & ~act_zf_flags);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r2_valid <= 1'b0;
+      r2_live  <= 1'b0;
+    end else begin
+      r1_valid <= issue;
+      r2_valid <= r1_valid;
+      if (r2_valid) begin
+        r2_live <= !r2_chan_end && chan_live;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_chan_end <= read_chan_end;
+    r1_last     <= read_last;
+    r1_chan     <= read_chan;
+    r1_words    <= read_words;
+    r2_chan_end <= r1_chan_end;
+    r2_last     <= r1_last;
+    r2_chan     <= r1_chan;
+    r2_words    <= r1_words;
+  end
+
+  // Byte-zero reads of the FC input vector, once its producer is done
+  reg vector_asked;
+  reg [TV_LOOP_GROUP_W-1:0] vector_group;
+  reg [TV_LOOP_GROUP_W:0] vector_taken;
+  reg [TV_LOOP_GROUP_W:0] vector_answers;
+  wire vector_start = (state == TV_LOOP_BUILD_VECTOR) && !vector_asked && sched_mb_wm_all;
+  wire vector_take = loop_zb_valid && act_zb_ready;
+  wire vector_answer = (state == TV_LOOP_BUILD_VECTOR) && act_zb_valid && (vector_answers != vector_taken);
+  wire vector_done = vector_answer && (vector_answers[TV_LOOP_GROUP_W-1:0] == group_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vector_asked   <= 1'b0;
+      vector_group   <= {TV_LOOP_GROUP_W{1'b0}};
+      vector_taken   <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
+      vector_answers <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
+      loop_zb_valid  <= 1'b0;
+      loop_zb_buf    <= 1'b0;
+      loop_zb_word   <= {TV_ACT_ADDR_W{1'b0}};
+    end else if (pass_start) begin
+      vector_asked   <= 1'b0;
+      vector_taken   <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
+      vector_answers <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
+    end else begin
+      if (vector_start) begin
+        vector_asked  <= 1'b1;
+        vector_group  <= {TV_LOOP_GROUP_W{1'b0}};
+        loop_zb_valid <= 1'b1;
+        loop_zb_buf   <= in_buf;
+        loop_zb_word  <= in_base;
+      end else if (vector_take) begin
+        vector_group  <= vector_group + 1'b1;
+        loop_zb_valid <= vector_group != group_last;
+        loop_zb_word  <= loop_zb_word + 1'b1;
+      end
+      if (vector_take) begin
+        vector_taken <= vector_taken + 1'b1;
+      end
+      if (vector_answer) begin
+        vector_answers <= vector_answers + 1'b1;
+      end
+    end
+  end
+
+  // Mask of the pass being built
+  integer g;
+
+  always @(posedge clk) begin
+    if (pass_start) begin
+      build_mask <= {TV_LOOP_DEAD_W{1'b0}};
+    end else if (empty_pass) begin
+      build_mask <= chan_below;
+    end else if (r2_valid && r2_chan_end) begin
+      build_mask[r2_chan] <= !chan_live;
+    end else if (vector_answer) begin
+      for (g = 0; g < TV_LOOP_DEAD_W / TV_LANES; g = g + 1) begin
+        if (vector_answers[TV_LOOP_GROUP_W-1:0] == g[TV_LOOP_GROUP_W-1:0]) begin
+          build_mask[g*TV_LANES+:TV_LANES] <= act_zb_zero & chan_below[g*TV_LANES+:TV_LANES];
+        end
+      end
+    end
+  end
+
+  // Builder states
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= TV_LOOP_BUILD_IDLE;
+    end else if (pass_start) begin
+      state <= vector ? TV_LOOP_BUILD_VECTOR : TV_LOOP_BUILD_TAPS;
+    end else begin
+      case (state)
+        TV_LOOP_BUILD_TAPS: begin
+          if (tap_last) begin
+            state <= TV_LOOP_BUILD_READ;
+          end
+        end
+        TV_LOOP_BUILD_READ: begin
+          if (empty_pass) begin
+            state <= TV_LOOP_BUILD_DONE;
+          end else if (issue && read_last) begin
+            state <= TV_LOOP_BUILD_FLUSH;
+          end
+        end
+        TV_LOOP_BUILD_FLUSH: begin
+          if (r2_valid && r2_last) begin
+            state <= TV_LOOP_BUILD_DONE;
+          end
+        end
+        TV_LOOP_BUILD_VECTOR: begin
+          if (vector_done) begin
+            state <= TV_LOOP_BUILD_DONE;
+          end
+        end
+        TV_LOOP_BUILD_DONE: begin
+          if (hand_off) begin
+            state <= TV_LOOP_BUILD_IDLE;
+          end
+        end
+        default: state <= TV_LOOP_BUILD_IDLE;
+      endcase
+    end
+  end
+
+  // Offered mask, held until its request is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_ready <= 1'b0;
+    end else if (hand_off) begin
+      offer_ready <= 1'b1;
+    end else if (pass_take) begin
+      offer_ready <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hand_off) begin
+      offer_mask <= build_mask;
+    end
+  end
+
+endmodule
