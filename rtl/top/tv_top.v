@@ -212,6 +212,13 @@ module tv_top (
   wire [                    TV_LANES-1:0] loop_rd_mask;
   wire                                    loop_rd_bcast;
   wire [                    TV_TAG_W-1:0] loop_rd_tag;
+  wire [          (1 << TV_CH_IDX_W)-1:0] loop_pass_dead;
+  wire                                    loop_mb_layer_next;
+  wire                                    loop_zf_buf;
+  wire [               TV_ACT_ADDR_W-1:0] loop_zf_word;
+  wire                                    loop_zb_valid;
+  wire                                    loop_zb_buf;
+  wire [               TV_ACT_ADDR_W-1:0] loop_zb_word;
 
   // tv_wdec
   wire                                    wdec_pass_ready;
@@ -626,6 +633,19 @@ module tv_top (
       .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
+      .sched_zero_skip           (1'b0),
+      .loop_mb_layer_next        (loop_mb_layer_next),
+      .sched_mb_wm_tiles         ({TV_TILE_W{1'b0}}),
+      .sched_mb_wm_all           (1'b1),
+      .loop_zf_buf               (loop_zf_buf),
+      .loop_zf_word              (loop_zf_word),
+      .act_zf_flags              ({TV_LANES{1'b0}}),
+      .loop_zb_valid             (loop_zb_valid),
+      .act_zb_ready              (1'b0),
+      .loop_zb_buf               (loop_zb_buf),
+      .loop_zb_word              (loop_zb_word),
+      .act_zb_valid              (1'b0),
+      .act_zb_zero               ({TV_LANES{1'b0}}),
       .loop_pass_valid           (loop_pass_valid),
       .wdec_pass_ready           (wdec_pass_ready),
       .loop_pass_kind            (loop_pass_kind),
@@ -634,6 +654,7 @@ module tv_top (
       .loop_pass_taps            (loop_pass_taps),
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
+      .loop_pass_dead            (loop_pass_dead),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
@@ -660,6 +681,11 @@ module tv_top (
       .loop_rd_bcast             (loop_rd_bcast),
       .loop_rd_tag               (loop_rd_tag)
   );
+
+  // Mask builder outputs that no unit takes yet
+  wire unused_loop_mask = ^{
+    loop_pass_dead, loop_mb_layer_next, loop_zf_buf, loop_zf_word, loop_zb_valid, loop_zb_buf, loop_zb_word
+  };
 
   tv_wdec u_wdec (
       .clk                 (eclk),
