@@ -6,12 +6,36 @@ module tv_loop_sva (
     input logic loop_lcfg_ready,
     input logic loop_layer_next,
     input logic [3:0] sched_lcfg_kind,
+    input logic [2:0] sched_lcfg_kh,
     input logic [2:0] sched_lcfg_kw,
+    input logic sched_lcfg_sy2,
+    input logic sched_lcfg_sx2,
+    input logic [2:0] sched_lcfg_pad_y,
+    input logic [2:0] sched_lcfg_pad_x,
+    input logic [8:0] sched_lcfg_in_ch,
+    input logic sched_lcfg_in_buf,
+    input logic [1:0] sched_lcfg_in_ly,
+    input logic [1:0] sched_lcfg_in_lx,
+    input logic [1:0] sched_lcfg_out_lx,
     input logic [5:0] sched_lcfg_sub_rows,
+    input logic [2:0] sched_lcfg_pitch_log2,
+    input logic [5:0] sched_lcfg_sub_words,
+    input logic [9:0] sched_lcfg_in_plane_words,
+    input logic [9:0] sched_lcfg_in_base,
     input logic sched_lcfg_stream,
     input logic [4:0] sched_lcfg_tap_live,
     input logic [6:0] sched_lcfg_ring_steps,
     input logic sched_rd_wm_all,
+    input logic sched_zero_skip,
+    input logic loop_mb_layer_next,
+    input logic [9:0] sched_mb_wm_tiles,
+    input logic sched_mb_wm_all,
+    input logic loop_zf_buf,
+    input logic [9:0] loop_zf_word,
+    input logic loop_zb_valid,
+    input logic act_zb_ready,
+    input logic loop_zb_buf,
+    input logic [9:0] loop_zb_word,
     input logic loop_stream_done,
     input logic loop_stream_err,
     input logic loop_pass_valid,
@@ -22,6 +46,7 @@ module tv_loop_sva (
     input logic [4:0] loop_pass_taps,
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
+    input logic [255:0] loop_pass_dead,
     input logic wdec_term_valid,
     input logic loop_term_ready,
     input logic col_stall,
@@ -68,7 +93,8 @@ module tv_loop_sva (
   // Pass request holds until taken
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
-      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
+      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch,
+       loop_pass_dead}
   ));
 
   // Tokens read nothing
@@ -189,6 +215,149 @@ module tv_loop_sva (
   // Streaming reads wait for the producer layer to finish
   a_stream_barrier :
   assert property (port_term && port_info.stream |-> sched_rd_wm_all);
+
+  // Dead-input masks. We follow the builder's layer through
+  // loop_mb_layer_next, as tv_sched does for the builder watermark, and keep
+  // the configs accepted but not yet begun in a small ring.
+  typedef struct packed {
+    logic stream;
+    logic [3:0] kind;
+    logic [2:0] kh;
+    logic [2:0] kw;
+    logic sy2;
+    logic sx2;
+    logic [2:0] pad_y;
+    logic [2:0] pad_x;
+    logic [8:0] in_ch;
+    logic in_buf;
+    logic [1:0] in_ly;
+    logic [1:0] in_lx;
+    logic [1:0] out_lx;
+    logic [2:0] pitch_log2;
+    logic [5:0] sub_words;
+    logic [9:0] in_pw;
+    logic [9:0] in_base;
+  } mask_info_t;
+  mask_info_t mask_info[4];
+  mask_info_t mask_layer;
+  mask_info_t mask_now;
+  logic [1:0] mask_in_slot, mask_out_slot;
+  logic [2:0] mask_owed;
+  logic [9:0] mask_taken;
+  wire pass_take = loop_pass_valid && wdec_pass_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_in_slot  <= '0;
+      mask_out_slot <= '0;
+      mask_owed     <= '0;
+      mask_layer    <= '0;
+      mask_taken    <= '0;
+    end else begin
+      if (lcfg_take) begin
+        mask_info[mask_in_slot] <= '{sched_lcfg_stream, sched_lcfg_kind, sched_lcfg_kh, sched_lcfg_kw,
+                                     sched_lcfg_sy2, sched_lcfg_sx2, sched_lcfg_pad_y, sched_lcfg_pad_x,
+                                     sched_lcfg_in_ch, sched_lcfg_in_buf, sched_lcfg_in_ly, sched_lcfg_in_lx,
+                                     sched_lcfg_out_lx, sched_lcfg_pitch_log2, sched_lcfg_sub_words,
+                                     sched_lcfg_in_plane_words, sched_lcfg_in_base};
+        mask_in_slot <= mask_in_slot + 2'd1;
+      end
+      if (loop_mb_layer_next) begin
+        mask_layer    <= mask_info[mask_out_slot];
+        mask_out_slot <= mask_out_slot + 2'd1;
+      end
+      mask_owed  <= mask_owed + 3'(lcfg_take) - 3'(loop_mb_layer_next);
+      mask_taken <= (loop_mb_layer_next ? 10'd0 : mask_taken) + 10'(pass_take);
+    end
+  end
+
+  assign mask_now = loop_mb_layer_next ? mask_info[mask_out_slot] : mask_layer;
+  wire mask_conv = mask_now.kind <= 4'd2;
+  wire mask_plane = sched_zero_skip && mask_conv && !mask_now.stream;
+  wire mask_vector = sched_zero_skip && mask_now.kind == 4'd5;
+  wire [255:0] mask_all = (256'd1 << loop_pass_in_ch) - 256'd1;
+
+  // Words of a channel's plane that pass t reads: both words of every tap's
+  // run that lie in the plane
+  function automatic logic [767:0] word_set(mask_info_t l, int t);
+    logic [767:0] set;
+    int j, sub_plane, py, px, qy, qx, run, word;
+    set = '0;
+    j = t % int'(l.sub_words);
+    sub_plane = t / int'(l.sub_words);
+    py = sub_plane >> l.out_lx;
+    px = sub_plane & ((1 << l.out_lx) - 1);
+    for (int tap = 0; tap < int'(l.kh) * int'(l.kw); tap++) begin
+      qy = (l.sy2 ? 2 * py : py) + tap / int'(l.kw) - int'(l.pad_y);
+      qx = (l.sx2 ? 2 * px : px) + tap % int'(l.kw) - int'(l.pad_x);
+      sub_plane = ((qy & ((1 << l.in_ly) - 1)) << l.in_lx) + (qx & ((1 << l.in_lx) - 1));
+      run = 64 * (sub_plane * int'(l.sub_words) + j) + (qy >>> l.in_ly) * (1 << l.pitch_log2) + (qx >>> l.in_lx);
+      word = run >>> 6;
+      if (word >= 0 && word < int'(l.in_pw)) set[word] = 1'b1;
+      if ((run & 63) != 0 && word + 1 >= 0 && word + 1 < int'(l.in_pw)) set[word+1] = 1'b1;
+    end
+    return set;
+  endfunction
+
+  // A flag window read (any word address but the resting one, 1023) may
+  // cover a word of the pass's word set only below the builder watermark.
+  // The pass being built is the one after the request on offer.
+  logic zf_early, zf_at_watermark;
+  logic [767:0] zf_set;
+  int zf_high, zf_rel, zf_word;
+
+  always_comb begin
+    zf_early = 1'b0;
+    zf_at_watermark = 1'b0;
+    zf_high = -1;
+    zf_set = '0;
+    if (loop_zf_word != 10'h3ff && mask_plane) begin
+      zf_set = word_set(mask_now, int'(loop_mb_layer_next ? 10'd0 : mask_taken) + int'(loop_pass_valid));
+      for (int k = 0; k < 64; k++) begin
+        zf_word = int'(loop_zf_word) + k;
+        zf_rel = (zf_word - int'(mask_now.in_base) + 1024) % 1024;
+        if (zf_word <= 767 && loop_zf_buf == mask_now.in_buf && zf_rel < int'(mask_now.in_ch) * int'(mask_now.in_pw)
+            && zf_set[zf_rel%int'(mask_now.in_pw)]) begin
+          zf_high = zf_rel % int'(mask_now.in_pw);
+          if (!sched_mb_wm_all && zf_high >= int'(sched_mb_wm_tiles)) zf_early = 1'b1;
+        end
+      end
+      zf_at_watermark = zf_high >= 0 && !sched_mb_wm_all && zf_high == int'(sched_mb_wm_tiles) - 1;
+    end
+  end
+
+  // Mask fields
+  a_mask_in_ch :
+  assert property (loop_pass_valid |-> (loop_pass_dead & ~mask_all) == '0);
+  a_mask_skip_off :
+  assert property (loop_pass_valid && !sched_zero_skip |-> loop_pass_dead == '0);
+  a_mask_stream :
+  assert property (loop_pass_valid && mask_now.stream && mask_conv |-> loop_pass_dead == '0);
+
+  // One builder pulse per accepted layer, in order
+  a_mask_begin_owed :
+  assert property (loop_mb_layer_next |-> mask_owed != 3'd0);
+  a_mask_owed :
+  assert property (mask_owed <= 3'd2);
+
+  // Flag and byte-zero reads wait for the producer
+  a_zf_plane :
+  assert property (loop_zf_word != 10'h3ff |-> mask_plane);
+  a_zf_watermark :
+  assert property (!zf_early);
+  a_zb_vector :
+  assert property (loop_zb_valid |-> mask_vector && sched_mb_wm_all);
+  a_zb_hold :
+  assert property (loop_zb_valid && !act_zb_ready |=> loop_zb_valid && $stable({loop_zb_buf, loop_zb_word}));
+
+  c_mask_live :
+  cover property (pass_take && mask_plane && loop_pass_dead == '0);
+  c_mask_all_dead :
+  cover property (pass_take && mask_plane && loop_pass_dead == mask_all);
+  c_vector_all_dead :
+  cover property (pass_take && mask_vector && loop_pass_dead == mask_all);
+  c_builder_watermark :
+  cover property (zf_at_watermark);
 
 endmodule
 
