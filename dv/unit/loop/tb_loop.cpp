@@ -1,4 +1,6 @@
 // tv_loop unit testbench: random layer geometries against full-plane and ring slot references
+#include <algorithm>
+#include <bitset>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -47,6 +49,10 @@ struct Layer {
   int taps() const { return kh * kw; }
   bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
   bool stream_err = false;  // error flag of the first pass's end token
+  // Input of a skipping test: a zero flag per channel word of a plane, or a
+  // zero byte per element of a vector, and how it was drawn
+  int zero_mode = 0;
+  std::vector<uint8_t> zero;
   int passes() const { return conv() ? out_pw : kind == FC ? 1 : 0; }
 };
 
@@ -228,6 +234,29 @@ uint64_t bits(const uint32_t* w, int lsb, int width) {
   return v;
 }
 
+// Words of a channel's input plane that a pass reads, by the word-set rule
+// of the pass mask. We find the input pixel of lane 0 of every tap in
+// full-plane coordinates, place it in the polyphase layout, and take the
+// words of all 64 bytes of the run from there, masked lanes included. Words
+// outside the plane are left out.
+std::vector<uint8_t> word_set(const Layer& L, int t) {
+  std::vector<uint8_t> set(L.in_pw, 0);
+  int sp_out = t / L.sub_words, j = t % L.sub_words;
+  int py = sp_out >> L.out_lx, px = sp_out & ((1 << L.out_lx) - 1);
+  int y = (64 * j / L.pitch) * (1 << L.out_ly) + py, x = px;
+  for (int tap = 0; tap < L.taps(); tap++) {
+    int ky = tap / L.kw, kx = tap % L.kw;
+    int yi = (L.sy2 ? 2 : 1) * y + ky - L.pad_y, xi = (L.sx2 ? 2 : 1) * x + kx - L.pad_x;
+    int sp = (mod_pos(yi, 1 << L.in_ly) << L.in_lx) + mod_pos(xi, 1 << L.in_lx);
+    int b = 64 * sp * L.sub_words + floor_div(yi, 1 << L.in_ly) * L.pitch + floor_div(xi, 1 << L.in_lx);
+    for (int lane = 0; lane < 64; lane++) {
+      int w = floor_div(b + lane, 64);
+      if (w >= 0 && w < L.in_pw) set[w] = 1;
+    }
+  }
+  return set;
+}
+
 struct Bench {
   Vtv_loop* dut;
   std::vector<Layer> layers;
@@ -236,6 +265,9 @@ struct Bench {
   struct Pass {
     int layer, tile;
     std::vector<Item> terms;
+    // Skipping: the pass's word set and its expected mask
+    std::vector<uint8_t> words;
+    std::bitset<256> dead;
   };
   std::deque<Pass> pass_plan;
   std::deque<Pass> pass_open;
@@ -258,9 +290,271 @@ struct Bench {
   int held_word = 0, held_offset = 0;
   bool was_stalled = false;
 
+  // Zero-skipping. With skip set, the testbench stands in for tv_sched's
+  // builder watermark and tv_act's flag window and byte-zero ports.
+  bool skip = false, nothing_dead = false;
+  std::mt19937_64 mask_rng{5150};
+  int mb_pulses = 0, mb_taken = 0, mb_producer = -1, mb_tiles = 0, zb_group = 0;
+  bool mb_all = false;
+  uint64_t zf_next = 0;
+  std::deque<std::pair<long, uint64_t>> zb_due;
+  long masks = 0, masks_live = 0, masks_all_dead = 0, masks_empty_set = 0, masks_chunks = 0, vector_all_dead = 0;
+  long flag_reads = 0, flag_waits = 0, zb_reads = 0;
+  // Builder time of the masks whose request was taken as soon as it rose
+  long mask_gaps = 0, mask_gap_over = 0, rise_cycle = -1, prev_rise = -1;
+  double mask_gap_sum = 0, mask_bound_sum = 0;
+  bool valid_before = false, prev_prompt = false;
+  // Config gaps of the full-rate batch, replayed when it runs with skipping on
+  bool log_gaps = false, replay_gaps = false;
+  std::vector<int> gap_log;
+  size_t gap_pos = 0;
+
+  bool mask_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(mask_rng) < p; }
+  bool masked(const Layer& L) const { return skip && ((L.conv() && !L.stream) || L.kind == FC); }
+
+  void start_batch() {
+    mb_pulses = mb_taken = zb_group = 0;
+    mb_producer = -1;
+    rise_cycle = prev_rise = -1;
+    valid_before = prev_prompt = false;
+    zb_due.clear();
+  }
+
+  // Zero flags of a plane input, or zero bytes of a vector with its tail
+  // bytes past IN_CH at zero as tv_post writes them
+  void draw_zero_map(Layer& L) {
+    if (nothing_dead) L.zero_mode = 0;
+    bool vector = L.kind == FC;
+    int n = vector ? (L.in_ch + 63) / 64 * 64 : L.in_ch * L.in_pw;
+    L.zero.assign(n, 0);
+    double word_p = L.zero_mode == 2 ? 0.5 : 0.85;
+    for (int k = 0; k < n; k++) {
+      bool z = L.zero_mode == 1 || (L.zero_mode >= 2 && mask_chance(word_p));
+      if (vector && k >= L.in_ch) z = true;
+      L.zero[k] = z;
+    }
+    if (L.zero_mode == 2 && !vector)
+      for (int c = 0; c < L.in_ch; c++)
+        if (mask_chance(0.4)) std::fill(L.zero.begin() + c * L.in_pw, L.zero.begin() + (c + 1) * L.in_pw, 1);
+  }
+
+  void plan_mask(const Layer& L, Pass& p) {
+    if (L.kind == FC) {
+      for (int i = 0; i < L.in_ch; i++) p.dead[i] = L.zero[i];
+      return;
+    }
+    p.words = word_set(L, p.tile);
+    for (int c = 0; c < L.in_ch; c++) {
+      bool dead = true;
+      for (int w = 0; w < L.in_pw; w++)
+        if (p.words[w] && !L.zero[c * L.in_pw + w]) dead = false;
+      p.dead[c] = dead;
+    }
+  }
+
+  // The builder watermark follows the layer of the last loop_mb_layer_next,
+  // from the cycle after it, and rises slowly. Vector and streaming inputs
+  // get a full barrier.
+  void drive_builder() {
+    dut->sched_zero_skip = 1;
+    int layer = mb_pulses - 1;
+    if (layer != mb_producer) {
+      mb_producer = layer;
+      mb_tiles = 0;
+      mb_all = false;
+    }
+    if (full_rate) {
+      mb_all = true;
+    } else if (layer >= 0 && !mb_all) {
+      const Layer& L = layers[layer];
+      if (L.stream || L.in_vector) {
+        if (mask_chance(0.05)) mb_all = true;
+      } else {
+        if (mb_tiles < L.in_pw && mask_chance(0.1)) mb_tiles++;
+        if (mb_tiles == L.in_pw && mask_chance(0.1)) mb_all = true;
+      }
+    }
+    dut->sched_mb_wm_tiles = mb_tiles;
+    dut->sched_mb_wm_all = mb_all;
+    dut->act_zf_flags = zf_next;
+    dut->act_zb_valid = 0;
+    dut->act_zb_zero = mask_rng();
+    if (!zb_due.empty() && zb_due.front().first == cycle) {
+      dut->act_zb_valid = 1;
+      dut->act_zb_zero = zb_due.front().second;
+      zb_due.pop_front();
+    }
+    dut->act_zb_ready = 1;
+  }
+
+  // Input plane of the builder's layer that holds a word, as channel and
+  // word of the plane, or false
+  bool plane_word(int buf, int word, int& c, int& w) const {
+    int layer = mb_pulses - 1;
+    if (layer < 0 || word > 767) return false;
+    const Layer& L = layers[layer];
+    if (!masked(L) || L.kind == FC || buf != L.in_buf) return false;
+    int rel = (word - L.in_base + 1024) % 1024;
+    if (rel >= L.in_ch * L.in_pw) return false;
+    c = rel / L.in_pw;
+    w = rel % L.in_pw;
+    return true;
+  }
+
+  // A word of the plane holds its final flag once the watermark has passed
+  // it. Before that it holds a stale one, which mostly claims zero.
+  bool flag_of(int buf, int word) {
+    if (word > 767 || nothing_dead) return false;
+    int c, w;
+    if (plane_word(buf, word, c, w)) {
+      const Layer& L = layers[mb_pulses - 1];
+      if (mb_all || w < mb_tiles) return L.zero[c * L.in_pw + w];
+      return mask_chance(0.8);
+    }
+    return mask_chance(0.5);
+  }
+
+  uint64_t window_flags(int buf, int word) {
+    uint64_t v = 0;
+    for (int k = 0; k < 64; k++)
+      if (flag_of(buf, word + k)) v |= 1ull << k;
+    return v;
+  }
+
+  // Flag window reads, byte-zero reads and layer pulses of the builder
+  void check_builder() {
+    char msg[200];
+    int layer = mb_pulses - 1;
+    const Layer* L = layer >= 0 && layer < (int)layers.size() ? &layers[layer] : nullptr;
+    bool conv_mask = L && masked(*L) && L->kind != FC;
+    int word = dut->loop_zf_word;
+    if (word != 1023) {
+      // The pass being built follows the one on offer
+      size_t pos = dut->loop_pass_valid ? 1 : 0;
+      const Pass* p = pass_plan.size() > pos ? &pass_plan[pos] : nullptr;
+      if (!conv_mask || !p || p->layer != layer) {
+        snprintf(msg, sizeof msg, "flag window read at word %d with no mask of layer %d being built", word, layer);
+        fail(msg);
+      } else {
+        flag_reads++;
+        int high = -1;
+        for (int k = 0; k < 64; k++) {
+          int c, w;
+          if (!plane_word(dut->loop_zf_buf, word + k, c, w) || !p->words[w]) continue;
+          high = std::max(high, w);
+          if (!mb_all && w >= mb_tiles) {
+            snprintf(msg, sizeof msg, "layer %d tile %d: flag of word %d read with the builder watermark at %d",
+                     layer, p->tile, w, mb_tiles);
+            fail(msg);
+          }
+        }
+        if (high >= 0 && !mb_all && high == mb_tiles - 1) flag_waits++;
+      }
+    }
+    if (dut->loop_zb_valid && dut->act_zb_ready) {
+      zb_reads++;
+      if (!L || !masked(*L) || L->kind != FC) {
+        fail("byte-zero read outside a masked FC layer");
+      } else {
+        int want = (L->in_base + zb_group) % 1024;
+        if (!mb_all) fail("byte-zero read before the producer finished");
+        if ((int)dut->loop_zb_word != want || dut->loop_zb_buf != L->in_buf) {
+          snprintf(msg, sizeof msg, "byte-zero read %d of layer %d at buffer %d word %d, expected %d word %d",
+                   zb_group, layer, dut->loop_zb_buf, dut->loop_zb_word, L->in_buf, want);
+          fail(msg);
+        }
+        uint64_t zero = 0;
+        for (int j = 0; j < 64; j++)
+          if (64 * zb_group + j < (int)L->zero.size() && L->zero[64 * zb_group + j]) zero |= 1ull << j;
+        zb_due.push_back({cycle + 3, zero});
+        zb_group++;
+      }
+    }
+    if (dut->loop_mb_layer_next) {
+      int k = mb_pulses++;
+      mb_taken = 0;
+      zb_group = 0;
+      if (k >= (int)next_cfg) {
+        snprintf(msg, sizeof msg, "loop_mb_layer_next %d with %zu layers accepted", k, next_cfg);
+        fail(msg);
+      }
+      if (!pass_plan.empty() && pass_plan.front().layer < k) {
+        snprintf(msg, sizeof msg, "builder began layer %d before the last request of layer %d", k,
+                 pass_plan.front().layer);
+        fail(msg);
+      }
+    }
+  }
+
+  // Every request carries its mask, and belongs to the builder's layer
+  void check_mask(const Pass& p) {
+    const Layer& L = layers[p.layer];
+    char msg[200];
+    if (p.layer != mb_pulses - 1) {
+      snprintf(msg, sizeof msg, "request of layer %d while the builder is on layer %d", p.layer, mb_pulses - 1);
+      fail(msg);
+    }
+    mb_taken++;
+    std::bitset<256> got, want = masked(L) ? p.dead : std::bitset<256>();
+    for (int k = 0; k < 256; k++) got[k] = (dut->loop_pass_dead[k / 32] >> (k % 32)) & 1;
+    if (got != want) {
+      int k = 0;
+      while (got[k] == want[k]) k++;
+      snprintf(msg, sizeof msg, "layer %d (%s) tile %d: channel %d dead %d, expected %d (%zu of %d dead)", p.layer,
+               kind_name[L.kind], p.tile, k, (int)got[k], (int)want[k], want.count(), L.in_ch);
+      fail(msg);
+    }
+    if (!masked(L)) return;
+    masks++;
+    if (want.none()) masks_live++;
+    if ((int)want.count() == L.in_ch) (L.kind == FC ? vector_all_dead : masks_all_dead)++;
+    if (L.kind == FC) return;
+    if (std::find(p.words.begin(), p.words.end(), 1) == p.words.end()) masks_empty_set++;
+    int chunks = 0;
+    for (int k = 0; k < 12; k++) {
+      bool any = false;
+      for (int w = 64 * k; w < std::min(64 * k + 64, L.in_pw); w++) any = any || p.words[w];
+      chunks += any;
+    }
+    if (chunks > 1) masks_chunks++;
+    // Builder time of this mask, when the request before was taken as soon
+    // as it rose and freed the offer at once
+    if (full_rate && p.tile > 0 && prev_prompt) {
+      long gap = rise_cycle - prev_rise;
+      long bound = L.taps() + (long)L.in_ch * chunks + 8;
+      mask_gaps++;
+      mask_gap_sum += gap;
+      mask_bound_sum += bound;
+      if (gap > bound) mask_gap_over++;
+    }
+    prev_prompt = cycle == rise_cycle;
+    prev_rise = rise_cycle;
+  }
+
   void fail(const char* what) {
     if (errors < 12) printf("cycle %ld: %s\n", cycle, what);
     errors++;
+  }
+
+  // Signature of every transfer on the pass, term and read ports, cycle by cycle
+  uint64_t trace = 14695981039346656037ull;
+  void mix(uint64_t v) {
+    for (int k = 0; k < 8; k++) trace = (trace ^ ((v >> (8 * k)) & 0xff)) * 1099511628211ull;
+  }
+  void trace_ports() {
+    mix(cycle);
+    mix(dut->loop_lcfg_ready | dut->loop_term_ready << 1 | dut->loop_layer_next << 2 |
+        dut->loop_stream_done << 3 | dut->loop_stream_err << 4 | dut->loop_pass_valid << 5 |
+        dut->loop_rd_valid << 6);
+    if (dut->loop_pass_valid)
+      mix((uint64_t)dut->loop_pass_kind | (uint64_t)dut->loop_pass_w_offset << 4 |
+          (uint64_t)dut->loop_pass_w_bytes << 20 | (uint64_t)dut->loop_pass_taps << 36 |
+          (uint64_t)dut->loop_pass_in_ch << 41 | (uint64_t)dut->loop_pass_out_ch << 50);
+    if (dut->loop_rd_valid) {
+      mix(dut->loop_rd_buf | dut->loop_rd_word << 1 | dut->loop_rd_offset << 11 | dut->loop_rd_bcast << 17);
+      mix(dut->loop_rd_mask);
+      for (int k = 0; k < 10; k++) mix(dut->loop_rd_tag[k]);
+    }
   }
 
   void tick() {
@@ -277,6 +571,7 @@ struct Bench {
     for (size_t li = 0; li < layers.size(); li++) {
       Layer& L = layers[li];
       L.stream_err = L.conv() && stream_chance();
+      if (masked(L)) draw_zero_map(L);
       if (L.conv() || L.kind == FC) {
         for (int t = 0; t < L.passes(); t++) {
           Pass p{(int)li, t, {}};
@@ -318,6 +613,7 @@ struct Bench {
           e.err = t == 0 ? L.stream_err : L.kind != FC && stream_chance();
           p.terms.push_back(e);
           for (auto& it : p.terms) expect.push_back(it);
+          if (masked(L)) plan_mask(L, p);
           pass_plan.push_back(p);
         }
       } else if (L.kind == AVGPOOL) {
@@ -584,7 +880,24 @@ struct Bench {
     }
   }
 
+  // Skipping off: the builder must ignore whatever its inputs carry
+  std::mt19937_64 noise_rng{99};
+  void drive_noise() {
+    dut->sched_zero_skip = 0;
+    dut->sched_mb_wm_tiles = noise_rng() & 1023;
+    dut->sched_mb_wm_all = noise_rng() & 1;
+    dut->act_zf_flags = noise_rng();
+    dut->act_zb_ready = noise_rng() & 1;
+    dut->act_zb_valid = noise_rng() & 1;
+    dut->act_zb_zero = noise_rng();
+  }
+
   void step() {
+    if (skip) {
+      drive_builder();
+    } else {
+      drive_noise();
+    }
     drive_lcfg();
     drive_term();
     drive_watermark();
@@ -593,6 +906,13 @@ struct Bench {
     dut->act_rd_ready = !stall && chance(ready_p);
     dut->wdec_pass_ready = pass_open.size() < 2 && (full_rate || chance(0.8));
     dut->eval();
+    if (skip) {
+      // A term read or a write to the vector's buffer takes the bank cycle
+      bool write = mask_rng() % 5 == 0;
+      dut->act_zb_ready = !(dut->loop_rd_valid && dut->act_rd_ready) && !write;
+      dut->eval();
+    }
+    check_builder();
 
     if (stall) {
       stall_cycles++;
@@ -611,7 +931,14 @@ struct Bench {
     if (dut->sched_lcfg_valid && dut->loop_lcfg_ready) {
       next_cfg++;
       lcfg_gap = rnd(1, 3);
+      if (replay_gaps) {
+        lcfg_gap = gap_log[gap_pos++ % gap_log.size()];
+      } else if (log_gaps) {
+        gap_log.push_back(lcfg_gap);
+      }
     }
+    if (dut->loop_pass_valid && !valid_before) rise_cycle = cycle;
+    valid_before = dut->loop_pass_valid && !dut->wdec_pass_ready;
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
       if (pass_plan.empty()) {
         fail("unexpected pass request");
@@ -619,6 +946,7 @@ struct Bench {
         Pass p = pass_plan.front();
         pass_plan.pop_front();
         const Layer& L = layers[p.layer];
+        check_mask(p);
         if (dut->loop_pass_kind != L.kind || dut->loop_pass_w_offset != L.w_offset ||
             dut->loop_pass_w_bytes != L.w_bytes ||
             dut->loop_pass_taps != L.taps() || dut->loop_pass_in_ch != L.in_ch ||
@@ -628,6 +956,7 @@ struct Bench {
       }
     }
     check_stream_report();
+    trace_ports();
     if (dut->wdec_term_valid && dut->loop_term_ready) {
       const Pass& p = pass_open.front();
       if (p.terms[term_pos].eop && tokens_taken[p.layer]++ == 0) first_eop_cycle[p.layer] = cycle;
@@ -646,6 +975,7 @@ struct Bench {
       pulses++;
       if (expect.empty() || expect.front().layer != pulses - 1) fail("loop_layer_next out of step with the reads");
     }
+    if (skip) zf_next = window_flags(dut->loop_zf_buf, dut->loop_zf_word);
     tick();
   }
 };
@@ -663,8 +993,9 @@ int main(int argc, char** argv) {
   b.dut->rst_n = 1;
 
   // Reset in mid-traffic first, then the real run from a fresh reset
-  {
-    for (int k = 0; k < 8; k++) b.layers.push_back(random_layer());
+  auto reset_in_traffic = [&](std::vector<Layer> batch) {
+    b.layers = batch;
+    b.start_batch();
     b.build();
     for (int k = 0; k < 400; k++) b.step();
     b.layers.clear();
@@ -684,6 +1015,13 @@ int main(int argc, char** argv) {
     for (int k = 0; k < 3; k++) b.tick();
     b.dut->rst_n = 1;
     b.was_stalled = false;
+    b.start_batch();
+    b.zf_next = 0;
+  };
+  {
+    std::vector<Layer> batch;
+    for (int k = 0; k < 8; k++) batch.push_back(random_layer());
+    reset_in_traffic(batch);
   }
 
   // Streaming layers go between the full-mode ones at random places, so both
@@ -798,6 +1136,8 @@ int main(int argc, char** argv) {
   b.build();
 
   long limit = 3000000;
+  std::vector<Layer> full_batch;
+  std::mt19937_64 full_rng, full_stream_rng;
   while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
   for (int k = 0; k < 20; k++) b.step();
   if (!b.expect.empty()) {
@@ -812,6 +1152,13 @@ int main(int argc, char** argv) {
     printf("%d stream reports for %zu layers\n", b.stream_reports, b.layers.size());
     b.errors++;
   }
+  auto check_builder_pulses = [&](const char* run) {
+    if (b.mb_pulses != (int)b.layers.size()) {
+      printf("%d loop_mb_layer_next pulses for %zu layers in the %s run\n", b.mb_pulses, b.layers.size(), run);
+      b.errors++;
+    }
+  };
+  check_builder_pulses("main");
   // Full rate: no stall, act always ready, producer finished, terms back to back
   {
     b.stall_p = 0.0;
@@ -829,11 +1176,18 @@ int main(int argc, char** argv) {
     b.next_cfg = 0;
     b.pulses = 0;
     b.stream_reports = 0;
+    b.start_batch();
+    full_batch = batch;
+    full_rng = rng;
+    full_stream_rng = stream_rng;
+    b.log_gaps = true;
     b.build();
     long reads0 = b.reads, cycle0 = b.cycle;
     while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle < limit) b.step();
     long n = b.reads - reads0, c = b.cycle - cycle0;
+    b.log_gaps = false;
     printf("full rate: %ld reads in %ld cycles (%.3f reads per cycle)\n", n, c, (double)n / c);
+    check_builder_pulses("full-rate");
     if (b.pulses != (int)batch.size()) {
       printf("%d loop_layer_next pulses for %zu layers at full rate\n", b.pulses, batch.size());
       b.errors++;
@@ -861,6 +1215,7 @@ int main(int argc, char** argv) {
     b.pulses = 0;
     b.stream_reports = 0;
     b.producer_layer = -1;
+    b.start_batch();
     b.build();
     long cycle0 = b.cycle;
     while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle - cycle0 < limit) b.step();
@@ -875,9 +1230,17 @@ int main(int argc, char** argv) {
       printf("scheduler order did not finish\n");
       b.errors++;
     }
+    check_builder_pulses("scheduler order");
     b.sched_order = false;
     all.insert(all.end(), batch.begin(), batch.end());
     b.layers = all;
+  }
+  // With skipping off, every transfer on the pass, term and read ports falls
+  // in the same cycle as in release 1.1, whose runs above gave this signature
+  printf("port trace %016llx\n", (unsigned long long)b.trace);
+  if (b.trace != 0x606299a008025b56ull) {
+    printf("port trace differs from release 1.1 with skipping off\n");
+    b.errors++;
   }
   int by_kind[2][KINDS] = {{0}};
   for (auto& L : b.layers) by_kind[L.stream][L.kind]++;
@@ -887,6 +1250,152 @@ int main(int argc, char** argv) {
     printf("\n");
   }
   printf("%zu layers, %ld reads, %ld stall cycles, %ld cycles\n", b.layers.size(), b.reads, b.stall_cycles, b.cycle);
+
+  // Skipping on. Planes and vectors lie inside their buffer, as tv_sched
+  // places them, because a flag window does not wrap.
+  b.skip = true;
+  b.stall_p = 0.1;
+  b.ready_p = 0.85;
+  b.term_p = 0.9;
+  auto mask_layer = [&](Layer L) {
+    static const int modes[] = {0, 1, 2, 2, 3, 3};
+    if (L.kind == FC) {
+      L.in_base = b.mask_rng() % (769 - (L.in_ch + 63) / 64);
+    } else if (!L.stream) {
+      L.in_base = b.mask_rng() % (769 - L.in_ch * L.in_pw);
+    }
+    L.zero_mode = modes[b.mask_rng() % 6];
+    return L;
+  };
+  auto run_batch = [&](const std::vector<Layer>& batch, const char* run) {
+    b.layers = batch;
+    b.next_cfg = 0;
+    b.pulses = 0;
+    b.stream_reports = 0;
+    b.producer_layer = -1;
+    b.start_batch();
+    b.build();
+    long cycle0 = b.cycle;
+    while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle - cycle0 < limit) b.step();
+    for (int k = 0; k < 20; k++) b.step();
+    if (!b.expect.empty() || b.pulses != (int)batch.size() || b.stream_reports != (int)batch.size()) {
+      printf("%s run did not finish: %zu reads outstanding\n", run, b.expect.size());
+      b.errors++;
+    }
+    check_builder_pulses(run);
+    return b.cycle - cycle0;
+  };
+  {
+    std::vector<Layer> batch;
+    for (int k = 0; k < 8; k++) batch.push_back(mask_layer(random_layer()));
+    reset_in_traffic(batch);
+  }
+
+  // Directed corners: planes of one and two tiles, stride 2 at level (1, 1),
+  // planes of more than 64 words, taps wholly in the padding, and maps with
+  // every word zero or none
+  auto plane = [](Kind kind, int ly0, int lx0, int in_ly, int in_lx, int kh, int kw, int sy2, int sx2, int pad_y,
+                  int pad_x, int in_ch, int out_ch, int mode) {
+    Layer L{};
+    L.kind = kind;
+    L.ly0 = ly0;
+    L.lx0 = lx0;
+    L.rows = 40 >> ly0;
+    L.pitch_log2 = 6 - lx0;
+    L.pitch = 1 << L.pitch_log2;
+    L.sub_bytes = L.rows * L.pitch;
+    L.sub_words = (L.sub_bytes + 63) / 64;
+    L.in_ly = in_ly;
+    L.in_lx = in_lx;
+    L.out_ly = in_ly - sy2;
+    L.out_lx = in_lx - sx2;
+    L.kh = kh;
+    L.kw = kw;
+    L.sy2 = sy2;
+    L.sx2 = sx2;
+    L.pad_y = pad_y;
+    L.pad_x = pad_x;
+    L.in_ch = in_ch;
+    L.out_ch = out_ch;
+    L.in_pw = (1 << (in_ly + in_lx)) * L.sub_words;
+    L.out_pw = (1 << (L.out_ly + L.out_lx)) * L.sub_words;
+    if (kind == FC) {
+      L.in_vector = true;
+      L.in_pw = (in_ch + 63) / 64;
+      L.out_pw = (out_ch + 63) / 64;
+    }
+    L.w_offset = 3000;
+    L.w_bytes = 200;
+    L.in_buf = in_ch & 1;
+    L.zero_mode = mode;
+    return L;
+  };
+  std::vector<Layer> corners = {
+      plane(CONV, 3, 3, 0, 0, 3, 3, 0, 0, 1, 1, 5, 3, 2),
+      plane(DWCONV, 3, 2, 0, 0, 3, 3, 0, 0, 1, 1, 7, 7, 3),
+      plane(CONV, 1, 1, 1, 1, 3, 3, 1, 1, 1, 1, 8, 16, 2),
+      plane(DWCONV, 1, 1, 1, 1, 5, 5, 1, 1, 4, 4, 6, 6, 3),
+      plane(CONV, 0, 0, 1, 1, 3, 3, 1, 1, 1, 1, 4, 6, 3),
+      plane(PWCONV, 0, 0, 1, 0, 1, 1, 0, 0, 0, 0, 9, 4, 2),
+      plane(DWCONV, 0, 0, 1, 2, 3, 5, 0, 1, 1, 2, 2, 2, 3),
+      plane(CONV, 0, 0, 0, 0, 1, 1, 0, 0, 4, 4, 3, 2, 3),
+      plane(CONV, 3, 3, 3, 3, 1, 1, 1, 1, 4, 4, 2, 2, 2),
+      plane(DWCONV, 2, 1, 2, 1, 3, 3, 0, 0, 1, 1, 9, 9, 1),
+      plane(PWCONV, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 19, 7, 0),
+      plane(FC, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 256, 12, 1),
+      plane(FC, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 65, 70, 3),
+      plane(FC, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 1, 1, 2),
+      plane(FC, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 200, 12, 0),
+  };
+  {
+    std::vector<Layer> batch;
+    for (auto& L : corners) {
+      Layer M = mask_layer(L);
+      M.zero_mode = L.zero_mode;
+      batch.push_back(M);
+    }
+    for (int k = 0; k < 200; k++) batch.push_back(mask_layer(random_layer()));
+    std::vector<Layer> streams;
+    add_streaming(streams, 80);
+    for (auto& L : streams) batch.insert(batch.begin() + corners.size() + ring_rnd(0, 200), mask_layer(L));
+    long cycles = run_batch(batch, "skipping");
+    long partial = b.masks - b.masks_live - b.masks_all_dead - b.vector_all_dead;
+    printf("skipping: %zu layers in %ld cycles, %ld masks (%ld with no dead input, %ld with every input dead, %ld "
+           "partly dead, %ld FC masks all dead), %ld empty word sets, %ld sets over several chunks\n",
+           batch.size(), cycles, b.masks, b.masks_live, b.masks_all_dead, partial, b.vector_all_dead,
+           b.masks_empty_set, b.masks_chunks);
+    printf("skipping: %ld flag window reads, %ld at the builder watermark, %ld byte-zero reads\n", b.flag_reads,
+           b.flag_waits, b.zb_reads);
+    if (!b.masks_live || !b.masks_all_dead || !partial || !b.vector_all_dead || !b.masks_empty_set ||
+        !b.masks_chunks || !b.flag_waits || !b.zb_reads) {
+      printf("skipping run missed a corner\n");
+      b.errors++;
+    }
+  }
+
+  // The full-rate batch again with skipping on and nothing dead, with the
+  // same terms and config gaps
+  {
+    b.stall_p = 0.0;
+    b.ready_p = 1.0;
+    b.term_p = 1.0;
+    b.full_rate = true;
+    b.nothing_dead = true;
+    b.replay_gaps = true;
+    b.gap_pos = 0;
+    rng = full_rng;
+    stream_rng = full_stream_rng;
+    long reads0 = b.reads;
+    long c = run_batch(full_batch, "full-rate skipping");
+    long n = b.reads - reads0;
+    printf("full rate, skipping on: %ld reads in %ld cycles (%.3f reads per cycle)\n", n, c, (double)n / c);
+    printf("full rate, skipping on: %ld masks built in %.1f cycles on average, against %.1f allowed\n", b.mask_gaps,
+           b.mask_gap_sum / std::max(1L, b.mask_gaps), b.mask_bound_sum / std::max(1L, b.mask_gaps));
+    if (!b.mask_gaps || b.mask_gap_over) {
+      printf("%ld masks took longer than KH * KW + IN_CH * chunks + 8 cycles\n", b.mask_gap_over);
+      b.errors++;
+    }
+  }
   b.dut->final();
   delete b.dut;
   if (b.errors) {
