@@ -38,10 +38,11 @@ Pass requests
 A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
 ``out_plane_words`` in all, and a fully connected layer gets one. Pooling
 layers (AVGPOOL, GAPOOL, TPOOL) send none. The request carries KIND,
-W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and stays stable
-until ``wdec_pass_ready``. Requests run ahead of the term stream by as much
-as tv_wdec takes, and may already belong to the next layer while the current
-one still streams.
+W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and the pass's
+dead-input mask (see `Dead-input masks`_), and stays stable until
+``wdec_pass_ready``. Requests run ahead of the term stream by as much as
+tv_wdec takes, and may already belong to the next layer while the current one
+still streams.
 
 Terms of a convolution pass belong to the tile given by the number of EOP
 tokens seen so far in the layer. Tiles follow storage order, so tile t is word
@@ -243,6 +244,159 @@ pulse, including a layer that only issues end-of-pass tokens.
      - 1
      - The first read of a layer enters the output register
 
+Dead-input masks
+----------------
+
+With zero-skipping on (``sched_zero_skip`` = 1), every pass request of a
+full-mode convolution and of an FC layer carries ``loop_pass_dead``, one bit
+per input channel. A set bit tells tv_wdec that the channel's input is zero
+in every word the pass reads, so its weights can be dropped. Bits from IN_CH
+up are 0. Streaming convolutions get an all-live mask and never wait, and
+with skipping off every mask is 0 and the requests go out exactly as
+described above. The mask builder (tv_loop_mask) follows the pass-request
+side of tv_loop, so it can be one layer ahead of the term stream.
+
+Word sets
+~~~~~~~~~
+
+For the pass of tile t (output sub-plane (py, px), word j) we take every tap
+(ky, kx) as in `Full-mode taps`_, but leave the channel term out:
+
+    B_rel = 64 * (sp_in * Wsp + j) + shift_y * P + shift_x
+
+The tap's run covers word floor(B_rel / 64), and the next word too when
+B_rel mod 64 is not 0. The word set S of the pass is the union of these words
+over all taps, keeping only words 0 to in_plane_words - 1, because any other
+word belongs to no input of the channel and is read only by masked lanes.
+Channel c below IN_CH is dead when the zero flag of word in_base + c *
+in_plane_words + w of buffer ``in_buf`` is set for every w in S. An empty S
+(every tap wholly in the padding) makes every channel dead. A word that only
+masked lanes touch still counts when it lies in the plane, which keeps the
+rule a plain function of the geometry that the C model computes the same way.
+
+The read pipeline is busy with terms, so the builder walks the taps through a
+three-stage pipeline of its own, one tap per cycle. It sets the words of S in
+a map of 768 bits, one per word, and notes the highest word and the 64-word
+chunks that hold any word of S. It then reads the flag window of tv_act once
+per channel and chunk k, at word in_base + c * in_plane_words + 64k, one read
+per cycle, and a channel stays live as soon as one word of S in one of its
+windows has a clear flag. The channel base grows by in_plane_words per
+channel, so nothing is multiplied. In the geometries of the interface
+specification in_plane_words is at most 64, so S lies in chunk 0 and a pass
+costs one read per channel.
+
+An FC layer, in both modes, has one pass and a vector input. Element i is
+dead when input byte i is 0. The builder reads the byte-zero bits of words
+in_base to in_base + ceil(IN_CH / 64) - 1 of ``in_buf`` and keeps the bits
+below IN_CH.
+
+Waiting for the producer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flag is exact only once the producer has written its word, so the builder
+waits as the reads do, on a watermark of its own. tv_sched drives
+``sched_mb_wm_tiles`` and ``sched_mb_wm_all`` for the builder's layer under
+the rules of the read watermark, with ``loop_mb_layer_next`` in place of
+``loop_layer_next``. The builder pulses ``loop_mb_layer_next`` once for every
+accepted layer, in order, in the cycle it begins the layer, and looks at the
+watermark from the next cycle on. A pooling layer pulses and is passed over.
+The builder begins layer L + 1 only after tv_wdec has taken the last request
+of layer L.
+
+A full-mode pass reads no flag before the highest word of S lies below
+``sched_mb_wm_tiles`` or ``sched_mb_wm_all`` is high, and an FC pass makes
+no byte-zero read before ``sched_mb_wm_all``. The mask therefore never
+depends on timing. Between reads ``loop_zf_word`` rests at 1023, where the
+window covers no word of the buffer, so any other address on the port is a
+read.
+
+Timing
+~~~~~~
+
+The builder works one pass ahead. When a request is taken, the mask already
+built for the next pass moves to the request port and the builder starts on
+the one after, so it has the whole decoding time of a pass for each mask.
+``loop_pass_valid`` stays low until the mask of its request is complete.
+With its words written, a full-mode mask takes KH * KW + R + 6 cycles, where
+R is the number of window reads. Its request rises that many cycles after
+the request before it, or KH * KW + R + 7 cycles after the layer's
+``loop_mb_layer_next``. An FC request rises ceil(IN_CH / 64) + 5 cycles after
+the first cycle after the pulse with ``sched_mb_wm_all`` high, while
+``act_zb_ready`` stays high.
+
+The first pass of a layer usually waits for its producer. The later passes
+find their words written, because the producer keeps ahead of them, except in
+planes of one or two tiles, where tile 0 already needs all of the producer's
+output.
+
+Examples
+~~~~~~~~
+
+Take a pointwise layer with IN_CH = 8 on a level-(0, 0) plane of the
+reference geometry (R = 20, P = 32, Wsp = 10, so in_plane_words = 10), with
+``in_base`` 0. Tile 4 has one tap with no shift, so B_rel = 256 and S = {4}.
+The builder reads the windows at words 0, 10, ..., 70 and looks at bit 4 of
+each, which is word 4 of channel c. If words 14, 54 and 64 are zero and the
+others are not, channels 1, 5 and 6 are dead and the request carries
+``loop_pass_dead`` = 0x62. The mask takes 1 + 8 + 6 = 15 cycles.
+
+A 3x3 convolution with SY2, SX2 and pad 1 reading a level-(1, 1) plane of the
+same geometry has in_plane_words = 40 in four sub-planes of 10 words. For
+tile 0 the kernel indices 0, 1 and 2 give the input phases 1, 0, 1 and the
+shifts -1, 0, 0 on each axis. Tap (0, 0) reads sub-plane 3 from B_rel = 64 *
+30 - 32 - 1 = 1887, which is words 29 and 30, and all nine taps give S = {0,
+9, 10, 19, 20, 29, 30}. The builder waits until ``sched_mb_wm_tiles`` reaches
+31. Words 9, 19 and 29 end sub-planes 0 to 2 and are touched only by masked
+lanes of runs that start in the padding, but they lie in the plane and count.
+
+.. list-table:: Mask builder ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``sched_zero_skip``
+     - in
+     - 1
+     - Zero-skipping on, constant during a hop
+   * - ``loop_mb_layer_next``
+     - out
+     - 1
+     - The builder begins the next accepted layer
+   * - ``sched_mb_wm_tiles``
+     - in
+     - 10
+     - Builder watermark, words per channel written by the producer
+   * - ``sched_mb_wm_all``
+     - in
+     - 1
+     - The producer of the builder's layer has finished
+   * - ``loop_zf_buf``, ``loop_zf_word``
+     - out
+     - 1, 10
+     - Flag window address, 1023 between reads
+   * - ``act_zf_flags``
+     - in
+     - 64
+     - Zero flags of the window addressed in the cycle before
+   * - ``loop_zb_valid``, ``act_zb_ready``
+     - out, in
+     - 1, 1
+     - Byte-zero read handshake
+   * - ``loop_zb_buf``, ``loop_zb_word``
+     - out
+     - 1, 10
+     - Byte-zero read address
+   * - ``act_zb_valid``, ``act_zb_zero``
+     - in
+     - 1, 64
+     - Byte-zero bits, three cycles after the request is taken
+   * - ``loop_pass_dead``
+     - out
+     - 256
+     - Dead input channels of the pass request
+
 Stream reports
 --------------
 
@@ -299,8 +453,8 @@ holds every stage, and a read already offered stays on the port unchanged.
 holds tv_loop takes one term and issues one read per cycle.
 
 ``loop_term_ready`` depends combinationally on ``act_rd_ready`` and
-``col_stall`` through the pipeline enable. Pass requests are not affected by
-the stall.
+``col_stall`` through the pipeline enable. Pass requests and the mask
+builder are not affected by the stall.
 
 .. list-table:: Read tag (``loop_rd_tag``)
    :header-rows: 1
@@ -361,6 +515,33 @@ held, and a one-slot ``TPOOL`` ring. Byte addresses are compared modulo
 2^16, as ``loop_rd_word`` wraps at 1024. At full rate the testbench
 measures 45,717 reads in 45,728 cycles over 50 mixed layers.
 
+These runs keep zero-skipping off and drive random values on the builder's
+inputs. A signature of every transfer on the pass, term and read ports,
+cycle by cycle, must equal that of release 1.1, so with skipping off the
+requests and reads fall in exactly the same cycles as before the builder.
+
+A further run with skipping on takes 200 random full-mode layers with their
+planes inside the buffer, 80 streaming layers and directed corners. The
+corners are planes of one and two tiles, stride 2 on a level-(1, 1) plane,
+planes of 80 to 320 words (read in several chunks), 1x1 taps wholly in the
+padding, and maps with every word zero or none. The testbench keeps a random
+zero map per input plane or vector and answers the flag window and byte-zero
+ports with the port timing of tv_act. A word that the builder watermark has
+not yet passed returns a stale flag, mostly set. It works out the word set of
+every pass from lane 0's input pixel of each tap in full-plane coordinates,
+taking all 64 bytes of the run, and compares every ``loop_pass_dead`` with
+the mask this gives. It checks every flag read against the builder
+watermark, for the pass after the one on offer, every byte-zero read against
+``sched_mb_wm_all``, and one ``loop_mb_layer_next`` per layer, never before
+the last request of the layer before.
+
+The full-rate batch then runs again with skipping on and no zero anywhere,
+with the same terms and config gaps. It takes 45,717 reads in 50,328 cycles.
+The difference is the builder, because the testbench's passes carry at most
+six terms while a mask takes KH * KW + R + 6 cycles. The run checks that time
+for every mask whose request before was taken at once (290 masks, 19.1
+cycles on average against 21.1 for KH * KW + R + 8).
+
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from
 the wrong pass or the wrong layer shows up. The testbench checks one stream
@@ -383,3 +564,12 @@ layer at the port and checks that lanes from R0 up are masked, that a layer
 with no live kernel column reads nothing, that ``TPOOL`` terms before the
 stream start are fully masked and read at offset 0 without broadcast, and
 that every streaming read comes with ``sched_rd_wm_all``.
+
+For the masks it follows the builder's layer through ``loop_mb_layer_next``
+and checks that the mask holds with its request, is 0 from IN_CH up, with
+skipping off and for streaming convolutions, and that every accepted layer
+gets one pulse. It computes the word set of the pass being built from the
+config and checks that no flag window read covers a word of it above the
+builder watermark, that flag reads come only for full-mode convolutions with
+skipping on, and that byte-zero reads come only for FC layers and with
+``sched_mb_wm_all``.
