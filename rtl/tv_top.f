@@ -41,8 +41,11 @@ rtl/eng/tv_wdec.v
 rtl/eng/tv_wdec_csd.v
 rtl/eng/tv_wdec_decode.v
 rtl/eng/tv_wdec_dense.v
+rtl/eng/tv_wdec_drop.v
 rtl/eng/tv_wdec_fetch.v
+rtl/eng/tv_wdec_find.v
 rtl/eng/tv_wdec_radix.v
+rtl/eng/tv_wdec_walk.v
 rtl/fe/tv_fft.v
 rtl/fe/tv_fft_butterfly.v
 rtl/fe/tv_fft_rotator.v

@@ -4,7 +4,9 @@
 // positions and sends one CSD term per cycle, closed by an end-of-pass token.
 // A pass whose stream runs out or overshoots the last filter ends early with
 // the error flag on its token. Fully connected layers take the dense path
-// instead, one slot word per input.
+// instead, one slot word per input. Each request carries a mask of dead input
+// channels, whose weights are dropped before they become terms, and every
+// pass reports how many it dropped.
 module tv_wdec (
     clk,
     rst_n,
@@ -16,6 +18,7 @@ module tv_wdec (
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
+    loop_pass_dead,
     wdec_slot_req,
     wdec_slot_addr,
     dma_slot_gnt,
@@ -36,7 +39,9 @@ module tv_wdec (
     wdec_term_dense,
     wdec_term_lane_nz,
     wdec_term_lane_neg,
-    wdec_term_lane_shift
+    wdec_term_lane_shift,
+    wdec_drop_valid,
+    wdec_drop_count
 );
 
   `include "tv_defs.vh"
@@ -52,6 +57,7 @@ module tv_wdec (
   input wire [TV_TAPS_W-1:0] loop_pass_taps;
   input wire [TV_CH_W-1:0] loop_pass_in_ch;
   input wire [TV_CH_W-1:0] loop_pass_out_ch;
+  input wire [TV_CH_MAX-1:0] loop_pass_dead;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
   input wire dma_slot_gnt;
@@ -73,6 +79,8 @@ module tv_wdec (
   output wire [TV_LANES-1:0] wdec_term_lane_nz;
   output wire [TV_LANES-1:0] wdec_term_lane_neg;
   output wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  output reg wdec_drop_valid;
+  output reg [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
   // Queued pass
   reg next_valid;
@@ -84,6 +92,9 @@ module tv_wdec (
   reg [TV_TAPS_W-1:0] next_taps;
   reg [TV_CH_W-1:0] next_in_ch;
   reg [TV_CH_W-1:0] next_out_ch;
+  reg [TV_CH_MAX-1:0] next_dead;
+  reg [TV_CH_IDX_W-1:0] next_first;
+  reg [TV_CH_IDX_W-1:0] next_last;
 
   wire accept = loop_pass_valid && !next_valid;
   wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
@@ -94,6 +105,40 @@ module tv_wdec (
   wire accept_no_bytes = loop_pass_w_bytes == {TV_BYTES_W{1'b0}};
   wire [TV_WDEC_SPAN_W-1:0] accept_span = accept_last[TV_BYTES_W:TV_WDEC_PTR_W];
   wire [1:0] accept_head = accept_no_bytes ? 2'd0 : (accept_span == {TV_WDEC_SPAN_W{1'b0}}) ? 2'd1 : 2'd2;
+
+  // Lowest and highest live input element, 0 when none is live
+  wire [TV_CH_MAX-1:0] accept_live = ~loop_pass_dead & ~({TV_CH_MAX{1'b1}} << loop_pass_in_ch);
+  reg [TV_CH_MAX-1:0] accept_live_reversed;
+  wire accept_low_found;
+  wire [TV_CH_IDX_W-1:0] accept_low;
+  wire accept_high_found;
+  wire [TV_CH_IDX_W-1:0] accept_high_reversed;
+  integer bit_index;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < TV_CH_MAX; bit_index = bit_index + 1) begin
+      accept_live_reversed[bit_index] = accept_live[TV_CH_MAX-1-bit_index];
+    end
+  end
+
+  tv_wdec_find #(
+      .INDEX_W(TV_CH_IDX_W)
+  ) u_low (
+      .bits (accept_live),
+      .found(accept_low_found),
+      .index(accept_low)
+  );
+
+  tv_wdec_find #(
+      .INDEX_W(TV_CH_IDX_W)
+  ) u_high (
+      .bits (accept_live_reversed),
+      .found(accept_high_found),
+      .index(accept_high_reversed)
+  );
+
+  wire [TV_CH_IDX_W-1:0] accept_first = accept_low_found ? accept_low : {TV_CH_IDX_W{1'b0}};
+  wire [TV_CH_IDX_W-1:0] accept_last_elem = accept_high_found ? ~accept_high_reversed : {TV_CH_IDX_W{1'b0}};
 
   wire unused_push_ready;
   wire unused_first_nz;
@@ -113,6 +158,9 @@ module tv_wdec (
       next_taps      <= {TV_TAPS_W{1'b0}};
       next_in_ch     <= {TV_CH_W{1'b0}};
       next_out_ch    <= {TV_CH_W{1'b0}};
+      next_dead      <= {TV_CH_MAX{1'b0}};
+      next_first     <= {TV_CH_IDX_W{1'b0}};
+      next_last      <= {TV_CH_IDX_W{1'b0}};
     end else if (accept) begin
       next_valid     <= 1'b1;
       next_dense     <= loop_pass_kind == TV_KIND_FC;
@@ -123,33 +171,62 @@ module tv_wdec (
       next_taps      <= loop_pass_taps;
       next_in_ch     <= loop_pass_in_ch;
       next_out_ch    <= loop_pass_out_ch;
+      next_dead      <= loop_pass_dead;
+      next_first     <= accept_first;
+      next_last      <= accept_last_elem;
     end else if (restart) begin
       next_valid <= 1'b0;
     end
   end
 
+  wire [TV_CH_W-1:0] next_out_ch_last = next_out_ch - 1'b1;
+  wire [TV_WDEC_GROUP_W-1:0] next_group_last = next_out_ch_last[TV_CH_IDX_W-1-:TV_WDEC_GROUP_W];
+  wire [TV_CH_MAX-1:0] next_live = ~next_dead & ~({TV_CH_MAX{1'b1}} << next_in_ch);
+  wire unused_out_ch_last = ^{next_out_ch_last[TV_CH_W-1], next_out_ch_last[TV_CH_IDX_W-TV_WDEC_GROUP_W-1:0]};
+
   // Running pass
-  reg  cur_active;
-  reg  cur_dense;
+  reg cur_active;
+  reg cur_dense;
+  reg [TV_CH_MAX-1:0] cur_dead;
+  reg [TV_CH_IDX_W-1:0] cur_first;
+  reg [TV_CH_IDX_W-1:0] cur_last;
+  reg [TV_CH_W-1:0] cur_in_ch;
+  reg [TV_WDEC_GROUP_W-1:0] cur_group_last;
   wire sparse_end;
   wire sparse_idle;
   wire dense_done;
   wire out_idle;
 
   wire quiet = sparse_idle && out_idle && !cur_active;
+
+  // A sparse pass may restart in the cycle in which the previous pass's last
+  // step sits in the drop stage. That step still sees the old mask, because
+  // cur_dead only takes the new one at the end of the cycle.
   assign restart = next_valid && head_ready && !cur_active && (!(next_dense || cur_dense) || quiet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_active <= 1'b0;
-      cur_dense  <= 1'b0;
+      cur_active     <= 1'b0;
+      cur_dense      <= 1'b0;
+      cur_dead       <= {TV_CH_MAX{1'b0}};
+      cur_first      <= {TV_CH_IDX_W{1'b0}};
+      cur_last       <= {TV_CH_IDX_W{1'b0}};
+      cur_in_ch      <= {TV_CH_W{1'b0}};
+      cur_group_last <= {TV_WDEC_GROUP_W{1'b0}};
     end else if (restart) begin
-      cur_active <= 1'b1;
-      cur_dense  <= next_dense;
+      cur_active     <= 1'b1;
+      cur_dense      <= next_dense;
+      cur_dead       <= next_dead;
+      cur_first      <= next_first;
+      cur_last       <= next_last;
+      cur_in_ch      <= next_in_ch;
+      cur_group_last <= next_group_last;
     end else if (sparse_end || dense_done) begin
       cur_active <= 1'b0;
     end
   end
+
+  wire [TV_CH_MAX-1:0] cur_live = ~cur_dead & ~({TV_CH_MAX{1'b1}} << cur_in_ch);
 
   // Slot words
   wire [TV_SLOT_WORD_W-1:0] win_word0;
@@ -168,7 +245,19 @@ module tv_wdec (
       .head_word      (loop_pass_w_offset[TV_SLOT_ADDR_W+4:5]),
       .head_count     (accept_head),
       .head_span      (accept_span),
+      .head_dense     (loop_pass_kind == TV_KIND_FC),
+      .head_first     (accept_first),
       .head_ready     (head_ready),
+      .next_live      (next_live),
+      .next_first     (next_first),
+      .next_last      (next_last),
+      .next_in_ch     (next_in_ch),
+      .next_group_last(next_group_last),
+      .cur_live       (cur_live),
+      .cur_first      (cur_first),
+      .cur_last       (cur_last),
+      .cur_in_ch      (cur_in_ch),
+      .cur_group_last (cur_group_last),
       .restart        (restart),
       .main_stop      (sparse_end | dense_done),
       .win_word0      (win_word0),
@@ -189,6 +278,8 @@ module tv_wdec (
   wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
   wire push_valid;
   wire [TV_WDEC_E_W-1:0] push_data;
+  wire sparse_report;
+  wire [TV_DROP_COUNT_W-1:0] sparse_dropped;
 
   tv_wdec_decode u_decode (
       .clk           (clk),
@@ -201,6 +292,7 @@ module tv_wdec (
       .next_in_ch    (next_in_ch),
       .next_out_ch   (next_out_ch),
       .next_depthwise(next_depthwise),
+      .dead          (cur_dead),
       .active        (cur_active && !cur_dense),
       .pass_end      (sparse_end),
       .idle          (sparse_idle),
@@ -213,7 +305,9 @@ module tv_wdec (
       .win_pop       (sparse_pop),
       .fifo_level    (fifo_level),
       .push_valid    (push_valid),
-      .push_data     (push_data)
+      .push_data     (push_data),
+      .drop_report   (sparse_report),
+      .drop_count    (sparse_dropped)
   );
 
   // Weight FIFO and digit sequencing
@@ -288,6 +382,7 @@ module tv_wdec (
       entry[TV_WDEC_E_EMPTY+:TV_EMPTY_W];
 
   // Dense path
+  wire [TV_DROP_COUNT_W-1:0] dense_dropped;
   wire dense_valid;
   wire dense_eop;
   wire dense_first;
@@ -304,11 +399,15 @@ module tv_wdec (
       .restart        (restart && next_dense),
       .next_in_ch     (next_in_ch),
       .next_out_ch    (next_out_ch),
+      .next_first     (next_first),
+      .next_last      (next_last),
+      .live           (cur_live),
       .active         (cur_active && cur_dense),
       .win_word0      (win_word0),
       .win_valid0     (win_valid0),
       .win_pop        (dense_pop),
       .done           (dense_done),
+      .dropped        (dense_dropped),
       .term_valid     (dense_valid),
       .term_ready     (loop_term_ready),
       .term_eop       (dense_eop),
@@ -337,5 +436,21 @@ module tv_wdec (
   assign wdec_term_lane_nz = cur_dense ? dense_lane_nz : {TV_LANES{1'b0}};
   assign wdec_term_lane_neg = cur_dense ? dense_lane_neg : {TV_LANES{1'b0}};
   assign wdec_term_lane_shift = cur_dense ? dense_lane_shift : {(TV_LANES * TV_DIGIT_SHIFT_W) {1'b0}};
+
+  // Drop report, one per pass. A sparse pass reports as its end-of-pass token
+  // enters the weight FIFO, a dense pass right after its token is taken.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdec_drop_valid <= 1'b0;
+      wdec_drop_count <= {TV_DROP_COUNT_W{1'b0}};
+    end else begin
+      wdec_drop_valid <= sparse_report || dense_done;
+      if (sparse_report) begin
+        wdec_drop_count <= sparse_dropped;
+      end else if (dense_done) begin
+        wdec_drop_count <= dense_dropped;
+      end
+    end
+  end
 
 endmodule

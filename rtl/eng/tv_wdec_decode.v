@@ -3,9 +3,10 @@
 // end-of-filter from the word window and moves the position by at most 31
 // plus one. The position is kept as tap, input channel and output channel
 // digits, each updated by its own pipeline stage, and a last stage holds one
-// weight back until the next one shows whether it closes its filter. A step
-// that runs out of stream bytes, or a weight that lands past the last filter,
-// closes the pass with the error flag on its end-of-pass entry.
+// weight back until the next one shows whether it closes its filter, after
+// dropping the weights of dead input channels. A step that runs out of stream
+// bytes, or a weight that lands past the last filter, closes the pass with the
+// error flag on its end-of-pass entry.
 module tv_wdec_decode (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module tv_wdec_decode (
     next_in_ch,
     next_out_ch,
     next_depthwise,
+    dead,
     active,
     pass_end,
     idle,
@@ -29,7 +31,9 @@ module tv_wdec_decode (
     win_pop,
     fifo_level,
     push_valid,
-    push_data
+    push_data,
+    drop_report,
+    drop_count
 );
 
   `include "tv_defs.vh"
@@ -45,6 +49,7 @@ module tv_wdec_decode (
   input wire [TV_CH_W-1:0] next_in_ch;
   input wire [TV_CH_W-1:0] next_out_ch;
   input wire next_depthwise;
+  input wire [TV_CH_MAX-1:0] dead;
   input wire active;
   output wire pass_end;
   output wire idle;
@@ -56,8 +61,10 @@ module tv_wdec_decode (
   input wire win_last1;
   output wire win_pop;
   input wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
-  output reg push_valid;
-  output reg [TV_WDEC_E_W-1:0] push_data;
+  output wire push_valid;
+  output wire [TV_WDEC_E_W-1:0] push_data;
+  output wire drop_report;
+  output wire [TV_DROP_COUNT_W-1:0] drop_count;
 
   localparam integer TAP_MULT_W = TV_WDEC_MULTS * TV_WDEC_TAP_SUM_W;
   localparam integer IC_MULT_W = TV_WDEC_MULTS * TV_WDEC_IC_SUM_W;
@@ -161,8 +168,6 @@ module tv_wdec_decode (
   reg ic_valid;
   reg oc_valid;
   reg hold_valid_step;
-  reg held;
-  reg flush;
 
   // Every step in flight may still push one entry, and the margin of two
   // covers the held weight (or a lone end-of-pass) plus the step we issue now.
@@ -468,69 +473,29 @@ module tv_wdec_decode (
     end
   end
 
-  // One weight held back to find the last of its filter
-  reg [3:0] held_value;
-  reg [TV_CH_IDX_W-1:0] held_oc;
-  reg [TV_CH_IDX_W-1:0] held_ic;
-  reg [TV_TAPS_W-1:0] held_tap;
-  reg held_first;
-  reg [TV_EMPTY_W-1:0] held_empty;
-  reg [TV_CH_W-1:0] flush_out_ch;
-  reg flush_err;
+  // Drop stage and held weight
+  wire drop_busy;
 
-  wire new_filter = !held || (held_oc != hold_oc);
-  wire [TV_EMPTY_W-1:0] gap = held ? {1'b0, hold_oc - held_oc - 1'b1} : {1'b0, hold_oc};
-  wire [TV_EMPTY_W-1:0] trailing = held ? flush_out_ch - {1'b0, held_oc} - 1'b1 : flush_out_ch;
-  wire take_weight = hold_valid_step && hold_weight;
+  tv_wdec_drop u_drop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dead           (dead),
+      .hold_valid_step(hold_valid_step),
+      .hold_weight    (hold_weight),
+      .hold_end       (hold_end),
+      .hold_err       (hold_err),
+      .hold_value     (hold_value),
+      .hold_oc        (hold_oc),
+      .hold_ic        (hold_ic),
+      .hold_tap       (hold_tap),
+      .hold_out_ch    (hold_out_ch),
+      .push_valid     (push_valid),
+      .push_data      (push_data),
+      .busy           (drop_busy),
+      .report         (drop_report),
+      .report_count   (drop_count)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held         <= 1'b0;
-      held_value   <= 4'd0;
-      held_oc      <= {TV_CH_IDX_W{1'b0}};
-      held_ic      <= {TV_CH_IDX_W{1'b0}};
-      held_tap     <= {TV_TAPS_W{1'b0}};
-      held_first   <= 1'b0;
-      held_empty   <= {TV_EMPTY_W{1'b0}};
-      flush        <= 1'b0;
-      flush_out_ch <= {TV_CH_W{1'b0}};
-      flush_err    <= 1'b0;
-    end else begin
-      if (flush) begin
-        held <= 1'b0;
-      end else if (take_weight) begin
-        held       <= 1'b1;
-        held_value <= hold_value;
-        held_oc    <= hold_oc;
-        held_ic    <= hold_ic;
-        held_tap   <= hold_tap;
-        held_first <= new_filter;
-        held_empty <= new_filter ? gap : {TV_EMPTY_W{1'b0}};
-      end
-      flush <= hold_valid_step && hold_end;
-      if (hold_valid_step && hold_end) begin
-        flush_out_ch <= hold_out_ch;
-        flush_err    <= hold_err;
-      end
-    end
-  end
-
-  always @(*) begin
-    push_valid = flush || (take_weight && held);
-    push_data = {TV_WDEC_E_W{1'b0}};
-    push_data[TV_WDEC_E_WEIGHT] = held;
-    push_data[TV_WDEC_E_VALUE+:4] = held_value;
-    push_data[TV_WDEC_E_OC+:TV_CH_IDX_W] = held_oc;
-    push_data[TV_WDEC_E_IC+:TV_CH_IDX_W] = held_ic;
-    push_data[TV_WDEC_E_TAP+:TV_TAPS_W] = held_tap;
-    push_data[TV_WDEC_E_FIRST] = held_first;
-    push_data[TV_WDEC_E_LAST] = flush || (held_oc != hold_oc);
-    push_data[TV_WDEC_E_EMPTY+:TV_EMPTY_W] = held_empty;
-    push_data[TV_WDEC_E_EOP] = flush;
-    push_data[TV_WDEC_E_EOP_EMPTY+:TV_EMPTY_W] = trailing;
-    push_data[TV_WDEC_E_ERR] = flush && flush_err;
-  end
-
-  assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step && !held && !flush;
+  assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step && !drop_busy;
 
 endmodule

@@ -1,17 +1,23 @@
 // Dense mode term source for fully connected layers.
 // Every window word holds the 64 lane weights of one input element, and we
-// send it as one term, or as two when any lane needs a second CSD digit.
+// send it as one term, or as two when any lane needs a second CSD digit. The
+// fetch brings only the words of live elements, in the order we walk them
+// here, and we count the words it left out for the pass's drop report.
 module tv_wdec_dense (
     clk,
     rst_n,
     restart,
     next_in_ch,
     next_out_ch,
+    next_first,
+    next_last,
+    live,
     active,
     win_word0,
     win_valid0,
     win_pop,
     done,
+    dropped,
     term_valid,
     term_ready,
     term_eop,
@@ -32,11 +38,15 @@ module tv_wdec_dense (
   input wire restart;
   input wire [TV_CH_W-1:0] next_in_ch;
   input wire [TV_CH_W-1:0] next_out_ch;
+  input wire [TV_CH_IDX_W-1:0] next_first;
+  input wire [TV_CH_IDX_W-1:0] next_last;
+  input wire [TV_CH_MAX-1:0] live;
   input wire active;
   input wire [TV_SLOT_WORD_W-1:0] win_word0;
   input wire win_valid0;
   output wire win_pop;
   output wire done;
+  output reg [TV_DROP_COUNT_W-1:0] dropped;
   output wire term_valid;
   input wire term_ready;
   output wire term_eop;
@@ -48,6 +58,7 @@ module tv_wdec_dense (
   output reg [TV_LANES-1:0] term_lane_neg;
   output reg [TV_LANES*TV_DIGIT_SHIFT_W-1:0] term_lane_shift;
 
+  reg [TV_CH_IDX_W-1:0] ic_first;
   reg [TV_CH_IDX_W-1:0] ic_last;
   reg [TV_WDEC_GROUP_W-1:0] group_last;
   reg [TV_CH_IDX_W-1:0] index;
@@ -56,8 +67,20 @@ module tv_wdec_dense (
   reg eop_phase;
 
   wire [TV_CH_W-1:0] out_ch_last = next_out_ch - 1'b1;
-  wire [TV_CH_W-1:0] in_ch_last = next_in_ch - 1'b1;
-  wire unused_counts = ^{out_ch_last[TV_CH_W-1], out_ch_last[5:0], in_ch_last[TV_CH_W-1]};
+  wire unused_counts = ^{out_ch_last[TV_CH_W-1], out_ch_last[5:0]};
+
+  // Words of the whole dense area, IN_CH per group
+  reg [TV_DROP_COUNT_W-1:0] area_words;
+  wire [TV_DROP_COUNT_W-1:0] in_ch_words = {{(TV_DROP_COUNT_W - TV_CH_W) {1'b0}}, next_in_ch};
+
+  always @(*) begin
+    case (out_ch_last[TV_CH_IDX_W-1-:TV_WDEC_GROUP_W])
+      2'd0: area_words = in_ch_words;
+      2'd1: area_words = in_ch_words << 1;
+      2'd2: area_words = (in_ch_words << 1) + in_ch_words;
+      default: area_words = in_ch_words << 2;
+    endcase
+  end
 
   // Lane digits
   wire [TV_LANES-1:0] first_nz;
@@ -107,7 +130,7 @@ module tv_wdec_dense (
 
   assign term_valid = active && (eop_phase || win_valid0);
   assign term_eop = eop_phase;
-  assign term_first = !eop_phase && !second && (index == {TV_CH_IDX_W{1'b0}});
+  assign term_first = !eop_phase && !second && (index == ic_first);
   assign term_last = !eop_phase && word_done && index_end;
   assign term_oc = {{(TV_CH_IDX_W - TV_WDEC_GROUP_W) {1'b0}}, group};
   assign term_ic = index;
@@ -117,23 +140,42 @@ module tv_wdec_dense (
   assign win_pop = fire && !eop_phase && word_done;
   assign done = fire && eop_phase;
 
+  // Next live element of the group
+  wire unused_step_found;
+  wire [TV_CH_IDX_W-1:0] step_index;
+
+  tv_wdec_find #(
+      .INDEX_W(TV_CH_IDX_W)
+  ) u_step (
+      .bits (live & (({TV_CH_MAX{1'b1}} << index) << 1)),
+      .found(unused_step_found),
+      .index(step_index)
+  );
+
   // Input and group counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ic_first   <= {TV_CH_IDX_W{1'b0}};
       ic_last    <= {TV_CH_IDX_W{1'b0}};
       group_last <= {TV_WDEC_GROUP_W{1'b0}};
       index      <= {TV_CH_IDX_W{1'b0}};
       group      <= {TV_WDEC_GROUP_W{1'b0}};
       second     <= 1'b0;
       eop_phase  <= 1'b0;
+      dropped    <= {TV_DROP_COUNT_W{1'b0}};
     end else if (restart) begin
-      ic_last    <= in_ch_last[TV_CH_IDX_W-1:0];
+      ic_first   <= next_first;
+      ic_last    <= next_last;
       group_last <= out_ch_last[TV_CH_IDX_W-1-:TV_WDEC_GROUP_W];
-      index      <= {TV_CH_IDX_W{1'b0}};
+      index      <= next_first;
       group      <= {TV_WDEC_GROUP_W{1'b0}};
       second     <= 1'b0;
       eop_phase  <= 1'b0;
+      dropped    <= area_words;
     end else if (fire) begin
+      if (win_pop) begin
+        dropped <= dropped - 1'b1;
+      end
       if (eop_phase) begin
         eop_phase <= 1'b0;
       end else if (!word_done) begin
@@ -141,14 +183,14 @@ module tv_wdec_dense (
       end else begin
         second <= 1'b0;
         if (index_end) begin
-          index <= {TV_CH_IDX_W{1'b0}};
+          index <= ic_first;
           if (group_end) begin
             eop_phase <= 1'b1;
           end else begin
             group <= group + 1'b1;
           end
         end else begin
-          index <= index + 1'b1;
+          index <= step_index;
         end
       end
     end

@@ -4,7 +4,8 @@
 // it. Main words go through a small prefetch FIFO tagged with a pass epoch,
 // and words of a finished pass are dropped at the FIFO head. Neither fetch
 // reads past the word that holds the stream's last byte, and that word is
-// marked as last in the window.
+// marked as last in the window. A dense pass fetches only the words of its
+// live input elements, so both fetches walk its mask instead of counting.
 module tv_wdec_fetch (
     clk,
     rst_n,
@@ -12,7 +13,19 @@ module tv_wdec_fetch (
     head_word,
     head_count,
     head_span,
+    head_dense,
+    head_first,
     head_ready,
+    next_live,
+    next_first,
+    next_last,
+    next_in_ch,
+    next_group_last,
+    cur_live,
+    cur_first,
+    cur_last,
+    cur_in_ch,
+    cur_group_last,
     restart,
     main_stop,
     win_word0,
@@ -38,7 +51,19 @@ module tv_wdec_fetch (
   input wire [TV_SLOT_ADDR_W-1:0] head_word;
   input wire [1:0] head_count;
   input wire [TV_WDEC_SPAN_W-1:0] head_span;
+  input wire head_dense;
+  input wire [TV_CH_IDX_W-1:0] head_first;
   output wire head_ready;
+  input wire [TV_CH_MAX-1:0] next_live;
+  input wire [TV_CH_IDX_W-1:0] next_first;
+  input wire [TV_CH_IDX_W-1:0] next_last;
+  input wire [TV_CH_W-1:0] next_in_ch;
+  input wire [TV_WDEC_GROUP_W-1:0] next_group_last;
+  input wire [TV_CH_MAX-1:0] cur_live;
+  input wire [TV_CH_IDX_W-1:0] cur_first;
+  input wire [TV_CH_IDX_W-1:0] cur_last;
+  input wire [TV_CH_W-1:0] cur_in_ch;
+  input wire [TV_WDEC_GROUP_W-1:0] cur_group_last;
   input wire restart;
   input wire main_stop;
   output reg [TV_SLOT_WORD_W-1:0] win_word0;
@@ -66,12 +91,24 @@ module tv_wdec_fetch (
   reg [TV_SLOT_WORD_W-1:0] head_data0;
   reg [TV_SLOT_WORD_W-1:0] head_data1;
 
+  // Dense walk of the queued pass
+  reg head_walk;
+  reg head_over;
+  reg [TV_CH_IDX_W-1:0] head_elem;
+  reg [TV_WDEC_GROUP_W-1:0] head_group;
+  reg [TV_SLOT_ADDR_W-1:0] head_group_addr;
+  reg [TV_SLOT_ADDR_W-1:0] head_walk_addr;
+
   // Main stream state
   reg main_on;
   reg [TV_SLOT_ADDR_W-1:0] main_addr;
   reg [TV_WDEC_SPAN_W-1:0] main_index;
   reg [TV_WDEC_SPAN_W-1:0] main_last;
   reg [TV_WDEC_EPOCH_W-1:0] epoch;
+  reg main_walk;
+  reg [TV_CH_IDX_W-1:0] main_elem;
+  reg [TV_WDEC_GROUP_W-1:0] main_group;
+  reg [TV_SLOT_ADDR_W-1:0] main_group_addr;
 
   // Requests in flight, two cycles to data
   reg flight1_valid;
@@ -99,11 +136,58 @@ module tv_wdec_fetch (
   wire main_need = main_on && main_room;
 
   assign wdec_slot_req = head_need | main_need;
-  assign wdec_slot_addr = head_need ? head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, head_issued} : main_addr;
+  assign wdec_slot_addr = !head_need ? main_addr : head_walk ? head_walk_addr :
+      head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, head_issued};
 
   wire grant_head = dma_slot_gnt && head_need;
   wire grant_main = dma_slot_gnt && !head_need && main_need;
-  wire main_final = main_index == main_last;
+
+  // Next live element words
+  wire head_walk_last;
+  wire [TV_CH_IDX_W-1:0] head_next_elem;
+  wire [TV_WDEC_GROUP_W-1:0] head_next_group;
+  wire [TV_SLOT_ADDR_W-1:0] head_next_group_addr;
+  wire [TV_SLOT_ADDR_W-1:0] head_next_addr;
+
+  tv_wdec_walk u_head_walk (
+      .live           (next_live),
+      .first          (next_first),
+      .last           (next_last),
+      .in_ch          (next_in_ch),
+      .group_last     (next_group_last),
+      .elem           (head_elem),
+      .group          (head_group),
+      .group_addr     (head_group_addr),
+      .pass_last      (head_walk_last),
+      .next_elem      (head_next_elem),
+      .next_group     (head_next_group),
+      .next_group_addr(head_next_group_addr),
+      .next_addr      (head_next_addr)
+  );
+
+  wire main_walk_last;
+  wire [TV_CH_IDX_W-1:0] main_next_elem;
+  wire [TV_WDEC_GROUP_W-1:0] main_next_group;
+  wire [TV_SLOT_ADDR_W-1:0] main_next_group_addr;
+  wire [TV_SLOT_ADDR_W-1:0] main_next_addr;
+
+  tv_wdec_walk u_main_walk (
+      .live           (cur_live),
+      .first          (cur_first),
+      .last           (cur_last),
+      .in_ch          (cur_in_ch),
+      .group_last     (cur_group_last),
+      .elem           (main_elem),
+      .group          (main_group),
+      .group_addr     (main_group_addr),
+      .pass_last      (main_walk_last),
+      .next_elem      (main_next_elem),
+      .next_group     (main_next_group),
+      .next_group_addr(main_next_group_addr),
+      .next_addr      (main_next_addr)
+  );
+
+  wire main_final = main_walk ? main_walk_last : main_index == main_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,6 +242,10 @@ module tv_wdec_fetch (
         if (grant_head) begin
           head_issued <= head_issued + 2'd1;
         end
+        // A dense pass with a single word to fetch learns it at its first grant
+        if (grant_head && head_walk && head_walk_last && (head_issued == 2'd0)) begin
+          head_total <= 2'd1;
+        end
         if (return_head) begin
           head_got <= head_got + 2'd1;
         end
@@ -176,27 +264,72 @@ module tv_wdec_fetch (
 
   assign head_ready = head_busy && (head_got == head_total);
 
-  // Main stream address, from the third word up to the stream's last
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      main_on    <= 1'b0;
-      main_addr  <= {TV_SLOT_ADDR_W{1'b0}};
-      main_index <= {TV_WDEC_SPAN_W{1'b0}};
-      main_last  <= {TV_WDEC_SPAN_W{1'b0}};
-      epoch      <= {TV_WDEC_EPOCH_W{1'b0}};
+      head_walk       <= 1'b0;
+      head_over       <= 1'b0;
+      head_elem       <= {TV_CH_IDX_W{1'b0}};
+      head_group      <= {TV_WDEC_GROUP_W{1'b0}};
+      head_group_addr <= {TV_SLOT_ADDR_W{1'b0}};
+      head_walk_addr  <= {TV_SLOT_ADDR_W{1'b0}};
+    end else if (head_start) begin
+      head_walk       <= head_dense;
+      head_over       <= 1'b0;
+      head_elem       <= head_first;
+      head_group      <= {TV_WDEC_GROUP_W{1'b0}};
+      head_group_addr <= head_word;
+      head_walk_addr  <= head_word + {{(TV_SLOT_ADDR_W - TV_CH_IDX_W) {1'b0}}, head_first};
+    end else if (grant_head && head_walk) begin
+      head_over       <= head_walk_last;
+      head_elem       <= head_next_elem;
+      head_group      <= head_next_group;
+      head_group_addr <= head_next_group_addr;
+      head_walk_addr  <= head_next_addr;
+    end
+  end
+
+  // Main stream address, from the third word up to the stream's last. A
+  // dense pass takes over the walk where the head fetch left it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_on         <= 1'b0;
+      main_addr       <= {TV_SLOT_ADDR_W{1'b0}};
+      main_index      <= {TV_WDEC_SPAN_W{1'b0}};
+      main_last       <= {TV_WDEC_SPAN_W{1'b0}};
+      epoch           <= {TV_WDEC_EPOCH_W{1'b0}};
+      main_walk       <= 1'b0;
+      main_elem       <= {TV_CH_IDX_W{1'b0}};
+      main_group      <= {TV_WDEC_GROUP_W{1'b0}};
+      main_group_addr <= {TV_SLOT_ADDR_W{1'b0}};
     end else begin
       if (restart) begin
-        main_on    <= (head_total == 2'd2) && (|head_last[TV_WDEC_SPAN_W-1:1]);
-        main_addr  <= head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, 2'd2};
-        main_index <= {{(TV_WDEC_SPAN_W - 2) {1'b0}}, 2'd2};
-        main_last  <= head_last;
-        epoch      <= epoch + 1'b1;
+        if (head_walk) begin
+          main_on   <= (head_total == 2'd2) && !head_over;
+          main_addr <= head_walk_addr;
+        end else begin
+          main_on   <= (head_total == 2'd2) && (|head_last[TV_WDEC_SPAN_W-1:1]);
+          main_addr <= head_addr + {{(TV_SLOT_ADDR_W - 2) {1'b0}}, 2'd2};
+        end
+        main_index      <= {{(TV_WDEC_SPAN_W - 2) {1'b0}}, 2'd2};
+        main_last       <= head_last;
+        epoch           <= epoch + 1'b1;
+        main_walk       <= head_walk;
+        main_elem       <= head_elem;
+        main_group      <= head_group;
+        main_group_addr <= head_group_addr;
       end else begin
         if (main_stop || (grant_main && main_final)) begin
           main_on <= 1'b0;
         end
+        if (grant_main && main_walk) begin
+          main_addr       <= main_next_addr;
+          main_elem       <= main_next_elem;
+          main_group      <= main_next_group;
+          main_group_addr <= main_next_group_addr;
+        end else if (grant_main) begin
+          main_addr <= main_addr + 1'b1;
+        end
         if (grant_main) begin
-          main_addr  <= main_addr + 1'b1;
           main_index <= main_index + 1'b1;
         end
       end

@@ -233,6 +233,9 @@ localparam integer TV_SUBWORDS_W = 6;
 localparam integer TV_DIGIT_SHIFT_W = 2;
 localparam integer TV_EMPTY_W = 9;
 
+// Weights dropped in one pass, reported by tv_wdec
+localparam integer TV_DROP_COUNT_W = 16;
+
 // Term tag carried from tv_loop through tv_act to tv_col
 localparam integer TV_TAG_EOP = 0;
 localparam integer TV_TAG_NEG = 1;
