@@ -239,6 +239,8 @@ module tv_top (
   wire [                    TV_LANES-1:0] wdec_term_lane_neg;
   wire [   TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
   wire                                    wdec_term_err;
+  wire                                    wdec_drop_valid;
+  wire [             TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
   // tv_act
   wire                                    act_rd_ready;
@@ -698,6 +700,7 @@ module tv_top (
       .loop_pass_taps      (loop_pass_taps),
       .loop_pass_in_ch     (loop_pass_in_ch),
       .loop_pass_out_ch    (loop_pass_out_ch),
+      .loop_pass_dead      ({TV_CH_MAX{1'b0}}),
       .wdec_slot_req       (wdec_slot_req),
       .wdec_slot_addr      (wdec_slot_addr),
       .dma_slot_gnt        (dma_rd_gnt[TV_SLOT_RD_WDEC]),
@@ -718,8 +721,13 @@ module tv_top (
       .wdec_term_lane_nz   (wdec_term_lane_nz),
       .wdec_term_lane_neg  (wdec_term_lane_neg),
       .wdec_term_lane_shift(wdec_term_lane_shift),
-      .wdec_term_err       (wdec_term_err)
+      .wdec_term_err       (wdec_term_err),
+      .wdec_drop_valid     (wdec_drop_valid),
+      .wdec_drop_count     (wdec_drop_count)
   );
+
+  // The drop report has no reader yet
+  wire unused_drop_report = ^{wdec_drop_valid, wdec_drop_count};
 
   tv_act u_act (
       .clk                (eclk),
