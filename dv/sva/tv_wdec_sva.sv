@@ -10,6 +10,7 @@ module tv_wdec_sva (
     input logic [4:0] loop_pass_taps,
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
+    input logic [255:0] loop_pass_dead,
     input logic wdec_slot_req,
     input logic [9:0] wdec_slot_addr,
     input logic dma_slot_gnt,
@@ -30,6 +31,8 @@ module tv_wdec_sva (
     input logic [63:0] wdec_term_lane_nz,
     input logic [63:0] wdec_term_lane_neg,
     input logic [127:0] wdec_term_lane_shift,
+    input logic wdec_drop_valid,
+    input logic [15:0] wdec_drop_count,
     input logic weight_push,
     input logic weight_room,
     input logic word_push,
@@ -72,7 +75,8 @@ module tv_wdec_sva (
   // Pass request holds until taken
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
-      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch}
+      {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch,
+       loop_pass_dead}
   ));
 
   // Slot port
@@ -114,6 +118,113 @@ module tv_wdec_sva (
   assert property (wdec_term_valid && !wdec_term_dense |-> wdec_term_lane_nz == '0);
   a_err_on_eop :
   assert property (wdec_term_valid && wdec_term_err |-> wdec_term_eop);
+
+  // Pass masks, kept from the request until the pass's end-of-pass token and
+  // its drop report. Terms belong to the oldest pass without a token, and
+  // reports come in pass order.
+  localparam int unsigned PASS_RING = 32;
+  localparam logic [3:0] KIND_DWCONV = 4'd1;
+  localparam logic [3:0] KIND_FC = 4'd5;
+
+  logic [255:0] ring_dead[PASS_RING];
+  logic [255:0] ring_live[PASS_RING];
+  logic [3:0] ring_kind[PASS_RING];
+  logic [8:0] ring_in_ch[PASS_RING];
+  logic [8:0] ring_out_ch[PASS_RING];
+  logic [31:0] passes_taken, passes_ended, passes_reported;
+
+  function automatic logic [255:0] live_of(logic [255:0] dead, logic [8:0] in_ch);
+    logic [255:0] live;
+    for (int c = 0; c < 256; c++) live[c] = !dead[c] && c < in_ch;
+    return live;
+  endfunction
+
+  function automatic int lowest(logic [255:0] bits);
+    for (int c = 0; c < 256; c++) if (bits[c]) return c;
+    return 0;
+  endfunction
+
+  function automatic int highest(logic [255:0] bits);
+    for (int c = 255; c >= 0; c--) if (bits[c]) return c;
+    return 0;
+  endfunction
+
+  // Dense words left unfetched, IN_CH - live per group, or IN_CH - 1
+  function automatic int dense_dropped(logic [255:0] live, logic [8:0] in_ch, logic [8:0] out_ch);
+    int groups = (int'(out_ch) + 63) / 64;
+    int count = $countones(live);
+    return groups * (int'(in_ch) - (count == 0 ? 1 : count));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_taken    <= '0;
+      passes_ended    <= '0;
+      passes_reported <= '0;
+    end else begin
+      if (pass_take) begin
+        ring_dead[passes_taken%PASS_RING]   <= loop_pass_dead;
+        ring_live[passes_taken%PASS_RING]   <= live_of(loop_pass_dead, loop_pass_in_ch);
+        ring_kind[passes_taken%PASS_RING]   <= loop_pass_kind;
+        ring_in_ch[passes_taken%PASS_RING]  <= loop_pass_in_ch;
+        ring_out_ch[passes_taken%PASS_RING] <= loop_pass_out_ch;
+      end
+      passes_taken    <= passes_taken + pass_take;
+      passes_ended    <= passes_ended + (term_take && wdec_term_eop);
+      passes_reported <= passes_reported + wdec_drop_valid;
+    end
+  end
+
+  wire [255:0] term_dead = ring_dead[passes_ended%PASS_RING];
+  wire [255:0] term_live = ring_live[passes_ended%PASS_RING];
+  wire term_depthwise = ring_kind[passes_ended%PASS_RING] == KIND_DWCONV;
+  wire [7:0] term_channel = term_depthwise ? wdec_term_oc : wdec_term_ic;
+  wire report_dense = ring_kind[passes_reported%PASS_RING] == KIND_FC;
+  wire [255:0] report_live = ring_live[passes_reported%PASS_RING];
+
+  a_ring_room :
+  assert property (passes_taken - passes_ended < PASS_RING && passes_taken - passes_reported < PASS_RING);
+
+  // No sparse term for a dead channel
+  a_sparse_live :
+  assert property (term_take && !wdec_term_eop && !wdec_term_dense |-> !term_dead[term_channel]);
+
+  // Dense terms name live elements, or element 0 of a group with none live,
+  // and first and last sit on the lowest and highest of them
+  a_dense_live :
+  assert property (term_take && wdec_term_dense |->
+                   term_live[wdec_term_ic] || (wdec_term_ic == 8'd0 && term_live == '0));
+  a_dense_first :
+  assert property (term_take && wdec_term_dense && wdec_term_first |-> int'(wdec_term_ic) == lowest(term_live));
+  a_dense_last :
+  assert property (term_take && wdec_term_dense && wdec_term_last |-> int'(wdec_term_ic) == highest(term_live));
+
+  // Within a filter every term keeps the filter's output channel
+  logic [7:0] filter_oc;
+  always_ff @(posedge clk) if (term_take && !wdec_term_eop) filter_oc <= wdec_term_oc;
+  a_filter_oc :
+  assert property (term_take && !wdec_term_eop && !wdec_term_first |-> wdec_term_oc == filter_oc);
+
+  // One drop report per pass, never ahead of its request, and at the latest
+  // in the cycle after the pass's end-of-pass token is taken
+  a_report_has_pass :
+  assert property (wdec_drop_valid |-> passes_reported < passes_taken);
+  a_report_in_time :
+  assert property (passes_reported >= $past(passes_ended));
+  a_dense_report :
+  assert property (wdec_drop_valid && report_dense |->
+                   int'(wdec_drop_count) == dense_dropped(
+      report_live, ring_in_ch[passes_reported%PASS_RING], ring_out_ch[passes_reported%PASS_RING]
+  ));
+
+  c_mask_none_dead :
+  cover property (pass_take && live_of(loop_pass_dead, loop_pass_in_ch) == live_of('0, loop_pass_in_ch));
+  c_mask_all_dead :
+  cover property (pass_take && loop_pass_kind != KIND_FC && live_of(loop_pass_dead, loop_pass_in_ch) == '0);
+  c_dense_all_dead :
+  cover property (pass_take && loop_pass_kind == KIND_FC && live_of(loop_pass_dead, loop_pass_in_ch) == '0);
+  c_sparse_dropped :
+  cover property (wdec_drop_valid && !report_dense && wdec_drop_count != '0);
 
   // Slot words stay inside the stream. Head words belong to the queued pass
   // and main words to the running one, which takes the queued stream at
