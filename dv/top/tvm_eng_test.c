@@ -8,6 +8,7 @@
 #include "tvm_eng.h"
 
 static int failures;
+static int zero_skip = 1;
 
 #define CHECK(condition, ...)                                                                      \
   do {                                                                                             \
@@ -666,6 +667,11 @@ void tvm_dpi_event_pop_pulse(void);
 void tvm_dpi_det_done(int pushes, int drops, long long cycle);
 void tvm_dpi_hop_end(int stream_pulses);
 int tvm_dpi_errors(void);
+void tvm_dpi_set_zero_skip(int on);
+long long tvm_dpi_hop_terms(void);
+long long tvm_dpi_hop_all_terms(void);
+long long tvm_dpi_hop_dropped(void);
+long long tvm_dpi_hop_decoded(void);
 int tvm_dpi_bind_refusals(void);
 int tvm_dpi_stream_checks(void);
 int tvm_dpi_warm_decisions(void);
@@ -678,6 +684,7 @@ static struct {
   int8_t frames[2][512][TVM_ENG_BANDS];
   long long cycle;
   int corrupt;
+  long long dropped;
 } block;
 
 static void to_bits(const uint8_t *bytes, svBitVecVal *bits, int count)
@@ -692,9 +699,11 @@ static void play_layers(int m, const tvm_eng_result *result, const int base[2])
   svBitVecVal bits[16];
   for (int l = 0; l < result->n_layers; l++) {
     const tvm_eng_layer_out *out = &result->layer[l];
-    for (int pass = 0; pass < out->passes && out->pass; pass++)
-      for (int k = 0; k < out->pass_terms; k++) {
-        const tvm_eng_term *t = &out->pass[k];
+    tvm_eng_term *list = out->pass ? malloc(sizeof *list * (size_t)out->pass_terms) : NULL;
+    for (int pass = 0; pass < out->passes && out->pass; pass++) {
+      int count = tvm_eng_pass_terms(&block.model[m]->layer[l], out->dead[pass], list);
+      for (int k = 0; k < count; k++) {
+        const tvm_eng_term *t = &list[k];
         svBitVecVal nz[2] = {(svBitVecVal)t->lane_nz, (svBitVecVal)(t->lane_nz >> 32)};
         svBitVecVal neg[2] = {(svBitVecVal)t->lane_neg, (svBitVecVal)(t->lane_neg >> 32)};
         svBitVecVal shift[4] = {0};
@@ -703,6 +712,8 @@ static void play_layers(int m, const tvm_eng_result *result, const int base[2])
         tvm_dpi_term(t->eop, t->neg, t->shift, t->first, t->last, t->oc, t->ic, t->tap, t->empty,
                      t->dense, nz, neg, shift);
       }
+    }
+    free(list);
     for (uint64_t k = 0; k < out->terms; k++)
       tvm_dpi_retire(block.cycle++);
     for (int k = 0; k < out->words; k++) {
@@ -761,11 +772,14 @@ static void play_hop(uint32_t hop, int restart)
   const tvm_eng_model *first = block.model[0], *second = block.model[1];
   int stream_base[2] = {0, 0}, full_base[2] = {first->foot[0], first->foot[1]};
   tvm_eng_result *result = tvm_eng_result_new();
+  result->zero_skip = zero_skip;
   tvm_eng_stream_hop(first, &block.stream, block.frames[0][hop % 512], stream_base, result);
   to_bits(result->copy_data, bits, TVM_ENG_WORD_BYTES);
   tvm_dpi_copy_word(result->copy_word, bits);
   play_layers(0, result, stream_base);
   play_decision(0, result, hop);
+  long long terms = (long long)result->terms, all_terms = (long long)result->all_terms;
+  long long dropped = (long long)result->dropped, decoded = (long long)result->decoded;
 
   int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
   for (int x = 0; x < TVM_ENG_FRAMES; x++)
@@ -782,6 +796,16 @@ static void play_hop(uint32_t hop, int restart)
   play_layers(1, result, full_base);
   play_decision(1, result, hop);
   tvm_dpi_hop_end(0);
+  terms += (long long)result->terms;
+  all_terms += (long long)result->all_terms;
+  dropped += (long long)result->dropped;
+  decoded += (long long)result->decoded;
+  CHECK(tvm_dpi_hop_terms() == terms && tvm_dpi_hop_all_terms() == all_terms &&
+            tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decoded() == decoded,
+        "hop %u: DPI counts %lld %lld %lld %lld, want %lld %lld %lld %lld", hop,
+        tvm_dpi_hop_terms(), tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(),
+        tvm_dpi_hop_decoded(), terms, all_terms, dropped, decoded);
+  block.dropped += dropped;
   tvm_eng_result_free(result);
 }
 
@@ -839,6 +863,7 @@ static void test_dpi(const char *stream_path, const char *full_path, const char 
   tvm_eng_stream_init(&block.stream, block.model[0], 0);
   tvm_eng_det_reset(&block.det);
   tvm_dpi_reset();
+  tvm_dpi_set_zero_skip(zero_skip);
   tvm_dpi_image_load(0, stream_path);
   tvm_dpi_image_load(1, full_path);
   tvm_dpi_image_load(2, second_path);
@@ -889,7 +914,10 @@ static void test_dpi(const char *stream_path, const char *full_path, const char 
   close(null);
   close(saved);
   CHECK(tvm_dpi_errors() == 1, "DPI: %d errors after one wrong byte", tvm_dpi_errors());
-  printf("DPI: %d hops, warm-up %d, %d full-mode checks\n", end, warmup, tvm_dpi_stream_checks());
+  CHECK(zero_skip || block.dropped == 0, "DPI: %lld weights dropped with skipping off",
+        block.dropped);
+  printf("DPI: %d hops, warm-up %d, %d full-mode checks, skipping %s, %lld weights dropped\n", end,
+         warmup, tvm_dpi_stream_checks(), zero_skip ? "on" : "off", block.dropped);
 
   tvm_eng_stream_free(&block.stream);
   for (int m = 0; m < 3; m++) {
@@ -910,7 +938,10 @@ int main(int argc, char **argv)
   test_stream_errors();
   int k = 1;
   while (k < argc) {
-    if (!strcmp(argv[k], "--stream") && k + 4 < argc) {
+    if (!strcmp(argv[k], "--zero-skip") && k + 1 < argc) {
+      zero_skip = atoi(argv[k + 1]);
+      k += 2;
+    } else if (!strcmp(argv[k], "--stream") && k + 4 < argc) {
       test_stream(argv[k + 1], argv[k + 2], argv[k + 3], atoi(argv[k + 4]));
       k += 5;
 #ifdef TVM_DPI_TEST

@@ -39,6 +39,7 @@ typedef struct {
   int stream_bad;             /* stops after the layer with a stream error */
   int stream;                 /* streaming model: one copy word, its own stream state */
   int base[2];                /* first word of the model's region in each buffer */
+  int zero_skip;
   uint32_t hop;
   const tvm_eng_model *eng;
   tvm_eng_result *result;
@@ -50,6 +51,8 @@ typedef struct {
 
   int write_layer, write_index;
   int term_layer, term_pass, term_index;
+  tvm_eng_term *list;         /* terms of the pass under check, from its mask */
+  int list_count, list_capacity, list_layer, list_pass;
   int logit_index;
   int8_t rtl_logits[TVM_ENG_MAX_CLASSES];
   int decided;
@@ -72,6 +75,7 @@ static model_run runs[RUNS_PER_HOP];
 static int run_count, copy_run, write_run, term_run, logit_run, retire_run;
 static uint32_t current_hop;
 static int hop_active, bound_mask;
+static int zero_skip = 1;
 static int det_model = -1, det_expected_events;
 
 static int layer_done(model_run *run);
@@ -108,6 +112,7 @@ static int fe_check;
 /* Cover counts */
 static struct {
   long lone_eop, empty_first, empty_eop, minus8, dense_two_digit, passes, terms, writes, copies;
+  long dead_passes, all_dead_passes, dense_all_dead;
 } cover;
 static int reported;
 static int runs_checked;
@@ -231,10 +236,13 @@ void tvm_dpi_reset(void)
   for (int r = 0; r < RUNS_PER_HOP; r++) {
     tvm_eng_result_free(runs[r].result);
     tvm_eng_result_free(runs[r].dry);
+    free(runs[r].list);
     runs[r].result = runs[r].dry = NULL;
+    runs[r].list = NULL;
   }
   run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
   hop_active = 0;
+  zero_skip = 1;
   det_model = -1;
   fifo_head = fifo_count = fifo_dropped = 0;
   memset(ring_written, 0, sizeof ring_written);
@@ -294,6 +302,10 @@ void tvm_dpi_thresh(int model, int cls, int on, int off, int refractory)
 }
 
 void tvm_dpi_det_cfg(int value) { det.det_cfg = (uint32_t)value; }
+
+/* CTRL.ZERO_SKIP as last written. Like the block, a run samples it at its hop start, and a
+   reset sets it again. */
+void tvm_dpi_set_zero_skip(int on) { zero_skip = on != 0; }
 
 /* Feature rings, from the feature write observation point */
 
@@ -430,6 +442,7 @@ int tvm_dpi_hop_start(int hop)
   for (int r = 0; r < RUNS_PER_HOP; r++) {
     tvm_eng_result_free(runs[r].result);
     tvm_eng_result_free(runs[r].dry);
+    free(runs[r].list);
   }
   memset(runs, 0, sizeof runs);
   run_count = copy_run = write_run = term_run = logit_run = retire_run = 0;
@@ -451,6 +464,8 @@ int tvm_dpi_hop_start(int hop)
     run->eng = entry->model;
     run->copy_expected = tvm_eng_plane_words(entry->model, entry->model->ly0, entry->model->lx0);
     run->dry = tvm_eng_result_new();
+    run->zero_skip = run->dry->zero_skip = zero_skip;
+    run->list_layer = -1;
     run->aborted = entry->status != TVM_ENG_OK;
     aborted_runs += run->aborted;
     run->stream = entry->model->stream;
@@ -464,10 +479,13 @@ int tvm_dpi_hop_start(int hop)
       run->stream_bad = !run->aborted && run->dry->stream_layer >= 0;
       restart_due[m] = run->aborted || run->stream_bad;
     } else {
+      /* The masks of layer 0 are due before the copy is complete, so the plan runs on the
+         frames already in the feature rings, which the copy must match. */
       run->stream_bad = !run->aborted && entry->model->stream_layer >= 0;
-      int8_t zero[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
+      int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES];
+      ring_map(run->chan, run->hop, map);
       if (!run->aborted)
-        tvm_eng_run(entry->model, zero, run->dry);
+        tvm_eng_run(entry->model, map, run->dry);
     }
     stream_runs += run->stream_bad;
     run->first_cycle = -1;
@@ -518,6 +536,7 @@ static void stream_copy_word(model_run *run, int word, const svBitVecVal *data)
       want[(y & mask) * rows + (y >> run->eng->ly0)] = (uint8_t)frame[y];
   } else {
     run->result = tvm_eng_result_new();
+    run->result->zero_skip = run->zero_skip;
     tvm_eng_stream_hop(run->eng, &streams[run->model], frame, run->base, run->result);
     if (dump) {
       fprintf(dump, "%u %d %s %u ", run->hop, run->model, images[run->image].path,
@@ -633,6 +652,7 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data)
     return;
   }
   run->result = tvm_eng_result_new();
+  run->result->zero_skip = run->zero_skip;
   tvm_eng_run(run->eng, map, run->result);
   if (dump && !run->stream_bad) {
     fprintf(dump, "%u %d %s ", run->hop, run->model, images[run->image].path);
@@ -704,6 +724,13 @@ void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cy
 
 /* Term stream, checked against the pass of the current layer */
 
+/* The run's own result once the copy is in, else the plan. A streaming FC, the only
+   streaming layer with a mask, never starts before the copy. */
+static const tvm_eng_result *plan_of(const model_run *run)
+{
+  return run->result ? run->result : run->dry;
+}
+
 static const tvm_eng_layer_out *next_pass_layer(model_run *run)
 {
   if (run->aborted)
@@ -719,6 +746,31 @@ static const tvm_eng_layer_out *next_pass_layer(model_run *run)
   return NULL;
 }
 
+/* Terms of the pass under check, built from the pass's mask when its first entry arrives */
+static void build_pass(model_run *run, const tvm_eng_layer_out *out)
+{
+  if (run->list_layer == run->term_layer && run->list_pass == run->term_pass)
+    return;
+  const tvm_eng_layer *layer = &run->eng->layer[run->term_layer];
+  const tvm_eng_layer_out *masks = &plan_of(run)->layer[run->term_layer];
+  const uint64_t *dead = masks->dead ? masks->dead[run->term_pass] : NULL;
+  if (run->list_capacity < out->pass_terms) {
+    free(run->list);
+    run->list = (tvm_eng_term *)malloc(sizeof(tvm_eng_term) * (size_t)out->pass_terms);
+    run->list_capacity = out->pass_terms;
+  }
+  run->list_count = tvm_eng_pass_terms(layer, dead, run->list);
+  run->list_layer = run->term_layer;
+  run->list_pass = run->term_pass;
+
+  int dead_inputs = 0;
+  for (int c = 0; dead && c < layer->in_ch; c++)
+    dead_inputs += (int)((dead[c >> 6] >> (c & 63)) & 1);
+  cover.dead_passes += dead_inputs > 0;
+  cover.all_dead_passes += dead_inputs == layer->in_ch;
+  cover.dense_all_dead += dead_inputs == layer->in_ch && layer->kind == TVM_ENG_KIND_FC;
+}
+
 void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
                   int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
                   const svBitVecVal *lane_shift)
@@ -731,7 +783,8 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
   }
   model_run *run = &runs[term_run];
   const tvm_eng_layer_out *out = next_pass_layer(run);
-  const tvm_eng_term *t = &out->pass[run->term_index];
+  build_pass(run, out);
+  const tvm_eng_term *t = &run->list[run->term_index];
   int bad = eop != t->eop;
   if (!bad && !eop) {
     bad |= first != t->first || last != t->last || oc != t->oc || dense != t->dense;
@@ -760,7 +813,7 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
     cover.empty_first += first && empty > 0;
     cover.minus8 += !dense && neg && shift == 3;
     if (dense && run->term_index > 0) {
-      const tvm_eng_term *previous = &out->pass[run->term_index - 1];
+      const tvm_eng_term *previous = &run->list[run->term_index - 1];
       cover.dense_two_digit += !previous->eop && previous->ic == t->ic && previous->oc == t->oc;
     }
   }
@@ -771,7 +824,7 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
           run->hop, run->model, run->term_layer, run->term_pass, run->term_index, eop, neg, shift,
           first, last, oc, ic, tap, empty, t->eop, t->neg, t->shift, t->first, t->last, t->oc,
           t->ic, t->tap, t->empty);
-  if (++run->term_index >= out->pass_terms) {
+  if (++run->term_index >= run->list_count) {
     run->term_index = 0;
     run->term_pass++;
   }
@@ -781,14 +834,14 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
 
 void tvm_dpi_retire(long long cycle)
 {
-  while (retire_run < run_count && runs[retire_run].retired >= runs[retire_run].dry->terms)
+  while (retire_run < run_count && runs[retire_run].retired >= plan_of(&runs[retire_run])->terms)
     retire_run++;
   if (retire_run >= run_count) {
     error("column retired a term with none due (cycle %lld)", cycle);
     return;
   }
   model_run *run = &runs[retire_run];
-  while (run->layer_retired[run->retire_layer] >= run->dry->layer[run->retire_layer].terms)
+  while (run->layer_retired[run->retire_layer] >= plan_of(run)->layer[run->retire_layer].terms)
     run->retire_layer++;
   int l = run->retire_layer;
   if (run->layer_retired[l] == 0)
@@ -967,9 +1020,9 @@ void tvm_dpi_hop_end(int stream_pulses)
     if (next_pass_layer(run))
       error("hop %u model %d: hop ended at layer %d pass %d term %d", run->hop, run->model,
             run->term_layer, run->term_pass, run->term_index);
-    if (run->retired != run->dry->terms)
+    if (run->retired != plan_of(run)->terms)
       error("hop %u model %d: column retired %llu terms, want %llu", run->hop, run->model,
-            (unsigned long long)run->retired, (unsigned long long)run->dry->terms);
+            (unsigned long long)run->retired, (unsigned long long)plan_of(run)->terms);
     if (run->stream_bad) {
       int failed = run->result->stream_layer;
       stream_due++;
@@ -1039,12 +1092,38 @@ int tvm_dpi_stream_runs(void) { return stream_runs; }
 /* Stream errors whose layer retired a term before the previous layer's last write */
 int tvm_dpi_stream_overlaps(void) { return stream_overlaps; }
 
+/* Counts of the last hop over both models: terms the column retires (live terms), terms with
+   skipping off, weights dropped, and nonzero weights decoded plus dense words fetched */
 long long tvm_dpi_hop_terms(void)
 {
   long long terms = 0;
   for (int r = 0; r < run_count; r++)
-    terms += (long long)runs[r].dry->terms;
+    terms += (long long)plan_of(&runs[r])->terms;
   return terms;
+}
+
+long long tvm_dpi_hop_all_terms(void)
+{
+  long long terms = 0;
+  for (int r = 0; r < run_count; r++)
+    terms += (long long)plan_of(&runs[r])->all_terms;
+  return terms;
+}
+
+long long tvm_dpi_hop_dropped(void)
+{
+  long long dropped = 0;
+  for (int r = 0; r < run_count; r++)
+    dropped += (long long)plan_of(&runs[r])->dropped;
+  return dropped;
+}
+
+long long tvm_dpi_hop_decoded(void)
+{
+  long long decoded = 0;
+  for (int r = 0; r < run_count; r++)
+    decoded += (long long)plan_of(&runs[r])->decoded;
+  return decoded;
 }
 
 /* Per-layer busy figures of the last hop; returns the number of layers under target */
@@ -1054,14 +1133,16 @@ int tvm_dpi_busy_report(int enforce)
   int missed = 0;
   for (int r = 0; r < run_count; r++) {
     const model_run *run = &runs[r];
+    const tvm_eng_result *plan = plan_of(run);
     if (run->aborted)
       continue;
-    printf("hop %u model %d: %llu terms\n", run->hop, run->model,
-           (unsigned long long)run->dry->terms);
+    printf("hop %u model %d: %llu terms, %llu without skipping, %llu weights dropped\n", run->hop,
+           run->model, (unsigned long long)plan->terms, (unsigned long long)plan->all_terms,
+           (unsigned long long)plan->dropped);
     printf("  layer kind     terms   window   busy  target\n");
-    for (int l = 0; l < run->dry->n_layers; l++) {
+    for (int l = 0; l < plan->n_layers; l++) {
       int kind = run->eng->layer[l].kind;
-      if (!run->dry->layer[l].ran)
+      if (!plan->layer[l].ran)
         continue;
       uint64_t terms = run->layer_retired[l];
       long long window = terms ? run->last_retire[l] - run->first_retire[l] + 1 : 0;
@@ -1081,9 +1162,11 @@ int tvm_dpi_busy_report(int enforce)
 void tvm_dpi_cover_report(void)
 {
   printf("cover: %ld copies, %ld writes, %ld terms, %ld passes, %ld lone EOP, %ld EOP with empty, "
-         "%ld first terms with empty, %ld -8 digits, %ld second dense digits\n",
+         "%ld first terms with empty, %ld -8 digits, %ld second dense digits, %ld passes with a "
+         "dead input, %ld with every input dead, %ld of them dense\n",
          cover.copies, cover.writes, cover.terms, cover.passes, cover.lone_eop, cover.empty_eop,
-         cover.empty_first, cover.minus8, cover.dense_two_digit);
+         cover.empty_first, cover.minus8, cover.dense_two_digit, cover.dead_passes,
+         cover.all_dead_passes, cover.dense_all_dead);
 }
 
 void tvm_dpi_dump_open(const char *path)

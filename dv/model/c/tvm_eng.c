@@ -456,6 +456,8 @@ void tvm_eng_free(tvm_eng_model *model)
 
 /* Term stream of one pass */
 
+static int is_dead(const uint64_t *dead, int c) { return dead && (dead[c >> 6] >> (c & 63)) & 1; }
+
 static int push_term(tvm_eng_term *list, int count, const tvm_eng_term *term)
 {
   if (list)
@@ -463,14 +465,17 @@ static int push_term(tvm_eng_term *list, int count, const tvm_eng_term *term)
   return count + 1;
 }
 
-static int conv_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
+/* A weight whose input channel is dead (depthwise: its filter's channel) gives no term, and a
+   filter left without a live weight counts as empty */
+static int conv_pass(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list)
 {
   int count = 0, empty = 0, taps = layer->kh * layer->kw;
+  int depthwise = layer->kind == TVM_ENG_KIND_DWCONV;
   for (int oc = 0; oc < layer->out_ch; oc++) {
     const int8_t *filter = layer->weights + (size_t)oc * layer->filter_size;
     int last_position = -1;
     for (int position = 0; position < layer->filter_size; position++)
-      if (filter[position])
+      if (filter[position] && !is_dead(dead, depthwise ? oc : position / taps))
         last_position = position;
     if (last_position < 0) {
       empty++;
@@ -478,6 +483,8 @@ static int conv_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
     }
     int first = 1;
     for (int position = 0; position <= last_position; position++) {
+      if (is_dead(dead, depthwise ? oc : position / taps))
+        continue;
       int neg[2], shift[2];
       int digits = tvm_eng_csd(filter[position], neg, shift);
       for (int k = 0; k < digits; k++) {
@@ -488,7 +495,7 @@ static int conv_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
         term.first = (uint8_t)first;
         term.last = position == last_position && k == digits - 1;
         term.oc = (uint16_t)oc;
-        term.ic = (uint16_t)(layer->kind == TVM_ENG_KIND_DWCONV ? oc : position / taps);
+        term.ic = (uint16_t)(depthwise ? oc : position / taps);
         term.tap = (uint16_t)(position % taps);
         term.empty = (uint16_t)(first ? empty : 0);
         count = push_term(list, count, &term);
@@ -504,11 +511,43 @@ static int conv_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
   return push_term(list, count, &eop);
 }
 
-static int dense_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
+/* Terms of input element i for output group g: one per CSD digit of its widest lane, at
+   least one */
+static int element_terms(const tvm_eng_layer *layer, int g, int i)
+{
+  int digits = 1;
+  for (int o = g * 64; o < layer->out_ch && o < g * 64 + 64; o++) {
+    int neg[2], shift[2];
+    int n = tvm_eng_csd(layer->weights[o * layer->in_ch + i], neg, shift);
+    if (n > digits)
+      digits = n;
+  }
+  return digits;
+}
+
+/* A group whose every element is dead still runs element 0, so no dense pass is empty */
+static int fetched(const tvm_eng_layer *layer, const uint64_t *dead, int i)
+{
+  for (int k = 0; dead && k < layer->in_ch; k++)
+    if (!is_dead(dead, k))
+      return !is_dead(dead, i);
+  return !dead || i == 0;
+}
+
+static int dense_pass(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list)
 {
   int count = 0, groups = (layer->out_ch + 63) >> 6;
+  int low = -1, high = -1;
+  for (int i = 0; i < layer->in_ch; i++)
+    if (fetched(layer, dead, i)) {
+      low = low < 0 ? i : low;
+      high = i;
+    }
+
   for (int g = 0; g < groups; g++)
-    for (int i = 0; i < layer->in_ch; i++) {
+    for (int i = low; i <= high; i++) {
+      if (!fetched(layer, dead, i))
+        continue;
       tvm_eng_term term[2];
       memset(term, 0, sizeof term);
       int digits = 1;
@@ -530,8 +569,8 @@ static int dense_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
         term[k].dense = 1;
         term[k].oc = (uint16_t)g;
         term[k].ic = (uint16_t)i;
-        term[k].first = i == 0 && k == 0;
-        term[k].last = i == layer->in_ch - 1 && k == digits - 1;
+        term[k].first = i == low && k == 0;
+        term[k].last = i == high && k == digits - 1;
         count = push_term(list, count, &term[k]);
       }
     }
@@ -539,6 +578,169 @@ static int dense_pass(const tvm_eng_layer *layer, tvm_eng_term *list)
   memset(&eop, 0, sizeof eop);
   eop.eop = 1;
   return push_term(list, count, &eop);
+}
+
+int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list)
+{
+  if (layer->kind == TVM_ENG_KIND_FC)
+    return dense_pass(layer, dead, list);
+  return conv_pass(layer, dead, list);
+}
+
+/* Nonzero weights and their terms per input channel (depthwise: per filter) */
+typedef struct {
+  uint32_t weights[TVM_ENG_MAX_CH], terms[TVM_ENG_MAX_CH];
+} channel_load;
+
+static void layer_load(const tvm_eng_layer *layer, channel_load *load)
+{
+  int taps = layer->kh * layer->kw;
+  memset(load, 0, sizeof *load);
+  if (layer->kind == TVM_ENG_KIND_FC)
+    return;
+  for (int oc = 0; oc < layer->out_ch; oc++)
+    for (int position = 0; position < layer->filter_size; position++) {
+      int weight = layer->weights[(size_t)oc * layer->filter_size + position];
+      int c = layer->kind == TVM_ENG_KIND_DWCONV ? oc : position / taps;
+      int neg[2], shift[2];
+      if (!weight)
+        continue;
+      load->weights[c]++;
+      load->terms[c] += (uint32_t)tvm_eng_csd(weight, neg, shift);
+    }
+}
+
+/* Live terms, terms without skipping, dropped and decoded weights of one pass */
+static void count_pass(const tvm_eng_layer *layer, const channel_load *load, const uint64_t *dead,
+                       tvm_eng_layer_out *out)
+{
+  if (layer->kind != TVM_ENG_KIND_FC) {
+    for (int c = 0; c < layer->in_ch; c++) {
+      out->all_terms += load->terms[c];
+      out->decoded += load->weights[c];
+      if (is_dead(dead, c))
+        out->dropped += load->weights[c];
+      else
+        out->terms += load->terms[c];
+    }
+    return;
+  }
+
+  for (int g = 0; g < (layer->out_ch + 63) >> 6; g++) {
+    int words = 0;
+    for (int i = 0; i < layer->in_ch; i++) {
+      int terms = element_terms(layer, g, i);
+      out->all_terms += (uint64_t)terms;
+      if (fetched(layer, dead, i)) {
+        words++;
+        out->terms += (uint64_t)terms;
+      }
+    }
+    out->dropped += (uint64_t)(layer->in_ch - words);
+    out->decoded += (uint64_t)words;
+  }
+}
+
+/* Word w of the input planes is zero when its 64 bytes are, tail bytes included */
+static void zero_flags(const tvm_eng_model *model, const tvm_eng_layer *layer, const int8_t *input,
+                       uint8_t *words, uint8_t *zero)
+{
+  int plane_words = layer->in_plane_words;
+  size_t pixels = (size_t)(model->sub_rows << layer->in_ly) * (size_t)(model->pitch << layer->in_lx);
+  for (int c = 0; c < layer->in_ch; c++)
+    tvm_eng_plane_to_words(model, layer->in_ly, layer->in_lx, input + c * pixels,
+                           words + (size_t)c * plane_words * TVM_ENG_WORD_BYTES);
+  for (int w = 0; w < layer->in_ch * plane_words; w++) {
+    const uint8_t *word = words + (size_t)w * TVM_ENG_WORD_BYTES;
+    int nonzero = 0;
+    for (int b = 0; b < TVM_ENG_WORD_BYTES; b++)
+      nonzero |= word[b];
+    zero[w] = !nonzero;
+  }
+}
+
+static int floor_div(int value, int divisor)
+{
+  int quotient = value / divisor;
+  return quotient * divisor > value ? quotient - 1 : quotient;
+}
+
+/* Dead input channels of the full-mode pass of tile t. The word set holds, for every tap, the
+   word pair its 64-byte run touches within one channel's plane. Words outside the plane are
+   only read by masked lanes and are left out, and an empty set makes every channel dead. */
+static void full_dead(const tvm_eng_model *model, const tvm_eng_layer *layer, const uint8_t *zero,
+                      int t, uint64_t *dead)
+{
+  int sub_words = model->sub_words, plane_words = layer->in_plane_words;
+  int sp = t / sub_words, j = t % sub_words;
+  int py = sp >> layer->out_lx, px = sp & ((1 << layer->out_lx) - 1);
+  int sy = layer->sy2 ? 2 : 1, sx = layer->sx2 ? 2 : 1;
+  uint8_t member[TVM_ENG_WORDS] = {0};
+  int set[2 * 25], size = 0;
+
+  for (int tap = 0; tap < layer->kh * layer->kw; tap++) {
+    int ky = tap / layer->kw, kx = tap % layer->kw;
+    int vy = sy * py + ky - layer->pad_y, vx = sx * px + kx - layer->pad_x;
+    int shift_y = floor_div(vy, 1 << layer->in_ly), shift_x = floor_div(vx, 1 << layer->in_lx);
+    int phase_y = vy - (shift_y << layer->in_ly), phase_x = vx - (shift_x << layer->in_lx);
+    int sp_in = (phase_y << layer->in_lx) + phase_x;
+    int byte = 64 * (sp_in * sub_words + j) + shift_y * model->pitch + shift_x;
+    int w0 = floor_div(byte, 64);
+    for (int w = w0; w <= w0 + (byte != 64 * w0); w++)
+      if (w >= 0 && w < plane_words && !member[w]) {
+        member[w] = 1;
+        set[size++] = w;
+      }
+  }
+
+  memset(dead, 0, sizeof(uint64_t) * (TVM_ENG_MAX_CH / 64));
+  for (int c = 0; c < layer->in_ch; c++) {
+    int zero_all = 1;
+    for (int k = 0; k < size && zero_all; k++)
+      zero_all = zero[c * plane_words + set[k]];
+    if (zero_all)
+      dead[c >> 6] |= 1ull << (c & 63);
+  }
+}
+
+static void release_layer(tvm_eng_layer_out *out)
+{
+  free(out->pass);
+  free(out->dead);
+  out->pass = NULL;
+  out->dead = NULL;
+  out->ran = 0;
+  out->words = 0;
+  out->terms = out->all_terms = out->dropped = out->decoded = 0;
+  out->pass_terms = 0;
+  out->passes = 0;
+}
+
+/* Passes of a weighted layer: the term stream with every input live, the masks (all live
+   unless the caller fills them in later) and the counts */
+static void start_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out, int passes)
+{
+  out->passes = passes;
+  out->pass_terms = tvm_eng_pass_terms(layer, NULL, NULL);
+  out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
+  tvm_eng_pass_terms(layer, NULL, out->pass);
+  out->dead = calloc((size_t)passes, sizeof *out->dead);
+}
+
+static void count_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
+{
+  channel_load load;
+  layer_load(layer, &load);
+  for (int pass = 0; pass < out->passes; pass++)
+    count_pass(layer, &load, out->dead[pass], out);
+}
+
+static void add_counts(tvm_eng_result *result, const tvm_eng_layer_out *out)
+{
+  result->terms += out->terms;
+  result->all_terms += out->all_terms;
+  result->dropped += out->dropped;
+  result->decoded += out->decoded;
 }
 
 /* Inference */
@@ -550,7 +752,7 @@ void tvm_eng_result_free(tvm_eng_result *result)
   if (!result)
     return;
   for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++)
-    free(result->layer[l].pass);
+    release_layer(&result->layer[l]);
   free(result);
 }
 
@@ -574,21 +776,15 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
   size_t plane_max = TVM_ENG_WORDS * TVM_ENG_WORD_BYTES;
   int8_t *input = (int8_t *)calloc(plane_max, 1), *output = (int8_t *)calloc(plane_max, 1);
   uint8_t *words = (uint8_t *)calloc(plane_max, 1);
+  uint8_t zero[TVM_ENG_WORDS];
   int height_in = TVM_ENG_BANDS, width_in = TVM_ENG_FRAMES;
 
-  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
-    free(result->layer[l].pass);
-    result->layer[l].pass = NULL;
-    result->layer[l].words = 0;
-    result->layer[l].terms = 0;
-    result->layer[l].pass_terms = 0;
-    result->layer[l].passes = 0;
-    result->layer[l].ran = 0;
-  }
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++)
+    release_layer(&result->layer[l]);
   result->n_layers = model->n_layers;
   result->stream_layer = -1;
   result->n_classes = model->n_classes;
-  result->terms = 0;
+  result->terms = result->all_terms = result->dropped = result->decoded = 0;
   result->stream = 0;
   memset(result->logits, 0, sizeof result->logits);
   memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
@@ -600,9 +796,6 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     int taps = layer->kh * layer->kw;
     out->ran = 1;
     out->buf = !layer->in_buf;
-    out->words = 0;
-    out->terms = 0;
-    out->pass_terms = 0;
     out->passes = layer->passes;
 
     switch (layer->kind) {
@@ -612,6 +805,18 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
     case TVM_ENG_KIND_AVGPOOL: {
       int pool = layer->kind == TVM_ENG_KIND_AVGPOOL;
       int stride_y = layer->sy2 ? 2 : 1, stride_x = layer->sx2 ? 2 : 1;
+      if (pool) {
+        out->terms = out->all_terms = (uint64_t)layer->tiles * layer->out_ch * taps;
+      } else {
+        start_passes(layer, out, layer->tiles);
+        if (result->zero_skip) {
+          zero_flags(model, layer, input, words, zero);
+          for (int t = 0; t < layer->tiles; t++)
+            full_dead(model, layer, zero, t, out->dead[t]);
+        }
+        count_passes(layer, out);
+      }
+
       for (int oc = 0; oc < layer->out_ch; oc++)
         for (int y = 0; y < height_out; y++)
           for (int x = 0; x < width_out; x++) {
@@ -647,15 +852,6 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
           int word = oc * plane_words + t;
           add_write(out, word, words + (size_t)word * TVM_ENG_WORD_BYTES);
         }
-
-      if (pool) {
-        out->terms = (uint64_t)layer->tiles * layer->out_ch * taps;
-      } else {
-        out->pass_terms = conv_pass(layer, NULL);
-        out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
-        conv_pass(layer, out->pass);
-        out->terms = (uint64_t)layer->tiles * (out->pass_terms - 1);
-      }
       height_in = height_out;
       width_in = width_out;
       break;
@@ -670,7 +866,7 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
         output[c] = (int8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
                                             layer->clamp, layer->relu6_max);
       }
-      out->terms = (uint64_t)layer->out_ch * layer->in_plane_words;
+      out->terms = out->all_terms = (uint64_t)layer->out_ch * layer->in_plane_words;
       break;
     }
 
@@ -682,10 +878,11 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
         output[o] = (int8_t)tvm_eng_requant(acc, layer->bias[o], layer->mult[o], layer->shift[o],
                                             layer->clamp, layer->relu6_max);
       }
-      out->pass_terms = dense_pass(layer, NULL);
-      out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
-      dense_pass(layer, out->pass);
-      out->terms = (uint64_t)out->pass_terms - 1;
+      start_passes(layer, out, 1);
+      for (int i = 0; result->zero_skip && i < layer->in_ch; i++)
+        if (!input[i])
+          out->dead[0][i >> 6] |= 1ull << (i & 63);
+      count_passes(layer, out);
       break;
     }
     }
@@ -698,7 +895,7 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
         add_write(out, w, data);
       }
     }
-    result->terms += out->terms;
+    add_counts(result, out);
 
     int8_t *swap = input;
     input = output;
@@ -883,60 +1080,52 @@ static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *strea
   }
 }
 
-/* Term passes and retired terms of one run of a streaming layer */
-static void stream_terms(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
+/* Term passes and retired terms of one run of a streaming layer. Convolutions keep every
+   input live. An FC masks the zero bytes of its input step when it is given one. */
+static void stream_terms(const tvm_eng_layer *layer, const uint8_t *fc_input,
+                         tvm_eng_layer_out *out)
 {
   int taps = layer->kh * layer->kw;
-  out->passes = layer->passes;
   switch (layer->kind) {
   case TVM_ENG_KIND_AVGPOOL:
     out->terms = (uint64_t)taps * layer->out_ch * layer->passes;
-    out->passes = 0;
     break;
   case TVM_ENG_KIND_GAPOOL:
     out->terms = (uint64_t)layer->in_ch << layer->in_ly;
-    out->passes = 0;
     break;
   case TVM_ENG_KIND_TPOOL:
     out->terms = (uint64_t)layer->tpool_n * ((layer->in_ch + 63) >> 6);
-    out->passes = 0;
     break;
   case TVM_ENG_KIND_FC:
-    out->pass_terms = dense_pass(layer, NULL);
-    out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
-    dense_pass(layer, out->pass);
-    out->terms = (uint64_t)out->pass_terms - 1;
-    break;
+    start_passes(layer, out, 1);
+    for (int i = 0; fc_input && i < layer->in_ch; i++)
+      if (!fc_input[i])
+        out->dead[0][i >> 6] |= 1ull << (i & 63);
+    count_passes(layer, out);
+    return;
   default:
-    out->pass_terms = conv_pass(layer, NULL);
-    out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
-    conv_pass(layer, out->pass);
-    out->terms = (uint64_t)layer->passes * (out->pass_terms - 1);
-    break;
+    start_passes(layer, out, layer->passes);
+    count_passes(layer, out);
+    return;
   }
+  out->all_terms = out->terms;
 }
 
 static void clear_result(tvm_eng_result *result)
 {
-  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++) {
-    free(result->layer[l].pass);
-    result->layer[l].pass = NULL;
-    result->layer[l].ran = 0;
-    result->layer[l].words = 0;
-    result->layer[l].terms = 0;
-    result->layer[l].pass_terms = 0;
-    result->layer[l].passes = 0;
-  }
+  for (int l = 0; l < TVM_ENG_MAX_LAYERS; l++)
+    release_layer(&result->layer[l]);
   result->stream = 0;
   result->stream_layer = -1;
-  result->terms = 0;
+  result->terms = result->all_terms = result->dropped = result->decoded = 0;
   result->has_logits = 0;
   result->decide = 0;
   memset(result->logits, 0, sizeof result->logits);
 }
 
 /* One hop of a streaming model. Without a frame the hop is only planned: the layers that
-   run, their passes, terms and write addresses, with the stream left as it was. */
+   run, their passes, terms and write addresses, with the stream left as it was and every
+   input live. */
 int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
                        const int8_t frame[TVM_ENG_BANDS], const int base[2], tvm_eng_result *result)
 {
@@ -988,8 +1177,13 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
       stream_layer(model, stream, l, state, step);
     else
       memset(step, 0, bytes);
-    stream_terms(layer, out);
-    result->terms += out->terms;
+    const uint8_t *fc_input = NULL;
+    if (commit && result->zero_skip && layer->kind == TVM_ENG_KIND_FC) {
+      int newest = (state->write + layer->ring_depth - 1) % layer->ring_depth;
+      fc_input = stream->slots[l] + (size_t)newest * slot_size(layer);
+    }
+    stream_terms(layer, fc_input, out);
+    add_counts(result, out);
 
     int buf, word;
     if (layer->last) {

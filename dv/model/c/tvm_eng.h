@@ -102,19 +102,24 @@ typedef struct {
   uint16_t word[TVM_ENG_WORDS];   /* buffer word of each write, in write order */
   uint8_t data[TVM_ENG_WORDS][TVM_ENG_WORD_BYTES];
   uint64_t terms;                 /* terms the column retires in this layer */
+  uint64_t all_terms;             /* terms with skipping off */
+  uint64_t dropped;               /* weights dropped over every pass */
+  uint64_t decoded;               /* nonzero weights decoded and dense words fetched */
   int pass_terms;                 /* entries of one wdec pass incl. EOP (0 for pooling) */
   int passes;
-  tvm_eng_term *pass;
+  tvm_eng_term *pass;             /* one pass with every input live */
+  uint64_t (*dead)[TVM_ENG_MAX_CH / 64]; /* dead input mask of each pass, bit c of word c / 64 */
 } tvm_eng_layer_out;
 
 /* A run that stops at a stream error has n_layers up to the failing layer and no logits */
 typedef struct {
+  int zero_skip;                  /* set by the caller, kept across runs */
   int n_layers;
   int stream_layer;
   tvm_eng_layer_out layer[TVM_ENG_MAX_LAYERS];
   int n_classes;
   int8_t logits[TVM_ENG_MAX_CLASSES];
-  uint64_t terms;
+  uint64_t terms, all_terms, dropped, decoded;
 
   /* streaming hop: the one-word copy, whether logits came out and whether they are decided */
   int stream;
@@ -187,6 +192,9 @@ void tvm_eng_words_to_plane(const tvm_eng_model *model, int ly, int lx, const ui
                             int8_t *plane);
 void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
                            uint8_t *words);
+
+/* Term stream of one pass, NULL mask for every input live; returns entries incl. EOP */
+int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list);
 
 /* Inference */
 tvm_eng_result *tvm_eng_result_new(void);
