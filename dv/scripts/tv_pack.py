@@ -58,6 +58,7 @@ class Layer:
     fixed: bool = False
     stream: bytes = None  # packed in place of the encoded weights
     stream_error: bool = False
+    dead: np.ndarray = None  # output channels held at 0 by their bias
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
@@ -625,12 +626,33 @@ def split_multiplier(scale):
     return mult, shift
 
 
+def dead_bias(layer):
+    """Per channel, minus the largest accumulator any INT8 input can give, so that acc + BIAS
+    never exceeds 0 and a ReLU or ReLU6 output stays 0."""
+    if layer.weighted:
+        reach = np.abs(layer.weights).reshape(layer.out_ch, -1).sum(axis=1)
+    elif layer.kind == AVGPOOL:
+        reach = np.full(layer.out_ch, layer.taps)
+    elif layer.kind == GAPOOL:
+        reach = np.full(layer.out_ch, BANDS * FRAMES)
+    else:
+        reach = np.full(layer.out_ch, layer.tpool_n)
+    return -128 * reach.astype(np.int64)
+
+
+def hold_dead(layer):
+    if layer.dead is not None and len(layer.dead):
+        layer.bias = np.array(layer.bias, dtype=np.int64)
+        layer.bias[layer.dead] = dead_bias(layer)[layer.dead]
+
+
 def calibrate(model, rng, maps, target=110, logit_target=60):
     """Choose bias, MULT and SHIFT per channel so every layer spans the INT8 range."""
     xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, -1) for m in maps]
     for layer in model.layers:
         accs = [(stream_layer_acc if model.stream else layer_acc)(layer, x) for x in xs]
         if layer.fixed:
+            hold_dead(layer)
             xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
                   for a in accs]
             continue
@@ -661,12 +683,22 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         layer.shift = np.zeros(layer.out_ch, dtype=np.int64)
         for c in range(layer.out_ch):
             layer.mult[c], layer.shift[c] = split_multiplier(goal / peak[c])
+        hold_dead(layer)
         xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
               for a in accs]
     return model
 
 
-def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False):
+def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False,
+                  dead_fraction=0.0, dead_seed=1):
+    # The dead channels come from their own generator, so that the weights stay those of the
+    # network without them.
+    if dead_fraction:
+        pick = np.random.default_rng(dead_seed)
+        for layer in layers[:-1]:
+            if layer.clamp in (CLAMP_RELU, CLAMP_RELU6):
+                count = int(round(dead_fraction * layer.out_ch))
+                layer.dead = np.sort(pick.choice(layer.out_ch, count, replace=False))
     for layer in layers:
         if not layer.weighted:
             continue
@@ -1874,6 +1906,39 @@ def selftest():
                   f"{label}: decoded weights are not a cut-off prefix")
         outputs = forward(back, calibration_maps(np.random.default_rng(11), 1)[0])
         check(len(outputs) == index + 1, f"{label}: {len(outputs)} layers run")
+
+    # Dead channels: the weights of the network without them, the chosen count in every
+    # hidden ReLU and ReLU6 layer, and 0 from the largest accumulator the weights allow
+    for name, fraction in (("reference", 0.25), ("reference", 0.5), ("minimal", 0.5),
+                           ("pool", 0.3), ("stream_ref", 0.5), ("stream_fc_tpool", 0.25),
+                           ("random", 0.5)):
+        plain = BUILDERS[name](seed=3)
+        model = BUILDERS[name](seed=3, dead_fraction=fraction, dead_seed=9)
+        label = f"{name} with {fraction} dead"
+        same = all(np.array_equal(a.weights, b.weights) for a, b in
+                   zip(plain.layers, model.layers) if a.weighted)
+        check(same, f"{label}: weights differ from the plain network")
+        back = parse(pack(model))
+        for index, (layer, read) in enumerate(zip(model.layers, back.layers)):
+            hidden = index < len(model.layers) - 1 and layer.clamp != CLAMP_NONE
+            count = int(round(fraction * layer.out_ch)) if hidden else 0
+            chosen = layer.dead if layer.dead is not None else np.zeros(0, dtype=np.int64)
+            check(len(chosen) == count, f"{label} layer {index}: {len(chosen)} dead channels")
+            worst = requant(-dead_bias(read), read.bias, read.mult, read.shift, read.clamp,
+                            read.relu6_max)
+            check(not np.any(worst[chosen]), f"{label} layer {index}: a dead channel reaches 1")
+        maps = [calibration_maps(np.random.default_rng(11), 1)[0],
+                np.full((BANDS, FRAMES), 127), np.full((BANDS, FRAMES), -128)]
+        for feature_map in maps:
+            if model.stream:
+                feature_map = np.concatenate([feature_map] * 2, axis=1)
+            outputs = forward(back, feature_map)
+            for (y, _), layer in zip(outputs, model.layers):
+                if layer.dead is not None and len(layer.dead):
+                    check(not np.any(y[layer.dead]), f"{label}: a dead channel is not 0")
+    plain = pack(reference_model(seed=3))
+    check(plain == pack(reference_model(seed=3, dead_fraction=0.0, dead_seed=9)),
+          "a dead fraction of 0 changes the image")
     print(f"tv_pack self-test: {failures} failures")
     return failures == 0
 
@@ -1971,6 +2036,10 @@ def crosscheck(library, paths, mutations=0):
 def build_image(args):
     options = dict(seed=args.seed, sparsity=args.sparsity, empty_last=args.empty_last,
                    minus8=args.minus8, tail_escape=args.tail_escape)
+    if args.dead_fraction:
+        if not 0 <= args.dead_fraction <= 1:
+            raise ValueError("--dead-fraction lies between 0 and 1")
+        options.update(dead_fraction=args.dead_fraction, dead_seed=args.dead_seed)
     if args.classes is not None:
         options["classes"] = args.classes
     if args.bad == "capacity":
@@ -2018,6 +2087,9 @@ def show(model):
             text += f" sparsity {1 - np.count_nonzero(layer.weights) / layer.weights.size:.2f}"
         if layer.kind == TPOOL:
             text += f" N {layer.tpool_n}"
+        held = int(np.count_nonzero(layer.bias <= dead_bias(layer)))
+        if held and layer.clamp != CLAMP_NONE:
+            text += f" {held} dead"
         if layer.stream_error:
             text += f" stream error ({layer.w_bytes} bytes)"
         if model.stream:
@@ -2051,6 +2123,11 @@ def main():
                        help="give one layer a weight stream error, keeping the layer rules")
     build.add_argument("--bad-layer", default="last",
                        help="layer of --bad-stream: an index, first, last or random")
+    build.add_argument("--dead-fraction", type=float, default=0.0, metavar="F",
+                       help="hold round(F * OUT_CH) output channels of every hidden ReLU or ReLU6"
+                       " layer at 0 through their bias")
+    build.add_argument("--dead-seed", type=int, default=1, metavar="S",
+                       help="seed of the choice of dead channels")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")
