@@ -649,10 +649,13 @@ def hold_dead(layer):
 def calibrate(model, rng, maps, target=110, logit_target=60):
     """Choose bias, MULT and SHIFT per channel so every layer spans the INT8 range."""
     xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, -1) for m in maps]
+    held = np.zeros(0, dtype=np.int64)
     for layer in model.layers:
         accs = [(stream_layer_acc if model.stream else layer_acc)(layer, x) for x in xs]
+        chosen = layer.dead if layer.dead is not None else np.zeros(0, dtype=np.int64)
         if layer.fixed:
             hold_dead(layer)
+            held = chosen
             xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
                   for a in accs]
             continue
@@ -668,6 +671,13 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         bias[empty] = rng.integers(50, 400, int(empty.sum())) * rng.choice([-1, 1], int(empty.sum()))
         if not signed:
             bias[empty] = np.abs(bias[empty])
+        # A pooling layer passes a dead channel on as 0, not as a bias-only constant, so that
+        # an FC behind it sees zero inputs.
+        if not layer.weighted:
+            bias[held] = 0
+            held = np.union1d(held, chosen)
+        else:
+            held = chosen
         centred = stacked + bias[:, None]
         magnitude = np.abs(centred) if signed else np.maximum(centred, 0)
         if centred.shape[1] > 16:
@@ -1911,7 +1921,7 @@ def selftest():
     # hidden ReLU and ReLU6 layer, and 0 from the largest accumulator the weights allow
     for name, fraction in (("reference", 0.25), ("reference", 0.5), ("minimal", 0.5),
                            ("pool", 0.3), ("stream_ref", 0.5), ("stream_fc_tpool", 0.25),
-                           ("random", 0.5)):
+                           ("stream_fc_tpool", 0.5), ("random", 0.5)):
         plain = BUILDERS[name](seed=3)
         model = BUILDERS[name](seed=3, dead_fraction=fraction, dead_seed=9)
         label = f"{name} with {fraction} dead"
@@ -1933,9 +1943,11 @@ def selftest():
             if model.stream:
                 feature_map = np.concatenate([feature_map] * 2, axis=1)
             outputs = forward(back, feature_map)
+            held = np.zeros(0, dtype=np.int64)
             for (y, _), layer in zip(outputs, model.layers):
-                if layer.dead is not None and len(layer.dead):
-                    check(not np.any(y[layer.dead]), f"{label}: a dead channel is not 0")
+                chosen = layer.dead if layer.dead is not None else np.zeros(0, dtype=np.int64)
+                held = chosen if layer.weighted else np.union1d(held, chosen)
+                check(not np.any(y[held]), f"{label}: a dead channel is not 0")
     plain = pack(reference_model(seed=3))
     check(plain == pack(reference_model(seed=3, dead_fraction=0.0, dead_seed=9)),
           "a dead fraction of 0 changes the image")
