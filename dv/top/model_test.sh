@@ -32,6 +32,28 @@ for spec in "minimal 1 0.5" "minimal 2 0.8 --empty-last --minus8" "minimal 3 0.3
   args+=("$name.bin" "$name.feat" "$name.exp")
 done
 
+# Dead output channels, and quiet maps whose 40 oldest frames and 12 lowest bands are 0, so
+# that the masks cover whole channels and parts of planes: network, seed, sparsity, dead
+# fraction and quiet map
+for spec in "reference 50 0.5 0.25 0" "reference 51 0.5 0.5 1" "minimal 52 0.5 0.5 1" \
+            "mixed 53 0.5 0.5 0" "tail 54 0.8 0.25 1" "conv5_s22 55 0.5 0.5 0" \
+            "conv5_s12 56 0.5 0.3 1" "pool 57 0.5 0.5 1" "wide 58 0.5 0.3 0" "uniform 59 0.5 0.5 1" \
+            "random 60 1.0 0.5 0" "random 61 1.0 0.25 1" "random 62 0.5 0.5 1" "mixed 63 0.8 0 1" \
+            "reference 64 0.5 0 1" "conv5_s21 65 0.5 0 1"; do
+  set -- $spec
+  name="$out/$1_$2"
+  python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" --dead-fraction "$4" \
+    --dead-seed "$2" -o "$name.bin"
+  python3 -c "import numpy as np
+m = np.random.default_rng($2).integers(-128, 128, (40, 64)).astype(np.int8)
+if $5:
+    m[:, :40] = 0
+    m[:12] = 0
+m.tofile('$name.feat')"
+  python3 dv/scripts/tv_pack.py expect "$name.bin" "$name.feat" -o "$name.exp"
+  args+=("$name.bin" "$name.feat" "$name.exp")
+done
+
 # streaming networks over enough hops to pass warm-up, restarted on an odd hop
 for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" \
             "stream_small 3 0.5 60" "stream_small 4 0.3 50 --tail-escape" "stream_s2r3 5 0.5 90" \
@@ -41,7 +63,11 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_random 12 0.5 300" "stream_random 13 1.0 450" "stream_random 14 1.0 450" \
             "stream_fc_tpool 16 0.5 60" "stream_fc_tpool_s2 17 0.8 90 --empty-last --minus8" \
             "stream_fc_tpool_random 302 1.0 120" "stream_fc_tpool_random 303 0.5 120" \
-            "stream_ref_t4 22 0.5 120" "stream_random 351 0.7 150"; do
+            "stream_ref_t4 22 0.5 120" "stream_random 351 0.7 150" \
+            "stream_ref 70 0.5 200 --dead-fraction 0.5 --dead-seed 3" \
+            "stream_fc_tpool 71 0.5 60 --dead-fraction 0.5 --dead-seed 4" \
+            "stream_fc_tpool_random 72 1.0 120 --dead-fraction 0.25 --dead-seed 5" \
+            "stream_random 73 1.0 150 --dead-fraction 0.5 --dead-seed 6"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))
@@ -68,8 +94,16 @@ vltstd=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 cc -O2 -Wall -Wextra -DTVM_DPI_TEST -I"$vltstd" -Isw -Idv/model/c -o "$out/tvm_dpi_test" \
   dv/top/tvm_eng_test.c dv/model/c/tvm_eng.c dv/model/c/tvm_dpi.c -lz -lm
 python3 dv/scripts/tv_pack.py build stream_tpool --seed 17 -o "$out/dpi_tpool.bin"
-"$out/tvm_dpi_test" --dpi "$out/stream_ref_1.bin" "$out/fit_mixed.bin" "$out/fit_reference.bin" 1
-"$out/tvm_dpi_test" --dpi "$out/dpi_tpool.bin" "$out/fit_mixed.bin" "$out/fit_reference.bin" 0
+python3 dv/scripts/tv_pack.py build mixed --seed 19 --dead-fraction 0.5 --dead-seed 2 \
+  -o "$out/dpi_mixed_dead.bin"
+for skip in 1 0; do
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_ref_1.bin" "$out/fit_mixed.bin" \
+    "$out/fit_reference.bin" 1
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/dpi_tpool.bin" "$out/fit_mixed.bin" \
+    "$out/fit_reference.bin" 0
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_fc_tpool_71.bin" \
+    "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 0
+done
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad stream_pad -o "$out/dpi_bad_0.bin"
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad ring_overlap -o "$out/dpi_bad_2.bin"
 "$out/tvm_dpi_test" --dpi-bad "$out/dpi_bad_0.bin" 0 --dpi-bad "$out/dpi_bad_2.bin" 1

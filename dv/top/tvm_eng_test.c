@@ -286,6 +286,238 @@ static void test_stream_errors(void)
   free(model);
 }
 
+/* Skipping against a second, per-lane reading of the mask rule */
+
+static struct {
+  long passes, channel_passes, masked, truly_dead, unsafe, missed, differ;
+} skip_stats;
+
+static int mask_bit(const uint64_t *dead, int c) { return (int)((dead[c >> 6] >> (c & 63)) & 1); }
+
+/* Buffer words of a layer's output as the producer wrote them */
+static uint8_t *written_words(const tvm_eng_layer_out *producer)
+{
+  uint8_t *words = calloc((size_t)TVM_ENG_WORDS * TVM_ENG_WORD_BYTES, 1);
+  for (int k = 0; k < producer->words; k++)
+    memcpy(words + (size_t)producer->word[k] * TVM_ENG_WORD_BYTES, producer->data[k],
+           TVM_ENG_WORD_BYTES);
+  return words;
+}
+
+/* Input planes of layer l, one full-resolution plane per channel */
+static int8_t *layer_planes(const tvm_eng_model *model, const tvm_eng_result *result, int l,
+                            const int8_t map[40][64])
+{
+  const tvm_eng_layer *layer = &model->layer[l];
+  size_t pixels = (size_t)(model->sub_rows << layer->in_ly) * (size_t)(model->pitch << layer->in_lx);
+  int8_t *planes = calloc(pixels * (size_t)layer->in_ch, 1);
+  if (l == 0) {
+    memcpy(planes, map, 40 * 64);
+    return planes;
+  }
+  uint8_t *words = written_words(&result->layer[l - 1]);
+  for (int c = 0; c < layer->in_ch; c++)
+    tvm_eng_words_to_plane(model, layer->in_ly, layer->in_lx,
+                           words + (size_t)c * layer->in_plane_words * TVM_ENG_WORD_BYTES,
+                           planes + c * pixels);
+  free(words);
+  return planes;
+}
+
+/* A channel is truly dead for the pass of tile t when every pixel that an unmasked lane reads
+   for it, over every tap, is zero. Lanes and taps are followed in full-plane coordinates. */
+static void truly_dead(const tvm_eng_model *model, const tvm_eng_layer *layer,
+                       const int8_t *planes, int t, uint8_t *dead)
+{
+  int rows = model->sub_rows, pitch = model->pitch, sub_words = model->sub_words;
+  int height = rows << layer->in_ly, width = pitch << layer->in_lx;
+  size_t pixels = (size_t)height * width;
+  int sp = t / sub_words, j = t % sub_words;
+  int py = sp >> layer->out_lx, px = sp & ((1 << layer->out_lx) - 1);
+  int sy = layer->sy2 ? 2 : 1, sx = layer->sx2 ? 2 : 1;
+  memset(dead, 1, (size_t)layer->in_ch);
+
+  for (int lane = 0; lane < TVM_ENG_LANES; lane++) {
+    int b = 64 * j + lane;
+    if (b >= rows * pitch)
+      continue;
+    int y_out = ((b / pitch) << layer->out_ly) + py, x_out = ((b % pitch) << layer->out_lx) + px;
+    for (int tap = 0; tap < layer->kh * layer->kw; tap++) {
+      int y = sy * y_out + tap / layer->kw - layer->pad_y;
+      int x = sx * x_out + tap % layer->kw - layer->pad_x;
+      if (y < 0 || y >= height || x < 0 || x >= width)
+        continue;
+      for (int c = 0; c < layer->in_ch; c++)
+        if (dead[c] && planes[c * pixels + (size_t)y * width + x])
+          dead[c] = 0;
+    }
+  }
+}
+
+/* One pass's terms rebuilt into weights: those of live channels, none of dead ones. Dense
+   passes also need first and last on the lowest and highest element fetched. */
+static int pass_matches(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list,
+                        uint64_t *terms)
+{
+  int count = tvm_eng_pass_terms(layer, dead, list), taps = layer->kh * layer->kw;
+  int dense = layer->kind == TVM_ENG_KIND_FC, depthwise = layer->kind == TVM_ENG_KIND_DWCONV;
+  size_t size = (size_t)layer->out_ch * layer->filter_size;
+  int64_t *rebuilt = calloc(size, sizeof(int64_t));
+  int filters = 0, open = 0, good = list[count - 1].eop;
+  int lowest = -1, highest = -1, any_live = 0;
+  for (int i = 0; i < layer->in_ch; i++)
+    any_live |= !mask_bit(dead, i);
+
+  for (int k = 0; k < count - 1; k++) {
+    const tvm_eng_term *term = &list[k];
+    good &= !term->eop && term->dense == dense && (!term->first || !open);
+    open = (open || term->first) && !term->last;
+    if (dense) {
+      lowest = term->first ? term->ic : lowest;
+      highest = term->last ? term->ic : highest;
+      for (int lane = 0; lane < 64 && term->oc * 64 + lane < layer->out_ch; lane++)
+        if ((term->lane_nz >> lane) & 1)
+          rebuilt[(size_t)(term->oc * 64 + lane) * layer->in_ch + term->ic] +=
+              (((term->lane_neg >> lane) & 1) ? -1 : 1) * (1 << term->lane_shift[lane]);
+      continue;
+    }
+    filters += term->first ? term->empty + 1 : 0;
+    rebuilt[(size_t)term->oc * layer->filter_size + (depthwise ? term->tap : term->ic * taps + term->tap)] +=
+        (term->neg ? -1 : 1) * (1 << term->shift);
+  }
+  good &= !open && (dense || filters + list[count - 1].empty == layer->out_ch);
+  if (dense)
+    good &= any_live ? lowest >= 0 && !mask_bit(dead, lowest) && !mask_bit(dead, highest)
+                     : lowest == 0 && highest == 0;
+
+  for (size_t k = 0; k < size; k++) {
+    int o = (int)(k / layer->filter_size), position = (int)(k % layer->filter_size);
+    int c = dense ? position : depthwise ? o : position / taps;
+    int live = !mask_bit(dead, c) || (dense && !any_live && c == 0);
+    good &= rebuilt[k] == (live ? layer->weights[k] : 0);
+  }
+  free(rebuilt);
+  *terms += (uint64_t)(count - 1);
+  return good;
+}
+
+/* Weights a pass drops, from the dense weights */
+static uint64_t pass_dropped(const tvm_eng_layer *layer, const uint64_t *dead)
+{
+  uint64_t dropped = 0;
+  int taps = layer->kh * layer->kw;
+  if (layer->kind == TVM_ENG_KIND_FC) {
+    int live = 0;
+    for (int i = 0; i < layer->in_ch; i++)
+      live += !mask_bit(dead, i);
+    return (uint64_t)((layer->out_ch + 63) / 64) * (uint64_t)(layer->in_ch - (live ? live : 1));
+  }
+  for (int k = 0; k < layer->out_ch * layer->filter_size; k++) {
+    int o = k / layer->filter_size, position = k % layer->filter_size;
+    int c = layer->kind == TVM_ENG_KIND_DWCONV ? o : position / taps;
+    dropped += layer->weights[k] && mask_bit(dead, c);
+  }
+  return dropped;
+}
+
+/* The pass counts and term streams of one layer under its masks */
+static void check_passes(const char *path, int l, const tvm_eng_layer *layer,
+                         const tvm_eng_layer_out *out)
+{
+  tvm_eng_term *list = malloc(sizeof *list * (size_t)out->pass_terms);
+  uint64_t terms = 0, dropped = 0;
+  int bad = -1;
+  for (int pass = 0; pass < out->passes; pass++) {
+    if (!pass_matches(layer, out->dead[pass], list, &terms) && bad < 0)
+      bad = pass;
+    dropped += pass_dropped(layer, out->dead[pass]);
+  }
+  CHECK(bad < 0, "%s layer %d pass %d: terms do not rebuild the live weights", path, l, bad);
+  CHECK(terms == out->terms && dropped == out->dropped, "%s layer %d: %llu terms and %llu dropped, "
+        "want %llu and %llu", path, l, (unsigned long long)out->terms,
+        (unsigned long long)out->dropped, (unsigned long long)terms, (unsigned long long)dropped);
+  free(list);
+}
+
+static int same_writes(const tvm_eng_result *a, const tvm_eng_result *b)
+{
+  int same = a->n_layers == b->n_layers && a->has_logits == b->has_logits &&
+             !memcmp(a->logits, b->logits, sizeof a->logits);
+  for (int l = 0; same && l < a->n_layers; l++) {
+    const tvm_eng_layer_out *x = &a->layer[l], *y = &b->layer[l];
+    same = x->ran == y->ran && x->words == y->words &&
+           !memcmp(x->word, y->word, sizeof(uint16_t) * (size_t)x->words) &&
+           !memcmp(x->data, y->data, (size_t)TVM_ENG_WORD_BYTES * (size_t)x->words);
+  }
+  return same;
+}
+
+/* A full-mode run with skipping against the same run without it */
+static void check_skipping(const char *path, const tvm_eng_model *model, const int8_t map[40][64],
+                           const tvm_eng_result *plain, const tvm_eng_result *skipped)
+{
+  CHECK(same_writes(plain, skipped), "%s: results change with skipping", path);
+  CHECK(plain->dropped == 0 && plain->terms == plain->all_terms &&
+            skipped->all_terms == plain->terms && skipped->terms <= plain->terms,
+        "%s: %llu of %llu terms live with skipping off, %llu dropped", path,
+        (unsigned long long)plain->terms, (unsigned long long)plain->all_terms,
+        (unsigned long long)plain->dropped);
+
+  long masked = 0, missed = 0, unsafe = 0, channel_passes = 0;
+  for (int l = 0; l < skipped->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    const tvm_eng_layer_out *out = &skipped->layer[l], *off = &plain->layer[l];
+    if (!out->pass)
+      continue;
+    int live_off = 1;
+    for (int pass = 0; pass < off->passes; pass++)
+      for (int c = 0; c < layer->in_ch; c++)
+        live_off &= !mask_bit(off->dead[pass], c);
+    CHECK(live_off, "%s layer %d: a dead input with skipping off", path, l);
+    check_passes(path, l, layer, out);
+    check_passes(path, l, layer, off);
+
+    if (layer->kind == TVM_ENG_KIND_FC) {
+      uint8_t *words = written_words(&skipped->layer[l - 1]);
+      int same = 1;
+      for (int i = 0; i < layer->in_ch; i++)
+        same &= mask_bit(out->dead[0], i) == (words[i] == 0);
+      CHECK(same, "%s layer %d: FC mask is not the zero bytes of its input", path, l);
+      free(words);
+      continue;
+    }
+
+    int8_t *planes = layer_planes(model, skipped, l, map);
+    uint8_t dead[TVM_ENG_MAX_CH];
+    for (int t = 0; t < out->passes; t++) {
+      truly_dead(model, layer, planes, t, dead);
+      int differ = 0;
+      for (int c = 0; c < layer->in_ch; c++) {
+        int contract = mask_bit(out->dead[t], c);
+        masked += contract;
+        skip_stats.truly_dead += dead[c];
+        unsafe += contract && !dead[c];
+        missed += dead[c] && !contract;
+        differ |= contract != dead[c];
+      }
+      skip_stats.differ += differ;
+      skip_stats.passes++;
+      channel_passes += layer->in_ch;
+    }
+    free(planes);
+  }
+  CHECK(unsafe == 0, "%s: %ld masked channels of a pass read a nonzero byte", path, unsafe);
+  skip_stats.channel_passes += channel_passes;
+  skip_stats.masked += masked;
+  skip_stats.unsafe += unsafe;
+  skip_stats.missed += missed;
+  printf("%s: %llu of %llu weights dropped, %llu of %llu terms live, %ld of %ld channel passes "
+         "masked, %ld truly dead ones not\n",
+         path, (unsigned long long)skipped->dropped, (unsigned long long)skipped->decoded,
+         (unsigned long long)skipped->terms, (unsigned long long)skipped->all_terms, masked,
+         channel_passes, missed);
+}
+
 /* Compare every layer's writes with the packer's NumPy reference */
 static void test_image(const char *image_path, const char *features_path, const char *expect_path)
 {
@@ -309,8 +541,11 @@ static void test_image(const char *image_path, const char *features_path, const 
 
   int8_t map[40][64];
   memcpy(map, features, sizeof map);
-  tvm_eng_result *result = tvm_eng_result_new();
+  tvm_eng_result *result = tvm_eng_result_new(), *skipped = tvm_eng_result_new();
+  skipped->zero_skip = 1;
   status = tvm_eng_run(model, map, result);
+  CHECK(tvm_eng_run(model, map, skipped) == status, "%s: run status with skipping", image_path);
+  check_skipping(image_path, model, map, result, skipped);
   int stopped = model->stream_layer >= 0;
   CHECK(status == (stopped ? TVM_ENG_ERR_STREAM_BAD : TVM_ENG_OK), "%s: run status %d", image_path,
         status);
@@ -403,6 +638,7 @@ static void test_image(const char *image_path, const char *features_path, const 
   free(second);
   free(broken);
 
+  tvm_eng_result_free(skipped);
   tvm_eng_result_free(result);
   tvm_eng_free(model);
   free(model);
@@ -460,11 +696,17 @@ static void test_stream(const char *path, const char *frames_path, const char *e
     return;
   }
   CHECK(model->stream, "%s: not a streaming image", path);
-  tvm_eng_stream stream;
+  tvm_eng_stream stream, skipping;
   tvm_eng_stream_init(&stream, model, hops);
+  tvm_eng_stream_init(&skipping, model, 0);
   tvm_eng_result *plan = tvm_eng_result_new(), *result = tvm_eng_result_new();
+  tvm_eng_result *skipped = tvm_eng_result_new();
+  skipped->zero_skip = 1;
   const int base[2] = {0, TVM_ENG_WORDS - model->foot[1]};
   int decisions = 0, first_decision = -1, logits = 0, packer_differs = 0;
+  int skip_differs = 0, fc_masks = 0, fc_differs = 0, conv_masked = 0;
+  uint64_t dropped = 0;
+  uint8_t vector[TVM_ENG_MAX_LAYERS][TVM_ENG_MAX_CH] = {{0}};
 
   for (int hop = 0; hop < hops; hop++) {
     if (hop == restart) {
@@ -473,6 +715,7 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       CHECK(mismatches == 0, "%s: %d mismatches with full mode before the restart (%s)", path,
             mismatches, message);
       tvm_eng_stream_restart(&stream);
+      tvm_eng_stream_restart(&skipping);
     }
     const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
     int stream_hop = hop < restart ? hop : hop - restart;
@@ -482,6 +725,30 @@ static void test_stream(const char *path, const char *frames_path, const char *e
     CHECK(status == 0 && (int)result->stream_hop == stream_hop, "%s hop %d: status %d, stream hop %u",
           path, hop, status, result->stream_hop);
     CHECK(same_plan(plan, result), "%s hop %d: the plan differs from the run", path, hop);
+
+    /* Skipping keeps every result. Convolutions stay all live, and an FC masks the zero
+       bytes of the newest vector step its producer wrote. */
+    tvm_eng_stream_hop(model, &skipping, frame, base, skipped);
+    skip_differs += !same_writes(result, skipped) || skipped->all_terms != result->terms ||
+                    result->dropped != 0;
+    dropped += skipped->dropped;
+    for (int l = 0; l < skipped->n_layers; l++) {
+      const tvm_eng_layer *layer = &model->layer[l];
+      const tvm_eng_layer_out *out = &skipped->layer[l];
+      for (int pass = 0; pass < out->passes && out->pass; pass++)
+        for (int c = 0; c < layer->in_ch; c++)
+          if (layer->kind == TVM_ENG_KIND_FC) {
+            fc_differs += mask_bit(out->dead[0], c) != (vector[l][c] == 0);
+          } else {
+            conv_masked += mask_bit(out->dead[pass], c);
+          }
+      if (out->ran && layer->kind == TVM_ENG_KIND_FC) {
+        fc_masks++;
+        check_passes(path, l, layer, out);
+      }
+      if (out->ran && layer->out_vector && !layer->last)
+        memcpy(vector[l + 1], out->data[0], (size_t)out->words * TVM_ENG_WORD_BYTES);
+    }
 
     /* every write lands in its ring or output word, inside the region */
     for (int l = 0; l < result->n_layers; l++) {
@@ -539,6 +806,9 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   CHECK(mismatches == 0, "%s: %d mismatches with full mode (%s)", path, mismatches, message);
   CHECK(packer_differs == 0, "%s: logits of %d hops differ from the packer's", path,
         packer_differs);
+  CHECK(skip_differs == 0 && conv_masked == 0 && fc_differs == 0,
+        "%s: with skipping, %d hops differ, %d convolution inputs and %d FC elements masked wrongly",
+        path, skip_differs, conv_masked, fc_differs);
   int fc_last = model->layer[model->n_layers - 1].kind == TVM_ENG_KIND_FC;
   CHECK(hops - restart <= model->warmup ||
             (decisions > 0 && (fc_last ? first_decision == model->warmup
@@ -585,9 +855,13 @@ static void test_stream(const char *path, const char *frames_path, const char *e
             "%s: a changed step of layer %d goes unseen", path, l);
       break;
     }
-  printf("%s: %d hops, restart at %d, warm-up %d, %d logits, %d decisions\n", path, hops,
-         restart, model->warmup, logits, decisions);
+  printf("%s: %d hops, restart at %d, warm-up %d, %d logits, %d decisions, %d FC masks, %llu "
+         "weights dropped\n",
+         path, hops, restart, model->warmup, logits, decisions, fc_masks,
+         (unsigned long long)dropped);
 
+  tvm_eng_stream_free(&skipping);
+  tvm_eng_result_free(skipped);
   tvm_eng_result_free(plan);
   tvm_eng_result_free(result);
   tvm_eng_stream_free(&stream);
@@ -684,6 +958,7 @@ static struct {
   int8_t frames[2][512][TVM_ENG_BANDS];
   long long cycle;
   int corrupt;
+  int zero_skip;
   long long dropped;
 } block;
 
@@ -772,7 +1047,7 @@ static void play_hop(uint32_t hop, int restart)
   const tvm_eng_model *first = block.model[0], *second = block.model[1];
   int stream_base[2] = {0, 0}, full_base[2] = {first->foot[0], first->foot[1]};
   tvm_eng_result *result = tvm_eng_result_new();
-  result->zero_skip = zero_skip;
+  result->zero_skip = block.zero_skip;
   tvm_eng_stream_hop(first, &block.stream, block.frames[0][hop % 512], stream_base, result);
   to_bits(result->copy_data, bits, TVM_ENG_WORD_BYTES);
   tvm_dpi_copy_word(result->copy_word, bits);
@@ -800,8 +1075,9 @@ static void play_hop(uint32_t hop, int restart)
   all_terms += (long long)result->all_terms;
   dropped += (long long)result->dropped;
   decoded += (long long)result->decoded;
-  CHECK(tvm_dpi_hop_terms() == terms && tvm_dpi_hop_all_terms() == all_terms &&
-            tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decoded() == decoded,
+  CHECK(block.zero_skip != zero_skip ||
+            (tvm_dpi_hop_terms() == terms && tvm_dpi_hop_all_terms() == all_terms &&
+             tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decoded() == decoded),
         "hop %u: DPI counts %lld %lld %lld %lld, want %lld %lld %lld %lld", hop,
         tvm_dpi_hop_terms(), tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(),
         tvm_dpi_hop_decoded(), terms, all_terms, dropped, decoded);
@@ -864,6 +1140,7 @@ static void test_dpi(const char *stream_path, const char *full_path, const char 
   tvm_eng_det_reset(&block.det);
   tvm_dpi_reset();
   tvm_dpi_set_zero_skip(zero_skip);
+  block.zero_skip = zero_skip;
   tvm_dpi_image_load(0, stream_path);
   tvm_dpi_image_load(1, full_path);
   tvm_dpi_image_load(2, second_path);
@@ -909,15 +1186,29 @@ static void test_dpi(const char *stream_path, const char *full_path, const char 
   block.corrupt = 1;
   play_hop((uint32_t)end, 0);
   play_hop((uint32_t)end + 1, 0);
+  int corrupt_errors = tvm_dpi_errors();
+  long long dropped = block.dropped;
+
+  /* a block that skips when the model does not, or the other way round, is caught as soon as
+     a hop drops a weight */
+  long long skipped = 0;
+  block.zero_skip = !zero_skip;
+  for (int hop = end + 2; !skipped && hop < end + 34; hop++) {
+    long long before = block.dropped;
+    play_hop((uint32_t)hop, 0);
+    skipped = zero_skip ? tvm_dpi_hop_dropped() : block.dropped - before;
+  }
   fflush(stdout);
   dup2(saved, 1);
   close(null);
   close(saved);
-  CHECK(tvm_dpi_errors() == 1, "DPI: %d errors after one wrong byte", tvm_dpi_errors());
-  CHECK(zero_skip || block.dropped == 0, "DPI: %lld weights dropped with skipping off",
-        block.dropped);
+  CHECK(corrupt_errors == 1, "DPI: %d errors after one wrong byte", corrupt_errors);
+  CHECK(skipped > 0 && tvm_dpi_errors() > corrupt_errors,
+        "DPI: %d errors from a block with skipping %s", tvm_dpi_errors() - corrupt_errors,
+        zero_skip ? "off" : "on");
+  CHECK(zero_skip || dropped == 0, "DPI: %lld weights dropped with skipping off", dropped);
   printf("DPI: %d hops, warm-up %d, %d full-mode checks, skipping %s, %lld weights dropped\n", end,
-         warmup, tvm_dpi_stream_checks(), zero_skip ? "on" : "off", block.dropped);
+         warmup, tvm_dpi_stream_checks(), zero_skip ? "on" : "off", dropped);
 
   tvm_eng_stream_free(&block.stream);
   for (int m = 0; m < 3; m++) {
@@ -966,6 +1257,11 @@ int main(int argc, char **argv)
       k++;
     }
   }
+  if (skip_stats.passes)
+    printf("mask rule: %ld passes, %ld of %ld channel passes masked, %ld truly dead, %ld of them "
+           "not masked, %ld passes differ, %ld masked channels read a nonzero byte\n",
+           skip_stats.passes, skip_stats.masked, skip_stats.channel_passes, skip_stats.truly_dead,
+           skip_stats.missed, skip_stats.differ, skip_stats.unsafe);
   printf("tvm_eng self-test: %d failures\n", failures);
   return failures ? 1 : 0;
 }
