@@ -345,8 +345,8 @@ module tv_top (
       .sched_err_bind   (sched_err_bind),
       .sched_err_stream (sched_err_stream),
       .col_retire       (col_retire),
-      .wdec_drop_valid  (1'b0),
-      .wdec_drop_count  (16'd0),
+      .wdec_drop_valid  (wdec_drop_valid),
+      .wdec_drop_count  (wdec_drop_count),
       .reg_thresh_valid (reg_thresh_valid),
       .reg_thresh_model (reg_thresh_model),
       .reg_thresh_class (reg_thresh_class),
@@ -571,7 +571,7 @@ module tv_top (
       .post_layer_done           (post_layer_done),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
-      .loop_mb_layer_next        (1'b0),
+      .loop_mb_layer_next        (loop_mb_layer_next),
       .sched_mb_wm_tiles         (sched_mb_wm_tiles),
       .sched_mb_wm_all           (sched_mb_wm_all),
       .sched_det_start           (sched_det_start),
@@ -582,9 +582,6 @@ module tv_top (
       .sched_det_warm            (sched_det_warm),
       .det_done                  (det_done)
   );
-
-  // Skipping outputs that no unit takes yet
-  wire unused_skip = ^{sched_zero_skip, sched_mb_wm_all, sched_mb_wm_tiles};
 
   tv_clock_gate u_eng_gate (
       .clk    (clk),
@@ -635,19 +632,19 @@ module tv_top (
       .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
-      .sched_zero_skip           (1'b0),
+      .sched_zero_skip           (sched_zero_skip),
       .loop_mb_layer_next        (loop_mb_layer_next),
-      .sched_mb_wm_tiles         ({TV_TILE_W{1'b0}}),
-      .sched_mb_wm_all           (1'b1),
+      .sched_mb_wm_tiles         (sched_mb_wm_tiles),
+      .sched_mb_wm_all           (sched_mb_wm_all),
       .loop_zf_buf               (loop_zf_buf),
       .loop_zf_word              (loop_zf_word),
-      .act_zf_flags              ({TV_LANES{1'b0}}),
+      .act_zf_flags              (act_zf_flags),
       .loop_zb_valid             (loop_zb_valid),
-      .act_zb_ready              (1'b0),
+      .act_zb_ready              (act_zb_ready),
       .loop_zb_buf               (loop_zb_buf),
       .loop_zb_word              (loop_zb_word),
-      .act_zb_valid              (1'b0),
-      .act_zb_zero               ({TV_LANES{1'b0}}),
+      .act_zb_valid              (act_zb_valid),
+      .act_zb_zero               (act_zb_zero),
       .loop_pass_valid           (loop_pass_valid),
       .wdec_pass_ready           (wdec_pass_ready),
       .loop_pass_kind            (loop_pass_kind),
@@ -684,11 +681,6 @@ module tv_top (
       .loop_rd_tag               (loop_rd_tag)
   );
 
-  // Mask builder outputs that no unit takes yet
-  wire unused_loop_mask = ^{
-    loop_pass_dead, loop_mb_layer_next, loop_zf_buf, loop_zf_word, loop_zb_valid, loop_zb_buf, loop_zb_word
-  };
-
   tv_wdec u_wdec (
       .clk                 (eclk),
       .rst_n               (rst_n),
@@ -700,7 +692,7 @@ module tv_top (
       .loop_pass_taps      (loop_pass_taps),
       .loop_pass_in_ch     (loop_pass_in_ch),
       .loop_pass_out_ch    (loop_pass_out_ch),
-      .loop_pass_dead      ({TV_CH_MAX{1'b0}}),
+      .loop_pass_dead      (loop_pass_dead),
       .wdec_slot_req       (wdec_slot_req),
       .wdec_slot_addr      (wdec_slot_addr),
       .dma_slot_gnt        (dma_rd_gnt[TV_SLOT_RD_WDEC]),
@@ -726,9 +718,6 @@ module tv_top (
       .wdec_drop_count     (wdec_drop_count)
   );
 
-  // The drop report has no reader yet
-  wire unused_drop_report = ^{wdec_drop_valid, wdec_drop_count};
-
   tv_act u_act (
       .clk                (eclk),
       .rst_n              (rst_n),
@@ -751,19 +740,16 @@ module tv_top (
       .sched_copy_wr_valid(sched_copy_wr_valid),
       .sched_copy_wr_word (sched_copy_wr_word),
       .sched_copy_wr_data (sched_copy_wr_data),
-      .loop_zf_buf        (1'b0),
-      .loop_zf_word       ({TV_ACT_ADDR_W{1'b0}}),
+      .loop_zf_buf        (loop_zf_buf),
+      .loop_zf_word       (loop_zf_word),
       .act_zf_flags       (act_zf_flags),
-      .loop_zb_valid      (1'b0),
+      .loop_zb_valid      (loop_zb_valid),
       .act_zb_ready       (act_zb_ready),
-      .loop_zb_buf        (1'b0),
-      .loop_zb_word       ({TV_ACT_ADDR_W{1'b0}}),
+      .loop_zb_buf        (loop_zb_buf),
+      .loop_zb_word       (loop_zb_word),
       .act_zb_valid       (act_zb_valid),
       .act_zb_zero        (act_zb_zero)
   );
-
-  // Zero ports not yet taken by tv_loop
-  wire unused_act_zero = ^{act_zf_flags, act_zb_ready, act_zb_valid, act_zb_zero};
 
   tv_col u_col (
       .clk          (eclk),
