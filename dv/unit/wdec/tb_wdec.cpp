@@ -1,4 +1,6 @@
 // tv_wdec unit testbench: packs random layers, runs passes, checks terms
+#include <algorithm>
+#include <bitset>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -13,6 +15,9 @@
 namespace {
 
 enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5 };
+
+// Dead input channels of a pass (depthwise: filters, FC: input elements)
+using Mask = std::bitset<256>;
 
 struct Term {
   bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
@@ -159,15 +164,23 @@ void append_weight_terms(const Layer& L, int oc, long j, int w, std::vector<Term
   }
 }
 
+// Input channel that decides whether the weight at filter offset j is dropped
+int mask_channel(const Layer& L, int oc, long j) { return L.kind == DWCONV ? oc : (int)(j / L.taps); }
+
 // Reference terms straight from the dense weights
-std::vector<Term> expect_sparse(const Layer& L) {
+std::vector<Term> expect_sparse(const Layer& L, const Mask& dead = Mask(), long* dropped = nullptr) {
   std::vector<Term> t;
   int fsize = L.filter_size();
   int empty = 0;
+  if (dropped) *dropped = 0;
   for (int oc = 0; oc < L.out_ch; oc++) {
     std::vector<Term> f;
     for (int j = 0; j < fsize; j++) {
       int w = L.weights[(size_t)oc * fsize + j];
+      if (w && dead[mask_channel(L, oc, j)]) {
+        if (dropped) ++*dropped;
+        continue;
+      }
       if (w) append_weight_terms(L, oc, j, w, f);
     }
     if (f.empty()) {
@@ -188,14 +201,17 @@ std::vector<Term> expect_sparse(const Layer& L) {
 }
 
 // Reference terms from the stream bytes, by the position rules of the image
-// format, including where the stream runs out or overshoots the last filter
+// format, including where the stream runs out or overshoots the last filter.
+// Weights of dead channels are dropped after the walk, so the walk and the
+// failing entry do not depend on the mask.
 struct Placed {
   long pos;
   int value;
 };
 
 std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_out = nullptr,
-                                std::vector<Placed>* placed_out = nullptr) {
+                                std::vector<Placed>* placed_out = nullptr, const Mask& dead = Mask(),
+                                long* dropped = nullptr) {
   long fsize = L.filter_size(), total = fsize * L.out_ch, p = 0;
   long nbytes = L.request_bytes();
   bool err = false;
@@ -222,8 +238,13 @@ std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_o
   }
   std::vector<Term> t;
   int last_oc = -1;
+  if (dropped) *dropped = 0;
   for (size_t n = 0; n < placed.size(); n++) {
     int oc = (int)(placed[n].pos / fsize);
+    if (dead[mask_channel(L, oc, placed[n].pos % fsize)]) {
+      if (dropped) ++*dropped;
+      continue;
+    }
     size_t before = t.size();
     append_weight_terms(L, oc, placed[n].pos % fsize, placed[n].value, t);
     if (oc != last_oc) {
@@ -244,11 +265,23 @@ std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_o
   return t;
 }
 
-std::vector<Term> expect_dense(const Layer& L) {
+// Elements a dense pass runs in each group: the live ones, or element 0
+std::vector<int> dense_elements(const Layer& L, const Mask& dead) {
+  std::vector<int> run;
+  for (int i = 0; i < L.in_ch; i++)
+    if (!dead[i]) run.push_back(i);
+  if (run.empty()) run.push_back(0);
+  return run;
+}
+
+std::vector<Term> expect_dense(const Layer& L, const Mask& dead = Mask(), long* dropped = nullptr) {
   std::vector<Term> t;
   int groups = (L.out_ch + 63) / 64;
+  std::vector<int> run = dense_elements(L, dead);
+  if (dropped) *dropped = (long)groups * (L.in_ch - (long)run.size());
   for (int g = 0; g < groups; g++) {
-    for (int i = 0; i < L.in_ch; i++) {
+    for (size_t n = 0; n < run.size(); n++) {
+      int i = run[n];
       Term a[2];
       bool two = false;
       for (int l = 0; l < 64; l++) {
@@ -268,8 +301,8 @@ std::vector<Term> expect_dense(const Layer& L) {
         a[k].dense = true;
         a[k].oc = g;
         a[k].ic = i;
-        a[k].first = (i == 0 && k == 0);
-        a[k].last = (i == L.in_ch - 1) && (k == (two ? 1 : 0));
+        a[k].first = (n == 0 && k == 0);
+        a[k].last = (n == run.size() - 1) && (k == (two ? 1 : 0));
         t.push_back(a[k]);
       }
     }
@@ -321,6 +354,15 @@ bool same_terms(const std::vector<Term>& a, const std::vector<Term>& b) {
 
 struct Pass {
   int layer;
+  Mask dead;
+};
+
+// What an accepted pass must produce
+struct Expect {
+  int layer;
+  Mask dead;
+  std::vector<Term> terms;
+  long dropped;
 };
 
 struct Bench {
@@ -328,28 +370,44 @@ struct Bench {
   uint8_t slot[32768];
   std::vector<Layer> layers;
   std::deque<Pass> pending;       // not yet offered
-  std::deque<int> open;           // accepted, awaiting their terms
-  std::vector<Term> expect_cur;
+  std::deque<Expect> open;        // accepted, awaiting their terms
+  std::deque<Expect> unreported;  // accepted, awaiting their drop report
+  Expect cur;
   size_t expect_pos = 0;
-  int current = -1;
+  bool running = false;
   long cycle = 0, terms = 0, errors = 0;
+  long eops = 0, eops_before = 0, reports = 0, dropped = 0;
   double ready_p = 1.0, grant_p = 1.0;
   bool flight[3] = {false, false, false};
   int flight_addr[3] = {0, 0, 0};
   long first_term_cycle = -1, last_term_cycle = -1;
   long grants = 0;
 
-  // A granted word must belong to the stream of the running or the queued pass
-  bool in_stream(int layer, int word) const {
+  Expect expect(const Pass& p) const {
+    const Layer& L = layers[p.layer];
+    Expect e{p.layer, p.dead, {}, 0};
+    e.terms = L.kind == FC ? expect_dense(L, p.dead, &e.dropped)
+                           : expect_stream(L, slot, nullptr, nullptr, p.dead, &e.dropped);
+    return e;
+  }
+
+  // A granted word must belong to the stream of the running or a queued
+  // pass, and a dense pass reads only the words of the elements it runs
+  bool in_stream(int layer, const Mask& dead, int word) const {
     const Layer& L = layers[layer];
     int n = L.request_bytes();
-    return n > 0 && word >= L.w_offset / 32 && word <= (L.w_offset + n - 1) / 32;
+    if (n <= 0 || word < L.w_offset / 32 || word > (L.w_offset + n - 1) / 32) return false;
+    if (L.kind != FC) return true;
+    int rel = word - L.w_offset / 32, group = rel / L.in_ch, i = rel % L.in_ch;
+    if (group >= (L.out_ch + 63) / 64) return false;
+    std::vector<int> run = dense_elements(L, dead);
+    return std::find(run.begin(), run.end(), i) != run.end();
   }
 
   void check_grant(int word) {
     grants++;
-    bool ok = current >= 0 && in_stream(current, word);
-    for (int layer : open) ok = ok || in_stream(layer, word);
+    bool ok = running && in_stream(cur.layer, cur.dead, word);
+    for (const Expect& e : open) ok = ok || in_stream(e.layer, e.dead, word);
     if (!ok) {
       if (errors < 10) printf("cycle %ld: slot word %d read outside every open stream\n", cycle, word);
       errors++;
@@ -384,10 +442,20 @@ struct Bench {
     cycle++;
   }
 
+  void set_dead(const Mask& dead) {
+    for (int k = 0; k < 8; k++) {
+      uint32_t v = 0;
+      for (int b = 0; b < 32; b++)
+        if (dead[32 * k + b]) v |= 1u << b;
+      dut->loop_pass_dead[k] = v;
+    }
+  }
+
   void reset() {
     dut->rst_n = 0;
     dut->clk = 0;
     dut->loop_pass_valid = 0;
+    set_dead(Mask());
     dut->loop_term_ready = 0;
     dut->dma_slot_gnt = 0;
     dut->dma_slot_rvalid = 0;
@@ -395,6 +463,16 @@ struct Bench {
     for (int k = 0; k < 4; k++) tick();
     dut->rst_n = 1;
     dut->eval();
+  }
+
+  // Drops bookkeeping of passes that a reset has cut off
+  void forget() {
+    pending.clear();
+    open.clear();
+    unreported.clear();
+    running = false;
+    eops = eops_before = reports = 0;
+    for (auto& f : flight) f = false;
   }
 
   Term sample() {
@@ -418,33 +496,59 @@ struct Bench {
   }
 
   void check_term(const Term& got) {
-    if (current < 0) {
+    if (!running) {
       if (open.empty()) {
         printf("cycle %ld: term with no pass open: %s\n", cycle, show(got).c_str());
         errors++;
         return;
       }
-      current = open.front();
+      cur = open.front();
       open.pop_front();
-      const Layer& L = layers[current];
-      expect_cur = L.kind == FC ? expect_dense(L) : expect_stream(L, slot);
+      running = true;
       expect_pos = 0;
     }
-    const Term& exp = expect_cur[expect_pos];
+    const Term& exp = cur.terms[expect_pos];
     if (!same(got, exp)) {
       if (errors < 10)
-        printf("cycle %ld layer %s term %zu\n  expected %s\n  got      %s\n", cycle,
-               layers[current].name.c_str(), expect_pos, show(exp).c_str(), show(got).c_str());
+        printf("cycle %ld layer %s (%zu dead) term %zu\n  expected %s\n  got      %s\n", cycle,
+               layers[cur.layer].name.c_str(), cur.dead.count(), expect_pos, show(exp).c_str(), show(got).c_str());
       errors++;
     }
     expect_pos++;
-    if (got.eop || expect_pos >= expect_cur.size()) {
-      if (!got.eop || expect_pos != expect_cur.size()) {
-        printf("layer %s: pass length mismatch (%zu of %zu)\n", layers[current].name.c_str(), expect_pos,
-               expect_cur.size());
+    if (got.eop || expect_pos >= cur.terms.size()) {
+      if (!got.eop || expect_pos != cur.terms.size()) {
+        printf("layer %s: pass length mismatch (%zu of %zu)\n", layers[cur.layer].name.c_str(), expect_pos,
+               cur.terms.size());
         errors++;
       }
-      current = -1;
+      running = false;
+    }
+  }
+
+  // Drop reports come in pass order, at the latest in the cycle after the
+  // pass's end-of-pass token is taken
+  void check_report() {
+    if (dut->wdec_drop_valid) {
+      reports++;
+      if (unreported.empty()) {
+        printf("cycle %ld: drop report with no pass accepted\n", cycle);
+        errors++;
+      } else {
+        const Expect& e = unreported.front();
+        if ((long)dut->wdec_drop_count != e.dropped) {
+          if (errors < 10)
+            printf("cycle %ld layer %s (%zu dead): %d weights dropped, expected %ld\n", cycle,
+                   layers[e.layer].name.c_str(), e.dead.count(), (int)dut->wdec_drop_count, e.dropped);
+          errors++;
+        }
+        dropped += e.dropped;
+        unreported.pop_front();
+      }
+    }
+    if (reports < eops_before) {
+      printf("cycle %ld: the drop report of pass %ld is late\n", cycle, reports);
+      errors++;
+      reports = eops_before;
     }
   }
 
@@ -460,6 +564,7 @@ struct Bench {
       dut->loop_pass_taps = L.kind == FC ? 1 : L.taps;
       dut->loop_pass_in_ch = L.in_ch;
       dut->loop_pass_out_ch = L.out_ch;
+      set_dead(pending.front().dead);
     } else {
       dut->loop_pass_valid = 0;
     }
@@ -480,14 +585,19 @@ struct Bench {
     if (dut->dma_slot_gnt) check_grant(dut->wdec_slot_addr);
 
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
-      open.push_back(pending.front().layer);
+      Expect e = expect(pending.front());
+      open.push_back(e);
+      unreported.push_back(e);
       pending.pop_front();
     }
+    check_report();
+    eops_before = eops;
     if (dut->wdec_term_valid && dut->loop_term_ready) {
       Term got = sample();
       if (first_term_cycle < 0) first_term_cycle = cycle;
       last_term_cycle = cycle;
       terms++;
+      if (got.eop) eops++;
       check_term(got);
     }
     flight[2] = flight[1];
@@ -497,11 +607,13 @@ struct Bench {
     tick();
   }
 
+  bool busy() const { return !pending.empty() || !open.empty() || running; }
+
   // A decoder that stops making progress ends the test at once, so a hang
   // costs seconds and not the whole cycle budget of every later pass
   bool run(long limit) {
     long start = cycle, last_terms = terms, last_progress = cycle;
-    while ((!pending.empty() || !open.empty() || current >= 0) && cycle - start < limit) {
+    while (busy() && cycle - start < limit) {
       step();
       if (terms != last_terms) {
         last_terms = terms;
@@ -515,7 +627,7 @@ struct Bench {
       }
     }
     for (int k = 0; k < 20; k++) step();
-    if (!pending.empty() || !open.empty() || current >= 0) {
+    if (busy()) {
       printf("timeout: %zu passes pending, %zu open\n", pending.size(), open.size());
       errors++;
       return false;
@@ -524,9 +636,58 @@ struct Bench {
       printf("term valid after the last pass\n");
       errors++;
     }
+    if (!unreported.empty()) {
+      printf("%zu passes ended without a drop report\n", unreported.size());
+      errors++;
+      unreported.clear();
+    }
     return true;
   }
 };
+
+// Dead masks of a layer. Masks only name channels below IN_CH, which for a
+// depthwise layer are its filters and for FC its input elements.
+std::mt19937_64 mask_rng(2024);
+int mask_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(mask_rng); }
+
+// None dead, all dead, one dead, 25%, exactly 50% and 90% dead at random, only the
+// last live, only the first and the last live, only the first dead, only the
+// last dead
+const int MASK_HALF = 4;
+
+std::vector<Mask> mask_cases(const Layer& L) {
+  int n = L.in_ch;
+  std::vector<Mask> c;
+  Mask all, one, last_live, ends_live, first_dead, last_dead;
+  for (int i = 0; i < n; i++) all.set(i);
+  one.set(mask_rnd(0, n - 1));
+  last_live = all;
+  last_live.reset(n - 1);
+  ends_live = last_live;
+  ends_live.reset(0);
+  first_dead.set(0);
+  last_dead.set(n - 1);
+  c.push_back(Mask());
+  c.push_back(all);
+  c.push_back(one);
+  for (int percent : {25, 50, 90}) {
+    Mask m;
+    for (int i = 0; i < n; i++)
+      if (mask_rnd(0, 99) < percent) m.set(i);
+    c.push_back(m);
+  }
+  // The half-dead mask of the cycle table has exactly n / 2 dead channels
+  std::vector<int> order(n);
+  for (int i = 0; i < n; i++) order[i] = i;
+  std::shuffle(order.begin(), order.end(), mask_rng);
+  c[MASK_HALF].reset();
+  for (int i = 0; i < n / 2; i++) c[MASK_HALF].set(order[i]);
+  c.push_back(last_live);
+  c.push_back(ends_live);
+  c.push_back(first_dead);
+  c.push_back(last_dead);
+  return c;
+}
 
 Layer make(const std::string& name, Kind kind, int taps, int in_ch, int out_ch, double sparsity) {
   Layer L;
@@ -627,10 +788,7 @@ int main(int argc, char** argv) {
     b.grant_p = 0.7;
     for (int k = 0; k < 6; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
     for (int k = 0; k < 150; k++) b.step();
-    b.pending.clear();
-    b.open.clear();
-    b.current = -1;
-    for (auto& f : b.flight) f = false;
+    b.forget();
     b.reset();
     long errors_before = b.errors;
     for (int k = 0; k < 4; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
@@ -663,9 +821,10 @@ int main(int argc, char** argv) {
   // Stream ends: truncated streams, weights at or past the last filter, empty
   // streams and good streams with bytes after their end, each checked against
   // the reference walk of the bytes within W_BYTES
+  const size_t layer_set = b.layers.size();
+  int place_at = offset;
   {
     size_t first_case = b.layers.size();
-    int place_at = offset;
     auto add = [&](Layer L, bool want_err) {
       if (place_at + (int)L.bytes.size() + 64 > (int)sizeof b.slot) {
         printf("case %s does not fit in the slot\n", L.name.c_str());
@@ -854,7 +1013,71 @@ int main(int argc, char** argv) {
       if (b.errors != errors_before) fails++;
     }
   }
-  printf("%ld slot words granted\n", b.grants);
+
+  // Dead masks over both sets, each layer with every mask of its own list,
+  // then back to back over random layers and masks. Masks are drawn from
+  // their own generator, so the runs above keep their random sequence. Small
+  // dense layers are added here, where a pass has one or two words to fetch.
+  {
+    const struct {
+      const char* name;
+      int in_ch, out_ch;
+    } small_fc[] = {{"fc 1>64 one word", 1, 64}, {"fc 2>40 two words", 2, 40}, {"fc 8>100 two groups", 8, 100}};
+    for (const auto& f : small_fc) {
+      Layer L = make(f.name, FC, 1, f.in_ch, f.out_ch, 0.3);
+      place_at = (place_at + 31) & ~31;
+      b.place(L, place_at);
+      place_at += (int)L.bytes.size();
+      b.layers.push_back(L);
+    }
+    std::vector<std::vector<Mask>> cases;
+    for (const Layer& L : b.layers) cases.push_back(mask_cases(L));
+    // The stream walk and the dense weights must agree on every mask
+    for (size_t li = 0; li < layer_set; li++) {
+      const Layer& L = b.layers[li];
+      if (L.kind == FC) continue;
+      for (const Mask& dead : cases[li]) {
+        long from_stream = 0, from_weights = 0;
+        std::vector<Term> t = expect_stream(L, b.slot, nullptr, nullptr, dead, &from_stream);
+        if (!same_terms(t, expect_sparse(L, dead, &from_weights)) || from_stream != from_weights) {
+          printf("layer %s (%zu dead): stream reference disagrees with the dense weights\n", L.name.c_str(),
+                 dead.count());
+          return 2;
+        }
+      }
+    }
+    const Phase mask_phases[] = {{"dead masks, random ready and grant", 0.7, 0.6},
+                                 {"dead masks, slow grant", 1.0, 0.25},
+                                 {"dead masks, full rate", 1.0, 1.0}};
+    printf("%-34s %8s %8s %8s %8s\n", "layer, half dead (passes x3)", "terms", "cycles", "bubbles", "dropped");
+    for (const Phase& ph : mask_phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      for (size_t li = 0; li < b.layers.size(); li++) {
+        for (const Mask& dead : cases[li]) b.pending.push_back({(int)li, dead});
+        b.run(400000);
+        if (li >= layer_set) continue;
+        long t0 = b.terms, d0 = b.dropped;
+        b.first_term_cycle = -1;
+        for (int k = 0; k < 3; k++) b.pending.push_back({(int)li, cases[li][MASK_HALF]});
+        b.run(400000);
+        if (ph.ready == 1.0 && ph.grant == 1.0) {
+          long n = b.terms - t0;
+          long c = b.last_term_cycle - b.first_term_cycle + 1;
+          printf("%-34s %8ld %8ld %8ld %8ld\n", b.layers[li].name.c_str(), n, c, c - n, b.dropped - d0);
+        }
+      }
+      for (int k = 0; k < 80; k++) {
+        int li = rnd(0, (int)b.layers.size() - 1);
+        b.pending.push_back({li, cases[li][mask_rnd(0, (int)cases[li].size() - 1)]});
+      }
+      b.run(4000000);
+      printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+  }
+  printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
 
   b.dut->final();
   delete b.dut;
