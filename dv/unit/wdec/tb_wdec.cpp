@@ -363,6 +363,7 @@ struct Expect {
   Mask dead;
   std::vector<Term> terms;
   long dropped;
+  long decoded;  // nonzero weights the walk places, or dense words fetched
 };
 
 struct Bench {
@@ -376,7 +377,7 @@ struct Bench {
   size_t expect_pos = 0;
   bool running = false;
   long cycle = 0, terms = 0, errors = 0;
-  long eops = 0, eops_before = 0, reports = 0, dropped = 0;
+  long eops = 0, eops_before = 0, reports = 0, dropped = 0, decoded = 0;
   double ready_p = 1.0, grant_p = 1.0;
   bool flight[3] = {false, false, false};
   int flight_addr[3] = {0, 0, 0};
@@ -385,9 +386,15 @@ struct Bench {
 
   Expect expect(const Pass& p) const {
     const Layer& L = layers[p.layer];
-    Expect e{p.layer, p.dead, {}, 0};
-    e.terms = L.kind == FC ? expect_dense(L, p.dead, &e.dropped)
-                           : expect_stream(L, slot, nullptr, nullptr, p.dead, &e.dropped);
+    Expect e{p.layer, p.dead, {}, 0, 0};
+    if (L.kind == FC) {
+      e.terms = expect_dense(L, p.dead, &e.dropped);
+      e.decoded = (long)(L.out_ch + 63) / 64 * L.in_ch - e.dropped;
+    } else {
+      std::vector<Placed> placed;
+      e.terms = expect_stream(L, slot, nullptr, &placed, p.dead, &e.dropped);
+      e.decoded = (long)placed.size();
+    }
     return e;
   }
 
@@ -542,6 +549,7 @@ struct Bench {
           errors++;
         }
         dropped += e.dropped;
+        decoded += e.decoded;
         unreported.pop_front();
       }
     }
@@ -1049,7 +1057,8 @@ int main(int argc, char** argv) {
     const Phase mask_phases[] = {{"dead masks, random ready and grant", 0.7, 0.6},
                                  {"dead masks, slow grant", 1.0, 0.25},
                                  {"dead masks, full rate", 1.0, 1.0}};
-    printf("%-34s %8s %8s %8s %8s\n", "layer, half dead (passes x3)", "terms", "cycles", "bubbles", "dropped");
+    printf("%-34s %8s %8s %8s %8s %8s\n", "layer, half dead (passes x3)", "terms", "cycles", "bubbles", "decoded",
+           "dropped");
     for (const Phase& ph : mask_phases) {
       b.ready_p = ph.ready;
       b.grant_p = ph.grant;
@@ -1058,14 +1067,15 @@ int main(int argc, char** argv) {
         for (const Mask& dead : cases[li]) b.pending.push_back({(int)li, dead});
         b.run(400000);
         if (li >= layer_set) continue;
-        long t0 = b.terms, d0 = b.dropped;
+        long t0 = b.terms, d0 = b.dropped, w0 = b.decoded;
         b.first_term_cycle = -1;
         for (int k = 0; k < 3; k++) b.pending.push_back({(int)li, cases[li][MASK_HALF]});
         b.run(400000);
         if (ph.ready == 1.0 && ph.grant == 1.0) {
           long n = b.terms - t0;
           long c = b.last_term_cycle - b.first_term_cycle + 1;
-          printf("%-34s %8ld %8ld %8ld %8ld\n", b.layers[li].name.c_str(), n, c, c - n, b.dropped - d0);
+          printf("%-34s %8ld %8ld %8ld %8ld %8ld\n", b.layers[li].name.c_str(), n, c, c - n, b.decoded - w0,
+                 b.dropped - d0);
         }
       }
       for (int k = 0; k < 80; k++) {
