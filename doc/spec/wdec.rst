@@ -6,8 +6,10 @@ digit (CSD) terms, one term per cycle, in the order output channel, input
 channel, tap. tv_loop asks for one pass over the layer's weights per output
 tile, and tv_wdec answers each pass with its terms followed by one end-of-pass
 (EOP) token. Fully connected layers use a dense mode in which every term
-carries one digit for each of the 64 lanes. The unit runs on the engine clock
-``eclk``.
+carries one digit for each of the 64 lanes. Each request also names the
+input channels whose input is zero for the whole pass, and we drop the
+weights of those channels before they become terms. The unit runs on the
+engine clock ``eclk``.
 
 Passes
 ------
@@ -42,6 +44,10 @@ counts, not counts minus one.
    * - ``loop_pass_out_ch``
      - 9
      - OUT_CH, 1 to 256.
+   * - ``loop_pass_dead``
+     - 256
+     - Pass mask, bit c set when input channel c is dead (depthwise: channel
+       and filter c, FC: input element c). Bits at or above IN_CH are 0.
 
 Every pass starts again at the stream's first entry with the position at 0,
 so the tile passes of one layer produce identical term streams. A request
@@ -151,9 +157,10 @@ holds its value.
      - ky * KW + kx (0 in dense mode).
    * - ``wdec_term_empty``
      - 9
-     - On a first term, the number of fully pruned filters directly before
-       this filter in the pass. On an EOP, the number of fully pruned filters
-       after the last filter that had a term.
+     - On a first term, the number of empty filters directly before this
+       filter in the pass. On an EOP, the number of empty filters after the
+       last filter that had a term. A filter is empty when it is fully pruned
+       or all its weights are dropped.
    * - ``wdec_term_dense``
      - 1
      - Dense mode term.
@@ -219,10 +226,75 @@ W_OFFSET/32 + g * IN_CH + i holds the 64 INT4 weights of outputs g*64 .. g*64+63
 for input i, lane l in bits 4l+3:4l. For each word we send one term with every
 lane's first CSD digit (``lane_nz`` = 0 for a zero weight). When any lane has a
 second digit, a second term follows with the second digits and ``lane_nz`` set
-only for those lanes. ``first`` marks the first term of i = 0 and ``last`` the
-final term of i = IN_CH - 1 of each group, ``oc`` is g and ``ic`` is i. After
+only for those lanes. With no dead element, ``first`` marks the first term of
+i = 0 and ``last`` the final term of i = IN_CH - 1 of each group, ``oc`` is g
+and ``ic`` is i. After
 the last group (g = ceil(OUT_CH/64) - 1) comes one EOP with ``empty`` = 0.
 Lanes past OUT_CH hold zero in the image and so carry no digit.
+
+Weight drops
+------------
+
+An input channel is dead for a pass when its input is zero everywhere the
+pass reads it, so every product with its weights is zero. tv_loop builds the
+mask, and we make sure that no term leaves for a dead channel.
+
+In a sparse pass the position walk never looks at the mask. Every pass of a
+layer therefore decodes the same weights and fails at the same entry, whatever
+its mask. The drop happens in the last decoder stage, which holds a weight
+back until it knows whether the weight is the last of its filter. A nonzero
+weight at (oc, ic, tap) is dropped when bit ic of the mask is set, or bit oc
+for a depthwise layer. It never enters the weight FIFO and gives no term. The
+held weight is always the last live one, so ``first`` goes on the first term
+of the filter's first live weight and ``last`` on the last term of its last
+live weight. A filter whose weights are all dropped is counted in ``empty``
+exactly like a fully pruned filter, and tv_post writes its bias-only tile.
+
+For example, take a 3x3 convolution from 2 to 3 channels where filter 0 has
+weights on both input channels, filter 1 only on input channel 1 and filter 2
+only on input channel 0. With channel 1 dead, filter 0 sends the terms of its
+channel 0 weights with ``last`` on the final one, filter 1 sends nothing, and
+the first term of filter 2 carries ``empty`` = 1.
+
+A failed pass delivers the live terms of the weights placed before the
+failing entry, with ``last`` on the final one. Its EOP counts every filter
+after the last filter that had a live term, or OUT_CH when none had one.
+
+A dense pass knows its mask before it starts, so it fetches and sends only
+the live elements of each group, in rising order. ``first`` goes on the first
+term of the lowest live element and ``last`` on the final term of the highest.
+When every element is dead, each group still runs element 0 with both tags,
+because tv_post must still write the biases of the group's outputs. A dense
+pass is therefore never empty. The next live element comes from a priority
+encoder over the live elements above the current one, so a skipped element
+costs no cycle. For example, an FC layer from 48 inputs to 130 outputs with
+elements 0 and 47 dead sends elements 1 to 46 in each of its three groups,
+with ``first`` on element 1 and ``last`` on element 46.
+
+Every pass, failed passes included, reports how much it dropped.
+
+.. list-table:: Drop report
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wdec_drop_valid``
+     - 1
+     - High for one cycle once per pass, in pass order.
+   * - ``wdec_drop_count``
+     - 16
+     - Sparse pass: nonzero weights dropped. Dense pass: dense words not
+       fetched, summed over the groups, which is IN_CH minus the live
+       elements per group, or IN_CH - 1 per group when none is live.
+
+The report comes no later than the cycle after tv_loop takes the pass's EOP.
+A sparse pass reports in the cycle its EOP enters the weight FIFO, which can
+be well before the EOP is taken, and a dense pass in the cycle after its EOP
+is taken. The FC example above reports 3 x 2 = 6.
+
+A mask with no dead channel changes nothing. Terms, tags, slot reads and
+cycles are then exactly as described in the rest of this specification.
 
 Slot reads
 ----------
@@ -244,6 +316,12 @@ buffer takes one word when the stream fits in its first word and none when
 W_BYTES is 0. For an FC layer the layer rules make W_BYTES cover the dense
 area. Words still in the prefetch FIFO when a pass ends are dropped.
 
+A dense pass reads only the words of the elements it runs, in the order it
+sends them. Its head words are the first two of those, and a pass that runs
+a single word learns so at its first head grant and fetches one. The main
+fetch carries on the walk from the third word and stops after the last
+element of the last group, even when W_BYTES reaches further.
+
 Timing
 ------
 
@@ -260,6 +338,9 @@ term per cycle. The following cases cost cycles:
   weights this shows as about two idle cycles per pass.
 * A dense pass starts only after the previous pass has fully drained, which
   costs one or two cycles per pass.
+* A dropped weight takes its decode step but no term cycle. When many weights
+  are dropped the decoder sets the pace, at about one cycle per nonzero
+  weight.
 
 From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
@@ -274,6 +355,19 @@ filter boundaries, and compares every term against the CSD expansion of the
 dense weights. Each layer runs as three back-to-back passes, under random
 ``loop_term_ready`` and grant delays and at full rate.
 
+Every layer then runs with dead masks: none dead, all dead, one dead, 25%,
+exactly 50% and 90% dead at random, only the last channel live, only the
+first and the last live, only the first dead and only the last dead. On
+depthwise layers these are dead filters, and on FC layers dead input
+elements. The reference drops the weights of dead channels after its walk of
+the bytes, so it knows nothing of the decoder's stages. It gives the terms,
+tags, empty counts, the error flag and the dropped count of each pass, and
+the testbench checks every drop report against it, in pass order and no later
+than the cycle after the EOP is taken. For every grant of a dense pass it
+checks that the word belongs to an element the pass runs. Three small FC
+layers with one input, two inputs and two groups add passes that fetch only
+one or two words.
+
 A second set of layers checks the stream end. Its reference walks the bytes
 within W_BYTES by the position rules and gives the terms and the error flag.
 For six shapes it runs a stream one byte short, a stream cut right after an
@@ -283,14 +377,21 @@ end (random bytes, and an escape that reaches or passes T followed by a weight
 and an end of filter). The two streams of the specification's example and
 streams that end on a word boundary or cross one word boundary are added.
 These run as three passes each and then mixed with the first set, under the
-same delays. For every grant the testbench checks that the word lies in the
+same delays, and then again with every dead mask above, so that a failing
+stream must fail at the same entry with any mask. For every grant the testbench checks that the word lies in the
 stream of the running or the queued pass.
 
 The bound checker ``tv_wdec_sva`` checks the handshakes, that first and last
 terms pair up, that an EOP only follows a closed filter, that no term appears
 without an open pass, that the error flag comes only with an EOP, and that
 every head word lies in the queued pass's stream and every main word in the
-running pass's stream.
+running pass's stream. It keeps the mask of every pass from its request to
+its EOP and checks that no sparse term names a dead channel (depthwise: a
+dead output channel), that a dense term names a live element or element 0 of
+a group with none live, that dense ``first`` and ``last`` sit on the lowest
+and highest live element, that every term between ``first`` and ``last``
+keeps its output channel, and that each pass gets one drop report in time,
+with the right count for a dense pass.
 
 .. list-table:: Cycles at full rate, three passes per layer
    :header-rows: 1
@@ -327,3 +428,50 @@ running pass's stream.
      - 795
      - 799
      - 4
+
+.. list-table:: Cycles at full rate, three passes per layer, exactly half the input channels dead
+   :header-rows: 1
+
+   * - Layer
+     - Terms
+     - Decoded weights
+     - Dropped
+     - Cycles
+   * - 3x3 conv, 8 to 16 channels, 50% zeros
+     - 1251
+     - 1638
+     - 804
+     - 1639
+   * - 3x3 depthwise, 64 channels, 80% zeros
+     - 321
+     - 357
+     - 156
+     - 398
+   * - pointwise, 64 to 64 channels, 30% zeros
+     - 6687
+     - 8688
+     - 4311
+     - 8697
+   * - 5x5 conv, 256 to 4 channels, 93% zeros, two pruned filters
+     - 2130
+     - 2709
+     - 1317
+     - 3536
+   * - 3x3 conv, 4 to 8 channels, every weight -8
+     - 435
+     - 864
+     - 432
+     - 855
+   * - 1x1 depthwise, 96 channels, 70% zeros
+     - 63
+     - 72
+     - 24
+     - 116
+   * - FC, 48 inputs to 130 outputs
+     - 396
+     - 216
+     - 216
+     - 400
+
+Decoded weights counts every nonzero weight the walk places, dropped or not,
+and for FC the dense words fetched. Terms include the EOPs.
