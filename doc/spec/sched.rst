@@ -8,8 +8,10 @@ the feature map of the model's channel into activation buffer 0, hands the
 layers to tv_loop and tv_post as fast as they take them and as the weight
 stream checks allow, and asks tv_det for a decision once the last layer has
 been handed over. It also owns the enable of
-the engine clock gate and the read watermark that keeps a layer's reads behind
-the previous layer's writes. For streaming models it keeps the stream state of
+the engine clock gate, the read watermark that keeps a layer's reads behind
+the previous layer's writes, the builder watermark that does the same for the
+zero flags read by tv_loop's mask builder, and the zero-skip enable of the
+hop. For streaming models it keeps the stream state of
 every layer between hops, copies only the newest frame and hands over only the
 layers that have a new input step (see `Streaming models`_). tv_sched runs on
 ``clk``.
@@ -48,6 +50,12 @@ layers that have a new input step (see `Streaming models`_). tv_sched runs on
    * - ``loop_stream_done``, ``loop_stream_err``
      - tv_loop
      - Result of each layer's weight stream check
+   * - ``loop_mb_layer_next``, ``sched_mb_wm_*``
+     - tv_loop
+     - Mask builder progress and builder watermark
+   * - ``reg_zero_skip``, ``sched_zero_skip``
+     - tv_reg, tv_loop and tv_wdec
+     - ``CTRL.ZERO_SKIP`` and the enable held for the hop
    * - ``sched_det_*``, ``det_done``
      - tv_det
      - Decision requests with the warm-up flag, and model clears
@@ -85,11 +93,12 @@ submodules, connected by name.
        streaming layer
      - none
    * - ``tv_sched_track``
-     - Frame handshake, hop timing, engine clock enable, read watermark and
-       decision requests to tv_det
+     - Frame handshake, hop timing, engine clock enable, zero-skip enable,
+       read and builder watermarks and decision requests to tv_det
      - ``sched_frame_ack``, ``sched_err_overrun``, ``sched_busy``,
        ``sched_hop_done``, ``sched_hop_cycles``, ``sched_eng_clk_en``,
-       ``sched_rd_wm_*``, and ``sched_det_*`` except ``sched_det_clear``
+       ``sched_zero_skip``, ``sched_rd_wm_*``, ``sched_mb_wm_*``, and
+       ``sched_det_*`` except ``sched_det_clear``
 
 The sequencer tells ``tv_sched_track`` when a model is selected, when the
 hop has reached its end state and when a model's last layer has been handed
@@ -527,6 +536,116 @@ model 1 waits for it. A model is finished at the ``post_layer_done`` of its
 last presented layer, and the next model starts its header read a few cycles
 later. A streaming hop whose last layer does not run makes no decision.
 
+Skipping control
+----------------
+
+With zero-skipping on, tv_loop sends every pass request with a mask of the
+input channels that are all zero in the pass's window, and tv_wdec drops the
+weights of those channels. tv_loop builds the masks from the zero flags that
+tv_act keeps per word, one pass ahead of its reads. tv_sched takes part in two
+ways: it fixes the enable for the whole hop, and it gives the mask builder a
+watermark of its own, so that no flag is read before its word is written.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``reg_zero_skip``
+     - in
+     - 1
+     - ``CTRL.ZERO_SKIP`` from tv_reg
+   * - ``sched_zero_skip``
+     - out
+     - 1
+     - Skipping enable of the running hop (register)
+   * - ``loop_mb_layer_next``
+     - in
+     - 1
+     - Pulse when the mask builder begins a layer
+   * - ``sched_mb_wm_tiles``
+     - out
+     - ``TV_TILE_W``
+     - Builder watermark, tiles of the producer written (register)
+   * - ``sched_mb_wm_all``
+     - out
+     - 1
+     - Builder watermark, producer completely written (register)
+
+Enable
+~~~~~~
+
+``sched_zero_skip`` is loaded from ``reg_zero_skip`` at the hop start, in
+cycle v of `Hop start and overrun`_, the same event that restarts the hop
+timing. It shows the new value from cycle v+1, together with the ack and the
+rise of ``sched_busy``, and holds it until the next hop start. A frame that
+overruns loads nothing. Reset clears the flop, and the first hop start loads
+it.
+
+For example, firmware that clears ``CTRL.ZERO_SKIP`` while a hop runs sees
+that hop finish with skipping on. The next frame starts a hop with
+``sched_zero_skip`` = 0, and tv_loop then builds no mask.
+
+Builder watermark
+~~~~~~~~~~~~~~~~~
+
+The mask builder reads the zero flags of the input words of a pass before
+that pass's reads are issued, so it can be up to two layers ahead of the
+layer tv_loop issues, and it can also start a layer after tv_loop has. It
+therefore needs a watermark for its own layer. tv_loop pulses
+``loop_mb_layer_next`` once for every layer configuration it has accepted, in
+order, when the builder begins that layer, also for a layer that sends no
+pass request (a pooling layer) and also with skipping off.
+
+We count these pulses beside the count of ``loop_layer_next`` pulses and
+apply the rules of `Read watermark`_ to it. The ``post_layer_done`` and
+``post_tile_done`` counts, the copy state and the restart at every model are
+shared. With L the layer the builder works on, the producer is layer L-1, or
+the feature copy for L = 0.
+
+.. list-table:: Watermark for the layer the builder works on
+   :header-rows: 1
+
+   * - Producer
+     - ``sched_mb_wm_all``
+     - ``sched_mb_wm_tiles``
+   * - None yet (no layer of the model begun)
+     - 0
+     - 0
+   * - Copy (L = 0), still running
+     - 0
+     - 0
+   * - Copy (L = 0), finished
+     - 1
+     - 0
+   * - Layer L-1, ``post_layer_done`` seen
+     - 1
+     - 0
+   * - Layer L-1, being drained by tv_post
+     - 0
+     - ``post_tile_done`` pulses of layer L-1 so far
+   * - Layer L-1, tv_post still on an earlier layer
+     - 0
+     - 0
+
+The timing is that of the read watermark. Both outputs are registers loaded
+from the counts including the pulses of the same cycle, so the watermark of a
+new layer is in place in the cycle after its ``loop_mb_layer_next``. For
+layer 0 the flag rises two cycles after the last copy write, and
+``sched_mb_wm_all`` is 0 whenever a copy write is made. A streaming layer has
+the full barrier, so ``sched_mb_wm_tiles`` stays 0 in a streaming model.
+While the builder and tv_loop are on the same layer, the two watermarks are
+equal in every cycle.
+
+For example, with tv_post done with 6 tiles of layer 3, tv_loop on layer 3
+and the builder already on layer 4, ``sched_rd_wm_all`` is 1 (layer 2 is
+written) while the builder watermark shows 6 tiles of layer 3. The builder
+may read the flags of a pass of layer 4 once the highest word of its window
+lies below word 6 of its channel's plane. The same rules make an FC mask wait
+for ``sched_mb_wm_all``.
+
 Streaming models
 ----------------
 
@@ -742,6 +861,30 @@ seen early handoffs, layers starting two layers ahead, reads let through by
 the tile count alone, layer 0 waiting for the copy and an FC layer waiting for
 its producer.
 
+A stand-in for the mask builder pulses ``loop_mb_layer_next`` for every
+layer the tv_loop stand-in takes, either as soon as it can or only after the
+tv_loop stand-in has started that layer, chosen at random per layer or fixed
+for a hop. In the builder hops and the streaming cases it also builds one mask
+per tile, waiting on the builder watermark for the tile's share of the input
+words, and the tv_loop stand-in reads a tile only after its mask. In every
+cycle the testbench compares the builder watermark with its own count of the
+producer's tiles. Between models it allows the old value until the restart
+and then checks that the watermark stays closed and is closed at every copy
+write, and for layer 0 it checks that the flag is open two cycles after the
+last copy write. These hops run both models with full and deep images, slow
+drains, layers that read nothing and stream errors in either model. A
+streaming model at LY0 = 2, whose convolutions write two tiles, gives the
+half-written producers that the full barrier must hide. The test fails unless
+it has seen layers begun ahead of and behind tv_loop, masks let through by the
+tile count alone, waits for the copy and for a vector producer, builder
+layers in model 1 and in streaming models, a restart between models, and a
+half-written streaming producer.
+
+``reg_zero_skip`` flips at random every 1 to 40 cycles through the whole run.
+At every hop start the testbench expects ``sched_zero_skip`` to take the value
+of the frame cycle, and in every other cycle to hold it. It fails unless hops
+have started with both values and the input has flipped during hops.
+
 Stream errors are planted in the first layer, in middle layers of a ten-layer
 model with a slow drain, in model 0's last stream layer while model 1 waits,
 in model 1 alone, in both models of a hop and in two hops in a row. The
@@ -777,6 +920,15 @@ running end or past the footprint, TPOOL N against R and 0, R = 65, the
 output word beside the last ring, a strided TPOOL, and TPOOL in a full model)
 must raise ``sched_err_model`` in every hop with no hand-off, and a bad
 stream must owe its restart and detector clear to the next hop.
+
+The bound checker also asserts that ``sched_zero_skip`` changes only in the
+ack cycle of a hop start and then equals ``reg_zero_skip`` of the cycle
+before, and, for the builder watermark, that ``sched_mb_wm_tiles`` is 0
+whenever ``sched_mb_wm_all`` is 1 or the model streams, that
+``sched_mb_wm_all`` is 0 at every copy write, that the tiles move only with a
+tile, layer or builder pulse, that within one builder layer of one model the
+flag never falls and the tiles never decrease, and that both watermarks are
+equal while the builder and tv_loop have counted the same number of layers.
 
 The stream checker counts, for every position and layer, the steps taken
 since the last restart, and checks the stream state against that count. Every
