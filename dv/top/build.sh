@@ -66,6 +66,10 @@ build() {
   done
   ar rcs "$out/libtvm.a" "$out"/c/*.o
 
+  # The Verilated makefile does not know the library, so a change to the C models alone would
+  # leave the old executable in place. Removing it forces the link.
+  rm -f "$obj/Vtb_top"
+
   verilator_build "$obj" "$out/build.log" --cc --exe --main --timing --assert \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
