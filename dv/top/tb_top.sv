@@ -47,6 +47,10 @@ module tb_top;
   import "DPI-C" function int tvm_dpi_runs_checked();
   import "DPI-C" function int tvm_dpi_runs_open();
   import "DPI-C" function longint tvm_dpi_hop_terms();
+  import "DPI-C" function longint tvm_dpi_hop_all_terms();
+  import "DPI-C" function longint tvm_dpi_hop_dropped();
+  import "DPI-C" function longint tvm_dpi_hop_decoded();
+  import "DPI-C" function void tvm_dpi_set_zero_skip(input int on);
   import "DPI-C" function int tvm_dpi_busy_report(input int enforce);
   import "DPI-C" function void tvm_dpi_dump_open(input string path);
   import "DPI-C" function void tvm_dpi_dump_close();
@@ -217,9 +221,33 @@ module tb_top;
 
   // APB driver
 
+  // The performance reader shares the bus with the test, one transfer at a time
+  bit apb_lock = 1'b0;
+
+  // CTRL as our own writes left it, and whether skipping runs unless a test turns it off
+  logic [31:0] ctrl_value;
+  bit zero_skip = 1'b1;
+
+  function automatic logic [31:0] ctrl_bits(input logic [31:0] bits);
+    return zero_skip ? bits | TV_CTRL_ZERO_SKIP_MASK : bits & ~TV_CTRL_ZERO_SKIP_MASK;
+  endfunction
+
+  // The reader goes first once it waits, so that a test polling the bus cannot hold it off
+  // until the next hop ends
+  bit reader_waiting = 1'b0;
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata_out,
                             output bit error_out);
+    while (apb_lock || reader_waiting) @(posedge clk);
+    apb_lock = 1'b1;
+    apb_transfer(write, addr, wdata, strb, rdata_out, error_out);
+    apb_lock = 1'b0;
+  endtask
+
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata_out,
+                              output bit error_out);
     repeat ($urandom_range(0, apb_gap_max)) @(posedge clk);
 
     // The bus is driven with blocking assignments 1 ps after the edge. With
@@ -246,6 +274,8 @@ module tb_top;
     psel = 1'b0;
     penable = 1'b0;
     if (write && !error_out && strb == 4'hF) tvm_dpi_fe_reg(int'(addr), int'(wdata));
+    if (write && !error_out && addr == 12'(TV_REG_CTRL))
+      for (int b = 0; b < 4; b++) if (strb[b]) ctrl_value[8*b+:8] = wdata[8*b+:8];
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
@@ -359,7 +389,7 @@ module tb_top;
 
   // Front end: a plain filter bank, six bins per band, absolute log level
   task automatic configure_front_end();
-    apb_write(12'(TV_REG_CTRL), 32'h0);
+    apb_write(12'(TV_REG_CTRL), ctrl_bits(32'h0));
     apb_write(12'(TV_REG_MEL_TAB_ADDR), 32'h0);
     for (int band = 0; band < 40; band++)
       for (int k = 0; k < 6; k++)
@@ -368,7 +398,13 @@ module tb_top;
     apb_write(12'(TV_REG_MEL_CTRL), {8'd30, 3'd0, 1'b0, 4'd0, 6'd0, 10'd240});
     apb_write(12'(TV_REG_MEL_SCALE), {11'd0, 5'd15, 16'd1});
     apb_write(12'(TV_REG_PREEMPH), 32'd31785);
-    apb_write(12'(TV_REG_CTRL), TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK);
+    apb_write(12'(TV_REG_CTRL), ctrl_bits(TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK));
+  endtask
+
+  // Skipping on or off from the next hop, with RUN and PREEMPH_EN kept
+  task automatic write_zero_skip(input bit on);
+    zero_skip = on;
+    apb_write(12'(TV_REG_CTRL), ctrl_bits(ctrl_value));
   endtask
 
   // PCM driver: tone plus noise on channel 0, a quieter tone on channel 1
@@ -463,6 +499,14 @@ module tb_top;
   longint last_hop_cycles;
   int frames_seen = 0;
 
+  // Per hop: the skip setting the model was given, and the model's figures taken at the end
+  // of the hop for the register reader below
+  bit hop_zero_skip;
+  int hop_number = 0, hops_ended = 0;
+  longint want_col_busy, want_dropped;
+  bit perf_due = 1'b0;
+  int perf_checks = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_mel.mel_feat_wr_valid)
@@ -477,9 +521,12 @@ module tb_top;
           if (!hop_running) fail("overrun flagged with no hop running");
         end else begin
           if (hop_running) fail("hop started while the previous one runs");
+          hop_zero_skip = (ctrl_value & TV_CTRL_ZERO_SKIP_MASK) != 0;
+          tvm_dpi_set_zero_skip(int'(hop_zero_skip));
           void'(tvm_dpi_hop_start(int'(u_dut.mel_frame_hop)));
           hop_running = 1'b1;
           hop_start_cycle = cycle;
+          hop_number = int'(u_dut.mel_frame_hop);
           check_bound_at = 2;
           hops_started++;
           if (restart_after_overrun) restart_streams(int'(u_dut.mel_frame_hop));
@@ -546,6 +593,11 @@ module tb_top;
         hop_stream_errors = 0;
         hop_running = 1'b0;
         last_hop_cycles = hop_last_done - hop_start_cycle;
+        want_col_busy = tvm_dpi_hop_terms();
+        want_dropped = tvm_dpi_hop_dropped();
+        if (perf_due) fail("a hop ended before the registers of the one before it were read");
+        perf_due = 1'b1;
+        hops_ended++;
       end
     end else begin
       hop_running = 1'b0;
@@ -553,6 +605,48 @@ module tb_top;
       check_bound_at = -1;
       frames_seen = 0;
       restart_after_overrun = 1'b0;
+      perf_due = 1'b0;
+      ctrl_value = TV_CTRL_ZERO_SKIP_MASK;
+    end
+  end
+
+  // PERF_COL_BUSY and PERF_DROPPED after every hop, against the model's live terms and dropped
+  // weights. A reset during the reads clears both registers, so that hop goes unchecked.
+  int resets_seen = 0;
+  always @(negedge rst_n) resets_seen++;
+
+  initial begin : perf_reader
+    forever begin
+      @(posedge clk);
+      if (rst_n && perf_due) begin
+        logic [31:0] col_busy, dropped;
+        bit col_error, drop_error;
+        int resets, ended;
+        longint col_want, drop_want;
+        resets = resets_seen;
+        ended = hops_ended;
+        col_want = want_col_busy;
+        drop_want = want_dropped;
+        reader_waiting = 1'b1;
+        while (apb_lock) @(posedge clk);
+        apb_lock = 1'b1;
+        reader_waiting = 1'b0;
+        apb_transfer(1'b0, 12'(TV_REG_PERF_COL_BUSY), 32'h0, 4'h0, col_busy, col_error);
+        apb_transfer(1'b0, 12'(TV_REG_PERF_DROPPED), 32'h0, 4'h0, dropped, drop_error);
+        apb_lock = 1'b0;
+        if (resets_seen == resets) begin
+          if (hops_ended != ended) fail("a hop ended while the performance registers were read");
+          if (col_error || drop_error) fail("PSLVERR on a performance register");
+          if (longint'(col_busy) != col_want)
+            fail($sformatf("hop %0d: PERF_COL_BUSY %0d, want %0d live terms", hop_number,
+                           col_busy, col_want));
+          if (longint'(dropped) != drop_want)
+            fail($sformatf("hop %0d: PERF_DROPPED %0d, want %0d", hop_number, dropped,
+                           drop_want));
+          perf_checks++;
+          perf_due = 1'b0;
+        end
+      end
     end
   end
 
@@ -590,6 +684,7 @@ module tb_top;
     drops_seen = 0;
     slot_image = '{-1, -1, -1};
     pcm_sent = 0;
+    ctrl_value = TV_CTRL_ZERO_SKIP_MASK;
     rst_n <= 1'b1;
   endtask
 
@@ -676,6 +771,9 @@ module tb_top;
     apb_read(12'(TV_REG_PERF_COL_BUSY), data);
     if (longint'(data) != tvm_dpi_hop_terms())
       fail($sformatf("PERF_COL_BUSY %0d, want %0d terms", data, tvm_dpi_hop_terms()));
+    apb_read(12'(TV_REG_PERF_DROPPED), data);
+    if (longint'(data) != tvm_dpi_hop_dropped())
+      fail($sformatf("PERF_DROPPED %0d, want %0d", data, tvm_dpi_hop_dropped()));
     apb_read(12'(TV_REG_PERF_HOP_CYCLES), data);
     if (longint'(data) != last_hop_cycles)
       fail($sformatf("PERF_HOP_CYCLES %0d, measured %0d", data, last_hop_cycles));
@@ -1316,7 +1414,8 @@ module tb_top;
     bit error_flag;
     int accepted;
     expect_reg(12'(TV_REG_ID), 32'hFFFF_FFFF, TV_ID_VALUE, "ID");
-    expect_reg(12'(TV_REG_CTRL), 32'hFFFF_FFFF, 0, "CTRL reset");
+    expect_reg(12'(TV_REG_CTRL), 32'hFFFF_FFFF, TV_CTRL_ZERO_SKIP_MASK, "CTRL reset");
+    expect_reg(12'(TV_REG_PERF_DROPPED), 32'hFFFF_FFFF, 0, "PERF_DROPPED reset");
     expect_reg(12'(TV_REG_STATUS), 32'hFFFF_FFFF,
                (3 << TV_STATUS_MODEL0_SLOT_POS) | (3 << TV_STATUS_MODEL1_SLOT_POS), "STATUS reset");
 
@@ -1613,6 +1712,7 @@ module tb_top;
       apb_gap_max = gap;
       reset_block(2);
       #1;
+      apb_lock = 1'b1;
       psel = 1'b1;
       paddr = 12'(TV_REG_ID);
       pwrite = 1'b0;
@@ -1624,6 +1724,7 @@ module tb_top;
       #1;
       psel = 1'b0;
       penable = 1'b0;
+      apb_lock = 1'b0;
       expect_reg(12'(TV_REG_PREEMPH), 32'hFFFF_FFFF, 0, "PREEMPH after reset");
     end else begin
       setup_model(0, 0, 0, 0, -1);
@@ -2354,6 +2455,10 @@ module tb_top;
       pcm_noise_seed = seed;
     end
     if ($value$plusargs("dump=%s", dump_path)) tvm_dpi_dump_open(dump_path);
+    begin
+      int on;
+      if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
+    end
     if ($test$plusargs("slow_bus")) begin
       u_mem.ar_ready_pct = 20;
       u_mem.r_valid_pct = 25;
@@ -2367,6 +2472,7 @@ module tb_top;
     $display("test %s, front-end model %s", test_name, tvm_dpi_fe_present() ? "built" : "absent");
 
     // a real edge on rst_n, so the asynchronous resets act before the first clock
+    ctrl_value = TV_CTRL_ZERO_SKIP_MASK;
     #1 rst_n = 1'b0;
     tvm_dpi_reset();
     tvm_dpi_fe_reset();
@@ -2406,6 +2512,15 @@ module tb_top;
       "stream_events": test_stream_events();
       default: fail({"unknown test ", test_name});
     endcase
+
+    begin
+      longint start;
+      start = cycle;
+      while (perf_due && rst_n && cycle - start < 1000) @(posedge clk);
+      if (perf_due && rst_n) fail("the registers of the last hop were never read");
+    end
+    if (hops_ended > 0 && perf_checks == 0) fail("no hop had its performance registers read");
+    $display("performance registers read after %0d of %0d hops", perf_checks, hops_ended);
 
     tvm_dpi_dump_close();
     tvm_dpi_scores_close();
