@@ -31,7 +31,8 @@ UNITS = [
 ]
 
 # Checkers whose cover properties count towards the cover points
-COVER_SOURCES = ("dv/sva/tv_cover_sva.sv", "dv/sva/tv_engine_sva.sv")
+COVER_SOURCES = ("dv/sva/tv_cover_sva.sv", "dv/sva/tv_engine_sva.sv", "dv/sva/tv_loop_sva.sv",
+                 "dv/sva/tv_wdec_sva.sv")
 
 # Cover points of the test plan and the cover properties that count them
 COVER_POINTS = [
@@ -59,6 +60,11 @@ COVER_POINTS = [
     ("bind refused by the footprint check", ["c_bind_refused"]),
     ("warm-up hop and the first decision after it", ["c_stream_warm_hop", "c_stream_warm_end"]),
     ("streaming output word that starts inside a line", ["c_stream_line_straddle"]),
+    ("skipping mask with no dead channel", ["c_mask_live"]),
+    ("skipping mask with every channel dead", ["c_mask_all_dead"]),
+    ("dense pass with every element dead", ["c_dense_all_dead", "c_vector_all_dead"]),
+    ("sparse pass that drops weights", ["c_sparse_dropped"]),
+    ("mask read as soon as the builder watermark allows it", ["c_builder_watermark"]),
 ]
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")

@@ -357,7 +357,7 @@ module tb_gate;
   task test_registers;
     begin
       expect_reg(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID");
-      expect_reg(REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL reset");
+      expect_reg(REG_CTRL, 32'hFFFF_FFFF, 32'h4, "CTRL reset");
       expect_reg(REG_STATUS, 32'hFFFF_FFFF, STATUS_RESET, "STATUS reset");
 
       // byte strobes
