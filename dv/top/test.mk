@@ -3,7 +3,8 @@
 TESTS += test-top-model test-top-registers test-top-minimal test-top-corner test-top-mixed \
 	test-top-slow-bus test-top-reset-apb test-top-reset-axi test-top-reset-pcm \
 	test-top-reset-engine test-top-load-errors test-top-overrun test-top-perf-ref50 test-top-perf-ref30 \
-	test-top-perf-ref80 test-top-perf-l0 test-top-two-models test-top-onnx \
+	test-top-perf-ref80 test-top-perf-ref50-off test-top-perf-ref30-off test-top-perf-ref80-off \
+	test-top-perf-l0 test-top-two-models test-top-onnx \
 	test-top-binds test-top-tail-layout test-top-event-overflow test-top-model-bad \
 	test-top-model-bad-header test-top-model-bad-size test-top-model-bad-relu6 \
 	test-top-apb-back-to-back test-top-reset-layer test-top-event-pop-full
@@ -63,6 +64,13 @@ test-top-perf-ref30:
 	@$(RUN_TEST) top_perf_ref30 bash dv/top/run.sh perf +model0=reference_30
 test-top-perf-ref80:
 	@$(RUN_TEST) top_perf_ref80 bash dv/top/run.sh perf +model0=reference_80
+# The same figures of the full computation, with skipping off
+test-top-perf-ref50-off:
+	@$(RUN_TEST) top_perf_ref50_off bash dv/top/run.sh perf +model0=reference_0 +ratio +zero_skip=0
+test-top-perf-ref30-off:
+	@$(RUN_TEST) top_perf_ref30_off bash dv/top/run.sh perf +model0=reference_30 +zero_skip=0
+test-top-perf-ref80-off:
+	@$(RUN_TEST) top_perf_ref80_off bash dv/top/run.sh perf +model0=reference_80 +zero_skip=0
 test-top-perf-l0:
 	@$(RUN_TEST) top_perf_l0 bash dv/top/perf_l0.sh
 test-top-two-models:
@@ -102,7 +110,7 @@ STREAM_RANDOM := 201 202 204
 MODEL_BAD_STREAM := bad_foot0_769,bad_stream_lx0,bad_stream_pad,bad_stream_depth,bad_tpool_depth
 MODEL_BAD_RINGS := bad_ring_overlap,bad_ring_buffer,bad_out_buffer,bad_ring_words,bad_ring_foot
 
-TESTS += test-top-stream-ref30 test-top-stream-ref50 test-top-stream-ref80 test-top-stream-perf-ref50 \
+TESTS += test-top-stream-ref30 test-top-stream-ref50 test-top-stream-ref80 test-top-stream-perf-ref50 test-top-stream-perf-ref50-off \
 	test-top-stream-two test-top-stream-two-perf test-top-stream-beside-full test-top-stream-refused \
 	test-top-stream-s2r3 test-top-stream-sx2 test-top-stream-sy4 test-top-stream-long \
 	test-top-stream-c128 test-top-stream-c256 test-top-stream-restart test-top-stream-binds \
@@ -118,6 +126,9 @@ test-top-stream-ref80:
 	@$(RUN_TEST) top_stream_ref80 bash dv/top/run.sh stream_run +model0=stream_ref_80 +perf
 test-top-stream-perf-ref50:
 	@$(RUN_TEST) top_stream_perf_ref50 bash dv/top/run.sh stream_run +model0=stream_ref_1 +perf +ratio
+test-top-stream-perf-ref50-off:
+	@$(RUN_TEST) top_stream_perf_ref50_off bash dv/top/run.sh stream_run +model0=stream_ref_1 +perf +ratio \
+		+zero_skip=0
 test-top-stream-two:
 	@$(RUN_TEST) top_stream_two bash dv/top/run.sh stream_run +model0=stream_ref_0 \
 		+model1=stream_ref_1 +hops=6 +on=0 +swap

@@ -1150,6 +1150,20 @@ int tvm_dpi_busy_report(int enforce)
       double target = kind == TVM_ENG_KIND_DWCONV ? 70.0
                       : kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV ? 92.0
                                                                                 : 0.0;
+      uint64_t dropped = plan->layer[l].dropped;
+      if (dropped && target > 0) {
+        /* A layer that drops weights can be bound by decoding, which the busy targets of
+           the full computation do not cover. It passes with the busy target or within
+           1.15 x max(live terms, decoded). */
+        uint64_t decoded = plan->layer[l].decoded;
+        double bound = 1.15 * (double)(terms > decoded ? terms : decoded);
+        int miss = busy < target && (double)window > bound;
+        missed += miss;
+        printf("  %5d %-7s %7llu %8lld %5.1f%%  skip  %llu dropped, %llu decoded, limit %.0f%s\n", l,
+               names[kind], (unsigned long long)terms, window, busy, (unsigned long long)dropped,
+               (unsigned long long)decoded, bound, miss ? "  MISSED" : "");
+        continue;
+      }
       int miss = target > 0 && busy < target;
       missed += miss;
       printf("  %5d %-7s %7llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
