@@ -499,13 +499,14 @@ module tb_top;
   longint last_hop_cycles;
   int frames_seen = 0;
 
-  // Per hop: the skip setting the model was given, and the model's figures taken at the end
-  // of the hop for the register reader below
+  // Per hop: the skip setting the model was given, the layer kinds handed over, and the
+  // model's figures taken at the end of the hop for the register reader below
   bit hop_zero_skip;
-  int hop_number = 0, hops_ended = 0;
+  int hop_kinds = 0, hop_number = 0, hops_ended = 0;
   longint want_col_busy, want_dropped;
   bit perf_due = 1'b0;
   int perf_checks = 0;
+  int trace = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -527,6 +528,8 @@ module tb_top;
           hop_running = 1'b1;
           hop_start_cycle = cycle;
           hop_number = int'(u_dut.mel_frame_hop);
+          hop_kinds = 0;
+          if (trace) $fdisplay(trace, "hop %0d start skip %0d", hop_number, hop_zero_skip);
           check_bound_at = 2;
           hops_started++;
           if (restart_after_overrun) restart_streams(int'(u_dut.mel_frame_hop));
@@ -537,11 +540,17 @@ module tb_top;
       if (check_bound_at == 0) tvm_dpi_check_bound(int'(u_dut.sched_bound));
       if (check_bound_at >= 0) check_bound_at--;
 
-      if (u_dut.sched_copy_wr_valid)
+      if (u_dut.sched_copy_wr_valid) begin
         tvm_dpi_copy_word(int'(u_dut.sched_copy_wr_word), u_dut.sched_copy_wr_data);
+        if (trace)
+          $fdisplay(trace, "copy %0d %h", u_dut.sched_copy_wr_word, u_dut.sched_copy_wr_data);
+      end
 
       if (u_dut.sched_err_model) model_errors_seen++;
-      if (u_dut.sched_lcfg_valid && u_dut.loop_lcfg_ready) layers_taken++;
+      if (u_dut.sched_lcfg_valid && u_dut.loop_lcfg_ready) begin
+        layers_taken++;
+        hop_kinds |= 1 << u_dut.sched_lcfg_kind;
+      end
 
       if (u_dut.u_sched.sched_err_stream) begin
         stream_errors_seen++;
@@ -598,6 +607,12 @@ module tb_top;
         if (perf_due) fail("a hop ended before the registers of the one before it were read");
         perf_due = 1'b1;
         hops_ended++;
+        if (trace) begin
+          $fwrite(trace, "hop %0d end cycles %0d kinds %h", hop_number,
+                  hop_last_done > hop_start_cycle ? last_hop_cycles : -1, hop_kinds);
+          $fdisplay(trace, " terms %0d all %0d dropped %0d decoded %0d", want_col_busy,
+                    tvm_dpi_hop_all_terms(), want_dropped, tvm_dpi_hop_decoded());
+        end
       end
     end else begin
       hop_running = 1'b0;
@@ -643,6 +658,8 @@ module tb_top;
           if (longint'(dropped) != drop_want)
             fail($sformatf("hop %0d: PERF_DROPPED %0d, want %0d", hop_number, dropped,
                            drop_want));
+          if (trace)
+            $fdisplay(trace, "perf %0d col_busy %0d dropped %0d", hop_number, col_busy, dropped);
           perf_checks++;
           perf_due = 1'b0;
         end
@@ -662,13 +679,21 @@ module tb_top;
                      u_dut.wdec_term_lane_nz, u_dut.wdec_term_lane_neg,
                      u_dut.wdec_term_lane_shift);
       if (u_dut.col_retire) tvm_dpi_retire(cycle);
-      if (u_dut.post_wr_valid)
+      if (u_dut.post_wr_valid) begin
         tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data,
                            cycle);
+        if (trace)
+          $fdisplay(trace, "write %0d %0d %h", u_dut.post_wr_buf, u_dut.post_wr_word,
+                    u_dut.post_wr_data);
+      end
       if (u_dut.post_logit_valid && u_dut.post_logit_last) last_logits_seen++;
-      if (u_dut.post_logit_valid)
+      if (u_dut.post_logit_valid) begin
         tvm_dpi_logit(int'(u_dut.post_logit_class), int'($signed(u_dut.post_logit_value)),
                       int'(u_dut.post_logit_last));
+        if (trace)
+          $fdisplay(trace, "logit %0d %0d %0d", u_dut.post_logit_class,
+                    $signed(u_dut.post_logit_value), u_dut.post_logit_last);
+      end
     end
   end
 
@@ -727,6 +752,7 @@ module tb_top;
                      index, info[12], hop, event_floor[info[12]]));
     popped_hop.push_back(int'(hop));
     popped_info.push_back(int'(info));
+    if (trace) $fdisplay(trace, "event %0d %h", hop, info);
     apb_write(12'(TV_REG_EVENT_POP), 32'h0);
 
     // the pop pulse reaches the model in the cycle after the access
@@ -2455,10 +2481,15 @@ module tb_top;
       pcm_noise_seed = seed;
     end
     if ($value$plusargs("dump=%s", dump_path)) tvm_dpi_dump_open(dump_path);
+    if ($value$plusargs("trace=%s", dump_path)) begin
+      trace = $fopen(dump_path, "w");
+      if (trace == 0) fail({"cannot write ", dump_path});
+    end
     begin
       int on;
       if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
     end
+    pcm_steady = $test$plusargs("steady");
     if ($test$plusargs("slow_bus")) begin
       u_mem.ar_ready_pct = 20;
       u_mem.r_valid_pct = 25;
@@ -2524,6 +2555,7 @@ module tb_top;
 
     tvm_dpi_dump_close();
     tvm_dpi_scores_close();
+    if (trace) $fclose(trace);
     if (thresh_expected.size() != 0)
       fail($sformatf("%0d threshold writes never reached tv_det", thresh_expected.size()));
     tvm_dpi_cover_report();
