@@ -23,6 +23,13 @@ build() {
     fi
   done <dv/top/images.lst
 
+  # images whose dead channels are chosen by hand
+  if [ ! -e "$images/zero.stamp" ] || [ dv/scripts/tv_pack.py -nt "$images/zero.stamp" ] ||
+    [ dv/top/zero_images.py -nt "$images/zero.stamp" ]; then
+    python3 dv/top/zero_images.py "$images"
+    touch "$images/zero.stamp"
+  fi
+
   # register header as SystemVerilog localparams
   gcc -dM -E -Isw sw/tv_regs.h |
     awk '$1 == "#define" && $2 ~ /^TV_/ && $2 !~ /\(/ && NF >= 3 { print $2 }' >"$out/reg_names.txt"

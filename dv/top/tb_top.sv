@@ -387,6 +387,10 @@ module tb_top;
     tvm_dpi_thresh(model, cls, on, off, refractory);
   endtask
 
+  // With +mel_offset=20 silence gives features of exactly 0, since the floor alone sits at 20
+  // log2 units. The default of 30 puts silence at -80.
+  int mel_offset = 30;
+
   // Front end: a plain filter bank, six bins per band, absolute log level
   task automatic configure_front_end();
     apb_write(12'(TV_REG_CTRL), ctrl_bits(32'h0));
@@ -395,7 +399,7 @@ module tb_top;
       for (int k = 0; k < 6; k++)
         apb_write(12'(TV_REG_MEL_TAB_DATA), {16'h8000, 1'b0, 6'(band), 9'(6 * band + k + 1)});
     apb_write(12'(TV_REG_MEL_FLOOR), 32'h0010_0000);
-    apb_write(12'(TV_REG_MEL_CTRL), {8'd30, 3'd0, 1'b0, 4'd0, 6'd0, 10'd240});
+    apb_write(12'(TV_REG_MEL_CTRL), {8'(mel_offset), 3'd0, 1'b0, 4'd0, 6'd0, 10'd240});
     apb_write(12'(TV_REG_MEL_SCALE), {11'd0, 5'd15, 16'd1});
     apb_write(12'(TV_REG_PREEMPH), 32'd31785);
     apb_write(12'(TV_REG_CTRL), ctrl_bits(TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK));
@@ -428,12 +432,18 @@ module tb_top;
     return int'(x % 4001);
   endfunction
 
+  // +pcm=silence sends zeros, and +pcm=tone leaves out the noise, so that the bands far from
+  // both tones stay at the floor
+  string pcm_mode = "noise";
+
   function automatic logic [31:0] pcm_sample(longint n);
     real phase0, phase1, noise;
     int ch0, ch1;
+    if (pcm_mode == "silence") return 32'h0;
     phase0 = 2.0 * 3.14159265358979 * 440.0 * real'(n) / 16000.0;
     phase1 = 2.0 * 3.14159265358979 * (1200.0 + 0.05 * real'(n % 16000)) * real'(n) / 16000.0;
     noise = real'(pcm_steady ? steady_noise(n) : $urandom_range(0, 4000)) - 2000.0;
+    if (pcm_mode == "tone") noise = 0.0;
     ch0 = int'(8000.0 * $sin(phase0) + noise);
     ch1 = int'(2000.0 * $sin(phase1));
     return {16'(ch1), 16'(ch0)};
@@ -1881,6 +1891,7 @@ module tb_top;
       return;
     end
     $display("bind model %0d to slot %0d at hop %0d", model, slot, hop + 1);
+    if (trace) $fdisplay(trace, "bind %0d %0d %0d", model, slot, hop + 1);
     model_streams[model] = slot != 3 && image_streams(slot_image[slot]);
     model_warmup[model] = model_streams[model] ? image_warmup(slot_image[slot]) : 0;
     stream_start[model] = int'(hop) + 1;
@@ -2470,6 +2481,111 @@ module tb_top;
              tvm_dpi_refractory_holds());
   endtask
 
+  // Zero-skipping
+
+  // One paced hop with CTRL.ZERO_SKIP written `delay` cycles after it started
+  task automatic run_hop_writing_skip(input bit on, input longint delay);
+    fork
+      run_paced(1);
+      begin
+        while (!hop_running) @(posedge clk);
+        repeat (delay) @(posedge clk);
+        if (!hop_running) fail("the hop ended before the CTRL write");
+        write_zero_skip(on);
+        if (!hop_running) fail("the hop ended during the CTRL write");
+      end
+    join
+  endtask
+
+  // CTRL.ZERO_SKIP written between hops and halfway through hops of +model0=NAME, which must
+  // drop weights whenever skipping is on. A hop runs with the setting at its start.
+  task automatic test_zero_toggle();
+    string name;
+    bit start_skip[7] = '{1, 0, 0, 1, 1, 0, 1};
+    int middle[7] = '{-1, -1, 1, -1, 0, -1, -1};
+    longint dropped[7];
+    if (!$value$plusargs("model0=%s", name)) begin
+      fail("zero toggle test without +model0");
+      return;
+    end
+    if (load_image(0, name) <= 0) return;
+    if (tvm_dpi_image_status(0) != 0) fail($sformatf("%s: the C model gives status %0d", name,
+                                                     tvm_dpi_image_status(0)));
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    load(0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+
+    for (int h = 0; h < 7; h++) begin
+      string what;
+      what = $sformatf("toggle hop %0d", h);
+      if (start_skip[h] != ((ctrl_value & TV_CTRL_ZERO_SKIP_MASK) != 0))
+        write_zero_skip(start_skip[h]);
+      if (middle[h] < 0) run_paced(1);
+      else run_hop_writing_skip(1'(middle[h]), last_hop_cycles / 2);
+      dropped[h] = want_dropped;
+      if (hop_zero_skip != start_skip[h])
+        fail($sformatf("%s ran with skip %0d, want %0d", what, hop_zero_skip, start_skip[h]));
+      if (start_skip[h] && want_dropped == 0)
+        fail($sformatf("%s: no weight dropped with skipping on, so the test shows nothing", what));
+      if (!start_skip[h] && want_dropped != 0)
+        fail($sformatf("%s: the model drops %0d weights with skipping off", what, want_dropped));
+      expect_reg(12'(TV_REG_CTRL), 32'h7, ctrl_value, {what, ": CTRL read back"});
+      $display("%s: skip %0d at the start%s, %0d weights dropped", what, start_skip[h],
+               middle[h] < 0 ? "" : $sformatf(", %0d written halfway", middle[h]), dropped[h]);
+    end
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error");
+    if (tvm_dpi_runs_checked() != 7) fail($sformatf("%0d model runs checked, want 7",
+                                                    tvm_dpi_runs_checked()));
+  endtask
+
+  // Reset inside a layer of a hop of +model0 with skipping off, after a hop with skipping on.
+  // CTRL must come back with ZERO_SKIP set and PERF_DROPPED at 0, and +model1 (the same image
+  // when absent) then runs with skipping on, so a zero flag or a setting left from before the
+  // reset would show as a drop the model does not make.
+  task automatic test_zero_reset();
+    string names[2];
+    int runs_before;
+    if (!$value$plusargs("model0=%s", names[0])) begin
+      fail("zero reset test without +model0");
+      return;
+    end
+    if (!$value$plusargs("model1=%s", names[1])) names[1] = names[0];
+    for (int m = 0; m < 2; m++) if (load_image(m, names[m]) <= 0) return;
+    configure_front_end();
+    load(0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(1);
+    if (want_dropped == 0) fail("the first hop dropped no weight, so no zero flag was used");
+
+    // the second hop runs without skipping and is cut short
+    write_zero_skip(1'b0);
+    pcm_pace = 1'b1;
+    start_stream(8, 24);
+    wait_hops(1, 400_000);
+    while (!u_dut.sched_busy) @(posedge clk);
+    repeat ($urandom_range(100, 400)) @(posedge clk);
+    if (!u_dut.sched_busy) fail("the hop ended before the reset");
+    pcm_on = 1'b0;
+    pcm_pace = 1'b0;
+    reset_block(2);
+    zero_skip = 1'b1;
+    expect_reg(12'(TV_REG_CTRL), 32'hFFFF_FFFF, TV_CTRL_ZERO_SKIP_MASK, "CTRL after reset");
+    expect_reg(12'(TV_REG_PERF_DROPPED), 32'hFFFF_FFFF, 0, "PERF_DROPPED after reset");
+
+    runs_before = tvm_dpi_runs_checked();
+    load(0, 1, 0);
+    configure_front_end();
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(2);
+    if (tvm_dpi_runs_checked() - runs_before != 2)
+      fail($sformatf("%0d model runs checked after the reset, want 2",
+                     tvm_dpi_runs_checked() - runs_before));
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error after the reset");
+    $display("%s before the reset, %s after it, %0d weights dropped in the last hop", names[0],
+             names[1], want_dropped);
+  endtask
+
   initial begin
     string dump_path;
     int seed;
@@ -2489,6 +2605,10 @@ module tb_top;
       int on;
       if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
     end
+    if ($value$plusargs("pcm=%s", pcm_mode) && pcm_mode != "silence" && pcm_mode != "tone" &&
+        pcm_mode != "noise")
+      fail({"unknown PCM source ", pcm_mode});
+    if ($value$plusargs("mel_offset=%d", mel_offset)) ;
     pcm_steady = $test$plusargs("steady");
     if ($test$plusargs("slow_bus")) begin
       u_mem.ar_ready_pct = 20;
@@ -2541,6 +2661,8 @@ module tb_top;
       "stream_bad_header": test_stream_bad_header();
       "stream_reset": test_stream_reset();
       "stream_events": test_stream_events();
+      "zero_toggle": test_zero_toggle();
+      "zero_reset": test_zero_reset();
       default: fail({"unknown test ", test_name});
     endcase
 

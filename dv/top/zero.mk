@@ -1,8 +1,15 @@
-# Zero-skipping: runs with skipping on against the same runs with it off
+# Zero-skipping: runs with skipping on against the same runs with it off, and directed cases
+# against the C model
 
 ZERO_ONOFF := ref stream-ref random-142 stream-random-241
+ZERO_RANDOM := 141 142 143 144
+ZERO_STREAM_RANDOM := 241 242 243
 
-TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%)
+TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top-zero-fc-stream \
+	test-top-zero-fc-first test-top-zero-fc-last test-top-zero-dw-pw test-top-zero-silence \
+	test-top-zero-stride2 test-top-zero-watermark test-top-zero-toggle test-top-zero-reset \
+	test-top-zero-stream-bad $(ZERO_RANDOM:%=test-top-zero-random-%) \
+	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%)
 
 # Every layer output, logit and event alike with skipping on and off
 .PHONY: test-top-zero-onoff
@@ -20,3 +27,52 @@ test-top-zero-onoff-random-142:
 test-top-zero-onoff-stream-random-241:
 	@$(RUN_TEST) top_zero_onoff_stream_random_241 bash dv/top/zero_onoff.sh \
 		onoff_stream_random_241 --drops stream_run +model0=stream_random_dead_241 +hops=12 +on=0
+
+# FC inputs all zero: silence through ReLU, and the first hop of a stream, where the TPOOL
+# scales one step to 0. Then only the first or only the last element dead.
+test-top-zero-fc-silence:
+	@$(RUN_TEST) top_zero_fc_silence bash dv/top/zero_run.sh zero_fc_silence \
+		"bound --exact --silence" "fc --dead all" -- +pcm=silence +mel_offset=20 +hops=2 +on=-1
+test-top-zero-fc-stream:
+	@$(RUN_TEST) top_zero_fc_stream bash dv/top/zero_run.sh zero_stream_tpool \
+		"fc --dead all --at-binds --dropped 63" "bound" -- +rebind_at=11 +hops=4 +on=-1
+test-top-zero-fc-first:
+	@$(RUN_TEST) top_zero_fc_first bash dv/top/zero_run.sh zero_fc_first "fc --dead first" \
+		"bound --drops" -- +hops=2 +on=0
+test-top-zero-fc-last:
+	@$(RUN_TEST) top_zero_fc_last bash dv/top/zero_run.sh zero_fc_last "fc --dead last" \
+		"bound --drops" -- +hops=2 +on=0
+
+# Empty depthwise filters and pointwise passes with dead channels, layer 0 on silence and on a
+# tone whose far bands are silent, and passes whose mask waits for a plane of one or two tiles
+test-top-zero-dw-pw:
+	@$(RUN_TEST) top_zero_dw_pw bash dv/top/zero_run.sh zero_dw_pw "bound --drops --partial" -- \
+		+pcm=tone +mel_offset=20 +hops=2 +on=0
+test-top-zero-silence:
+	@$(RUN_TEST) top_zero_silence bash dv/top/zero_run.sh reference_0 "bound --silence --drops" -- \
+		+pcm=silence +mel_offset=20 +hops=2 +on=-1
+test-top-zero-stride2:
+	@$(RUN_TEST) top_zero_stride2 bash dv/top/zero_run.sh minimal "bound --partial" -- \
+		+pcm=tone +mel_offset=20 +hops=2 +on=0
+test-top-zero-watermark:
+	@$(RUN_TEST) top_zero_watermark bash dv/top/zero_run.sh zero_watermark "bound --drops" -- \
+		+hops=2 +on=0
+
+# CTRL.ZERO_SKIP between and inside hops, a reset inside a hop, and a weight stream error
+# behind dead channels, with skipping on and off
+test-top-zero-toggle:
+	@$(RUN_TEST) top_zero_toggle bash dv/top/run.sh zero_toggle +model0=zero_dw_pw
+test-top-zero-reset:
+	@$(RUN_TEST) top_zero_reset bash dv/top/run.sh zero_reset +model0=reference_dead50 \
+		+model1=reference_0
+test-top-zero-stream-bad:
+	@$(RUN_TEST) top_zero_stream_bad bash dv/top/zero_onoff.sh stream_bad --drops stream_bad \
+		+model0=zero_stream_bad +model1=minimal_b
+
+# Random legal networks with a dead fraction of their own
+$(ZERO_RANDOM:%=test-top-zero-random-%): test-top-zero-random-%:
+	@$(RUN_TEST) top_zero_random_$* bash dv/top/zero_run.sh random_dead_$* "bound --drops" -- \
+		+hops=2 +on=0
+$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%): test-top-zero-stream-random-%:
+	@$(RUN_TEST) top_zero_stream_random_$* bash dv/top/zero_run.sh stream_random_dead_$* \
+		"bound --drops" -- +hops=12 +on=0 +causal
