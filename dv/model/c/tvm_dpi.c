@@ -1092,13 +1092,22 @@ int tvm_dpi_stream_runs(void) { return stream_runs; }
 /* Stream errors whose layer retired a term before the previous layer's last write */
 int tvm_dpi_stream_overlaps(void) { return stream_overlaps; }
 
-/* Counts of the last hop over both models: terms the column retires (live terms), terms with
-   skipping off, weights dropped, and nonzero weights decoded plus dense words fetched */
+/* Counts of the last hop over both models: terms the column retires (PERF_COL_BUSY), live
+   terms of the performance figure, terms with skipping off, weights dropped, and nonzero
+   weights decoded plus dense words fetched. The live terms do not depend on CTRL.ZERO_SKIP. */
 long long tvm_dpi_hop_terms(void)
 {
   long long terms = 0;
   for (int r = 0; r < run_count; r++)
     terms += (long long)plan_of(&runs[r])->terms;
+  return terms;
+}
+
+long long tvm_dpi_hop_live_terms(void)
+{
+  long long terms = 0;
+  for (int r = 0; r < run_count; r++)
+    terms += (long long)plan_of(&runs[r])->live_terms;
   return terms;
 }
 
@@ -1136,10 +1145,12 @@ int tvm_dpi_busy_report(int enforce)
     const tvm_eng_result *plan = plan_of(run);
     if (run->aborted)
       continue;
-    printf("hop %u model %d: %llu terms, %llu without skipping, %llu weights dropped\n", run->hop,
-           run->model, (unsigned long long)plan->terms, (unsigned long long)plan->all_terms,
-           (unsigned long long)plan->dropped);
-    printf("  layer kind     terms   window   busy  target\n");
+    printf("hop %u model %d: %llu terms, %llu live, %llu without skipping, %llu weights dropped, "
+           "%llu decoded\n",
+           run->hop, run->model, (unsigned long long)plan->terms,
+           (unsigned long long)plan->live_terms, (unsigned long long)plan->all_terms,
+           (unsigned long long)plan->dropped, (unsigned long long)plan->decoded);
+    printf("  layer kind     terms     live   window   busy  target\n");
     for (int l = 0; l < plan->n_layers; l++) {
       int kind = run->eng->layer[l].kind;
       if (!plan->layer[l].ran)
@@ -1166,8 +1177,9 @@ int tvm_dpi_busy_report(int enforce)
       }
       int miss = target > 0 && busy < target;
       missed += miss;
-      printf("  %5d %-7s %7llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
-             (unsigned long long)terms, window, busy, target, miss ? "  MISSED" : "");
+      printf("  %5d %-7s %7llu %8llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
+             (unsigned long long)terms, (unsigned long long)plan->layer[l].live_terms, window,
+             busy, target, miss ? "  MISSED" : "");
     }
   }
   return enforce ? missed : 0;

@@ -610,7 +610,25 @@ static void layer_load(const tvm_eng_layer *layer, channel_load *load)
     }
 }
 
-/* Live terms, terms without skipping, dropped and decoded weights of one pass */
+/* Terms of one pass under a mask */
+static uint64_t mask_terms(const tvm_eng_layer *layer, const channel_load *load,
+                           const uint64_t *dead)
+{
+  uint64_t terms = 0;
+  if (layer->kind != TVM_ENG_KIND_FC) {
+    for (int c = 0; c < layer->in_ch; c++)
+      if (!is_dead(dead, c))
+        terms += load->terms[c];
+    return terms;
+  }
+  for (int g = 0; g < (layer->out_ch + 63) >> 6; g++)
+    for (int i = 0; i < layer->in_ch; i++)
+      if (fetched(layer, dead, i))
+        terms += (uint64_t)element_terms(layer, g, i);
+  return terms;
+}
+
+/* Terms without skipping, dropped and decoded weights of one pass */
 static void count_pass(const tvm_eng_layer *layer, const channel_load *load, const uint64_t *dead,
                        tvm_eng_layer_out *out)
 {
@@ -620,8 +638,6 @@ static void count_pass(const tvm_eng_layer *layer, const channel_load *load, con
       out->decoded += load->weights[c];
       if (is_dead(dead, c))
         out->dropped += load->weights[c];
-      else
-        out->terms += load->terms[c];
     }
     return;
   }
@@ -629,12 +645,8 @@ static void count_pass(const tvm_eng_layer *layer, const channel_load *load, con
   for (int g = 0; g < (layer->out_ch + 63) >> 6; g++) {
     int words = 0;
     for (int i = 0; i < layer->in_ch; i++) {
-      int terms = element_terms(layer, g, i);
-      out->all_terms += (uint64_t)terms;
-      if (fetched(layer, dead, i)) {
-        words++;
-        out->terms += (uint64_t)terms;
-      }
+      out->all_terms += (uint64_t)element_terms(layer, g, i);
+      words += fetched(layer, dead, i);
     }
     out->dropped += (uint64_t)(layer->in_ch - words);
     out->decoded += (uint64_t)words;
@@ -707,17 +719,19 @@ static void release_layer(tvm_eng_layer_out *out)
 {
   free(out->pass);
   free(out->dead);
+  free(out->figure_dead);
   out->pass = NULL;
   out->dead = NULL;
+  out->figure_dead = NULL;
   out->ran = 0;
   out->words = 0;
-  out->terms = out->all_terms = out->dropped = out->decoded = 0;
+  out->terms = out->live_terms = out->all_terms = out->dropped = out->decoded = 0;
   out->pass_terms = 0;
   out->passes = 0;
 }
 
-/* Passes of a weighted layer: the term stream with every input live, the masks (all live
-   unless the caller fills them in later) and the counts */
+/* Passes of a weighted layer: the term stream with every input live, and the masks of the
+   passes and of the live-term figure, all live until the caller fills them in */
 static void start_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out, int passes)
 {
   out->passes = passes;
@@ -725,19 +739,31 @@ static void start_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out, int
   out->pass = (tvm_eng_term *)calloc((size_t)out->pass_terms, sizeof(tvm_eng_term));
   tvm_eng_pass_terms(layer, NULL, out->pass);
   out->dead = calloc((size_t)passes, sizeof *out->dead);
+  out->figure_dead = calloc((size_t)passes, sizeof *out->figure_dead);
+}
+
+/* Where a layer skips, its pass masks are the figure's */
+static void apply_skip(tvm_eng_layer_out *out, int zero_skip)
+{
+  if (zero_skip)
+    memcpy(out->dead, out->figure_dead, sizeof *out->dead * (size_t)out->passes);
 }
 
 static void count_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
 {
   channel_load load;
   layer_load(layer, &load);
-  for (int pass = 0; pass < out->passes; pass++)
+  for (int pass = 0; pass < out->passes; pass++) {
     count_pass(layer, &load, out->dead[pass], out);
+    out->terms += mask_terms(layer, &load, out->dead[pass]);
+    out->live_terms += mask_terms(layer, &load, out->figure_dead[pass]);
+  }
 }
 
 static void add_counts(tvm_eng_result *result, const tvm_eng_layer_out *out)
 {
   result->terms += out->terms;
+  result->live_terms += out->live_terms;
   result->all_terms += out->all_terms;
   result->dropped += out->dropped;
   result->decoded += out->decoded;
@@ -784,7 +810,8 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
   result->n_layers = model->n_layers;
   result->stream_layer = -1;
   result->n_classes = model->n_classes;
-  result->terms = result->all_terms = result->dropped = result->decoded = 0;
+  result->terms = result->live_terms = result->all_terms = 0;
+  result->dropped = result->decoded = 0;
   result->stream = 0;
   memset(result->logits, 0, sizeof result->logits);
   memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
@@ -806,14 +833,14 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
       int pool = layer->kind == TVM_ENG_KIND_AVGPOOL;
       int stride_y = layer->sy2 ? 2 : 1, stride_x = layer->sx2 ? 2 : 1;
       if (pool) {
-        out->terms = out->all_terms = (uint64_t)layer->tiles * layer->out_ch * taps;
+        out->terms = (uint64_t)layer->tiles * layer->out_ch * taps;
+        out->live_terms = out->all_terms = out->terms;
       } else {
         start_passes(layer, out, layer->tiles);
-        if (result->zero_skip) {
-          zero_flags(model, layer, input, words, zero);
-          for (int t = 0; t < layer->tiles; t++)
-            full_dead(model, layer, zero, t, out->dead[t]);
-        }
+        zero_flags(model, layer, input, words, zero);
+        for (int t = 0; t < layer->tiles; t++)
+          full_dead(model, layer, zero, t, out->figure_dead[t]);
+        apply_skip(out, result->zero_skip);
         count_passes(layer, out);
       }
 
@@ -866,7 +893,8 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
         output[c] = (int8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
                                             layer->clamp, layer->relu6_max);
       }
-      out->terms = out->all_terms = (uint64_t)layer->out_ch * layer->in_plane_words;
+      out->terms = (uint64_t)layer->out_ch * layer->in_plane_words;
+      out->live_terms = out->all_terms = out->terms;
       break;
     }
 
@@ -879,9 +907,10 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
                                             layer->clamp, layer->relu6_max);
       }
       start_passes(layer, out, 1);
-      for (int i = 0; result->zero_skip && i < layer->in_ch; i++)
+      for (int i = 0; i < layer->in_ch; i++)
         if (!input[i])
-          out->dead[0][i >> 6] |= 1ull << (i & 63);
+          out->figure_dead[0][i >> 6] |= 1ull << (i & 63);
+      apply_skip(out, result->zero_skip);
       count_passes(layer, out);
       break;
     }
@@ -1080,11 +1109,41 @@ static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *strea
   }
 }
 
-/* Term passes and retired terms of one run of a streaming layer. Convolutions keep every
-   input live. An FC masks the zero bytes of its input step when it is given one. */
-static void stream_terms(const tvm_eng_layer *layer, const uint8_t *fc_input,
+/* Inputs of a streaming convolution that the live-term figure counts dead: channel c
+   (depthwise: filter c) when every segment line of it is zero in each step that a kernel
+   column reads. Columns whose step lies before the stream start read nothing. */
+static void ring_dead(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
+                      const tvm_eng_ring *ring, uint64_t *dead)
+{
+  const tvm_eng_layer *layer = &model->layer[l];
+  int rows = model->sub_rows, segments = 1 << layer->in_ly, depth = layer->ring_depth;
+  int newest = (ring->write + depth - 1) % depth;
+  int columns = layer->kw < ring->steps ? layer->kw : ring->steps;
+
+  for (int c = 0; c < layer->in_ch; c++) {
+    int zero = 1;
+    for (int back = 0; back < columns && zero; back++) {
+      int index = (newest - back + depth) % depth;
+      const uint8_t *slot = stream->slots[l] + (size_t)index * slot_size(layer);
+      for (int segment = 0; segment < segments && zero; segment++) {
+        const uint8_t *line = slot + (size_t)(segment * layer->in_ch + c) * rows;
+        for (int row = 0; row < rows && zero; row++)
+          zero = !line[row];
+      }
+    }
+    if (zero)
+      dead[c >> 6] |= 1ull << (c & 63);
+  }
+}
+
+/* Term passes and counts of one run of a streaming layer. Convolutions keep every input live
+   and an FC masks the zero bytes of its newest input step when skipping. A plan has no ring
+   contents, so its figure counts every input live. */
+static void stream_terms(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
+                         const tvm_eng_ring *ring, int commit, int zero_skip,
                          tvm_eng_layer_out *out)
 {
+  const tvm_eng_layer *layer = &model->layer[l];
   int taps = layer->kh * layer->kw;
   switch (layer->kind) {
   case TVM_ENG_KIND_AVGPOOL:
@@ -1098,17 +1157,27 @@ static void stream_terms(const tvm_eng_layer *layer, const uint8_t *fc_input,
     break;
   case TVM_ENG_KIND_FC:
     start_passes(layer, out, 1);
-    for (int i = 0; fc_input && i < layer->in_ch; i++)
-      if (!fc_input[i])
-        out->dead[0][i >> 6] |= 1ull << (i & 63);
+    if (commit) {
+      int newest = (ring->write + layer->ring_depth - 1) % layer->ring_depth;
+      const uint8_t *input = stream->slots[l] + (size_t)newest * slot_size(layer);
+      for (int i = 0; i < layer->in_ch; i++)
+        if (!input[i])
+          out->figure_dead[0][i >> 6] |= 1ull << (i & 63);
+    }
+    apply_skip(out, zero_skip);
     count_passes(layer, out);
     return;
   default:
     start_passes(layer, out, layer->passes);
+    if (commit) {
+      ring_dead(model, stream, l, ring, out->figure_dead[0]);
+      for (int pass = 1; pass < out->passes; pass++)
+        memcpy(out->figure_dead[pass], out->figure_dead[0], sizeof *out->figure_dead);
+    }
     count_passes(layer, out);
     return;
   }
-  out->all_terms = out->terms;
+  out->all_terms = out->live_terms = out->terms;
 }
 
 static void clear_result(tvm_eng_result *result)
@@ -1117,7 +1186,7 @@ static void clear_result(tvm_eng_result *result)
     release_layer(&result->layer[l]);
   result->stream = 0;
   result->stream_layer = -1;
-  result->terms = result->all_terms = result->dropped = result->decoded = 0;
+  result->terms = result->live_terms = result->all_terms = result->dropped = result->decoded = 0;
   result->has_logits = 0;
   result->decide = 0;
   memset(result->logits, 0, sizeof result->logits);
@@ -1177,12 +1246,7 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
       stream_layer(model, stream, l, state, step);
     else
       memset(step, 0, bytes);
-    const uint8_t *fc_input = NULL;
-    if (commit && result->zero_skip && layer->kind == TVM_ENG_KIND_FC) {
-      int newest = (state->write + layer->ring_depth - 1) % layer->ring_depth;
-      fc_input = stream->slots[l] + (size_t)newest * slot_size(layer);
-    }
-    stream_terms(layer, fc_input, out);
+    stream_terms(model, stream, l, state, commit, result->zero_skip, out);
     add_counts(result, out);
 
     int buf, word;

@@ -102,6 +102,7 @@ typedef struct {
   uint16_t word[TVM_ENG_WORDS];   /* buffer word of each write, in write order */
   uint8_t data[TVM_ENG_WORDS][TVM_ENG_WORD_BYTES];
   uint64_t terms;                 /* terms the column retires in this layer */
+  uint64_t live_terms;            /* terms of the inputs the figure counts live */
   uint64_t all_terms;             /* terms with skipping off */
   uint64_t dropped;               /* weights dropped over every pass */
   uint64_t decoded;               /* nonzero weights decoded and dense words fetched */
@@ -109,6 +110,7 @@ typedef struct {
   int passes;
   tvm_eng_term *pass;             /* one pass with every input live */
   uint64_t (*dead)[TVM_ENG_MAX_CH / 64]; /* dead input mask of each pass, bit c of word c / 64 */
+  uint64_t (*figure_dead)[TVM_ENG_MAX_CH / 64]; /* inputs the live-term figure counts dead */
 } tvm_eng_layer_out;
 
 /* A run that stops at a stream error has n_layers up to the failing layer and no logits */
@@ -119,7 +121,7 @@ typedef struct {
   tvm_eng_layer_out layer[TVM_ENG_MAX_LAYERS];
   int n_classes;
   int8_t logits[TVM_ENG_MAX_CLASSES];
-  uint64_t terms, all_terms, dropped, decoded;
+  uint64_t terms, live_terms, all_terms, dropped, decoded;
 
   /* streaming hop: the one-word copy, whether logits came out and whether they are decided */
   int stream;
