@@ -815,6 +815,9 @@ module tb_top;
       fail($sformatf("PERF_HOP_CYCLES %0d, measured %0d", data, last_hop_cycles));
     $display("hop cycles %0d, terms %0d, ratio %0.3f", last_hop_cycles, tvm_dpi_hop_terms(),
              real'(last_hop_cycles) / real'(tvm_dpi_hop_terms()));
+    $display("hop figures: cycles %0d live terms %0d all terms %0d dropped %0d decoded %0d",
+             last_hop_cycles, tvm_dpi_hop_terms(), tvm_dpi_hop_all_terms(),
+             tvm_dpi_hop_dropped(), tvm_dpi_hop_decoded());
   endtask
 
   function automatic int load_image(input int id, input string name);
@@ -1807,6 +1810,9 @@ module tb_top;
     if (data != 0) fail($sformatf("ERR_STATUS %h after reset test", data));
   endtask
 
+  // +busy=0 prints the column-busy table without holding the layers to their targets
+  int busy_enforce = 1;
+
   // Cycles and column use of the reference model
   task automatic test_perf(input int hops, input int models);
     for (int m = 0; m < models; m++) begin
@@ -1833,7 +1839,7 @@ module tb_top;
       check_perf_registers();
       if (tvm_dpi_runs_checked() < (h + 1) * models)
         fail($sformatf("%0d model runs checked after %0d hops", tvm_dpi_runs_checked(), h + 1));
-      if (tvm_dpi_busy_report(1) > 0) fail("column busy below target");
+      if (tvm_dpi_busy_report(busy_enforce) > 0) fail("column busy below target");
       if (models == 1 && $test$plusargs("ratio") &&
           real'(last_hop_cycles) > 1.15 * real'(tvm_dpi_hop_terms()))
         fail($sformatf("hop took %0d cycles for %0d terms, over 1.15 x", last_hop_cycles,
@@ -2023,7 +2029,7 @@ module tb_top;
         int popped;
         measured_hop();
         check_perf_registers();
-        if (k == 0 && tvm_dpi_busy_report(1) > 0) fail("column busy below target");
+        if (k == 0 && tvm_dpi_busy_report(busy_enforce) > 0) fail("column busy below target");
         if (k == 1) void'(tvm_dpi_busy_report(0));
         $display("%s hop: %0d cycles for %0d terms", k == 0 ? "every-layer" : "copy and FC",
                  last_hop_cycles, tvm_dpi_hop_terms());
@@ -2609,6 +2615,7 @@ module tb_top;
         pcm_mode != "noise")
       fail({"unknown PCM source ", pcm_mode});
     if ($value$plusargs("mel_offset=%d", mel_offset)) ;
+    if ($value$plusargs("busy=%d", busy_enforce)) ;
     pcm_steady = $test$plusargs("steady");
     if ($test$plusargs("slow_bus")) begin
       u_mem.ar_ready_pct = 20;

@@ -1,5 +1,5 @@
-# Zero-skipping: runs with skipping on against the same runs with it off, and directed cases
-# against the C model
+# Zero-skipping: runs with skipping on against the same runs with it off, directed cases
+# against the C model, and the cost and speed targets
 
 ZERO_ONOFF := ref stream-ref random-142 stream-random-241
 ZERO_RANDOM := 141 142 143 144
@@ -9,7 +9,9 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	test-top-zero-fc-first test-top-zero-fc-last test-top-zero-dw-pw test-top-zero-silence \
 	test-top-zero-stride2 test-top-zero-watermark test-top-zero-toggle test-top-zero-reset \
 	test-top-zero-stream-bad $(ZERO_RANDOM:%=test-top-zero-random-%) \
-	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%)
+	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%) test-top-zero-cost \
+	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
+	test-top-zero-stream-perf-ref50
 
 # Every layer output, logit and event alike with skipping on and off
 .PHONY: test-top-zero-onoff
@@ -76,3 +78,18 @@ $(ZERO_RANDOM:%=test-top-zero-random-%): test-top-zero-random-%:
 $(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%): test-top-zero-stream-random-%:
 	@$(RUN_TEST) top_zero_stream_random_$* bash dv/top/zero_run.sh stream_random_dead_$* \
 		"bound --drops" -- +hops=12 +on=0 +causal
+
+# Cost where nothing is dead, and speed with 25% and 50% of the hidden channels dead
+test-top-zero-cost:
+	@$(RUN_TEST) top_zero_cost bash dv/top/zero_cost.sh
+test-top-zero-perf-ref25:
+	@$(RUN_TEST) top_zero_perf_ref25 bash dv/top/zero_perf.sh reference_dead25 "--busy 92" perf \
+		+busy=0
+test-top-zero-perf-ref50:
+	@$(RUN_TEST) top_zero_perf_ref50 bash dv/top/zero_perf.sh reference_dead50 "" perf +busy=0
+test-top-zero-stream-perf-ref25:
+	@$(RUN_TEST) top_zero_stream_perf_ref25 bash dv/top/zero_perf.sh stream_ref_dead25 \
+		"--busy 92 --second-max 2000" stream_run +perf +busy=0 +on=0
+test-top-zero-stream-perf-ref50:
+	@$(RUN_TEST) top_zero_stream_perf_ref50 bash dv/top/zero_perf.sh stream_ref_dead50 \
+		"--second-max 2000" stream_run +perf +busy=0 +on=0

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Checks of the zero-skipping tests on a testbench trace, with the counts of dead channels
-worked out from the image itself."""
+"""Checks of the zero-skipping tests on a testbench trace or log, with the counts of dead
+channels worked out from the image itself."""
 
 import argparse
 import os
+import re
 import sys
 
 import numpy as np
@@ -196,6 +197,73 @@ def check_fc(args):
     return failures
 
 
+def read_log(path):
+    """Figures of each measured hop with the column-busy table printed after it."""
+    hops = []
+    with open(path) as log:
+        for line in log:
+            found = re.match(r"hop figures: cycles (\d+) live terms (\d+) all terms (\d+) "
+                             r"dropped (\d+) decoded (\d+)", line)
+            if found:
+                hops.append(dict(zip(("cycles", "live", "all", "dropped", "decoded"),
+                                     map(int, found.groups())), busy=[]))
+                continue
+            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+([\d.]+)%", line)
+            if found and hops:
+                hops[-1]["busy"].append((int(found[1]), found[2], float(found[5])))
+    return hops
+
+
+def check_perf(args):
+    """Frame-ready to decision against max(live terms, nonzero weights decoded), and column
+    busy of the standard and pointwise layers. In a streaming model the live terms are
+    counted as if its convolutions dropped the weights on dead channels too."""
+    model = load(args.image)
+    hops = read_log(args.log)
+    if not hops:
+        return ["no measured hop in the log"]
+    failures = []
+    hop = hops[0]
+    live = hop["live"]
+    if model.stream:
+        layers = dead_channel_counts(model, False)
+        ideal = sum(entry["terms"] - entry["dropped_terms"] for entry in layers)
+        full = sum(entry["terms"] for entry in layers)
+        extra = hop["all"] - full
+        if extra < 0:
+            failures.append(f"the model counts {hop['all']} terms, the image {full} in its "
+                            "convolutions and FC layers")
+        live = min(live, ideal + extra)
+        print(f"live terms {live} ({ideal + extra} with the dead channels of every layer "
+              f"dropped, {hop['live']} as the design drops them)")
+    figure = max(live, hop["decoded"])
+    limit = args.ratio * figure
+    verdict = "met" if hop["cycles"] <= limit else "MISSED"
+    print(f"frame-ready to decision {hop['cycles']} cycles, {hop['cycles'] / figure:.3f} x "
+          f"max({live} live terms, {hop['decoded']} decoded), target {args.ratio} x: {verdict}")
+    if verdict != "met":
+        failures.append(f"{hop['cycles']} cycles, over {limit:.0f}")
+    if args.busy is not None:
+        rows = [row for row in hop["busy"] if row[1] in ("conv", "pwconv")]
+        if not rows:
+            failures.append("no standard or pointwise layer in the busy table")
+        for layer, kind, busy in rows:
+            miss = busy < args.busy
+            print(f"layer {layer} {kind}: column busy {busy:.1f}% on live terms, target "
+                  f"{args.busy}%{'  MISSED' if miss else ''}")
+            if miss:
+                failures.append(f"layer {layer} {kind}: column busy {busy:.1f}%")
+    if args.second_max is not None:
+        if len(hops) < 2:
+            failures.append("no second measured hop")
+        else:
+            second = hops[1]["cycles"]
+            print(f"copy and FC hop {second} cycles, target {args.second_max}")
+            if second > args.second_max:
+                failures.append(f"copy and FC hop of {second} cycles")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -213,8 +281,14 @@ def main():
     fc.add_argument("--dead", choices=("first", "last", "all"), required=True)
     fc.add_argument("--at-binds", action="store_true", help="only the first hop of each stream")
     fc.add_argument("--dropped", type=int)
+    perf = sub.add_parser("perf", help="hop cycles and column busy of a measured hop")
+    perf.add_argument("log")
+    perf.add_argument("image")
+    perf.add_argument("--ratio", type=float, default=1.15)
+    perf.add_argument("--busy", type=float)
+    perf.add_argument("--second-max", type=int)
     args = parser.parse_args()
-    failures = {"bound": check_bound, "fc": check_fc}[args.command](args)
+    failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf}[args.command](args)
     for failure in failures:
         print(f"FAIL zero_check {args.command}: {failure}")
     if not failures:
