@@ -1009,6 +1009,244 @@ every copy to buffer 1 makes it fire in ``test-top-minimal``.
 each full-mode fault, on a copy into buffer 1 and on a copy while no bound
 model has the selected slot.
 
+Zero-skipping tests
+-------------------
+
+Zero-skipping drops a weight whose input channel is zero in every word that
+its pass reads, so every layer output, logit and event must be the same with
+skipping on and off, and only the cycles may change. The testbench sets
+``CTRL.ZERO_SKIP`` in every write of ``CTRL`` unless the test runs with
+``+zero_skip=0``. It keeps a copy of ``CTRL`` from its own writes and hands
+the bit to the C model at each hop start, because the block samples it there
+and a write during a hop takes effect at the next one. The C model then builds
+the mask of every pass from the data the block wrote, and checks the terms of
+each pass against its live weights, so a dropped weight that should have run,
+or the reverse, is a term mismatch.
+
+After every hop, in every top-level test, a reader process reads
+``PERF_COL_BUSY`` and ``PERF_DROPPED`` and compares them with the model's live
+terms and dropped weights of that hop. The reader takes the APB bus ahead of
+the test's next transfer, and a hop that ends before both reads are done
+fails the test. A reset during the reads leaves that hop unchecked, since it
+clears both registers. The register test expects ``CTRL`` to reset to 0x4 and
+``PERF_DROPPED`` to 0.
+
+Plusargs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Plusarg
+     - Effect
+   * - ``+zero_skip=0``
+     - Every write of ``CTRL`` clears ``ZERO_SKIP``.
+   * - ``+trace=FILE``
+     - Writes every copy word, output word, logit, popped event and bind, and
+       for each hop its setting, its cycles from frame-ready to the last
+       decision, the layer kinds handed over and the model's live terms,
+       terms without skipping, dropped weights and decoded weights, then the
+       two registers as read.
+   * - ``+steady``
+     - PCM noise drawn from the sample index, so that two runs hear the same
+       frames whatever their timing.
+   * - ``+pcm=silence``, ``+pcm=tone``
+     - Zero samples, or the two tones without noise, which leaves the bands
+       far from both tones at the floor.
+   * - ``+mel_offset=N``
+     - ``LOG_OFFSET`` of the front end, 30 by default. With 20 a band at the
+       floor gives a feature of exactly 0, so silence copies zero words.
+   * - ``+busy=0``
+     - The column-busy table is printed and not held to its targets.
+
+Images
+~~~~~~
+
+The packer's ``--dead-fraction F --dead-seed S`` picks round(F x ``OUT_CH``)
+output channels of every hidden ReLU or ReLU6 layer and gives them a bias
+below any accumulator the weights can reach, so they are 0 whatever the
+input. ``dv/top/zero_images.py`` builds the images whose dead channels are
+chosen by hand. It empties their filters and zeroes their biases, and
+``build.sh`` runs it beside the image list.
+
+.. list-table:: Images for zero-skipping
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Image
+     - Network
+     - Dead channels
+   * - ``reference_dead25``, ``reference_dead50``
+     - reference network, seed 10, 50%
+     - 25% and 50% of CONV and DW outputs
+   * - ``stream_ref_dead25``, ``stream_ref_dead50``
+     - reference streaming network, seed 10, 50%
+     - as above
+   * - ``random_dead_141`` to ``random_dead_144``
+     - random networks
+     - 15%, 40%, 65% and 90% of each hidden ReLU layer
+   * - ``stream_random_dead_241`` to ``stream_random_dead_243``
+     - random streaming networks
+     - 20%, 50% and 80%
+   * - ``zero_fc_silence``
+     - ``minimal``, every CONV bias below 0 and the GAPOOL biases at 0
+     - none, but silence gives an all-zero FC input
+   * - ``zero_fc_first``, ``zero_fc_last``
+     - ``minimal``, the other GAPOOL channels lifted by a bias of about 20
+     - CONV and GAPOOL channel 0, or 63
+   * - ``zero_dw_pw``
+     - CONV 3x3 (1 to 16) at level (1, 1), DW 3x3 with stride 2, PW 16 to
+       32, GAPOOL, FC to 12
+     - CONV channels 0, 7 and 15, so three DW filters are empty. DW channels
+       0 and 7 keep a bias that gives about 50 (bias-only tiles), and DW
+       channels 4 and 15 are dead for the PW
+   * - ``zero_watermark``
+     - CONV and DW layers from level (3, 3) down to planes of two tiles and
+       then of one tile, each read by a PW layer, GAPOOL, FC
+     - two DW channels before the PW on two tiles, four before the PW on one
+       tile
+   * - ``zero_stream_bad``
+     - ``zero_dw_pw`` with a ``past`` stream error in the PW layer
+     - as ``zero_dw_pw``
+   * - ``zero_stream_tpool``
+     - reference streaming network whose TPOOL scales its sum by 1/256
+     - none, but one step over 32 rounds to 0 in every channel, so the FC
+       input of the first hop of a stream is all zero
+
+Checks
+~~~~~~
+
+``dv/top/zero_compare.py`` reads the traces of a run with skipping on and of
+the same run with it off (``dv/top/zero_onoff.sh``). The hops must be the
+same and carry their own setting, the run with skipping off must drop
+nothing, and the copy words, output words, logits and events must be
+identical in order. It prints the cycles of both runs for every hop.
+
+``dv/top/zero_check.py`` works from the image itself. ``bound`` counts the
+weights that read channels dead by construction, where a channel is dead
+when its bias requantizes to 0 with the largest and with the smallest
+accumulator that INT8 inputs can reach through its live inputs. Layer 0's
+input is dead when every copied word is zero, and deadness carries through
+the layers. Every hop with skipping on must drop at least those weights,
+since zero words in the data only add drops. A streaming hop counts its FC
+layers only. ``fc`` finds the FC input in the trace (the word written just
+before the FC output) and checks which of its elements are zero. ``perf``
+reads the figures and the column-busy table of a measured hop from the log.
+
+For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
+in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and
+63 of the 64 dense words of the FC, whose pass still runs element 0.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``test-top-zero-onoff-ref``, ``-onoff-stream-ref``
+     - ``reference_0`` for 3 hops and ``stream_ref_0`` for 12 hops, each
+       with skipping on and off (``make test-top-zero-onoff`` runs all four)
+     - ``zero_compare``, and every monitor of both runs
+   * - ``test-top-zero-onoff-random-142``, ``-onoff-stream-random-241``
+     - ``random_dead_142`` for 3 hops and ``stream_random_dead_241`` for 12
+     - As above, and the run with skipping on must drop weights
+   * - ``test-top-zero-fc-silence``
+     - ``zero_fc_silence`` on silence, two hops
+     - Every copied word zero, exactly 2,943 weights dropped per hop, FC
+       input all zero
+   * - ``test-top-zero-fc-stream``
+     - ``zero_stream_tpool``, rebound after 11 hops, then 4 more
+     - FC input all zero with exactly 63 weights dropped in the first hop of
+       both streams, nonzero in some later hop
+   * - ``test-top-zero-fc-first``, ``-fc-last``
+     - ``zero_fc_first`` and ``zero_fc_last``, two hops
+     - FC input zero at element 0, or 63, and nowhere else
+   * - ``test-top-zero-dw-pw``
+     - ``zero_dw_pw`` on the tones, two hops
+     - Drops beyond the dead channels, some copied words zero
+   * - ``test-top-zero-silence``
+     - ``reference_0`` on silence, two hops
+     - Every weight of layer 0 dropped, and the dead channels that follow
+   * - ``test-top-zero-stride2``
+     - ``minimal`` on the tones, two hops
+     - The stride-2 CONV on a level (1, 1) map with some zero words drops
+       weights
+   * - ``test-top-zero-watermark``
+     - ``zero_watermark``, two hops
+     - Drops of the PW layers on planes of one and two tiles
+   * - ``test-top-zero-toggle``
+     - ``zero_dw_pw``, seven hops. ``ZERO_SKIP`` is written between hops and
+       halfway through two of them
+     - Each hop runs with the setting at its start, drops weights exactly
+       when skipping is on, and ``CTRL`` reads back as written
+   * - ``test-top-zero-reset``
+     - ``reference_dead50`` for a hop with skipping on, then a hop with it
+       off cut by a reset 100 to 400 cycles in, then ``reference_0`` for two
+       hops
+     - ``CTRL`` reads 0x4 and ``PERF_DROPPED`` 0 after the reset, and the
+       hops after it match the model
+   * - ``test-top-zero-stream-bad``
+     - ``zero_stream_bad`` beside ``minimal_b``, one hop, with skipping on
+       and off
+     - As ``stream_bad`` in both runs, ``zero_compare`` on the outputs of
+       the failing layer and the good model, and weights dropped
+   * - ``test-top-zero-random-141`` to ``-144``
+     - ``random_dead_141`` to ``random_dead_144``, two hops
+     - ``bound``, and weights dropped
+   * - ``test-top-zero-stream-random-241`` to ``-243``
+     - ``stream_random_dead_241`` to ``stream_random_dead_243``, 12 hops
+       (``+causal``)
+     - As above
+   * - ``test-top-zero-cost``
+     - ``reference_0`` for 3 hops and ``stream_ref_0`` for 12, skipping on
+       and off
+     - See the figures below
+   * - ``test-top-zero-perf-ref25``, ``-perf-ref50``
+     - One measured hop of ``reference_dead25`` and ``reference_dead50``
+       (``perf``)
+     - See the figures below
+   * - ``test-top-zero-stream-perf-ref25``, ``-stream-perf-ref50``
+     - ``stream_ref_dead25`` and ``stream_ref_dead50`` as in
+       ``test-top-stream-perf-ref50``
+     - See the figures below
+
+The decoded weights of a hop are the nonzero weights of every sparse pass,
+dropped or not, plus the dense words fetched, as the C model counts them. In
+a streaming hop the live terms of the figure leave out the terms of weights
+on dead channels in every layer, which is what the block will reach once
+streaming convolutions skip. Until then the two streaming speed targets are
+missed.
+
+.. list-table:: Zero-skipping figures
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Figure
+     - Target
+     - Test
+   * - Hop cycles with skipping on, nothing dead, in a hop that runs a
+       convolution
+     - at most 2% above skipping off
+     - ``test-top-zero-cost``
+   * - The same, in a hop of copy and FC only
+     - at most 16 cycles above
+     - ``test-top-zero-cost``
+   * - Frame-ready to decision, 25% and 50% dead
+     - at most 1.15 x max(live terms, decoded weights)
+     - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
+       ``-stream-perf-ref50``
+   * - Column busy on live terms, CONV and PWCONV, 25% dead
+     - at least 92%
+     - ``test-top-zero-perf-ref25``, ``-stream-perf-ref25``
+   * - Streaming copy and FC hop, 25% and 50% dead
+     - at most 2,000 cycles
+     - ``-stream-perf-ref25``, ``-stream-perf-ref50``
+
 Performance figures
 ===================
 
