@@ -298,7 +298,7 @@ struct Bench {
   bool mb_all = false;
   uint64_t zf_next = 0;
   std::deque<std::pair<long, uint64_t>> zb_due;
-  long masks = 0, masks_live = 0, masks_all_dead = 0, masks_empty_set = 0, masks_chunks = 0, vector_all_dead = 0;
+  long masks = 0, masks_live = 0, masks_all_dead = 0, masks_empty_set = 0, masks_top_word = 0, vector_all_dead = 0;
   long flag_reads = 0, flag_waits = 0, zb_reads = 0;
   // Builder time of the masks whose request was taken as soon as it rose
   long mask_gaps = 0, mask_gap_over = 0, rise_cycle = -1, prev_rise = -1;
@@ -510,18 +510,12 @@ struct Bench {
     if ((int)want.count() == L.in_ch) (L.kind == FC ? vector_all_dead : masks_all_dead)++;
     if (L.kind == FC) return;
     if (std::find(p.words.begin(), p.words.end(), 1) == p.words.end()) masks_empty_set++;
-    int chunks = 0;
-    for (int k = 0; k < 12; k++) {
-      bool any = false;
-      for (int w = 64 * k; w < std::min(64 * k + 64, L.in_pw); w++) any = any || p.words[w];
-      chunks += any;
-    }
-    if (chunks > 1) masks_chunks++;
+    if (L.in_pw == 64 && p.words[63]) masks_top_word++;
     // Builder time of this mask, when the request before was taken as soon
     // as it rose and freed the offer at once
     if (full_rate && p.tile > 0 && prev_prompt) {
       long gap = rise_cycle - prev_rise;
-      long bound = L.taps() + (long)L.in_ch * chunks + 8;
+      long bound = L.taps() + (long)L.in_ch + 8;
       mask_gaps++;
       mask_gap_sum += gap;
       mask_bound_sum += bound;
@@ -1292,8 +1286,8 @@ int main(int argc, char** argv) {
   }
 
   // Directed corners: planes of one and two tiles, stride 2 at level (1, 1),
-  // planes of more than 64 words, taps wholly in the padding, and maps with
-  // every word zero or none
+  // 64-word planes whose last runs spill past word 63, taps wholly in the
+  // padding, and maps with every word zero or none
   auto plane = [](Kind kind, int ly0, int lx0, int in_ly, int in_lx, int kh, int kw, int sy2, int sx2, int pad_y,
                   int pad_x, int in_ch, int out_ch, int mode) {
     Layer L{};
@@ -1335,9 +1329,8 @@ int main(int argc, char** argv) {
       plane(DWCONV, 3, 2, 0, 0, 3, 3, 0, 0, 1, 1, 7, 7, 3),
       plane(CONV, 1, 1, 1, 1, 3, 3, 1, 1, 1, 1, 8, 16, 2),
       plane(DWCONV, 1, 1, 1, 1, 5, 5, 1, 1, 4, 4, 6, 6, 3),
-      plane(CONV, 0, 0, 1, 1, 3, 3, 1, 1, 1, 1, 4, 6, 3),
-      plane(PWCONV, 0, 0, 1, 0, 1, 1, 0, 0, 0, 0, 9, 4, 2),
-      plane(DWCONV, 0, 0, 1, 2, 3, 5, 0, 1, 1, 2, 2, 2, 3),
+      plane(CONV, 3, 2, 3, 2, 1, 5, 0, 0, 0, 0, 4, 4, 2),
+      plane(DWCONV, 2, 3, 2, 3, 3, 5, 0, 1, 1, 2, 5, 5, 3),
       plane(CONV, 0, 0, 0, 0, 1, 1, 0, 0, 4, 4, 3, 2, 3),
       plane(CONV, 3, 3, 3, 3, 1, 1, 1, 1, 4, 4, 2, 2, 2),
       plane(DWCONV, 2, 1, 2, 1, 3, 3, 0, 0, 1, 1, 9, 9, 1),
@@ -1361,13 +1354,13 @@ int main(int argc, char** argv) {
     long cycles = run_batch(batch, "skipping");
     long partial = b.masks - b.masks_live - b.masks_all_dead - b.vector_all_dead;
     printf("skipping: %zu layers in %ld cycles, %ld masks (%ld with no dead input, %ld with every input dead, %ld "
-           "partly dead, %ld FC masks all dead), %ld empty word sets, %ld sets over several chunks\n",
+           "partly dead, %ld FC masks all dead), %ld empty word sets, %ld sets with word 63 of a 64-word plane\n",
            batch.size(), cycles, b.masks, b.masks_live, b.masks_all_dead, partial, b.vector_all_dead,
-           b.masks_empty_set, b.masks_chunks);
+           b.masks_empty_set, b.masks_top_word);
     printf("skipping: %ld flag window reads, %ld at the builder watermark, %ld byte-zero reads\n", b.flag_reads,
            b.flag_waits, b.zb_reads);
     if (!b.masks_live || !b.masks_all_dead || !partial || !b.vector_all_dead || !b.masks_empty_set ||
-        !b.masks_chunks || !b.flag_waits || !b.zb_reads) {
+        !b.masks_top_word || !b.flag_waits || !b.zb_reads) {
       printf("skipping run missed a corner\n");
       b.errors++;
     }
@@ -1392,7 +1385,7 @@ int main(int argc, char** argv) {
     printf("full rate, skipping on: %ld masks built in %.1f cycles on average, against %.1f allowed\n", b.mask_gaps,
            b.mask_gap_sum / std::max(1L, b.mask_gaps), b.mask_bound_sum / std::max(1L, b.mask_gaps));
     if (!b.mask_gaps || b.mask_gap_over) {
-      printf("%ld masks took longer than KH * KW + IN_CH * chunks + 8 cycles\n", b.mask_gap_over);
+      printf("%ld masks took longer than KH * KW + IN_CH + 8 cycles\n", b.mask_gap_over);
       b.errors++;
     }
   }
