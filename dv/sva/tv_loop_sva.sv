@@ -334,6 +334,10 @@ module tv_loop_sva (
   a_mask_stream :
   assert property (loop_pass_valid && mask_now.stream && mask_conv |-> loop_pass_dead == '0);
 
+  // Planes the builder serves fit one flag window
+  a_mask_plane_words :
+  assert property (mask_plane |-> mask_now.in_pw <= 10'd64);
+
   // One builder pulse per accepted layer, in order
   a_mask_begin_owed :
   assert property (loop_mb_layer_next |-> mask_owed != 3'd0);
