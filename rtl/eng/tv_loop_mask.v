@@ -248,12 +248,13 @@ module tv_loop_mask (
 
   // Stage 3: the words that lie in the channel's plane. We keep the lower
   // one and whether the next one joins it, so a run starting at word -1 is
-  // just word 0.
+  // just word 0. The layer rules keep a plane within 64 words, so a word of
+  // S fits in six bits and S in one flag window.
   reg t3_valid;
   reg t3_any;
   reg t3_pair;
-  reg [TV_ACT_ADDR_W-1:0] t3_low;
-  reg [TV_ACT_ADDR_W-1:0] t3_high;
+  reg [TV_OFFSET_W-1:0] t3_low;
+  reg [TV_OFFSET_W-1:0] t3_high;
   wire signed [TV_LOOP_WORD_W-1:0] t2_next = t2_word + 1'b1;
   wire signed [TV_LOOP_WORD_W-1:0] plane_words = $signed({3'b000, in_pw});
   wire t2_first_in = !t2_word[TV_LOOP_WORD_W-1] && (t2_word < plane_words);
@@ -271,40 +272,26 @@ module tv_loop_mask (
 
   always @(posedge clk) begin
     t3_pair <= t2_first_in && t2_next_in;
-    t3_low  <= t2_first_in ? t2_word[TV_ACT_ADDR_W-1:0] : t2_next[TV_ACT_ADDR_W-1:0];
-    t3_high <= t2_next_in ? t2_next[TV_ACT_ADDR_W-1:0] : t2_word[TV_ACT_ADDR_W-1:0];
+    t3_low  <= t2_first_in ? t2_word[TV_OFFSET_W-1:0] : t2_next[TV_OFFSET_W-1:0];
+    t3_high <= t2_next_in ? t2_next[TV_OFFSET_W-1:0] : t2_word[TV_OFFSET_W-1:0];
   end
 
-  // Word set of the pass, its 64-word chunks and its highest word. The low
-  // word is decoded in two halves of five bits.
-  reg [TV_ACT_WORDS-1:0] set_words;
-  reg [TV_LOOP_CHUNKS-1:0] set_chunks;
-  reg [TV_ACT_ADDR_W-1:0] set_max;
-  reg [TV_ACT_WORDS-1:0] t3_words;
-  wire [31:0] t3_low_upper = 32'd1 << t3_low[9:5];
-  wire [31:0] t3_low_lower = 32'd1 << t3_low[4:0];
-  wire [TV_LOOP_CHUNKS-1:0] t3_chunks = ({{(TV_LOOP_CHUNKS - 1) {1'b0}}, 1'b1} << t3_low[9:6]) |
-      ({{(TV_LOOP_CHUNKS - 1) {1'b0}}, 1'b1} << t3_high[9:6]);
-  integer w;
-
-  always @(*) begin
-    for (w = 0; w < TV_ACT_WORDS; w = w + 1) begin
-      t3_words[w] = t3_low_upper[w/32] && t3_low_lower[w%32];
-      if (w > 0) begin
-        t3_words[w] = t3_words[w] || (t3_pair && t3_low_upper[(w-1)/32] && t3_low_lower[(w-1)%32]);
-      end
-    end
-  end
+  // Word set of the pass and its highest word
+  reg [TV_LANES-1:0] set_words;
+  reg set_any;
+  reg [TV_OFFSET_W-1:0] set_max;
+  wire [TV_LANES-1:0] t3_first = {{(TV_LANES - 1) {1'b0}}, 1'b1} << t3_low;
+  wire [TV_LANES-1:0] t3_words = t3_pair ? (t3_first | (t3_first << 1)) : t3_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_chunks <= {TV_LOOP_CHUNKS{1'b0}};
-      set_max    <= {TV_ACT_ADDR_W{1'b0}};
+      set_any <= 1'b0;
+      set_max <= {TV_OFFSET_W{1'b0}};
     end else if (pass_start) begin
-      set_chunks <= {TV_LOOP_CHUNKS{1'b0}};
-      set_max    <= {TV_ACT_ADDR_W{1'b0}};
+      set_any <= 1'b0;
+      set_max <= {TV_OFFSET_W{1'b0}};
     end else if (t3_any) begin
-      set_chunks <= set_chunks | t3_chunks;
+      set_any <= 1'b1;
       if (t3_high > set_max) begin
         set_max <= t3_high;
       end
@@ -313,61 +300,33 @@ module tv_loop_mask (
 
   always @(posedge clk) begin
     if (pass_start) begin
-      set_words <= {TV_ACT_WORDS{1'b0}};
+      set_words <= {TV_LANES{1'b0}};
     end else if (t3_any) begin
       set_words <= set_words | t3_words;
     end
   end
 
-  // Flag window reads, one per channel and chunk of S, once every word of
-  // S is written
+  // Flag window reads, one per channel, once every word of S is written
   wire set_done = (state == TV_LOOP_BUILD_READ) && !t1_valid && !t2_valid && !t3_valid;
-  wire set_empty = set_chunks == {TV_LOOP_CHUNKS{1'b0}};
-  wire written = sched_mb_wm_all || (set_max < sched_mb_wm_tiles);
-  wire issue = set_done && !set_empty && written;
-  wire empty_pass = set_done && set_empty;
+  wire written = sched_mb_wm_all ||
+      ({{(TV_TILE_W - TV_OFFSET_W) {1'b0}}, set_max} < sched_mb_wm_tiles);
+  wire issue = set_done && set_any && written;
+  wire empty_pass = set_done && !set_any;
 
   reg [TV_CH_IDX_W-1:0] read_chan;
-  reg [TV_ACT_ADDR_W-1:0] read_base;
-  reg read_fresh;
-  reg [TV_LOOP_CHUNKS-1:0] read_left;
-  wire [TV_LOOP_CHUNKS-1:0] read_chunks = read_fresh ? set_chunks : read_left;
-  wire [TV_LOOP_CHUNKS-1:0] read_rest = read_chunks & (read_chunks - 1'b1);
-  wire read_chan_end = read_rest == {TV_LOOP_CHUNKS{1'b0}};
-  wire read_last = read_chan_end && ({1'b0, read_chan} == in_ch_last);
-  reg [TV_LOOP_CHUNK_W-1:0] read_chunk;
-  reg [TV_LANES-1:0] read_words;
-  integer k;
-
-  // Lowest chunk left in this channel
-  always @(*) begin
-    read_chunk = {TV_LOOP_CHUNK_W{1'b0}};
-    read_words = set_words[0+:TV_LANES];
-    for (k = TV_LOOP_CHUNKS - 1; k >= 0; k = k - 1) begin
-      if (read_chunks[k]) begin
-        read_chunk = k[TV_LOOP_CHUNK_W-1:0];
-        read_words = set_words[k*TV_LANES+:TV_LANES];
-      end
-    end
-  end
+  reg [TV_ACT_ADDR_W-1:0] read_word;
+  wire read_last = {1'b0, read_chan} == in_ch_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_chan  <= {TV_CH_IDX_W{1'b0}};
-      read_base  <= {TV_ACT_ADDR_W{1'b0}};
-      read_fresh <= 1'b1;
-      read_left  <= {TV_LOOP_CHUNKS{1'b0}};
+      read_chan <= {TV_CH_IDX_W{1'b0}};
+      read_word <= {TV_ACT_ADDR_W{1'b0}};
     end else if (pass_start) begin
-      read_chan  <= {TV_CH_IDX_W{1'b0}};
-      read_base  <= {TV_ACT_ADDR_W{1'b0}};
-      read_fresh <= 1'b1;
+      read_chan <= {TV_CH_IDX_W{1'b0}};
+      read_word <= in_base;
     end else if (issue) begin
-      read_fresh <= read_chan_end;
-      read_left  <= read_rest;
-      if (read_chan_end) begin
-        read_chan <= read_chan + 1'b1;
-        read_base <= read_base + in_pw;
-      end
+      read_chan <= read_chan + 1'b1;
+      read_word <= read_word + in_pw;
     end
   end
 
@@ -379,51 +338,38 @@ module tv_loop_mask (
       loop_zf_word <= {TV_ACT_ADDR_W{1'b1}};
     end else if (issue) begin
       loop_zf_buf  <= in_buf;
-      loop_zf_word <= in_base + read_base + {read_chunk, {TV_OFFSET_W{1'b0}}};
+      loop_zf_word <= read_word;
     end else begin
       loop_zf_word <= {TV_ACT_ADDR_W{1'b1}};
     end
   end
 
-  // Read stages: the window is on the port, then its flags are back
+  // Read stages: the window is on the port, then its flags are back. S
+  // holds until the next pass starts, which is after the last flags are
+  // back, so we compare against set_words itself.
   reg r1_valid;
-  reg r1_chan_end;
   reg r1_last;
   reg [TV_CH_IDX_W-1:0] r1_chan;
-  reg [TV_LANES-1:0] r1_words;
   reg r2_valid;
-  reg r2_chan_end;
   reg r2_last;
   reg [TV_CH_IDX_W-1:0] r2_chan;
-  reg [TV_LANES-1:0] r2_words;
-  reg r2_live;
-
-  // A channel lives when any word of S in any of its chunks is not zero
-  wire chan_live = r2_live || |(r2_words & ~act_zf_flags);
+  wire chan_live = |(set_words & ~act_zf_flags);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
       r2_valid <= 1'b0;
-      r2_live  <= 1'b0;
     end else begin
       r1_valid <= issue;
       r2_valid <= r1_valid;
-      if (r2_valid) begin
-        r2_live <= !r2_chan_end && chan_live;
-      end
     end
   end
 
   always @(posedge clk) begin
-    r1_chan_end <= read_chan_end;
-    r1_last     <= read_last;
-    r1_chan     <= read_chan;
-    r1_words    <= read_words;
-    r2_chan_end <= r1_chan_end;
-    r2_last     <= r1_last;
-    r2_chan     <= r1_chan;
-    r2_words    <= r1_words;
+    r1_last <= read_last;
+    r1_chan <= read_chan;
+    r2_last <= r1_last;
+    r2_chan <= r1_chan;
   end
 
   // Byte-zero reads of the FC input vector, once its producer is done
@@ -478,7 +424,7 @@ module tv_loop_mask (
       build_mask <= {TV_LOOP_DEAD_W{1'b0}};
     end else if (empty_pass) begin
       build_mask <= chan_below;
-    end else if (r2_valid && r2_chan_end) begin
+    end else if (r2_valid) begin
       build_mask[r2_chan] <= !chan_live;
     end else if (vector_answer) begin
       for (g = 0; g < TV_LOOP_DEAD_W / TV_LANES; g = g + 1) begin

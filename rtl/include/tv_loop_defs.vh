@@ -76,11 +76,9 @@ localparam integer TV_LOOP_BYTE_W = 13;
 localparam integer TV_LOOP_ROW_W = 11;
 localparam integer TV_LOOP_REL_W = 12;
 
-// Dead-input mask builder: one mask bit per input channel, the word set of
-// a pass in 64-word chunks, and the builder states
+// Dead-input mask builder: one mask bit per input channel, and the builder
+// states
 localparam integer TV_LOOP_DEAD_W = 1 << TV_CH_IDX_W;
-localparam integer TV_LOOP_CHUNKS = TV_ACT_WORDS / TV_LANES;
-localparam integer TV_LOOP_CHUNK_W = 4;
 localparam integer TV_LOOP_GROUP_W = TV_CH_IDX_W - TV_OFFSET_W;
 localparam integer TV_LOOP_WORD_W = 13;
 localparam integer TV_LOOP_BUILD_W = 3;
