@@ -275,15 +275,17 @@ masked lanes touch still counts when it lies in the plane, which keeps the
 rule a plain function of the geometry that the C model computes the same way.
 
 The read pipeline is busy with terms, so the builder walks the taps through a
-three-stage pipeline of its own, one tap per cycle. It sets the words of S in
-a map of 768 bits, one per word, and notes the highest word and the 64-word
-chunks that hold any word of S. It then reads the flag window of tv_act once
-per channel and chunk k, at word in_base + c * in_plane_words + 64k, one read
-per cycle, and a channel stays live as soon as one word of S in one of its
-windows has a clear flag. The channel base grows by in_plane_words per
-channel, so nothing is multiplied. In the geometries of the interface
-specification in_plane_words is at most 64, so S lies in chunk 0 and a pass
-costs one read per channel.
+three-stage pipeline of its own, one tap per cycle. Under the layer rules of
+the interface specification a plane never exceeds 64 words, because levels
+only fall from the input level and Wsp << (LY0 + LX0) is at most 64 for every
+input level. The 64-word planes are the input planes at (LY0, LX0) = (3, 3),
+(3, 2) and (2, 3), and at (3, 3), for example, a plane is 64 sub-planes of one
+word. The builder therefore keeps S as a 64-bit map over the words of a
+channel's plane, together with its highest word. It then reads the flag window
+of tv_act once per channel, at word in_base + c * in_plane_words, one read per
+cycle. Bit w of that window is word w of the channel's plane, and the channel
+stays live when any word of S has a clear flag there. The window address grows
+by in_plane_words per channel, so nothing is multiplied.
 
 An FC layer, in both modes, has one pass and a vector input. Element i is
 dead when input byte i is 0. The builder reads the byte-zero bits of words
@@ -317,12 +319,11 @@ The builder works one pass ahead. When a request is taken, the mask already
 built for the next pass moves to the request port and the builder starts on
 the one after, so it has the whole decoding time of a pass for each mask.
 ``loop_pass_valid`` stays low until the mask of its request is complete.
-With its words written, a full-mode mask takes KH * KW + R + 6 cycles, where
-R is the number of window reads. Its request rises that many cycles after
-the request before it, or KH * KW + R + 7 cycles after the layer's
-``loop_mb_layer_next``. An FC request rises ceil(IN_CH / 64) + 5 cycles after
-the first cycle after the pulse with ``sched_mb_wm_all`` high, while
-``act_zb_ready`` stays high.
+With its words written, a full-mode mask takes KH * KW + IN_CH + 6 cycles.
+Its request rises that many cycles after the request before it, or
+KH * KW + IN_CH + 7 cycles after the layer's ``loop_mb_layer_next``. An FC
+request rises ceil(IN_CH / 64) + 5 cycles after the first cycle after the
+pulse with ``sched_mb_wm_all`` high, while ``act_zb_ready`` stays high.
 
 The first pass of a layer usually waits for its producer. The later passes
 find their words written, because the producer keeps ahead of them, except in
@@ -523,7 +524,7 @@ requests and reads fall in exactly the same cycles as before the builder.
 A further run with skipping on takes 200 random full-mode layers with their
 planes inside the buffer, 80 streaming layers and directed corners. The
 corners are planes of one and two tiles, stride 2 on a level-(1, 1) plane,
-planes of 80 to 320 words (read in several chunks), 1x1 taps wholly in the
+64-word planes whose last runs spill past word 63, 1x1 taps wholly in the
 padding, and maps with every word zero or none. The testbench keeps a random
 zero map per input plane or vector and answers the flag window and byte-zero
 ports with the port timing of tv_act. A word that the builder watermark has
@@ -536,11 +537,11 @@ watermark, for the pass after the one on offer, every byte-zero read against
 the last request of the layer before.
 
 The full-rate batch then runs again with skipping on and no zero anywhere,
-with the same terms and config gaps. It takes 45,717 reads in 50,328 cycles.
+with the same terms and config gaps. It takes 45,717 reads in 50,340 cycles.
 The difference is the builder, because the testbench's passes carry at most
-six terms while a mask takes KH * KW + R + 6 cycles. The run checks that time
-for every mask whose request before was taken at once (290 masks, 19.1
-cycles on average against 21.1 for KH * KW + R + 8).
+six terms while a mask takes KH * KW + IN_CH + 6 cycles. The run checks that
+time for every mask whose request before was taken at once (290 masks, 19.1
+cycles on average against 21.1 for KH * KW + IN_CH + 8).
 
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from
@@ -570,6 +571,6 @@ and checks that the mask holds with its request, is 0 from IN_CH up, with
 skipping off and for streaming convolutions, and that every accepted layer
 gets one pulse. It computes the word set of the pass being built from the
 config and checks that no flag window read covers a word of it above the
-builder watermark, that flag reads come only for full-mode convolutions with
-skipping on, and that byte-zero reads come only for FC layers and with
-``sched_mb_wm_all``.
+builder watermark, that every plane the builder serves has at most 64 words,
+that flag reads come only for full-mode convolutions with skipping on, and
+that byte-zero reads come only for FC layers and with ``sched_mb_wm_all``.
