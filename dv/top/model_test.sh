@@ -54,7 +54,8 @@ m.tofile('$name.feat')"
   args+=("$name.bin" "$name.feat" "$name.exp")
 done
 
-# streaming networks over enough hops to pass warm-up, restarted on an odd hop
+# streaming networks over enough hops to pass warm-up, restarted on an odd hop. An image with
+# dead channels must show fewer live terms than terms in its convolutions.
 for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" \
             "stream_small 3 0.5 60" "stream_small 4 0.3 50 --tail-escape" "stream_s2r3 5 0.5 90" \
             "stream_tpool 15 0.5 40" "stream_decimate 23 0.5 40" "stream_random 301 0.5 300" \
@@ -67,14 +68,16 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_ref 70 0.5 200 --dead-fraction 0.5 --dead-seed 3" \
             "stream_fc_tpool 71 0.5 60 --dead-fraction 0.5 --dead-seed 4" \
             "stream_fc_tpool_random 72 1.0 120 --dead-fraction 0.25 --dead-seed 5" \
-            "stream_random 73 1.0 150 --dead-fraction 0.5 --dead-seed 6"; do
+            "stream_random 73 1.0 150 --dead-fraction 0.5 --dead-seed 6" \
+            "stream_random 75 1.0 150 --dead-fraction 0.5 --dead-seed 75"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))
   python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" "${@:5}" -o "$name.bin"
   python3 -c "import numpy as np; np.random.default_rng($2).integers(-128, 128, $4 * 40).astype(np.int8).tofile('$name.frames')"
   python3 dv/scripts/tv_pack.py stream-expect "$name.bin" "$name.frames" --restart "$restart" -o "$name.sexp"
-  args+=(--stream "$name.bin" "$name.frames" "$name.sexp" "$restart")
+  case "$*" in *--dead-fraction*) mode=--stream-dead ;; *) mode=--stream ;; esac
+  args+=("$mode" "$name.bin" "$name.frames" "$name.sexp" "$restart")
   args+=(--terms "$name.bin" "$(python3 dv/scripts/tv_pack.py terms "$name.bin" | awk '/total/ {print $2}')")
 done
 

@@ -462,6 +462,10 @@ static void check_skipping(const char *path, const tvm_eng_model *model, const i
         "%s: %llu of %llu terms live with skipping off, %llu dropped", path,
         (unsigned long long)plain->terms, (unsigned long long)plain->all_terms,
         (unsigned long long)plain->dropped);
+  CHECK(plain->live_terms == skipped->terms && skipped->live_terms == skipped->terms,
+        "%s: live terms %llu with skipping off and %llu with it on, %llu retired with it on", path,
+        (unsigned long long)plain->live_terms, (unsigned long long)skipped->live_terms,
+        (unsigned long long)skipped->terms);
 
   long masked = 0, missed = 0, unsafe = 0, channel_passes = 0;
   for (int l = 0; l < skipped->n_layers; l++) {
@@ -680,10 +684,65 @@ static int same_plan(const tvm_eng_result *plan, const tvm_eng_result *run)
   return same;
 }
 
+/* Input steps of a streaming layer since the stream start, the last KW of them kept */
+typedef struct {
+  uint8_t *steps;
+  int received, bytes;
+} input_steps;
+
+static void keep_step(input_steps *input, int kw, const uint8_t *data, int bytes)
+{
+  if (!input->steps) {
+    input->bytes = bytes;
+    input->steps = calloc((size_t)kw, (size_t)bytes);
+  }
+  memcpy(input->steps + (size_t)(input->received % kw) * input->bytes, data, (size_t)bytes);
+  input->received++;
+}
+
+/* Live terms of one run of a streaming convolution, recounted from the dense weights and the
+   steps its producer wrote. Input channel c (depthwise: filter c) is dead when all of its
+   segment lines are zero in the newest KW steps, or in fewer at the stream start. */
+static uint64_t recount_live(const tvm_eng_model *model, const tvm_eng_layer *layer,
+                             const input_steps *input, uint64_t *all)
+{
+  int rows = model->sub_rows, segments = 1 << layer->in_ly, taps = layer->kh * layer->kw;
+  uint8_t dead[TVM_ENG_MAX_CH];
+  for (int c = 0; c < layer->in_ch; c++) {
+    dead[c] = 1;
+    for (int back = 0; back < layer->kw && back < input->received; back++) {
+      const uint8_t *step =
+          input->steps + (size_t)((input->received - 1 - back) % layer->kw) * input->bytes;
+      for (int k = 0; k < segments * rows; k++)
+        dead[c] &= step[(size_t)((k / rows) * layer->in_ch + c) * rows + k % rows] == 0;
+    }
+  }
+
+  uint64_t live = 0;
+  *all = 0;
+  for (int oc = 0; oc < layer->out_ch; oc++)
+    for (int position = 0; position < layer->filter_size; position++) {
+      int neg[2], shift[2], weight = layer->weights[(size_t)oc * layer->filter_size + position];
+      int digits = tvm_eng_csd(weight, neg, shift);
+      int c = layer->kind == TVM_ENG_KIND_DWCONV ? oc : position / taps;
+      *all += (uint64_t)digits;
+      live += dead[c] ? 0 : (uint64_t)digits;
+    }
+  *all <<= layer->out_ly;
+  return live << layer->out_ly;
+}
+
+static int streaming_conv(const tvm_eng_layer *layer)
+{
+  return layer->kind == TVM_ENG_KIND_CONV || layer->kind == TVM_ENG_KIND_DWCONV ||
+         layer->kind == TVM_ENG_KIND_PWCONV;
+}
+
 /* A streaming image over a stream of frames with a restart, against the model's own
-   full-mode computation of the causal network and the packer's logits of every hop */
+   full-mode computation of the causal network and the packer's logits of every hop. With
+   dead set, the image has dead channels that the live terms of its convolutions must show. */
 static void test_stream(const char *path, const char *frames_path, const char *expect_path,
-                        int restart)
+                        int restart, int dead)
 {
   size_t frame_bytes, expect_bytes;
   uint8_t *frames = read_file(frames_path, &frame_bytes);
@@ -704,9 +763,10 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   skipped->zero_skip = 1;
   const int base[2] = {0, TVM_ENG_WORDS - model->foot[1]};
   int decisions = 0, first_decision = -1, logits = 0, packer_differs = 0;
-  int skip_differs = 0, fc_masks = 0, fc_differs = 0, conv_masked = 0;
-  uint64_t dropped = 0;
+  int skip_differs = 0, fc_masks = 0, fc_differs = 0, conv_masked = 0, live_differs = 0;
+  uint64_t dropped = 0, conv_live = 0, conv_all = 0;
   uint8_t vector[TVM_ENG_MAX_LAYERS][TVM_ENG_MAX_CH] = {{0}};
+  input_steps inputs[TVM_ENG_MAX_LAYERS] = {{0}};
 
   for (int hop = 0; hop < hops; hop++) {
     if (hop == restart) {
@@ -716,6 +776,8 @@ static void test_stream(const char *path, const char *frames_path, const char *e
             mismatches, message);
       tvm_eng_stream_restart(&stream);
       tvm_eng_stream_restart(&skipping);
+      for (int l = 0; l < model->n_layers; l++)
+        inputs[l].received = 0;
     }
     const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
     int stream_hop = hop < restart ? hop : hop - restart;
@@ -748,6 +810,30 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       }
       if (out->ran && layer->out_vector && !layer->last)
         memcpy(vector[l + 1], out->data[0], (size_t)out->words * TVM_ENG_WORD_BYTES);
+    }
+
+    /* Live terms, the same with skipping on and off. They are the terms retired with skipping
+       everywhere but in the convolutions, which are recounted. */
+    live_differs += result->live_terms != skipped->live_terms;
+    for (int l = 0; l < result->n_layers; l++) {
+      const tvm_eng_layer *layer = &model->layer[l];
+      const tvm_eng_layer_out *out = &result->layer[l];
+      if (l == 0)
+        keep_step(&inputs[0], layer->kw, result->copy_data, TVM_ENG_WORD_BYTES);
+      else if (result->layer[l - 1].ran)
+        keep_step(&inputs[l], layer->kw, result->layer[l - 1].data[0],
+                  result->layer[l - 1].words * TVM_ENG_WORD_BYTES);
+      if (!out->ran)
+        continue;
+      if (!streaming_conv(layer)) {
+        live_differs += out->live_terms != skipped->layer[l].terms;
+        continue;
+      }
+      uint64_t all, live = recount_live(model, layer, &inputs[l], &all);
+      live_differs += out->live_terms != live || skipped->layer[l].live_terms != live ||
+                      out->all_terms != all || out->terms != all;
+      conv_live += live;
+      conv_all += all;
     }
 
     /* every write lands in its ring or output word, inside the region */
@@ -809,6 +895,11 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   CHECK(skip_differs == 0 && conv_masked == 0 && fc_differs == 0,
         "%s: with skipping, %d hops differ, %d convolution inputs and %d FC elements masked wrongly",
         path, skip_differs, conv_masked, fc_differs);
+  CHECK(live_differs == 0, "%s: live terms differ from the recount in %d places", path,
+        live_differs);
+  CHECK(dead ? conv_live < conv_all : conv_live <= conv_all,
+        "%s: %llu live terms of %llu in the convolutions", path, (unsigned long long)conv_live,
+        (unsigned long long)conv_all);
   int fc_last = model->layer[model->n_layers - 1].kind == TVM_ENG_KIND_FC;
   CHECK(hops - restart <= model->warmup ||
             (decisions > 0 && (fc_last ? first_decision == model->warmup
@@ -856,9 +947,11 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       break;
     }
   printf("%s: %d hops, restart at %d, warm-up %d, %d logits, %d decisions, %d FC masks, %llu "
-         "weights dropped\n",
+         "weights dropped, %llu of %llu convolution terms live\n",
          path, hops, restart, model->warmup, logits, decisions, fc_masks,
-         (unsigned long long)dropped);
+         (unsigned long long)dropped, (unsigned long long)conv_live, (unsigned long long)conv_all);
+  for (int l = 0; l < model->n_layers; l++)
+    free(inputs[l].steps);
 
   tvm_eng_stream_free(&skipping);
   tvm_eng_result_free(skipped);
@@ -943,6 +1036,7 @@ void tvm_dpi_hop_end(int stream_pulses);
 int tvm_dpi_errors(void);
 void tvm_dpi_set_zero_skip(int on);
 long long tvm_dpi_hop_terms(void);
+long long tvm_dpi_hop_live_terms(void);
 long long tvm_dpi_hop_all_terms(void);
 long long tvm_dpi_hop_dropped(void);
 long long tvm_dpi_hop_decoded(void);
@@ -1055,6 +1149,7 @@ static void play_hop(uint32_t hop, int restart)
   play_decision(0, result, hop);
   long long terms = (long long)result->terms, all_terms = (long long)result->all_terms;
   long long dropped = (long long)result->dropped, decoded = (long long)result->decoded;
+  long long live = (long long)result->live_terms;
 
   int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
   for (int x = 0; x < TVM_ENG_FRAMES; x++)
@@ -1075,6 +1170,9 @@ static void play_hop(uint32_t hop, int restart)
   all_terms += (long long)result->all_terms;
   dropped += (long long)result->dropped;
   decoded += (long long)result->decoded;
+  live += (long long)result->live_terms;
+  CHECK(tvm_dpi_hop_live_terms() == live, "hop %u: DPI live terms %lld, want %lld", hop,
+        tvm_dpi_hop_live_terms(), live);
   CHECK(block.zero_skip != zero_skip ||
             (tvm_dpi_hop_terms() == terms && tvm_dpi_hop_all_terms() == all_terms &&
              tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decoded() == decoded),
@@ -1232,8 +1330,10 @@ int main(int argc, char **argv)
     if (!strcmp(argv[k], "--zero-skip") && k + 1 < argc) {
       zero_skip = atoi(argv[k + 1]);
       k += 2;
-    } else if (!strcmp(argv[k], "--stream") && k + 4 < argc) {
-      test_stream(argv[k + 1], argv[k + 2], argv[k + 3], atoi(argv[k + 4]));
+    } else if ((!strcmp(argv[k], "--stream") || !strcmp(argv[k], "--stream-dead")) &&
+               k + 4 < argc) {
+      test_stream(argv[k + 1], argv[k + 2], argv[k + 3], atoi(argv[k + 4]),
+                  !strcmp(argv[k], "--stream-dead"));
       k += 5;
 #ifdef TVM_DPI_TEST
     } else if (!strcmp(argv[k], "--dpi-bad") && k + 2 < argc) {
