@@ -1133,6 +1133,8 @@ since zero words in the data only add drops. A streaming hop counts its FC
 layers only. ``fc`` finds the FC input in the trace (the word written just
 before the FC output) and checks which of its elements are zero. ``perf``
 reads the figures and the column-busy table of a measured hop from the log.
+``check_perf_registers`` prints those figures after a measured hop, and
+``+busy=0`` keeps the table from failing the run on its own targets.
 
 For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
 in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and
@@ -1215,12 +1217,17 @@ Targets
        ``test-top-stream-perf-ref50``
      - See the figures below
 
-The decoded weights of a hop are the nonzero weights of every sparse pass,
-dropped or not, plus the dense words fetched, as the C model counts them. In
-a streaming hop the live terms of the figure leave out the terms of weights
-on dead channels in every layer, which is what the block will reach once
-streaming convolutions skip. Until then the two streaming speed targets are
-missed.
+The live terms and decoded weights of a hop are the C model's. A live term
+belongs to a weight whose input is not dead, by the masks of skipping in
+full-mode convolutions and FC layers, and in a streaming convolution by the
+lines of each ring step that a kernel column reads, although streaming
+convolutions still retire every term. The decoded weights are the nonzero
+weights of every sparse pass, dropped or not, plus the dense words fetched.
+``perf`` also counts from the image the terms left once the channels dead by
+construction are taken out, and the model's live terms may not exceed them.
+Column busy is taken as the live terms of a layer over its window. Because
+streaming convolutions do not skip yet, the two streaming speed targets and
+the streaming column busy are missed.
 
 .. list-table:: Zero-skipping figures
    :header-rows: 1

@@ -47,6 +47,7 @@ module tb_top;
   import "DPI-C" function int tvm_dpi_runs_checked();
   import "DPI-C" function int tvm_dpi_runs_open();
   import "DPI-C" function longint tvm_dpi_hop_terms();
+  import "DPI-C" function longint tvm_dpi_hop_live_terms();
   import "DPI-C" function longint tvm_dpi_hop_all_terms();
   import "DPI-C" function longint tvm_dpi_hop_dropped();
   import "DPI-C" function longint tvm_dpi_hop_decoded();
@@ -815,9 +816,9 @@ module tb_top;
       fail($sformatf("PERF_HOP_CYCLES %0d, measured %0d", data, last_hop_cycles));
     $display("hop cycles %0d, terms %0d, ratio %0.3f", last_hop_cycles, tvm_dpi_hop_terms(),
              real'(last_hop_cycles) / real'(tvm_dpi_hop_terms()));
-    $display("hop figures: cycles %0d live terms %0d all terms %0d dropped %0d decoded %0d",
-             last_hop_cycles, tvm_dpi_hop_terms(), tvm_dpi_hop_all_terms(),
-             tvm_dpi_hop_dropped(), tvm_dpi_hop_decoded());
+    $display("hop figures: cycles %0d retired %0d live terms %0d all terms %0d dropped %0d%s%0d",
+             last_hop_cycles, tvm_dpi_hop_terms(), tvm_dpi_hop_live_terms(),
+             tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(), " decoded ", tvm_dpi_hop_decoded());
   endtask
 
   function automatic int load_image(input int id, input string name);

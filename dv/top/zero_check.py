@@ -198,26 +198,30 @@ def check_fc(args):
 
 
 def read_log(path):
-    """Figures of each measured hop with the column-busy table printed after it."""
+    """Figures of each measured hop with the column-busy table printed after it, busy taken
+    as the live terms of a layer over its window."""
     hops = []
     with open(path) as log:
         for line in log:
-            found = re.match(r"hop figures: cycles (\d+) live terms (\d+) all terms (\d+) "
-                             r"dropped (\d+) decoded (\d+)", line)
+            found = re.match(r"hop figures: cycles (\d+) retired (\d+) live terms (\d+) "
+                             r"all terms (\d+) dropped (\d+) decoded (\d+)", line)
             if found:
-                hops.append(dict(zip(("cycles", "live", "all", "dropped", "decoded"),
+                hops.append(dict(zip(("cycles", "retired", "live", "all", "dropped", "decoded"),
                                      map(int, found.groups())), busy=[]))
                 continue
-            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+([\d.]+)%", line)
+            # layer, kind, retired terms, live terms, window, busy on retired terms
+            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%", line)
             if found and hops:
-                hops[-1]["busy"].append((int(found[1]), found[2], float(found[5])))
+                live, window = int(found[4]), int(found[5])
+                busy = 100.0 * live / window if window else 0.0
+                hops[-1]["busy"].append((int(found[1]), found[2], busy))
     return hops
 
 
 def check_perf(args):
     """Frame-ready to decision against max(live terms, nonzero weights decoded), and column
-    busy of the standard and pointwise layers. In a streaming model the live terms are
-    counted as if its convolutions dropped the weights on dead channels too."""
+    busy of the standard and pointwise layers. The live terms are the C model's, which may
+    not exceed the terms left once the channels dead by construction are taken out."""
     model = load(args.image)
     hops = read_log(args.log)
     if not hops:
@@ -225,17 +229,17 @@ def check_perf(args):
     failures = []
     hop = hops[0]
     live = hop["live"]
-    if model.stream:
-        layers = dead_channel_counts(model, False)
-        ideal = sum(entry["terms"] - entry["dropped_terms"] for entry in layers)
-        full = sum(entry["terms"] for entry in layers)
-        extra = hop["all"] - full
-        if extra < 0:
-            failures.append(f"the model counts {hop['all']} terms, the image {full} in its "
-                            "convolutions and FC layers")
-        live = min(live, ideal + extra)
-        print(f"live terms {live} ({ideal + extra} with the dead channels of every layer "
-              f"dropped, {hop['live']} as the design drops them)")
+    layers = dead_channel_counts(model, False)
+    full = sum(entry["terms"] for entry in layers)
+    ceiling = sum(entry["terms"] - entry["dropped_terms"] for entry in layers) + hop["all"] - full
+    print(f"live terms {live} by the model, at most {ceiling} from the dead channels of the "
+          f"image, {hop['retired']} retired")
+    if full > hop["all"]:
+        failures.append(f"the model counts {hop['all']} terms, the image {full} in its "
+                        "convolutions and FC layers")
+    if live > ceiling:
+        failures.append(f"the model counts {live} live terms, more than the {ceiling} that the "
+                        "dead channels leave")
     figure = max(live, hop["decoded"])
     limit = args.ratio * figure
     verdict = "met" if hop["cycles"] <= limit else "MISSED"
