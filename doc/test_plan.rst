@@ -1133,8 +1133,6 @@ since zero words in the data only add drops. A streaming hop counts its FC
 layers only. ``fc`` finds the FC input in the trace (the word written just
 before the FC output) and checks which of its elements are zero. ``perf``
 reads the figures and the column-busy table of a measured hop from the log.
-``check_perf_registers`` prints those figures after a measured hop, and
-``+busy=0`` keeps the table from failing the run on its own targets.
 
 For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
 in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and
