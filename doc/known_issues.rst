@@ -9,7 +9,21 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-None.
+- ``top_zero_perf_ref25``: in the reference network with 25% of each hidden
+  layer's channels dead, the column is busy on live terms for 88.2% of
+  pointwise layer 2 and 78.6% of pointwise layer 4, against 92%. Those layers
+  drop 42% and 49% of their weights, because zero regions of the features
+  add to the dead channels, and past about a third of the weights dropped a
+  layer is bound by decoding one weight per cycle, not by the column (18,095
+  and 16,122 live terms against 20,480 weights decoded). The hop still meets
+  its own target at 1.082 x max(live terms, decoded weights). A faster
+  decoder is not part of zero-skipping.
+- ``top_zero_stream_perf_ref25`` and ``top_zero_stream_perf_ref50``: the
+  reference streaming network with 25% and 50% of its hidden channels dead
+  takes 19,223 cycles from frame-ready to decision, 1.323 x and 1.598 x
+  max(live terms, decoded weights) against 1.15 x, because its convolution
+  layers do not skip yet (``zero_stream_bitmaps``). Its column-busy figure on
+  live terms is not measured for the same reason.
 
 Missed targets and open figures
 ===============================
@@ -43,8 +57,39 @@ Missed targets and open figures
   of hold slack from free to gated flops at the fast corner after routing
   (``make pnr-gated-run``).
 
+- ``zero_stream_bitmaps``: the convolution layers of a streaming model do
+  not skip. The bitmap word per ring slot, written by tv_post and by the
+  feature copy, which the streaming masks need because a slot word packs the
+  lines of many channels, is not built, and neither are the descriptor flag,
+  the larger footprints and the layer checks that go with it. Streaming FC
+  layers skip. The cover point of a bitmap read does not exist yet.
+- ``zero_signoff``: synthesis, layout and the gate-level tests have not been
+  run on the RTL with zero-skipping. The synthesis, layout and gate-level
+  figures in the README and in ``doc/timing.rst`` were measured on the RTL
+  before it. The changed units are tv_act, tv_loop, tv_wdec, tv_sched (its
+  hop tracking), tv_reg and the wiring of tv_top. The layout harness
+  ``tv_loop_gated`` does not yet connect the mask builder's ports, and the
+  gate-level hop runs with ``CTRL.ZERO_SKIP`` at 0.
+
 Weaknesses
 ==========
+
+- ``zero_word_set``: the word set of a full-mode pass counts every word of
+  the channel's plane that a tap's run touches, including words that only
+  masked lanes read (the last word of the sub-plane above a tile at the top
+  of a sub-plane). Such a pass keeps a channel live that is zero wherever it
+  is really read. In the C model's self-test this left 60 of 7,318 truly dead
+  channels live, in 43 of 2,815 passes.
+- ``zero_busy_rule``: the column-busy targets of the full computation (92%
+  and 70%) assume that no weight is dropped. In a test with skipping on, a
+  layer that drops weights and misses its busy target passes when its window
+  is at most 1.15 x max(live terms, weights decoded), the bound of
+  zero-skipping. The full-computation figures are measured with skipping off
+  by the ``test-top-perf-*-off`` targets.
+- ``zero_plane_bound``: the mask builder keeps the word set of a pass in 64
+  bits, because the layer rules keep every full-mode plane at 64 words or
+  fewer. A later rule that allowed larger planes would need a wider set; a
+  bound assertion catches such a plane in simulation only.
 
 - ``fft_rotator_margin``: the first FFT stage's rotator residue lies only
   1.5 dB below that stage's rounding (rms over the test frames). The choice
