@@ -211,6 +211,8 @@ def read_log(path):
                 continue
             # layer, kind, retired terms, live terms, window, busy on retired terms
             found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%", line)
+            if not found and hops and re.match(r"\s+\d+ \w+\s+\d+", line):
+                raise SystemExit(f"FAIL zero_check: unparsed busy row: {line.rstrip()}")
             if found and hops:
                 live, window = int(found[4]), int(found[5])
                 busy = 100.0 * live / window if window else 0.0

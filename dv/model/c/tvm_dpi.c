@@ -1170,9 +1170,12 @@ int tvm_dpi_busy_report(int enforce)
         double bound = 1.15 * (double)(terms > decoded ? terms : decoded);
         int miss = busy < target && (double)window > bound;
         missed += miss;
-        printf("  %5d %-7s %7llu %8lld %5.1f%%  skip  %llu dropped, %llu decoded, limit %.0f%s\n", l,
-               names[kind], (unsigned long long)terms, window, busy, (unsigned long long)dropped,
-               (unsigned long long)decoded, bound, miss ? "  MISSED" : "");
+        printf("  %5d %-7s %7llu %8llu %8lld %5.1f%%  skip  %llu dropped, %llu decoded, limit "
+               "%.0f%s\n",
+               l, names[kind], (unsigned long long)terms,
+               (unsigned long long)plan->layer[l].live_terms, window, busy,
+               (unsigned long long)dropped, (unsigned long long)decoded, bound,
+               miss ? "  MISSED" : "");
         continue;
       }
       int miss = target > 0 && busy < target;
