@@ -265,8 +265,9 @@ layer's first pass wait for the watermark.
        dense mode ``first`` and ``last`` go to the lowest and highest live
        elements, which the mask gives before the pass, and in run-length
        mode to the first and last live weights.
-     - ``top_zero_fc`` (full mode, every element dead, and the first and
-       the last element dead) and ``top_zero_fc_stream`` (the first even
+     - ``top_zero_fc_silence`` (full mode, every element dead),
+       ``top_zero_fc_first`` and ``top_zero_fc_last`` (the first and the last
+       element dead) and ``top_zero_fc_stream`` (the first even
        hop after a stream restart), results and dropped count against the
        C model
    * - Z2

@@ -18,12 +18,15 @@ Failing tests
   and 16,122 live terms against 20,480 weights decoded). The hop still meets
   its own target at 1.082 x max(live terms, decoded weights). A faster
   decoder is not part of zero-skipping.
-- ``top_zero_stream_perf_ref25`` and ``top_zero_stream_perf_ref50``: the
-  reference streaming network with 25% and 50% of its hidden channels dead
-  takes 19,223 cycles from frame-ready to decision, 1.323 x and 1.598 x
-  max(live terms, decoded weights) against 1.15 x, because its convolution
-  layers do not skip yet (``zero_stream_bitmaps``). Its column-busy figure on
-  live terms is not measured for the same reason.
+- ``top_zero_stream_perf_ref25``: the reference streaming network with 25%
+  of its hidden channels dead takes 19,223 cycles from frame-ready to
+  decision, 1.323 x max(live terms, decoded weights) against 1.15 x, and its
+  column is busy on live terms for 58.1% to 66.5% of its pointwise layers
+  against 92%, because its convolution layers do not skip yet
+  (``zero_stream_bitmaps``).
+- ``top_zero_stream_perf_ref50``: the same network with 50% of its hidden
+  channels dead takes 19,223 cycles, 1.598 x max(live terms, decoded
+  weights) against 1.15 x, for the same reason.
 
 Missed targets and open figures
 ===============================

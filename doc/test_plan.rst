@@ -1405,13 +1405,24 @@ Design-review cases
      - ``TPOOL`` pooled only the first 64 channels
      - ``test-top-stream-c128``, ``test-top-stream-c256``, the random
        streaming tests, cover point ``c_stream_tpool_words``
+   * - Z1
+     - A dense FC pass with every input element dead would never end
+     - ``test-top-zero-fc-silence`` (full mode), ``test-top-zero-fc-stream``
+       (the first even hop after a stream restart), ``test-top-zero-fc-first``
+       and ``-fc-last``, cover point ``c_dense_all_dead``
+   * - Z2
+     - Word flags seldom find a dead channel in a streaming ring slot
+     - Its fix, a bitmap word per slot, is not built, and streaming
+       convolutions do not skip. ``test-top-zero-stream-perf-ref25`` and
+       ``-ref50`` measure the resulting miss (known issues)
 
 Cover points
 ============
 
 Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``, except
 the four streaming points that need the stream record of the buffer checker,
-which are in ``dv/sva/tv_engine_sva.sv``.
+which are in ``dv/sva/tv_engine_sva.sv``, and the zero-skipping points, which
+are in the checkers of tv_loop and tv_wdec.
 ``make coverage`` reads the counts from the merged coverage data of the test
 run and fails if any of them is zero or missing.
 
@@ -1474,6 +1485,16 @@ run and fails if any of them is zero or missing.
    * - A combiner line that straddles two words
      - ``c_stream_line_straddle`` (tv_engine_sva, a streaming output word
        whose first byte lies inside a line of R0 bytes)
+   * - A skipping mask with no dead channel, one with every channel dead
+     - ``c_mask_live``, ``c_mask_all_dead`` (tv_loop and tv_wdec checkers)
+   * - A dense pass with every element dead
+     - ``c_dense_all_dead`` (tv_wdec checker), ``c_vector_all_dead`` (tv_loop
+       checker)
+   * - A sparse pass that drops weights
+     - ``c_sparse_dropped`` (tv_wdec checker)
+   * - A mask read as soon as the builder watermark allows it
+     - ``c_builder_watermark`` (tv_loop checker, a flag window read whose
+       highest word is the last one the watermark allows)
 
 Line and branch coverage
 ========================

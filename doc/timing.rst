@@ -11,6 +11,11 @@ With ``TV_ASAP7_MACROS`` defined, the RAM wrappers map every array above
 4,096 bits to the platform's fakeram and fakeregfile macros, and the clock
 gate becomes one ``ICGx1_ASAP7_75t_R`` cell.
 
+Every synthesis and layout figure below was measured on the RTL before
+activation zero-skipping. tv_act, tv_loop, tv_wdec, tv_sched, tv_reg and
+the wiring of tv_top have changed since, and their runs have not been made
+again (``zero_signoff`` in the known-issues list).
+
 Clock and port constraints
 ==========================
 

@@ -7,15 +7,22 @@ depthwise-separable networks per 16 ms hop on a 64-lane bit-serial column.
 Firmware loads model images over AXI4, binds models to slots and channels, sets
 per-class thresholds and reads detection events through APB4 registers.
 
-This is release 1.1, which adds streaming models. A streaming model computes
-only the newest time step of every layer in each hop and keeps the steps its
-kernels still need in history rings that survive between hops. Every figure
-measured stands beside its target and the make target that measured it under
-measured results, and every miss is in the known-issues list
-(`doc/known_issues.rst`). Streaming runs in simulation and meets its cycle
-targets there, `make synth` meets setup at 2604 ps at both corners with it,
-its netlist passes the reset, register, full-recompute hop and streaming hop
-tests, and every run of `make pnr` passes on the RTL of this repository.
+This is release 1.1, which adds streaming models, with activation
+zero-skipping added on top. A streaming model computes only the newest time
+step of every layer in each hop and keeps the steps its kernels still need in
+history rings that survive between hops. Zero-skipping drops every weight
+whose input is zero across the whole tile before it becomes column work, with
+results bit-identical to skipping off. Full-recompute convolutions and fully
+connected layers skip, and the convolutions of streaming models do not skip
+yet. Every figure measured stands beside its target and the make target that
+measured it under measured results, and every miss is in the known-issues
+list (`doc/known_issues.rst`).
+
+Streaming runs in simulation and meets its cycle targets there. On the RTL
+before zero-skipping, `make synth` met setup at 2604 ps at both corners, the
+netlist passed the reset, register, full-recompute hop and streaming hop
+tests, and every run of `make pnr` passed. Zero-skipping runs in simulation
+only: synthesis, layout and the gate-level tests have not been run on it yet.
 tv_act and the requantizer of tv_post are laid out only at reduced size, so
 384 MHz is not signed off for the block as a whole.
 
@@ -74,6 +81,12 @@ tv_act and the requantizer of tv_post are laid out only at reduced size, so
   steps, warm-up hops without decisions, and per-image footprints that let a
   streaming model share the buffers with a second streaming or a small full
   model. A bind that would not fit is refused and the running models go on.
+- Activation zero-skipping. tv_act keeps a zero flag per activation word,
+  tv_loop builds the dead-input mask of each tile pass one pass ahead (from
+  the input bytes for a fully connected layer), and tv_wdec drops the
+  weights of dead inputs before the weight FIFO, so they cost no column
+  cycle. `CTRL.ZERO_SKIP` (on after reset) turns it off, and `PERF_DROPPED`
+  gives the weights dropped in the last hop.
 
 ## Layout
 
