@@ -106,7 +106,7 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` on the RTL of this repository gives 660,351 cells, of which 43
+``make synth`` on the RTL before zero-skipping gave 660,351 cells, of which 43
 are memory macros and one is the clock gate. There are 68,993 flops (13,815
 with asynchronous reset), and the area is 176,781 um2, of which 82,600 um2 is
 the thirty ``fakeram7_256x256`` macros. Its Yosys step took 38 minutes at a
@@ -275,7 +275,7 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below was made on the RTL of this repository. Cells come from the
+Every run below was made on the RTL before zero-skipping. Cells come from the
 run's own synthesis, slack (ps) is the worst after routing, and peak memory is
 that of the largest flow step. A run that has not passed names its entry in
 the known-issues list (Known issues, Missed targets and open figures).

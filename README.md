@@ -149,8 +149,9 @@ the mel table walk and the glue, which come from their own runs.
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) and tv_sched (15,202, with its bind, stream-state and hop-tracking units inside); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-`make pnr` holds 32 runs, and each has passed layout at both corners on the
-RTL of this repository (listed under measured results).
+`make pnr` holds 32 runs, and each passed layout at both corners on the RTL
+before zero-skipping (listed under measured results). The runs of the units
+that zero-skipping changed have not been made again.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -200,26 +201,35 @@ known-issues list gives the reason for each miss.
 
 ## Measured results
 
-Every figure below comes from the make target named beside it, run on the
-design as it is in this repository. The cycle figures are simulation cycles
+Every figure below comes from the make target named beside it. The
+simulation figures were measured on the design as it is in this repository,
+and the synthesis, layout and gate-level figures on the RTL before
+zero-skipping. The cycle figures are simulation cycles
 of the 384 MHz clock.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 184,646 cycles for 184,328 terms (1.002 x) | `test-top-perf-ref50` |
-| Column busy, standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.4% to 100% | `test-top-perf-ref30`, `-ref50`, `-ref80` |
-| Column busy, depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 98.0% to 99.8% | `test-top-perf-ref30`, `-ref50`, `-ref80` |
+| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 146,081 cycles for 143,533 terms with skipping on (1.018 x), 184,646 cycles for 184,328 terms with it off (1.002 x) | `test-top-perf-ref50`, `test-top-perf-ref50-off` |
+| Column busy, standard and pointwise layers, 30 / 50 / 80% sparsity, skipping off | at least 92% | 97.4% to 100% | `test-top-perf-ref30-off`, `-ref50-off`, `-ref80-off` |
+| Column busy, depthwise layers, 30 / 50 / 80% sparsity, skipping off | at least 70% | 98.0% to 99.8% | `test-top-perf-ref30-off`, `-ref50-off`, `-ref80-off` |
 | First layer at 80% sparsity, four weight draws | at least 92% | 96.7% to 99.5% | `test-top-perf-l0` |
-| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 369,664 cycles, `tready` high throughout at the minimum spacing | `test-top-two-models` |
+| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 285,970 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
-| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 19,241 cycles for 18,615 terms (1.034 x) | `test-top-stream-perf-ref50` |
-| The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 433 cycles | `test-top-stream-perf-ref50` |
+| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 19,258 cycles for 18,615 terms with skipping on (1.035 x), 19,241 with it off (1.034 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
+| The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 440 cycles with skipping on, 433 with it off | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
 | Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 98.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
-| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 38,461 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
+| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 38,483 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
 | Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
+| Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels | `test-top-zero-onoff` |
+| Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off | `test` |
+| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.09% (19,223 against 19,206 cycles, reference streaming network). No hop of the full reference network is free of zero input under the test's stimulus, and those hops take 17% to 21% fewer cycles with skipping on | `test-top-zero-cost` |
+| Zero-skipping cost where nothing is dropped, hop of copy and FC only | at most 16 cycles over skipping off | at most +7 cycles (441 against 434) | `test-top-zero-cost` |
+| Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, nonzero weights decoded) | 1.082 x (129,898 cycles) and 1.076 x (128,851 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
+| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, nonzero weights decoded) | missed: 1.323 x and 1.598 x (19,223 cycles), because streaming convolutions do not skip yet | `test-top-zero-stream-perf-ref25`, `-ref50` |
+| Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | reference network: missed in two of six layers, 78.6% to 99.8% (decoding bound); reference streaming network: missed, 58.1% to 66.5% | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
@@ -238,8 +248,8 @@ of the 384 MHz clock.
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis figures, the
-gate-level results and every layout run come from the RTL of this
-repository. tv_act and the requantizer of tv_post are laid out at reduced
+gate-level results and every layout run come from the RTL before
+zero-skipping, and have not been measured again since. tv_act and the requantizer of tv_post are laid out at reduced
 size, so the block as a whole is not signed off at 384 MHz.
 
 ## Known issues
