@@ -497,12 +497,12 @@ static void check_skipping(const char *path, const tvm_eng_model *model, const i
       truly_dead(model, layer, planes, t, dead);
       int differ = 0;
       for (int c = 0; c < layer->in_ch; c++) {
-        int contract = mask_bit(out->dead[t], c);
-        masked += contract;
+        int by_rule = mask_bit(out->dead[t], c);
+        masked += by_rule;
         skip_stats.truly_dead += dead[c];
-        unsafe += contract && !dead[c];
-        missed += dead[c] && !contract;
-        differ |= contract != dead[c];
+        unsafe += by_rule && !dead[c];
+        missed += dead[c] && !by_rule;
+        differ |= by_rule != dead[c];
       }
       skip_stats.differ += differ;
       skip_stats.passes++;

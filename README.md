@@ -238,8 +238,8 @@ of the 384 MHz clock.
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
 | Synthesized netlist: one hop of the reference streaming network, registers and term count against the C models | pass | pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,644 of 4,656), 99.6% of branches (2,385 of 2,394), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 23 reached | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (4,997 of 5,009), 99.6% of branches (2,552 of 2,561), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 28 reached | `coverage` |
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 12.9 minutes (`make check` 770 s, 120 tests), beside three gate-level simulations | `check` |
