@@ -141,7 +141,7 @@ module tv_reg (
   input wire sched_err_stream;
   input wire col_retire;
   input wire wdec_drop_valid;
-  input wire [15:0] wdec_drop_count;
+  input wire [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
   // Thresholds and events
   output wire reg_thresh_valid;
@@ -482,7 +482,7 @@ module tv_reg (
   // Performance counters
   wire [31:0] col_busy_next = col_busy_count + {31'd0, col_retire && sched_busy};
   wire [31:0] dropped_next = dropped_count +
-      ((wdec_drop_valid && sched_busy) ? {16'd0, wdec_drop_count} : 32'd0);
+      ((wdec_drop_valid && sched_busy) ? {{(32 - TV_DROP_COUNT_W) {1'b0}}, wdec_drop_count} : 32'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
