@@ -1,5 +1,6 @@
 /* DPI-C glue between the top-level testbench and the engine model */
 #include <stdarg.h>
+#include <stddef.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -1095,45 +1096,19 @@ int tvm_dpi_stream_overlaps(void) { return stream_overlaps; }
 /* Counts of the last hop over both models: terms the column retires (PERF_COL_BUSY), live
    terms of the performance figure, terms with skipping off, weights dropped, and nonzero
    weights decoded plus dense words fetched. The live terms do not depend on CTRL.ZERO_SKIP. */
-long long tvm_dpi_hop_terms(void)
+static long long hop_sum(size_t field)
 {
-  long long terms = 0;
+  long long sum = 0;
   for (int r = 0; r < run_count; r++)
-    terms += (long long)plan_of(&runs[r])->terms;
-  return terms;
+    sum += (long long)*(const uint64_t *)((const char *)plan_of(&runs[r]) + field);
+  return sum;
 }
 
-long long tvm_dpi_hop_live_terms(void)
-{
-  long long terms = 0;
-  for (int r = 0; r < run_count; r++)
-    terms += (long long)plan_of(&runs[r])->live_terms;
-  return terms;
-}
-
-long long tvm_dpi_hop_all_terms(void)
-{
-  long long terms = 0;
-  for (int r = 0; r < run_count; r++)
-    terms += (long long)plan_of(&runs[r])->all_terms;
-  return terms;
-}
-
-long long tvm_dpi_hop_dropped(void)
-{
-  long long dropped = 0;
-  for (int r = 0; r < run_count; r++)
-    dropped += (long long)plan_of(&runs[r])->dropped;
-  return dropped;
-}
-
-long long tvm_dpi_hop_decoded(void)
-{
-  long long decoded = 0;
-  for (int r = 0; r < run_count; r++)
-    decoded += (long long)plan_of(&runs[r])->decoded;
-  return decoded;
-}
+long long tvm_dpi_hop_terms(void) { return hop_sum(offsetof(tvm_eng_result, terms)); }
+long long tvm_dpi_hop_live_terms(void) { return hop_sum(offsetof(tvm_eng_result, live_terms)); }
+long long tvm_dpi_hop_all_terms(void) { return hop_sum(offsetof(tvm_eng_result, all_terms)); }
+long long tvm_dpi_hop_dropped(void) { return hop_sum(offsetof(tvm_eng_result, dropped)); }
+long long tvm_dpi_hop_decoded(void) { return hop_sum(offsetof(tvm_eng_result, decoded)); }
 
 /* Per-layer busy figures of the last hop; returns the number of layers under target */
 int tvm_dpi_busy_report(int enforce)
@@ -1162,27 +1137,23 @@ int tvm_dpi_busy_report(int enforce)
                       : kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV ? 92.0
                                                                                 : 0.0;
       uint64_t dropped = plan->layer[l].dropped;
+      printf("  %5d %-7s %7llu %8llu %8lld %5.1f%%", l, names[kind], (unsigned long long)terms,
+             (unsigned long long)plan->layer[l].live_terms, window, busy);
+      int miss = target > 0 && busy < target;
       if (dropped && target > 0) {
         /* A layer that drops weights can be bound by decoding, which the busy targets of
            the full computation do not cover. It passes with the busy target or within
            1.15 x max(live terms, decoded). */
         uint64_t decoded = plan->layer[l].decoded;
         double bound = 1.15 * (double)(terms > decoded ? terms : decoded);
-        int miss = busy < target && (double)window > bound;
-        missed += miss;
-        printf("  %5d %-7s %7llu %8llu %8lld %5.1f%%  skip  %llu dropped, %llu decoded, limit "
-               "%.0f%s\n",
-               l, names[kind], (unsigned long long)terms,
-               (unsigned long long)plan->layer[l].live_terms, window, busy,
-               (unsigned long long)dropped, (unsigned long long)decoded, bound,
-               miss ? "  MISSED" : "");
-        continue;
+        miss = miss && (double)window > bound;
+        printf("  skip  %llu dropped, %llu decoded, limit %.0f", (unsigned long long)dropped,
+               (unsigned long long)decoded, bound);
+      } else {
+        printf(" %5.0f%%", target);
       }
-      int miss = target > 0 && busy < target;
       missed += miss;
-      printf("  %5d %-7s %7llu %8llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
-             (unsigned long long)terms, (unsigned long long)plan->layer[l].live_terms, window,
-             busy, target, miss ? "  MISSED" : "");
+      printf("%s\n", miss ? "  MISSED" : "");
     }
   }
   return enforce ? missed : 0;
