@@ -582,6 +582,10 @@ Layer *i* is described by slot word 1 + *i*.
        Streaming models only, like every field below.
    * - [140]
      - ``RING_BUF``: buffer of the input ring.
+   * - [141]
+     - ``RING_BITMAP``: every slot of the input ring carries a bitmap word
+       behind its step (see `Slot layout`_). Only a convolution layer's ring
+       may carry one.
    * - [150:144]
      - ``RING_DEPTH`` R: slots of the input ring, 1 to 64.
    * - [159:152]
@@ -953,6 +957,18 @@ The copy writes layer 0's step with C = 1 at level ``LY0``, so band *y* of
 the newest frame goes to byte (*y* mod 2^``LY0``) R0 + (*y* >> ``LY0``) of
 the slot, 40 bytes in all, and bytes 40 to 63 of that word are 0.
 
+A ring whose consumer has ``RING_BITMAP`` set carries one bitmap word in
+every slot, at slot word W_step, the word right after the step, where W_step
+is the number of words the step takes. Bit *c* of the bitmap word (bit *c*
+& 7 of byte *c* >> 3) is 1 when every segment line of channel *c* in that
+step is zero. Bits from C up, and every bit from 256 up, are 0. The writer
+of the step writes the bitmap word after the step's last word: tv_post for a
+layer's output step, and the copy for layer 0's step, whose bitmap word is
+slot word 1 with bit 0 set when all 40 bands of the frame are zero. Ws must
+then be at least W_step + 1. A slot's bitmap word is written only together
+with its step, so a slot of the current stream always holds the bitmap of the
+step it holds.
+
 A streaming tile is one segment line of one output channel, so a pass (one
 request for the layer's weights) covers one output segment for all output
 channels, and a layer makes 2^ly' passes, where ly' is its output level.
@@ -1014,10 +1030,10 @@ against model 1's current binding, and then model 1's against model 0's
 result. An unbind always applies.
 
 For example, the reference full model (640 words in each buffer) and the
-reference streaming network (136 words in buffer 0 and 321 in buffer 1) do
-not fit together. Whichever of them is bound second is refused, and the one
-already bound runs on unchanged. Two reference streaming networks fit, with
-126 words to spare in buffer 1.
+reference streaming network (144 words in buffer 0 and 336 in buffer 1,
+bitmap words included) do not fit together. Whichever of them is bound
+second is refused, and the one already bound runs on unchanged. Two
+reference streaming networks fit, with 96 words to spare in buffer 1.
 
 The footprint check reads only ``STREAM``, ``FOOT0`` and ``FOOT1``. The rest
 of the header and the layers are checked when the model runs, as in full mode.
@@ -1080,7 +1096,11 @@ following changes. A violation raises ``MODEL_BAD`` as before.
   1 x 1 kernel, no stride and no padding, N of 1 to 64 and R at least N.
 * Every other layer has R at least 1, and R is at most 64.
 * Ws is at least the words of the layer's input step: ceil(2^ly ``IN_CH``
-  R0 / 64) for a plane at level ly, ceil(``IN_CH`` / 64) for a vector.
+  R0 / 64) for a plane at level ly, ceil(``IN_CH`` / 64) for a vector. With
+  ``RING_BITMAP`` set, Ws is at least one more than that.
+* ``RING_BITMAP`` is 0 except in a convolution layer (CONV, DWCONV or
+  PWCONV). In a full-recompute model the field is not looked at, like the
+  other ring fields.
 * Layer 0's input ring lies in buffer 0, where the copy writes.
 * Layer *k*'s output lands in the input ring of layer *k* + 1, or in the
   output word (``OUT_BUF``, ``OUT_BASE``) for the last layer, and that must
@@ -1208,10 +1228,10 @@ bias-only output is the requantization of that same zero sum. Every layer
 output, logit and event is therefore unchanged, and only the hop's cycles,
 ``PERF_COL_BUSY`` and ``PERF_DROPPED`` differ.
 
-Full-mode convolutions (CONV, DWCONV and PWCONV) and fully connected layers
-skip. In this release the convolution layers of a streaming model do not
-(see `Streaming layers and skipping`_). Average pooling, ``GAPOOL`` and
-``TPOOL`` never skip.
+Convolutions (CONV, DWCONV and PWCONV) and fully connected layers skip, in
+full-recompute and in streaming models. A streaming convolution skips when
+its input ring carries bitmap words (see `Dead inputs of a streaming pass`_).
+Average pooling, ``GAPOOL`` and ``TPOOL`` never skip.
 
 Enable
 ------
@@ -1293,9 +1313,9 @@ set serves every channel of the pass.
      - input byte *c* is 0 (see `Masks of fully connected layers`_)
      - the dense word of element *c* in every group
    * - Streaming CONV, DWCONV, PWCONV
-     - always 0
-     - none
-     - nothing
+     - channel *c* (DWCONV: filter *c*)
+     - bitmaps of the live taps, see `Dead inputs of a streaming pass`_
+     - as in full mode
    * - AVGPOOL, ``GAPOOL``, ``TPOOL``
      - no mask
      - none
@@ -1393,15 +1413,29 @@ it exactly for every hop.
      - Over every group, ``IN_CH`` minus the live elements, or ``IN_CH`` - 1
        for a group in which every element is dead.
 
-Streaming layers and skipping
------------------------------
+Dead inputs of a streaming pass
+-------------------------------
 
-In this release the convolution layers of a streaming model do not skip.
-Their mask has every bit at 0, they never wait for a mask, and they run as
-with skipping off. A ring slot packs the segment lines of many channels
-into each word (a slot of the reference streaming network holds 64 lines of
-20 bytes in 20 words), so a word flag would seldom show a dead channel.
-Streaming FC layers skip by the rules of `Masks of fully connected layers`_.
+A streaming convolution reads one slot per kernel column, and a slot packs
+the segment lines of many channels into each word, so word flags would seldom
+show a dead channel. Its mask comes from the bitmap words instead (see
+`Slot layout`_). Kernel column *kx* is live when ``tap_live`` shows that its
+step belongs to the current stream. A column that is not live is masked in
+every lane and is left out. Input channel *c* (for DWCONV, filter *c*) is
+dead for the pass when bit *c* is set in the bitmap of every live column's
+step. Every pass of the layer (one per output segment) has the same mask.
+
+The newest step, which kernel column KW - 1 reads, was written in the same
+hop just before the layer runs. Its bits come straight from their writer:
+from tv_post, which keeps the bits of the last step it wrote, and from the
+copy for layer 0 (bit 0, the whole frame zero). The bitmap words of the
+older live columns are read from the ring, at most KW - 1 reads. When the
+layer's ring has ``RING_BITMAP`` at 0, or skipping is off, every bit is 0.
+
+The bits are the same as the words would give, so the mask depends only on
+the data. It is built once the layer's barrier has opened (the producer, or
+the copy for layer 0, has finished) and before the layer's first pass
+request. Its cost shows in the cost figure of `Performance figures`_.
 
 Examples
 --------
@@ -1499,6 +1533,19 @@ they are zero too. The layer has a single input channel, so
 a dead mask drops every weight of the pass. The pass is then a lone
 end-of-pass token with an empty count of 64, and the tile is bias-only in
 all 64 channels.
+
+*A streaming depthwise layer with two live taps.* Layer 1 of the reference
+streaming network is a 3 x 3 depthwise layer on 64 channels whose input ring
+has R = 3 and Ws = 21 (20 words of step and the bitmap word at slot word
+20). Layer 0 has time stride 2, so in hop 2 of a stream the ring holds
+step 0 and receives step 1. Output step 1 reads steps -1, 0 and 1, so kernel
+column 0 (step -1, before the start) is not live and columns 1 and 2 are.
+Column 2 reads the newest step, and its bits come from tv_post as layer 0
+finishes. Column 1 costs one read
+of word 20 of its slot. If bit 5 is set in both, channel 5 is dead in
+every pass of the layer, every weight of filter 5 is dropped and its output
+lines are bias-only. A channel that is zero in the newest step only stays
+live, because column 1 still reads nonzero data from it.
 
 *A fully connected layer with every input zero.* Layer 12, the FC layer
 from 64 inputs to 12 classes, reads the ``GAPOOL`` vector in word 0 of
@@ -1621,14 +1668,21 @@ targets refer to.
   terms of element 0. In a streaming convolution pass, for this figure, input
   channel *c* (for DWCONV, filter *c*) is dead when every segment line of
   channel *c* is zero in each step that a live kernel column of the pass
-  reads. Outside streaming convolution layers the live terms are exactly the
-  terms that the column retires with skipping on. Streaming convolution layers
-  do not skip in this release, so there the column retires more than the live
-  terms.
-* Nonzero weights decoded in a hop: over every convolution pass of the hop,
-  the nonzero weights of the pass's layer, dropped ones included, because
-  every pass decodes the whole weight stream. That is the passes times the
-  nonzero weights of each convolution layer that runs.
+  reads, which is the mask of `Dead inputs of a streaming pass`_ when the
+  input ring carries bitmaps. With skipping on, the live terms are exactly
+  the terms that the column retires, except in a streaming convolution whose
+  input ring has no bitmap words, where the column retires every term.
+* Decode cycles of a hop: the sum over the sparse convolution passes of the
+  hop of the cycles that the two-step rule gives. The steps of a pass are
+  those of the weight decoder (an optional escape, one main entry and an
+  optional end-of-filter), from the first entry to the step that ends the
+  pass or fails. They are grouped in order from the first: a step starts a
+  pair with the step after it unless it holds an end-of-filter entry, it is
+  the pass's last step, or it needs a byte past the stream's end, in which
+  cases it goes alone. Each pair and each lone step is one cycle. A pass that
+  is not decoded, because skipping is on, its mask marks every input channel
+  dead and it is not its layer's first pass, has no decode cycle. Dense
+  passes, pooling and the cycles between passes are not counted.
 * Dropped weights of a hop: the sum of the dropped counts of its passes
   (see `Dropped count`_), which ``PERF_DROPPED`` shows.
 * Column busy on live terms of a layer: the layer's live terms divided by the
@@ -1658,24 +1712,26 @@ the last pointwise layer.
      - identical with skipping on and off
    * - ``PERF_DROPPED`` in every hop
      - equal to the dropped count of the C reference model
-   * - Every other performance target of the block, networks with no dead
-       input
+   * - Every other performance target of the block, column busy at 30%,
+       50% and 80% sparsity included, counted on the terms that the column
+       retires
      - met with skipping on
    * - Cost of skipping in a hop that runs a convolution
      - at most 2% of the hop's cycles with skipping off
    * - Cost of skipping in a hop of copy and FC only
      - at most 16 cycles
    * - Dead-channel networks at 25% and 50%, frame-ready to decision
-     - at most 1.15 x max(live terms, nonzero weights decoded)
+     - at most 1.15 x max(live terms, decode cycles)
    * - Dead-channel networks at 25%, column busy on live terms in standard
        and pointwise convolution layers
      - at least 92%
 
-For example, the reference network decodes 11,968 nonzero weights per tile
+For example, the reference network places 11,968 nonzero weights per tile
 at 50% sparsity (288 in layer 0, 288 in each depthwise and 2,048 in each
-pointwise layer), 119,680 in a hop whatever the masks. At 50% dead these
-exceed the live terms and give a limit of 137,632 cycles. At 25% dead the
-live terms are the larger.
+pointwise layer), 119,680 in a hop. Paired, they take a little more than
+half as many decode cycles, because a step that holds an end-of-filter goes
+alone, and wholly dead passes take none. The C reference model gives the
+live terms and the decode cycles of every hop.
 
 RAM wrappers
 ============

@@ -161,6 +161,7 @@ localparam integer TV_LD_POFF_LSB = 96;
 // Ring fields of a streaming layer descriptor
 localparam integer TV_LD_RING_BASE_LSB = 128;
 localparam integer TV_LD_RING_BUF = 140;
+localparam integer TV_LD_RING_BITMAP = 141;
 localparam integer TV_LD_RING_DEPTH_LSB = 144;
 localparam integer TV_LD_RING_WORDS_LSB = 152;
 localparam integer TV_LD_TPOOL_N_LSB = 160;
