@@ -19,6 +19,7 @@ module tv_wdec (
     loop_pass_in_ch,
     loop_pass_out_ch,
     loop_pass_dead,
+    loop_pass_first,
     wdec_slot_req,
     wdec_slot_addr,
     dma_slot_gnt,
@@ -58,6 +59,7 @@ module tv_wdec (
   input wire [TV_CH_W-1:0] loop_pass_in_ch;
   input wire [TV_CH_W-1:0] loop_pass_out_ch;
   input wire [TV_CH_MAX-1:0] loop_pass_dead;
+  input wire loop_pass_first;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
   input wire dma_slot_gnt;
@@ -95,6 +97,7 @@ module tv_wdec (
   reg [TV_CH_MAX-1:0] next_dead;
   reg [TV_CH_IDX_W-1:0] next_first;
   reg [TV_CH_IDX_W-1:0] next_last;
+  reg next_layer_first;
 
   wire accept = loop_pass_valid && !next_valid;
   wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
@@ -149,31 +152,33 @@ module tv_wdec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_valid     <= 1'b0;
-      next_dense     <= 1'b0;
-      next_depthwise <= 1'b0;
-      next_start     <= {TV_WDEC_PTR_W{1'b0}};
-      next_end_ptr   <= {TV_WDEC_PTR_W{1'b0}};
-      next_no_bytes  <= 1'b0;
-      next_taps      <= {TV_TAPS_W{1'b0}};
-      next_in_ch     <= {TV_CH_W{1'b0}};
-      next_out_ch    <= {TV_CH_W{1'b0}};
-      next_dead      <= {TV_CH_MAX{1'b0}};
-      next_first     <= {TV_CH_IDX_W{1'b0}};
-      next_last      <= {TV_CH_IDX_W{1'b0}};
+      next_valid       <= 1'b0;
+      next_dense       <= 1'b0;
+      next_depthwise   <= 1'b0;
+      next_start       <= {TV_WDEC_PTR_W{1'b0}};
+      next_end_ptr     <= {TV_WDEC_PTR_W{1'b0}};
+      next_no_bytes    <= 1'b0;
+      next_taps        <= {TV_TAPS_W{1'b0}};
+      next_in_ch       <= {TV_CH_W{1'b0}};
+      next_out_ch      <= {TV_CH_W{1'b0}};
+      next_dead        <= {TV_CH_MAX{1'b0}};
+      next_first       <= {TV_CH_IDX_W{1'b0}};
+      next_last        <= {TV_CH_IDX_W{1'b0}};
+      next_layer_first <= 1'b0;
     end else if (accept) begin
-      next_valid     <= 1'b1;
-      next_dense     <= loop_pass_kind == TV_KIND_FC;
-      next_depthwise <= loop_pass_kind == TV_KIND_DWCONV;
-      next_start     <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
-      next_end_ptr   <= accept_last[TV_WDEC_PTR_W-1:0];
-      next_no_bytes  <= accept_no_bytes;
-      next_taps      <= loop_pass_taps;
-      next_in_ch     <= loop_pass_in_ch;
-      next_out_ch    <= loop_pass_out_ch;
-      next_dead      <= loop_pass_dead;
-      next_first     <= accept_first;
-      next_last      <= accept_last_elem;
+      next_valid       <= 1'b1;
+      next_dense       <= loop_pass_kind == TV_KIND_FC;
+      next_depthwise   <= loop_pass_kind == TV_KIND_DWCONV;
+      next_start       <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
+      next_end_ptr     <= accept_last[TV_WDEC_PTR_W-1:0];
+      next_no_bytes    <= accept_no_bytes;
+      next_taps        <= loop_pass_taps;
+      next_in_ch       <= loop_pass_in_ch;
+      next_out_ch      <= loop_pass_out_ch;
+      next_dead        <= loop_pass_dead;
+      next_first       <= accept_first;
+      next_last        <= accept_last_elem;
+      next_layer_first <= loop_pass_first;
     end else if (restart) begin
       next_valid <= 1'b0;
     end
