@@ -355,6 +355,7 @@ bool same_terms(const std::vector<Term>& a, const std::vector<Term>& b) {
 struct Pass {
   int layer;
   Mask dead;
+  bool first;
 };
 
 // What an accepted pass must produce
@@ -383,6 +384,13 @@ struct Bench {
   int flight_addr[3] = {0, 0, 0};
   long first_term_cycle = -1, last_term_cycle = -1;
   long grants = 0;
+  int last_queued = -1;
+
+  // A layer's run starts at its first pass, which tv_loop marks
+  void push(int layer, const Mask& dead = Mask(), bool first = false) {
+    pending.push_back({layer, dead, first || layer != last_queued});
+    last_queued = layer;
+  }
 
   Expect expect(const Pass& p) const {
     const Layer& L = layers[p.layer];
@@ -462,6 +470,7 @@ struct Bench {
     dut->rst_n = 0;
     dut->clk = 0;
     dut->loop_pass_valid = 0;
+    dut->loop_pass_first = 0;
     set_dead(Mask());
     dut->loop_term_ready = 0;
     dut->dma_slot_gnt = 0;
@@ -478,6 +487,7 @@ struct Bench {
     open.clear();
     unreported.clear();
     running = false;
+    last_queued = -1;
     eops = eops_before = reports = 0;
     for (auto& f : flight) f = false;
   }
@@ -573,6 +583,7 @@ struct Bench {
       dut->loop_pass_in_ch = L.in_ch;
       dut->loop_pass_out_ch = L.out_ch;
       set_dead(pending.front().dead);
+      dut->loop_pass_first = pending.front().first;
     } else {
       dut->loop_pass_valid = 0;
     }
@@ -794,12 +805,12 @@ int main(int argc, char** argv) {
   {
     b.ready_p = 0.8;
     b.grant_p = 0.7;
-    for (int k = 0; k < 6; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
+    for (int k = 0; k < 6; k++) b.push(rnd(0, (int)b.layers.size() - 1));
     for (int k = 0; k < 150; k++) b.step();
     b.forget();
     b.reset();
     long errors_before = b.errors;
-    for (int k = 0; k < 4; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
+    for (int k = 0; k < 4; k++) b.push(rnd(0, (int)b.layers.size() - 1));
     b.run(400000);
     printf("phase %-24s %s\n", "reset in mid-traffic", b.errors == errors_before ? "ok" : "errors");
   }
@@ -812,7 +823,7 @@ int main(int argc, char** argv) {
     for (size_t li = 0; li < b.layers.size(); li++) {
       long t0 = b.terms;
       b.first_term_cycle = -1;
-      for (int k = 0; k < 3; k++) b.pending.push_back({(int)li});
+      for (int k = 0; k < 3; k++) b.push((int)li);
       b.run(400000);
       if (ph.ready == 1.0 && ph.grant == 1.0) {
         long n = b.terms - t0;
@@ -821,7 +832,7 @@ int main(int argc, char** argv) {
       }
     }
     // Back to back passes over mixed layers
-    for (int k = 0; k < 40; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
+    for (int k = 0; k < 40; k++) b.push(rnd(0, (int)b.layers.size() - 1));
     b.run(2000000);
     printf("phase %-24s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
     if (b.errors != errors_before) fails++;
@@ -1004,7 +1015,7 @@ int main(int argc, char** argv) {
       for (size_t li = first_case; li < b.layers.size(); li++) {
         long t0 = b.terms;
         b.first_term_cycle = -1;
-        for (int k = 0; k < 3; k++) b.pending.push_back({(int)li});
+        for (int k = 0; k < 3; k++) b.push((int)li);
         b.run(400000);
         if (ph.ready == 1.0 && ph.grant == 1.0) {
           bool err = false;
@@ -1014,7 +1025,7 @@ int main(int argc, char** argv) {
         }
       }
       // Back to back over good and failing streams and the first layer set
-      for (int k = 0; k < 60; k++) b.pending.push_back({rnd(0, (int)b.layers.size() - 1)});
+      for (int k = 0; k < 60; k++) b.push(rnd(0, (int)b.layers.size() - 1));
       b.run(2000000);
       printf("phase %-24s %s\n", (std::string("stream ends, ") + ph.name).c_str(),
              b.errors == errors_before ? "ok" : "errors");
@@ -1064,12 +1075,12 @@ int main(int argc, char** argv) {
       b.grant_p = ph.grant;
       long errors_before = b.errors;
       for (size_t li = 0; li < b.layers.size(); li++) {
-        for (const Mask& dead : cases[li]) b.pending.push_back({(int)li, dead});
+        for (const Mask& dead : cases[li]) b.push((int)li, dead);
         b.run(400000);
         if (li >= layer_set) continue;
         long t0 = b.terms, d0 = b.dropped, w0 = b.decoded;
         b.first_term_cycle = -1;
-        for (int k = 0; k < 3; k++) b.pending.push_back({(int)li, cases[li][MASK_HALF]});
+        for (int k = 0; k < 3; k++) b.push((int)li, cases[li][MASK_HALF]);
         b.run(400000);
         if (ph.ready == 1.0 && ph.grant == 1.0) {
           long n = b.terms - t0;
@@ -1080,7 +1091,7 @@ int main(int argc, char** argv) {
       }
       for (int k = 0; k < 80; k++) {
         int li = rnd(0, (int)b.layers.size() - 1);
-        b.pending.push_back({li, cases[li][mask_rnd(0, (int)cases[li].size() - 1)]});
+        b.push(li, cases[li][mask_rnd(0, (int)cases[li].size() - 1)]);
       }
       b.run(4000000);
       printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
