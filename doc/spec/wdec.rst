@@ -48,6 +48,10 @@ counts, not counts minus one.
      - 256
      - Pass mask, bit c set when input channel c is dead (depthwise: channel
        and filter c, FC: input element c). Bits at or above IN_CH are 0.
+   * - ``loop_pass_first``
+     - 1
+     - The pass is the first pass of its layer (full mode: tile 0, streaming:
+       the first output segment, FC: its only pass).
 
 Every pass starts again at the stream's first entry with the position at 0,
 so the tile passes of one layer produce identical term streams. A request
@@ -71,17 +75,17 @@ fastest). A depthwise layer has no input channel level. The rules are:
 
 Runs and escapes may cross tap, channel and filter boundaries.
 
-We decode one step per cycle. A step is an optional escape, one main entry,
-and an optional end-of-filter right behind a main entry that is a weight or a
-second escape. A step therefore moves p by at most 31 positions before its
-weight plus one, followed by the end-of-filter jump. For example the bytes
-``0xF0 0x23 0x00`` (escape of 16, weight 3 after a run of 2, end of filter) are
-one step that places the weight 18 positions ahead and then closes the filter.
+A step is an optional escape, one main entry, and an optional end-of-filter
+right behind a main entry that is a weight or a second escape. A step
+therefore moves p by at most 31 positions before its weight plus one,
+followed by the end-of-filter jump. For example the bytes ``0xF0 0x23 0x00``
+(escape of 16, weight 3 after a run of 2, end of filter) are one step that
+places the weight 18 positions ahead and then closes the filter.
 
 The position is kept as three digits, tap, input channel and output channel,
 and each digit has its own pipeline stage. A stage adds the incoming amount
 to its digit and finds the carry into the next level by comparing the sum with
-the multiples 1 to 32 of its radix, which are computed when the pass starts.
+the multiples 1 to 64 of its radix, which are computed when the pass starts.
 There is no divider and no search over several cycles, and each digit closes
 its loop in one cycle. A depthwise pass uses an input channel radix of one.
 
@@ -89,6 +93,63 @@ One weight is held back in the last stage until the next weight or the end of
 the pass shows whether it is the last of its filter. Weights then wait in a
 16-entry FIFO, and the output stage sends one CSD digit per cycle from its
 head.
+
+Pairs
+~~~~~
+
+We decode up to two steps per cycle. The issue stage parses the step at the
+window pointer and, from its length, the step right behind it, so a pair uses
+at most six bytes. The two steps go down the digit stages together as a pair,
+and each stage carries both positions.
+
+The steps of a pass are grouped in order from the first. A step starts a pair
+with the step after it unless one of the following holds, in which case it
+goes alone:
+
+* it holds an end-of-filter entry;
+* it is the pass's last step;
+* it needs a byte past the stream's end, which is the case when its main
+  entry lies at or past W_BYTES.
+
+This is the grouping of the decode cycles in the block specification
+(Performance figures), and each pair or lone step is one cycle. The hardware
+follows it with two exceptions, each of which costs a cycle and changes no
+term. A step is also sent alone when the two words in the window do not hold
+all six bytes the pair might need (the pointer sits in the last six bytes of
+the first word and the second word has not arrived), or when the weight FIFO
+has room for one more weight but not for two. The issue stage cannot know
+that a step is the pass's last, so it pairs such a step like any other and
+the digit stages discard the second step (below).
+
+Inside a stage, the first step's weight position and the position after it
+are reduced as before. The second step's amount is the first step's whole
+move plus its own, so its sums reach 63 + 1 above the digit, and the stage
+compares them with the multiples up to 64 of the radix. The tables double
+in size, not in number: one table of 64 multiples per level serves all the
+sums of both steps. A lone step sends its own amounts in both positions, so
+the digit register always takes the second position and its loop is one
+add, one compare bank and one subtract as before. The escape-alone position
+keeps its own carry chain for each step.
+
+At the output channel stage we look at the first step alone. When it takes
+p to or past T, or fails, the pass ends there and the second step is
+discarded together with any weight it would place and any error it would
+raise. Otherwise the second step is judged by the usual rules. The
+end-of-filter jump, the pass end and every error are therefore decided
+exactly as for one step per cycle, and the delivered terms, their tags, the
+empty counts, the failing entry and the EOP are identical to those of one
+step per cycle for any stream and any mask.
+
+For example, take a 3x3 convolution from 2 to 2 channels (T = 36) with p =
+7, so filter 0, input channel 0, tap 7, and the bytes ``0x13 0x25 0x00`` at
+the pointer. The first step (``0x13``) places the weight 3 at p = 8 and
+leaves p = 9. It holds no end of filter, so the second step (``0x25 0x00``)
+joins it. Its weight 5 sits at 9 + 2 = 11 and it closes the filter. At the
+tap stage the sums are 7 + 1 = 8 for the first weight (tap 8, no carry) and
+7 + 2 + 2 = 11 for the second (tap 2, carry 1), so the second weight lands
+on input channel 1, tap 2. The end-of-filter then sends the tap and input
+channel digits to 0 and the output channel stage to filter 1. The next
+step starts a new group.
 
 Stream end and errors
 ---------------------
@@ -250,6 +311,22 @@ of the filter's first live weight and ``last`` on the last term of its last
 live weight. A filter whose weights are all dropped is counted in ``empty``
 exactly like a fully pruned filter, and tv_post writes its bias-only tile.
 
+The drop stage takes the one or two weights of a pair in each cycle beside
+the weight it holds back. Of the held weight and the live new weights, in
+stream order, every one but the last is pushed and the last is held, so up to
+two weights enter the weight FIFO per cycle. The FIFO (``tv_fifo_2w``) has
+two write ports and one read port. Its second port writes only together with
+the first, and the entry on the first port is the older, so the FIFO keeps
+stream order.
+
+With skipping on, the delivered terms of a pass together with the terms of
+its dropped weights equal the CSD expansion of the weights its walk places,
+and a weight is dropped only where the pass mask marks its input channel
+dead (depthwise: its filter). The checker tests this at the drop stage's
+input and output in every cycle: each weight that comes in is either pushed
+(possibly a cycle later, when it was held) or dropped and counted, and no
+dropped weight has a live channel.
+
 For example, take a 3x3 convolution from 2 to 3 channels where filter 0 has
 weights on both input channels, filter 1 only on input channel 1 and filter 2
 only on input channel 0. With channel 1 dead, filter 0 sends the terms of its
@@ -293,6 +370,27 @@ A sparse pass reports in the cycle its EOP enters the weight FIFO, which can
 be well before the EOP is taken, and a dense pass in the cycle after its EOP
 is taken. The FC example above reports 3 x 2 = 6.
 
+Dead passes
+~~~~~~~~~~~
+
+A sparse pass whose mask marks every input channel dead is not decoded,
+unless ``loop_pass_first`` is set. Its only output is an EOP with ``empty``
+= OUT_CH and the error flag of the layer's first pass, and its drop report
+gives the number of nonzero weights that the layer's first pass placed,
+dropped or not. That is exactly the token and the count a full decode would
+give, because every pass of a layer decodes the same stream and every weight
+it places would be dropped. We keep the placed count and the error flag of
+the latest first pass for this. A dead pass fetches no slot word and goes
+down the digit stages as a single step marked dead, so its EOP stays in
+order behind the previous pass. The first pass of a layer is always decoded,
+whatever its mask, so the count and the flag are known before a later pass
+needs them. A dense pass is never skipped.
+
+For example, a pointwise layer whose first pass places 2,048 weights and
+whose third pass has every input channel dead answers the third pass with an
+EOP carrying ``empty`` = 64 and a drop report of 2,048, a few cycles after
+the pass starts.
+
 A mask with no dead channel changes nothing. Terms, tags, slot reads and
 cycles are then exactly as described in the rest of this specification.
 
@@ -306,8 +404,8 @@ two cycles after ``dma_slot_gnt``.
 
 When a pass request is queued, we first fetch its two leading words into a
 head buffer. A pass starts from these flops, and the main fetch continues at
-the third word into a four-word prefetch FIFO. At full rate a sparse step uses
-at most three entries, so the FIFO holds more than 40 cycles of work and the
+the third word into a four-word prefetch FIFO. At full rate a pair uses
+at most six entries, so the FIFO holds more than 20 cycles of work and the
 term stream does not wait on the arbiter in normal operation. Dense mode uses
 one word per term or per two terms and needs a grant on most cycles.
 
@@ -326,21 +424,24 @@ Timing
 ------
 
 With ``loop_term_ready`` held high and no grant delay, the decoder sends one
-term per cycle. The following cases cost cycles:
+term per cycle as long as it keeps ahead of the output stage. A pair places
+up to two weights per cycle, about three terms, so the column sets the pace
+unless about two thirds of the weights are dropped. The following cases cost
+cycles:
 
-* A step with no weight (an escape pair, or a lone end of filter) takes a
-  decode cycle. Gaps above 31 zeros and runs of empty filters are the usual
-  cause. Two-digit weights give the decoder slack, and the weight FIFO
-  absorbs short gaps.
-* A pass in which every filter is pruned takes about one cycle per filter
-  before its lone EOP, because each end-of-filter entry is its own step.
+* A step with no weight (an escape pair, or a lone end of filter) uses half
+  or all of a decode cycle. Gaps above 31 zeros and runs of empty filters are
+  the usual cause.
+* A step that ends its filter goes alone, so short filters decode at close
+  to one cycle per filter. A 3x3 depthwise filter at 80% zeros, with about
+  two weights, takes about 1.3 cycles.
+* A pass in which every filter is pruned takes one cycle per filter before
+  its lone EOP, because each end-of-filter entry ends a step.
 * Between passes the decoder refills its pipeline. With only one-digit
   weights this shows as about two idle cycles per pass.
 * A dense pass starts only after the previous pass has fully drained, which
   costs one or two cycles per pass.
-* A dropped weight takes its decode step but no term cycle. When many weights
-  are dropped the decoder sets the pace, at about one cycle per nonzero
-  weight.
+* A dropped weight takes its place in a decode step but no term cycle.
 
 From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
@@ -392,6 +493,17 @@ a group with none live, that dense ``first`` and ``last`` sit on the lowest
 and highest live element, that every term between ``first`` and ``last``
 keeps its output channel, and that each pass gets one drop report in time,
 with the right count for a dense pass.
+
+The checker also follows the weight FIFO's two write ports and checks that
+the second port writes only with the first and that pushed weights keep
+stream order (output channel, then input channel, then tap, never going
+back within a pass). At the drop stage it checks the invariant of the
+previous section on both sides, and it checks that an undecoded dead pass is
+never the first of its layer and has every input channel dead. Its cover
+properties are ``c_pair`` (a pair places two weights), ``c_pair_filter_end``
+(a pair whose second step ends its filter), ``c_pair_discard`` (a second step
+discarded behind a first step that ends the pass) and ``c_dead_pass`` (an
+undecoded dead pass).
 
 .. list-table:: Cycles at full rate, three passes per layer
    :header-rows: 1
