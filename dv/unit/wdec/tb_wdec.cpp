@@ -265,6 +265,93 @@ std::vector<Term> expect_stream(const Layer& L, const uint8_t* slot, bool* err_o
   return t;
 }
 
+// Steps of the reference walk, for the decode cycles of the two-step rule. A
+// step is an optional escape, one main entry and an end-of-filter right
+// behind a main entry that is a weight or a second escape.
+struct Step {
+  long start = 0;  // byte index of its first entry
+  bool end_of_filter = false;
+  bool past_end = false;  // its main entry lies at or past W_BYTES
+};
+
+struct StepWalk {
+  std::vector<Step> steps;
+  std::vector<Placed> placed;
+  bool err = false;
+};
+
+StepWalk walk_steps(const Layer& L, const uint8_t* slot) {
+  long fsize = L.filter_size(), total = fsize * L.out_ch, p = 0, k = 0;
+  long nbytes = L.request_bytes();
+  StepWalk w;
+  auto next_filter = [&] { p = (p / fsize + 1) * fsize; };
+  while (p < total) {
+    Step s;
+    s.start = k;
+    w.steps.push_back(s);
+    Step& step = w.steps.back();
+    if (k >= nbytes) {
+      step.past_end = true;
+      w.err = true;
+      break;
+    }
+    uint8_t e = slot[L.w_offset + k++];
+    bool escaped = (e & 15) == 0 && (e >> 4) != 0;
+    if (escaped) {
+      p += (e >> 4) + 1;
+      if (k >= nbytes) step.past_end = true;
+      if (p >= total) break;
+      if (step.past_end) {
+        w.err = true;
+        break;
+      }
+      e = slot[L.w_offset + k++];
+    }
+    int run = e >> 4, value = e & 15;
+    if (value) {
+      if (p + run >= total) {
+        w.err = true;
+        break;
+      }
+      w.placed.push_back({p + run, value >= 8 ? value - 16 : value});
+      p += run + 1;
+    } else if (run) {
+      p += run + 1;
+    } else {
+      next_filter();
+      step.end_of_filter = true;
+    }
+    if (p < total && !step.end_of_filter && k < nbytes && slot[L.w_offset + k] == 0) {
+      k++;
+      next_filter();
+      step.end_of_filter = true;
+    }
+  }
+  return w;
+}
+
+// Pairs and lone steps, each one cycle
+long decode_cycles(const std::vector<Step>& steps) {
+  long cycles = 0;
+  for (size_t n = 0; n < steps.size(); cycles++) {
+    bool alone = steps[n].end_of_filter || steps[n].past_end || n + 1 == steps.size();
+    n += alone ? 1 : 2;
+  }
+  return cycles;
+}
+
+// The step that ends or fails the pass starts its cycle rather than being
+// the second of a pair
+bool last_step_leads(const std::vector<Step>& steps) {
+  size_t n = 0, lead = 0;
+  while (n < steps.size()) {
+    lead = n;
+    bool alone = steps[n].end_of_filter || steps[n].past_end || n + 1 == steps.size();
+    n += alone ? 1 : 2;
+  }
+  return lead + 1 == steps.size();
+}
+
 // Elements a dense pass runs in each group: the live ones, or element 0
 std::vector<int> dense_elements(const Layer& L, const Mask& dead) {
   std::vector<int> run;
@@ -365,6 +452,18 @@ struct Expect {
   std::vector<Term> terms;
   long dropped;
   long decoded;  // nonzero weights the walk places, or dense words fetched
+  bool first = false;
+  bool all_dead = false;   // every input channel of a sparse pass dead
+  bool undecoded = false;  // all dead and not the first pass of its layer
+  long rule_cycles = 0;    // decode cycles of the two-step rule, 0 for dense
+  long accepted = 0;
+};
+
+// One pass as it was run at full rate
+struct PassTiming {
+  int layer;
+  bool all_dead, undecoded;
+  long terms, rule_cycles, cycles;
 };
 
 struct Bench {
@@ -385,6 +484,15 @@ struct Bench {
   long first_term_cycle = -1, last_term_cycle = -1;
   long grants = 0;
   int last_queued = -1;
+  long last_eop_cycle = -1;
+  bool timed = false;  // full rate with immediate grants
+  std::vector<PassTiming> timings;
+
+  // Long stretches of loop_term_ready low, to fill the weight FIFO
+  bool stretches = false;
+  bool stretch_ready = true;
+  long stretch_left = 0;
+  std::mt19937_64 stretch_rng{99};
 
   // A layer's run starts at its first pass, which tv_loop marks
   void push(int layer, const Mask& dead = Mask(), bool first = false) {
@@ -395,14 +503,32 @@ struct Bench {
   Expect expect(const Pass& p) const {
     const Layer& L = layers[p.layer];
     Expect e{p.layer, p.dead, {}, 0, 0};
+    e.first = p.first;
     if (L.kind == FC) {
       e.terms = expect_dense(L, p.dead, &e.dropped);
       e.decoded = (long)(L.out_ch + 63) / 64 * L.in_ch - e.dropped;
-    } else {
-      std::vector<Placed> placed;
-      e.terms = expect_stream(L, slot, nullptr, &placed, p.dead, &e.dropped);
-      e.decoded = (long)placed.size();
+      return e;
     }
+    std::vector<Placed> placed;
+    bool err = false;
+    e.terms = expect_stream(L, slot, &err, &placed, p.dead, &e.dropped);
+    e.decoded = (long)placed.size();
+
+    // The step walk must agree with the entry walk before its cycles count
+    StepWalk w = walk_steps(L, slot);
+    bool agree = w.err == err && w.placed.size() == placed.size();
+    for (size_t n = 0; agree && n < placed.size(); n++)
+      agree = w.placed[n].pos == placed[n].pos && w.placed[n].value == placed[n].value;
+    if (!agree) {
+      printf("layer %s: step walk disagrees with the entry walk\n", L.name.c_str());
+      exit(2);
+    }
+
+    bool all_dead = true;
+    for (int c = 0; c < L.in_ch; c++) all_dead = all_dead && p.dead[c];
+    e.all_dead = all_dead;
+    e.undecoded = all_dead && !p.first;
+    e.rule_cycles = e.undecoded ? 0 : decode_cycles(w.steps);
     return e;
   }
 
@@ -443,7 +569,7 @@ struct Bench {
           }
     }
     if (offset + L.bytes.size() > sizeof slot) {
-      printf("layer %s does not fit in the slot\n", L.name.c_str());
+      printf("layer %s does not fit in the slot at %d\n", L.name.c_str(), offset);
       exit(2);
     }
     for (size_t k = 0; k < L.bytes.size(); k++) slot[offset + k] = L.bytes[k];
@@ -488,6 +614,7 @@ struct Bench {
     unreported.clear();
     running = false;
     last_queued = -1;
+    last_eop_cycle = -1;
     eops = eops_before = reports = 0;
     for (auto& f : flight) f = false;
   }
@@ -532,6 +659,14 @@ struct Bench {
       errors++;
     }
     expect_pos++;
+    if (got.eop) {
+      if (timed) {
+        long from = std::max(last_eop_cycle, cur.accepted);
+        timings.push_back(
+            {cur.layer, cur.all_dead, cur.undecoded, (long)cur.terms.size(), cur.rule_cycles, cycle - from});
+      }
+      last_eop_cycle = cycle;
+    }
     if (got.eop || expect_pos >= cur.terms.size()) {
       if (!got.eop || expect_pos != cur.terms.size()) {
         printf("layer %s: pass length mismatch (%zu of %zu)\n", layers[cur.layer].name.c_str(), expect_pos,
@@ -587,7 +722,17 @@ struct Bench {
     } else {
       dut->loop_pass_valid = 0;
     }
-    dut->loop_term_ready = chance(ready_p);
+    if (stretches) {
+      if (stretch_left == 0) {
+        stretch_ready = !stretch_ready;
+        long shortest = stretch_ready ? 1 : 20, longest = stretch_ready ? 40 : 300;
+        stretch_left = std::uniform_int_distribution<long>(shortest, longest)(stretch_rng);
+      }
+      stretch_left--;
+      dut->loop_term_ready = stretch_ready;
+    } else {
+      dut->loop_term_ready = chance(ready_p);
+    }
     // Slot read data two cycles after the grant
     dut->dma_slot_rvalid = flight[2];
     if (flight[2]) {
@@ -605,6 +750,7 @@ struct Bench {
 
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
       Expect e = expect(pending.front());
+      e.accepted = cycle;
       open.push_back(e);
       unreported.push_back(e);
       pending.pop_front();
@@ -815,22 +961,40 @@ int main(int argc, char** argv) {
     printf("phase %-24s %s\n", "reset in mid-traffic", b.errors == errors_before ? "ok" : "errors");
   }
   const Phase phases[] = {{"random ready and grant", 0.7, 0.6}, {"slow grant", 1.0, 0.25}, {"full rate", 1.0, 1.0}};
-  printf("%-34s %8s %8s %8s\n", "layer (passes x3)", "terms", "cycles", "bubbles");
+
+  // Three passes of one layer, and at full rate one table row. The last
+  // column is the worst of the later two passes over max(terms, decode).
+  auto run_three = [&](int li, const Mask& dead, long limit) {
+    long t0 = b.terms;
+    size_t from = b.timings.size();
+    b.first_term_cycle = -1;
+    b.timed = b.ready_p == 1.0 && b.grant_p == 1.0;
+    for (int k = 0; k < 3; k++) b.push(li, dead);
+    b.run(limit);
+    b.timed = false;
+    if (b.ready_p != 1.0 || b.grant_p != 1.0) return false;
+    long terms = b.terms - t0, rule = 0, worst = 0;
+    for (size_t n = from; n < b.timings.size(); n++) {
+      const PassTiming& t = b.timings[n];
+      rule += t.rule_cycles;
+      if (n > from) worst = std::max(worst, t.cycles - std::max(t.terms, t.rule_cycles));
+    }
+    long cycles = b.last_term_cycle - b.first_term_cycle + 1;
+    printf("%-40s %7ld %7ld %7ld %6ld %6ld", b.layers[li].name.c_str(), terms, rule, cycles,
+           cycles - std::max(terms, rule), worst);
+    return true;
+  };
+  auto table_head = [](const char* what, const char* more) {
+    printf("%-40s %7s %7s %7s %6s %6s%s\n", what, "terms", "decode", "cycles", "over", "pass", more);
+  };
+
+  table_head("layer (passes x3)", "");
   for (const Phase& ph : phases) {
     b.ready_p = ph.ready;
     b.grant_p = ph.grant;
     long errors_before = b.errors;
-    for (size_t li = 0; li < b.layers.size(); li++) {
-      long t0 = b.terms;
-      b.first_term_cycle = -1;
-      for (int k = 0; k < 3; k++) b.push((int)li);
-      b.run(400000);
-      if (ph.ready == 1.0 && ph.grant == 1.0) {
-        long n = b.terms - t0;
-        long c = b.last_term_cycle - b.first_term_cycle + 1;
-        printf("%-34s %8ld %8ld %8ld\n", b.layers[li].name.c_str(), n, c, c - n);
-      }
-    }
+    for (size_t li = 0; li < b.layers.size(); li++)
+      if (run_three((int)li, Mask(), 400000)) printf("\n");
     // Back to back passes over mixed layers
     for (int k = 0; k < 40; k++) b.push(rnd(0, (int)b.layers.size() - 1));
     b.run(2000000);
@@ -842,54 +1006,54 @@ int main(int argc, char** argv) {
   // the reference walk of the bytes within W_BYTES
   const size_t layer_set = b.layers.size();
   int place_at = offset;
+  auto add = [&](Layer L, bool want_err, int spacing = 40) {
+    if (place_at + (int)L.bytes.size() + 64 > (int)sizeof b.slot) {
+      printf("case %s does not fit in the slot\n", L.name.c_str());
+      exit(2);
+    }
+    b.place(L, place_at);
+    place_at += (int)L.bytes.size() + rnd(1, spacing);
+    bool err = false;
+    expect_stream(L, b.slot, &err);
+    if (err != want_err) {
+      printf("case %s: the reference gives err=%d, the case was built for %d\n", L.name.c_str(), err, want_err);
+      exit(2);
+    }
+    b.layers.push_back(L);
+  };
+  // Entry walk of a good stream: position before each entry
+  auto walk = [&](const Layer& L, std::vector<long>& before) {
+    long fsize = L.filter_size(), p = 0;
+    before.clear();
+    for (size_t k = 0; k < L.bytes.size(); k++) {
+      before.push_back(p);
+      int run = L.bytes[k] >> 4, value = L.bytes[k] & 15;
+      if (value) p += run + 1;
+      else if (run) p += run + 1;
+      else p = (p / fsize + 1) * fsize;
+    }
+    before.push_back(p);
+  };
+  // Weight entry at exactly T (or past it by extra) after the stream's last
+  // entry that does not end the pass
+  auto to_end = [&](Layer L, int extra) {
+    std::vector<long> before;
+    walk(L, before);
+    long total = (long)L.filter_size() * L.out_ch;
+    size_t cut = 0;
+    while (cut < L.bytes.size() && before[cut + 1] < total) cut++;
+    L.bytes.resize(cut);
+    long gap = total - before[cut];
+    int run = (int)std::min<long>(gap, 15);
+    if (gap > 15 && gap - run < 2) run = 13;
+    if (gap > run)
+      for (int c : escape_chunks((int)(gap - run), true)) L.bytes.push_back((uint8_t)((c - 1) << 4));
+    run = std::min(15, run + extra);
+    L.bytes.push_back((uint8_t)((run << 4) | (random_weight() & 15)));
+    return L;
+  };
   {
     size_t first_case = b.layers.size();
-    auto add = [&](Layer L, bool want_err) {
-      if (place_at + (int)L.bytes.size() + 64 > (int)sizeof b.slot) {
-        printf("case %s does not fit in the slot\n", L.name.c_str());
-        exit(2);
-      }
-      b.place(L, place_at);
-      place_at += (int)L.bytes.size() + rnd(1, 40);
-      bool err = false;
-      expect_stream(L, b.slot, &err);
-      if (err != want_err) {
-        printf("case %s: the reference gives err=%d, the case was built for %d\n", L.name.c_str(), err, want_err);
-        exit(2);
-      }
-      b.layers.push_back(L);
-    };
-    // Entry walk of a good stream: position before each entry
-    auto walk = [&](const Layer& L, std::vector<long>& before) {
-      long fsize = L.filter_size(), p = 0;
-      before.clear();
-      for (size_t k = 0; k < L.bytes.size(); k++) {
-        before.push_back(p);
-        int run = L.bytes[k] >> 4, value = L.bytes[k] & 15;
-        if (value) p += run + 1;
-        else if (run) p += run + 1;
-        else p = (p / fsize + 1) * fsize;
-      }
-      before.push_back(p);
-    };
-    // Weight entry at exactly T (or past it by extra) after the stream's last
-    // entry that does not end the pass
-    auto to_end = [&](Layer L, int extra) {
-      std::vector<long> before;
-      walk(L, before);
-      long total = (long)L.filter_size() * L.out_ch;
-      size_t cut = 0;
-      while (cut < L.bytes.size() && before[cut + 1] < total) cut++;
-      L.bytes.resize(cut);
-      long gap = total - before[cut];
-      int run = (int)std::min<long>(gap, 15);
-      if (gap > 15 && gap - run < 2) run = 13;
-      if (gap > run)
-        for (int c : escape_chunks((int)(gap - run), true)) L.bytes.push_back((uint8_t)((c - 1) << 4));
-      run = std::min(15, run + extra);
-      L.bytes.push_back((uint8_t)((run << 4) | (random_weight() & 15)));
-      return L;
-    };
     PackStyle split{0.3, 1.0};
     const struct {
       const char* name;
@@ -1007,27 +1171,196 @@ int main(int argc, char** argv) {
       place_at = ((place_at + 31) & ~31) + 32 - (int)S.bytes.size() / 2;
       add(S, true);
     }
-    printf("%-40s %8s %8s %6s\n", "stream end case (passes x3)", "terms", "cycles", "err");
+    table_head("stream end case (passes x3)", "    err");
     for (const Phase& ph : phases) {
       b.ready_p = ph.ready;
       b.grant_p = ph.grant;
       long errors_before = b.errors;
       for (size_t li = first_case; li < b.layers.size(); li++) {
-        long t0 = b.terms;
-        b.first_term_cycle = -1;
-        for (int k = 0; k < 3; k++) b.push((int)li);
-        b.run(400000);
-        if (ph.ready == 1.0 && ph.grant == 1.0) {
-          bool err = false;
-          expect_stream(b.layers[li], b.slot, &err);
-          printf("%-40s %8ld %8ld %6d\n", b.layers[li].name.c_str(), b.terms - t0,
-                 b.last_term_cycle - b.first_term_cycle + 1, err);
-        }
+        if (!run_three((int)li, Mask(), 400000)) continue;
+        bool err = false;
+        expect_stream(b.layers[li], b.slot, &err);
+        printf(" %6d\n", err);
       }
       // Back to back over good and failing streams and the first layer set
       for (int k = 0; k < 60; k++) b.push(rnd(0, (int)b.layers.size() - 1));
       b.run(2000000);
       printf("phase %-24s %s\n", (std::string("stream ends, ") + ph.name).c_str(),
+             b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+  }
+
+
+  // Pair cases, drawn from a seed of their own so that they do not move with
+  // the timing of the phases above
+  const size_t pair_cases = b.layers.size();
+  {
+    std::mt19937_64 saved = rng;
+    rng.seed(4242);
+    size_t first_case = pair_cases;
+    auto escape = [](int n) { return (uint8_t)((n - 1) << 4); };
+    auto weight = [](int run, int value) { return (uint8_t)((run << 4) | (value & 15)); };
+    const uint8_t end_of_filter = 0x00;
+
+    // Pairs across tap, channel and filter boundaries
+    std::vector<std::pair<Layer, PackStyle>> boundary;
+    boundary.push_back({make("pairs across taps, conv3x3 3>4 dense", CONV, 9, 3, 4, 0.0), plain});
+    boundary.push_back({make("pairs across channels, pw 7>5 dense", PWCONV, 1, 7, 5, 0.0), plain});
+    boundary.push_back({make("pairs across filters, dw3x3 15 dense", DWCONV, 9, 15, 15, 0.0), plain});
+    boundary.push_back({make("pairs across filters, conv1x1 1>150", CONV, 1, 1, 150, 0.6), PackStyle{1.0, 0.5}});
+    boundary.push_back({make("long gaps, dw1x1 200", DWCONV, 1, 200, 200, 0.9), PackStyle{1.0, 1.0}});
+    boundary.push_back({make("escapes everywhere, conv3x3 4>6", CONV, 9, 4, 6, 0.7), PackStyle{0.5, 1.0}});
+    for (auto& [L, st] : boundary) {
+      L.bytes = pack(L, st);
+      add(L, false, 8);
+    }
+
+    // Decode cycles of a hand-made stream, counted by hand
+    auto hand_cycles = [&](long cycles) {
+      long walked = decode_cycles(walk_steps(b.layers.back(), b.slot).steps);
+      if (walked != cycles) {
+        printf("case %s: the step walk gives %ld decode cycles, not %ld\n", b.layers.back().name.c_str(), walked,
+               cycles);
+        exit(2);
+      }
+    };
+
+    // Hand-made streams on a 3x3 convolution from 2 to 4 channels (T = 72).
+    // Steps: escape and weight, weight and end of filter, two escapes and an
+    // end of filter, escape and end of filter, then the pass ends on a
+    // weight, with bytes after it that would fail.
+    Layer H = make("escape pairs, last step second", CONV, 9, 2, 4, 1.0);
+    H.bytes = {escape(2), weight(1, 3), weight(2, 5), end_of_filter, escape(4), escape(5), end_of_filter,
+               escape(3), end_of_filter, weight(0, -1), escape(16), weight(0, 6), weight(15, 7), end_of_filter};
+    add(H, false, 8);
+    hand_cycles(4);
+    H.name = "escape pairs, last step leads";
+    H.bytes = {escape(2), weight(1, 3), weight(2, 5), end_of_filter, escape(4), escape(5), end_of_filter,
+               escape(3), end_of_filter, escape(16), weight(1, 6), weight(2, 7), end_of_filter};
+    add(H, false, 8);
+    hand_cycles(4);
+    // Escape and end of filter as second steps, and a lone end of filter at
+    // a filter start that skips the last filter and ends the pass
+    H.name = "escape pairs, end of filter second";
+    H.bytes = {weight(0, 1), escape(4),    end_of_filter, weight(0, 2),  escape(4),     escape(5),
+               end_of_filter, escape(3),   weight(3, 5),  weight(7, -4), end_of_filter, end_of_filter};
+    add(H, false, 8);
+    hand_cycles(4);
+
+    // Every step holds an end of filter: one weight per filter, a lone end
+    // of filter, or a weight on the last tap whose end of filter then skips
+    // the whole next filter
+    {
+      Layer L = make("end of filter in every step, dw3x3 48", DWCONV, 9, 48, 48, 1.0);
+      for (int f = 0; f < L.out_ch; f++) {
+        int pick = rnd(0, 9);
+        if (pick < 2) {
+          L.bytes.push_back(end_of_filter);
+        } else if (pick == 2 && f + 1 < L.out_ch) {
+          L.bytes.push_back(weight(8, random_weight()));
+          L.bytes.push_back(end_of_filter);
+          f++;
+        } else {
+          L.bytes.push_back(weight(rnd(0, 7), random_weight()));
+          L.bytes.push_back(end_of_filter);
+        }
+      }
+      add(L, false, 8);
+      L = make("end of filter in every step, conv3x3 4>24", CONV, 9, 4, 24, 1.0);
+      for (int f = 0; f < L.out_ch; f++) {
+        switch (rnd(0, 4)) {
+          case 0: L.bytes.push_back(weight(rnd(0, 15), random_weight())); break;
+          case 1: {
+            int n = rnd(2, 16);
+            L.bytes.push_back(escape(n));
+            L.bytes.push_back(weight(rnd(0, std::min(15, 34 - n)), random_weight()));
+            break;
+          }
+          case 2: break;
+          case 3: L.bytes.push_back(escape(rnd(2, 16))); break;
+          case 4:
+            L.bytes.push_back(escape(rnd(2, 16)));
+            L.bytes.push_back(escape(rnd(2, 16)));
+            break;
+        }
+        L.bytes.push_back(end_of_filter);
+      }
+      add(L, false, 8);
+      for (size_t li = b.layers.size() - 2; li < b.layers.size(); li++)
+        for (const Step& step : walk_steps(b.layers[li], b.slot).steps)
+          if (!step.end_of_filter) {
+            printf("case %s has a step without an end of filter\n", b.layers[li].name.c_str());
+            exit(2);
+          }
+    }
+
+    // A last step that fails, ends the pass or needs a byte past the stream's
+    // end, once leading its cycle and once as the second of a pair, with
+    // bytes behind it that a pair would take
+    const struct {
+      const char* name;
+      Kind kind;
+      int taps, in_ch, out_ch;
+    } shapes[] = {{"conv3x3 3>4", CONV, 9, 3, 4}, {"dw3x3 10", DWCONV, 9, 10, 10}, {"pw 12>6", PWCONV, 1, 12, 6}};
+    enum End { ENDS, FAILS, ESCAPE_AT_END, STEP_SHORT };
+    const char* end_names[] = {"ends the pass, bytes after", "weight at or past T, bytes after", "escape at the end",
+                               "one step short"};
+    for (const auto& sh : shapes) {
+      for (int end = ENDS; end <= STEP_SHORT; end++) {
+        for (bool lead : {true, false}) {
+          bool found = false;
+          for (int attempt = 0; attempt < 400 && !found; attempt++) {
+            Layer G = make(sh.name, sh.kind, sh.taps, sh.in_ch, sh.out_ch, 0.6);
+            G.weights.back() = random_weight();
+            G.bytes = pack(G, PackStyle{0.3, 0.5});
+            Layer L = G;
+            if (end == ENDS) {
+              L.bytes.insert(L.bytes.end(), {weight(15, 3), weight(2, 1), end_of_filter});
+            } else if (end == FAILS) {
+              L = to_end(G, 3);
+              L.bytes.insert(L.bytes.end(), {weight(1, 1), end_of_filter});
+            } else {
+              L.w_bytes = rnd(1, (int)G.bytes.size() - 1);
+            }
+            L.w_offset = 0;
+            std::vector<uint8_t> image(L.bytes.begin(), L.bytes.end());
+            image.resize(image.size() + 8, 0);
+            StepWalk w = walk_steps(L, image.data());
+            const Step& last = w.steps.back();
+            bool empty_step = last.past_end && last.start >= L.request_bytes();
+            bool shape_ok = end == ENDS    ? !w.err
+                            : end == FAILS ? w.err && !last.past_end
+                            : end == ESCAPE_AT_END ? last.past_end && !empty_step && w.err
+                                                   : empty_step;
+            if (!shape_ok || last_step_leads(w.steps) != lead) continue;
+            L.name = std::string(sh.name) + " " + end_names[end] + (lead ? ", leads" : ", second");
+            add(L, end != ENDS, 8);
+            found = true;
+          }
+          if (!found) {
+            printf("no stream found for %s %s\n", sh.name, end_names[end]);
+            exit(2);
+          }
+        }
+      }
+    }
+    rng = saved;
+
+    table_head("pair case (passes x3)", "    err");
+    for (const Phase& ph : phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      for (size_t li = first_case; li < b.layers.size(); li++) {
+        if (!run_three((int)li, Mask(), 400000)) continue;
+        bool err = false;
+        expect_stream(b.layers[li], b.slot, &err);
+        printf(" %6d\n", err);
+      }
+      for (int k = 0; k < 40; k++) b.push(rnd((int)first_case, (int)b.layers.size() - 1));
+      b.run(2000000);
+      printf("phase %-24s %s\n", (std::string("pairs, ") + ph.name).c_str(),
              b.errors == errors_before ? "ok" : "errors");
       if (b.errors != errors_before) fails++;
     }
@@ -1068,8 +1401,7 @@ int main(int argc, char** argv) {
     const Phase mask_phases[] = {{"dead masks, random ready and grant", 0.7, 0.6},
                                  {"dead masks, slow grant", 1.0, 0.25},
                                  {"dead masks, full rate", 1.0, 1.0}};
-    printf("%-34s %8s %8s %8s %8s %8s\n", "layer, half dead (passes x3)", "terms", "cycles", "bubbles", "decoded",
-           "dropped");
+    table_head("layer, half dead (passes x3)", " decoded dropped");
     for (const Phase& ph : mask_phases) {
       b.ready_p = ph.ready;
       b.grant_p = ph.grant;
@@ -1078,16 +1410,9 @@ int main(int argc, char** argv) {
         for (const Mask& dead : cases[li]) b.push((int)li, dead);
         b.run(400000);
         if (li >= layer_set) continue;
-        long t0 = b.terms, d0 = b.dropped, w0 = b.decoded;
-        b.first_term_cycle = -1;
-        for (int k = 0; k < 3; k++) b.push((int)li, cases[li][MASK_HALF]);
-        b.run(400000);
-        if (ph.ready == 1.0 && ph.grant == 1.0) {
-          long n = b.terms - t0;
-          long c = b.last_term_cycle - b.first_term_cycle + 1;
-          printf("%-34s %8ld %8ld %8ld %8ld %8ld\n", b.layers[li].name.c_str(), n, c, c - n, b.decoded - w0,
-                 b.dropped - d0);
-        }
+        long d0 = b.dropped, w0 = b.decoded;
+        if (run_three((int)li, cases[li][MASK_HALF], 400000))
+          printf(" %7ld %7ld\n", b.decoded - w0, b.dropped - d0);
       }
       for (int k = 0; k < 80; k++) {
         int li = rnd(0, (int)b.layers.size() - 1);
@@ -1095,6 +1420,125 @@ int main(int argc, char** argv) {
       }
       b.run(4000000);
       printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // Wholly dead passes: the first pass of a layer is decoded whatever its
+    // mask, a later one is answered at once with the token of a full decode
+    // and fetches no slot word
+    auto find = [&](const char* name) {
+      for (size_t li = 0; li < b.layers.size(); li++)
+        if (b.layers[li].name == name) return (int)li;
+      printf("no layer named %s\n", name);
+      exit(2);
+    };
+    const char* dead_names[] = {"pw 64>64 30%",
+                                "dw3x3 64 50%",
+                                "conv3x3 8>16 80% crossed",
+                                "conv3x3 8>16 100%",
+                                "conv5x5 256>4 long runs",
+                                "conv3x3 4>6 weight past T",
+                                "dw3x3 8 one byte short",
+                                "pw 16>8 no bytes",
+                                "spec example, stream runs out",
+                                "escape pairs, last step leads",
+                                "conv3x3 3>4 weight at or past T, bytes after, second",
+                                "fc 48>130"};
+    std::vector<int> dead_layers;
+    for (const char* name : dead_names) dead_layers.push_back(find(name));
+    auto all_of = [&](int li) {
+      Mask m;
+      for (int c = 0; c < b.layers[li].in_ch; c++) m.set(c);
+      return m;
+    };
+    printf("%-40s %7s %7s %7s %9s %6s\n", "dead passes, first pass all dead", "terms", "decode", "cycles",
+           "undecoded", "err");
+    for (const Phase& ph : mask_phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      for (int li : dead_layers) {
+        const Mask all = all_of(li);
+        size_t from = b.timings.size();
+        b.timed = ph.ready == 1.0 && ph.grant == 1.0;
+        b.push(li, Mask(), true);
+        b.push(li, all);
+        b.push(li, all);
+        b.push(li, cases[li][MASK_HALF]);
+        b.push(li, all);
+        b.push(li, all, true);
+        b.push(li, all);
+        b.push(li, all);
+        b.run(400000);
+
+        // Later dead passes alone, after the first pass has finished
+        long grants_before = b.grants;
+        for (int k = 0; k < 4; k++) b.push(li, all);
+        b.run(400000);
+        b.timed = false;
+        if (b.layers[li].kind != FC && b.grants != grants_before) {
+          printf("layer %s: undecoded dead passes fetched %ld slot words\n", b.layers[li].name.c_str(),
+                 b.grants - grants_before);
+          b.errors++;
+        }
+        if (ph.ready != 1.0 || ph.grant != 1.0) continue;
+        long undecoded = 0;
+        const PassTiming* first_dead = nullptr;
+        for (size_t n = from; n < b.timings.size(); n++) {
+          const PassTiming& t = b.timings[n];
+          if (t.undecoded) undecoded = std::max(undecoded, t.cycles);
+          if (t.all_dead && !t.undecoded && !first_dead) first_dead = &t;
+        }
+        bool err = false;
+        if (b.layers[li].kind != FC) expect_stream(b.layers[li], b.slot, &err);
+        if (first_dead)
+          printf("%-40s %7ld %7ld %7ld %9ld %6d\n", b.layers[li].name.c_str(), first_dead->terms,
+                 first_dead->rule_cycles, first_dead->cycles, undecoded, err);
+        else
+          printf("%-40s %7s %7s %7s %9ld %6d\n", b.layers[li].name.c_str(), "-", "-", "-", undecoded, err);
+      }
+
+      // Layers that alternate, so the flag and the count of a later dead
+      // pass must come from its own layer's first pass
+      for (size_t n = 0; n + 1 < dead_layers.size(); n++) {
+        int one = dead_layers[n], other = dead_layers[n + 1];
+        b.push(one, cases[one][MASK_HALF], true);
+        b.push(one, all_of(one));
+        b.push(other, all_of(other), true);
+        b.push(other, all_of(other));
+        b.push(one, all_of(one), true);
+        b.push(one, all_of(one));
+      }
+      b.run(2000000);
+      printf("phase %-34s %s\n", (std::string("dead passes, ") + (ph.name + 12)).c_str(),
+             b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // Long stretches of loop_term_ready low fill the weight FIFO while pairs
+    // keep coming
+    {
+      long errors_before = b.errors;
+      b.stretches = true;
+      b.ready_p = 1.0;
+      b.grant_p = 1.0;
+      std::vector<int> busy = {find("pw 64>64 30%"), find("conv3x3 all -8"), find("dw3x3 64 30%"),
+                               find("conv1x1 3>40 small radix")};
+      for (size_t li = pair_cases; li < pair_cases + 16; li++) busy.push_back((int)li);
+      for (int li : busy) {
+        b.push(li, Mask(), true);
+        b.push(li, cases[li][MASK_HALF]);
+        b.push(li, cases[li][2]);
+      }
+      b.run(4000000);
+      b.grant_p = 0.6;
+      for (int k = 0; k < 30; k++) {
+        int li = busy[mask_rnd(0, (int)busy.size() - 1)];
+        b.push(li, cases[li][mask_rnd(0, (int)cases[li].size() - 1)]);
+      }
+      b.run(4000000);
+      b.stretches = false;
+      printf("phase %-34s %s\n", "full weight FIFO", b.errors == errors_before ? "ok" : "errors");
       if (b.errors != errors_before) fails++;
     }
   }
