@@ -98,8 +98,8 @@ Pairs
 ~~~~~
 
 We decode up to two steps per cycle. The issue stage parses the step at the
-window pointer and, from its length, the step right behind it, so a pair uses
-at most six bytes. The two steps go down the digit stages together as a pair,
+window pointer and, from its length, the step right behind it. A pair uses
+at most five bytes, because its first step holds no end-of-filter entry. The two steps go down the digit stages together as a pair,
 and each stage carries both positions.
 
 The steps of a pass are grouped in order from the first. A step starts a pair
@@ -115,8 +115,8 @@ This is the grouping of the decode cycles in the block specification
 (Performance figures), and each pair or lone step is one cycle. The hardware
 follows it with two exceptions, each of which costs a cycle and changes no
 term. A step is also sent alone when the two words in the window do not hold
-all six bytes the pair might need (the pointer sits in the last six bytes of
-the first word and the second word has not arrived), or when the weight FIFO
+all five bytes the pair might need (the pointer sits in the last four bytes
+of the first word and the second word has not arrived), or when the weight FIFO
 has room for one more weight but not for two. The issue stage cannot know
 that a step is the pass's last, so it pairs such a step like any other and
 the digit stages discard the second step (below).
@@ -405,7 +405,7 @@ two cycles after ``dma_slot_gnt``.
 When a pass request is queued, we first fetch its two leading words into a
 head buffer. A pass starts from these flops, and the main fetch continues at
 the third word into a four-word prefetch FIFO. At full rate a pair uses
-at most six entries, so the FIFO holds more than 20 cycles of work and the
+at most five entries, so the FIFO holds more than 20 cycles of work and the
 term stream does not wait on the arbiter in normal operation. Dense mode uses
 one word per term or per two terms and needs a grant on most cycles.
 

@@ -269,8 +269,8 @@ endmodule
 
 bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .*,
-    .weight_push(push_valid),
-    .weight_room(unused_push_ready),
+    .weight_push(push0_valid),
+    .weight_room(weight_room0),
     .word_push(u_fetch.return_main),
     .word_room(u_fetch.unused_push_ready),
     .pass_restart(restart),

@@ -1,12 +1,11 @@
 // Weight decoder.
 // tv_loop queues one pass request ahead of the running one. Each pass streams
-// the layer's sparse weights from the bound slot, decodes them into weight
-// positions and sends one CSD term per cycle, closed by an end-of-pass token.
-// A pass whose stream runs out or overshoots the last filter ends early with
-// the error flag on its token. Fully connected layers take the dense path
-// instead, one slot word per input. Each request carries a mask of dead input
-// channels, whose weights are dropped before they become terms, and every
-// pass reports how many it dropped.
+// the layer's sparse weights from the bound slot, decodes up to two steps of
+// it per cycle into weight positions and sends one CSD term per cycle, closed
+// by an end-of-pass token. Weights of the input channels that the request's
+// mask marks dead are dropped before they become terms, and a later pass of a
+// layer with every channel dead is answered from the layer's first pass
+// without decoding. Fully connected layers take the dense path instead.
 module tv_wdec (
     clk,
     rst_n,
@@ -98,6 +97,7 @@ module tv_wdec (
   reg [TV_CH_IDX_W-1:0] next_first;
   reg [TV_CH_IDX_W-1:0] next_last;
   reg next_layer_first;
+  reg next_skip;
 
   wire accept = loop_pass_valid && !next_valid;
   wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
@@ -107,7 +107,7 @@ module tv_wdec (
       {1'b0, loop_pass_w_bytes} - 1'b1;
   wire accept_no_bytes = loop_pass_w_bytes == {TV_BYTES_W{1'b0}};
   wire [TV_WDEC_SPAN_W-1:0] accept_span = accept_last[TV_BYTES_W:TV_WDEC_PTR_W];
-  wire [1:0] accept_head = accept_no_bytes ? 2'd0 : (accept_span == {TV_WDEC_SPAN_W{1'b0}}) ? 2'd1 : 2'd2;
+  wire [1:0] accept_head_count = accept_no_bytes ? 2'd0 : (accept_span == {TV_WDEC_SPAN_W{1'b0}}) ? 2'd1 : 2'd2;
 
   // Lowest and highest live input element, 0 when none is live
   wire [TV_CH_MAX-1:0] accept_live = ~loop_pass_dead & ~({TV_CH_MAX{1'b1}} << loop_pass_in_ch);
@@ -140,10 +140,15 @@ module tv_wdec (
       .index(accept_high_reversed)
   );
 
+  // A sparse pass with no live input channel is not decoded, except the
+  // first pass of its layer
+  wire accept_skip = loop_pass_kind != TV_KIND_FC && !loop_pass_first && !accept_low_found;
+
   wire [TV_CH_IDX_W-1:0] accept_first = accept_low_found ? accept_low : {TV_CH_IDX_W{1'b0}};
   wire [TV_CH_IDX_W-1:0] accept_last_elem = accept_high_found ? ~accept_high_reversed : {TV_CH_IDX_W{1'b0}};
 
-  wire unused_push_ready;
+  wire weight_room0;
+  wire weight_room1;
   wire unused_first_nz;
   wire head_ready;
   wire restart;
@@ -165,13 +170,14 @@ module tv_wdec (
       next_first       <= {TV_CH_IDX_W{1'b0}};
       next_last        <= {TV_CH_IDX_W{1'b0}};
       next_layer_first <= 1'b0;
+      next_skip        <= 1'b0;
     end else if (accept) begin
       next_valid       <= 1'b1;
       next_dense       <= loop_pass_kind == TV_KIND_FC;
       next_depthwise   <= loop_pass_kind == TV_KIND_DWCONV;
       next_start       <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
       next_end_ptr     <= accept_last[TV_WDEC_PTR_W-1:0];
-      next_no_bytes    <= accept_no_bytes;
+      next_no_bytes    <= accept_no_bytes || accept_skip;
       next_taps        <= loop_pass_taps;
       next_in_ch       <= loop_pass_in_ch;
       next_out_ch      <= loop_pass_out_ch;
@@ -179,6 +185,7 @@ module tv_wdec (
       next_first       <= accept_first;
       next_last        <= accept_last_elem;
       next_layer_first <= loop_pass_first;
+      next_skip        <= accept_skip;
     end else if (restart) begin
       next_valid <= 1'b0;
     end
@@ -248,7 +255,7 @@ module tv_wdec (
       .rst_n          (rst_n),
       .head_start     (accept),
       .head_word      (loop_pass_w_offset[TV_SLOT_ADDR_W+4:5]),
-      .head_count     (accept_head),
+      .head_count     (accept_skip ? 2'd0 : accept_head_count),
       .head_span      (accept_span),
       .head_dense     (loop_pass_kind == TV_KIND_FC),
       .head_first     (accept_first),
@@ -281,8 +288,10 @@ module tv_wdec (
 
   // Sparse decoder
   wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
-  wire push_valid;
-  wire [TV_WDEC_E_W-1:0] push_data;
+  wire push0_valid;
+  wire [TV_WDEC_E_W-1:0] push0_data;
+  wire push1_valid;
+  wire [TV_WDEC_E_W-1:0] push1_data;
   wire sparse_report;
   wire [TV_DROP_COUNT_W-1:0] sparse_dropped;
 
@@ -297,6 +306,8 @@ module tv_wdec (
       .next_in_ch    (next_in_ch),
       .next_out_ch   (next_out_ch),
       .next_depthwise(next_depthwise),
+      .next_first    (next_layer_first),
+      .next_skip     (next_skip),
       .dead          (cur_dead),
       .active        (cur_active && !cur_dense),
       .pass_end      (sparse_end),
@@ -309,8 +320,10 @@ module tv_wdec (
       .win_last1     (win_last1),
       .win_pop       (sparse_pop),
       .fifo_level    (fifo_level),
-      .push_valid    (push_valid),
-      .push_data     (push_data),
+      .push0_valid   (push0_valid),
+      .push0_data    (push0_data),
+      .push1_valid   (push1_valid),
+      .push1_data    (push1_data),
       .drop_report   (sparse_report),
       .drop_count    (sparse_dropped)
   );
@@ -320,20 +333,23 @@ module tv_wdec (
   wire entry_pop;
   wire [TV_WDEC_E_W-1:0] entry;
 
-  tv_fifo #(
+  tv_fifo_2w #(
       .WIDTH (TV_WDEC_E_W),
       .DEPTH (TV_WDEC_TFIFO_DEPTH),
       .ADDR_W(TV_WDEC_TFIFO_ADDR_W)
   ) u_weights (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(unused_push_ready),
-      .push_data (push_data),
-      .pop_valid (entry_valid),
-      .pop_ready (entry_pop),
-      .pop_data  (entry),
-      .level     (fifo_level)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push0_valid(push0_valid),
+      .push0_ready(weight_room0),
+      .push0_data (push0_data),
+      .push1_valid(push1_valid),
+      .push1_ready(weight_room1),
+      .push1_data (push1_data),
+      .pop_valid  (entry_valid),
+      .pop_ready  (entry_pop),
+      .pop_data   (entry),
+      .level      (fifo_level)
   );
 
   wire entry_weight = entry[TV_WDEC_E_WEIGHT];

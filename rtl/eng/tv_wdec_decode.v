@@ -1,12 +1,10 @@
 // Run-length decoder of the sparse weight stream.
-// Each step takes one optional escape, one main entry and one optional
-// end-of-filter from the word window and moves the position by at most 31
-// plus one. The position is kept as tap, input channel and output channel
-// digits, each updated by its own pipeline stage, and a last stage holds one
-// weight back until the next one shows whether it closes its filter, after
-// dropping the weights of dead input channels. A step that runs out of stream
-// bytes, or a weight that lands past the last filter, closes the pass with the
-// error flag on its end-of-pass entry.
+// Each cycle takes one step, or a pair of consecutive steps, from the word
+// window. The position is kept as tap, input channel and output channel
+// digits, each stage carrying the positions of both steps, and the output
+// channel stage discards a second step behind a first one that ends the pass.
+// A last stage drops the weights of dead input channels and holds one live
+// weight back until the next one shows whether it closes its filter.
 module tv_wdec_decode (
     clk,
     rst_n,
@@ -18,6 +16,8 @@ module tv_wdec_decode (
     next_in_ch,
     next_out_ch,
     next_depthwise,
+    next_first,
+    next_skip,
     dead,
     active,
     pass_end,
@@ -30,8 +30,10 @@ module tv_wdec_decode (
     win_last1,
     win_pop,
     fifo_level,
-    push_valid,
-    push_data,
+    push0_valid,
+    push0_data,
+    push1_valid,
+    push1_data,
     drop_report,
     drop_count
 );
@@ -49,6 +51,8 @@ module tv_wdec_decode (
   input wire [TV_CH_W-1:0] next_in_ch;
   input wire [TV_CH_W-1:0] next_out_ch;
   input wire next_depthwise;
+  input wire next_first;
+  input wire next_skip;
   input wire [TV_CH_MAX-1:0] dead;
   input wire active;
   output wire pass_end;
@@ -61,8 +65,10 @@ module tv_wdec_decode (
   input wire win_last1;
   output wire win_pop;
   input wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
-  output wire push_valid;
-  output wire [TV_WDEC_E_W-1:0] push_data;
+  output wire push0_valid;
+  output wire [TV_WDEC_E_W-1:0] push0_data;
+  output wire push1_valid;
+  output wire [TV_WDEC_E_W-1:0] push1_data;
   output wire drop_report;
   output wire [TV_DROP_COUNT_W-1:0] drop_count;
 
@@ -72,6 +78,8 @@ module tv_wdec_decode (
   // Pass geometry and multiple tables
   reg [TV_CH_W-1:0] out_ch;
   reg depthwise;
+  reg pass_first;
+  reg pass_skip;
   reg [TAP_MULT_W-1:0] tap_mults;
   reg [IC_MULT_W-1:0] ic_mults;
 
@@ -98,27 +106,35 @@ module tv_wdec_decode (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_ch    <= {TV_CH_W{1'b0}};
-      depthwise <= 1'b0;
-      tap_mults <= {TAP_MULT_W{1'b1}};
-      ic_mults  <= {IC_MULT_W{1'b1}};
+      out_ch     <= {TV_CH_W{1'b0}};
+      depthwise  <= 1'b0;
+      pass_first <= 1'b0;
+      pass_skip  <= 1'b0;
+      tap_mults  <= {TAP_MULT_W{1'b1}};
+      ic_mults   <= {IC_MULT_W{1'b1}};
     end else if (restart) begin
-      out_ch    <= next_out_ch;
-      depthwise <= next_depthwise;
-      tap_mults <= next_tap_mults;
-      ic_mults  <= next_ic_mults;
+      out_ch     <= next_out_ch;
+      depthwise  <= next_depthwise;
+      pass_first <= next_first;
+      pass_skip  <= next_skip;
+      tap_mults  <= next_tap_mults;
+      ic_mults   <= next_ic_mults;
     end
   end
 
-  // Step parse
+  // Window bytes
   reg [TV_WDEC_PTR_W-1:0] ptr;
   wire [2*TV_SLOT_WORD_W-1:0] window = {win_word1, win_word0};
   wire [TV_WDEC_PTR_W:0] ptr0 = {1'b0, ptr};
   wire [TV_WDEC_PTR_W:0] ptr1 = ptr0 + 1'b1;
   wire [TV_WDEC_PTR_W:0] ptr2 = ptr0 + {{(TV_WDEC_PTR_W - 1) {1'b0}}, 2'd2};
+  wire [TV_WDEC_PTR_W:0] ptr3 = ptr0 + {{(TV_WDEC_PTR_W - 1) {1'b0}}, 2'd3};
+  wire [TV_WDEC_PTR_W:0] ptr4 = ptr0 + {{(TV_WDEC_PTR_W - 2) {1'b0}}, 3'd4};
   wire [TV_WDEC_ENTRY_W-1:0] entry0 = window[{ptr0, 3'b000}+:TV_WDEC_ENTRY_W];
   wire [TV_WDEC_ENTRY_W-1:0] entry1 = window[{ptr1, 3'b000}+:TV_WDEC_ENTRY_W];
   wire [TV_WDEC_ENTRY_W-1:0] entry2 = window[{ptr2, 3'b000}+:TV_WDEC_ENTRY_W];
+  wire [TV_WDEC_ENTRY_W-1:0] entry3 = window[{ptr3, 3'b000}+:TV_WDEC_ENTRY_W];
+  wire [TV_WDEC_ENTRY_W-1:0] entry4 = window[{ptr4, 3'b000}+:TV_WDEC_ENTRY_W];
 
   // Stream end
   reg [TV_WDEC_PTR_W-1:0] end_ptr;
@@ -145,7 +161,10 @@ module tv_wdec_decode (
   wire have0 = !exhausted && entry_present(ptr0, win_last0, win_last1, end_ptr);
   wire have1 = !exhausted && entry_present(ptr1, win_last0, win_last1, end_ptr);
   wire have2 = !exhausted && entry_present(ptr2, win_last0, win_last1, end_ptr);
+  wire have3 = !exhausted && entry_present(ptr3, win_last0, win_last1, end_ptr);
+  wire have4 = !exhausted && entry_present(ptr4, win_last0, win_last1, end_ptr);
 
+  // First step
   wire escape0 = have0 && (entry0[3:0] == 4'd0) && (entry0[7:4] != 4'd0);
   wire [TV_WDEC_ENTRY_W-1:0] main_entry = escape0 ? entry1 : entry0;
   wire [TV_WDEC_ENTRY_W-1:0] next_entry = escape0 ? entry2 : entry1;
@@ -155,32 +174,70 @@ module tv_wdec_decode (
   wire main_eof = main_have && (main_entry == 8'd0);
   wire next_eof = next_have && (next_entry == 8'd0);
   wire step_missing = !main_have;
-  wire [TV_WDEC_SKIP_W-1:0] escape_skip = escape0 ? {1'b0, entry0[7:4]} + 1'b1 : {TV_WDEC_SKIP_W{1'b0}};
+  wire [TV_WDEC_SKIP_W-1:0] escape_skip = escape0 ? {2'b00, entry0[7:4]} + 1'b1 : {TV_WDEC_SKIP_W{1'b0}};
   // A second escape counts its RUN here and its extra position through the
   // step bit, the same way a weight does, so both levels see one rule.
   wire [TV_WDEC_SKIP_W-1:0] step_skip = (main_eof || step_missing) ? escape_skip :
-      escape_skip + {1'b0, main_entry[7:4]};
+      escape_skip + {2'b00, main_entry[7:4]};
   wire step_eof = main_eof | next_eof;
+  wire step_move = main_have && !main_eof;
   wire [1:0] step_used = 2'd1 + {1'b0, escape0} + {1'b0, !main_eof & next_eof};
+
+  // Second step, parsed as if the first one ended without an end of filter
+  wire [TV_WDEC_ENTRY_W-1:0] second0 = escape0 ? entry2 : entry1;
+  wire [TV_WDEC_ENTRY_W-1:0] second1 = escape0 ? entry3 : entry2;
+  wire [TV_WDEC_ENTRY_W-1:0] second2 = escape0 ? entry4 : entry3;
+  wire second_have0 = escape0 ? have2 : have1;
+  wire second_have1 = escape0 ? have3 : have2;
+  wire second_have2 = escape0 ? have4 : have3;
+
+  wire second_escape = second_have0 && (second0[3:0] == 4'd0) && (second0[7:4] != 4'd0);
+  wire [TV_WDEC_ENTRY_W-1:0] second_main = second_escape ? second1 : second0;
+  wire [TV_WDEC_ENTRY_W-1:0] second_next = second_escape ? second2 : second1;
+  wire second_main_have = second_escape ? second_have1 : second_have0;
+  wire second_next_have = second_escape ? second_have2 : second_have1;
+  wire second_weight = second_main_have && (second_main[3:0] != 4'd0);
+  wire second_main_eof = second_main_have && (second_main == 8'd0);
+  wire second_next_eof = second_next_have && (second_next == 8'd0);
+  wire second_missing = !second_main_have;
+  wire [TV_WDEC_SKIP_W-1:0] second_escape_skip = second_escape ? {2'b00, second0[7:4]} + 1'b1 :
+      {TV_WDEC_SKIP_W{1'b0}};
+  wire [TV_WDEC_SKIP_W-1:0] second_skip = (second_main_eof || second_missing) ? second_escape_skip :
+      second_escape_skip + {2'b00, second_main[7:4]};
+  wire second_eof = second_main_eof | second_next_eof;
+  wire second_move = second_main_have && !second_main_eof;
+  wire [1:0] second_used = 2'd1 + {1'b0, second_escape} + {1'b0, !second_main_eof & second_next_eof};
 
   // Stage valids and credit count against the weight FIFO
   reg tap_valid;
+  reg tap_pair;
   reg ic_valid;
+  reg ic_pair;
   reg oc_valid;
+  reg oc_pair;
   reg hold_valid_step;
+  reg hold_pair;
 
-  // Every step in flight may still push one entry, and the margin of two
-  // covers the held weight (or a lone end-of-pass) plus the step we issue now.
-  wire [2:0] steps_in_flight = {2'b00, tap_valid} + {2'b00, ic_valid} + {2'b00, oc_valid} + {2'b00, hold_valid_step};
-  wire [TV_WDEC_TFIFO_ADDR_W+1:0] credit_used =
-      {1'b0, fifo_level} + {{(TV_WDEC_TFIFO_ADDR_W - 2) {1'b0}}, steps_in_flight} +
-      {{TV_WDEC_TFIFO_ADDR_W{1'b0}}, 2'd2};
-  wire credit_ok = credit_used <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0];
+  // Every step in flight may still push one entry, and the margin of one
+  // covers the held weight or a lone end-of-pass.
+  wire [3:0] steps_in_flight =
+      {3'b000, tap_valid} + {3'b000, tap_valid & tap_pair} +
+      {3'b000, ic_valid} + {3'b000, ic_valid & ic_pair} +
+      {3'b000, oc_valid} + {3'b000, oc_valid & oc_pair} +
+      {3'b000, hold_valid_step} + {3'b000, hold_valid_step & hold_pair};
+  wire [TV_WDEC_TFIFO_ADDR_W+1:0] credit_base =
+      {1'b0, fifo_level} + {{(TV_WDEC_TFIFO_ADDR_W - 2) {1'b0}}, steps_in_flight};
+  wire credit_ok = credit_base <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0] - 2'd2;
+  wire credit_pair_ok = credit_base <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0] - 2'd3;
   wire entries_ok = exhausted || (win_valid0 && ((ptr < 5'd30) || win_valid1 || win_last0));
+  wire pair_fits = win_valid1 || win_last0 || (ptr < 5'd28);
   wire issue = active && !starved && entries_ok && credit_ok;
-  wire [TV_WDEC_PTR_W:0] ptr_sum = ptr0 + {4'd0, step_used};
+  wire pair = pair_fits && credit_pair_ok && !step_missing && !step_eof;
+  wire group_missing = pair ? second_missing : step_missing;
+  wire [2:0] group_used = {1'b0, step_used} + (pair ? {1'b0, second_used} : 3'd0);
+  wire [TV_WDEC_PTR_W:0] ptr_sum = ptr0 + {3'd0, group_used};
 
-  assign win_pop = issue && !step_missing && ptr_sum[TV_WDEC_PTR_W];
+  assign win_pop = issue && !group_missing && ptr_sum[TV_WDEC_PTR_W];
 
   // Once a step has found its entry missing we issue nothing more, because
   // that step either ends the pass or follows one that does.
@@ -197,7 +254,7 @@ module tv_wdec_decode (
       if (win_pop && win_last0) begin
         exhausted <= 1'b1;
       end
-      if (issue && step_missing) begin
+      if (issue && group_missing) begin
         starved <= 1'b1;
       end
     end
@@ -213,78 +270,141 @@ module tv_wdec_decode (
     end
   end
 
+  // Amounts of the group. The second step's amounts count from the position
+  // before the first step, and a lone step repeats its own in both places,
+  // so every stage can take its next digit from the second position.
+  wire [TV_WDEC_SKIP_W-1:0] first_end = step_skip + {{(TV_WDEC_SKIP_W - 1) {1'b0}}, step_move};
+  wire [TV_WDEC_SKIP_W-1:0] pair_skip = first_end + second_skip;
+  wire [TV_WDEC_SKIP_W-1:0] pair_escape = first_end + second_escape_skip;
+
   // Step register
-  reg [TV_WDEC_SKIP_W-1:0] tap_skip;
-  reg [TV_WDEC_SKIP_W-1:0] tap_escape;
-  reg tap_step;
-  reg tap_weight;
-  reg [3:0] tap_value;
+  reg [TV_WDEC_SKIP_W-1:0] tap_skip1;
+  reg [TV_WDEC_SKIP_W-1:0] tap_escape1;
+  reg tap_step1;
+  reg [TV_WDEC_SKIP_W-1:0] tap_skip2;
+  reg [TV_WDEC_SKIP_W-1:0] tap_escape2;
+  reg tap_step2;
+  reg tap_weight1;
+  reg tap_weight2;
+  reg [3:0] tap_value1;
+  reg [3:0] tap_value2;
   reg tap_eof;
-  reg tap_missing;
+  reg tap_missing1;
+  reg tap_missing2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_valid   <= 1'b0;
-      tap_skip    <= {TV_WDEC_SKIP_W{1'b0}};
-      tap_escape  <= {TV_WDEC_SKIP_W{1'b0}};
-      tap_step    <= 1'b0;
-      tap_weight  <= 1'b0;
-      tap_value   <= 4'd0;
-      tap_eof     <= 1'b0;
-      tap_missing <= 1'b0;
+      tap_valid    <= 1'b0;
+      tap_pair     <= 1'b0;
+      tap_skip1    <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_escape1  <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_step1    <= 1'b0;
+      tap_skip2    <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_escape2  <= {TV_WDEC_SKIP_W{1'b0}};
+      tap_step2    <= 1'b0;
+      tap_weight1  <= 1'b0;
+      tap_weight2  <= 1'b0;
+      tap_value1   <= 4'd0;
+      tap_value2   <= 4'd0;
+      tap_eof      <= 1'b0;
+      tap_missing1 <= 1'b0;
+      tap_missing2 <= 1'b0;
     end else begin
-      tap_valid   <= issue && !pass_end;
-      tap_skip    <= step_skip;
-      tap_escape  <= escape_skip;
-      tap_step    <= main_have && !main_eof;
-      tap_weight  <= main_weight;
-      tap_value   <= main_entry[3:0];
-      tap_eof     <= step_eof;
-      tap_missing <= step_missing;
+      tap_valid    <= issue && !pass_end;
+      tap_pair     <= pair;
+      tap_skip1    <= step_skip;
+      tap_escape1  <= escape_skip;
+      tap_step1    <= step_move;
+      tap_skip2    <= pair ? pair_skip : step_skip;
+      tap_escape2  <= pair ? pair_escape : escape_skip;
+      tap_step2    <= pair ? second_move : step_move;
+      tap_weight1  <= main_weight;
+      tap_weight2  <= pair && second_weight;
+      tap_value1   <= main_entry[3:0];
+      tap_value2   <= second_main[3:0];
+      tap_eof      <= pair ? second_eof : step_eof;
+      tap_missing1 <= step_missing;
+      tap_missing2 <= pair && second_missing;
     end
   end
 
   // Tap level
   reg [TV_TAPS_W-1:0] tap_digit;
-  wire [TV_TAPS_W-1:0] tap_a_digit;
-  wire [TV_WDEC_SKIP_W-1:0] tap_a_carry;
-  wire [TV_TAPS_W-1:0] tap_b_digit;
-  wire tap_b_inc;
+  wire [TV_TAPS_W-1:0] tap_a1_digit;
+  wire [TV_WDEC_SKIP_W-1:0] tap_a1_carry;
+  wire [TV_TAPS_W-1:0] unused_tap_b1_digit;
+  wire tap_b1_inc;
+  wire [TV_TAPS_W-1:0] tap_a2_digit;
+  wire [TV_WDEC_SKIP_W-1:0] tap_a2_carry;
+  wire [TV_TAPS_W-1:0] tap_b2_digit;
+  wire tap_b2_inc;
 
   tv_wdec_radix #(
       .DIGIT_W(TV_TAPS_W),
       .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap (
+  ) u_tap1 (
       .digit    (tap_digit),
-      .amount   (tap_skip),
-      .step     (tap_step),
+      .amount   (tap_skip1),
+      .step     (tap_step1),
       .multiples(tap_mults),
-      .a_digit  (tap_a_digit),
-      .a_carry  (tap_a_carry),
-      .b_digit  (tap_b_digit),
-      .b_inc    (tap_b_inc)
+      .a_digit  (tap_a1_digit),
+      .a_carry  (tap_a1_carry),
+      .b_digit  (unused_tap_b1_digit),
+      .b_inc    (tap_b1_inc)
+  );
+
+  tv_wdec_radix #(
+      .DIGIT_W(TV_TAPS_W),
+      .SUM_W  (TV_WDEC_TAP_SUM_W)
+  ) u_tap2 (
+      .digit    (tap_digit),
+      .amount   (tap_skip2),
+      .step     (tap_step2),
+      .multiples(tap_mults),
+      .a_digit  (tap_a2_digit),
+      .a_carry  (tap_a2_carry),
+      .b_digit  (tap_b2_digit),
+      .b_inc    (tap_b2_inc)
   );
 
   // The position after the escape alone tells a weight past the last filter
-  // (an error) from an escape that already ended the pass, so it gets its own
-  // carry chain beside the weight position.
-  wire [TV_TAPS_W-1:0] unused_tap_e_digit;
-  wire [TV_WDEC_SKIP_W-1:0] tap_e_carry;
-  wire [TV_TAPS_W-1:0] unused_tap_e_next;
-  wire unused_tap_e_inc;
+  // (an error) from an escape that already ended the pass, so each step gets
+  // its own carry chain for it beside the weight position.
+  wire [TV_WDEC_SKIP_W-1:0] tap_e1_carry;
+  wire [TV_WDEC_SKIP_W-1:0] tap_e2_carry;
+  wire [TV_TAPS_W-1:0] unused_tap_e1_digit;
+  wire [TV_TAPS_W-1:0] unused_tap_e1_next;
+  wire unused_tap_e1_inc;
+  wire [TV_TAPS_W-1:0] unused_tap_e2_digit;
+  wire [TV_TAPS_W-1:0] unused_tap_e2_next;
+  wire unused_tap_e2_inc;
 
   tv_wdec_radix #(
       .DIGIT_W(TV_TAPS_W),
       .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap_escape (
+  ) u_tap_escape1 (
       .digit    (tap_digit),
-      .amount   (tap_escape),
+      .amount   (tap_escape1),
       .step     (1'b0),
       .multiples(tap_mults),
-      .a_digit  (unused_tap_e_digit),
-      .a_carry  (tap_e_carry),
-      .b_digit  (unused_tap_e_next),
-      .b_inc    (unused_tap_e_inc)
+      .a_digit  (unused_tap_e1_digit),
+      .a_carry  (tap_e1_carry),
+      .b_digit  (unused_tap_e1_next),
+      .b_inc    (unused_tap_e1_inc)
+  );
+
+  tv_wdec_radix #(
+      .DIGIT_W(TV_TAPS_W),
+      .SUM_W  (TV_WDEC_TAP_SUM_W)
+  ) u_tap_escape2 (
+      .digit    (tap_digit),
+      .amount   (tap_escape2),
+      .step     (1'b0),
+      .multiples(tap_mults),
+      .a_digit  (unused_tap_e2_digit),
+      .a_carry  (tap_e2_carry),
+      .b_digit  (unused_tap_e2_next),
+      .b_inc    (unused_tap_e2_inc)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,81 +413,140 @@ module tv_wdec_decode (
     end else if (restart) begin
       tap_digit <= {TV_TAPS_W{1'b0}};
     end else if (tap_valid) begin
-      tap_digit <= tap_eof ? {TV_TAPS_W{1'b0}} : tap_b_digit;
+      tap_digit <= tap_eof ? {TV_TAPS_W{1'b0}} : tap_b2_digit;
     end
   end
 
-  reg [TV_TAPS_W-1:0] ic_tap;
-  reg [TV_WDEC_SKIP_W-1:0] ic_skip;
-  reg [TV_WDEC_SKIP_W-1:0] ic_escape;
-  reg ic_step;
-  reg ic_weight;
-  reg [3:0] ic_value;
+  reg [TV_TAPS_W-1:0] ic_tap1;
+  reg [TV_TAPS_W-1:0] ic_tap2;
+  reg [TV_WDEC_SKIP_W-1:0] ic_skip1;
+  reg [TV_WDEC_SKIP_W-1:0] ic_escape1;
+  reg ic_step1;
+  reg [TV_WDEC_SKIP_W-1:0] ic_skip2;
+  reg [TV_WDEC_SKIP_W-1:0] ic_escape2;
+  reg ic_step2;
+  reg ic_weight1;
+  reg ic_weight2;
+  reg [3:0] ic_value1;
+  reg [3:0] ic_value2;
   reg ic_eof;
-  reg ic_missing;
+  reg ic_missing1;
+  reg ic_missing2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_valid   <= 1'b0;
-      ic_tap     <= {TV_TAPS_W{1'b0}};
-      ic_skip    <= {TV_WDEC_SKIP_W{1'b0}};
-      ic_escape  <= {TV_WDEC_SKIP_W{1'b0}};
-      ic_step    <= 1'b0;
-      ic_weight  <= 1'b0;
-      ic_value   <= 4'd0;
-      ic_eof     <= 1'b0;
-      ic_missing <= 1'b0;
+      ic_valid    <= 1'b0;
+      ic_pair     <= 1'b0;
+      ic_tap1     <= {TV_TAPS_W{1'b0}};
+      ic_tap2     <= {TV_TAPS_W{1'b0}};
+      ic_skip1    <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_escape1  <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_step1    <= 1'b0;
+      ic_skip2    <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_escape2  <= {TV_WDEC_SKIP_W{1'b0}};
+      ic_step2    <= 1'b0;
+      ic_weight1  <= 1'b0;
+      ic_weight2  <= 1'b0;
+      ic_value1   <= 4'd0;
+      ic_value2   <= 4'd0;
+      ic_eof      <= 1'b0;
+      ic_missing1 <= 1'b0;
+      ic_missing2 <= 1'b0;
     end else begin
-      ic_valid   <= tap_valid && !pass_end;
-      ic_tap     <= tap_a_digit;
-      ic_skip    <= tap_a_carry;
-      ic_escape  <= tap_e_carry;
-      ic_step    <= tap_b_inc;
-      ic_weight  <= tap_weight;
-      ic_value   <= tap_value;
-      ic_eof     <= tap_eof;
-      ic_missing <= tap_missing;
+      ic_valid    <= tap_valid && !pass_end;
+      ic_pair     <= tap_pair;
+      ic_tap1     <= tap_a1_digit;
+      ic_tap2     <= tap_a2_digit;
+      ic_skip1    <= tap_a1_carry;
+      ic_escape1  <= tap_e1_carry;
+      ic_step1    <= tap_b1_inc;
+      ic_skip2    <= tap_a2_carry;
+      ic_escape2  <= tap_e2_carry;
+      ic_step2    <= tap_b2_inc;
+      ic_weight1  <= tap_weight1;
+      ic_weight2  <= tap_weight2;
+      ic_value1   <= tap_value1;
+      ic_value2   <= tap_value2;
+      ic_eof      <= tap_eof;
+      ic_missing1 <= tap_missing1;
+      ic_missing2 <= tap_missing2;
     end
   end
 
   // Input channel level
   reg [TV_CH_IDX_W-1:0] ic_digit;
-  wire [TV_CH_IDX_W-1:0] ic_a_digit;
-  wire [TV_WDEC_SKIP_W-1:0] ic_a_carry;
-  wire [TV_CH_IDX_W-1:0] ic_b_digit;
-  wire ic_b_inc;
+  wire [TV_CH_IDX_W-1:0] ic_a1_digit;
+  wire [TV_WDEC_SKIP_W-1:0] ic_a1_carry;
+  wire [TV_CH_IDX_W-1:0] unused_ic_b1_digit;
+  wire ic_b1_inc;
+  wire [TV_CH_IDX_W-1:0] ic_a2_digit;
+  wire [TV_WDEC_SKIP_W-1:0] ic_a2_carry;
+  wire [TV_CH_IDX_W-1:0] ic_b2_digit;
+  wire ic_b2_inc;
 
   tv_wdec_radix #(
       .DIGIT_W(TV_CH_IDX_W),
       .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic (
+  ) u_ic1 (
       .digit    (ic_digit),
-      .amount   (ic_skip),
-      .step     (ic_step),
+      .amount   (ic_skip1),
+      .step     (ic_step1),
       .multiples(ic_mults),
-      .a_digit  (ic_a_digit),
-      .a_carry  (ic_a_carry),
-      .b_digit  (ic_b_digit),
-      .b_inc    (ic_b_inc)
+      .a_digit  (ic_a1_digit),
+      .a_carry  (ic_a1_carry),
+      .b_digit  (unused_ic_b1_digit),
+      .b_inc    (ic_b1_inc)
   );
 
-  wire [TV_CH_IDX_W-1:0] unused_ic_e_digit;
-  wire [TV_WDEC_SKIP_W-1:0] ic_e_carry;
-  wire [TV_CH_IDX_W-1:0] unused_ic_e_next;
-  wire unused_ic_e_inc;
+  tv_wdec_radix #(
+      .DIGIT_W(TV_CH_IDX_W),
+      .SUM_W  (TV_WDEC_IC_SUM_W)
+  ) u_ic2 (
+      .digit    (ic_digit),
+      .amount   (ic_skip2),
+      .step     (ic_step2),
+      .multiples(ic_mults),
+      .a_digit  (ic_a2_digit),
+      .a_carry  (ic_a2_carry),
+      .b_digit  (ic_b2_digit),
+      .b_inc    (ic_b2_inc)
+  );
+
+  wire [TV_WDEC_SKIP_W-1:0] ic_e1_carry;
+  wire [TV_WDEC_SKIP_W-1:0] ic_e2_carry;
+  wire [TV_CH_IDX_W-1:0] unused_ic_e1_digit;
+  wire [TV_CH_IDX_W-1:0] unused_ic_e1_next;
+  wire unused_ic_e1_inc;
+  wire [TV_CH_IDX_W-1:0] unused_ic_e2_digit;
+  wire [TV_CH_IDX_W-1:0] unused_ic_e2_next;
+  wire unused_ic_e2_inc;
 
   tv_wdec_radix #(
       .DIGIT_W(TV_CH_IDX_W),
       .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic_escape (
+  ) u_ic_escape1 (
       .digit    (ic_digit),
-      .amount   (ic_escape),
+      .amount   (ic_escape1),
       .step     (1'b0),
       .multiples(ic_mults),
-      .a_digit  (unused_ic_e_digit),
-      .a_carry  (ic_e_carry),
-      .b_digit  (unused_ic_e_next),
-      .b_inc    (unused_ic_e_inc)
+      .a_digit  (unused_ic_e1_digit),
+      .a_carry  (ic_e1_carry),
+      .b_digit  (unused_ic_e1_next),
+      .b_inc    (unused_ic_e1_inc)
+  );
+
+  tv_wdec_radix #(
+      .DIGIT_W(TV_CH_IDX_W),
+      .SUM_W  (TV_WDEC_IC_SUM_W)
+  ) u_ic_escape2 (
+      .digit    (ic_digit),
+      .amount   (ic_escape2),
+      .step     (1'b0),
+      .multiples(ic_mults),
+      .a_digit  (unused_ic_e2_digit),
+      .a_carry  (ic_e2_carry),
+      .b_digit  (unused_ic_e2_next),
+      .b_inc    (unused_ic_e2_inc)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -376,58 +555,96 @@ module tv_wdec_decode (
     end else if (restart) begin
       ic_digit <= {TV_CH_IDX_W{1'b0}};
     end else if (ic_valid) begin
-      ic_digit <= ic_eof ? {TV_CH_IDX_W{1'b0}} : ic_b_digit;
+      ic_digit <= ic_eof ? {TV_CH_IDX_W{1'b0}} : ic_b2_digit;
     end
   end
 
-  reg [TV_TAPS_W-1:0] oc_tap;
-  reg [TV_CH_IDX_W-1:0] oc_ic;
-  reg [TV_WDEC_SKIP_W-1:0] oc_skip;
-  reg [TV_WDEC_SKIP_W-1:0] oc_escape;
-  reg oc_step;
-  reg oc_weight;
-  reg [3:0] oc_value;
+  reg [TV_TAPS_W-1:0] oc_tap1;
+  reg [TV_TAPS_W-1:0] oc_tap2;
+  reg [TV_CH_IDX_W-1:0] oc_ic1;
+  reg [TV_CH_IDX_W-1:0] oc_ic2;
+  reg [TV_WDEC_SKIP_W-1:0] oc_skip1;
+  reg [TV_WDEC_SKIP_W-1:0] oc_escape1;
+  reg oc_step1;
+  reg [TV_WDEC_SKIP_W-1:0] oc_skip2;
+  reg [TV_WDEC_SKIP_W-1:0] oc_escape2;
+  reg oc_step2;
+  reg oc_weight1;
+  reg oc_weight2;
+  reg [3:0] oc_value1;
+  reg [3:0] oc_value2;
   reg oc_eof;
-  reg oc_missing;
+  reg oc_missing1;
+  reg oc_missing2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oc_valid   <= 1'b0;
-      oc_tap     <= {TV_TAPS_W{1'b0}};
-      oc_ic      <= {TV_CH_IDX_W{1'b0}};
-      oc_skip    <= {TV_WDEC_SKIP_W{1'b0}};
-      oc_escape  <= {TV_WDEC_SKIP_W{1'b0}};
-      oc_step    <= 1'b0;
-      oc_weight  <= 1'b0;
-      oc_value   <= 4'd0;
-      oc_eof     <= 1'b0;
-      oc_missing <= 1'b0;
+      oc_valid    <= 1'b0;
+      oc_pair     <= 1'b0;
+      oc_tap1     <= {TV_TAPS_W{1'b0}};
+      oc_tap2     <= {TV_TAPS_W{1'b0}};
+      oc_ic1      <= {TV_CH_IDX_W{1'b0}};
+      oc_ic2      <= {TV_CH_IDX_W{1'b0}};
+      oc_skip1    <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_escape1  <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_step1    <= 1'b0;
+      oc_skip2    <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_escape2  <= {TV_WDEC_SKIP_W{1'b0}};
+      oc_step2    <= 1'b0;
+      oc_weight1  <= 1'b0;
+      oc_weight2  <= 1'b0;
+      oc_value1   <= 4'd0;
+      oc_value2   <= 4'd0;
+      oc_eof      <= 1'b0;
+      oc_missing1 <= 1'b0;
+      oc_missing2 <= 1'b0;
     end else begin
-      oc_valid   <= ic_valid && !pass_end;
-      oc_tap     <= ic_tap;
-      oc_ic      <= ic_a_digit;
-      oc_skip    <= ic_a_carry;
-      oc_escape  <= ic_e_carry;
-      oc_step    <= ic_b_inc;
-      oc_weight  <= ic_weight;
-      oc_value   <= ic_value;
-      oc_eof     <= ic_eof;
-      oc_missing <= ic_missing;
+      oc_valid    <= ic_valid && !pass_end;
+      oc_pair     <= ic_pair;
+      oc_tap1     <= ic_tap1;
+      oc_tap2     <= ic_tap2;
+      oc_ic1      <= ic_a1_digit;
+      oc_ic2      <= ic_a2_digit;
+      oc_skip1    <= ic_a1_carry;
+      oc_escape1  <= ic_e1_carry;
+      oc_step1    <= ic_b1_inc;
+      oc_skip2    <= ic_a2_carry;
+      oc_escape2  <= ic_e2_carry;
+      oc_step2    <= ic_b2_inc;
+      oc_weight1  <= ic_weight1;
+      oc_weight2  <= ic_weight2;
+      oc_value1   <= ic_value1;
+      oc_value2   <= ic_value2;
+      oc_eof      <= ic_eof;
+      oc_missing1 <= ic_missing1;
+      oc_missing2 <= ic_missing2;
     end
   end
 
   // Output channel level and pass end
   reg [TV_WDEC_OC_W-1:0] oc_digit;
-  wire [TV_WDEC_OC_W-1:0] oc_a = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_skip};
-  wire [TV_WDEC_OC_W-1:0] oc_b = oc_a + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_step};
-  wire [TV_WDEC_OC_W-1:0] oc_next = oc_b + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_eof};
   wire [TV_WDEC_OC_W-1:0] oc_limit = {{(TV_WDEC_OC_W - TV_CH_W) {1'b0}}, out_ch};
-  wire [TV_WDEC_OC_W-1:0] oc_e = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_escape};
-  wire oc_over = oc_next >= oc_limit;
-  wire weight_over = oc_weight && (oc_a >= oc_limit) && (oc_e < oc_limit);
+  wire [TV_WDEC_OC_W-1:0] oc_a1 = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_skip1};
+  wire [TV_WDEC_OC_W-1:0] oc_b1 = oc_a1 + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_step1};
+  wire [TV_WDEC_OC_W-1:0] oc_e1 = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_escape1};
+  wire [TV_WDEC_OC_W-1:0] oc_a2 = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_skip2};
+  wire [TV_WDEC_OC_W-1:0] oc_b2 = oc_a2 + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_step2};
+  wire [TV_WDEC_OC_W-1:0] oc_e2 = oc_digit + {{(TV_WDEC_OC_W - TV_WDEC_SKIP_W) {1'b0}}, oc_escape2};
+  wire [TV_WDEC_OC_W-1:0] oc_next = oc_b2 + {{(TV_WDEC_OC_W - 1) {1'b0}}, oc_eof};
 
-  assign pass_end = oc_valid && (oc_over || oc_missing);
-  wire pass_err = oc_valid && ((oc_missing && !oc_over) || weight_over);
+  // A lone step repeats its amounts in the second position, so its end is
+  // oc_next. A paired first step never holds an end of filter.
+  wire first_over = oc_pair ? (oc_b1 >= oc_limit) : (oc_next >= oc_limit);
+  wire first_stop = first_over || oc_missing1;
+  wire first_err = (oc_missing1 && !first_over) || (oc_weight1 && (oc_a1 >= oc_limit) && (oc_e1 < oc_limit));
+  wire second_over = oc_next >= oc_limit;
+  wire second_stop = second_over || oc_missing2;
+  wire second_err = (oc_missing2 && !second_over) ||
+      (oc_weight2 && (oc_a2 >= oc_limit) && (oc_e2 < oc_limit));
+  wire second_taken = oc_pair && !first_stop;
+
+  assign pass_end = oc_valid && (first_stop || (second_taken && second_stop));
+  wire pass_err = oc_valid && (first_err || (second_taken && second_err));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,36 +656,53 @@ module tv_wdec_decode (
     end
   end
 
-  // Decoded weight
-  reg hold_weight;
+  // Decoded weights
+  reg hold_weight1;
+  reg hold_weight2;
   reg hold_end;
   reg hold_err;
-  reg [3:0] hold_value;
-  reg [TV_CH_IDX_W-1:0] hold_oc;
-  reg [TV_CH_IDX_W-1:0] hold_ic;
-  reg [TV_TAPS_W-1:0] hold_tap;
+  reg [3:0] hold_value1;
+  reg [3:0] hold_value2;
+  reg [TV_CH_IDX_W-1:0] hold_oc1;
+  reg [TV_CH_IDX_W-1:0] hold_oc2;
+  reg [TV_CH_IDX_W-1:0] hold_ic1;
+  reg [TV_CH_IDX_W-1:0] hold_ic2;
+  reg [TV_TAPS_W-1:0] hold_tap1;
+  reg [TV_TAPS_W-1:0] hold_tap2;
   reg [TV_CH_W-1:0] hold_out_ch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_step <= 1'b0;
-      hold_weight     <= 1'b0;
+      hold_pair       <= 1'b0;
+      hold_weight1    <= 1'b0;
+      hold_weight2    <= 1'b0;
       hold_end        <= 1'b0;
       hold_err        <= 1'b0;
-      hold_value      <= 4'd0;
-      hold_oc         <= {TV_CH_IDX_W{1'b0}};
-      hold_ic         <= {TV_CH_IDX_W{1'b0}};
-      hold_tap        <= {TV_TAPS_W{1'b0}};
+      hold_value1     <= 4'd0;
+      hold_value2     <= 4'd0;
+      hold_oc1        <= {TV_CH_IDX_W{1'b0}};
+      hold_oc2        <= {TV_CH_IDX_W{1'b0}};
+      hold_ic1        <= {TV_CH_IDX_W{1'b0}};
+      hold_ic2        <= {TV_CH_IDX_W{1'b0}};
+      hold_tap1       <= {TV_TAPS_W{1'b0}};
+      hold_tap2       <= {TV_TAPS_W{1'b0}};
       hold_out_ch     <= {TV_CH_W{1'b0}};
     end else begin
       hold_valid_step <= oc_valid;
-      hold_weight     <= oc_valid && oc_weight && (oc_a < oc_limit);
+      hold_pair       <= oc_valid && oc_pair;
+      hold_weight1    <= oc_valid && oc_weight1 && (oc_a1 < oc_limit);
+      hold_weight2    <= oc_valid && second_taken && oc_weight2 && (oc_a2 < oc_limit);
       hold_end        <= pass_end;
       hold_err        <= pass_err;
-      hold_value      <= oc_value;
-      hold_oc         <= oc_a[TV_CH_IDX_W-1:0];
-      hold_ic         <= depthwise ? oc_a[TV_CH_IDX_W-1:0] : oc_ic;
-      hold_tap        <= oc_tap;
+      hold_value1     <= oc_value1;
+      hold_value2     <= oc_value2;
+      hold_oc1        <= oc_a1[TV_CH_IDX_W-1:0];
+      hold_oc2        <= oc_a2[TV_CH_IDX_W-1:0];
+      hold_ic1        <= depthwise ? oc_a1[TV_CH_IDX_W-1:0] : oc_ic1;
+      hold_ic2        <= depthwise ? oc_a2[TV_CH_IDX_W-1:0] : oc_ic2;
+      hold_tap1       <= oc_tap1;
+      hold_tap2       <= oc_tap2;
       hold_out_ch     <= out_ch;
     end
   end
@@ -480,17 +714,26 @@ module tv_wdec_decode (
       .clk            (clk),
       .rst_n          (rst_n),
       .dead           (dead),
+      .pass_first     (pass_first),
+      .pass_skip      (pass_skip),
       .hold_valid_step(hold_valid_step),
-      .hold_weight    (hold_weight),
+      .hold_weight1   (hold_weight1),
+      .hold_weight2   (hold_weight2),
       .hold_end       (hold_end),
       .hold_err       (hold_err),
-      .hold_value     (hold_value),
-      .hold_oc        (hold_oc),
-      .hold_ic        (hold_ic),
-      .hold_tap       (hold_tap),
+      .hold_value1    (hold_value1),
+      .hold_value2    (hold_value2),
+      .hold_oc1       (hold_oc1),
+      .hold_oc2       (hold_oc2),
+      .hold_ic1       (hold_ic1),
+      .hold_ic2       (hold_ic2),
+      .hold_tap1      (hold_tap1),
+      .hold_tap2      (hold_tap2),
       .hold_out_ch    (hold_out_ch),
-      .push_valid     (push_valid),
-      .push_data      (push_data),
+      .push0_valid    (push0_valid),
+      .push0_data     (push0_data),
+      .push1_valid    (push1_valid),
+      .push1_data     (push1_data),
       .busy           (drop_busy),
       .report         (drop_report),
       .report_count   (drop_count)

@@ -66,7 +66,7 @@ module tv_wdec_radix #(
   assign b_digit = reduced_b[DIGIT_W-1:0];
   assign b_inc   = reduced_b[SUM_W+:TV_WDEC_CARRY_W] != reduced_a[SUM_W+:TV_WDEC_CARRY_W];
 
-  // The weight position's own carry never reaches 32
+  // The weight position's own carry never reaches 64
   wire unused_remainder = ^{reduced_a[SUM_W-1:DIGIT_W], reduced_b[SUM_W-1:DIGIT_W]};
 
 endmodule

@@ -18,12 +18,13 @@ localparam integer TV_WDEC_ENTRY_W = 8;
 localparam integer TV_WDEC_ENTRIES = 32;
 localparam integer TV_WDEC_PTR_W = 5;
 
-// Largest position skip of one step and the multiple tables behind it. The
-// tables go to 32 because radix one passes a carry of 31 plus the step.
-localparam integer TV_WDEC_SKIP_W = 5;
-localparam integer TV_WDEC_CARRY_W = 6;
-localparam integer TV_WDEC_MULTS = 32;
-localparam integer TV_WDEC_TAP_SUM_W = 6;
+// Largest amount a digit stage adds (a pair moves by at most 63 before its
+// second weight) and the multiple tables behind it. The tables go to 64
+// because radix one passes a carry of 63 plus the step.
+localparam integer TV_WDEC_SKIP_W = 6;
+localparam integer TV_WDEC_CARRY_W = 7;
+localparam integer TV_WDEC_MULTS = 64;
+localparam integer TV_WDEC_TAP_SUM_W = 7;
 localparam integer TV_WDEC_IC_SUM_W = 9;
 
 // Output channel digit, wide enough to overshoot OUT_CH by one step

@@ -1,14 +1,14 @@
 // Exhaustive check of one wdec radix level against plain division
 module tb_radix;
 
-  localparam int Mults = 32;
+  localparam int Mults = 64;
 
   logic [7:0] digit;
-  logic [4:0] amount;
+  logic [5:0] amount;
   logic step;
   logic [Mults*9-1:0] multiples;
   logic [7:0] a_digit;
-  logic [4:0] a_carry;
+  logic [5:0] a_carry;
   logic [7:0] b_digit;
   logic b_inc;
 
@@ -32,13 +32,13 @@ module tb_radix;
       for (int k = 1; k <= Mults; k++)
       multiples[(k-1)*9+:9] = (k * radix >= 512) ? 9'd511 : 9'(k * radix);
       for (int x = 0; x < radix; x++) begin
-        for (int v = 0; v < 32; v++) begin
+        for (int v = 0; v < 64; v++) begin
           for (int s = 0; s < 2; s++) begin
             digit  = 8'(x);
-            amount = 5'(v);
+            amount = 6'(v);
             step   = s[0];
             #1;
-            if (a_digit != 8'((x + v) % radix) || a_carry != 5'((x + v) / radix) ||
+            if (a_digit != 8'((x + v) % radix) || a_carry != 6'((x + v) / radix) ||
                 b_digit != 8'((x + v + s) % radix) ||
                 b_inc != ((x + v + s) / radix != (x + v) / radix)) begin
               if (errors < 5)
