@@ -1052,6 +1052,10 @@ int main(int argc, char** argv) {
     L.bytes.push_back((uint8_t)((run << 4) | (random_weight() & 15)));
     return L;
   };
+  // The cases below are drawn from seeds of their own, so that the slot
+  // layout and the tables stay put when the decoder's timing changes
+  std::mt19937_64 saved_rng = rng;
+  rng.seed(4141);
   {
     size_t first_case = b.layers.size();
     PackStyle split{0.3, 1.0};
@@ -1171,6 +1175,7 @@ int main(int argc, char** argv) {
       place_at = ((place_at + 31) & ~31) + 32 - (int)S.bytes.size() / 2;
       add(S, true);
     }
+    rng = saved_rng;
     table_head("stream end case (passes x3)", "    err");
     for (const Phase& ph : phases) {
       b.ready_p = ph.ready;
@@ -1192,11 +1197,10 @@ int main(int argc, char** argv) {
   }
 
 
-  // Pair cases, drawn from a seed of their own so that they do not move with
-  // the timing of the phases above
+  // Pair cases
   const size_t pair_cases = b.layers.size();
   {
-    std::mt19937_64 saved = rng;
+    saved_rng = rng;
     rng.seed(4242);
     size_t first_case = pair_cases;
     auto escape = [](int n) { return (uint8_t)((n - 1) << 4); };
@@ -1302,7 +1306,7 @@ int main(int argc, char** argv) {
       const char* name;
       Kind kind;
       int taps, in_ch, out_ch;
-    } shapes[] = {{"conv3x3 3>4", CONV, 9, 3, 4}, {"dw3x3 10", DWCONV, 9, 10, 10}, {"pw 12>6", PWCONV, 1, 12, 6}};
+    } shapes[] = {{"conv3x3 2>3", CONV, 9, 2, 3}, {"dw3x3 8", DWCONV, 9, 8, 8}, {"pw 8>5", PWCONV, 1, 8, 5}};
     enum End { ENDS, FAILS, ESCAPE_AT_END, STEP_SHORT };
     const char* end_names[] = {"ends the pass, bytes after", "weight at or past T, bytes after", "escape at the end",
                                "one step short"};
@@ -1345,7 +1349,7 @@ int main(int argc, char** argv) {
         }
       }
     }
-    rng = saved;
+    rng = saved_rng;
 
     table_head("pair case (passes x3)", "    err");
     for (const Phase& ph : phases) {
@@ -1382,6 +1386,7 @@ int main(int argc, char** argv) {
       place_at += (int)L.bytes.size();
       b.layers.push_back(L);
     }
+    printf("slot image uses %d bytes with every case\n", place_at);
     std::vector<std::vector<Mask>> cases;
     for (const Layer& L : b.layers) cases.push_back(mask_cases(L));
     // The stream walk and the dense weights must agree on every mask
@@ -1442,7 +1447,7 @@ int main(int argc, char** argv) {
                                 "pw 16>8 no bytes",
                                 "spec example, stream runs out",
                                 "escape pairs, last step leads",
-                                "conv3x3 3>4 weight at or past T, bytes after, second",
+                                "conv3x3 2>3 weight at or past T, bytes after, second",
                                 "fc 48>130"};
     std::vector<int> dead_layers;
     for (const char* name : dead_names) dead_layers.push_back(find(name));
