@@ -463,6 +463,7 @@ struct Expect {
 struct PassTiming {
   int layer;
   bool all_dead, undecoded;
+  bool queued;  // accepted before the previous pass ended
   long terms, rule_cycles, cycles;
 };
 
@@ -662,8 +663,9 @@ struct Bench {
     if (got.eop) {
       if (timed) {
         long from = std::max(last_eop_cycle, cur.accepted);
+        bool queued = cur.accepted < last_eop_cycle;
         timings.push_back(
-            {cur.layer, cur.all_dead, cur.undecoded, (long)cur.terms.size(), cur.rule_cycles, cycle - from});
+            {cur.layer, cur.all_dead, cur.undecoded, queued, (long)cur.terms.size(), cur.rule_cycles, cycle - from});
       }
       last_eop_cycle = cycle;
     }
@@ -1456,8 +1458,11 @@ int main(int argc, char** argv) {
       for (int c = 0; c < b.layers[li].in_ch; c++) m.set(c);
       return m;
     };
-    printf("%-40s %7s %7s %7s %9s %6s\n", "dead passes, first pass all dead", "terms", "decode", "cycles",
-           "undecoded", "err");
+    // Columns: the first pass of the layer with every channel dead, then the
+    // worst undecoded pass from its request on an idle decoder, and behind
+    // another pass from that pass's end of pass
+    printf("%-40s %7s %7s %7s %6s %6s %6s\n", "dead passes, first pass all dead", "terms", "decode", "cycles",
+           "alone", "behind", "err");
     for (const Phase& ph : mask_phases) {
       b.ready_p = ph.ready;
       b.grant_p = ph.grant;
@@ -1487,20 +1492,23 @@ int main(int argc, char** argv) {
           b.errors++;
         }
         if (ph.ready != 1.0 || ph.grant != 1.0) continue;
-        long undecoded = 0;
+        long alone = 0, behind = 0;
         const PassTiming* first_dead = nullptr;
         for (size_t n = from; n < b.timings.size(); n++) {
           const PassTiming& t = b.timings[n];
-          if (t.undecoded) undecoded = std::max(undecoded, t.cycles);
+          if (t.undecoded) {
+            long& worst = t.queued ? behind : alone;
+            worst = std::max(worst, t.cycles);
+          }
           if (t.all_dead && !t.undecoded && !first_dead) first_dead = &t;
         }
         bool err = false;
         if (b.layers[li].kind != FC) expect_stream(b.layers[li], b.slot, &err);
         if (first_dead)
-          printf("%-40s %7ld %7ld %7ld %9ld %6d\n", b.layers[li].name.c_str(), first_dead->terms,
-                 first_dead->rule_cycles, first_dead->cycles, undecoded, err);
+          printf("%-40s %7ld %7ld %7ld %6ld %6ld %6d\n", b.layers[li].name.c_str(), first_dead->terms,
+                 first_dead->rule_cycles, first_dead->cycles, alone, behind, err);
         else
-          printf("%-40s %7s %7s %7s %9ld %6d\n", b.layers[li].name.c_str(), "-", "-", "-", undecoded, err);
+          printf("%-40s %7s %7s %7s %6ld %6ld %6d\n", b.layers[li].name.c_str(), "-", "-", "-", alone, behind, err);
       }
 
       // Layers that alternate, so the flag and the count of a later dead
@@ -1517,6 +1525,30 @@ int main(int argc, char** argv) {
       b.run(2000000);
       printf("phase %-34s %s\n", (std::string("dead passes, ") + (ph.name + 12)).c_str(),
              b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // Reset with dead passes queued behind a failing layer, then a request
+    // in the first cycle after reset. The first pass after reset is decoded
+    // and later dead passes take its flag, never one from before the reset.
+    {
+      long errors_before = b.errors;
+      b.ready_p = 0.8;
+      b.grant_p = 0.7;
+      int failing = find("conv3x3 4>6 weight past T"), good = find("pw 16>8 trailing bytes");
+      for (int cut : {3, 15, 40, 90}) {
+        b.push(failing, Mask(), true);
+        for (int k = 0; k < 4; k++) b.push(failing, all_of(failing));
+        for (int k = 0; k < cut; k++) b.step();
+        b.forget();
+        b.reset();
+        b.push(good, all_of(good), true);
+        for (int k = 0; k < 3; k++) b.push(good, all_of(good));
+        b.push(failing, all_of(failing), true);
+        b.push(failing, all_of(failing));
+        b.run(400000);
+      }
+      printf("phase %-34s %s\n", "reset among dead passes", b.errors == errors_before ? "ok" : "errors");
       if (b.errors != errors_before) fails++;
     }
 
