@@ -2,6 +2,7 @@
 +incdir+rtl/include
 rtl/common/tv_clock_gate.v
 rtl/common/tv_fifo.v
+rtl/common/tv_fifo_2w.v
 rtl/common/tv_ram_1r1w.v
 rtl/common/tv_ram_1r1w_array.v
 rtl/common/tv_ram_sp.v

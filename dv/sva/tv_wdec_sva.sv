@@ -39,7 +39,34 @@ module tv_wdec_sva (
     input logic word_room,
     input logic pass_restart,
     input logic grant_head,
-    input logic grant_main
+    input logic grant_main,
+    input logic push1_valid,
+    input logic [47:0] push0_data,
+    input logic [47:0] push1_data,
+    input logic push1_room,
+    input logic skip_start,
+    input logic skip_first,
+    input logic [255:0] skip_live,
+    input logic drop_step,
+    input logic drop_weight1,
+    input logic drop_weight2,
+    input logic [3:0] drop_value1,
+    input logic [3:0] drop_value2,
+    input logic [7:0] drop_oc1,
+    input logic [7:0] drop_oc2,
+    input logic [7:0] drop_ic1,
+    input logic [7:0] drop_ic2,
+    input logic [4:0] drop_tap1,
+    input logic [4:0] drop_tap2,
+    input logic drop_end,
+    input logic held,
+    input logic [3:0] held_value,
+    input logic [7:0] held_oc,
+    input logic [7:0] held_ic,
+    input logic [4:0] held_tap,
+    input logic issue,
+    input logic issue_alone_eof,
+    input logic oc_pair_discard
 );
 
   default clocking cb @(posedge clk);
@@ -126,11 +153,11 @@ module tv_wdec_sva (
   localparam logic [3:0] KIND_DWCONV = 4'd1;
   localparam logic [3:0] KIND_FC = 4'd5;
 
-  logic [255:0] ring_dead[PASS_RING];
-  logic [255:0] ring_live[PASS_RING];
-  logic [3:0] ring_kind[PASS_RING];
-  logic [8:0] ring_in_ch[PASS_RING];
-  logic [8:0] ring_out_ch[PASS_RING];
+  logic [255:0] ring_dead  [PASS_RING];
+  logic [255:0] ring_live  [PASS_RING];
+  logic [  3:0] ring_kind  [PASS_RING];
+  logic [  8:0] ring_in_ch [PASS_RING];
+  logic [  8:0] ring_out_ch[PASS_RING];
   logic [31:0] passes_taken, passes_ended, passes_reported;
 
   function automatic logic [255:0] live_of(logic [255:0] dead, logic [8:0] in_ch);
@@ -195,9 +222,13 @@ module tv_wdec_sva (
   assert property (term_take && wdec_term_dense |->
                    term_live[wdec_term_ic] || (wdec_term_ic == 8'd0 && term_live == '0));
   a_dense_first :
-  assert property (term_take && wdec_term_dense && wdec_term_first |-> int'(wdec_term_ic) == lowest(term_live));
+  assert property (term_take && wdec_term_dense && wdec_term_first |-> int'(wdec_term_ic) == lowest(
+      term_live
+  ));
   a_dense_last :
-  assert property (term_take && wdec_term_dense && wdec_term_last |-> int'(wdec_term_ic) == highest(term_live));
+  assert property (term_take && wdec_term_dense && wdec_term_last |-> int'(wdec_term_ic) == highest(
+      term_live
+  ));
 
   // Within a filter every term keeps the filter's output channel
   logic [7:0] filter_oc;
@@ -212,17 +243,24 @@ module tv_wdec_sva (
   a_report_in_time :
   assert property (passes_reported >= $past(passes_ended));
   a_dense_report :
-  assert property (wdec_drop_valid && report_dense |->
-                   int'(wdec_drop_count) == dense_dropped(
+  assert property (wdec_drop_valid && report_dense |-> int'(wdec_drop_count) == dense_dropped(
       report_live, ring_in_ch[passes_reported%PASS_RING], ring_out_ch[passes_reported%PASS_RING]
   ));
 
   c_mask_none_dead :
-  cover property (pass_take && live_of(loop_pass_dead, loop_pass_in_ch) == live_of('0, loop_pass_in_ch));
+  cover property (pass_take && live_of(
+      loop_pass_dead, loop_pass_in_ch
+  ) == live_of(
+      '0, loop_pass_in_ch
+  ));
   c_mask_all_dead :
-  cover property (pass_take && loop_pass_kind != KIND_FC && live_of(loop_pass_dead, loop_pass_in_ch) == '0);
+  cover property (pass_take && loop_pass_kind != KIND_FC && live_of(
+      loop_pass_dead, loop_pass_in_ch
+  ) == '0);
   c_dense_all_dead :
-  cover property (pass_take && loop_pass_kind == KIND_FC && live_of(loop_pass_dead, loop_pass_in_ch) == '0);
+  cover property (pass_take && loop_pass_kind == KIND_FC && live_of(
+      loop_pass_dead, loop_pass_in_ch
+  ) == '0);
   c_sparse_dropped :
   cover property (wdec_drop_valid && !report_dense && wdec_drop_count != '0);
 
@@ -262,18 +300,169 @@ module tv_wdec_sva (
   // Internal FIFOs are never pushed when full
   a_weight_fifo_room :
   assert property (weight_push |-> weight_room);
+  a_weight_fifo_room2 :
+  assert property (push1_valid |-> weight_push && push1_room);
   a_word_fifo_room :
   assert property (word_push |-> word_room);
+
+  // Weight FIFO entries, as the drop stage packs them
+  localparam int E_EOP = 9;
+  localparam int E_TAP = 21;
+  localparam int E_IC = 26;
+  localparam int E_OC = 34;
+  localparam int E_VALUE = 42;
+  localparam int E_WEIGHT = 46;
+
+  function automatic logic [20:0] entry_key(logic [47:0] entry);
+    return {entry[E_OC+:8], entry[E_IC+:8], entry[E_TAP+:5]};
+  endfunction
+
+  function automatic logic [24:0] weight_sign(logic [7:0] oc, logic [7:0] ic, logic [4:0] tap,
+                                              logic [3:0] value);
+    return {oc, ic, tap, value};
+  endfunction
+
+  // Two pushes per cycle keep stream order: within a pass every weight
+  // entry lies past the one before it, port 1 behind port 0
+  logic order_open;
+  logic [20:0] order_last;
+  wire push0_weight = weight_push && push0_data[E_WEIGHT];
+  wire push1_weight = push1_valid && push1_data[E_WEIGHT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_open <= 1'b0;
+      order_last <= '0;
+    end else if (weight_push && push0_data[E_EOP]) begin
+      order_open <= 1'b0;
+    end else if (push1_weight) begin
+      order_open <= 1'b1;
+      order_last <= entry_key(push1_data);
+    end else if (push0_weight) begin
+      order_open <= 1'b1;
+      order_last <= entry_key(push0_data);
+    end
+  end
+
+  a_push_order :
+  assert property (push0_weight && order_open |-> entry_key(push0_data) > order_last);
+  a_push_pair_order :
+  assert property (push1_valid |-> push0_weight && !push0_data[E_EOP] && push1_weight && entry_key(
+      push1_data
+  ) > entry_key(
+      push0_data
+  ));
+  a_push_eop_alone :
+  assert property (push1_valid |-> !push1_data[E_EOP]);
+
+  // Drop stage invariant. Every weight the walk places either leaves in a
+  // FIFO entry or is dropped, with its position and value, and a weight is
+  // dropped exactly when the mask of its pass marks its channel dead. The
+  // weights at the drop stage belong to the oldest pass without a report.
+  wire [255:0] drop_dead = ring_dead[passes_reported%PASS_RING];
+  wire in1 = drop_step && drop_weight1;
+  wire in2 = drop_step && drop_weight2;
+  wire dropped1 = in1 && drop_dead[drop_ic1];
+  wire dropped2 = in2 && drop_dead[drop_ic2];
+  logic [24:0] sign_in, sign_out;
+  logic [31:0] count_in, count_out;
+
+  function automatic logic [24:0] entry_sign(logic [47:0] entry);
+    return weight_sign(entry[E_OC+:8], entry[E_IC+:8], entry[E_TAP+:5], entry[E_VALUE+:4]);
+  endfunction
+
+  wire [24:0] sign_in_next = sign_in ^ (in1 ? weight_sign(
+      drop_oc1, drop_ic1, drop_tap1, drop_value1
+  ) : '0) ^ (in2 ? weight_sign(
+      drop_oc2, drop_ic2, drop_tap2, drop_value2
+  ) : '0);
+  wire [24:0] sign_out_next = sign_out ^ (push0_weight ? entry_sign(
+      push0_data
+  ) : '0) ^ (push1_weight ? entry_sign(
+      push1_data
+  ) : '0) ^ (dropped1 ? weight_sign(
+      drop_oc1, drop_ic1, drop_tap1, drop_value1
+  ) : '0) ^ (dropped2 ? weight_sign(
+      drop_oc2, drop_ic2, drop_tap2, drop_value2
+  ) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sign_in   <= '0;
+      sign_out  <= '0;
+      count_in  <= '0;
+      count_out <= '0;
+    end else begin
+      sign_in   <= sign_in_next;
+      sign_out  <= sign_out_next;
+      count_in  <= count_in + in1 + in2;
+      count_out <= count_out + push0_weight + push1_weight + dropped1 + dropped2;
+    end
+  end
+
+  a_drop_count_kept :
+  assert property (count_in == count_out + held);
+  a_drop_sign_kept :
+  assert property (sign_in == (sign_out ^ (held ? weight_sign(
+      held_oc, held_ic, held_tap, held_value
+  ) : '0)));
+  a_held_live :
+  assert property (held |-> !drop_dead[held_ic] || $past(drop_end));
+  a_pushed_live :
+  assert property (push1_weight |-> !drop_dead[push1_data[E_IC+:8]]);
+
+  // An undecoded dead pass is never its layer's first and has no live channel
+  a_skip_not_first :
+  assert property (skip_start |-> !skip_first);
+  a_skip_all_dead :
+  assert property (skip_start |-> skip_live == '0);
+
+  // Pairs
+  c_pair :
+  cover property (drop_step && drop_weight1 && drop_weight2);
+  c_pair_cut :
+  cover property (issue && issue_alone_eof);
+  c_pair_discard :
+  cover property (oc_pair_discard);
+  c_dead_pass :
+  cover property (skip_start);
 
 endmodule
 
 bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .*,
     .weight_push(push0_valid),
-    .weight_room(weight_room0),
+    .weight_room(unused_weight_room0),
     .word_push(u_fetch.return_main),
     .word_room(u_fetch.unused_push_ready),
     .pass_restart(restart),
     .grant_head(u_fetch.grant_head),
-    .grant_main(u_fetch.grant_main)
+    .grant_main(u_fetch.grant_main),
+    .push1_valid(push1_valid),
+    .push0_data(push0_data),
+    .push1_data(push1_data),
+    .push1_room(unused_weight_room1),
+    .skip_start(restart && next_skip),
+    .skip_first(next_layer_first),
+    .skip_live(next_live),
+    .drop_step(u_decode.u_drop.hold_valid_step),
+    .drop_weight1(u_decode.u_drop.hold_weight1),
+    .drop_weight2(u_decode.u_drop.hold_weight2),
+    .drop_value1(u_decode.u_drop.hold_value1),
+    .drop_value2(u_decode.u_drop.hold_value2),
+    .drop_oc1(u_decode.u_drop.hold_oc1),
+    .drop_oc2(u_decode.u_drop.hold_oc2),
+    .drop_ic1(u_decode.u_drop.hold_ic1),
+    .drop_ic2(u_decode.u_drop.hold_ic2),
+    .drop_tap1(u_decode.u_drop.hold_tap1),
+    .drop_tap2(u_decode.u_drop.hold_tap2),
+    .drop_end(u_decode.u_drop.hold_end),
+    .held(u_decode.u_drop.held),
+    .held_value(u_decode.u_drop.held_value),
+    .held_oc(u_decode.u_drop.held_oc),
+    .held_ic(u_decode.u_drop.held_ic),
+    .held_tap(u_decode.u_drop.held_tap),
+    .issue(u_decode.issue),
+    .issue_alone_eof(u_decode.step_eof && !u_decode.step_missing && u_decode.pair_fits),
+    .oc_pair_discard(u_decode.oc_valid && u_decode.oc_pair && u_decode.first_stop)
 );

@@ -42,7 +42,7 @@ module tv_fifo_2w #(
       rd_ptr <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (push1_fire) begin
-        wr_ptr <= wr_ptr + 2'd2;
+        wr_ptr <= wr_ptr + {{(ADDR_W - 1) {1'b0}}, 2'd2};
       end else if (push0_fire) begin
         wr_ptr <= wr_next;
       end

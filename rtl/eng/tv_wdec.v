@@ -147,8 +147,8 @@ module tv_wdec (
   wire [TV_CH_IDX_W-1:0] accept_first = accept_low_found ? accept_low : {TV_CH_IDX_W{1'b0}};
   wire [TV_CH_IDX_W-1:0] accept_last_elem = accept_high_found ? ~accept_high_reversed : {TV_CH_IDX_W{1'b0}};
 
-  wire weight_room0;
-  wire weight_room1;
+  wire unused_weight_room0;
+  wire unused_weight_room1;
   wire unused_first_nz;
   wire head_ready;
   wire restart;
@@ -341,10 +341,10 @@ module tv_wdec (
       .clk        (clk),
       .rst_n      (rst_n),
       .push0_valid(push0_valid),
-      .push0_ready(weight_room0),
+      .push0_ready(unused_weight_room0),
       .push0_data (push0_data),
       .push1_valid(push1_valid),
-      .push1_ready(weight_room1),
+      .push1_ready(unused_weight_room1),
       .push1_data (push1_data),
       .pop_valid  (entry_valid),
       .pop_ready  (entry_pop),

@@ -74,6 +74,8 @@ module tv_wdec_decode (
 
   localparam integer TAP_MULT_W = TV_WDEC_MULTS * TV_WDEC_TAP_SUM_W;
   localparam integer IC_MULT_W = TV_WDEC_MULTS * TV_WDEC_IC_SUM_W;
+  localparam integer ROOM_ONE = TV_WDEC_TFIFO_DEPTH - 2;
+  localparam integer ROOM_PAIR = TV_WDEC_TFIFO_DEPTH - 3;
 
   // Pass geometry and multiple tables
   reg [TV_CH_W-1:0] out_ch;
@@ -227,8 +229,8 @@ module tv_wdec_decode (
       {3'b000, hold_valid_step} + {3'b000, hold_valid_step & hold_pair};
   wire [TV_WDEC_TFIFO_ADDR_W+1:0] credit_base =
       {1'b0, fifo_level} + {{(TV_WDEC_TFIFO_ADDR_W - 2) {1'b0}}, steps_in_flight};
-  wire credit_ok = credit_base <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0] - 2'd2;
-  wire credit_pair_ok = credit_base <= TV_WDEC_TFIFO_DEPTH[TV_WDEC_TFIFO_ADDR_W+1:0] - 2'd3;
+  wire credit_ok = credit_base <= ROOM_ONE[TV_WDEC_TFIFO_ADDR_W+1:0];
+  wire credit_pair_ok = credit_base <= ROOM_PAIR[TV_WDEC_TFIFO_ADDR_W+1:0];
   wire entries_ok = exhausted || (win_valid0 && ((ptr < 5'd30) || win_valid1 || win_last0));
   wire pair_fits = win_valid1 || win_last0 || (ptr < 5'd28);
   wire issue = active && !starved && entries_ok && credit_ok;
