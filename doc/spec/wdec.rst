@@ -99,8 +99,9 @@ Pairs
 
 We decode up to two steps per cycle. The issue stage parses the step at the
 window pointer and, from its length, the step right behind it. A pair uses
-at most five bytes, because its first step holds no end-of-filter entry. The two steps go down the digit stages together as a pair,
-and each stage carries both positions.
+at most five bytes, because its first step holds no end-of-filter entry. The
+two steps go down the digit stages together, and each stage carries both
+positions.
 
 The steps of a pass are grouped in order from the first. A step starts a pair
 with the step after it unless one of the following holds, in which case it
@@ -497,13 +498,17 @@ with the right count for a dense pass.
 The checker also follows the weight FIFO's two write ports and checks that
 the second port writes only with the first and that pushed weights keep
 stream order (output channel, then input channel, then tap, never going
-back within a pass). At the drop stage it checks the invariant of the
-previous section on both sides, and it checks that an undecoded dead pass is
+back within a pass). At the drop stage it checks the invariant given under
+Weight drops on both sides, and it checks that an undecoded dead pass is
 never the first of its layer and has every input channel dead. Its cover
-properties are ``c_pair`` (a pair places two weights), ``c_pair_filter_end``
-(a pair whose second step ends its filter), ``c_pair_discard`` (a second step
-discarded behind a first step that ends the pass) and ``c_dead_pass`` (an
-undecoded dead pass).
+properties are ``c_pair`` (a pair places two weights), ``c_pair_cut`` (a
+step that ends its filter goes alone although the window holds the next
+step), ``c_pair_discard`` (a second step discarded behind a first step that
+ends the pass) and ``c_dead_pass`` (an undecoded dead pass).
+
+The FIFO's own checker ``tv_fifo_2w_sva`` compares every entry read with a
+reference queue fed by both write ports, and checks the level and that
+neither port writes without room.
 
 .. list-table:: Cycles at full rate, three passes per layer
    :header-rows: 1
@@ -530,12 +535,12 @@ undecoded dead pass).
      - 0
    * - 3x3 conv, 4 to 8 channels, every weight -8
      - 867
-     - 873
-     - 6
+     - 867
+     - 0
    * - 1x1 depthwise, 96 channels, 70% zeros
      - 102
-     - 118
-     - 16
+     - 102
+     - 0
    * - FC, 48 inputs to 130 outputs
      - 795
      - 799
@@ -553,32 +558,32 @@ undecoded dead pass).
      - 1251
      - 1638
      - 804
-     - 1639
+     - 1272
    * - 3x3 depthwise, 64 channels, 80% zeros
      - 321
      - 357
      - 156
-     - 398
+     - 324
    * - pointwise, 64 to 64 channels, 30% zeros
      - 6687
      - 8688
      - 4311
-     - 8697
+     - 6687
    * - 5x5 conv, 256 to 4 channels, 93% zeros, two pruned filters
      - 2130
      - 2709
      - 1317
-     - 3536
+     - 2169
    * - 3x3 conv, 4 to 8 channels, every weight -8
      - 435
      - 864
      - 432
-     - 855
+     - 486
    * - 1x1 depthwise, 96 channels, 70% zeros
      - 63
      - 72
      - 24
-     - 116
+     - 85
    * - FC, 48 inputs to 130 outputs
      - 396
      - 216
