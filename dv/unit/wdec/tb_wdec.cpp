@@ -666,6 +666,15 @@ struct Bench {
         bool queued = cur.accepted < last_eop_cycle;
         timings.push_back(
             {cur.layer, cur.all_dead, cur.undecoded, queued, (long)cur.terms.size(), cur.rule_cycles, cycle - from});
+
+        // A pass started on an idle decoder cannot beat the two-step rule,
+        // which also shows that a first pass with every channel dead was
+        // decoded
+        if (!queued && cycle - from < cur.rule_cycles) {
+          printf("cycle %ld layer %s (%zu dead): pass took %ld cycles, the two-step rule needs %ld\n", cycle,
+                 layers[cur.layer].name.c_str(), cur.dead.count(), cycle - from, cur.rule_cycles);
+          errors++;
+        }
       }
       last_eop_cycle = cycle;
     }
@@ -1480,6 +1489,15 @@ int main(int argc, char** argv) {
         b.push(li, all);
         b.push(li, all);
         b.run(400000);
+
+        // A first pass with every channel dead, alone, must fetch its stream
+        long before_first = b.grants;
+        b.push(li, all, true);
+        b.run(400000);
+        if (b.layers[li].request_bytes() > 0 && b.grants == before_first) {
+          printf("layer %s: first pass with every channel dead fetched no slot word\n", b.layers[li].name.c_str());
+          b.errors++;
+        }
 
         // Later dead passes alone, after the first pass has finished
         long grants_before = b.grants;
