@@ -1597,6 +1597,72 @@ int main(int argc, char** argv) {
       if (b.errors != errors_before) fails++;
     }
   }
+  // Random byte streams on small layers: weights, escapes and ends of filter
+  // in any order, streams cut anywhere, masks of every kind. They are written
+  // over the slot from its start, so this section runs last.
+  {
+    std::mt19937_64 fuzz_rng(777);
+    auto draw = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(fuzz_rng); };
+    const Kind kinds[] = {CONV, DWCONV, PWCONV};
+    const int tap_counts[] = {1, 2, 3, 9, 25};
+    size_t first_case = b.layers.size();
+    int at = 0;
+    for (int n = 0; n < 500; n++) {
+      Layer L;
+      L.kind = kinds[draw(0, 2)];
+      L.taps = L.kind == PWCONV ? 1 : tap_counts[draw(0, 4)];
+      L.in_ch = draw(1, L.kind == DWCONV ? 12 : 6);
+      L.out_ch = L.kind == DWCONV ? L.in_ch : draw(1, 8);
+      int length = draw(0, 40);
+      for (int k = 0; k < length; k++) {
+        int pick = draw(0, 99);
+        if (pick < 15) L.bytes.push_back(0x00);
+        else if (pick < 40) L.bytes.push_back((uint8_t)(draw(1, 15) << 4));
+        else L.bytes.push_back((uint8_t)((draw(0, 15) << 4) | draw(1, 15)));
+      }
+      if (draw(0, 2) == 0) L.w_bytes = draw(0, length);
+      L.name = "random stream " + std::to_string(n);
+      at += draw(0, 40);
+      b.place(L, at);
+      at += (int)L.bytes.size();
+      b.layers.push_back(L);
+    }
+    const Phase fuzz_phases[] = {{"random streams, random ready and grant", 0.7, 0.6},
+                                 {"random streams, full rate", 1.0, 1.0}};
+    for (const Phase& ph : fuzz_phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      size_t from = b.timings.size();
+      b.timed = ph.ready == 1.0 && ph.grant == 1.0;
+      for (size_t li = first_case; li < b.layers.size(); li++) {
+        const Layer& L = b.layers[li];
+        Mask all, some;
+        for (int c = 0; c < L.in_ch; c++) {
+          all.set(c);
+          if (draw(0, 1)) some.set(c);
+        }
+        bool dead_first = draw(0, 3) == 0;
+        b.push((int)li, dead_first ? all : Mask(), true);
+        b.push((int)li, some);
+        b.push((int)li, all);
+        b.push((int)li, Mask());
+      }
+      b.run(2000000);
+      b.timed = false;
+      long worst = 0, undecoded = 0;
+      for (size_t n = from; n < b.timings.size(); n++) {
+        const PassTiming& t = b.timings[n];
+        if (t.undecoded) undecoded = std::max(undecoded, t.cycles);
+        else if (t.queued) worst = std::max(worst, t.cycles - std::max(t.terms, t.rule_cycles));
+      }
+      if (ph.ready == 1.0 && ph.grant == 1.0)
+        printf("random streams at full rate: worst pass %ld cycles over max(terms, decode), undecoded dead pass %ld\n",
+               worst, undecoded);
+      printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+  }
   printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
 
   b.dut->final();
