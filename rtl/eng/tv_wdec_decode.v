@@ -571,7 +571,8 @@ module tv_wdec_decode (
   reg [TV_WDEC_SKIP_W-1:0] oc_skip2;
   reg [TV_WDEC_SKIP_W-1:0] oc_escape2;
   reg oc_step2;
-  reg oc_weight1;
+  // Named without its step number for the bound cover checker
+  reg oc_weight;
   reg oc_weight2;
   reg [3:0] oc_value1;
   reg [3:0] oc_value2;
@@ -593,7 +594,7 @@ module tv_wdec_decode (
       oc_skip2    <= {TV_WDEC_SKIP_W{1'b0}};
       oc_escape2  <= {TV_WDEC_SKIP_W{1'b0}};
       oc_step2    <= 1'b0;
-      oc_weight1  <= 1'b0;
+      oc_weight   <= 1'b0;
       oc_weight2  <= 1'b0;
       oc_value1   <= 4'd0;
       oc_value2   <= 4'd0;
@@ -613,7 +614,7 @@ module tv_wdec_decode (
       oc_skip2    <= ic_a2_carry;
       oc_escape2  <= ic_e2_carry;
       oc_step2    <= ic_b2_inc;
-      oc_weight1  <= ic_weight1;
+      oc_weight   <= ic_weight1;
       oc_weight2  <= ic_weight2;
       oc_value1   <= ic_value1;
       oc_value2   <= ic_value2;
@@ -638,7 +639,7 @@ module tv_wdec_decode (
   // oc_next. A paired first step never holds an end of filter.
   wire first_over = oc_pair ? (oc_b1 >= oc_limit) : (oc_next >= oc_limit);
   wire first_stop = first_over || oc_missing1;
-  wire first_err = (oc_missing1 && !first_over) || (oc_weight1 && (oc_a1 >= oc_limit) && (oc_e1 < oc_limit));
+  wire first_err = (oc_missing1 && !first_over) || (oc_weight && (oc_a1 >= oc_limit) && (oc_e1 < oc_limit));
   wire second_over = oc_next >= oc_limit;
   wire second_stop = second_over || oc_missing2;
   wire second_err = (oc_missing2 && !second_over) ||
@@ -693,7 +694,7 @@ module tv_wdec_decode (
     end else begin
       hold_valid_step <= oc_valid;
       hold_pair       <= oc_valid && oc_pair;
-      hold_weight1    <= oc_valid && oc_weight1 && (oc_a1 < oc_limit);
+      hold_weight1    <= oc_valid && oc_weight && (oc_a1 < oc_limit);
       hold_weight2    <= oc_valid && second_taken && oc_weight2 && (oc_a2 < oc_limit);
       hold_end        <= pass_end;
       hold_err        <= pass_err;
