@@ -448,6 +448,31 @@ From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
 has a single weight far from the next one.
 
+With ``loop_term_ready`` held high and immediate grants, a pass must end
+within the following number of cycles, counted from the cycle after the
+previous pass's EOP is taken (or from its request on an idle decoder). Terms
+include the EOP, and decode cycles are those of the two-step rule.
+
+.. list-table:: Pass time at full rate
+   :header-rows: 1
+
+   * - Pass
+     - Cycles at most
+   * - Sparse, no dead channel
+     - max(terms, decode cycles) + 4
+   * - Sparse, some channels dead
+     - max(terms, decode cycles) + 32
+   * - Undecoded dead pass, queued behind another pass
+     - 5
+   * - Undecoded dead pass, idle decoder
+     - 8
+
+The margin with dead channels is larger because dropped weights come in
+runs. Inside a run the decoder is the bound and the weight FIFO drains, and
+between runs the column is the bound, so the two do not overlap perfectly.
+The 5x5 layer from 256 to 4 channels with half its inputs dead comes closest
+at 30 cycles per pass.
+
 Verification
 ------------
 
