@@ -91,7 +91,7 @@ its loop in one cycle. A depthwise pass uses an input channel radix of one.
 
 One weight is held back in the last stage until the next weight or the end of
 the pass shows whether it is the last of its filter. Weights then wait in a
-16-entry FIFO, and the output stage sends one CSD digit per cycle from its
+16-entry FIFO with two write ports, and the output stage sends one CSD digit per cycle from its
 head.
 
 Pairs
@@ -114,23 +114,25 @@ goes alone:
 
 This is the grouping of the decode cycles in the block specification
 (Performance figures), and each pair or lone step is one cycle. The hardware
-follows it with two exceptions, each of which costs a cycle and changes no
-term. A step is also sent alone when the two words in the window do not hold
-all five bytes the pair might need (the pointer sits in the last four bytes
-of the first word and the second word has not arrived), or when the weight FIFO
-has room for one more weight but not for two. The issue stage cannot know
+follows it with two exceptions, neither of which changes a term. A step is
+also sent alone when the two words in the window do not hold all five bytes
+the pair might need (the pointer sits in the last four bytes of the first
+word and the second word has not arrived), or when the weight FIFO has room
+for one more weight but not for two. The first costs a decode cycle and is
+rare. The second happens mostly while the column is the bound, and then it
+costs nothing. The issue stage cannot know
 that a step is the pass's last, so it pairs such a step like any other and
 the digit stages discard the second step (below).
 
-Inside a stage, the first step's weight position and the position after it
-are reduced as before. The second step's amount is the first step's whole
+Inside a stage, each step's weight position and the position after it are
+reduced side by side. The second step's amount is the first step's whole
 move plus its own, so its sums reach 63 + 1 above the digit, and the stage
-compares them with the multiples up to 64 of the radix. The tables double
-in size, not in number: one table of 64 multiples per level serves all the
-sums of both steps. A lone step sends its own amounts in both positions, so
-the digit register always takes the second position and its loop is one
-add, one compare bank and one subtract as before. The escape-alone position
-keeps its own carry chain for each step.
+compares them with the multiples up to 64 of the radix. One table of 64
+multiples per level serves every sum of both steps. A lone step sends its
+own amounts in both positions, so the digit register always takes the
+second position and its loop stays one add, one compare bank and one
+subtract. The escape-alone position keeps its own carry chain for each
+step.
 
 At the output channel stage we look at the first step alone. When it takes
 p to or past T, or fails, the pass ends there and the second step is
