@@ -486,8 +486,9 @@ struct Bench {
   long grants = 0;
   int last_queued = -1;
   long last_eop_cycle = -1;
-  bool timed = false;  // full rate with immediate grants
+  int last_eop_layer = 0;
   std::vector<PassTiming> timings;
+  long slow_kinds[3] = {0, 0, 0}, idle_over = 0;
 
   // Long stretches of loop_term_ready low, to fill the weight FIFO
   bool stretches = false;
@@ -661,22 +662,9 @@ struct Bench {
     }
     expect_pos++;
     if (got.eop) {
-      if (timed) {
-        long from = std::max(last_eop_cycle, cur.accepted);
-        bool queued = cur.accepted < last_eop_cycle;
-        timings.push_back(
-            {cur.layer, cur.all_dead, cur.undecoded, queued, (long)cur.terms.size(), cur.rule_cycles, cycle - from});
-
-        // A pass started on an idle decoder cannot beat the two-step rule,
-        // which also shows that a first pass with every channel dead was
-        // decoded
-        if (!queued && cycle - from < cur.rule_cycles) {
-          printf("cycle %ld layer %s (%zu dead): pass took %ld cycles, the two-step rule needs %ld\n", cycle,
-                 layers[cur.layer].name.c_str(), cur.dead.count(), cycle - from, cur.rule_cycles);
-          errors++;
-        }
-      }
+      if (full_rate()) time_pass();
       last_eop_cycle = cycle;
+      last_eop_layer = cur.layer;
     }
     if (got.eop || expect_pos >= cur.terms.size()) {
       if (!got.eop || expect_pos != cur.terms.size()) {
@@ -685,6 +673,47 @@ struct Bench {
         errors++;
       }
       running = false;
+    }
+  }
+
+  bool full_rate() const { return ready_p == 1.0 && grant_p == 1.0 && !stretches; }
+
+  // Pass time at full rate, from the previous pass's EOP, or from the request
+  // when the decoder was idle, to this pass's EOP
+  void time_pass() {
+    long from = std::max(last_eop_cycle, cur.accepted), cycles = cycle - from;
+    long terms = (long)cur.terms.size(), ideal = std::max(terms, cur.rule_cycles);
+    bool queued = cur.accepted < last_eop_cycle, dense = layers[cur.layer].kind == FC;
+    const char* name = layers[cur.layer].name.c_str();
+    timings.push_back({cur.layer, cur.all_dead, cur.undecoded, queued, terms, cur.rule_cycles, cycles});
+
+    // A pass started on an idle decoder cannot beat the two-step rule,
+    // which also shows that a first pass with every channel dead was decoded
+    if (!queued && cycles < cur.rule_cycles) {
+      printf("cycle %ld layer %s (%zu dead): pass took %ld cycles, the two-step rule needs %ld\n", cycle, name,
+             cur.dead.count(), cycles, cur.rule_cycles);
+      errors++;
+    }
+
+    // Pass time bounds. Decoded passes on an idle decoder also carry the
+    // start of the pipeline and are only tallied.
+    long bound = -1;
+    if (cur.undecoded)
+      bound = queued ? 5 : 8;
+    else if (!dense && queued)
+      bound = ideal + (cur.dead.none() ? 4 : 32);
+    else if (!dense)
+      idle_over = std::max(idle_over, cycles - ideal);
+    if (bound >= 0 && cycles > bound) {
+      // Kinds of slow pass: behind a dense pass, requested less than the
+      // 12-cycle start latency before the previous EOP, any other
+      int kind = layers[last_eop_layer].kind == FC ? 0 : last_eop_cycle - cur.accepted < 12 ? 1 : 2;
+      if (slow_kinds[kind]++ < 3)
+        printf("cycle %ld layer %s (%zu dead): pass took %ld cycles, at most %ld allowed (terms %ld, decode %ld), "
+               "request taken %ld cycles before the EOP of %s\n",
+               cycle, name, cur.dead.count(), cycles, bound, terms, cur.rule_cycles, last_eop_cycle - cur.accepted,
+               layers[last_eop_layer].name.c_str());
+      errors++;
     }
   }
 
@@ -979,10 +1008,8 @@ int main(int argc, char** argv) {
     long t0 = b.terms;
     size_t from = b.timings.size();
     b.first_term_cycle = -1;
-    b.timed = b.ready_p == 1.0 && b.grant_p == 1.0;
     for (int k = 0; k < 3; k++) b.push(li, dead);
     b.run(limit);
-    b.timed = false;
     if (b.ready_p != 1.0 || b.grant_p != 1.0) return false;
     long terms = b.terms - t0, rule = 0, worst = 0;
     for (size_t n = from; n < b.timings.size(); n++) {
@@ -1479,7 +1506,6 @@ int main(int argc, char** argv) {
       for (int li : dead_layers) {
         const Mask all = all_of(li);
         size_t from = b.timings.size();
-        b.timed = ph.ready == 1.0 && ph.grant == 1.0;
         b.push(li, Mask(), true);
         b.push(li, all);
         b.push(li, all);
@@ -1503,7 +1529,6 @@ int main(int argc, char** argv) {
         long grants_before = b.grants;
         for (int k = 0; k < 4; k++) b.push(li, all);
         b.run(400000);
-        b.timed = false;
         if (b.layers[li].kind != FC && b.grants != grants_before) {
           printf("layer %s: undecoded dead passes fetched %ld slot words\n", b.layers[li].name.c_str(),
                  b.grants - grants_before);
@@ -1634,7 +1659,6 @@ int main(int argc, char** argv) {
       b.grant_p = ph.grant;
       long errors_before = b.errors;
       size_t from = b.timings.size();
-      b.timed = ph.ready == 1.0 && ph.grant == 1.0;
       for (size_t li = first_case; li < b.layers.size(); li++) {
         const Layer& L = b.layers[li];
         Mask all, some;
@@ -1649,7 +1673,6 @@ int main(int argc, char** argv) {
         b.push((int)li, Mask());
       }
       b.run(2000000);
-      b.timed = false;
       long worst = 0, undecoded = 0;
       for (size_t n = from; n < b.timings.size(); n++) {
         const PassTiming& t = b.timings[n];
@@ -1664,6 +1687,9 @@ int main(int argc, char** argv) {
     }
   }
   printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
+  printf("passes over their time bound at full rate: %ld behind a dense pass, %ld requested late, %ld others\n",
+         b.slow_kinds[0], b.slow_kinds[1], b.slow_kinds[2]);
+  printf("worst decoded pass on an idle decoder: %ld cycles over max(terms, decode)\n", b.idle_over);
 
   b.dut->final();
   delete b.dut;
