@@ -124,11 +124,8 @@ costs nothing. The issue stage cannot know
 that a step is the pass's last, so it pairs such a step like any other and
 the digit stages discard the second step (below).
 
-Inside a stage, each step's weight position and the second step's position
-after its weight are reduced side by side. The first step's position after
-its weight needs no compare bank of its own, because it carries one more
-than the weight exactly when the weight sits on the digit's last value
-(radix minus one). The second step's amount is the first step's whole
+Inside a stage, each step's weight position and the position after it are
+reduced side by side. The second step's amount is the first step's whole
 move plus its own, so its sums reach 63 + 1 above the digit, and the stage
 compares them with the multiples up to 64 of the radix. One table of 64
 multiples per level serves every sum of both steps. A lone step sends its

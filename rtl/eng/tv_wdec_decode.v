@@ -84,13 +84,8 @@ module tv_wdec_decode (
   reg pass_skip;
   reg [TAP_MULT_W-1:0] tap_mults;
   reg [IC_MULT_W-1:0] ic_mults;
-  reg [TV_TAPS_W-1:0] tap_top;
-  reg [TV_CH_IDX_W-1:0] ic_top;
 
   wire [TV_CH_W-1:0] next_ic_radix = next_depthwise ? {{(TV_CH_W - 1) {1'b0}}, 1'b1} : next_in_ch;
-  wire [TV_TAPS_W-1:0] next_tap_top = next_taps - 1'b1;
-  wire [TV_CH_W-1:0] next_ic_top = next_ic_radix - 1'b1;
-  wire unused_ic_top = next_ic_top[TV_CH_W-1];
   reg [TAP_MULT_W-1:0] next_tap_mults;
   reg [IC_MULT_W-1:0] next_ic_mults;
   integer k;
@@ -119,8 +114,6 @@ module tv_wdec_decode (
       pass_skip  <= 1'b0;
       tap_mults  <= {TAP_MULT_W{1'b1}};
       ic_mults   <= {IC_MULT_W{1'b1}};
-      tap_top    <= {TV_TAPS_W{1'b0}};
-      ic_top     <= {TV_CH_IDX_W{1'b0}};
     end else if (restart) begin
       out_ch     <= next_out_ch;
       depthwise  <= next_depthwise;
@@ -128,8 +121,6 @@ module tv_wdec_decode (
       pass_skip  <= next_skip;
       tap_mults  <= next_tap_mults;
       ic_mults   <= next_ic_mults;
-      tap_top    <= next_tap_top;
-      ic_top     <= next_ic_top[TV_CH_IDX_W-1:0];
     end
   end
 
@@ -344,7 +335,7 @@ module tv_wdec_decode (
   wire [TV_TAPS_W-1:0] tap_a1_digit;
   wire [TV_WDEC_SKIP_W-1:0] tap_a1_carry;
   wire [TV_TAPS_W-1:0] unused_tap_b1_digit;
-  wire unused_tap_b1_inc;
+  wire tap_b1_inc;
   wire [TV_TAPS_W-1:0] tap_a2_digit;
   wire [TV_WDEC_SKIP_W-1:0] tap_a2_carry;
   wire [TV_TAPS_W-1:0] tap_b2_digit;
@@ -356,17 +347,13 @@ module tv_wdec_decode (
   ) u_tap1 (
       .digit    (tap_digit),
       .amount   (tap_skip1),
-      .step     (1'b0),
+      .step     (tap_step1),
       .multiples(tap_mults),
       .a_digit  (tap_a1_digit),
       .a_carry  (tap_a1_carry),
       .b_digit  (unused_tap_b1_digit),
-      .b_inc    (unused_tap_b1_inc)
+      .b_inc    (tap_b1_inc)
   );
-
-  // The first step's position after its weight carries one more exactly
-  // when the weight sits on the last digit, which saves a compare bank
-  wire tap_b1_inc = tap_step1 && (tap_a1_digit == tap_top);
 
   tv_wdec_radix #(
       .DIGIT_W(TV_TAPS_W),
@@ -493,7 +480,7 @@ module tv_wdec_decode (
   wire [TV_CH_IDX_W-1:0] ic_a1_digit;
   wire [TV_WDEC_SKIP_W-1:0] ic_a1_carry;
   wire [TV_CH_IDX_W-1:0] unused_ic_b1_digit;
-  wire unused_ic_b1_inc;
+  wire ic_b1_inc;
   wire [TV_CH_IDX_W-1:0] ic_a2_digit;
   wire [TV_WDEC_SKIP_W-1:0] ic_a2_carry;
   wire [TV_CH_IDX_W-1:0] ic_b2_digit;
@@ -505,15 +492,13 @@ module tv_wdec_decode (
   ) u_ic1 (
       .digit    (ic_digit),
       .amount   (ic_skip1),
-      .step     (1'b0),
+      .step     (ic_step1),
       .multiples(ic_mults),
       .a_digit  (ic_a1_digit),
       .a_carry  (ic_a1_carry),
       .b_digit  (unused_ic_b1_digit),
-      .b_inc    (unused_ic_b1_inc)
+      .b_inc    (ic_b1_inc)
   );
-
-  wire ic_b1_inc = ic_step1 && (ic_a1_digit == ic_top);
 
   tv_wdec_radix #(
       .DIGIT_W(TV_CH_IDX_W),
