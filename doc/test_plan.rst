@@ -1023,6 +1023,13 @@ the mask of every pass from the data the block wrote, and checks the terms of
 each pass against its live weights, so a dropped weight that should have run,
 or the reverse, is a term mismatch.
 
+Streaming convolutions skip when their input ring carries bitmap words. The
+packer sets ``RING_BITMAP`` on every streaming CONV, DWCONV and PWCONV layer
+by default and sizes Ws to hold the word, so every streaming test runs on
+bitmaps unless its image was packed without them. The C model predicts the
+bitmap words that the copy and tv_post write together with the step, and
+builds each streaming mask from the bitmaps of the live kernel columns.
+
 After every hop, in every top-level test, a reader process reads
 ``PERF_COL_BUSY`` and ``PERF_DROPPED`` and compares them with the model's live
 terms and dropped weights of that hop. The reader takes the APB bus ahead of
@@ -1054,6 +1061,9 @@ Plusargs
    * - ``+pcm=silence``, ``+pcm=tone``
      - Zero samples, or the two tones without noise, which leaves the bands
        far from both tones at the floor.
+   * - ``+pcm=bands``
+     - As ``tone``, with a second tone of 6 kHz on channel 0. Channel 0 then
+       has live bands near 440 Hz and 6 kHz and silent bands between them.
    * - ``+mel_offset=N``
      - ``LOG_OFFSET`` of the front end, 30 by default. With 20 a band at the
        floor gives a feature of exactly 0, so silence copies zero words.
@@ -1068,7 +1078,9 @@ output channels of every hidden ReLU or ReLU6 layer and gives them a bias
 below any accumulator the weights can reach, so they are 0 whatever the
 input. ``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
-``build.sh`` runs it beside the image list.
+``build.sh`` runs it beside the image list. It also patches the
+``RING_BITMAP`` bit and Ws of packed images for the images that break the
+bitmap rules or carry no bitmaps, and raises biases for the cost images.
 
 .. list-table:: Images for zero-skipping
    :header-rows: 1
@@ -1113,6 +1125,34 @@ chosen by hand. It empties their filters and zeroes their biases, and
      - reference streaming network whose TPOOL scales its sum by 1/256
      - none, but one step over 32 rounds to 0 in every channel, so the FC
        input of the first hop of a stream is all zero
+   * - ``zero_dw_half``
+     - reference network, seed 13, 80%
+     - half the outputs of layer 0 and of each pointwise layer that feeds a
+       depthwise layer, so every depthwise layer has 32 empty filters whose
+       biases give bias-only tiles
+   * - ``zero_stream_bands``
+     - reference streaming network, seed 10, 50%
+     - channel 0 of the last pointwise layer, so bit 0 of the last plane step
+       that tv_post writes before each layer 0 is set
+   * - ``zero_stream_plain``
+     - ``stream_ref_dead25`` with ``RING_BITMAP`` cleared in every layer
+     - as ``stream_ref_dead25``, but no ring carries bitmap words
+   * - ``zero_cost_ref``, ``zero_cost_stream``
+     - ``reference_0`` and ``stream_ref_0`` with every hidden bias raised
+       above the most negative accumulator the layer can reach
+     - none. No hidden output byte can be 0, so no word, line or vector
+       element is ever dead
+   * - ``bad_bitmap_gapool``, ``-tpool``, ``-fc``
+     - ``stream_small`` (seed 14) with ``RING_BITMAP`` set on its GAPOOL,
+       TPOOL or FC layer
+     - ``MODEL_BAD``
+   * - ``bad_bitmap_ws``
+     - ``stream_small`` with ``RING_BITMAP`` on layer 1 and Ws equal to the
+       step's three words
+     - ``MODEL_BAD``
+   * - ``bitmap_full``
+     - ``mixed`` with ``RING_BITMAP`` set in every layer
+     - none. A full-recompute model ignores the flag and must run
 
 Checks
 ~~~~~~
@@ -1129,10 +1169,22 @@ when its bias requantizes to 0 with the largest and with the smallest
 accumulator that INT8 inputs can reach through its live inputs. Layer 0's
 input is dead when every copied word is zero, and deadness carries through
 the layers. Every hop with skipping on must drop at least those weights,
-since zero words in the data only add drops. A streaming hop counts its FC
-layers only. ``fc`` finds the FC input in the trace (the word written just
+since zero words in the data only add drops. A streaming hop counts the
+layers that run in it, worked out from the hop of the stream (a stride-2
+layer runs on its even input steps, an FC layer and everything behind it in
+every hop). Its convolutions count only where their input ring carries
+bitmaps, and its layer 0 only when every frame of the run is silent. With
+``--with IMAGE`` the bound adds model 1's image, and with ``--unskipped`` the
+image must carry no bitmaps and no hop may drop more weights than its FC
+layers hold. ``fc`` finds the FC input in the trace (the word written just
 before the FC output) and checks which of its elements are zero. ``perf``
 reads the figures and the column-busy table of a measured hop from the log.
+With ``--dead-tiles N`` it also reads the copied map from the trace and
+counts the tiles of the reference network's first layer whose word set is
+all zero. At least N of them must lie before a live tile, because only those
+fall inside the layer's busy window. ``zero_compare --no-drops`` fails a hop
+that has a dead input, since the cost figure is defined only for hops without
+one.
 
 For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
 in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and

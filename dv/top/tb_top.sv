@@ -434,7 +434,8 @@ module tb_top;
   endfunction
 
   // +pcm=silence sends zeros, and +pcm=tone leaves out the noise, so that the bands far from
-  // both tones stay at the floor
+  // both tones stay at the floor. +pcm=bands adds a 6 kHz tone to channel 0, so that its
+  // silent bands lie between two live ones.
   string pcm_mode = "noise";
 
   function automatic logic [31:0] pcm_sample(longint n);
@@ -444,8 +445,10 @@ module tb_top;
     phase0 = 2.0 * 3.14159265358979 * 440.0 * real'(n) / 16000.0;
     phase1 = 2.0 * 3.14159265358979 * (1200.0 + 0.05 * real'(n % 16000)) * real'(n) / 16000.0;
     noise = real'(pcm_steady ? steady_noise(n) : $urandom_range(0, 4000)) - 2000.0;
-    if (pcm_mode == "tone") noise = 0.0;
+    if (pcm_mode == "tone" || pcm_mode == "bands") noise = 0.0;
     ch0 = int'(8000.0 * $sin(phase0) + noise);
+    if (pcm_mode == "bands")
+      ch0 += int'(6000.0 * $sin(2.0 * 3.14159265358979 * 6000.0 * real'(n) / 16000.0));
     ch1 = int'(2000.0 * $sin(phase1));
     return {16'(ch1), 16'(ch0)};
   endfunction
@@ -2613,7 +2616,7 @@ module tb_top;
       if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
     end
     if ($value$plusargs("pcm=%s", pcm_mode) && pcm_mode != "silence" && pcm_mode != "tone" &&
-        pcm_mode != "noise")
+        pcm_mode != "bands" && pcm_mode != "noise")
       fail({"unknown PCM source ", pcm_mode});
     if ($value$plusargs("mel_offset=%d", mel_offset)) ;
     if ($value$plusargs("busy=%d", busy_enforce)) ;

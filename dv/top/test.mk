@@ -114,7 +114,8 @@ TESTS += test-top-stream-ref30 test-top-stream-ref50 test-top-stream-ref80 test-
 	test-top-stream-two test-top-stream-two-perf test-top-stream-beside-full test-top-stream-refused \
 	test-top-stream-s2r3 test-top-stream-sx2 test-top-stream-sy4 test-top-stream-long \
 	test-top-stream-c128 test-top-stream-c256 test-top-stream-restart test-top-stream-binds \
-	test-top-stream-reset test-top-model-bad-stream $(STREAM_RANDOM:%=test-top-stream-random-%) \
+	test-top-stream-reset test-top-model-bad-stream test-top-model-bad-bitmap \
+	$(STREAM_RANDOM:%=test-top-stream-random-%) \
 	test-top-stream-random-207 test-top-onnx-stream test-top-stream-events-ref \
 	test-top-stream-events-random
 
@@ -163,6 +164,12 @@ test-top-model-bad-stream:
 	@$(RUN_TEST) top_model_bad_stream bash dv/top/run.sh model_bad \
 		+bad=$(MODEL_BAD_STREAM),$(MODEL_BAD_RINGS),bad_tpool_full \
 		+bad_first=bad_stream_lx0,bad_ring_buffer,bad_tpool_full
+# RING_BITMAP outside a streaming convolution, or without room for the bitmap word, and a full
+# model that has the flag everywhere, where it is not looked at
+test-top-model-bad-bitmap:
+	@$(RUN_TEST) top_model_bad_bitmap bash dv/top/run.sh model_bad \
+		+bad=bad_bitmap_gapool,bad_bitmap_tpool,bad_bitmap_fc,bad_bitmap_ws +control=bitmap_full \
+		+bad_first=bad_bitmap_ws
 
 $(STREAM_RANDOM:%=test-top-stream-random-%): test-top-stream-random-%:
 	@$(RUN_TEST) top_stream_random_$* bash dv/top/run.sh stream_run +model0=stream_random_$* +hops=8 \

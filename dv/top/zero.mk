@@ -11,7 +11,9 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	test-top-zero-stream-bad $(ZERO_RANDOM:%=test-top-zero-random-%) \
 	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%) test-top-zero-cost \
 	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
-	test-top-zero-stream-perf-ref50
+	test-top-zero-stream-perf-ref50 test-top-zero-stream-two test-top-zero-stream-plain \
+	test-top-zero-bands-ref50 test-top-zero-bands-ref80 test-top-zero-dw-half \
+	test-top-zero-stream-bands test-top-zero-stream-silence
 
 # Every layer output, logit and event alike with skipping on and off
 .PHONY: test-top-zero-onoff
@@ -93,3 +95,33 @@ test-top-zero-stream-perf-ref25:
 test-top-zero-stream-perf-ref50:
 	@$(RUN_TEST) top_zero_stream_perf_ref50 bash dv/top/zero_perf.sh stream_ref_dead50 \
 		"--second-max 2000" stream_run +perf +busy=0 +on=0
+
+# Streaming masks: two dead-channel networks side by side, and the same network without
+# bitmaps, whose convolutions must run every weight
+test-top-zero-stream-two:
+	@$(RUN_TEST) top_zero_stream_two bash dv/top/zero_run.sh stream_ref_dead25 \
+		"bound --drops --with stream_ref_dead50" -- +model1=stream_ref_dead50 +hops=6 +on=0
+test-top-zero-stream-plain:
+	@$(RUN_TEST) top_zero_stream_plain bash dv/top/zero_run.sh zero_stream_plain \
+		"bound --unskipped" -- +hops=6 +on=0
+
+# Layer 0 on features with silent bands, whose wholly dead tiles are not decoded, and
+# depthwise layers with half their inputs dead, drained from the bias bytes
+test-top-zero-bands-ref50:
+	@$(RUN_TEST) top_zero_bands_ref50 bash dv/top/zero_perf.sh reference_0 \
+		"--busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
+test-top-zero-bands-ref80:
+	@$(RUN_TEST) top_zero_bands_ref80 bash dv/top/zero_perf.sh reference_80 \
+		"--busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
+test-top-zero-dw-half:
+	@$(RUN_TEST) top_zero_dw_half bash dv/top/zero_perf.sh zero_dw_half "--busy-dw 70" perf \
+		+pcm=tone +mel_offset=20 +busy=0
+
+# Layer 0 of a streaming network takes its newest bits from the copy: a tone that never
+# gives a zero frame while the last pointwise step before it has channel 0 dead, and silence
+test-top-zero-stream-bands:
+	@$(RUN_TEST) top_zero_stream_bands bash dv/top/zero_run.sh zero_stream_bands \
+		"bound --drops" -- +pcm=tone +mel_offset=20 +hops=12 +on=0
+test-top-zero-stream-silence:
+	@$(RUN_TEST) top_zero_stream_silence bash dv/top/zero_run.sh stream_ref_0 \
+		"bound --drops --silence" -- +pcm=silence +mel_offset=20 +hops=6 +on=-1

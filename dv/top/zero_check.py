@@ -17,7 +17,7 @@ SPARSE = (tp.CONV, tp.DWCONV, tp.PWCONV)
 
 def read_trace(path):
     """Hops in order, each with its figures, copy words and output words (bytes, byte 0
-    first), and the hops at which a bind took effect."""
+    first), and the binds as (model, hop at which it took effect)."""
     hops, binds = [], []
     with open(path) as trace:
         for line in trace:
@@ -26,17 +26,19 @@ def read_trace(path):
                 continue
             if fields[0] == "hop" and fields[2] == "start":
                 hops.append({"hop": int(fields[1]), "skip": int(fields[4]), "copy": [],
-                             "writes": []})
+                             "copy_at": {}, "writes": []})
             elif fields[0] == "hop" and fields[2] == "end":
                 values = dict(zip(fields[3::2], fields[4::2]))
                 hops[-1].update({key: int(values[key]) for key in
                                  ("cycles", "terms", "all", "dropped", "decoded")})
             elif fields[0] == "copy":
-                hops[-1]["copy"].append(bytes.fromhex(fields[2])[::-1])
+                word = bytes.fromhex(fields[2])[::-1]
+                hops[-1]["copy"].append(word)
+                hops[-1]["copy_at"].setdefault(int(fields[1]), word)
             elif fields[0] == "write":
                 hops[-1]["writes"].append(bytes.fromhex(fields[3])[::-1])
             elif fields[0] == "bind":
-                binds.append(int(fields[3]))
+                binds.append((int(fields[1]), int(fields[3])))
     return hops, binds
 
 
@@ -65,15 +67,17 @@ def dead_outputs(layer, dead_in):
     return {c for c in range(layer.out_ch) if high[c] == 0 and low[c] == 0}
 
 
-def dead_channel_counts(model, input_dead, skipping=SPARSE):
+def dead_channel_counts(model, input_dead, skips=None):
     """Per layer of one hop that runs every layer: passes, the weights and terms dropped for
     the channels that are dead by construction, and the terms without skipping. Only the
-    kinds in `skipping` drop anything (FC always does)."""
+    convolutions whose index is in `skips` drop anything (FC always does), by default all."""
+    if skips is None:
+        skips = range(len(model.layers))
     rows, pitch, sub_words = tp.geometry(model)
     ly, lx = model.ly0, model.lx0
     dead = {0} if input_dead else set()
     layers = []
-    for layer in model.layers:
+    for index, layer in enumerate(model.layers):
         entry = {"kind": layer.kind, "dropped": 0, "dropped_terms": 0, "terms": 0}
         if layer.kind in tp.VECTOR_KINDS:
             passes = 1
@@ -90,7 +94,7 @@ def dead_channel_counts(model, input_dead, skipping=SPARSE):
                 on_dead = np.zeros((layer.out_ch, layer.in_ch, layer.taps), dtype=bool)
                 on_dead[:, list(dead), :] = True
                 on_dead = on_dead.reshape(layer.weights.shape)
-            if layer.kind in skipping:
+            if index in skips:
                 entry["dropped"] = passes * int(np.count_nonzero(layer.weights[on_dead]))
                 entry["dropped_terms"] = passes * int(lengths[on_dead].sum())
         elif layer.kind == tp.FC:
@@ -113,23 +117,83 @@ def load(path):
         return tp.parse(image.read())
 
 
+def ring_bitmaps(path):
+    """RING_BITMAP of every layer, descriptor bit 141."""
+    with open(path, "rb") as image:
+        data = image.read()
+    return [bool(data[32 * (index + 1) + 17] >> 5 & 1) for index in range(data[4])]
+
+
+def stream_runs(model, step):
+    """Layers that run in hop `step` of a stream. A stride-2 layer runs on its even input
+    steps, and a fully connected layer and everything behind it run in every hop."""
+    runs, period = [], 1
+    for layer in model.layers:
+        if layer.kind == tp.FC:
+            runs.append(True)
+            period = 1
+            continue
+        stride = 2 if layer.sx2 else 1
+        runs.append(step % (period * stride) == 0)
+        period *= stride
+    return runs
+
+
+def copy_bitmap_words(path):
+    """Bitmap words of layer 0's ring at model position 0, which the copy writes beside the
+    frame."""
+    model = load(path)
+    first = model.layers[0]
+    if not model.stream or not ring_bitmaps(path)[0]:
+        return set()
+    step = tp.step_words(model, model.ly0, 1, False)
+    return {first.ring_base + k * first.ring_words + step for k in range(first.ring_depth)}
+
+
+def hop_bound(path, model_index, hop, binds, silent, stream_silent):
+    """Weights that a hop must drop at least in one model. A streaming hop counts the layers
+    that run in it, and its convolutions only where their input rings carry bitmaps."""
+    model = load(path)
+    if not model.stream:
+        return sum(entry["dropped"] for entry in dead_channel_counts(model, silent))
+    starts = [at for position, at in binds if position == model_index and at <= hop]
+    if not starts:
+        raise SystemExit(f"FAIL zero_check: no bind of model {model_index} before hop {hop}")
+    bitmaps = ring_bitmaps(path)
+    skips = [i for i, layer in enumerate(model.layers)
+             if layer.kind == tp.FC or (layer.kind in SPARSE and bitmaps[i])]
+    layers = dead_channel_counts(model, stream_silent, skips)
+    runs = stream_runs(model, hop - max(starts))
+    return sum(entry["dropped"] for entry, ran in zip(layers, runs) if ran)
+
+
 def check_bound(args):
     """Every hop with skipping on drops at least the weights on dead channels."""
-    model = load(args.image)
-    hops, _ = read_trace(args.trace)
+    images = [args.image] + [os.path.join(os.path.dirname(args.image), name + ".bin")
+                             for name in args.with_image]
+    hops, binds = read_trace(args.trace)
     failures = []
     checked = 0
+    fc_most = sum(layer.in_ch * -(-layer.out_ch // 64) for layer in load(args.image).layers
+                  if layer.kind == tp.FC)
+    if args.unskipped:
+        failures += check_unskipped(args.image)
+    bitmap_words = copy_bitmap_words(args.image)
     for hop in hops:
         if "dropped" not in hop:
             failures.append(f"hop {hop['hop']} never ended")
             continue
-        # streaming convolutions keep every weight, and one copied frame is not the input
-        silent = bool(hop["copy"]) and not any(any(word) for word in hop["copy"])
-        if model.stream:
-            layers = dead_channel_counts(model, False, skipping=())
-        else:
-            layers = dead_channel_counts(model, silent)
-        bound = sum(entry["dropped"] for entry in layers) if hop["skip"] else 0
+        data = [word for at, word in hop["copy_at"].items() if at not in bitmap_words]
+        silent = bool(data) and not any(any(word) for word in data)
+
+        # a streaming layer 0 counts as dead only when every frame of the run is silent
+        bound = 0
+        if hop["skip"]:
+            bound = sum(hop_bound(path, index, hop["hop"], binds, silent, args.silence)
+                        for index, path in enumerate(images))
+        if args.unskipped and hop["dropped"] > fc_most:
+            failures.append(f"hop {hop['hop']}: {hop['dropped']} weights dropped, more than the "
+                            f"{fc_most} that the FC layers can drop")
         exact = args.exact and hop["skip"]
         verdict = ""
         if hop["dropped"] < bound or (exact and hop["dropped"] != bound):
@@ -138,13 +202,13 @@ def check_bound(args):
                             f"{'exactly' if exact else 'at least'} {bound}")
         if args.silence and not silent:
             failures.append(f"hop {hop['hop']}: the copied map is not all zero")
-        zero_words = sum(not any(word) for word in hop["copy"])
-        if args.partial and not 0 < zero_words < len(hop["copy"]):
-            failures.append(f"hop {hop['hop']}: {zero_words} of {len(hop['copy'])} copied words "
+        zero_words = sum(not any(word) for word in data)
+        if args.partial and not 0 < zero_words < len(data):
+            failures.append(f"hop {hop['hop']}: {zero_words} of {len(data)} copied words "
                             "are zero, want some but not all")
         if args.partial and hop["skip"] and hop["dropped"] <= bound:
             failures.append(f"hop {hop['hop']}: no weight dropped beyond the dead channels")
-        print(f"hop {hop['hop']}: skip {hop['skip']}, {zero_words} of {len(hop['copy'])} copied "
+        print(f"hop {hop['hop']}: skip {hop['skip']}, {zero_words} of {len(data)} copied "
               f"words zero, {hop['dropped']} weights dropped, {bound} on dead channels{verdict}")
         checked += hop["skip"]
     if not checked:
@@ -152,6 +216,16 @@ def check_bound(args):
     if args.drops and not any(hop.get("dropped") for hop in hops):
         failures.append("no weight dropped in any hop")
     return failures
+
+
+def check_unskipped(path):
+    """The image has streaming convolutions and no ring with bitmap words."""
+    model = load(path)
+    if not model.stream or not any(layer.kind in SPARSE for layer in model.layers):
+        return ["the image has no streaming convolution"]
+    if any(ring_bitmaps(path)):
+        return ["the image carries bitmap words"]
+    return []
 
 
 def fc_input(hop, in_ch):
@@ -175,7 +249,7 @@ def check_fc(args):
         vector = fc_input(hop, fc.in_ch)
         if vector is None:
             continue
-        if args.at_binds and hop["hop"] not in binds:
+        if args.at_binds and hop["hop"] not in [at for _, at in binds]:
             others += any(vector)
             continue
         zero = [i for i, value in enumerate(vector) if value == 0]
@@ -249,16 +323,20 @@ def check_perf(args):
           f"max({live} live terms, {hop['decoded']} decoded), target {args.ratio} x: {verdict}")
     if verdict != "met":
         failures.append(f"{hop['cycles']} cycles, over {limit:.0f}")
-    if args.busy is not None:
-        rows = [row for row in hop["busy"] if row[1] in ("conv", "pwconv")]
+    for kinds, target in ((("conv", "pwconv"), args.busy), (("dwconv",), args.busy_dw)):
+        if target is None:
+            continue
+        rows = [row for row in hop["busy"] if row[1] in kinds]
         if not rows:
-            failures.append("no standard or pointwise layer in the busy table")
+            failures.append(f"no {' or '.join(kinds)} layer in the busy table")
         for layer, kind, busy in rows:
-            miss = busy < args.busy
+            miss = busy < target
             print(f"layer {layer} {kind}: column busy {busy:.1f}% on live terms, target "
-                  f"{args.busy}%{'  MISSED' if miss else ''}")
+                  f"{target}%{'  MISSED' if miss else ''}")
             if miss:
                 failures.append(f"layer {layer} {kind}: column busy {busy:.1f}%")
+    if args.dead_tiles is not None:
+        failures += check_dead_tiles(args, model)
     if args.second_max is not None:
         if len(hops) < 2:
             failures.append("no second measured hop")
@@ -268,6 +346,37 @@ def check_perf(args):
             if second > args.second_max:
                 failures.append(f"copy and FC hop of {second} cycles")
     return failures
+
+
+def reference_l0_words(tile):
+    """Word set of a tile of the reference network's first layer (3 x 3, stride 2, pad 1, on a
+    level (1, 1) map of four ten-word sub-planes)."""
+    return {w for w in (tile, tile + 9, tile + 10, tile + 19, tile + 20, tile + 29, tile + 30)
+            if w < 40}
+
+
+def check_dead_tiles(args, model):
+    """Tiles of layer 0 whose every input word the copy wrote as zero, in the first hop of
+    the trace. Such a pass drops every weight, and past tile 0 is not decoded at all. Only a
+    dead tile before a live one falls inside the layer's busy window."""
+    first = model.layers[0]
+    shape = (first.kind, first.in_ch, first.kh, first.kw, first.sy2, first.sx2, first.pad_y,
+             first.pad_x, model.ly0, model.lx0)
+    if shape != (tp.CONV, 1, 3, 3, 1, 1, 1, 1, 1, 1):
+        return ["the dead-tile count knows only the reference network's first layer"]
+    if not args.trace:
+        return ["the dead-tile count needs --trace"]
+    hops, _ = read_trace(args.trace)
+    if not hops or len(hops[0]["copy_at"]) < 40:
+        return ["no copied map in the trace"]
+    words = hops[0]["copy_at"]
+    dead = [t for t in range(10) if not any(any(words[w]) for w in reference_l0_words(t))]
+    inner = [t for t in dead if any(live not in dead for live in range(t + 1, 10))]
+    print(f"layer 0: tiles {dead} read only zero words, {len(inner)} of them before a live tile")
+    if len(inner) < args.dead_tiles:
+        return [f"{len(inner)} dead tiles of layer 0 lie before a live tile, want "
+                f"{args.dead_tiles}"]
+    return []
 
 
 def main():
@@ -281,6 +390,10 @@ def main():
     bound.add_argument("--drops", action="store_true", help="some hop must drop weights")
     bound.add_argument("--partial", action="store_true",
                        help="some copied words must be zero, and drops go beyond dead channels")
+    bound.add_argument("--with", dest="with_image", action="append", default=[],
+                       help="image of model 1, from the folder of the first image")
+    bound.add_argument("--unskipped", action="store_true",
+                       help="an image without bitmaps, whose convolutions drop nothing")
     fc = sub.add_parser("fc", help="dead elements of the FC input")
     fc.add_argument("trace")
     fc.add_argument("image")
@@ -293,6 +406,11 @@ def main():
     perf.add_argument("--ratio", type=float, default=1.15)
     perf.add_argument("--busy", type=float)
     perf.add_argument("--second-max", type=int)
+    perf.add_argument("--busy-dw", type=float, help="column busy of depthwise layers")
+    perf.add_argument("--trace", help="trace of the run, for --dead-tiles")
+    perf.add_argument("--dead-tiles", type=int,
+                      help="layer 0 must have at least this many tiles on zero words before a "
+                      "live tile")
     args = parser.parse_args()
     failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf}[args.command](args)
     for failure in failures:

@@ -42,6 +42,8 @@ def main():
                         "convolution and to 16 cycles above in any other hop")
     parser.add_argument("--drops", action="store_true",
                         help="the skipping run must drop weights, or the comparison shows nothing")
+    parser.add_argument("--no-drops", action="store_true",
+                        help="no hop may have a dead input, as the cost figure needs")
     args = parser.parse_args()
     on_hops, on_data = read_trace(args.on)
     off_hops, off_data = read_trace(args.off)
@@ -97,6 +99,11 @@ def main():
         print(f"{on['hop']:4d}  {'yes' if conv else 'no ':3s} {on['cycles']:11d} "
               f"{off['cycles']:11d} {percent:+7.2f}% {on['terms']:11d} {on['all']:11d} "
               f"{on['dropped']:8d}{verdict}")
+    if args.no_drops:
+        for hop in on_hops:
+            if hop.get("dropped", 0) or hop.get("terms") != hop.get("all"):
+                failures.append(f"hop {hop['hop']} has a dead input, {hop.get('dropped')} weights "
+                                "dropped")
     dropped = sum(hop.get("dropped", 0) for hop in on_hops)
     if args.drops and not dropped:
         failures.append("the skipping run dropped no weight")

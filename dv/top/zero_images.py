@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import struct
 import sys
 
 import numpy as np
@@ -109,6 +110,95 @@ def stream_tpool(seed):
     return tp.stream_model(layers, rng, 12, 1)
 
 
+def set_ring_bitmap(image, index, on, ring_words=None):
+    """Descriptor bit RING_BITMAP (bit 13 of the ring fields) of one layer, and optionally its
+    RING_WORDS."""
+    data = bytearray(image[:-8])
+    offset = 32 * (index + 1) + 16
+    ring = struct.unpack_from("<Q", data, offset)[0] & ~(1 << 13) | int(on) << 13
+    if ring_words is not None:
+        ring = ring & ~(0xFF << 24) | ring_words << 24
+    struct.pack_into("<Q", data, offset, ring)
+    return tp.with_trailer(data)
+
+
+def input_words(model, index):
+    """Words of one input step of a streaming layer, without the bitmap word."""
+    ly, channels, vector = model.ly0, 1, False
+    for layer in model.layers[:index]:
+        ly, channels, vector = ly - layer.sy2, layer.out_ch, layer.kind in tp.VECTOR_KINDS
+    return tp.step_words(model, ly, channels, vector)
+
+
+def bitmap_rule(rule):
+    """stream_small with RING_BITMAP on a pooling or FC layer, or with the flag on layer 1 and
+    no room for the bitmap word."""
+    model = tp.stream_small_model(seed=14, sparsity=0.5)
+    image = tp.pack(model)
+    kinds = [layer.kind for layer in model.layers]
+    if rule == "ws":
+        return set_ring_bitmap(image, 1, True, input_words(model, 1))
+    kind = {"gapool": tp.GAPOOL, "tpool": tp.TPOOL, "fc": tp.FC}[rule]
+    return set_ring_bitmap(image, kinds.index(kind), True)
+
+
+def bitmap_full():
+    """A full-recompute image with RING_BITMAP set in every layer, which must be ignored."""
+    model = tp.mixed_model(seed=30, sparsity=0.5, empty_last=True, minus8=True)
+    image = tp.pack(model)
+    for index in range(len(model.layers)):
+        image = set_ring_bitmap(image, index, True)
+    return image
+
+
+def without_bitmaps(model):
+    """A streaming image whose rings carry no bitmap word. Ws keeps its room for the word,
+    which is legal and never written."""
+    image = tp.pack(model)
+    for index in range(len(model.layers)):
+        image = set_ring_bitmap(image, index, False)
+    return image
+
+
+def dw_half(seed):
+    """The reference network at 80% with half the channels that feed each depthwise layer
+    dead (layer 0 and every pointwise layer but the last). The depthwise filters of those
+    channels keep their biases, so their tiles are bias-only."""
+    model = tp.reference_model(seed=seed, sparsity=0.8)
+    rng = np.random.default_rng(seed)
+    for index, layer in enumerate(model.layers):
+        if index + 1 < len(model.layers) and model.layers[index + 1].kind == tp.DWCONV:
+            kill(layer, rng.choice(layer.out_ch, layer.out_ch // 2, replace=False))
+    return model
+
+
+def lift(model):
+    """Every hidden bias raised above the largest negative accumulator, so that no output
+    byte of any hidden layer is 0 and no word, line or vector element is ever dead."""
+    for layer in model.layers[:-1]:
+        reach = -tp.dead_bias(layer)
+        margin = np.array([-(-(1 << int(s)) // int(m)) + 1 for s, m in
+                           zip(layer.shift, layer.mult)], dtype=np.int64)
+        layer.bias = reach + margin
+        if layer.bias.max() >= 1 << 23:
+            raise ValueError(f"{tp.KIND_NAMES[layer.kind]} bias past 24 bits")
+        low = tp.requant(-reach, layer.bias, layer.mult, layer.shift, layer.clamp,
+                         layer.relu6_max)
+        if low.min() < 1:
+            raise ValueError(f"{tp.KIND_NAMES[layer.kind]} output can still reach 0")
+    return model
+
+
+def stream_bands(seed):
+    """The reference streaming network with channel 0 of its last pointwise layer dead, so the
+    last plane step written before each layer 0 has bit 0 set while the copied frame does
+    not."""
+    model = tp.stream_ref_model(seed=seed, sparsity=0.5)
+    pointwise = [layer for layer in model.layers if layer.kind == tp.PWCONV]
+    kill(pointwise[-1], [0])
+    return model
+
+
 IMAGES = {
     "zero_fc_silence": lambda: fc_silence(71),
     "zero_fc_first": lambda: fc_dead(72, [0]),
@@ -116,6 +206,21 @@ IMAGES = {
     "zero_dw_pw": lambda: dw_pw(74),
     "zero_watermark": lambda: watermark(75),
     "zero_stream_tpool": lambda: stream_tpool(77),
+    "zero_dw_half": lambda: dw_half(13),
+    "zero_cost_ref": lambda: lift(tp.reference_model(seed=10, sparsity=0.5)),
+    "zero_cost_stream": lambda: lift(tp.stream_ref_model(seed=10, sparsity=0.5)),
+    "zero_stream_bands": lambda: stream_bands(10),
+}
+
+# Images patched after packing: the bitmap rules, and a streaming image without bitmaps
+PATCHED = {
+    "bad_bitmap_gapool": lambda: bitmap_rule("gapool"),
+    "bad_bitmap_tpool": lambda: bitmap_rule("tpool"),
+    "bad_bitmap_fc": lambda: bitmap_rule("fc"),
+    "bad_bitmap_ws": lambda: bitmap_rule("ws"),
+    "bitmap_full": bitmap_full,
+    "zero_stream_plain": lambda: without_bitmaps(
+        tp.stream_ref_model(seed=10, sparsity=0.5, dead_fraction=0.25, dead_seed=25)),
 }
 
 # A weight stream error in the PW layer, whose input has dead channels
@@ -139,6 +244,9 @@ def main():
             sys.exit(f"{name}: breaks a layer rule")
         with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
             out.write(image)
+    for name, make in PATCHED.items():
+        with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
+            out.write(make())
 
 
 if __name__ == "__main__":

@@ -7,9 +7,13 @@ image=$1
 options=$2
 shift 2
 out=${TV_BUILD:-build}/top
-log=$out/zero_perf_$image.log
+tag=$image$(printf '%s' "$*" | tr -c 'A-Za-z0-9_=' '_' | tr '=' '-')
+log=$out/zero_perf_$tag.log
+trace=$out/zero_perf_$tag.trace
+rm -f "$log" "$trace"
 
 status=0
-bash dv/top/run.sh "$@" +model0="$image" | tee "$log" || status=1
-python3 dv/top/zero_check.py perf "$log" "$out/images/$image.bin" $options || status=1
+bash dv/top/run.sh "$@" +model0="$image" +trace="$trace" | tee "$log" || status=1
+python3 dv/top/zero_check.py perf "$log" "$out/images/$image.bin" --trace "$trace" $options ||
+  status=1
 exit $status
