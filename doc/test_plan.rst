@@ -1255,9 +1255,10 @@ Targets
        (``+causal``)
      - As above
    * - ``test-top-zero-cost``
-     - ``reference_0`` for 3 hops and ``stream_ref_0`` for 12, skipping on
-       and off
-     - See the figures below
+     - ``reference_0`` and ``zero_cost_ref`` for 3 hops, ``stream_ref_0`` and
+       ``zero_cost_stream`` for 12, skipping on and off
+     - See the figures below. The two lifted images must drop nothing in any
+       hop (``--no-drops``)
    * - ``test-top-zero-perf-ref25``, ``-perf-ref50``
      - One measured hop of ``reference_dead25`` and ``reference_dead50``
        (``perf``)
@@ -1266,18 +1267,55 @@ Targets
      - ``stream_ref_dead25`` and ``stream_ref_dead50`` as in
        ``test-top-stream-perf-ref50``
      - See the figures below
+   * - ``test-top-zero-stream-two``
+     - ``stream_ref_dead25`` as model 0 and ``stream_ref_dead50`` as model
+       1, six hops
+     - ``bound`` over both images, so the streaming convolutions of both
+       models drop the weights of their dead channels
+   * - ``test-top-zero-stream-plain``
+     - ``zero_stream_plain``, six hops
+     - ``bound --unskipped``: only the FC layer drops, and every streaming
+       convolution retires all its terms
+   * - ``test-top-zero-stream-bands``
+     - ``zero_stream_bands`` on the tones (``+mel_offset=20``), 12 hops
+     - ``bound``. The copied frame is never all zero while tv_post's last
+       step has bit 0 set, so layer 0 must not drop anything
+   * - ``test-top-zero-stream-silence``
+     - ``stream_ref_0`` on silence (``+mel_offset=20``), six hops
+     - ``bound --silence``: every frame is zero, so every weight of layer 0
+       is dropped
+   * - ``test-top-zero-bands-ref50``, ``-bands-ref80``
+     - One measured hop of ``reference_0`` and ``reference_80`` on
+       ``+pcm=bands`` (``+mel_offset=20``)
+     - ``perf`` with ``--dead-tiles 2``, column busy of every layer on live
+       terms, and at 50% the hop figure
+   * - ``test-top-zero-dw-half``
+     - One measured hop of ``zero_dw_half`` on the tones
+       (``+mel_offset=20``)
+     - ``perf``, column busy of the depthwise layers on live terms
+   * - ``test-top-model-bad-bitmap``
+     - ``bad_bitmap_gapool``, ``-tpool``, ``-fc`` and ``-ws`` as model 1 and
+       ``bad_bitmap_ws`` as model 0 beside ``minimal``, then ``bitmap_full``
+       as a control
+     - ``MODEL_BAD`` from the block and the C model for each bad image, and
+       a clean run of ``bitmap_full``
 
-The live terms and decoded weights of a hop are the C model's. A live term
-belongs to a weight whose input is not dead, by the masks of skipping in
-full-mode convolutions and FC layers, and in a streaming convolution by the
-lines of each ring step that a kernel column reads, although streaming
-convolutions still retire every term. The decoded weights are the nonzero
-weights of every sparse pass, dropped or not, plus the dense words fetched.
-``perf`` also counts from the image the terms left once the channels dead by
-construction are taken out, and the model's live terms may not exceed them.
-Column busy is taken as the live terms of a layer over its window. Because
-streaming convolutions do not skip yet, the two streaming speed targets and
-the streaming column busy are missed.
+The live terms and decode cycles of a hop are the C model's. A live term
+belongs to a weight whose input is not dead, by the mask of its pass. With
+bitmaps the column retires exactly the live terms, and a streaming image
+without bitmaps retires every term of its convolutions. The decode cycles
+count the pairs and lone steps of every sparse pass by the two-step rule, and
+none for a wholly dead pass that is not its layer's first. ``perf`` also
+counts from the image the terms left once the channels dead by construction
+are taken out, and the model's live terms may not exceed them. Column busy
+is taken as the live terms of a layer over its window.
+
+The busy targets hold with skipping on and without any exemption. The C
+model's busy table holds every standard and pointwise layer to 92% and every
+depthwise layer to 70% on the terms retired, in ``test-top-perf-ref30``,
+``-ref50`` and ``-ref80`` as in their ``-off`` twins. Tests that measure
+networks outside the targets (dead channels, silent bands) pass ``+busy=0``
+and hold only the figures that ``perf`` is given.
 
 .. list-table:: Zero-skipping figures
    :header-rows: 1
@@ -1294,7 +1332,7 @@ the streaming column busy are missed.
      - at most 16 cycles above
      - ``test-top-zero-cost``
    * - Frame-ready to decision, 25% and 50% dead
-     - at most 1.15 x max(live terms, decoded weights)
+     - at most 1.15 x max(live terms, decode cycles)
      - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
        ``-stream-perf-ref50``
    * - Column busy on live terms, CONV and PWCONV, 25% dead
@@ -1303,6 +1341,14 @@ the streaming column busy are missed.
    * - Streaming copy and FC hop, 25% and 50% dead
      - at most 2,000 cycles
      - ``-stream-perf-ref25``, ``-stream-perf-ref50``
+   * - Column busy on live terms, first layer on silent bands at 50% and
+       80% sparsity, and every other layer of that hop
+     - at least 92% (CONV, PWCONV), 70% (DWCONV)
+     - ``test-top-zero-bands-ref50``, ``-bands-ref80``
+   * - Column busy on live terms, depthwise layers with half their inputs
+       dead at 80% sparsity
+     - at least 70%
+     - ``test-top-zero-dw-half``
 
 Performance figures
 ===================
@@ -1464,9 +1510,29 @@ Design-review cases
        and ``-fc-last``, cover point ``c_dense_all_dead``
    * - Z2
      - Word flags seldom find a dead channel in a streaming ring slot
-     - Its fix, a bitmap word per slot, is not built, and streaming
-       convolutions do not skip. ``test-top-zero-stream-perf-ref25`` and
-       ``-ref50`` measure the resulting miss (known issues)
+     - ``test-top-zero-stream-perf-ref25`` and ``-ref50`` (speed with
+       bitmaps), ``test-top-zero-stream-two``, ``test-top-zero-cost``
+       (``zero_cost_stream``), ``test-top-zero-stream-plain``,
+       ``test-top-model-bad-bitmap``
+   * - D1
+     - A wholly dead pass of layer 0 still decodes its weights
+     - ``test-top-zero-bands-ref50`` and ``-bands-ref80`` (four dead tiles
+       between live ones)
+   * - D2
+     - Bias-only tile-channels of a depthwise layer with half its channels
+       dead hold the drain at two cycles each
+     - ``test-top-zero-dw-half``
+   * - D3
+     - Decode budgets counted as half the weights
+     - The hop figures of ``test-top-zero-perf-ref25``, ``-ref50`` and the
+       streaming twins use the C model's decode cycles
+   * - D4
+     - The term invariant fails literally with skipping on
+     - The C model's term check in every test (delivered terms against the
+       live weights of each pass)
+   * - D5
+     - A streaming layer 0 took its newest bits from tv_post
+     - ``test-top-zero-stream-bands`` and ``test-top-zero-stream-silence``
 
 Cover points
 ============

@@ -112,9 +112,9 @@ test-top-zero-bands-ref50:
 		"--busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
 test-top-zero-bands-ref80:
 	@$(RUN_TEST) top_zero_bands_ref80 bash dv/top/zero_perf.sh reference_80 \
-		"--busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
+		"--ratio 0 --busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
 test-top-zero-dw-half:
-	@$(RUN_TEST) top_zero_dw_half bash dv/top/zero_perf.sh zero_dw_half "--busy-dw 70" perf \
+	@$(RUN_TEST) top_zero_dw_half bash dv/top/zero_perf.sh zero_dw_half "--ratio 0 --busy-dw 70" perf \
 		+pcm=tone +mel_offset=20 +busy=0
 
 # Layer 0 of a streaming network takes its newest bits from the copy: a tone that never

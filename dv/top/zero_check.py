@@ -317,10 +317,11 @@ def check_perf(args):
         failures.append(f"the model counts {live} live terms, more than the {ceiling} that the "
                         "dead channels leave")
     figure = max(live, hop["decoded"])
-    limit = args.ratio * figure
+    limit = args.ratio * figure if args.ratio else float("inf")
     verdict = "met" if hop["cycles"] <= limit else "MISSED"
     print(f"frame-ready to decision {hop['cycles']} cycles, {hop['cycles'] / figure:.3f} x "
-          f"max({live} live terms, {hop['decoded']} decoded), target {args.ratio} x: {verdict}")
+          f"max({live} live terms, {hop['decoded']} decoded), target "
+          f"{f'{args.ratio} x: {verdict}' if args.ratio else 'none'}")
     if verdict != "met":
         failures.append(f"{hop['cycles']} cycles, over {limit:.0f}")
     for kinds, target in ((("conv", "pwconv"), args.busy), (("dwconv",), args.busy_dw)):
@@ -403,7 +404,7 @@ def main():
     perf = sub.add_parser("perf", help="hop cycles and column busy of a measured hop")
     perf.add_argument("log")
     perf.add_argument("image")
-    perf.add_argument("--ratio", type=float, default=1.15)
+    perf.add_argument("--ratio", type=float, default=1.15, help="0 for no hop target")
     perf.add_argument("--busy", type=float)
     perf.add_argument("--second-max", type=int)
     perf.add_argument("--busy-dw", type=float, help="column busy of depthwise layers")
