@@ -19,6 +19,7 @@ CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC, TPOOL = range(7)
 CLAMP_NONE, CLAMP_RELU, CLAMP_RELU6 = range(3)
 KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"]
 VECTOR_KINDS = (GAPOOL, FC, TPOOL)
+SKIPPING_KINDS = (CONV, DWCONV, PWCONV)
 RING_DEPTH_MAX, TPOOL_MAX = 64, 64
 
 CSD = {
@@ -64,6 +65,7 @@ class Layer:
     p_offset: int = 0
     ring_base: int = 0
     ring_buf: int = 0
+    ring_bitmap: int = 0
     ring_depth: int = 0
     ring_words: int = 0
     tpool_n: int = 0
@@ -208,7 +210,8 @@ def descriptor(layer):
     return word.ljust(32, b"\0")
 
 
-RING_FIELDS = {"ring_base": (0, 10), "ring_buf": (12, 1), "ring_depth": (16, 7),
+RING_FIELDS = {"ring_base": (0, 10), "ring_buf": (12, 1), "ring_bitmap": (13, 1),
+               "ring_depth": (16, 7),
                "ring_words": (24, 8), "tpool_n": (32, 7), "out_base": (40, 10), "out_buf": (52, 1)}
 
 
@@ -407,13 +410,15 @@ def step_words(model, ly, channels, vector):
     return -(-((1 << ly) * channels * (BANDS >> model.ly0)) // 64)
 
 
-def allocate_rings(model):
-    """Ring fields of every layer, alternating buffers from buffer 0, and the footprint."""
+def allocate_rings(model, bitmaps=True):
+    """Ring fields of every layer, alternating buffers from buffer 0, and the footprint. The
+    input ring of every convolution carries a bitmap word per slot unless bitmaps is off."""
     end = [0, 0]
     ly, channels, vector = model.ly0, 1, False
     for index, layer in enumerate(model.layers):
         layer.ring_buf = index & 1
-        layer.ring_words = step_words(model, ly, channels, vector)
+        layer.ring_bitmap = int(bitmaps and layer.kind in SKIPPING_KINDS)
+        layer.ring_words = step_words(model, ly, channels, vector) + layer.ring_bitmap
         layer.ring_depth = layer.tpool_n if layer.kind == TPOOL else layer.kw
         layer.ring_base = end[layer.ring_buf]
         end[layer.ring_buf] += layer.ring_depth * layer.ring_words
@@ -1442,6 +1447,10 @@ def check_ring(ring, kind, kw, pad_x, index, previous_buf, end, foot, words):
         return "RING_DEPTH"
     if ring["ring_words"] < words:
         return "RING_WORDS below the step"
+    if ring["ring_bitmap"] and kind not in SKIPPING_KINDS:
+        return "RING_BITMAP on a layer that does not skip"
+    if ring["ring_bitmap"] and ring["ring_words"] < words + 1:
+        return "RING_WORDS leaves no bitmap word"
     if index == 0 and buf:
         return "ring of layer 0 out of the copy's buffer"
     if index and buf == previous_buf:
@@ -1502,9 +1511,13 @@ BAD_RULES = {"kind": "KIND", "kernel": "kernel size", "channels": "IN_CH differs
              "ring_overlap": "ring below the running end",
              "ring_buffer": "ring in its producer's buffer",
              "out_buffer": "output in the input ring's buffer",
-             "ring_words": "RING_WORDS below the step", "ring_foot": "ring past the footprint"}
+             "ring_words": "RING_WORDS below the step", "ring_foot": "ring past the footprint",
+             "bitmap_gapool": "RING_BITMAP on a layer that does not skip",
+             "bitmap_tpool": "RING_BITMAP on a layer that does not skip",
+             "bitmap_words": "RING_WORDS leaves no bitmap word"}
 STREAM_RULES = ("stream_lx0", "stream_pad", "stream_depth", "tpool_depth", "ring_overlap",
-                "ring_buffer", "out_buffer", "ring_words", "ring_foot")
+                "ring_buffer", "out_buffer", "ring_words", "ring_foot", "bitmap_gapool",
+                "bitmap_tpool", "bitmap_words")
 
 
 def set_ring(image, index, **fields):
@@ -1545,8 +1558,16 @@ def break_stream_rule(model, image, rule):
     if rule == "ring_buffer":
         index = len(layers) // 2
         return set_ring(image, index, ring_buf=1 - layers[index].ring_buf)
-    index = next(i for i, layer in enumerate(layers) if layer.ring_words >= 2)
-    return set_ring(image, index, ring_words=layers[index].ring_words - 1)
+    if rule in ("bitmap_gapool", "bitmap_tpool"):
+        kind = GAPOOL if rule == "bitmap_gapool" else TPOOL
+        index = next(i for i, layer in enumerate(layers) if layer.kind == kind)
+        return set_ring(image, index, ring_bitmap=1)
+    if rule == "bitmap_words":
+        index = next(i for i, layer in enumerate(layers) if layer.ring_bitmap)
+        return set_ring(image, index, ring_words=layers[index].ring_words - 1)
+    index = next(i for i, layer in enumerate(layers)
+                 if layer.ring_words - layer.ring_bitmap >= 2)
+    return set_ring(image, index, ring_words=layers[index].ring_words - layers[index].ring_bitmap - 1)
 
 
 def break_header(model, image, rule):
@@ -1854,14 +1875,21 @@ def selftest():
 
     # footprints, warm-up and the streaming rules
     model = stream_ref_model(seed=3)
-    check(model.foot == (136, 321) and model.warmup == 84,
+    check(model.foot == (144, 336) and model.warmup == 84,
           f"reference streaming network: {model.foot}, warm-up {model.warmup}")
     check(stream_long_model(seed=3).warmup == 258, "warm-up of the long network")
     check(full_footprint(reference_model(seed=3)) == (640, 640), "reference footprint")
-    check(parse(pack(model)).foot == (136, 321), "footprint round trip")
+    check(parse(pack(model)).foot == (144, 336), "footprint round trip")
+    bitmaps = [layer.ring_bitmap for layer in parse(pack(model)).layers]
+    check(bitmaps == [1] * 11 + [0] * 3, f"bitmap flags of the reference streaming network: {bitmaps}")
+    plain = stream_ref_model(seed=3)
+    allocate_rings(plain, bitmaps=False)
+    check(plain.foot == (136, 321) and not any(layer.ring_bitmap for layer in plain.layers),
+          f"reference streaming network without bitmaps: {plain.foot}")
     stream_expected = {"stream_lx0": -1, "foot0_769": -1, "stream_pad": 0, "stream_depth": 0,
                        "tpool_depth": 12, "ring_overlap": 2, "ring_buffer": 7, "out_buffer": 13,
-                       "ring_words": 1, "ring_foot": 13}
+                       "ring_words": 1, "ring_foot": 13, "bitmap_gapool": 11,
+                       "bitmap_tpool": 12, "bitmap_words": 0}
     for rule, index in stream_expected.items():
         image = break_rule(model, pack(model), rule)
         check(check_rules(image) == (index, BAD_RULES[rule]), f"--bad {rule}: {check_rules(image)}")
@@ -2059,6 +2087,10 @@ def build_image(args):
             raise ValueError("--bad capacity needs the wide network")
         options["bad_capacity"] = True
     model = BUILDERS[args.model](**options)
+    if args.no_bitmaps:
+        if not model.stream:
+            raise ValueError("--no-bitmaps needs a streaming network")
+        allocate_rings(model, bitmaps=False)
     image = pack(model)
     if args.relu6_max is not None:
         index = next(i for i, layer in enumerate(model.layers) if layer.clamp == CLAMP_RELU6)
@@ -2107,6 +2139,7 @@ def show(model):
         if model.stream:
             text += (f" ring buffer {layer.ring_buf} word {layer.ring_base}"
                      f" {layer.ring_depth} x {layer.ring_words}")
+            text += " with bitmaps" if layer.ring_bitmap else ""
         print(text + f" {clamp}")
     if model.stream:
         last = model.layers[-1]
@@ -2138,6 +2171,8 @@ def main():
     build.add_argument("--dead-fraction", type=float, default=0.0, metavar="F",
                        help="hold round(F * OUT_CH) output channels of every hidden ReLU or ReLU6"
                        " layer at 0 through their bias")
+    build.add_argument("--no-bitmaps", action="store_true",
+                       help="streaming rings without bitmap words, so no streaming layer skips")
     build.add_argument("--dead-seed", type=int, default=1, metavar="S",
                        help="seed of the choice of dead channels")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
