@@ -55,7 +55,8 @@ m.tofile('$name.feat')"
 done
 
 # streaming networks over enough hops to pass warm-up, restarted on an odd hop. An image with
-# dead channels must show fewer live terms than terms in its convolutions.
+# dead channels must show fewer live terms than terms in its convolutions, and its frames fall
+# silent for six hops in every sixteen, so that layer 0 sees dead steps too.
 for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" \
             "stream_small 3 0.5 60" "stream_small 4 0.3 50 --tail-escape" "stream_s2r3 5 0.5 90" \
             "stream_tpool 15 0.5 40" "stream_decimate 23 0.5 40" "stream_random 301 0.5 300" \
@@ -69,12 +70,19 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_fc_tpool 71 0.5 60 --dead-fraction 0.5 --dead-seed 4" \
             "stream_fc_tpool_random 72 1.0 120 --dead-fraction 0.25 --dead-seed 5" \
             "stream_random 73 1.0 150 --dead-fraction 0.5 --dead-seed 6" \
-            "stream_random 75 1.0 150 --dead-fraction 0.5 --dead-seed 75"; do
+            "stream_random 75 1.0 150 --dead-fraction 0.5 --dead-seed 75" \
+            "stream_ref 76 0.5 200 --no-bitmaps --dead-fraction 0.5 --dead-seed 7" \
+            "stream_c128 77 0.8 100 --dead-fraction 0.25 --dead-seed 8"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))
   python3 dv/scripts/tv_pack.py build "$1" --seed "$2" --sparsity "$3" "${@:5}" -o "$name.bin"
-  python3 -c "import numpy as np; np.random.default_rng($2).integers(-128, 128, $4 * 40).astype(np.int8).tofile('$name.frames')"
+  case "$*" in *--dead-fraction*) silent=1 ;; *) silent=0 ;; esac
+  python3 -c "import numpy as np
+f = np.random.default_rng($2).integers(-128, 128, ($4, 40)).astype(np.int8)
+if $silent:
+    f[np.arange($4) % 16 >= 10] = 0
+f.tofile('$name.frames')"
   python3 dv/scripts/tv_pack.py stream-expect "$name.bin" "$name.frames" --restart "$restart" -o "$name.sexp"
   case "$*" in *--dead-fraction*) mode=--stream-dead ;; *) mode=--stream ;; esac
   args+=("$mode" "$name.bin" "$name.frames" "$name.sexp" "$restart")
@@ -85,7 +93,8 @@ done
 # not fit, two streaming networks and a small full model beside one do
 python3 dv/scripts/tv_pack.py build reference --seed 15 -o "$out/fit_reference.bin"
 python3 dv/scripts/tv_pack.py build mixed --seed 16 -o "$out/fit_mixed.bin"
-args+=(--fits "$out/fit_reference.bin" "$out/stream_ref_1.bin" 0
+args+=(--foot "$out/stream_ref_1.bin" 144 336 --foot "$out/stream_ref_76.bin" 136 321
+       --fits "$out/fit_reference.bin" "$out/stream_ref_1.bin" 0
        --fits "$out/stream_ref_1.bin" "$out/stream_ref_2.bin" 1
        --fits "$out/fit_mixed.bin" "$out/stream_ref_1.bin" 1
        --fits "$out/fit_reference.bin" "$out/reference_4.bin" 1)
@@ -106,6 +115,10 @@ for skip in 1 0; do
     "$out/fit_reference.bin" 0
   "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_fc_tpool_71.bin" \
     "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 0
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_ref_70.bin" \
+    "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 1
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_ref_76.bin" \
+    "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 1
 done
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad stream_pad -o "$out/dpi_bad_0.bin"
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad ring_overlap -o "$out/dpi_bad_2.bin"
@@ -124,7 +137,7 @@ done
 python3 dv/scripts/tv_pack.py build conv5_s21 --seed 32 --relu6-max 127 -o "$out/relu6_127.bin"
 python3 dv/scripts/tv_pack.py build mixed --seed 33 --bad tpool_full -o "$out/bad_tpool_full.bin"
 for rule in stream_lx0 foot0_769 stream_pad stream_depth tpool_depth ring_overlap ring_buffer \
-  out_buffer ring_words ring_foot; do
+  out_buffer ring_words ring_foot bitmap_gapool bitmap_tpool bitmap_words; do
   python3 dv/scripts/tv_pack.py build stream_ref --seed 34 --bad "$rule" -o "$out/bad_$rule.bin"
 done
 python3 dv/scripts/tv_pack.py build stream_sy4 --seed 35 -o "$out/bad_stream_sy4.bin"

@@ -50,7 +50,7 @@ module tb_top;
   import "DPI-C" function longint tvm_dpi_hop_live_terms();
   import "DPI-C" function longint tvm_dpi_hop_all_terms();
   import "DPI-C" function longint tvm_dpi_hop_dropped();
-  import "DPI-C" function longint tvm_dpi_hop_decoded();
+  import "DPI-C" function longint tvm_dpi_hop_decode_cycles();
   import "DPI-C" function void tvm_dpi_set_zero_skip(input int on);
   import "DPI-C" function int tvm_dpi_busy_report(input int enforce);
   import "DPI-C" function void tvm_dpi_dump_open(input string path);
@@ -621,8 +621,8 @@ module tb_top;
         if (trace) begin
           $fwrite(trace, "hop %0d end cycles %0d kinds %h", hop_number,
                   hop_last_done > hop_start_cycle ? last_hop_cycles : -1, hop_kinds);
-          $fdisplay(trace, " terms %0d all %0d dropped %0d decoded %0d", want_col_busy,
-                    tvm_dpi_hop_all_terms(), want_dropped, tvm_dpi_hop_decoded());
+          $fdisplay(trace, " terms %0d all %0d dropped %0d decode_cycles %0d", want_col_busy,
+                    tvm_dpi_hop_all_terms(), want_dropped, tvm_dpi_hop_decode_cycles());
         end
       end
     end else begin
@@ -818,7 +818,8 @@ module tb_top;
              real'(last_hop_cycles) / real'(tvm_dpi_hop_terms()));
     $display("hop figures: cycles %0d retired %0d live terms %0d all terms %0d dropped %0d%s%0d",
              last_hop_cycles, tvm_dpi_hop_terms(), tvm_dpi_hop_live_terms(),
-             tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(), " decoded ", tvm_dpi_hop_decoded());
+             tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(), " decode cycles ",
+             tvm_dpi_hop_decode_cycles());
   endtask
 
   function automatic int load_image(input int id, input string name);

@@ -286,6 +286,41 @@ static void test_stream_errors(void)
   free(model);
 }
 
+/* Decode cycles of hand-made streams, counted by hand */
+static void test_decode_cycles(void)
+{
+  static const struct {
+    const char *name;
+    uint8_t bytes[12];
+    uint32_t length;
+    int out_ch, filter_size;
+    uint32_t cycles;
+  } cases[] = {
+      {"an end of filter in every step", {0x01, 0x00, 0x00, 0x21, 0x00, 0x00}, 6, 4, 9, 4},
+      {"two weights and an end of filter", {0x01, 0x02, 0x00}, 3, 1, 9, 1},
+      {"three weights and an end of filter", {0x01, 0x02, 0x03, 0x00}, 4, 1, 9, 2},
+      {"two filters of two weights", {0x01, 0x02, 0x00, 0x13, 0x04, 0x00}, 6, 2, 9, 2},
+      {"four weights filling the layer", {0x01, 0x01, 0x01, 0x01}, 4, 1, 4, 2},
+      {"five weights filling the layer", {0x01, 0x01, 0x01, 0x01, 0x01}, 5, 1, 5, 3},
+      {"escape, weight and end of filter in one step", {0xF0, 0x23, 0x00}, 3, 1, 25, 1},
+      {"two escapes and a weight", {0xF0, 0xF0, 0xF0, 0x01, 0x00}, 5, 1, 64, 1},
+      {"escape then end of filter", {0x01, 0xF0, 0x00, 0x05}, 4, 2, 20, 2},
+      {"escape that ends the pass", {0x01, 0xF0, 0x05}, 3, 1, 10, 1},
+      {"weight past the end of the layer", {0x01, 0xF1}, 2, 1, 4, 1},
+      {"stream that runs out", {0x01}, 1, 1, 9, 1},
+      {"escape at the last byte", {0x01, 0x01, 0xF0}, 3, 4, 9, 2},
+      {"no byte at all", {0}, 0, 2, 9, 1},
+      {"specification error example", {0x05, 0xF0, 0xF3}, 3, 2, 18, 2},
+      {"weight then end of filter at a filter start", {0x81, 0x00, 0x01}, 3, 3, 9, 2},
+  };
+  for (size_t k = 0; k < sizeof cases / sizeof cases[0]; k++) {
+    uint32_t cycles = tvm_eng_decode_cycles(cases[k].bytes, cases[k].length, cases[k].out_ch,
+                                            cases[k].filter_size);
+    CHECK(cycles == cases[k].cycles, "decode cycles of %s: %u, want %u", cases[k].name, cycles,
+          cases[k].cycles);
+  }
+}
+
 /* Skipping against a second, per-lane reading of the mask rule */
 
 static struct {
@@ -439,6 +474,34 @@ static void check_passes(const char *path, int l, const tvm_eng_layer *layer,
   free(list);
 }
 
+/* Decode cycles of a layer with skipping on and off: every pass decodes the same stream, and
+   only a later pass whose mask marks every input dead is left undecoded */
+static long undecoded_passes;
+
+static void check_decode_cycles(const char *path, int l, const tvm_eng_layer *layer,
+                                const tvm_eng_layer_out *on, const tvm_eng_layer_out *off)
+{
+  if (layer->kind == TVM_ENG_KIND_FC) {
+    CHECK(on->decode_cycles == 0 && off->decode_cycles == 0, "%s layer %d: dense decode cycles",
+          path, l);
+    return;
+  }
+  uint64_t want = 0;
+  for (int pass = 0; pass < on->passes; pass++) {
+    int live = 0;
+    for (int c = 0; c < layer->in_ch; c++)
+      live += !mask_bit(on->dead[pass], c);
+    if (pass > 0 && !live)
+      undecoded_passes++;
+    else
+      want += layer->decode_cycles;
+  }
+  CHECK(on->decode_cycles == want && off->decode_cycles == (uint64_t)off->passes * layer->decode_cycles,
+        "%s layer %d: %llu and %llu decode cycles with skipping on and off, want %llu and %llu",
+        path, l, (unsigned long long)on->decode_cycles, (unsigned long long)off->decode_cycles,
+        (unsigned long long)want, (unsigned long long)off->passes * layer->decode_cycles);
+}
+
 static int same_writes(const tvm_eng_result *a, const tvm_eng_result *b)
 {
   int same = a->n_layers == b->n_layers && a->has_logits == b->has_logits &&
@@ -480,6 +543,7 @@ static void check_skipping(const char *path, const tvm_eng_model *model, const i
     CHECK(live_off, "%s layer %d: a dead input with skipping off", path, l);
     check_passes(path, l, layer, out);
     check_passes(path, l, layer, off);
+    check_decode_cycles(path, l, layer, out, off);
 
     if (layer->kind == TVM_ENG_KIND_FC) {
       uint8_t *words = written_words(&skipped->layer[l - 1]);
@@ -515,11 +579,12 @@ static void check_skipping(const char *path, const tvm_eng_model *model, const i
   skip_stats.masked += masked;
   skip_stats.unsafe += unsafe;
   skip_stats.missed += missed;
-  printf("%s: %llu of %llu weights dropped, %llu of %llu terms live, %ld of %ld channel passes "
-         "masked, %ld truly dead ones not\n",
+  printf("%s: %llu of %llu weights dropped, %llu of %llu terms live, %llu decode cycles (%llu "
+         "without skipping), %ld of %ld channel passes masked, %ld truly dead ones not\n",
          path, (unsigned long long)skipped->dropped, (unsigned long long)skipped->decoded,
-         (unsigned long long)skipped->terms, (unsigned long long)skipped->all_terms, masked,
-         channel_passes, missed);
+         (unsigned long long)skipped->terms, (unsigned long long)skipped->all_terms,
+         (unsigned long long)skipped->decode_cycles, (unsigned long long)plain->decode_cycles,
+         masked, channel_passes, missed);
 }
 
 /* Compare every layer's writes with the packer's NumPy reference */
@@ -704,10 +769,9 @@ static void keep_step(input_steps *input, int kw, const uint8_t *data, int bytes
    steps its producer wrote. Input channel c (depthwise: filter c) is dead when all of its
    segment lines are zero in the newest KW steps, or in fewer at the stream start. */
 static uint64_t recount_live(const tvm_eng_model *model, const tvm_eng_layer *layer,
-                             const input_steps *input, uint64_t *all)
+                             const input_steps *input, uint64_t *all, uint8_t *dead)
 {
   int rows = model->sub_rows, segments = 1 << layer->in_ly, taps = layer->kh * layer->kw;
-  uint8_t dead[TVM_ENG_MAX_CH];
   for (int c = 0; c < layer->in_ch; c++) {
     dead[c] = 1;
     for (int back = 0; back < layer->kw && back < input->received; back++) {
@@ -730,6 +794,46 @@ static uint64_t recount_live(const tvm_eng_model *model, const tvm_eng_layer *la
     }
   *all <<= layer->out_ly;
   return live << layer->out_ly;
+}
+
+/* A channel is truly dead for the streaming pass of output segment sg when every byte that an
+   unmasked lane reads from it, over the taps of the live kernel columns, is zero */
+static void stream_truly_dead(const tvm_eng_model *model, const tvm_eng_layer *layer,
+                              const input_steps *input, int sg, uint8_t *dead)
+{
+  int rows = model->sub_rows, level = layer->in_ly;
+  memset(dead, 1, (size_t)layer->in_ch);
+  for (int tap = 0; tap < layer->kh * layer->kw; tap++) {
+    int back = layer->kw - 1 - tap % layer->kw;
+    if (back >= input->received)
+      continue;
+    const uint8_t *step = input->steps + (size_t)((input->received - 1 - back) % layer->kw) * input->bytes;
+    int v = (layer->sy2 ? 2 : 1) * sg + tap / layer->kw - layer->pad_y;
+    int shift = v >= 0 ? v >> level : -((-v + (1 << level) - 1) >> level);
+    int segment = v - shift * (1 << level);
+    for (int lane = 0; lane < rows; lane++) {
+      int row = lane + shift;
+      if (row < 0 || row >= rows)
+        continue;
+      for (int c = 0; c < layer->in_ch; c++)
+        if (step[(size_t)(segment * layer->in_ch + c) * rows + row])
+          dead[c] = 0;
+    }
+  }
+}
+
+/* Bitmap word of a written step, bit by bit from its bytes */
+static int bitmap_matches(const uint8_t *step, const uint8_t *word, int rows, int level, int channels)
+{
+  uint8_t want[TVM_ENG_WORD_BYTES] = {0};
+  for (int c = 0; c < channels; c++)
+    want[c >> 3] |= (uint8_t)(1 << (c & 7));
+  for (int b = 0; b < (rows << level) * channels; b++)
+    if (step[b]) {
+      int c = (b / rows) % channels;
+      want[c >> 3] &= (uint8_t)~(1 << (c & 7));
+    }
+  return !memcmp(want, word, sizeof want);
 }
 
 static int streaming_conv(const tvm_eng_layer *layer)
@@ -764,6 +868,8 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   const int base[2] = {0, TVM_ENG_WORDS - model->foot[1]};
   int decisions = 0, first_decision = -1, logits = 0, packer_differs = 0;
   int skip_differs = 0, fc_masks = 0, fc_differs = 0, conv_masked = 0, live_differs = 0;
+  int mask_differs = 0, bitmap_differs = 0, cycle_differs = 0;
+  long unsafe = 0, masked = 0, truly = 0;
   uint64_t dropped = 0, conv_live = 0, conv_all = 0;
   uint8_t vector[TVM_ENG_MAX_LAYERS][TVM_ENG_MAX_CH] = {{0}};
   input_steps inputs[TVM_ENG_MAX_LAYERS] = {{0}};
@@ -788,8 +894,9 @@ static void test_stream(const char *path, const char *frames_path, const char *e
           path, hop, status, result->stream_hop);
     CHECK(same_plan(plan, result), "%s hop %d: the plan differs from the run", path, hop);
 
-    /* Skipping keeps every result. Convolutions stay all live, and an FC masks the zero
-       bytes of the newest vector step its producer wrote. */
+    /* Skipping keeps every result. A convolution masks by the bitmaps of its ring, or not at
+       all without them, and an FC masks the zero bytes of the newest vector step its producer
+       wrote. */
     tvm_eng_stream_hop(model, &skipping, frame, base, skipped);
     skip_differs += !same_writes(result, skipped) || skipped->all_terms != result->terms ||
                     result->dropped != 0;
@@ -799,15 +906,13 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       const tvm_eng_layer_out *out = &skipped->layer[l];
       for (int pass = 0; pass < out->passes && out->pass; pass++)
         for (int c = 0; c < layer->in_ch; c++)
-          if (layer->kind == TVM_ENG_KIND_FC) {
+          if (layer->kind == TVM_ENG_KIND_FC)
             fc_differs += mask_bit(out->dead[0], c) != (vector[l][c] == 0);
-          } else {
+          else if (!layer->ring_bitmap)
             conv_masked += mask_bit(out->dead[pass], c);
-          }
-      if (out->ran && layer->kind == TVM_ENG_KIND_FC) {
-        fc_masks++;
+      fc_masks += out->ran && layer->kind == TVM_ENG_KIND_FC;
+      if (out->ran && out->pass)
         check_passes(path, l, layer, out);
-      }
       if (out->ran && layer->out_vector && !layer->last)
         memcpy(vector[l + 1], out->data[0], (size_t)out->words * TVM_ENG_WORD_BYTES);
     }
@@ -822,18 +927,41 @@ static void test_stream(const char *path, const char *frames_path, const char *e
         keep_step(&inputs[0], layer->kw, result->copy_data, TVM_ENG_WORD_BYTES);
       else if (result->layer[l - 1].ran)
         keep_step(&inputs[l], layer->kw, result->layer[l - 1].data[0],
-                  result->layer[l - 1].words * TVM_ENG_WORD_BYTES);
+                  layer->in_step_words * TVM_ENG_WORD_BYTES);
       if (!out->ran)
         continue;
       if (!streaming_conv(layer)) {
         live_differs += out->live_terms != skipped->layer[l].terms;
         continue;
       }
-      uint64_t all, live = recount_live(model, layer, &inputs[l], &all);
-      live_differs += out->live_terms != live || skipped->layer[l].live_terms != live ||
-                      out->all_terms != all || out->terms != all;
+      const tvm_eng_layer_out *on = &skipped->layer[l];
+      uint8_t dead[TVM_ENG_MAX_CH], lanes[TVM_ENG_MAX_CH];
+      uint64_t all, live = recount_live(model, layer, &inputs[l], &all, dead);
+      live_differs += out->live_terms != live || on->live_terms != live ||
+                      out->all_terms != all || out->terms != all ||
+                      on->terms != (layer->ring_bitmap ? live : all);
       conv_live += live;
       conv_all += all;
+
+      /* the mask against the rule read from the data, and each masked channel against the
+         bytes its lanes read */
+      uint64_t cycles = 0;
+      for (int pass = 0; pass < on->passes; pass++) {
+        int live_inputs = 0;
+        stream_truly_dead(model, layer, &inputs[l], pass, lanes);
+        for (int c = 0; c < layer->in_ch; c++) {
+          int bit = mask_bit(on->dead[pass], c);
+          mask_differs += layer->ring_bitmap && bit != dead[c];
+          unsafe += bit && !lanes[c];
+          masked += bit;
+          truly += lanes[c];
+          live_inputs += !bit;
+        }
+        cycles += pass == 0 || live_inputs ? layer->decode_cycles : 0;
+        undecoded_passes += pass > 0 && !live_inputs;
+      }
+      cycle_differs += on->decode_cycles != cycles ||
+                       out->decode_cycles != (uint64_t)out->passes * layer->decode_cycles;
     }
 
     /* every write lands in its ring or output word, inside the region */
@@ -846,12 +974,23 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       int low = base[buf] + (layer->last ? layer->out_base : model->layer[l + 1].ring_base);
       int high = layer->last ? low + layer->out_step_words
                              : low + model->layer[l + 1].ring_depth * model->layer[l + 1].ring_words;
-      int inside = out->words == layer->out_step_words && out->buf == buf;
+      int bitmap = !layer->last && model->layer[l + 1].ring_bitmap;
+      int inside = out->words == layer->out_step_words + bitmap && out->buf == buf;
       for (int k = 0; k < out->words; k++)
         inside &= out->word[k] >= low && out->word[k] < high && out->word[k] >= base[buf] &&
-                  out->word[k] < base[buf] + model->foot[buf];
+                  out->word[k] < base[buf] + model->foot[buf] &&
+                  out->word[k] == out->word[0] + k;
       CHECK(inside, "%s hop %d layer %d: writes outside the ring", path, hop, l);
+      if (bitmap && inside)
+        bitmap_differs += !bitmap_matches(out->data[0], out->data[layer->out_step_words],
+                                          model->sub_rows, layer->out_ly, layer->out_ch);
     }
+    int silent = 1;
+    for (int y = 0; y < TVM_ENG_BANDS; y++)
+      silent &= frame[y] == 0;
+    uint8_t copy_bitmap[TVM_ENG_WORD_BYTES] = {(uint8_t)silent};
+    bitmap_differs += result->copy_words != 1 + model->layer[0].ring_bitmap ||
+                      memcmp(result->copy_bitmap, copy_bitmap, sizeof copy_bitmap) != 0;
     int copied = result->copy_data[40] == 0 && result->copy_data[63] == 0;
     for (int y = 0; y < TVM_ENG_BANDS; y++) {
       int byte = (y & ((1 << model->ly0) - 1)) * model->sub_rows + (y >> model->ly0);
@@ -892,9 +1031,17 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   CHECK(mismatches == 0, "%s: %d mismatches with full mode (%s)", path, mismatches, message);
   CHECK(packer_differs == 0, "%s: logits of %d hops differ from the packer's", path,
         packer_differs);
-  CHECK(skip_differs == 0 && conv_masked == 0 && fc_differs == 0,
-        "%s: with skipping, %d hops differ, %d convolution inputs and %d FC elements masked wrongly",
-        path, skip_differs, conv_masked, fc_differs);
+  CHECK(skip_differs == 0 && conv_masked == 0 && fc_differs == 0 && mask_differs == 0,
+        "%s: with skipping, %d hops differ, %d inputs of convolutions without bitmaps, %d of "
+        "convolutions with bitmaps and %d FC elements masked wrongly",
+        path, skip_differs, conv_masked, mask_differs, fc_differs);
+  CHECK(unsafe == 0, "%s: %ld masked channels of a streaming pass read a nonzero byte", path,
+        unsafe);
+  CHECK(bitmap_differs == 0, "%s: %d bitmap words or copies differ from their steps", path,
+        bitmap_differs);
+  CHECK(cycle_differs == 0, "%s: decode cycles of %d streaming runs differ", path, cycle_differs);
+  CHECK(!dead || !model->layer[1].ring_bitmap || masked > 0,
+        "%s: no channel masked in a network with dead channels and bitmaps", path);
   CHECK(live_differs == 0, "%s: live terms differ from the recount in %d places", path,
         live_differs);
   CHECK(dead ? conv_live < conv_all : conv_live <= conv_all,
@@ -947,9 +1094,11 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       break;
     }
   printf("%s: %d hops, restart at %d, warm-up %d, %d logits, %d decisions, %d FC masks, %llu "
-         "weights dropped, %llu of %llu convolution terms live\n",
+         "weights dropped, %llu of %llu convolution terms live, %ld channel passes masked, %ld "
+         "truly dead\n",
          path, hops, restart, model->warmup, logits, decisions, fc_masks,
-         (unsigned long long)dropped, (unsigned long long)conv_live, (unsigned long long)conv_all);
+         (unsigned long long)dropped, (unsigned long long)conv_live, (unsigned long long)conv_all,
+         masked, truly);
   for (int l = 0; l < model->n_layers; l++)
     free(inputs[l].steps);
 
@@ -988,6 +1137,25 @@ static void test_stream_terms(const char *path, long long want)
         "%s: hop count %u after saturation", path, stream.hops);
   tvm_eng_result_free(plan);
   tvm_eng_stream_free(&stream);
+  tvm_eng_free(model);
+  free(model);
+}
+
+/* Footprint of a streaming image, and bitmap words on exactly the rings of its convolutions */
+static void test_foot(const char *path, int foot0, int foot1)
+{
+  tvm_eng_model *model = load_model(path);
+  if (!model)
+    return;
+  int rings = 1;
+  for (int l = 0; l < model->n_layers; l++) {
+    const tvm_eng_layer *layer = &model->layer[l];
+    rings &= layer->ring_words == layer->in_step_words + layer->ring_bitmap &&
+             (!layer->ring_bitmap || streaming_conv(layer));
+  }
+  CHECK(model->foot[0] == foot0 && model->foot[1] == foot1 && rings,
+        "%s: footprint %d and %d, want %d and %d, rings %s", path, model->foot[0], model->foot[1],
+        foot0, foot1, rings ? "sized to their steps" : "not sized to their steps");
   tvm_eng_free(model);
   free(model);
 }
@@ -1039,7 +1207,7 @@ long long tvm_dpi_hop_terms(void);
 long long tvm_dpi_hop_live_terms(void);
 long long tvm_dpi_hop_all_terms(void);
 long long tvm_dpi_hop_dropped(void);
-long long tvm_dpi_hop_decoded(void);
+long long tvm_dpi_hop_decode_cycles(void);
 int tvm_dpi_bind_refusals(void);
 int tvm_dpi_stream_checks(void);
 int tvm_dpi_warm_decisions(void);
@@ -1145,10 +1313,14 @@ static void play_hop(uint32_t hop, int restart)
   tvm_eng_stream_hop(first, &block.stream, block.frames[0][hop % 512], stream_base, result);
   to_bits(result->copy_data, bits, TVM_ENG_WORD_BYTES);
   tvm_dpi_copy_word(result->copy_word, bits);
+  if (result->copy_words > 1) {
+    to_bits(result->copy_bitmap, bits, TVM_ENG_WORD_BYTES);
+    tvm_dpi_copy_word(result->copy_word + 1, bits);
+  }
   play_layers(0, result, stream_base);
   play_decision(0, result, hop);
   long long terms = (long long)result->terms, all_terms = (long long)result->all_terms;
-  long long dropped = (long long)result->dropped, decoded = (long long)result->decoded;
+  long long dropped = (long long)result->dropped, cycles = (long long)result->decode_cycles;
   long long live = (long long)result->live_terms;
 
   int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES] = {{0}};
@@ -1169,16 +1341,16 @@ static void play_hop(uint32_t hop, int restart)
   terms += (long long)result->terms;
   all_terms += (long long)result->all_terms;
   dropped += (long long)result->dropped;
-  decoded += (long long)result->decoded;
+  cycles += (long long)result->decode_cycles;
   live += (long long)result->live_terms;
   CHECK(tvm_dpi_hop_live_terms() == live, "hop %u: DPI live terms %lld, want %lld", hop,
         tvm_dpi_hop_live_terms(), live);
   CHECK(block.zero_skip != zero_skip ||
             (tvm_dpi_hop_terms() == terms && tvm_dpi_hop_all_terms() == all_terms &&
-             tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decoded() == decoded),
+             tvm_dpi_hop_dropped() == dropped && tvm_dpi_hop_decode_cycles() == cycles),
         "hop %u: DPI counts %lld %lld %lld %lld, want %lld %lld %lld %lld", hop,
         tvm_dpi_hop_terms(), tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(),
-        tvm_dpi_hop_decoded(), terms, all_terms, dropped, decoded);
+        tvm_dpi_hop_decode_cycles(), terms, all_terms, dropped, cycles);
   block.dropped += dropped;
   tvm_eng_result_free(result);
 }
@@ -1213,6 +1385,11 @@ static void test_dpi_bad(const char *path, int copies)
             (uint8_t)frame[y];
       to_bits(word, bits, TVM_ENG_WORD_BYTES);
       tvm_dpi_copy_word(first->ring_base, bits);
+      if (first->ring_bitmap) {
+        uint8_t bitmap[TVM_ENG_WORD_BYTES] = {0};
+        to_bits(bitmap, bits, TVM_ENG_WORD_BYTES);
+        tvm_dpi_copy_word(first->ring_base + 1, bits);
+      }
     }
     tvm_dpi_hop_end(0);
   }
@@ -1325,6 +1502,7 @@ int main(int argc, char **argv)
   test_softmax();
   test_refractory();
   test_stream_errors();
+  test_decode_cycles();
   int k = 1;
   while (k < argc) {
     if (!strcmp(argv[k], "--zero-skip") && k + 1 < argc) {
@@ -1346,6 +1524,9 @@ int main(int argc, char **argv)
     } else if (!strcmp(argv[k], "--terms") && k + 2 < argc) {
       test_stream_terms(argv[k + 1], atoll(argv[k + 2]));
       k += 3;
+    } else if (!strcmp(argv[k], "--foot") && k + 3 < argc) {
+      test_foot(argv[k + 1], atoi(argv[k + 2]), atoi(argv[k + 3]));
+      k += 4;
     } else if (!strcmp(argv[k], "--fits") && k + 3 < argc) {
       test_fits(argv[k + 1], argv[k + 2], atoi(argv[k + 3]));
       k += 4;
@@ -1362,6 +1543,7 @@ int main(int argc, char **argv)
            "not masked, %ld passes differ, %ld masked channels read a nonzero byte\n",
            skip_stats.passes, skip_stats.masked, skip_stats.channel_passes, skip_stats.truly_dead,
            skip_stats.missed, skip_stats.differ, skip_stats.unsafe);
+  printf("decode: %ld passes left undecoded\n", undecoded_passes);
   printf("tvm_eng self-test: %d failures\n", failures);
   return failures ? 1 : 0;
 }

@@ -113,7 +113,7 @@ static int fe_check;
 /* Cover counts */
 static struct {
   long lone_eop, empty_first, empty_eop, minus8, dense_two_digit, passes, terms, writes, copies;
-  long dead_passes, all_dead_passes, dense_all_dead;
+  long dead_passes, all_dead_passes, dense_all_dead, undecoded_passes;
 } cover;
 static int reported;
 static int runs_checked;
@@ -473,7 +473,7 @@ int tvm_dpi_hop_start(int hop)
     region_bases(m, run->base);
     if (run->stream) {
       /* the copy waits for layer 0's check, so a model that fails there copies nothing */
-      run->copy_expected = entry->model->checked > 0;
+      run->copy_expected = entry->model->checked > 0 ? 1 + entry->model->layer[0].ring_bitmap : 0;
       run->computed = !run->copy_expected;
       if (!run->aborted)
         tvm_eng_stream_hop(entry->model, &streams[m], NULL, run->base, run->dry);
@@ -512,56 +512,71 @@ static void stream_copy_word(model_run *run, int word, const svBitVecVal *data)
   uint32_t slot = run->hop % HOPS_KEPT;
   for (int band = 0; band < TVM_ENG_BANDS; band++)
     frame[band] = ring_written[run->chan][slot] ? ring[run->chan][slot][band] : 0;
-#ifdef TVM_DPI_FE
-  if (fe_check && memcmp(frame, fe_ring[run->chan][slot], TVM_ENG_BANDS)) {
-    feature_errors++;
-    error("hop %u model %d: the newest frame differs from the front-end model", run->hop,
-          run->model);
-  }
-#endif
-  run->copy_words++;
+  int index = run->copy_words++;
   run->computed = 1;
-  cover.copies++;
-  copy_run++;
+
+  if (index == 0) {
+#ifdef TVM_DPI_FE
+    if (fe_check && memcmp(frame, fe_ring[run->chan][slot], TVM_ENG_BANDS)) {
+      feature_errors++;
+      error("hop %u model %d: the newest frame differs from the front-end model", run->hop,
+            run->model);
+    }
+#endif
+    if (!run->aborted) {
+      run->result = tvm_eng_result_new();
+      run->result->zero_skip = run->zero_skip;
+      tvm_eng_stream_hop(run->eng, &streams[run->model], frame, run->base, run->result);
+      if (dump) {
+        fprintf(dump, "%u %d %s %u ", run->hop, run->model, images[run->image].path,
+                run->result->stream_hop);
+        for (int band = 0; band < TVM_ENG_BANDS; band++)
+          fprintf(dump, "%02x", (uint8_t)frame[band]);
+        if (!run->result->has_logits)
+          fprintf(dump, " -");
+        for (int c = 0; run->result->has_logits && c < run->result->n_classes; c++)
+          fprintf(dump, "%c%d", c ? ',' : ' ', run->result->logits[c]);
+        fprintf(dump, "\n");
+      }
+    }
+  }
 
   /* A model whose later layer fails its checks still copies into layer 0's ring. Its stream
      restarts at the next hop, so only the copy itself is checked. */
   int want_word;
-  uint8_t want[TVM_ENG_WORD_BYTES] = {0};
+  uint8_t want[2][TVM_ENG_WORD_BYTES];
+  memset(want, 0, sizeof want);
   if (run->aborted) {
     const tvm_eng_layer *first = &run->eng->layer[0];
     int rows = run->eng->sub_rows, mask = (1 << run->eng->ly0) - 1;
     want_word = run->base[first->ring_buf] + first->ring_base +
                 streams[run->model].ring[0].write * first->ring_words;
     for (int y = 0; y < TVM_ENG_BANDS; y++)
-      want[(y & mask) * rows + (y >> run->eng->ly0)] = (uint8_t)frame[y];
+      want[0][(y & mask) * rows + (y >> run->eng->ly0)] = (uint8_t)frame[y];
+    tvm_eng_step_bitmap(want[0], TVM_ENG_BANDS, 0, 1, want[1]);
   } else {
-    run->result = tvm_eng_result_new();
-    run->result->zero_skip = run->zero_skip;
-    tvm_eng_stream_hop(run->eng, &streams[run->model], frame, run->base, run->result);
-    if (dump) {
-      fprintf(dump, "%u %d %s %u ", run->hop, run->model, images[run->image].path,
-              run->result->stream_hop);
-      for (int band = 0; band < TVM_ENG_BANDS; band++)
-        fprintf(dump, "%02x", (uint8_t)frame[band]);
-      if (!run->result->has_logits)
-        fprintf(dump, " -");
-      for (int c = 0; run->result->has_logits && c < run->result->n_classes; c++)
-        fprintf(dump, "%c%d", c ? ',' : ' ', run->result->logits[c]);
-      fprintf(dump, "\n");
-    }
     want_word = run->result->copy_word;
-    memcpy(want, run->result->copy_data, sizeof want);
+    memcpy(want[0], run->result->copy_data, TVM_ENG_WORD_BYTES);
+    memcpy(want[1], run->result->copy_bitmap, TVM_ENG_WORD_BYTES);
   }
-  if (word != want_word)
-    error("hop %u model %d: copy to word %d, want %d", run->hop, run->model, word, want_word);
-  if (memcmp(bytes, want, TVM_ENG_WORD_BYTES)) {
+  if (index >= 2) {
+    error("hop %u model %d: copy word %d of a one-step copy", run->hop, run->model, index);
+    return;
+  }
+  if (word != want_word + index)
+    error("hop %u model %d: copy to word %d, want %d", run->hop, run->model, word,
+          want_word + index);
+  if (memcmp(bytes, want[index], TVM_ENG_WORD_BYTES)) {
     int k = 0;
-    while (bytes[k] == want[k])
+    while (bytes[k] == want[index][k])
       k++;
-    error("hop %u model %d: copy byte %d is %d, want %d", run->hop, run->model, k,
-          (int8_t)bytes[k], (int8_t)want[k]);
+    error("hop %u model %d: copy %s byte %d is 0x%02x, want 0x%02x", run->hop, run->model,
+          index ? "bitmap" : "step", k, bytes[k], want[index][k]);
   }
+  if (run->copy_words < run->copy_expected)
+    return;
+  cover.copies++;
+  copy_run++;
   if (run->aborted)
     return;
 
@@ -725,8 +740,8 @@ void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cy
 
 /* Term stream, checked against the pass of the current layer */
 
-/* The run's own result once the copy is in, else the plan. A streaming FC, the only
-   streaming layer with a mask, never starts before the copy. */
+/* The run's own result once the copy is in, else the plan. Streaming layers take their masks
+   from the ring, and none of them starts before the copy. */
 static const tvm_eng_result *plan_of(const model_run *run)
 {
   return run->result ? run->result : run->dry;
@@ -769,6 +784,8 @@ static void build_pass(model_run *run, const tvm_eng_layer_out *out)
     dead_inputs += (int)((dead[c >> 6] >> (c & 63)) & 1);
   cover.dead_passes += dead_inputs > 0;
   cover.all_dead_passes += dead_inputs == layer->in_ch;
+  cover.undecoded_passes += dead_inputs == layer->in_ch && run->term_pass > 0 &&
+                            layer->kind != TVM_ENG_KIND_FC;
   cover.dense_all_dead += dead_inputs == layer->in_ch && layer->kind == TVM_ENG_KIND_FC;
 }
 
@@ -1008,7 +1025,7 @@ void tvm_dpi_hop_end(int stream_pulses)
     write_run++;
   for (int r = 0; r < run_count; r++) {
     model_run *run = &runs[r];
-    if (!run->computed) {
+    if (!run->computed || run->copy_words < run->copy_expected) {
       error("hop %u model %d: hop ended after %d of %d copy words", run->hop, run->model,
             run->copy_words, run->copy_expected);
       continue;
@@ -1094,8 +1111,8 @@ int tvm_dpi_stream_runs(void) { return stream_runs; }
 int tvm_dpi_stream_overlaps(void) { return stream_overlaps; }
 
 /* Counts of the last hop over both models: terms the column retires (PERF_COL_BUSY), live
-   terms of the performance figure, terms with skipping off, weights dropped, and nonzero
-   weights decoded plus dense words fetched. The live terms do not depend on CTRL.ZERO_SKIP. */
+   terms of the performance figure, terms with skipping off, weights dropped, and decode cycles
+   of the sparse passes. The live terms do not depend on CTRL.ZERO_SKIP. */
 static long long hop_sum(size_t field)
 {
   long long sum = 0;
@@ -1108,9 +1125,13 @@ long long tvm_dpi_hop_terms(void) { return hop_sum(offsetof(tvm_eng_result, term
 long long tvm_dpi_hop_live_terms(void) { return hop_sum(offsetof(tvm_eng_result, live_terms)); }
 long long tvm_dpi_hop_all_terms(void) { return hop_sum(offsetof(tvm_eng_result, all_terms)); }
 long long tvm_dpi_hop_dropped(void) { return hop_sum(offsetof(tvm_eng_result, dropped)); }
-long long tvm_dpi_hop_decoded(void) { return hop_sum(offsetof(tvm_eng_result, decoded)); }
+long long tvm_dpi_hop_decode_cycles(void)
+{
+  return hop_sum(offsetof(tvm_eng_result, decode_cycles));
+}
 
-/* Per-layer busy figures of the last hop; returns the number of layers under target */
+/* Per-layer busy figures of the last hop, on the terms the column retires; returns the
+   number of layers under target. A layer that retires no term has no busy figure. */
 int tvm_dpi_busy_report(int enforce)
 {
   static const char *names[] = {"conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"};
@@ -1121,11 +1142,11 @@ int tvm_dpi_busy_report(int enforce)
     if (run->aborted)
       continue;
     printf("hop %u model %d: %llu terms, %llu live, %llu without skipping, %llu weights dropped, "
-           "%llu decoded\n",
+           "%llu decode cycles\n",
            run->hop, run->model, (unsigned long long)plan->terms,
            (unsigned long long)plan->live_terms, (unsigned long long)plan->all_terms,
-           (unsigned long long)plan->dropped, (unsigned long long)plan->decoded);
-    printf("  layer kind     terms     live   window   busy  target\n");
+           (unsigned long long)plan->dropped, (unsigned long long)plan->decode_cycles);
+    printf("  layer kind     terms     live   decode   window   busy  target\n");
     for (int l = 0; l < plan->n_layers; l++) {
       int kind = run->eng->layer[l].kind;
       if (!plan->layer[l].ran)
@@ -1136,24 +1157,12 @@ int tvm_dpi_busy_report(int enforce)
       double target = kind == TVM_ENG_KIND_DWCONV ? 70.0
                       : kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV ? 92.0
                                                                                 : 0.0;
-      uint64_t dropped = plan->layer[l].dropped;
-      printf("  %5d %-7s %7llu %8llu %8lld %5.1f%%", l, names[kind], (unsigned long long)terms,
-             (unsigned long long)plan->layer[l].live_terms, window, busy);
-      int miss = target > 0 && busy < target;
-      if (dropped && target > 0) {
-        /* A layer that drops weights can be bound by decoding, which the busy targets of
-           the full computation do not cover. It passes with the busy target or within
-           1.15 x max(live terms, decoded). */
-        uint64_t decoded = plan->layer[l].decoded;
-        double bound = 1.15 * (double)(terms > decoded ? terms : decoded);
-        miss = miss && (double)window > bound;
-        printf("  skip  %llu dropped, %llu decoded, limit %.0f", (unsigned long long)dropped,
-               (unsigned long long)decoded, bound);
-      } else {
-        printf(" %5.0f%%", target);
-      }
+      int miss = target > 0 && terms && busy < target;
+      printf("  %5d %-7s %7llu %8llu %8llu %8lld %5.1f%% %5.0f%%%s\n", l, names[kind],
+             (unsigned long long)terms, (unsigned long long)plan->layer[l].live_terms,
+             (unsigned long long)plan->layer[l].decode_cycles, window, busy, target,
+             miss ? "  MISSED" : target > 0 && !terms ? "  no term" : "");
       missed += miss;
-      printf("%s\n", miss ? "  MISSED" : "");
     }
   }
   return enforce ? missed : 0;
@@ -1163,10 +1172,10 @@ void tvm_dpi_cover_report(void)
 {
   printf("cover: %ld copies, %ld writes, %ld terms, %ld passes, %ld lone EOP, %ld EOP with empty, "
          "%ld first terms with empty, %ld -8 digits, %ld second dense digits, %ld passes with a "
-         "dead input, %ld with every input dead, %ld of them dense\n",
+         "dead input, %ld with every input dead, %ld of them dense, %ld undecoded\n",
          cover.copies, cover.writes, cover.terms, cover.passes, cover.lone_eop, cover.empty_eop,
          cover.empty_first, cover.minus8, cover.dense_two_digit, cover.dead_passes,
-         cover.all_dead_passes, cover.dense_all_dead);
+         cover.all_dead_passes, cover.dense_all_dead, cover.undecoded_passes);
 }
 
 void tvm_dpi_dump_open(const char *path)

@@ -167,6 +167,81 @@ static void decode_stream(tvm_eng_model *model, tvm_eng_layer *layer)
   layer->stream_bytes = address - layer->w_offset;
 }
 
+/* Decode cycles by the two-step rule. A step is an optional escape, one main entry and,
+   behind a weight or a second escape, an optional end of filter. Steps pair up in order, but
+   a step with an end of filter, the pass's last step and a step that needs a byte past the
+   stream's end each take a cycle of their own. */
+typedef struct {
+  int end_of_filter, past_end;
+} decode_step;
+
+static int next_filter(int position, int filter_size)
+{
+  return (position / filter_size + 1) * filter_size;
+}
+
+uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch, int filter_size)
+{
+  int total = out_ch * filter_size, position = 0;
+  uint32_t index = 0, cycles = 0;
+  int holding = 0;
+
+  while (position < total) {
+    decode_step step = {0, 0};
+    int main_entry = 1, ended = 0;
+
+    if (index >= bytes) {
+      step.past_end = 1;
+      ended = 1;
+    } else if ((stream[index] & 15) == 0 && (stream[index] >> 4)) {
+      position += (stream[index] >> 4) + 1;
+      index++;
+      if (position >= total) {
+        main_entry = 0;
+        ended = 1;
+      } else if (index >= bytes) {
+        step.past_end = 1;
+        ended = 1;
+      }
+    }
+
+    if (main_entry && !ended) {
+      uint8_t entry = stream[index++];
+      int value = entry & 15, run = entry >> 4, behind = 1;
+      if (value) {
+        position += run;
+        ended = position >= total;
+        position++;
+      } else if (run) {
+        position += run + 1;
+      } else {
+        position = next_filter(position, filter_size);
+        step.end_of_filter = 1;
+        behind = 0;
+      }
+      if (!ended && behind && position < total && index < bytes && stream[index] == 0) {
+        position = next_filter(position, filter_size);
+        step.end_of_filter = 1;
+        index++;
+      }
+    }
+    ended |= position >= total;
+
+    /* pair with the step held back, or hold this one for the next */
+    if (holding) {
+      cycles++;
+      holding = 0;
+    } else if (step.end_of_filter || step.past_end || ended) {
+      cycles++;
+    } else {
+      holding = 1;
+    }
+    if (ended)
+      break;
+  }
+  return cycles;
+}
+
 static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
 {
   for (int o = 0; o < layer->out_ch; o++)
@@ -214,6 +289,12 @@ static int check_ring(tvm_eng_model *model, tvm_eng_layer *layer, int l, int pro
   if (layer->ring_words < layer->in_step_words)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RING_WORDS %d below the step of %d", l,
                 layer->ring_words, layer->in_step_words);
+  if (layer->ring_bitmap && kind != TVM_ENG_KIND_CONV && kind != TVM_ENG_KIND_DWCONV &&
+      kind != TVM_ENG_KIND_PWCONV)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RING_BITMAP on kind %d", l, kind);
+  if (layer->ring_bitmap && layer->ring_words < layer->in_step_words + 1)
+    return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RING_WORDS %d leaves no bitmap word", l,
+                layer->ring_words);
   if (l == 0 && buf)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer 0: ring in buffer 1, out of the copy's reach");
   if (l > 0 && buf == producer_buf)
@@ -304,6 +385,7 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     uint64_t ring = read64(d + 16);
     layer->ring_base = (int)(ring & 1023);
     layer->ring_buf = (int)((ring >> 12) & 1);
+    layer->ring_bitmap = model->stream ? (int)((ring >> 13) & 1) : 0;
     layer->ring_depth = (int)((ring >> 16) & 127);
     layer->ring_words = (int)((ring >> 24) & 255);
     layer->tpool_n = (int)((ring >> 32) & 127);
@@ -430,6 +512,9 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
         decode_dense(model, layer);
       } else {
         decode_stream(model, layer);
+        layer->decode_cycles = tvm_eng_decode_cycles(model->image + layer->w_offset,
+                                                     layer->w_bytes, layer->out_ch,
+                                                     layer->filter_size);
         if (layer->stream_error && model->stream_layer < 0)
           model->stream_layer = l;
       }
@@ -726,6 +811,7 @@ static void release_layer(tvm_eng_layer_out *out)
   out->ran = 0;
   out->words = 0;
   out->terms = out->live_terms = out->all_terms = out->dropped = out->decoded = 0;
+  out->decode_cycles = 0;
   out->pass_terms = 0;
   out->passes = 0;
 }
@@ -749,12 +835,23 @@ static void apply_skip(tvm_eng_layer_out *out, int zero_skip)
     memcpy(out->dead, out->figure_dead, sizeof *out->dead * (size_t)out->passes);
 }
 
+static int all_dead(const tvm_eng_layer *layer, const uint64_t *dead)
+{
+  for (int c = 0; c < layer->in_ch; c++)
+    if (!is_dead(dead, c))
+      return 0;
+  return 1;
+}
+
+/* A pass whose mask marks every input dead is not decoded, unless it is the layer's first */
 static void count_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
 {
   channel_load load;
   layer_load(layer, &load);
   for (int pass = 0; pass < out->passes; pass++) {
     count_pass(layer, &load, out->dead[pass], out);
+    if (layer->kind != TVM_ENG_KIND_FC && (pass == 0 || !all_dead(layer, out->dead[pass])))
+      out->decode_cycles += layer->decode_cycles;
     out->terms += mask_terms(layer, &load, out->dead[pass]);
     out->live_terms += mask_terms(layer, &load, out->figure_dead[pass]);
   }
@@ -767,6 +864,7 @@ static void add_counts(tvm_eng_result *result, const tvm_eng_layer_out *out)
   result->all_terms += out->all_terms;
   result->dropped += out->dropped;
   result->decoded += out->decoded;
+  result->decode_cycles += out->decode_cycles;
 }
 
 /* Inference */
@@ -811,7 +909,7 @@ int tvm_eng_run(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_
   result->stream_layer = -1;
   result->n_classes = model->n_classes;
   result->terms = result->live_terms = result->all_terms = 0;
-  result->dropped = result->decoded = 0;
+  result->dropped = result->decoded = result->decode_cycles = 0;
   result->stream = 0;
   memset(result->logits, 0, sizeof result->logits);
   memcpy(input, map, TVM_ENG_BANDS * TVM_ENG_FRAMES);
@@ -1109,6 +1207,38 @@ static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *strea
   }
 }
 
+void tvm_eng_step_bitmap(const uint8_t *step, int rows, int level, int channels, uint8_t *word)
+{
+  memset(word, 0, TVM_ENG_WORD_BYTES);
+  for (int c = 0; c < channels && c < TVM_ENG_MAX_CH; c++) {
+    int zero = 1;
+    for (int segment = 0; segment < 1 << level && zero; segment++) {
+      const uint8_t *line = step + (size_t)(segment * channels + c) * rows;
+      for (int row = 0; row < rows && zero; row++)
+        zero = !line[row];
+    }
+    word[c >> 3] |= (uint8_t)(zero << (c & 7));
+  }
+}
+
+/* Skipping mask of a streaming convolution from the bitmap words of its live kernel columns */
+static void bitmap_dead(const tvm_eng_stream *stream, const tvm_eng_layer *layer, int l,
+                        const tvm_eng_ring *ring, uint64_t *dead)
+{
+  int depth = layer->ring_depth, newest = (ring->write + depth - 1) % depth;
+  int columns = layer->kw < ring->steps ? layer->kw : ring->steps;
+  uint8_t bits[TVM_ENG_MAX_CH / 8];
+  memset(bits, 0xFF, sizeof bits);
+  for (int back = 0; back < columns; back++) {
+    const uint8_t *slot = stream->slots[l] + (size_t)((newest - back + depth) % depth) * slot_size(layer);
+    for (int b = 0; b < TVM_ENG_MAX_CH / 8; b++)
+      bits[b] &= slot[(size_t)layer->in_step_words * TVM_ENG_WORD_BYTES + b];
+  }
+  for (int c = 0; c < layer->in_ch; c++)
+    if ((bits[c >> 3] >> (c & 7)) & 1)
+      dead[c >> 6] |= 1ull << (c & 63);
+}
+
 /* Inputs of a streaming convolution that the live-term figure counts dead: channel c
    (depthwise: filter c) when every segment line of it is zero in each step that a kernel
    column reads. Columns whose step lies before the stream start read nothing. */
@@ -1136,9 +1266,9 @@ static void ring_dead(const tvm_eng_model *model, const tvm_eng_stream *stream, 
   }
 }
 
-/* Term passes and counts of one run of a streaming layer. Convolutions keep every input live
-   and an FC masks the zero bytes of its newest input step when skipping. A plan has no ring
-   contents, so its figure counts every input live. */
+/* Term passes and counts of one run of a streaming layer. When skipping, a convolution whose
+   ring carries bitmaps masks from them and an FC masks the zero bytes of its newest input
+   step. A plan has no ring contents, so it counts every input live. */
 static void stream_terms(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
                          const tvm_eng_ring *ring, int commit, int zero_skip,
                          tvm_eng_layer_out *out)
@@ -1171,8 +1301,12 @@ static void stream_terms(const tvm_eng_model *model, const tvm_eng_stream *strea
     start_passes(layer, out, layer->passes);
     if (commit) {
       ring_dead(model, stream, l, ring, out->figure_dead[0]);
-      for (int pass = 1; pass < out->passes; pass++)
+      if (zero_skip && layer->ring_bitmap)
+        bitmap_dead(stream, layer, l, ring, out->dead[0]);
+      for (int pass = 1; pass < out->passes; pass++) {
         memcpy(out->figure_dead[pass], out->figure_dead[0], sizeof *out->figure_dead);
+        memcpy(out->dead[pass], out->dead[0], sizeof *out->dead);
+      }
     }
     count_passes(layer, out);
     return;
@@ -1187,6 +1321,7 @@ static void clear_result(tvm_eng_result *result)
   result->stream = 0;
   result->stream_layer = -1;
   result->terms = result->live_terms = result->all_terms = result->dropped = result->decoded = 0;
+  result->decode_cycles = 0;
   result->has_logits = 0;
   result->decide = 0;
   memset(result->logits, 0, sizeof result->logits);
@@ -1213,12 +1348,17 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
   int rows = model->sub_rows, mask = (1 << model->ly0) - 1;
   result->copy_buf = first->ring_buf;
   result->copy_word = base[first->ring_buf] + first->ring_base + ring[0].write * first->ring_words;
+  result->copy_words = 1 + first->ring_bitmap;
   memset(result->copy_data, 0, sizeof result->copy_data);
+  memset(result->copy_bitmap, 0, sizeof result->copy_bitmap);
   if (commit) {
+    uint8_t *slot = stream->slots[0] + (size_t)ring[0].write * slot_size(first);
     for (int y = 0; y < TVM_ENG_BANDS; y++)
       result->copy_data[(y & mask) * rows + (y >> model->ly0)] = (uint8_t)frame[y];
-    memcpy(stream->slots[0] + (size_t)ring[0].write * slot_size(first), result->copy_data,
-           TVM_ENG_WORD_BYTES);
+    tvm_eng_step_bitmap(result->copy_data, TVM_ENG_BANDS, 0, 1, result->copy_bitmap);
+    memcpy(slot, result->copy_data, TVM_ENG_WORD_BYTES);
+    if (first->ring_bitmap)
+      memcpy(slot + TVM_ENG_WORD_BYTES, result->copy_bitmap, TVM_ENG_WORD_BYTES);
   }
 
   int received = 1;
@@ -1263,6 +1403,15 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
     out->buf = buf;
     for (int k = 0; k < layer->out_step_words; k++)
       add_write(out, word + k, step + (size_t)k * TVM_ENG_WORD_BYTES);
+    if (!layer->last && model->layer[l + 1].ring_bitmap) {
+      const tvm_eng_layer *next = &model->layer[l + 1];
+      uint8_t bitmap[TVM_ENG_WORD_BYTES];
+      tvm_eng_step_bitmap(step, model->sub_rows, layer->out_ly, layer->out_ch, bitmap);
+      add_write(out, word + layer->out_step_words, bitmap);
+      if (commit)
+        memcpy(stream->slots[l + 1] + (size_t)ring[l + 1].write * slot_size(next) + bytes, bitmap,
+               TVM_ENG_WORD_BYTES);
+    }
     if (commit && stream->record_max && stream->frames < stream->record_max)
       record_step(stream, l, step, bytes);
 

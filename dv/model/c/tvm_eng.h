@@ -67,9 +67,11 @@ typedef struct {
   int shift[TVM_ENG_MAX_CH];
   uint32_t stream_bytes;  /* bytes the decoder consumes for one pass */
   int stream_error;       /* every pass stops at a stream error */
+  uint32_t decode_cycles; /* cycles of one decoded pass by the two-step rule */
 
   /* streaming models */
   int ring_base, ring_buf, ring_depth, ring_words, tpool_n, out_base, out_buf;
+  int ring_bitmap;        /* 0 in a full-recompute model, whatever the descriptor holds */
   int in_step_words, out_step_words;
   int passes;             /* term passes of one run of the layer */
 } tvm_eng_layer;
@@ -106,6 +108,7 @@ typedef struct {
   uint64_t all_terms;             /* terms with skipping off */
   uint64_t dropped;               /* weights dropped over every pass */
   uint64_t decoded;               /* nonzero weights decoded and dense words fetched */
+  uint64_t decode_cycles;         /* two-step rule over the decoded sparse passes */
   int pass_terms;                 /* entries of one wdec pass incl. EOP (0 for pooling) */
   int passes;
   tvm_eng_term *pass;             /* one pass with every input live */
@@ -121,13 +124,15 @@ typedef struct {
   tvm_eng_layer_out layer[TVM_ENG_MAX_LAYERS];
   int n_classes;
   int8_t logits[TVM_ENG_MAX_CLASSES];
-  uint64_t terms, live_terms, all_terms, dropped, decoded;
+  uint64_t terms, live_terms, all_terms, dropped, decoded, decode_cycles;
 
-  /* streaming hop: the one-word copy, whether logits came out and whether they are decided */
+  /* streaming hop: the copy of one step (and its bitmap word when layer 0's ring has them),
+     whether logits came out and whether they are decided */
   int stream;
   uint32_t stream_hop;
-  int copy_buf, copy_word;
+  int copy_buf, copy_word, copy_words;
   uint8_t copy_data[TVM_ENG_WORD_BYTES];
+  uint8_t copy_bitmap[TVM_ENG_WORD_BYTES];
   int has_logits, decide;
 } tvm_eng_result;
 
@@ -197,6 +202,12 @@ void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_
 
 /* Term stream of one pass, NULL mask for every input live; returns entries incl. EOP */
 int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list);
+
+/* Decode cycles of one pass over a weight stream by the two-step rule */
+uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch, int filter_size);
+
+/* Bitmap word of a plane step: bit c set when every segment line of channel c is zero */
+void tvm_eng_step_bitmap(const uint8_t *step, int rows, int level, int channels, uint8_t *word);
 
 /* Inference */
 tvm_eng_result *tvm_eng_result_new(void);
