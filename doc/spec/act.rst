@@ -104,7 +104,10 @@ A fully connected layer needs to know which bytes of its input vector are 0,
 which a word flag cannot tell. For this tv_loop makes a byte-zero read of a
 word through ``loop_zb_*``. A request accepted in cycle n gives
 ``act_zb_valid`` for exactly one cycle in n + 3, with bit ``j`` of
-``act_zb_zero`` set when byte ``j`` of the word is 0.
+``act_zb_zero`` set when byte ``j`` of the word is 0. Beside it,
+``act_zb_bits`` carries bits 255:0 of the word as stored. tv_loop reads the
+bitmap word of a streaming ring slot this way, where bit c is bit c & 7 of
+byte c >> 3.
 
 .. list-table:: Byte-zero pipeline
    :header-rows: 1
@@ -118,7 +121,7 @@ word through ``loop_zb_*``. A request accepted in cycle n gives
    * - n + 2
      - One zero test per byte, registered
    * - n + 3
-     - ``act_zb_valid`` and ``act_zb_zero`` on the port
+     - ``act_zb_valid``, ``act_zb_zero`` and ``act_zb_bits`` on the port
 
 The read takes one bank in a cycle that the term reads and writes leave free.
 ``act_zb_ready`` is 0 in a cycle in which a term read is accepted
@@ -230,6 +233,10 @@ Ports
      - out
      - 1, 64
      - Byte-zero result, bit ``j`` is 1 when byte ``j`` of the word is 0
+   * - ``act_zb_bits``
+     - out
+     - 256
+     - Bits 255:0 of the same word, valid with ``act_zb_valid``
 
 Verification
 ------------
@@ -250,8 +257,8 @@ all zero and 25% have a single nonzero byte. Every cycle the test asks for a
 window at a random word, a quarter of them at or past the last word, and
 checks ``act_zf_flags`` in the next cycle. Byte-zero reads, some of them above
 the last word, are mixed with the term reads, writes and stalls, and the test
-checks ``act_zb_ready`` every cycle and the result and three-cycle latency of
-every read. It requires at least 1,000 byte-zero reads of the buffer of a term
+checks ``act_zb_ready`` every cycle and the result (``act_zb_zero`` and
+``act_zb_bits``) and three-cycle latency of every read. It requires at least 1,000 byte-zero reads of the buffer of a term
 read that a stall holds in stage 1, whose data must still be right.
 
 The bound checker asserts the exclusive write ports, the ready rule, the held

@@ -40,7 +40,9 @@ A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
 layers (AVGPOOL, GAPOOL, TPOOL) send none. The request carries KIND,
 W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and the pass's
 dead-input mask (see `Dead-input masks`_), and stays stable until
-``wdec_pass_ready``. Requests run ahead of the term stream by as much as
+``wdec_pass_ready``. ``loop_pass_first`` is set on the first request of
+each layer and on no other. That is tile 0 in full mode, output segment 0 in
+a streaming layer, and the only pass of an FC layer. Requests run ahead of the term stream by as much as
 tv_wdec takes, and may already belong to the next layer while the current one
 still streams.
 
@@ -250,10 +252,12 @@ Dead-input masks
 With zero-skipping on (``sched_zero_skip`` = 1), every pass request of a
 full-mode convolution and of an FC layer carries ``loop_pass_dead``, one bit
 per input channel. A set bit tells tv_wdec that the channel's input is zero
-in every word the pass reads, so its weights can be dropped. Bits from IN_CH
-up are 0. Streaming convolutions get an all-live mask and never wait, and
-with skipping off every mask is 0 and the requests go out exactly as
-described above. The mask builder (tv_loop_mask) follows the pass-request
+in every word the pass reads, so its weights can be dropped. A streaming
+convolution whose input ring carries bitmap words (``sched_lcfg_in_bitmap``)
+gets a mask too, built from those words (see `Streaming masks`_). Bits from
+IN_CH up are 0. A streaming convolution without bitmap words gets an all-live
+mask and never waits, and with skipping off every mask is 0 and the requests
+go out exactly as described above. The mask builder (tv_loop_mask) follows the pass-request
 side of tv_loop, so it can be one layer ahead of the term stream.
 
 Word sets
@@ -292,6 +296,42 @@ dead when input byte i is 0. The builder reads the byte-zero bits of words
 in_base to in_base + ceil(IN_CH / 64) - 1 of ``in_buf`` and keeps the bits
 below IN_CH.
 
+Streaming masks
+~~~~~~~~~~~~~~~
+
+A streaming convolution reads one ring slot per kernel column, and each slot
+of a ring with ``RING_BITMAP`` set holds a bitmap word at slot word W_step
+(``sched_lcfg_step_words``). Bit c of that word is set when every segment
+line of channel c in the slot's step is zero. Channel c (for DWCONV, filter
+c) is dead when its bit is set for every live kernel column, that is, every
+kx with ``tap_live`` bit kx set. The builder makes this mask once per layer,
+and every pass of the layer carries it.
+
+The column kx = KW - 1 reads the newest step, which was written in this hop
+just before the layer. We take its bits from the writer rather than from the
+ring: ``post_step_zero`` for a layer fed by tv_post, and ``sched_copy_zero``
+as bit 0 for layer 0 (``sched_lcfg_first``). The older live columns kx = 0 to
+KW - 2 each cost one byte-zero read of word ``tap_base[kx]`` +
+``sched_lcfg_step_words`` of ``in_buf``, whose bitmap comes back on
+``act_zb_bits``. The mask is the AND of these bitmaps and of the newest bits,
+with the bits from IN_CH up cleared. A layer with no live column has every
+channel dead, because all of its reads are masked.
+
+The older slots were written in earlier hops, so their reads go out in the
+cycle after ``loop_mb_layer_next`` without waiting for the barrier, one per
+accepted cycle in rising kx. The newest bits are only exact once the
+producer has finished, so they are taken in the first cycle with
+``sched_mb_wm_all`` high, counted from the cycle after the pulse. They hold
+from then until the layer's first request is taken, because tv_post writes
+the next step only after the layer's passes run.
+
+For example, take a 3 x 3 depthwise layer on 64 channels with W_step = 20,
+``tap_base`` = (42, 0, 21) and ``tap_live`` = 0b110 in the second hop of a
+stream. Column 0 lies before the start and is left out. Column 1 costs one
+read of word 20, and column 2 takes ``post_step_zero``. If the word gives
+0x30 and tv_post gives 0x21, the mask is 0x20, so channel 5 is dead in every
+pass of the layer and channel 4, zero in the older step only, stays live.
+
 Waiting for the producer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -324,6 +364,17 @@ Its request rises that many cycles after the request before it, or
 KH * KW + IN_CH + 7 cycles after the layer's ``loop_mb_layer_next``. An FC
 request rises ceil(IN_CH / 64) + 5 cycles after the first cycle after the
 pulse with ``sched_mb_wm_all`` high, while ``act_zb_ready`` stays high.
+
+A streaming layer waits for its mask only at its first request. That request
+rises two cycles after the later of two cycles: the first cycle after the
+pulse with ``sched_mb_wm_all`` high, and the cycle after the last
+``act_zb_valid`` of its bitmap reads. The k older live columns take k
+cycles of reads and three of latency, so with ``act_zb_ready`` high the
+reads are back by the fifth cycle after the pulse for k = 1 and by the
+(k + 4)-th in general. The producer's reads and writes take the port first,
+but the producer still has its whole pass drain ahead when the builder
+begins, so in practice the wait is the two cycles after the barrier. Every
+later request of the layer is ready as soon as the one before is taken.
 
 The first pass of a layer usually waits for its producer. The later passes
 find their words written, because the producer keeps ahead of them, except in
@@ -393,10 +444,38 @@ lanes of runs that start in the padding, but they lie in the plane and count.
      - in
      - 1, 64
      - Byte-zero bits, three cycles after the request is taken
+   * - ``act_zb_bits``
+     - in
+     - 256
+     - Bits 255:0 of the word of a byte-zero read, with ``act_zb_valid``
+   * - ``sched_lcfg_in_bitmap``
+     - in
+     - 1
+     - The layer's input ring carries bitmap words (streaming convolutions)
+   * - ``sched_lcfg_step_words``
+     - in
+     - 8
+     - W_step, slot word of the bitmap, 0 in full mode
+   * - ``sched_lcfg_first``
+     - in
+     - 1
+     - The layer is layer 0 of its model
+   * - ``post_step_zero``
+     - in
+     - 256
+     - Zero channels of the last streaming plane step of tv_post
+   * - ``sched_copy_zero``
+     - in
+     - 1
+     - The last streaming copy wrote an all-zero frame
    * - ``loop_pass_dead``
      - out
      - 256
      - Dead input channels of the pass request
+   * - ``loop_pass_first``
+     - out
+     - 1
+     - The request is the first of its layer
 
 Stream reports
 --------------
@@ -543,6 +622,22 @@ six terms while a mask takes KH * KW + IN_CH + 6 cycles. The run checks that
 time for every mask whose request before was taken at once (290 masks, 19.1
 cycles on average against 21.1 for KH * KW + IN_CH + 8).
 
+Streaming convolutions with bitmap words run in the skipping batch, with KW
+1 to 5, random live columns (the newest one sometimes not live, and some
+layers with none), layer 0 taking its newest bit from ``sched_copy_zero``, and
+random bitmaps with their bits from IN_CH up set at random. The testbench
+answers a byte-zero read of a live older column's bitmap word with that
+column's bitmap on ``act_zb_bits`` and random bits on ``act_zb_zero``, and
+fails any other address. It drives random ``post_step_zero`` and
+``sched_copy_zero`` until the builder watermark opens and again once the
+layer's first request is taken. Its reference is the AND of the live columns'
+bits below IN_CH, and it checks every request of the layer against it, the
+number of reads, and the rise of the first request two cycles after the
+later of the barrier and the cycle after the last answer. Streaming
+convolutions without bitmap words, and the skipping-off runs, must carry a
+zero mask and make no bitmap read. ``loop_pass_first`` is checked on every
+request in every run.
+
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from
 the wrong pass or the wrong layer shows up. The testbench checks one stream
@@ -573,4 +668,12 @@ gets one pulse. It computes the word set of the pass being built from the
 config and checks that no flag window read covers a word of it above the
 builder watermark, that every plane the builder serves has at most 64 words,
 that flag reads come only for full-mode convolutions with skipping on, and
-that byte-zero reads come only for FC layers and with ``sched_mb_wm_all``.
+that byte-zero reads come only for FC layers with ``sched_mb_wm_all`` or
+for streaming layers with bitmap words, at the bitmap word of a live older
+column. From the bitmaps it sees come back and the newest bits at the first
+request it computes its own streaming mask, and checks that the first request
+carries it and that every later request of the layer carries the same mask.
+It checks that ``loop_pass_first`` is set on exactly the first request after
+each ``loop_mb_layer_next``. The cover ``c_bitmap_read`` counts bitmap reads
+for a streaming mask and ``c_stream_mask_dead`` streaming passes with at
+least one dead channel.
