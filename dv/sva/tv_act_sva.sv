@@ -32,7 +32,9 @@ module tv_act_sva #(
     input logic             act_zb_ready,
     input logic             loop_zb_buf,
     input logic [      9:0] loop_zb_word,
-    input logic             act_zb_valid
+    input logic             act_zb_valid,
+    input logic [     63:0] act_zb_zero,
+    input logic [    255:0] act_zb_bits
 );
 
   default clocking cb @(posedge clk);
@@ -150,6 +152,15 @@ module tv_act_sva #(
   a_zb_no_extra :
   assert property (act_zb_valid |-> $past(zb_fire, 3));
 
+  // The raw bits and the zero bits come from the same word
+  logic [31:0] zb_bits_zero;
+  always_comb begin
+    for (int j = 0; j < 32; j++) zb_bits_zero[j] = act_zb_bits[8*j+:8] == 8'd0;
+  end
+
+  a_zb_bits_match :
+  assert property (act_zb_valid |-> zb_bits_zero == act_zb_zero[31:0]);
+
   c_zb_during_stall :
   cover property (zb_fire && col_stall);
   c_window_past_end :
@@ -195,5 +206,7 @@ bind tv_act tv_act_sva #(
     .act_zb_ready       (act_zb_ready),
     .loop_zb_buf        (loop_zb_buf),
     .loop_zb_word       (loop_zb_word),
-    .act_zb_valid       (act_zb_valid)
+    .act_zb_valid       (act_zb_valid),
+    .act_zb_zero        (act_zb_zero),
+    .act_zb_bits        (act_zb_bits)
 );

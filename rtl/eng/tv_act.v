@@ -7,7 +7,9 @@
 // only good in the cycle after the read, so a copy of it is always kept and
 // used when a stall holds the read past that cycle.
 // Beside the data we keep one zero flag per word, shown to tv_loop as a window
-// of 64 flags, and a byte-zero read that borrows bank cycles the reads leave free.
+// of 64 flags, and a byte-zero read that borrows bank cycles the reads leave
+// free. The byte-zero read also returns the low bits of the word raw, which
+// is how ring bitmap words are read.
 module tv_act (
     clk,
     rst_n,
@@ -38,7 +40,8 @@ module tv_act (
     loop_zb_buf,
     loop_zb_word,
     act_zb_valid,
-    act_zb_zero
+    act_zb_zero,
+    act_zb_bits
 );
 
   `include "tv_defs.vh"
@@ -90,6 +93,7 @@ module tv_act (
   input wire [TV_ACT_ADDR_W-1:0] loop_zb_word;
   output reg act_zb_valid;
   output reg [TV_WORD_BYTES-1:0] act_zb_zero;
+  output reg [TV_CH_MAX-1:0] act_zb_bits;
 
   localparam integer COARSE_W = TV_ACT_COARSE_BYTES * 8;
 
@@ -403,6 +407,7 @@ module tv_act (
     end
     if (zb_s2_valid) begin
       act_zb_zero <= zb_s2_zero;
+      act_zb_bits <= zb_s2_word[TV_CH_MAX-1:0];
     end
   end
 

@@ -1,6 +1,7 @@
 // tv_act unit test: reads, writes, zero flags and stalls against a memory model
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
@@ -42,6 +43,7 @@ struct ZeroRead {
 
 struct ZeroResult {
   uint64_t zero;
+  uint8_t bits[32];
   long due;
 };
 
@@ -318,6 +320,13 @@ int main(int argc, char **argv) {
                  static_cast<unsigned long long>(zero_pending.front().zero));
         ++errors;
       }
+      // Bitmap bits: bytes 0 to 31 of the word as stored
+      uint8_t bits[32];
+      for (int i = 0; i < 32; ++i) bits[i] = static_cast<uint8_t>(top->act_zb_bits[i / 4] >> (8 * (i % 4)));
+      if (top->act_zb_valid && memcmp(bits, zero_pending.front().bits, 32) != 0) {
+        if (errors < 10) printf("cycle %ld: act_zb_bits differ from the word read\n", cycle);
+        ++errors;
+      }
       zero_pending.pop_front();
     }
     if (zreq.valid && top->act_zb_ready) {
@@ -325,7 +334,9 @@ int main(int argc, char **argv) {
       uint64_t zero = 0;
       for (int i = 0; i < kBytes; ++i)
         if (w.b[i] == 0) zero |= 1ULL << i;
-      zero_pending.push_back({zero, cycle + kZeroLatency});
+      ZeroResult result{zero, {}, cycle + kZeroLatency};
+      memcpy(result.bits, w.b, 32);
+      zero_pending.push_back(result);
       for (const auto &e : pending)
         if (e.late && e.advances == 1 && e.buf == zreq.buf) {
           ++zero_over_held;
