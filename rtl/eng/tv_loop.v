@@ -44,6 +44,9 @@ module tv_loop (
     sched_lcfg_ring_steps,
     sched_lcfg_ring_top,
     sched_lcfg_tpool_n,
+    sched_lcfg_in_bitmap,
+    sched_lcfg_step_words,
+    sched_lcfg_first,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     sched_zero_skip,
@@ -59,6 +62,9 @@ module tv_loop (
     loop_zb_word,
     act_zb_valid,
     act_zb_zero,
+    act_zb_bits,
+    post_step_zero,
+    sched_copy_zero,
     loop_stream_done,
     loop_stream_err,
     loop_pass_valid,
@@ -70,6 +76,7 @@ module tv_loop (
     loop_pass_in_ch,
     loop_pass_out_ch,
     loop_pass_dead,
+    loop_pass_first,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
@@ -137,6 +144,9 @@ module tv_loop (
   input wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
   input wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
+  input wire sched_lcfg_in_bitmap;
+  input wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
+  input wire sched_lcfg_first;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   input wire sched_zero_skip;
@@ -152,6 +162,9 @@ module tv_loop (
   output wire [TV_ACT_ADDR_W-1:0] loop_zb_word;
   input wire act_zb_valid;
   input wire [TV_LANES-1:0] act_zb_zero;
+  input wire [TV_CH_MAX-1:0] act_zb_bits;
+  input wire [TV_CH_MAX-1:0] post_step_zero;
+  input wire sched_copy_zero;
   output reg loop_stream_done;
   output reg loop_stream_err;
   output wire loop_pass_valid;
@@ -163,6 +176,7 @@ module tv_loop (
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
   output wire [TV_LOOP_DEAD_W-1:0] loop_pass_dead;
+  output wire loop_pass_first;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
@@ -268,6 +282,9 @@ module tv_loop (
     new_cfg[TV_LC_STEPS+:TV_RING_DEPTH_W] = sched_lcfg_ring_steps;
     new_cfg[TV_LC_TOP+:TV_ACT_ADDR_W] = sched_lcfg_ring_top;
     new_cfg[TV_LC_TPOOLN+:TV_TPOOL_N_W] = sched_lcfg_tpool_n;
+    new_cfg[TV_LC_INBITMAP] = sched_lcfg_in_bitmap;
+    new_cfg[TV_LC_STEPWORDS+:TV_RING_WORDS_W] = sched_lcfg_step_words;
+    new_cfg[TV_LC_FIRST] = sched_lcfg_first;
   end
 
   // Layer queue, head is the layer the term stream is on
@@ -346,6 +363,7 @@ module tv_loop (
   assign loop_pass_taps = pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
   assign loop_pass_in_ch = pass_cfg[TV_LC_INCH+:TV_CH_W];
   assign loop_pass_out_ch = pass_cfg[TV_LC_OUTCH+:TV_CH_W];
+  assign loop_pass_first = pass_count == {TV_TILE_W{1'b0}};
 
   wire pass_take = loop_pass_valid && wdec_pass_ready;
 
@@ -391,7 +409,10 @@ module tv_loop (
       .loop_zb_buf      (loop_zb_buf),
       .loop_zb_word     (loop_zb_word),
       .act_zb_valid     (act_zb_valid),
-      .act_zb_zero      (act_zb_zero)
+      .act_zb_zero      (act_zb_zero),
+      .act_zb_bits      (act_zb_bits),
+      .post_step_zero   (post_step_zero),
+      .sched_copy_zero  (sched_copy_zero)
   );
 
   // Term source of the head layer

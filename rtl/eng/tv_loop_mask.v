@@ -2,9 +2,10 @@
 // For a full-mode convolution we walk the taps of the next pass, collect the
 // input words they read (the word set S), wait until the producer has written
 // all of them, and then read the zero flags of S for one input channel per
-// cycle. An FC layer reads the byte-zero bits of its input vector instead.
-// The next mask is built while the one before is offered, and a pass request
-// only goes out with a finished mask.
+// cycle. An FC layer reads the byte-zero bits of its input vector instead,
+// and a streaming convolution ANDs the ring bitmaps of its live kernel
+// columns once for all of its passes. The next mask is built while the one
+// before is offered, and a pass request only goes out with a finished mask.
 module tv_loop_mask (
     clk,
     rst_n,
@@ -27,7 +28,10 @@ module tv_loop_mask (
     loop_zb_buf,
     loop_zb_word,
     act_zb_valid,
-    act_zb_zero
+    act_zb_zero,
+    act_zb_bits,
+    post_step_zero,
+    sched_copy_zero
 );
 
   `include "tv_defs.vh"
@@ -55,6 +59,9 @@ module tv_loop_mask (
   output reg [TV_ACT_ADDR_W-1:0] loop_zb_word;
   input wire act_zb_valid;
   input wire [TV_LANES-1:0] act_zb_zero;
+  input wire [TV_CH_MAX-1:0] act_zb_bits;
+  input wire [TV_CH_MAX-1:0] post_step_zero;
+  input wire sched_copy_zero;
 
   // Layer fields
   wire [TV_KIND_W-1:0] kind = layer_cfg[TV_LC_KIND+:TV_KIND_W];
@@ -74,8 +81,13 @@ module tv_loop_mask (
   wire [TV_ACT_ADDR_W-1:0] in_pw = layer_cfg[TV_LC_INPW+:TV_ACT_ADDR_W];
   wire [TV_ACT_ADDR_W-1:0] in_base = layer_cfg[TV_LC_INBASE+:TV_ACT_ADDR_W];
   wire streaming = layer_cfg[TV_LC_STREAM];
+  wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] tap_base = layer_cfg[TV_LC_TAPBASE+:TV_STREAM_TAPS*TV_ACT_ADDR_W];
+  wire [TV_STREAM_TAPS-1:0] tap_live = layer_cfg[TV_LC_TAPLIVE+:TV_STREAM_TAPS];
+  wire in_bitmap = layer_cfg[TV_LC_INBITMAP];
+  wire [TV_RING_WORDS_W-1:0] step_words = layer_cfg[TV_LC_STEPWORDS+:TV_RING_WORDS_W];
+  wire first_layer = layer_cfg[TV_LC_FIRST];
   wire unused_cfg = ^{
-    layer_cfg[TV_LC_W-1:TV_LC_INBASE+TV_ACT_ADDR_W],
+    layer_cfg[TV_LC_INBITMAP-1:TV_LC_TAPLIVE+TV_STREAM_TAPS],
     layer_cfg[TV_LC_STREAM-1:TV_LC_TAPS+TV_TAPS_W],
     layer_cfg[TV_LC_TAPS-1:TV_LC_INPW+TV_ACT_ADDR_W],
     layer_cfg[TV_LC_PITCH-1:TV_LC_SUBROWS],
@@ -85,7 +97,8 @@ module tv_loop_mask (
 
   wire conv = (kind == TV_KIND_CONV) || (kind == TV_KIND_DWCONV) || (kind == TV_KIND_PWCONV);
   wire vector = kind == TV_KIND_FC;
-  wire needed = sched_zero_skip && ((conv && !streaming) || vector);
+  wire stream_bitmap = conv && streaming && in_bitmap;
+  wire needed = sched_zero_skip && ((conv && !streaming) || vector || stream_bitmap);
   wire [TV_CH_W-1:0] in_ch_last = in_ch - 1'b1;
   wire [TV_LOOP_GROUP_W-1:0] group_last = in_ch_last[TV_CH_IDX_W-1:TV_OFFSET_W];
   wire unused_in_ch_last = ^{in_ch_last[TV_CH_W-1:TV_CH_IDX_W], in_ch_last[TV_OFFSET_W-1:0]};
@@ -378,9 +391,65 @@ module tv_loop_mask (
   reg [TV_LOOP_GROUP_W:0] vector_taken;
   reg [TV_LOOP_GROUP_W:0] vector_answers;
   wire vector_start = (state == TV_LOOP_BUILD_VECTOR) && !vector_asked && sched_mb_wm_all;
-  wire vector_take = loop_zb_valid && act_zb_ready;
+  wire zb_take = loop_zb_valid && act_zb_ready;
   wire vector_answer = (state == TV_LOOP_BUILD_VECTOR) && act_zb_valid && (vector_answers != vector_taken);
   wire vector_done = vector_answer && (vector_answers[TV_LOOP_GROUP_W-1:0] == group_last);
+
+  // Bitmap reads of the older live columns of a streaming layer, lowest
+  // column first. Those slots were written in earlier hops, so the reads
+  // need no barrier.
+  reg [TV_STREAM_TAPS-1:0] bitmap_left;
+  reg [TV_LOOP_BITMAP_N_W-1:0] bitmap_taken;
+  reg [TV_LOOP_BITMAP_N_W-1:0] bitmap_answers;
+  reg [TV_K_W-1:0] bitmap_kx;
+  integer k;
+
+  always @(*) begin
+    bitmap_kx = {TV_K_W{1'b0}};
+    for (k = TV_STREAM_TAPS - 1; k >= 0; k = k - 1) begin
+      if (bitmap_left[k]) begin
+        bitmap_kx = k[TV_K_W-1:0];
+      end
+    end
+  end
+
+  wire [TV_STREAM_TAPS-1:0] older_columns = ({{(TV_STREAM_TAPS - 1) {1'b0}}, 1'b1} << (kw - 1'b1)) - 1'b1;
+  wire [TV_STREAM_TAPS-1:0] newest_column = tap_live >> (kw - 1'b1);
+  wire unused_newest_column = ^newest_column[TV_STREAM_TAPS-1:1];
+  wire [TV_ACT_ADDR_W-1:0] bitmap_word = tap_base[bitmap_kx*TV_ACT_ADDR_W+:TV_ACT_ADDR_W] +
+      {{(TV_ACT_ADDR_W - TV_RING_WORDS_W) {1'b0}}, step_words};
+  wire bitmap_state = state == TV_LOOP_BUILD_BITMAP;
+  wire bitmap_issue = bitmap_state && (bitmap_left != {TV_STREAM_TAPS{1'b0}}) && (!loop_zb_valid || zb_take);
+  wire bitmap_answer = bitmap_state && act_zb_valid && (bitmap_answers != bitmap_taken);
+  wire bitmap_finish = bitmap_state && (bitmap_left == {TV_STREAM_TAPS{1'b0}}) && !loop_zb_valid &&
+      (bitmap_answers == bitmap_taken) && sched_mb_wm_all;
+
+  // Newest step's bits straight from their writer, only once the barrier
+  // has opened
+  wire [TV_CH_MAX-1:0] newest_bits = !newest_column[0] ? {TV_CH_MAX{1'b1}} :
+      first_layer ? {{(TV_CH_MAX - 1) {1'b0}}, sched_copy_zero} : post_step_zero;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bitmap_left    <= {TV_STREAM_TAPS{1'b0}};
+      bitmap_taken   <= {TV_LOOP_BITMAP_N_W{1'b0}};
+      bitmap_answers <= {TV_LOOP_BITMAP_N_W{1'b0}};
+    end else if (pass_start) begin
+      bitmap_left    <= (layer_begin && stream_bitmap) ? (tap_live & older_columns) : {TV_STREAM_TAPS{1'b0}};
+      bitmap_taken <= {TV_LOOP_BITMAP_N_W{1'b0}};
+      bitmap_answers <= {TV_LOOP_BITMAP_N_W{1'b0}};
+    end else begin
+      if (bitmap_issue) begin
+        bitmap_left[bitmap_kx] <= 1'b0;
+      end
+      if (bitmap_state && zb_take) begin
+        bitmap_taken <= bitmap_taken + 1'b1;
+      end
+      if (bitmap_answer) begin
+        bitmap_answers <= bitmap_answers + 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,12 +471,18 @@ module tv_loop_mask (
         loop_zb_valid <= 1'b1;
         loop_zb_buf   <= in_buf;
         loop_zb_word  <= in_base;
-      end else if (vector_take) begin
+      end else if (bitmap_issue) begin
+        loop_zb_valid <= 1'b1;
+        loop_zb_buf   <= in_buf;
+        loop_zb_word  <= bitmap_word;
+      end else if (zb_take && bitmap_state) begin
+        loop_zb_valid <= 1'b0;
+      end else if (zb_take) begin
         vector_group  <= vector_group + 1'b1;
         loop_zb_valid <= vector_group != group_last;
         loop_zb_word  <= loop_zb_word + 1'b1;
       end
-      if (vector_take) begin
+      if (zb_take && !bitmap_state) begin
         vector_taken <= vector_taken + 1'b1;
       end
       if (vector_answer) begin
@@ -419,9 +494,18 @@ module tv_loop_mask (
   // Mask of the pass being built
   integer g;
 
+  // A streaming layer keeps its mask for every pass after the first
   always @(posedge clk) begin
-    if (pass_start) begin
+    if (pass_start && stream_bitmap) begin
+      if (layer_begin) begin
+        build_mask <= chan_below;
+      end
+    end else if (pass_start) begin
       build_mask <= {TV_LOOP_DEAD_W{1'b0}};
+    end else if (bitmap_answer) begin
+      build_mask <= build_mask & act_zb_bits;
+    end else if (bitmap_finish) begin
+      build_mask <= build_mask & newest_bits;
     end else if (empty_pass) begin
       build_mask <= chan_below;
     end else if (r2_valid) begin
@@ -440,7 +524,13 @@ module tv_loop_mask (
     if (!rst_n) begin
       state <= TV_LOOP_BUILD_IDLE;
     end else if (pass_start) begin
-      state <= vector ? TV_LOOP_BUILD_VECTOR : TV_LOOP_BUILD_TAPS;
+      if (vector) begin
+        state <= TV_LOOP_BUILD_VECTOR;
+      end else if (stream_bitmap) begin
+        state <= layer_begin ? TV_LOOP_BUILD_BITMAP : TV_LOOP_BUILD_DONE;
+      end else begin
+        state <= TV_LOOP_BUILD_TAPS;
+      end
     end else begin
       case (state)
         TV_LOOP_BUILD_TAPS: begin
@@ -462,6 +552,11 @@ module tv_loop_mask (
         end
         TV_LOOP_BUILD_VECTOR: begin
           if (vector_done) begin
+            state <= TV_LOOP_BUILD_DONE;
+          end
+        end
+        TV_LOOP_BUILD_BITMAP: begin
+          if (bitmap_finish) begin
             state <= TV_LOOP_BUILD_DONE;
           end
         end

@@ -43,7 +43,10 @@ localparam integer TV_LC_SLOTWORDS = 230;
 localparam integer TV_LC_STEPS = 238;
 localparam integer TV_LC_TOP = 245;
 localparam integer TV_LC_TPOOLN = 255;
-localparam integer TV_LC_W = 262;
+localparam integer TV_LC_INBITMAP = 262;
+localparam integer TV_LC_STEPWORDS = 263;
+localparam integer TV_LC_FIRST = 271;
+localparam integer TV_LC_W = 272;
 
 // Lanes valid in the last word of a sub-plane, 1..64
 localparam integer TV_LOOP_TAIL_W = 7;
@@ -88,5 +91,9 @@ localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_READ = 3'd2;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_FLUSH = 3'd3;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_VECTOR = 3'd4;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_DONE = 3'd5;
+localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_BITMAP = 3'd6;
+
+// Bitmap reads of a streaming mask in flight, at most TV_STREAM_TAPS - 1
+localparam integer TV_LOOP_BITMAP_N_W = 3;
 
 /* verilator lint_on UNUSEDPARAM */
