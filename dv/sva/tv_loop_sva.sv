@@ -23,7 +23,13 @@ module tv_loop_sva (
     input logic [9:0] sched_lcfg_in_plane_words,
     input logic [9:0] sched_lcfg_in_base,
     input logic sched_lcfg_stream,
+    input logic [49:0] sched_lcfg_tap_base,
     input logic [4:0] sched_lcfg_tap_live,
+    input logic sched_lcfg_in_bitmap,
+    input logic [7:0] sched_lcfg_step_words,
+    input logic sched_lcfg_first,
+    input logic sched_copy_zero,
+    input logic [255:0] post_step_zero,
     input logic [6:0] sched_lcfg_ring_steps,
     input logic sched_rd_wm_all,
     input logic sched_zero_skip,
@@ -36,6 +42,8 @@ module tv_loop_sva (
     input logic act_zb_ready,
     input logic loop_zb_buf,
     input logic [9:0] loop_zb_word,
+    input logic act_zb_valid,
+    input logic [255:0] act_zb_bits,
     input logic loop_stream_done,
     input logic loop_stream_err,
     input logic loop_pass_valid,
@@ -47,6 +55,7 @@ module tv_loop_sva (
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
     input logic [255:0] loop_pass_dead,
+    input logic loop_pass_first,
     input logic wdec_term_valid,
     input logic loop_term_ready,
     input logic col_stall,
@@ -237,6 +246,11 @@ module tv_loop_sva (
     logic [5:0] sub_words;
     logic [9:0] in_pw;
     logic [9:0] in_base;
+    logic in_bitmap;
+    logic first;
+    logic [7:0] step_words;
+    logic [49:0] tap_base;
+    logic [4:0] tap_live;
   } mask_info_t;
   mask_info_t mask_info[4];
   mask_info_t mask_layer;
@@ -259,7 +273,9 @@ module tv_loop_sva (
                                      sched_lcfg_sy2, sched_lcfg_sx2, sched_lcfg_pad_y, sched_lcfg_pad_x,
                                      sched_lcfg_in_ch, sched_lcfg_in_buf, sched_lcfg_in_ly, sched_lcfg_in_lx,
                                      sched_lcfg_out_lx, sched_lcfg_pitch_log2, sched_lcfg_sub_words,
-                                     sched_lcfg_in_plane_words, sched_lcfg_in_base};
+                                     sched_lcfg_in_plane_words, sched_lcfg_in_base, sched_lcfg_in_bitmap,
+                                     sched_lcfg_first, sched_lcfg_step_words, sched_lcfg_tap_base,
+                                     sched_lcfg_tap_live};
         mask_in_slot <= mask_in_slot + 2'd1;
       end
       if (loop_mb_layer_next) begin
@@ -275,7 +291,49 @@ module tv_loop_sva (
   wire mask_conv = mask_now.kind <= 4'd2;
   wire mask_plane = sched_zero_skip && mask_conv && !mask_now.stream;
   wire mask_vector = sched_zero_skip && mask_now.kind == 4'd5;
+  wire mask_stream = sched_zero_skip && mask_conv && mask_now.stream && mask_now.in_bitmap;
   wire [255:0] mask_all = (256'd1 << loop_pass_in_ch) - 256'd1;
+
+  // Streaming masks. We list the older live columns of the builder's layer
+  // when it begins, follow its bitmap reads in rising column order, and
+  // AND the bitmaps that come back. The newest column's bits are exact from
+  // the barrier until the first request is taken, so we add them there.
+  mask_info_t mask_next;
+  logic [4:0] bitmap_left;
+  logic [255:0] bitmap_and;
+  logic first_pending;
+  logic [255:0] layer_mask;
+  logic [2:0] bitmap_kx;
+  assign mask_next = mask_info[mask_out_slot];
+  wire [4:0] next_older = mask_next.tap_live & 5'((6'd1 << (mask_next.kw - 3'd1)) - 6'd1);
+  wire [255:0] next_all = (256'd1 << mask_next.in_ch) - 256'd1;
+  wire request_first = first_pending || loop_mb_layer_next;
+  wire newest_live = mask_now.tap_live[mask_now.kw-3'd1];
+  wire [255:0] newest_bits = !newest_live ? '1 : mask_now.first ? 256'(sched_copy_zero) : post_step_zero;
+  wire [9:0] bitmap_word = 10'(mask_now.tap_base[10*bitmap_kx+:10] + mask_now.step_words);
+
+  always_comb begin
+    bitmap_kx = '0;
+    for (int k = 4; k >= 0; k--) if (bitmap_left[k]) bitmap_kx = 3'(k);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bitmap_left   <= '0;
+      bitmap_and    <= '0;
+      first_pending <= 1'b0;
+    end else begin
+      if (loop_mb_layer_next) begin
+        bitmap_left <= next_older;
+        bitmap_and  <= next_all;
+      end else begin
+        if (loop_zb_valid && act_zb_ready && mask_stream) bitmap_left[bitmap_kx] <= 1'b0;
+        if (act_zb_valid && mask_stream) bitmap_and <= bitmap_and & act_zb_bits;
+      end
+      first_pending <= request_first && !pass_take;
+      if (pass_take && request_first) layer_mask <= loop_pass_dead;
+    end
+  end
 
   // Words of a channel's plane that pass t reads: both words of every tap's
   // run that lie in the plane
@@ -332,7 +390,19 @@ module tv_loop_sva (
   a_mask_skip_off :
   assert property (loop_pass_valid && !sched_zero_skip |-> loop_pass_dead == '0);
   a_mask_stream :
-  assert property (loop_pass_valid && mask_now.stream && mask_conv |-> loop_pass_dead == '0);
+  assert property (loop_pass_valid && mask_now.stream && mask_conv && !mask_stream |-> loop_pass_dead == '0);
+
+  // First-pass mark, and one mask for every pass of a streaming layer
+  a_pass_first :
+  assert property (loop_pass_valid |-> loop_pass_first == request_first);
+  a_stream_mask :
+  assert property (loop_pass_valid && request_first && mask_stream |->
+                   bitmap_left == '0 && loop_pass_dead == (bitmap_and & newest_bits & mask_all));
+  a_stream_mask_same :
+  assert property (loop_pass_valid && !request_first && mask_now.stream && mask_conv |-> loop_pass_dead == layer_mask);
+  a_bitmap_word :
+  assert property (loop_zb_valid && mask_stream |->
+                   bitmap_left != '0 && loop_zb_word == bitmap_word && loop_zb_buf == mask_now.in_buf);
 
   // Planes the builder serves fit one flag window
   a_mask_plane_words :
@@ -350,7 +420,7 @@ module tv_loop_sva (
   a_zf_watermark :
   assert property (!zf_early);
   a_zb_vector :
-  assert property (loop_zb_valid |-> mask_vector && sched_mb_wm_all);
+  assert property (loop_zb_valid |-> (mask_vector && sched_mb_wm_all) || mask_stream);
   a_zb_hold :
   assert property (loop_zb_valid && !act_zb_ready |=> loop_zb_valid && $stable({loop_zb_buf, loop_zb_word}));
 
@@ -362,6 +432,10 @@ module tv_loop_sva (
   cover property (pass_take && mask_vector && loop_pass_dead == mask_all);
   c_builder_watermark :
   cover property (zf_at_watermark);
+  c_bitmap_read :
+  cover property (loop_zb_valid && act_zb_ready && mask_stream);
+  c_stream_mask_dead :
+  cover property (pass_take && mask_stream && loop_pass_dead != '0);
 
 endmodule
 

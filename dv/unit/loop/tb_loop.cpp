@@ -32,6 +32,11 @@ std::mt19937_64 ring_rng(4242);
 int ring_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(ring_rng); }
 bool ring_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(ring_rng) < p; }
 
+// Ring bitmaps of streaming convolutions draw from a fourth one
+std::mt19937_64 bitmap_rng(8086);
+int bitmap_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(bitmap_rng); }
+bool bitmap_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(bitmap_rng) < p; }
+
 struct Layer {
   Kind kind;
   int ly0, lx0;            // model input level, sets the sub-plane geometry
@@ -46,6 +51,12 @@ struct Layer {
   int tap_base[5] = {0, 0, 0, 0, 0};
   int tap_live = 0;
   int ring_base = 0, ring_slot = 0, ring_depth = 0, ring_words = 0, ring_steps = 0, ring_top = 0, tpool_n = 0;
+  // Ring bitmap words: the slot word W_step, whether this is layer 0, the
+  // bitmap of each kernel column's step with junk from IN_CH up, and the
+  // copy's bit for layer 0
+  bool in_bitmap = false, first = false, copy_zero = false;
+  int step_words = 0;
+  std::bitset<256> bitmap[5];
   int taps() const { return kh * kw; }
   bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
   bool stream_err = false;  // error flag of the first pass's end token
@@ -115,6 +126,20 @@ Layer random_layer() {
   }
 }
 
+// Bitmaps of a streaming convolution. A channel is zero in a step with a
+// probability drawn per layer, so some layers have no dead channel and some
+// have every channel dead.
+void draw_bitmaps(Layer& L) {
+  static const double zero_p[] = {0.0, 0.5, 0.9, 1.0};
+  L.in_bitmap = L.conv() && bitmap_chance(0.6);
+  L.first = bitmap_chance(0.2);
+  L.copy_zero = bitmap_chance(0.5);
+  L.step_words = bitmap_rnd(0, 255);
+  double p = zero_p[bitmap_rnd(0, 3)];
+  for (int k = 0; k < 5; k++)
+    for (int c = 0; c < 256; c++) L.bitmap[k][c] = c >= L.in_ch ? bitmap_chance(0.5) : bitmap_chance(p);
+}
+
 // A layer of a streaming model. The x axis is time, so the x level is 0 and
 // PAD_X is KW - 1. A plane step at level ly holds 2^ly segment lines of R0
 // bytes per channel, and every kernel column reads its own ring slot.
@@ -171,6 +196,7 @@ Layer random_stream_layer() {
   L.ring_top = (L.ring_base + (L.ring_depth - 1) * L.ring_words) % 1024;
   L.in_base = (L.ring_base + L.ring_slot * L.ring_words) % 1024;
   if (L.kind == TPOOL) L.tpool_n = ring_rnd(1, L.ring_depth);
+  draw_bitmaps(L);
   return L;
 }
 
@@ -226,6 +252,13 @@ long reference_lane(const Layer& L, const Item& it, int lane) {
   int sp = (pyi << L.in_lx) + pxi;
   int ch = (L.kind == DWCONV || L.kind == AVGPOOL) ? it.oc : it.ic;
   return base + ((long)ch * L.in_pw + (long)sp * L.sub_words) * 64 + (long)ri * L.pitch + ci;
+}
+
+void put_bits(uint32_t* w, const std::bitset<256>& v) {
+  for (int k = 0; k < 8; k++) {
+    w[k] = 0;
+    for (int j = 0; j < 32; j++) w[k] |= (uint32_t)v[32 * k + j] << j;
+  }
 }
 
 uint64_t bits(const uint32_t* w, int lsb, int width) {
@@ -297,7 +330,19 @@ struct Bench {
   int mb_pulses = 0, mb_taken = 0, mb_producer = -1, mb_tiles = 0, zb_group = 0;
   bool mb_all = false;
   uint64_t zf_next = 0;
-  std::deque<std::pair<long, uint64_t>> zb_due;
+  struct ZeroAnswer {
+    long due;
+    uint64_t zero;
+    std::bitset<256> bits;
+  };
+  std::deque<ZeroAnswer> zb_due;
+  // Streaming masks: the first cycle with the builder barrier open, the
+  // last bitmap answer, and whether the layer's first request was taken
+  long mb_open = -1, bitmap_last = -1;
+  bool stream_first_taken = false;
+  long stream_masks = 0, stream_masks_dead = 0, stream_masks_live = 0, stream_masks_all = 0, stream_first = 0,
+       stream_no_live = 0, stream_newest_off = 0, bitmap_reads = 0, stream_waits = 0, stream_wait_sum = 0,
+       stream_late_reads = 0, plain_stream = 0;
   long masks = 0, masks_live = 0, masks_all_dead = 0, masks_empty_set = 0, masks_top_word = 0, vector_all_dead = 0;
   long flag_reads = 0, flag_waits = 0, zb_reads = 0;
   // Builder time of the masks whose request was taken as soon as it rose
@@ -310,7 +355,29 @@ struct Bench {
   size_t gap_pos = 0;
 
   bool mask_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(mask_rng) < p; }
-  bool masked(const Layer& L) const { return skip && ((L.conv() && !L.stream) || L.kind == FC); }
+  bool masked(const Layer& L) const {
+    return skip && ((L.conv() && (!L.stream || L.in_bitmap)) || L.kind == FC);
+  }
+  bool stream_masked(const Layer& L) const { return masked(L) && L.stream && L.conv(); }
+
+  // Older live kernel columns, in the order their bitmap words are read
+  static std::vector<int> bitmap_columns(const Layer& L) {
+    std::vector<int> list;
+    for (int kx = 0; kx + 1 < L.kw; kx++)
+      if ((L.tap_live >> kx) & 1) list.push_back(kx);
+    return list;
+  }
+
+  // Newest step's bits as their writer gives them
+  static std::bitset<256> newest_bits(const Layer& L) {
+    std::bitset<256> v;
+    if (L.first) {
+      v[0] = L.copy_zero;
+    } else {
+      v = L.bitmap[L.kw - 1];
+    }
+    return v;
+  }
 
   void start_batch() {
     mb_pulses = mb_taken = zb_group = 0;
@@ -318,6 +385,8 @@ struct Bench {
     rise_cycle = prev_rise = -1;
     valid_before = prev_prompt = false;
     zb_due.clear();
+    mb_open = bitmap_last = -1;
+    stream_first_taken = false;
   }
 
   // Zero flags of a plane input, or zero bytes of a vector with its tail
@@ -339,6 +408,20 @@ struct Bench {
   }
 
   void plan_mask(const Layer& L, Pass& p) {
+    if (L.stream && L.conv()) {
+      // Dead when zero in every live column's step, so with no live column
+      // every channel is dead
+      for (int c = 0; c < L.in_ch; c++) {
+        bool dead = true;
+        for (int kx = 0; kx < L.kw; kx++) {
+          if (!((L.tap_live >> kx) & 1)) continue;
+          bool zero = kx == L.kw - 1 ? newest_bits(L)[c] : L.bitmap[kx][c];
+          if (!zero) dead = false;
+        }
+        p.dead[c] = dead;
+      }
+      return;
+    }
     if (L.kind == FC) {
       for (int i = 0; i < L.in_ch; i++) p.dead[i] = L.zero[i];
       return;
@@ -362,6 +445,8 @@ struct Bench {
       mb_producer = layer;
       mb_tiles = 0;
       mb_all = false;
+      mb_open = bitmap_last = -1;
+      stream_first_taken = false;
     }
     if (full_rate) {
       mb_all = true;
@@ -374,16 +459,32 @@ struct Bench {
         if (mb_tiles == L.in_pw && mask_chance(0.1)) mb_all = true;
       }
     }
+    if (layer >= 0 && mb_all && mb_open < 0) mb_open = cycle;
     dut->sched_mb_wm_tiles = mb_tiles;
     dut->sched_mb_wm_all = mb_all;
     dut->act_zf_flags = zf_next;
     dut->act_zb_valid = 0;
     dut->act_zb_zero = mask_rng();
-    if (!zb_due.empty() && zb_due.front().first == cycle) {
+    std::bitset<256> bits;
+    for (int k = 0; k < 256; k++) bits[k] = mask_rng() & 1;
+    if (!zb_due.empty() && zb_due.front().due == cycle) {
       dut->act_zb_valid = 1;
-      dut->act_zb_zero = zb_due.front().second;
+      dut->act_zb_zero = zb_due.front().zero;
+      bits = zb_due.front().bits;
       zb_due.pop_front();
     }
+    put_bits(dut->act_zb_bits.data(), bits);
+    // The newest step's bits are exact from the barrier until tv_post
+    // starts the layer's own output, after its first request
+    std::bitset<256> newest;
+    for (int k = 0; k < 256; k++) newest[k] = mask_rng() & 1;
+    bool copy_zero = mask_rng() & 1;
+    if (layer >= 0 && mb_all && !stream_first_taken && stream_masked(layers[layer])) {
+      newest = layers[layer].first ? std::bitset<256>(mask_rng()) : layers[layer].bitmap[layers[layer].kw - 1];
+      copy_zero = layers[layer].copy_zero;
+    }
+    put_bits(dut->post_step_zero.data(), newest);
+    dut->sched_copy_zero = copy_zero;
     dut->act_zb_ready = 1;
   }
 
@@ -393,7 +494,7 @@ struct Bench {
     int layer = mb_pulses - 1;
     if (layer < 0 || word > 767) return false;
     const Layer& L = layers[layer];
-    if (!masked(L) || L.kind == FC || buf != L.in_buf) return false;
+    if (!masked(L) || L.kind == FC || stream_masked(L) || buf != L.in_buf) return false;
     int rel = (word - L.in_base + 1024) % 1024;
     if (rel >= L.in_ch * L.in_pw) return false;
     c = rel / L.in_pw;
@@ -426,7 +527,7 @@ struct Bench {
     char msg[200];
     int layer = mb_pulses - 1;
     const Layer* L = layer >= 0 && layer < (int)layers.size() ? &layers[layer] : nullptr;
-    bool conv_mask = L && masked(*L) && L->kind != FC;
+    bool conv_mask = L && masked(*L) && L->kind != FC && !stream_masked(*L);
     int word = dut->loop_zf_word;
     if (word != 1023) {
       // The pass being built follows the one on offer
@@ -451,7 +552,29 @@ struct Bench {
         if (high >= 0 && !mb_all && high == mb_tiles - 1) flag_waits++;
       }
     }
-    if (dut->loop_zb_valid && dut->act_zb_ready) {
+    if (dut->loop_zb_valid && dut->act_zb_ready && L && stream_masked(*L)) {
+      // Bitmap words of the older live columns, in rising column order, and
+      // allowed before the barrier
+      std::vector<int> list = bitmap_columns(*L);
+      if (zb_group >= (int)list.size()) {
+        snprintf(msg, sizeof msg, "layer %d (%s, KW %d, live %x): bitmap read %d with %zu older live columns", layer,
+                 kind_name[L->kind], L->kw, L->tap_live, zb_group, list.size());
+        fail(msg);
+      } else {
+        int kx = list[zb_group];
+        int want = (L->tap_base[kx] + L->step_words) % 1024;
+        if ((int)dut->loop_zb_word != want || dut->loop_zb_buf != L->in_buf) {
+          snprintf(msg, sizeof msg, "layer %d: bitmap read of column %d at buffer %d word %d, expected %d word %d",
+                   layer, kx, dut->loop_zb_buf, dut->loop_zb_word, L->in_buf, want);
+          fail(msg);
+        }
+        zb_due.push_back({cycle + 3, mask_rng(), L->bitmap[kx]});
+        bitmap_last = cycle + 3;
+        if (!mb_all) stream_late_reads++;
+      }
+      bitmap_reads++;
+      zb_group++;
+    } else if (dut->loop_zb_valid && dut->act_zb_ready) {
       zb_reads++;
       if (!L || !masked(*L) || L->kind != FC) {
         fail("byte-zero read outside a masked FC layer");
@@ -466,7 +589,7 @@ struct Bench {
         uint64_t zero = 0;
         for (int j = 0; j < 64; j++)
           if (64 * zb_group + j < (int)L->zero.size() && L->zero[64 * zb_group + j]) zero |= 1ull << j;
-        zb_due.push_back({cycle + 3, zero});
+        zb_due.push_back({cycle + 3, zero, std::bitset<256>(mask_rng())});
         zb_group++;
       }
     }
@@ -495,6 +618,11 @@ struct Bench {
       fail(msg);
     }
     mb_taken++;
+    if (dut->loop_pass_first != (p.tile == 0)) {
+      snprintf(msg, sizeof msg, "layer %d (%s) tile %d: loop_pass_first %d", p.layer, kind_name[L.kind], p.tile,
+               dut->loop_pass_first);
+      fail(msg);
+    }
     std::bitset<256> got, want = masked(L) ? p.dead : std::bitset<256>();
     for (int k = 0; k < 256; k++) got[k] = (dut->loop_pass_dead[k / 32] >> (k % 32)) & 1;
     if (got != want) {
@@ -504,7 +632,12 @@ struct Bench {
                kind_name[L.kind], p.tile, k, (int)got[k], (int)want[k], want.count(), L.in_ch);
       fail(msg);
     }
+    if (skip && L.stream && L.conv() && !L.in_bitmap) plain_stream++;
     if (!masked(L)) return;
+    if (stream_masked(L)) {
+      check_stream_mask(L, p, want);
+      return;
+    }
     masks++;
     if (want.none()) masks_live++;
     if ((int)want.count() == L.in_ch) (L.kind == FC ? vector_all_dead : masks_all_dead)++;
@@ -523,6 +656,35 @@ struct Bench {
     }
     prev_prompt = cycle == rise_cycle;
     prev_rise = rise_cycle;
+  }
+
+  // A streaming mask is built once, on the first request, which rises two
+  // cycles after the barrier opens or after the cycle following the last
+  // bitmap answer, whichever is later
+  void check_stream_mask(const Layer& L, const Pass& p, const std::bitset<256>& want) {
+    char msg[200];
+    stream_masks++;
+    if (want.any()) stream_masks_dead++;
+    if (want.none()) stream_masks_live++;
+    if ((int)want.count() == L.in_ch) stream_masks_all++;
+    if (p.tile > 0) return;
+    stream_first_taken = true;
+    if (L.first) stream_first++;
+    if (!(L.tap_live & ((1 << L.kw) - 1))) stream_no_live++;
+    if (!((L.tap_live >> (L.kw - 1)) & 1)) stream_newest_off++;
+    int reads_want = (int)bitmap_columns(L).size();
+    if (zb_group != reads_want) {
+      snprintf(msg, sizeof msg, "layer %d: %d bitmap reads for %d older live columns", p.layer, zb_group, reads_want);
+      fail(msg);
+    }
+    long due = std::max(mb_open, bitmap_last + 1) + 2;
+    if (mb_open < 0 || rise_cycle != due) {
+      snprintf(msg, sizeof msg, "layer %d: first streaming request rose at cycle %ld, expected %ld (barrier %ld, "
+               "last answer %ld)", p.layer, rise_cycle, due, mb_open, bitmap_last);
+      fail(msg);
+    }
+    stream_waits++;
+    stream_wait_sum += rise_cycle - mb_open;
   }
 
   void fail(const char* what) {
@@ -565,7 +727,7 @@ struct Bench {
     for (size_t li = 0; li < layers.size(); li++) {
       Layer& L = layers[li];
       L.stream_err = L.conv() && stream_chance();
-      if (masked(L)) draw_zero_map(L);
+      if (masked(L) && !stream_masked(L)) draw_zero_map(L);
       if (L.conv() || L.kind == FC) {
         for (int t = 0; t < L.passes(); t++) {
           Pass p{(int)li, t, {}};
@@ -712,6 +874,9 @@ struct Bench {
     dut->sched_lcfg_ring_steps = L.ring_steps;
     dut->sched_lcfg_ring_top = L.ring_top;
     dut->sched_lcfg_tpool_n = L.tpool_n;
+    dut->sched_lcfg_in_bitmap = L.in_bitmap;
+    dut->sched_lcfg_step_words = L.step_words;
+    dut->sched_lcfg_first = L.first;
   }
 
   void drive_term() {
@@ -884,6 +1049,11 @@ struct Bench {
     dut->act_zb_ready = noise_rng() & 1;
     dut->act_zb_valid = noise_rng() & 1;
     dut->act_zb_zero = noise_rng();
+    std::bitset<256> noise;
+    for (int k = 0; k < 256; k++) noise[k] = noise_rng() & 1;
+    put_bits(dut->act_zb_bits.data(), noise);
+    put_bits(dut->post_step_zero.data(), ~noise);
+    dut->sched_copy_zero = noise_rng() & 1;
   }
 
   void step() {
@@ -973,6 +1143,60 @@ struct Bench {
     tick();
   }
 };
+
+// Streaming convolutions with bitmap words: layer 0 with the copy's bit set
+// and clear, five live columns on 256 channels, a pointwise layer that reads
+// no bitmap, no live column, the newest column not live, and an older column
+// before the stream start
+std::vector<Layer> stream_corners() {
+  auto make = [](Kind kind, int ly0, int in_ly, int kh, int kw, int sy2, int ch, int live, bool first,
+                 double zero_p) {
+    Layer L{};
+    L.stream = true;
+    L.kind = kind;
+    L.ly0 = ly0;
+    L.rows = 40 >> ly0;
+    L.pitch_log2 = 6;
+    L.pitch = 64;
+    L.sub_bytes = L.rows * 64;
+    L.sub_words = L.rows;
+    L.in_ly = in_ly;
+    L.out_ly = in_ly - sy2;
+    L.kh = kh;
+    L.kw = kw;
+    L.sy2 = sy2;
+    L.sx2 = sy2;
+    L.pad_y = kh / 2;
+    L.pad_x = kw - 1;
+    L.in_ch = L.out_ch = ch;
+    if (kind == CONV) L.out_ch = 64;
+    L.in_pw = 1 << in_ly;
+    L.out_pw = 1 << L.out_ly;
+    L.w_offset = 4000;
+    L.w_bytes = 300;
+    L.in_buf = ch & 1;
+    for (int k = 0; k < 5; k++) L.tap_base[k] = 150 * k + 21;
+    L.tap_live = live;
+    L.in_base = L.tap_base[kw - 1];
+    L.in_bitmap = true;
+    L.first = first;
+    L.copy_zero = true;
+    L.step_words = (L.in_pw * ch * L.rows + 63) / 64;
+    for (int k = 0; k < 5; k++)
+      for (int c = 0; c < 256; c++) L.bitmap[k][c] = c >= ch ? bitmap_chance(0.5) : bitmap_chance(zero_p);
+    return L;
+  };
+  std::vector<Layer> list;
+  list.push_back(make(CONV, 1, 1, 3, 3, 1, 1, 0x7, true, 1.0));
+  list.push_back(make(CONV, 1, 1, 3, 3, 1, 1, 0x6, true, 1.0));
+  list.back().copy_zero = false;
+  list.push_back(make(DWCONV, 0, 0, 5, 5, 0, 256, 0x1f, false, 0.9));
+  list.push_back(make(PWCONV, 2, 1, 1, 1, 0, 64, 0x1, false, 0.5));
+  list.push_back(make(CONV, 2, 2, 3, 3, 1, 8, 0x0, false, 0.0));
+  list.push_back(make(DWCONV, 1, 1, 3, 4, 0, 64, 0x5, false, 0.7));
+  list.push_back(make(DWCONV, 3, 3, 3, 2, 1, 32, 0x2, false, 0.8));
+  return list;
+}
 
 }  // namespace
 
@@ -1350,6 +1574,13 @@ int main(int argc, char** argv) {
     for (int k = 0; k < 200; k++) batch.push_back(mask_layer(random_layer()));
     std::vector<Layer> streams;
     add_streaming(streams, 80);
+    for (auto& L : stream_corners()) streams.push_back(L);
+    while (streams.size() < 160) {
+      Layer L = random_stream_layer();
+      if (!L.conv()) continue;
+      L.in_bitmap = true;
+      streams.push_back(L);
+    }
     for (auto& L : streams) batch.insert(batch.begin() + corners.size() + ring_rnd(0, 200), mask_layer(L));
     long cycles = run_batch(batch, "skipping");
     long partial = b.masks - b.masks_live - b.masks_all_dead - b.vector_all_dead;
@@ -1359,8 +1590,17 @@ int main(int argc, char** argv) {
            b.masks_empty_set, b.masks_top_word);
     printf("skipping: %ld flag window reads, %ld at the builder watermark, %ld byte-zero reads\n", b.flag_reads,
            b.flag_waits, b.zb_reads);
+    printf("skipping: %ld streaming masks (%ld with a dead channel, %ld with none, %ld all dead), %ld of layer 0, "
+           "%ld with no live column, %ld with the newest column not live, %ld streaming layers without bitmaps\n",
+           b.stream_masks, b.stream_masks_dead, b.stream_masks_live, b.stream_masks_all, b.stream_first,
+           b.stream_no_live, b.stream_newest_off, b.plain_stream);
+    printf("skipping: %ld bitmap reads, %ld before the barrier, first streaming request %.1f cycles after the "
+           "barrier on average\n",
+           b.bitmap_reads, b.stream_late_reads, (double)b.stream_wait_sum / std::max(1L, b.stream_waits));
     if (!b.masks_live || !b.masks_all_dead || !partial || !b.vector_all_dead || !b.masks_empty_set ||
-        !b.masks_top_word || !b.flag_waits || !b.zb_reads) {
+        !b.masks_top_word || !b.flag_waits || !b.zb_reads || !b.stream_masks_dead || !b.stream_masks_live ||
+        !b.stream_masks_all || !b.stream_first || !b.stream_no_live || !b.stream_newest_off || !b.plain_stream ||
+        !b.bitmap_reads || !b.stream_late_reads) {
       printf("skipping run missed a corner\n");
       b.errors++;
     }
