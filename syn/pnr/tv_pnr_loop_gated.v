@@ -31,6 +31,12 @@ module tv_pnr_loop_gated (
     sched_lcfg_in_plane_words,
     sched_lcfg_out_plane_words,
     sched_lcfg_in_vector,
+    sched_lcfg_in_bitmap,
+    sched_lcfg_step_words,
+    sched_lcfg_first,
+    sched_copy_zero,
+    post_step_zero,
+    act_zb_bits,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     loop_stream_done,
@@ -43,6 +49,7 @@ module tv_pnr_loop_gated (
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
+    loop_pass_first,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
@@ -100,6 +107,12 @@ module tv_pnr_loop_gated (
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
   input wire sched_lcfg_in_vector;
+  input wire sched_lcfg_in_bitmap;
+  input wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
+  input wire sched_lcfg_first;
+  input wire sched_copy_zero;
+  input wire [TV_CH_MAX-1:0] post_step_zero;
+  input wire [TV_CH_MAX-1:0] act_zb_bits;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   output reg loop_stream_done;
@@ -112,6 +125,7 @@ module tv_pnr_loop_gated (
   output wire [TV_TAPS_W-1:0] loop_pass_taps;
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
+  output wire loop_pass_first;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
@@ -181,6 +195,10 @@ module tv_pnr_loop_gated (
   reg  [  TV_ACT_ADDR_W-1:0] lcfg_in_plane_words_q;
   reg  [  TV_ACT_ADDR_W-1:0] lcfg_out_plane_words_q;
   reg                        lcfg_in_vector_q;
+  reg                        lcfg_in_bitmap_q;
+  reg  [TV_RING_WORDS_W-1:0] lcfg_step_words_q;
+  reg                        lcfg_first_q;
+  reg                        copy_zero_q;
   reg  [      TV_TILE_W-1:0] rd_wm_tiles_q;
   reg                        rd_wm_all_q;
   wire                       lcfg_ready;
@@ -227,6 +245,10 @@ module tv_pnr_loop_gated (
     lcfg_in_plane_words_q  <= sched_lcfg_in_plane_words;
     lcfg_out_plane_words_q <= sched_lcfg_out_plane_words;
     lcfg_in_vector_q       <= sched_lcfg_in_vector;
+    lcfg_in_bitmap_q       <= sched_lcfg_in_bitmap;
+    lcfg_step_words_q      <= sched_lcfg_step_words;
+    lcfg_first_q           <= sched_lcfg_first;
+    copy_zero_q            <= sched_copy_zero;
     rd_wm_tiles_q          <= sched_rd_wm_tiles;
     rd_wm_all_q            <= sched_rd_wm_all;
   end
@@ -260,6 +282,12 @@ module tv_pnr_loop_gated (
       .sched_lcfg_in_plane_words (lcfg_in_plane_words_q),
       .sched_lcfg_out_plane_words(lcfg_out_plane_words_q),
       .sched_lcfg_in_vector      (lcfg_in_vector_q),
+      .sched_lcfg_in_bitmap      (lcfg_in_bitmap_q),
+      .sched_lcfg_step_words     (lcfg_step_words_q),
+      .sched_lcfg_first          (lcfg_first_q),
+      .sched_copy_zero           (copy_zero_q),
+      .post_step_zero            (post_step_zero),
+      .act_zb_bits               (act_zb_bits),
       .sched_rd_wm_tiles         (rd_wm_tiles_q),
       .sched_rd_wm_all           (rd_wm_all_q),
       .loop_stream_done          (stream_done),
@@ -272,6 +300,7 @@ module tv_pnr_loop_gated (
       .loop_pass_taps            (loop_pass_taps),
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
+      .loop_pass_first           (loop_pass_first),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
