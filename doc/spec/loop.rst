@@ -317,9 +317,10 @@ KW - 2 each cost one byte-zero read of word ``tap_base[kx]`` +
 with the bits from IN_CH up cleared. A layer with no live column has every
 channel dead, because all of its reads are masked.
 
-The older slots were written in earlier hops, so their reads go out in the
-cycle after ``loop_mb_layer_next`` without waiting for the barrier, one per
-accepted cycle in rising kx. The newest bits are only exact once the
+The older slots were written in earlier hops, so their reads do not wait
+for the barrier. The first one is on the port two cycles after
+``loop_mb_layer_next``, and they follow one per accepted cycle in rising
+kx. The newest bits are only exact once the
 producer has finished, so they are taken in the first cycle with
 ``sched_mb_wm_all`` high, counted from the cycle after the pulse. They hold
 from then until the layer's first request is taken, because tv_post writes
@@ -615,10 +616,11 @@ watermark, for the pass after the one on offer, every byte-zero read against
 ``sched_mb_wm_all``, and one ``loop_mb_layer_next`` per layer, never before
 the last request of the layer before.
 
-The full-rate batch then runs again with skipping on and no zero anywhere,
-with the same terms and config gaps. It takes 45,717 reads in 50,340 cycles.
-The difference is the builder, because the testbench's passes carry at most
-six terms while a mask takes KH * KW + IN_CH + 6 cycles. The run checks that
+The full-rate batch then runs again with skipping on and no zero in any
+plane or vector, with the same terms and config gaps. Its streaming
+convolutions keep their random bitmaps. It takes 45,717 reads in 50,355
+cycles. The difference is the builder, because the testbench's passes carry
+at most six terms while a full-mode mask takes KH * KW + IN_CH + 6 cycles. The run checks that
 time for every mask whose request before was taken at once (290 masks, 19.1
 cycles on average against 21.1 for KH * KW + IN_CH + 8).
 
@@ -636,7 +638,10 @@ number of reads, and the rise of the first request two cycles after the
 later of the barrier and the cycle after the last answer. Streaming
 convolutions without bitmap words, and the skipping-off runs, must carry a
 zero mask and make no bitmap read. ``loop_pass_first`` is checked on every
-request in every run.
+request in every run. The skipping batch holds 160 streaming layers, 91 of
+them convolutions with bitmap words, and gives 184 streaming masks (145 with
+a dead channel, 51 with every channel dead) and 75 bitmap reads, 68 of them
+before the barrier opened.
 
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from

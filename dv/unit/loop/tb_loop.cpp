@@ -1582,6 +1582,11 @@ int main(int argc, char** argv) {
       streams.push_back(L);
     }
     for (auto& L : streams) batch.insert(batch.begin() + corners.size() + ring_rnd(0, 200), mask_layer(L));
+    int stream_layers = 0, bitmap_layers = 0;
+    for (auto& L : batch) {
+      stream_layers += L.stream;
+      bitmap_layers += L.stream && L.conv() && L.in_bitmap;
+    }
     long cycles = run_batch(batch, "skipping");
     long partial = b.masks - b.masks_live - b.masks_all_dead - b.vector_all_dead;
     printf("skipping: %zu layers in %ld cycles, %ld masks (%ld with no dead input, %ld with every input dead, %ld "
@@ -1590,8 +1595,9 @@ int main(int argc, char** argv) {
            b.masks_empty_set, b.masks_top_word);
     printf("skipping: %ld flag window reads, %ld at the builder watermark, %ld byte-zero reads\n", b.flag_reads,
            b.flag_waits, b.zb_reads);
+    printf("skipping: %d streaming layers, %d convolutions with bitmap words\n", stream_layers, bitmap_layers);
     printf("skipping: %ld streaming masks (%ld with a dead channel, %ld with none, %ld all dead), %ld of layer 0, "
-           "%ld with no live column, %ld with the newest column not live, %ld streaming layers without bitmaps\n",
+           "%ld with no live column, %ld with the newest column not live, %ld passes of streaming convolutions without bitmaps\n",
            b.stream_masks, b.stream_masks_dead, b.stream_masks_live, b.stream_masks_all, b.stream_first,
            b.stream_no_live, b.stream_newest_off, b.plain_stream);
     printf("skipping: %ld bitmap reads, %ld before the barrier, first streaming request %.1f cycles after the "
