@@ -32,8 +32,12 @@ agree with the counts.
      - Unit
      - Jobs
    * - Plane (CONV, DWCONV, PWCONV, AVGPOOL)
-     - tile-channel, bank or bias-only
+     - tile-channel from a bank, or the first bias-only tile-channel of its
+       channel in the layer
      - 2 (lanes 0 to 31, then 32 to 63)
+   * - Plane
+     - later bias-only tile-channel of a channel
+     - 1 (drain from the bias byte store)
    * - GAPOOL
      - channel
      - 1
@@ -43,11 +47,22 @@ agree with the counts.
    * - any
      - end of pass
      - 1 (marker)
+   * - streaming plane layer with ``sched_lcfg_out_bitmap``
+     - end of the last pass
+     - 2 (flush, then bitmap word)
 
-A plane layer therefore takes one tile-channel every two cycles, counting bank
-and bias-only tile-channels alike. The copy into staging overlaps the previous
-entry's jobs, so two banks and two staging entries keep a stream of two-term
-filters going without a column stall.
+A plane layer therefore takes one tile-channel from a bank every two cycles.
+The copy into staging overlaps the previous entry's jobs, so two banks and two
+staging entries keep a stream of two-term filters going without a column
+stall. Bias-only tile-channels cost the same two cycles the first time their
+channel comes up in a layer and one cycle after that (see `Bias byte
+store`_). A job waits only for its entry, its parameter record and, for
+GAPOOL, the lane sum.
+
+For example, a depthwise layer with 64 channels and ten tiles in which every
+odd channel is dead takes 32 x 2 + 32 x 2 + 1 = 129 issue cycles in tile 0 and
+32 x 2 + 32 x 1 + 1 = 97 in each later tile. Without the store every tile
+would take 129.
 
 For GAPOOL the 64 lanes of the head entry are summed over three pipelined
 stages of four-input adders, so the job of a pooled channel issues three
@@ -92,6 +107,36 @@ that read as negative INT8.
 
 A job issued in cycle ``n`` is written in cycle ``n + 5``, except in a
 streaming plane layer (see `Streaming layers`_).
+
+Bias byte store
+---------------
+
+A bias-only result is the requantization of a zero accumulator with the
+channel's own record, so all of its lanes hold the same byte and that byte is
+the same in every tile of the layer. We keep it. tv_post holds one byte per
+output channel (256 bytes in flops) and a known bit for each. The known bits
+are cleared by reset and when the marker of a layer's last pass issues, so
+every layer starts with an empty store.
+
+The first bias-only tile-channel of channel ``c`` in a layer takes the normal
+two jobs through the requantizer, and known bit ``c`` is set when its first
+job issues. When that job leaves the requantizer, byte 0 of its result is
+written into the store. Every later bias-only tile-channel of ``c`` in the
+layer is a single drain job. It pops the channel's record like any other
+tile-channel, so the record stream stays in channel order, and it passes
+through the requantizer pipeline in one issue cycle without using the
+result. At the output the stored byte is repeated over the 64 lanes and the
+tile's keep mask is applied, exactly as for a word from the requantizer, so a
+sub-plane's tail bytes and the bytes of a streaming line past R0 stay 0. The
+written word or line is therefore identical to the one the requantizer would
+have produced.
+
+Jobs leave the pipeline in issue order, so a byte is always in the store
+before the first drain that reads it, even when the layer has a single
+channel. A drain is written in the cycle its own job slot reaches the
+writeback, so it never competes with another write and it keeps the
+latencies of a normal tile-channel (written in ``n + 5``, a streaming line
+in ``n + 6``).
 
 Output words
 ------------
@@ -211,6 +256,43 @@ second, so ``post_tile_done`` of a streaming pass does not mean that the
 pass's last bytes are in the buffer. Only ``post_layer_done`` does, which
 suits the full barrier that tv_sched keeps between streaming layers.
 
+Zero bits and bitmap words
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a streaming plane layer writes its step, the combiner also builds one
+zero bit per output channel. A line is zero when all of its R0 bytes are 0.
+In the step's first segment bit ``c`` takes the zero flag of channel ``c``'s
+line, and in every later segment it is ANDed with the flag of that segment's
+line. After the last line, bit ``c`` is therefore set exactly when every
+segment line of channel ``c`` in the step is zero. The first line of a step
+(segment 0, channel 0) also clears every other bit, so the bits from
+``OUT_CH`` up are 0. Lines drained from the bias byte store count like any
+other line.
+
+The bits are driven on ``post_step_zero``. They are updated as each line
+enters the combiner, so they are complete before the layer's
+``post_layer_done``, and they hold from there until the first line of the
+next streaming plane step enters the combiner. Reset clears them. They are
+built for every streaming plane layer, whether its ring carries bitmaps or
+not, and full-mode and vector layers leave them alone.
+
+When ``sched_lcfg_out_bitmap`` is set, the marker of the layer's last pass
+issues as two jobs. The first flushes the open word as before. The second
+writes the bitmap word at ``base + W_step``, the word right after the step's
+last word, where W_step = ceil(passes x ``OUT_CH`` x R0 / 64). Bit ``c`` of
+that word (bit ``c & 7`` of byte ``c >> 3``) is bit ``c`` of
+``post_step_zero``, and bytes 32 to 63 are 0. The bitmap word is written
+once per step, in the cycle after the flush, and a step that ends on a word
+boundary writes no flush word and just the bitmap. With the bitmap, a marker
+whose first job issues in cycle ``m`` writes the bitmap word in cycle ``m +
+7`` and pulses ``post_tile_done`` and ``post_layer_done`` in cycle ``m + 8``.
+The next layer's first job issues no earlier than ``m + 2``, so its first
+write comes after the bitmap word.
+
+In the example of the packing table above, suppose channel 1 is zero in both
+segments and channel 2 only in segment 1. The bitmap word is then written at
+``base + 2`` with byte 0 equal to 0x02 and every other byte 0.
+
 Streaming GAPOOL, TPOOL and FC layers use the vector path of full mode at
 their output base. For GAPOOL tv_loop accumulates the step's segment lines of
 a channel into one bank and masks lanes R0 to 63, so the lane sum of full
@@ -262,8 +344,9 @@ Reset
 -----
 
 ``rst_n`` clears the configs, both staging entries, the dispatcher, the
-prefetch FIFO and its in-flight count, the requantizer's valid bits and the
-combiner's fill count. Words
+prefetch FIFO and its in-flight count, the requantizer's valid bits, the
+combiner's fill count, the known bits of the bias byte store and the zero
+bits on ``post_step_zero``. Words
 already returned by the slot port before the reset are dropped. tv_dma is
 reset by the same ``rst_n``, so no slot data of an old request arrives after
 it. A bank or token offered by tv_col in the first cycle after reset is taken
@@ -304,6 +387,14 @@ Ports
      - in
      - 1, 10
      - Layer of a streaming model, first output word in ``!in_buf``
+   * - ``sched_lcfg_out_bitmap``
+     - in
+     - 1
+     - The output ring carries a bitmap word per slot
+   * - ``post_step_zero``
+     - out
+     - 256
+     - Zero bits of the last streaming plane step, bit ``c`` for channel ``c``
    * - ``col_out_*``, ``post_in_ready``
      - in, out
      -
@@ -340,7 +431,10 @@ from the terms), so a wrong CSD term in the stream would also show. For a
 streaming layer it lays the lines out in slot order and cuts the bytes into
 words, with the tail of the last word 0. It compares every write (buffer,
 word, data) in order, every ``post_tile_done`` and ``post_layer_done``
-against the write count, and every logit. Like tv_sched, the testbench leaves a taken config on the bus for up to
+against the write count, and every logit. For a streaming step it computes
+the zero bit of every channel from its own lines, expects the bitmap word
+after the step's last word when the layer asks for one, and compares
+``post_step_zero`` at every ``post_layer_done`` of a streaming plane layer. Like tv_sched, the testbench leaves a taken config on the bus for up to
 three more cycles and checks that it is not taken again, and it hands some
 configs over only after the previous layer is done, so banks wait in staging
 for their config. The weights include -8, and the records include shifts of
@@ -386,6 +480,15 @@ mode.
    * - stream gapool, tpool 100 and 256, stream fc logits, tpool logits
      - vector steps at their bases, TPOOL groups past ``OUT_CH``, logits from
        FC and TPOOL
+   * - dw half dead, four draws
+     - depthwise at 80% sparsity with every other channel dead, bias-only
+       tile-channels drained from the store (column busy measured)
+   * - drain all pruned, drain tail 32
+     - passes of bias-only tile-channels only, the cycles between
+       ``post_tile_done`` pulses checked, drained tail words
+   * - stream bitmap R0 40, 20, 10 and 5, stream bitmap exact
+     - bitmap words after the step, zero and nonzero lines, channels zero in
+       one segment only, drained lines, a step that ends on a word boundary
 
 Before the checked run the testbench starts other traffic and resets both
 units in the middle of it, with banks, staging entries and slot reads in
