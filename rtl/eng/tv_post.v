@@ -7,6 +7,8 @@
 // into whole words and written from the layer's output base in tile-major,
 // channel order. In a streaming layer a tile-channel is one line of R0 bytes,
 // and tv_post_pack packs the lines back to back into the output slot.
+// Once a channel's bias-only byte is known in a layer, its later bias-only
+// tile-channels are single drain jobs that reuse the stored byte.
 // REQUANT_LANES sets the requantizer width. The product uses 32. Layout runs
 // of tv_post alone may use 4, 8 or 16, and a plane tile-channel then takes
 // 64 / REQUANT_LANES jobs.
@@ -29,6 +31,7 @@ module tv_post (
     sched_lcfg_last,
     sched_lcfg_stream,
     sched_lcfg_out_base,
+    sched_lcfg_out_bitmap,
     col_out_valid,
     post_in_ready,
     col_out_eop,
@@ -50,7 +53,8 @@ module tv_post (
     post_logit_valid,
     post_logit_class,
     post_logit_value,
-    post_logit_last
+    post_logit_last,
+    post_step_zero
 );
 
   `include "tv_defs.vh"
@@ -78,6 +82,7 @@ module tv_post (
   input wire sched_lcfg_last;
   input wire sched_lcfg_stream;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_base;
+  input wire sched_lcfg_out_bitmap;
 
   // Finished banks from tv_col
   input wire col_out_valid;
@@ -115,6 +120,9 @@ module tv_post (
   output wire [TV_ACT_W-1:0] post_logit_value;
   output wire post_logit_last;
 
+  // Zero bits of the last streaming step, to tv_loop
+  output wire [TV_CH_MAX-1:0] post_step_zero;
+
   localparam integer PART_W = REQUANT_LANES * TV_ACC_W;
   localparam integer PART_BYTES_W = REQUANT_LANES * 8;
   localparam integer BANK_W = TV_LANES * TV_ACC_W;
@@ -151,6 +159,7 @@ module tv_post (
   wire lcfg_vector = sched_lcfg_out_vector || (sched_lcfg_kind == TV_KIND_TPOOL);
 
   wire [TV_POST_CFG_W-1:0] cfg_in = {
+    sched_lcfg_out_bitmap,
     sched_lcfg_out_base,
     sched_lcfg_stream,
     sched_lcfg_sub_words,
@@ -235,6 +244,7 @@ module tv_post (
   wire cur_group = (cur_kind == TV_KIND_FC) || (cur_kind == TV_KIND_TPOOL);
   wire cur_plane = !cur_gap && !cur_group;
   wire cur_line = cur_stream && cur_plane;
+  wire cur_bitmap = cur_line && cfg0[TV_POST_CFG_BITMAP];
   wire gap_active = cfg_valid[0] && cur_gap;
   wire [TV_CH_W-1:0] cur_out_last = cur_out_ch - 1'b1;
 
@@ -332,11 +342,18 @@ module tv_post (
   reg [TV_MULT_W-1:0] hold_mult;
   reg [TV_SHIFT_W-1:0] hold_shift;
   reg [1:0] head_age;
+  reg mark_split;
+  reg [TV_CH_MAX-1:0] bias_known;
 
   wire [TV_EMPTY_W-1:0] bias_now = item_started ? bias_left : head_empty;
   wire bias_phase = (bias_now != {TV_EMPTY_W{1'b0}});
   wire is_mark = !bias_phase && head_eop;
   wire is_real = !bias_phase && !head_eop;
+
+  // A bias-only tile-channel whose byte is already stored is one drain job
+  wire chan_known = bias_known[chan[TV_CH_IDX_W-1:0]];
+  wire drain = cur_plane && bias_phase && chan_known;
+  wire store = cur_plane && bias_phase && !chan_known;
 
   wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
   wire fc_lane_used = (fc_lane < cur_out_ch);
@@ -347,6 +364,13 @@ module tv_post (
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
   wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
+  wire part_last = sub_last || drain;
+
+  // The last marker of a step with a bitmap word issues twice: the flush,
+  // then the bitmap word with the done pulses
+  wire mark_end = is_mark && layer_end;
+  wire mark_first = mark_end && cur_bitmap && !mark_split;
+  wire mark_done = issue && is_mark && !mark_first;
 
   // The last word of a sub-plane keeps only its used bytes, so the tail
   // lanes, which see zero input but still get the bias, are written as 0.
@@ -354,15 +378,15 @@ module tv_post (
   wire sub_last_word = (sub_word == cur_sub_words - 1'b1);
   wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_line || (cur_plane && sub_last_word)) ?
       cur_tail_bytes : TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0];
-  wire chan_done = issue && !is_mark && sub_last;
+  wire chan_done = issue && !is_mark && part_last;
 
   assign rec_pop = issue && need_record;
-  assign item_done = issue && (is_mark || (is_real && sub_last));
-  assign cfg_retire = issue && is_mark && layer_end;
+  assign item_done = mark_done || (issue && is_real && sub_last);
+  assign cfg_retire = mark_done && layer_end;
 
   // The bias lookahead further down reads the next part index, so the
   // register loads from the same wire
-  wire [5:0] sub_next = (issue && !is_mark) ? (sub_last ? 6'd0 : sub + 1'b1) : sub;
+  wire [5:0] sub_next = (issue && !is_mark) ? (part_last ? 6'd0 : sub + 1'b1) : sub;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,10 +399,14 @@ module tv_post (
       plane_addr   <= {TV_ACT_ADDR_W{1'b0}};
       line_byte    <= {TV_POST_SLOT_BYTE_W{1'b0}};
       head_age     <= 2'd0;
+      mark_split   <= 1'b0;
     end else begin
       if (issue && !is_mark) begin
         item_started <= 1'b1;
-        bias_left    <= (bias_phase && sub_last) ? bias_now - 1'b1 : bias_now;
+        bias_left    <= (bias_phase && part_last) ? bias_now - 1'b1 : bias_now;
+      end
+      if (issue && is_mark) begin
+        mark_split <= mark_first;
       end
       sub <= sub_next;
       if (chan_done) begin
@@ -389,7 +417,7 @@ module tv_post (
         line_byte <= line_byte + {{(TV_POST_SLOT_BYTE_W - TV_POST_CTL_KEEP_W) {1'b0}},
             cur_tail_bytes};
       end
-      if (issue && is_mark) begin
+      if (mark_done) begin
         chan <= {TV_CH_W{1'b0}};
         if (layer_end) begin
           tile       <= {TV_TILE_W{1'b0}};
@@ -408,6 +436,19 @@ module tv_post (
       end else if (head_valid && gap_active && (head_age != 2'd3)) begin
         head_age <= head_age + 1'b1;
       end
+    end
+  end
+
+  // Known bits of the bias byte store, cleared for every layer. A bit is set
+  // when its first job issues, because the byte reaches the store before any
+  // later job leaves the requantizer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_known <= {TV_CH_MAX{1'b0}};
+    end else if (cfg_retire) begin
+      bias_known <= {TV_CH_MAX{1'b0}};
+    end else if (issue && store && sub_first) begin
+      bias_known[chan[TV_CH_IDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -455,10 +496,10 @@ module tv_post (
   wire [TV_CH_W-1:0] logit_index = cur_gap ? chan : fc_lane;
   wire job_logit = cur_last && !is_mark && (cur_gap || (cur_group && fc_lane_used));
   wire [1:0] job_kind = is_mark ? TV_POST_JOB_MARK :
-      (cur_plane ? (sub_last ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
+      (cur_plane ? (part_last ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
   wire job_zero = cur_group && !fc_lane_used;
-  wire job_write = !is_mark && (cur_plane ? (sub_last && !cur_line) :
+  wire job_write = !is_mark && (cur_plane ? (part_last && !cur_line) :
       (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) :
       ((chan[TV_OFFSET_W-1:0] == {TV_OFFSET_W{1'b1}}) || (chan == cur_out_last))));
   wire [TV_ACT_ADDR_W-1:0] job_offset = cur_line ?
@@ -477,11 +518,17 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_LOGIT] = job_logit;
   assign job_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W] = logit_index[TV_CLASS_W-1:0];
   assign job_ctl[TV_POST_CTL_LOGIT_LAST] = (logit_index == cur_out_last);
-  assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark;
-  assign job_ctl[TV_POST_CTL_LAYER_DONE] = is_mark && layer_end;
+  assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark && !mark_first;
+  assign job_ctl[TV_POST_CTL_LAYER_DONE] = mark_end && !mark_first;
   assign job_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W] = job_keep;
   assign job_ctl[TV_POST_CTL_LINE] = cur_line;
   assign job_ctl[TV_POST_CTL_START+:TV_OFFSET_W] = line_byte[TV_OFFSET_W-1:0];
+  assign job_ctl[TV_POST_CTL_CHAN+:TV_CH_IDX_W] = chan[TV_CH_IDX_W-1:0];
+  assign job_ctl[TV_POST_CTL_DRAIN] = drain;
+  assign job_ctl[TV_POST_CTL_STORE] = store && sub_first;
+  assign job_ctl[TV_POST_CTL_FLUSH] = mark_end && !mark_split;
+  assign job_ctl[TV_POST_CTL_BITMAP] = is_mark && mark_split;
+  assign job_ctl[TV_POST_CTL_SEG_FIRST] = (tile == {TV_TILE_W{1'b0}});
 
   // Requantizer
   wire                     out_valid;
@@ -524,7 +571,8 @@ module tv_post (
       .post_logit_valid(post_logit_valid),
       .post_logit_class(post_logit_class),
       .post_logit_value(post_logit_value),
-      .post_logit_last (post_logit_last)
+      .post_logit_last (post_logit_last),
+      .post_step_zero  (post_step_zero)
   );
 
 endmodule

@@ -4,7 +4,8 @@
 // and write the word once it is full, keeping the bytes that spill over as
 // the start of the next one. The marker of the layer's last pass writes the
 // open word with its tail bytes 0, and every marker leaves one cycle later
-// than that write.
+// than that write. Each line also updates its channel's zero bit, and a
+// bitmap marker writes those bits into the word after the step.
 module tv_post_combine (
     clk,
     rst_n,
@@ -14,7 +15,11 @@ module tv_post_combine (
     line_start,
     line_bytes,
     line_buf,
+    line_chan,
+    line_seg_first,
     mark_valid,
+    mark_flush,
+    mark_bitmap,
     mark_tile_done,
     mark_layer_done,
     comb_wr_valid,
@@ -22,7 +27,8 @@ module tv_post_combine (
     comb_wr_word,
     comb_wr_data,
     comb_tile_done,
-    comb_layer_done
+    comb_layer_done,
+    step_zero
 );
 
   `include "tv_defs.vh"
@@ -40,7 +46,11 @@ module tv_post_combine (
   input wire [TV_OFFSET_W-1:0] line_start;
   input wire [TV_POST_CTL_KEEP_W-1:0] line_bytes;
   input wire line_buf;
+  input wire [TV_CH_IDX_W-1:0] line_chan;
+  input wire line_seg_first;
   input wire mark_valid;
+  input wire mark_flush;
+  input wire mark_bitmap;
   input wire mark_tile_done;
   input wire mark_layer_done;
 
@@ -52,9 +62,13 @@ module tv_post_combine (
   output reg comb_tile_done;
   output reg comb_layer_done;
 
+  // Zero bit per channel of the step
+  output reg [TV_CH_MAX-1:0] step_zero;
+
   // Input register
   reg a_line;
   reg a_flush;
+  reg a_bitmap;
   reg a_tile_done;
   reg a_layer_done;
   reg [TV_POST_LINE_W-1:0] a_data;
@@ -62,16 +76,20 @@ module tv_post_combine (
   reg [TV_OFFSET_W-1:0] a_start;
   reg [TV_POST_CTL_KEEP_W-1:0] a_bytes;
   reg a_buf;
+  reg [TV_CH_IDX_W-1:0] a_chan;
+  reg a_seg_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_line       <= 1'b0;
       a_flush      <= 1'b0;
+      a_bitmap     <= 1'b0;
       a_tile_done  <= 1'b0;
       a_layer_done <= 1'b0;
     end else begin
       a_line       <= line_valid;
-      a_flush      <= mark_valid && mark_layer_done;
+      a_flush      <= mark_valid && mark_flush;
+      a_bitmap     <= mark_valid && mark_bitmap;
       a_tile_done  <= mark_valid && mark_tile_done;
       a_layer_done <= mark_valid && mark_layer_done;
     end
@@ -79,10 +97,12 @@ module tv_post_combine (
 
   always @(posedge clk) begin
     if (line_valid) begin
-      a_data  <= line_data;
-      a_word  <= line_word;
+      a_data <= line_data;
+      a_word <= line_word;
       a_start <= line_start;
       a_bytes <= line_bytes;
+      a_chan <= line_chan;
+      a_seg_first <= line_seg_first;
     end
     if (line_valid || mark_valid) begin
       a_buf <= line_buf;
@@ -105,6 +125,7 @@ module tv_post_combine (
   wire word_full = line_end[TV_OFFSET_W];
   wire line_write = a_line && word_full;
   wire flush_write = a_flush && (open_fill != {TV_OFFSET_W{1'b0}});
+  wire line_zero = (a_data == {TV_POST_LINE_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,17 +137,41 @@ module tv_post_combine (
     end
   end
 
+  // After a flush the open word moves on to the word after the step, where
+  // the bitmap goes
   always @(posedge clk) begin
     if (a_line) begin
       open_data <= word_full ? spill : merged;
       open_word <= a_word + {{(TV_ACT_ADDR_W - 1) {1'b0}}, word_full};
+    end else if (flush_write) begin
+      open_word <= open_word + 1'b1;
     end
   end
 
-  assign comb_wr_valid = line_write || flush_write;
+  // Zero bits
+  // The step's first line clears the bits of every other channel, so bits
+  // from OUT_CH up read 0.
+  reg [TV_CH_MAX-1:0] zero_next;
+
+  always @(*) begin
+    zero_next = (a_seg_first && (a_chan == {TV_CH_IDX_W{1'b0}})) ? {TV_CH_MAX{1'b0}} : step_zero;
+    zero_next[a_chan] = line_zero && (a_seg_first || step_zero[a_chan]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_zero <= {TV_CH_MAX{1'b0}};
+    end else if (a_line) begin
+      step_zero <= zero_next;
+    end
+  end
+
+  wire [TV_WORD_W-1:0] bitmap_word = {{(TV_WORD_W - TV_CH_MAX) {1'b0}}, step_zero};
+
+  assign comb_wr_valid = line_write || flush_write || a_bitmap;
   assign comb_wr_buf   = a_buf;
   assign comb_wr_word  = line_write ? a_word : open_word;
-  assign comb_wr_data  = line_write ? merged : open_data;
+  assign comb_wr_data  = line_write ? merged : (a_bitmap ? bitmap_word : open_data);
 
   // Pulses one cycle after the flush
   always @(posedge clk or negedge rst_n) begin

@@ -1,9 +1,10 @@
 // Word assembly and writeback.
 // Requantizer results are merged into one 64-byte word, a part of LANES bytes
 // at a time for planes or one byte at a time for vector outputs, and the
-// word is written with the bytes past its keep count cleared. Lines of a
-// streaming layer go to the write combiner instead. Logits of the last layer
-// leave from the same results.
+// word is written with the bytes past its keep count cleared. A drain job
+// takes its channel's stored bias byte for every lane instead. Lines of a
+// streaming layer go to the write combiner. Logits of the last layer leave
+// from the same results.
 module tv_post_pack (
     clk,
     rst_n,
@@ -19,7 +20,8 @@ module tv_post_pack (
     post_logit_valid,
     post_logit_class,
     post_logit_value,
-    post_logit_last
+    post_logit_last,
+    post_step_zero
 );
 
   `include "tv_defs.vh"
@@ -52,6 +54,7 @@ module tv_post_pack (
   output reg [TV_CLASS_W-1:0] post_logit_class;
   output reg [TV_ACT_W-1:0] post_logit_value;
   output reg post_logit_last;
+  output wire [TV_CH_MAX-1:0] post_step_zero;
 
   // Word assembly
   wire [           1:0] out_kind = out_ctl[TV_POST_CTL_KIND+:2];
@@ -76,6 +79,21 @@ module tv_post_pack (
     part_merged = word_acc;
     part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
   end
+
+  // Bias byte store
+  // Byte 0 of the first job of a requantized bias-only tile-channel is the
+  // byte of every lane, so it is all we keep.
+  reg  [            7:0] bias_byte                                         [0:TV_CH_MAX-1];
+  wire [TV_CH_IDX_W-1:0] out_chan = out_ctl[TV_POST_CTL_CHAN+:TV_CH_IDX_W];
+  wire                   out_drain = out_ctl[TV_POST_CTL_DRAIN];
+
+  always @(posedge clk) begin
+    if (out_valid && out_ctl[TV_POST_CTL_STORE]) begin
+      bias_byte[out_chan] <= out_bytes[7:0];
+    end
+  end
+
+  wire [TV_WORD_W-1:0] drain_word = {TV_WORD_BYTES{bias_byte[out_chan]}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +132,8 @@ module tv_post_pack (
     end
   end
 
-  wire [TV_WORD_W-1:0] out_word = (out_kind == TV_POST_JOB_HI) ? part_merged : word_merged;
+  wire [TV_WORD_W-1:0] out_word = out_drain ? drain_word :
+      ((out_kind == TV_POST_JOB_HI) ? part_merged : word_merged);
   wire [TV_WORD_W-1:0] out_kept = out_word & keep_mask;
 
   // Streaming lines
@@ -131,7 +150,11 @@ module tv_post_pack (
       .line_start     (out_ctl[TV_POST_CTL_START+:TV_OFFSET_W]),
       .line_bytes     (out_keep),
       .line_buf       (out_ctl[TV_POST_CTL_BUF]),
+      .line_chan      (out_chan),
+      .line_seg_first (out_ctl[TV_POST_CTL_SEG_FIRST]),
       .mark_valid     (out_line && (out_kind == TV_POST_JOB_MARK)),
+      .mark_flush     (out_ctl[TV_POST_CTL_FLUSH]),
+      .mark_bitmap    (out_ctl[TV_POST_CTL_BITMAP]),
       .mark_tile_done (out_ctl[TV_POST_CTL_TILE_DONE]),
       .mark_layer_done(out_ctl[TV_POST_CTL_LAYER_DONE]),
       .comb_wr_valid  (comb_wr_valid),
@@ -139,7 +162,8 @@ module tv_post_pack (
       .comb_wr_word   (comb_wr_word),
       .comb_wr_data   (comb_wr_data),
       .comb_tile_done (comb_tile_done),
-      .comb_layer_done(comb_layer_done)
+      .comb_layer_done(comb_layer_done),
+      .step_zero      (post_step_zero)
   );
 
   // Writeback

@@ -36,7 +36,13 @@ localparam integer TV_POST_CTL_KEEP = 29;
 localparam integer TV_POST_CTL_KEEP_W = 7;
 localparam integer TV_POST_CTL_LINE = 36;
 localparam integer TV_POST_CTL_START = 37;
-localparam integer TV_POST_CTL_W = 43;
+localparam integer TV_POST_CTL_CHAN = 43;
+localparam integer TV_POST_CTL_DRAIN = 51;
+localparam integer TV_POST_CTL_STORE = 52;
+localparam integer TV_POST_CTL_FLUSH = 53;
+localparam integer TV_POST_CTL_BITMAP = 54;
+localparam integer TV_POST_CTL_SEG_FIRST = 55;
+localparam integer TV_POST_CTL_W = 56;
 
 // Parameter prefetch: slot words in the FIFO, four records per word
 localparam integer TV_POST_PFIFO_DEPTH = 4;
@@ -58,7 +64,8 @@ localparam integer TV_POST_CFG_TAIL = 48;
 localparam integer TV_POST_CFG_SUBW = 55;
 localparam integer TV_POST_CFG_STREAM = 61;
 localparam integer TV_POST_CFG_BASE = 62;
-localparam integer TV_POST_CFG_W = 72;
+localparam integer TV_POST_CFG_BITMAP = 72;
+localparam integer TV_POST_CFG_W = 73;
 
 // Streaming lines: at most 40 bytes (R0 = 40 >> LY0), packed from byte 0 of
 // the output slot, and a byte offset in the slot of 16 bits
