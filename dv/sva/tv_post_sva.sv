@@ -12,6 +12,7 @@ module tv_post_sva (
     input logic [   5:0] sched_lcfg_sub_rows,
     input logic          sched_lcfg_stream,
     input logic [   9:0] sched_lcfg_out_base,
+    input logic          sched_lcfg_out_bitmap,
     input logic          col_out_valid,
     input logic          post_in_ready,
     input logic [   7:0] col_out_oc,
@@ -26,6 +27,7 @@ module tv_post_sva (
     input logic [   9:0] post_wr_word,
     input logic [ 511:0] post_wr_data,
     input logic          post_layer_done,
+    input logic [ 255:0] post_step_zero,
     input logic [   1:0] stage_valid,
     input logic          stage_head,
     input logic          stage_tail,
@@ -119,12 +121,18 @@ module tv_post_sva (
 
   // Every output word of a layer written exactly once, inside the layer's
   // area from its output base. A streaming plane layer fills
-  // ceil(lines x R0 / 64) words and its last word ends in zero bytes.
+  // ceil(lines x R0 / 64) words and its last word ends in zero bytes. With a
+  // bitmap the area has one more word, which must come after every step word
+  // and hold the zero bits of the step's channels as written.
   typedef struct {
     int unsigned base;
     int unsigned words;
+    int unsigned step_words;
     int unsigned tail;
+    int unsigned line_bytes;
+    int unsigned channels;
     bit packed_lines;
+    bit bitmap;
   } area_t;
   area_t areas[$];
   area_t area;
@@ -133,19 +141,28 @@ module tv_post_sva (
   logic duplicate;
   logic outside;
   logic tail_dirty;
+  logic [255:0] line_nonzero;
+  logic [255:0] word_nonzero;
+  logic [255:0] channel_mask;
+  logic [255:0] step_zero_expected;
+  logic bitmap_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       areas.delete();
       written <= '0;
       written_count <= 0;
+      line_nonzero <= '0;
     end else begin
       if (sched_lcfg_valid && post_lcfg_ready) begin
         area_t next;
         int unsigned bytes;
         next.base = int'(sched_lcfg_out_base);
         next.packed_lines = 1'b0;
+        next.bitmap = 1'b0;
         next.tail = 0;
+        next.line_bytes = int'(sched_lcfg_sub_rows);
+        next.channels = int'(sched_lcfg_out_ch);
         if (sched_lcfg_kind inside {4'd4, 4'd5, 4'd6}) begin
           next.words = (int'(sched_lcfg_out_ch) + 63) / 64;
         end else if (sched_lcfg_stream) begin
@@ -154,30 +171,54 @@ module tv_post_sva (
           next.words = (bytes + 63) / 64;
           next.tail = bytes % 64;
           next.packed_lines = 1'b1;
+          next.bitmap = sched_lcfg_out_bitmap;
         end else begin
           next.words = int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words);
         end
+        next.step_words = next.words;
+        if (next.bitmap) next.words = next.words + 1;
         areas.push_back(next);
       end
       if (post_layer_done) begin
         written <= '0;
         written_count <= 0;
+        line_nonzero <= '0;
         if (areas.size() != 0) void'(areas.pop_front());
       end else if (post_wr_valid) begin
         written[post_wr_word] <= 1'b1;
         written_count <= written_count + 1;
+        line_nonzero <= line_nonzero | word_nonzero;
+      end
+    end
+  end
+
+  // Channels with a nonzero byte in a step word, from the slot layout
+  always_comb begin
+    word_nonzero = '0;
+    if (post_wr_valid && area.packed_lines && area.line_bytes != 0 &&
+        int'(post_wr_word) >= area.base && int'(post_wr_word) < area.base + area.step_words) begin
+      for (int b = 0; b < 64; b++) begin
+        int unsigned at;
+        at = (int'(post_wr_word) - area.base) * 64 + b;
+        if (post_wr_data[8*b+:8] != 8'd0)
+          word_nonzero[(at/area.line_bytes)%area.channels] = 1'b1;
       end
     end
   end
 
   always_comb begin
-    area = (areas.size() != 0) ? areas[0] : '{0, 0, 0, 1'b0};
+    area = (areas.size() != 0) ? areas[0] : '{0, 0, 0, 0, 0, 0, 1'b0, 1'b0};
     duplicate = post_wr_valid && (post_wr_word > 10'd767 || written[post_wr_word]);
     outside = post_wr_valid && (int'(post_wr_word) < area.base ||
         int'(post_wr_word) >= area.base + area.words);
     tail_dirty = post_wr_valid && area.packed_lines && area.tail != 0 &&
-        int'(post_wr_word) == area.base + area.words - 1 &&
+        int'(post_wr_word) == area.base + area.step_words - 1 &&
         (post_wr_data >> (8 * area.tail)) != '0;
+    channel_mask = '0;
+    for (int c = 0; c < 256; c++) channel_mask[c] = c < area.channels;
+    step_zero_expected = ~line_nonzero & channel_mask;
+    bitmap_write = post_wr_valid && area.bitmap &&
+        int'(post_wr_word) == area.base + area.step_words;
   end
 
   a_write_once :
@@ -188,6 +229,17 @@ module tv_post_sva (
   assert property (!tail_dirty);
   a_layer_complete :
   assert property (post_layer_done |-> areas.size() != 0 && written_count == areas[0].words);
+
+  // Bitmap word and zero bits of a streaming step
+  a_bitmap_after_step :
+  assert property (bitmap_write |-> written_count == area.step_words);
+  a_bitmap_bits :
+  assert property (bitmap_write |-> post_wr_data == {256'd0, step_zero_expected});
+  a_step_zero_bits :
+  assert property (post_layer_done && area.packed_lines |-> post_step_zero == step_zero_expected);
+
+  c_post_bitmap_write :
+  cover property (bitmap_write && post_wr_data[255:0] != '0);
 
   c_both_entries_full :
   cover property (stage_valid == 2'b11);
@@ -207,6 +259,7 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .sched_lcfg_sub_rows       (sched_lcfg_sub_rows),
     .sched_lcfg_stream         (sched_lcfg_stream),
     .sched_lcfg_out_base       (sched_lcfg_out_base),
+    .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
     .col_out_valid             (col_out_valid),
     .post_in_ready             (post_in_ready),
     .col_out_oc                (col_out_oc),
@@ -221,6 +274,7 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .post_wr_word              (post_wr_word),
     .post_wr_data              (post_wr_data),
     .post_layer_done           (post_layer_done),
+    .post_step_zero            (post_step_zero),
     .stage_valid               (stage_valid),
     .stage_head                (stage_head),
     .stage_tail                (stage_tail),
@@ -257,7 +311,8 @@ module tv_post_combine_sva (
     input logic [9:0] open_word,
     input logic       a_flush,
     input logic       comb_wr_valid,
-    input logic       direct_write
+    input logic       direct_write,
+    input logic [255:0] step_zero
 );
 
   default clocking cb @(posedge clk);
@@ -272,6 +327,8 @@ module tv_post_combine_sva (
   assert property (a_line && (a_start != 6'd0) |-> a_word == open_word);
   a_no_write_collision :
   assert property (!(comb_wr_valid && direct_write));
+  a_step_zero_held :
+  assert property (!a_line |=> $stable(step_zero));
 
   c_straddle :
   cover property (a_line && (7'(a_start) + a_bytes > 7'd64));
@@ -295,5 +352,74 @@ bind tv_post_pack tv_post_combine_sva u_tv_post_combine_sva (
     .open_word    (u_combine.open_word),
     .a_flush      (u_combine.a_flush),
     .comb_wr_valid(comb_wr_valid),
-    .direct_write (direct_write)
+    .direct_write (direct_write),
+    .step_zero    (u_combine.step_zero)
+);
+
+// Bias byte store: every lane of a requantized bias-only result holds one
+// byte, and a drain writes that byte of the channel's first bias-only result
+// in the layer, under the same keep mask as the requantizer's own words
+module tv_post_drain_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         out_valid,
+    input logic [ 55:0] out_ctl,
+    input logic [255:0] out_bytes,
+    input logic [511:0] out_kept,
+    input logic         line_valid,
+    input logic [319:0] line_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [7:0] chan = out_ctl[43+:8];
+  wire drain = out_valid && out_ctl[51];
+  wire store = out_valid && out_ctl[52];
+  wire layer_done = out_valid && out_ctl[28];
+  wire [6:0] keep = out_ctl[29+:7];
+
+  logic [255:0] seen;
+  logic [7:0] first_byte[256];
+  logic [511:0] expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+    end else if (layer_done) begin
+      seen <= '0;
+    end else if (store && !seen[chan]) begin
+      seen[chan] <= 1'b1;
+      first_byte[chan] <= out_bytes[7:0];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 64; b++) expected[8*b+:8] = b < int'(keep) ? first_byte[chan] : 8'd0;
+  end
+
+  a_bias_lanes_equal :
+  assert property (store |-> out_bytes == {32{out_bytes[7:0]}});
+  a_drain_after_store :
+  assert property (drain |-> seen[chan]);
+  a_drain_data :
+  assert property (drain |-> out_kept == expected);
+  a_drain_line :
+  assert property (drain && line_valid |-> line_data == expected[319:0]);
+
+  c_post_bias_byte_drain :
+  cover property (drain);
+
+endmodule
+
+bind tv_post_pack tv_post_drain_sva u_tv_post_drain_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .out_valid (out_valid),
+    .out_ctl   (out_ctl),
+    .out_bytes (out_bytes),
+    .out_kept  (out_kept),
+    .line_valid(u_combine.line_valid),
+    .line_data (u_combine.line_data)
 );
