@@ -1,9 +1,11 @@
 // tv_col with tv_post: term streams in, words, pulses and logits out, checked
 // against a reference computed here from dense weights and activations
 #include <array>
+#include <bitset>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 #include <memory>
 #include <random>
@@ -82,6 +84,10 @@ struct Layer {
   bool no_stall = false;
   bool barrier = false;
   bool late_config = false;  // handed over only after the previous layer is done
+  bool bitmap = false;  // the output ring carries a bitmap word after the step
+  bool lines = false;  // streaming plane layer, which sets the step's zero bits
+  bool check_passes = false;  // every pass after the first takes out_ch + 1 cycles
+  std::bitset<256> step_zero;
   std::vector<Record> rec;
   std::vector<Item> items;
   std::vector<Write> writes;
@@ -201,6 +207,16 @@ class Bench {
     next_line_bytes_ = line_bytes;
   }
 
+  // Zero lines of the next plane layer: the bitmap flag, tiles (segments)
+  // whose inputs are all zero, and channels with a zero bias or multiplier
+  void zero_lines(bool bitmap, std::vector<int> tiles, std::vector<int> bias,
+                  std::vector<int> mult) {
+    zero_ = ZeroLines{bitmap, std::move(tiles), std::move(bias), std::move(mult)};
+  }
+
+  void check_passes(int layer) { layers_.at(layer).check_passes = true; }
+  int layer_count() const { return static_cast<int>(layers_.size()); }
+
   // Takes the settings of next_layer for a new layer
   int take_settings(Layer &l) {
     l.base = next_base_;
@@ -253,6 +269,19 @@ class Bench {
         put_record(l, oc);
       }
     }
+    // Zero lines: a zero bias makes a zero accumulator requantize to 0, and
+    // a zero multiplier makes every result 0
+    l.bitmap = zero_.bitmap;
+    for (int oc : zero_.bias) {
+      l.rec[oc].bias = 0;
+      put_record(l, oc);
+    }
+    for (int oc : zero_.mult) {
+      l.rec[oc].mult = 0;
+      put_record(l, oc);
+    }
+    const std::vector<int> zero_tiles = zero_.tiles;
+    zero_ = ZeroLines();
 
     std::vector<std::vector<int>> w(out_ch, std::vector<int>(filter));
     for (int oc = 0; oc < out_ch; ++oc) {
@@ -276,10 +305,12 @@ class Bench {
     // A streaming layer's slot: line (t, oc) at byte (t * out_ch + oc) * R0
     std::vector<uint8_t> slot;
     size_t slot_words_written = 0;
+    std::vector<bool> line_zero;
     for (int t = 0; t < tiles; ++t) {
       std::vector<std::array<int8_t, kLanes>> act(filter);
+      const bool silent = std::find(zero_tiles.begin(), zero_tiles.end(), t) != zero_tiles.end();
       for (auto &a : act)
-        for (auto &v : a) v = rand_act();
+        for (auto &v : a) v = silent ? 0 : rand_act();
       int pending_empty = 0;
       std::vector<std::array<int64_t, kLanes>> acc(out_ch);
       for (int oc = 0; oc < out_ch; ++oc) {
@@ -317,10 +348,16 @@ class Bench {
       add_item(l, eop);
       if (l.stream) {
         // Whole words are written as soon as they are full, the last
-        // partial one after the last pass with its tail bytes 0
-        for (int oc = 0; oc < out_ch; ++oc)
-          for (int lane = 0; lane < line_bytes; ++lane)
-            slot.push_back(requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6));
+        // partial one after the last pass with its tail bytes 0. A channel
+        // is zero in the step when every one of its lines is.
+        if (t == 0) line_zero.assign(out_ch, true);
+        for (int oc = 0; oc < out_ch; ++oc) {
+          for (int lane = 0; lane < line_bytes; ++lane) {
+            int8_t v = requant(acc[oc][lane], l.rec[oc], l.clamp, l.relu6);
+            slot.push_back(v);
+            if (v != 0) line_zero[oc] = false;
+          }
+        }
         size_t words = t == tiles - 1 ? (slot.size() + 63) / 64 : slot.size() / 64;
         for (; slot_words_written < words; ++slot_words_written) {
           Write wr{out_buf, l.base + static_cast<int>(slot_words_written), {}};
@@ -329,6 +366,16 @@ class Bench {
             wr.data[b] = at < slot.size() ? slot[at] : 0;
           }
           l.writes.push_back(wr);
+        }
+        if (t == tiles - 1) {
+          l.lines = true;
+          for (int oc = 0; oc < out_ch; ++oc) l.step_zero[oc] = line_zero[oc];
+          if (l.bitmap) {
+            Write wr{out_buf, l.base + static_cast<int>(slot_words_written), {}};
+            for (int oc = 0; oc < out_ch; ++oc)
+              if (line_zero[oc]) wr.data[oc >> 3] |= 1 << (oc & 7);
+            l.writes.push_back(wr);
+          }
         }
         l.pass_ends.push_back(static_cast<int>(l.writes.size()));
         continue;
@@ -534,6 +581,13 @@ class Bench {
   int next_base_ = 0;
   bool next_stream_ = false;
   int next_line_bytes_ = 0;
+  struct ZeroLines {
+    bool bitmap = false;
+    std::vector<int> tiles;
+    std::vector<int> bias;
+    std::vector<int> mult;
+  };
+  ZeroLines zero_;
   std::vector<Layer> layers_;
 };
 
@@ -583,6 +637,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
 
   size_t next_item = 0, next_cfg = 0, seen_writes = 0, seen_tiles = 0, seen_layers = 0,
          seen_logits = 0;
+  std::bitset<256> step_zero;
   bool presenting = false;
   long errors = 0;
   auto report = [&](long cycle, const std::string &what) {
@@ -596,6 +651,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
   // Utilization of the fast layers
   struct Window {
     long first = -1, last = -1, retire = 0, stall = 0;
+    std::vector<long> tile_done;
   };
   std::vector<Window> window(layers_.size());
 
@@ -659,6 +715,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
       top->sched_lcfg_last = offer->last;
       top->sched_lcfg_stream = offer->stream;
       top->sched_lcfg_out_base = offer->base;
+      top->sched_lcfg_out_bitmap = offer->bitmap;
     }
 
     // Terms as tv_act would present them
@@ -753,9 +810,20 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
         report(cycle, "post_tile_done out of place");
       ++seen_tiles;
     }
+    if (top->post_tile_done && seen_layers < layers_.size())
+      window[seen_layers].tile_done.push_back(cycle);
     if (top->post_layer_done) {
       if (seen_layers >= layer_done_at.size() || layer_done_at[seen_layers] != static_cast<int>(seen_writes))
         report(cycle, "post_layer_done out of place");
+      // Zero bits of the newest streaming step, held through later layers
+      if (seen_layers < layers_.size() && layers_[seen_layers].lines)
+        step_zero = layers_[seen_layers].step_zero;
+      std::bitset<256> got;
+      for (int c = 0; c < 256; ++c) got[c] = (top->post_step_zero[c / 32] >> (c % 32)) & 1;
+      if (got != step_zero) {
+        std::string msg = "post_step_zero at the end of layer " + std::to_string(seen_layers);
+        report(cycle, msg);
+      }
       ++seen_layers;
     }
     if (top->post_logit_valid) {
@@ -800,6 +868,23 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
     }
     printf("%-22s %6d %6ld %7zu %7ld %7s\n", l.name.c_str(), l.out_ch, l.terms, l.writes.size(),
            l.fast ? window[i].stall : -1L, busy);
+    const auto &done = window[i].tile_done;
+    if (l.check_passes || (l.fast && l.kind == kDwconv)) {
+      std::string passes;
+      for (size_t p = 1; p < done.size(); ++p) passes += " " + std::to_string(done[p] - done[p - 1]);
+      printf("%-22s cycles between post_tile_done:%s\n", l.name.c_str(), passes.c_str());
+    }
+    if (l.check_passes) {
+      // A pass of bias-only tile-channels after the layer's first: one drain
+      // cycle per channel and one for the marker
+      if (done.size() != static_cast<size_t>(l.plane_words))
+        report(cycle, l.name + ": tile_done count");
+      for (size_t p = 1; p < done.size(); ++p)
+        if (done[p] - done[p - 1] != l.out_ch + 1)
+          report(cycle, l.name + ": pass " + std::to_string(p) + " took " +
+                            std::to_string(done[p] - done[p - 1]) + " cycles, expected " +
+                            std::to_string(l.out_ch + 1));
+    }
     if (l.no_stall) {
       if (window[i].stall != 0) report(cycle, l.name + ": column stalled in a two-term stream");
       long eops = l.plane_words;
@@ -911,7 +996,51 @@ int main(int argc, char **argv) {
   bench.fc_layer("stream fc logits", 12, 64, 40, kNone, true);
   bench.next_layer(251, true);
   bench.tpool_layer("tpool logits", 10, 5, kNone, true);
-  bench.late_configs({1, 5, 15, 17, 19, 21, 23, 26, 28, 31, 35, 38});
+  // Bias-only tile-channels drained from the byte store: depthwise at 80%
+  // sparsity with every other channel dead, and passes of pruned filters
+  // only, whose cycles are checked
+  std::vector<int> odd;
+  for (int c = 1; c < 64; c += 2) odd.push_back(c);
+  for (int draw = 1; draw <= 4; ++draw)
+    bench.plane_layer("dw half dead, draw " + std::to_string(draw), kDwconv, 64, 10, 9, 80, kRelu,
+                      odd, true, 0);
+  bench.plane_layer("drain all pruned", kPwconv, 16, 6, 4, 100, kNone, {}, true, 0);
+  bench.check_passes(bench.layer_count() - 1);
+  bench.plane_layer("drain one channel", kConv, 1, 8, 9, 100, kRelu, {}, true, 0);
+  bench.check_passes(bench.layer_count() - 1);
+  bench.plane_layer("drain tail 32", kConv, 10, 12, 4, 100, kNone, {}, false, 0,
+                    SubPlane{10, 4, 3}, true);
+  // Streaming steps with bitmap words: zero and nonzero lines, channels zero
+  // in some segments only, drained lines, a step that ends on a word, all
+  // 256 channels, and a full-mode layer right behind a bitmap word
+  bench.next_layer(330, true, 20);
+  bench.zero_lines(true, {0}, {1, 2, 7}, {3});
+  bench.plane_layer("stream bitmap R0 20", kPwconv, 13, 2, 6, 40, kRelu, {0, 7, 12}, false, 0,
+                    SubPlane(), true);
+  bench.next_layer(500, true, 40);
+  bench.zero_lines(true, {}, {1}, {4});
+  bench.plane_layer("stream bitmap R0 40", kDwconv, 7, 1, 3, 30, kNone, {1, 6}, false, 0);
+  bench.next_layer(50, true, 10);
+  bench.zero_lines(true, {1, 2}, {0, 5}, {8});
+  bench.plane_layer("stream bitmap R0 10", kConv, 9, 4, 9, 60, kRelu6, {3, 5}, false, 0);
+  bench.next_layer(600, true, 5);
+  bench.zero_lines(true, {0, 3, 5, 6, 7}, {0, 1, 2, 3, 10, 20}, {24});
+  bench.plane_layer("stream bitmap R0 5", kConv, 25, 8, 9, 50, kRelu, {0, 1, 24}, false, 0);
+  bench.next_layer(100, true, 40);
+  bench.zero_lines(true, {}, {2}, {5});
+  bench.plane_layer("stream bitmap exact", kPwconv, 8, 1, 4, 30, kNone, {2}, false, 0);
+  bench.next_layer(200, true, 5);
+  bench.zero_lines(true, {}, {0, 9}, {7, 128, 254, 255});
+  bench.plane_layer("stream bitmap 256 ch", kPwconv, 256, 1, 2, 60, kRelu, {9, 200, 255}, false,
+                    0);
+  bench.plane_layer("conv after bitmap", kConv, 6, 3, 9, 50, kRelu, {0, 5}, false, 0);
+  bench.next_layer(700, true, 20);
+  bench.zero_lines(false, {1}, {0, 3}, {5});
+  bench.plane_layer("stream zero, no bitmap", kPwconv, 10, 2, 4, 40, kRelu, {0, 9}, false, 0);
+  bench.next_layer(0, true, 20);
+  bench.zero_lines(true, {}, {}, {});
+  bench.plane_layer("stream dw half dead", kDwconv, 64, 2, 9, 80, kRelu, odd, true, 0);
+  bench.late_configs({1, 5, 15, 17, 19, 21, 23, 26, 28, 31, 35, 38, 45, 47, 49, 51, 54});
   int status = bench.run(top.get());
   top->final();
   return status;

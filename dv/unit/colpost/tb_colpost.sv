@@ -23,6 +23,7 @@ module tb_colpost (
     input  logic         sched_lcfg_last,
     input  logic         sched_lcfg_stream,
     input  logic [  9:0] sched_lcfg_out_base,
+    input  logic         sched_lcfg_out_bitmap,
     output logic         post_slot_req,
     output logic [  9:0] post_slot_addr,
     input  logic         dma_slot_gnt,
@@ -37,7 +38,8 @@ module tb_colpost (
     output logic         post_logit_valid,
     output logic [  3:0] post_logit_class,
     output logic [  7:0] post_logit_value,
-    output logic         post_logit_last
+    output logic         post_logit_last,
+    output logic [255:0] post_step_zero
 );
 
   logic          col_out_valid;
@@ -84,6 +86,7 @@ module tb_colpost (
       .sched_lcfg_last           (sched_lcfg_last),
       .sched_lcfg_stream         (sched_lcfg_stream),
       .sched_lcfg_out_base       (sched_lcfg_out_base),
+      .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
       .col_out_valid             (col_out_valid),
       .post_in_ready             (post_in_ready),
       .col_out_eop               (col_out_eop),
@@ -105,7 +108,8 @@ module tb_colpost (
       .post_logit_valid          (post_logit_valid),
       .post_logit_class          (post_logit_class),
       .post_logit_value          (post_logit_value),
-      .post_logit_last           (post_logit_last)
+      .post_logit_last           (post_logit_last),
+      .post_step_zero            (post_step_zero)
   );
 
 endmodule
