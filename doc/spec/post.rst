@@ -515,27 +515,76 @@ flight. The checked run then starts in the first cycle after the reset.
      - 99.4%
    * - same, draw 2
      - 1660
-     - 40
-     - 97.1%
+     - 22
+     - 98.1%
    * - same, draw 3
      - 1560
-     - 70
-     - 95.1%
+     - 25
+     - 97.8%
    * - same, draw 4
      - 1760
-     - 10
-     - 98.9%
+     - 1
+     - 99.4%
    * - stream two-term (64 channels, R0 = 20, 2 segments)
      - 256
      - 0
      - 99.2%
+   * - depthwise at 80% sparsity, odd channels dead (64 channels, 10 tiles), draw 1
+     - 860
+     - 100
+     - 88.7%
+   * - same, draw 2
+     - 990
+     - 54
+     - 93.9%
+   * - same, draw 3
+     - 830
+     - 150
+     - 83.8%
+   * - same, draw 4
+     - 850
+     - 141
+     - 84.9%
 
 Busy counts the cycles in which a term retired over the cycles from the
 layer's first term to its last end-of-pass token. In the two-term layers the
-only idle cycles are the one cycle per pass that the end-of-pass token takes. The bound checker asserts that
+only idle cycles are the one cycle per pass that the end-of-pass token takes.
+The testbench fails a depthwise layer with half its channels dead below 70%.
+
+The drain cycles are measured between consecutive ``post_tile_done``
+pulses, with the slot port always granted, so pass 0 has no figure.
+
+.. list-table:: Drain cycles per pass in ``make test-colpost``
+   :header-rows: 1
+
+   * - Layer
+     - Passes 1 and later
+     - Checked
+   * - drain all pruned (16 channels, 6 tiles)
+     - 17
+     - ``OUT_CH`` + 1
+   * - drain one channel (1 channel, 8 tiles)
+     - 2
+     - ``OUT_CH`` + 1
+   * - depthwise, odd channels dead, draws 1 to 4
+     - 94, 103, 96, 97 (draw 2 starts at 102)
+     - column busy at least 70%
+
+In the depthwise layers about four of the even channels are also empty at
+80% sparsity, so a drain-bound pass takes 2 x 28 + 36 + 1 = 93 cycles, and
+the column sets the pace wherever its terms need more.
+
+The bound checker asserts that
 staging entries are never overrun, the channel and tile order, the GAPOOL lane
 sum, the prefetch FIFO room, and that every output word of a layer is written
 exactly once, inside the layer's area from its output base, and all of them
 before ``post_layer_done``. For streaming plane layers it also asserts that
 the last slot word ends in zero bytes, that each line starts where the
 previous one ended, and that a combined write never meets a direct one.
+It rebuilds the zero bit of every channel from the step's written words, and
+checks the bitmap word and ``post_step_zero`` against them, and that the
+bitmap word comes after every word of the step. For the byte store it asserts
+that the lanes of a requantized bias-only result are equal and that every
+drain writes the byte of the channel's first bias-only result in the layer
+under the tile's keep mask. The cover points ``c_post_bias_byte_drain`` and
+``c_post_bitmap_write`` count drains and nonzero bitmap words.

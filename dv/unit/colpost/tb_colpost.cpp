@@ -87,6 +87,7 @@ struct Layer {
   bool bitmap = false;  // the output ring carries a bitmap word after the step
   bool lines = false;  // streaming plane layer, which sets the step's zero bits
   bool check_passes = false;  // every pass after the first takes out_ch + 1 cycles
+  double min_busy = 0;  // column-busy target of a fast layer, in percent
   std::bitset<256> step_zero;
   std::vector<Record> rec;
   std::vector<Item> items;
@@ -215,6 +216,7 @@ class Bench {
   }
 
   void check_passes(int layer) { layers_.at(layer).check_passes = true; }
+  void min_busy(int layer, double percent) { layers_.at(layer).min_busy = percent; }
   int layer_count() const { return static_cast<int>(layers_.size()); }
 
   // Takes the settings of next_layer for a new layer
@@ -885,6 +887,11 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
                             std::to_string(done[p] - done[p - 1]) + " cycles, expected " +
                             std::to_string(l.out_ch + 1));
     }
+    if (l.min_busy > 0 && window[i].first >= 0) {
+      long cycles = window[i].last - window[i].first + 1;
+      if (100.0 * window[i].retire < l.min_busy * cycles)
+        report(cycle, l.name + ": column busy below " + std::to_string(l.min_busy) + "%");
+    }
     if (l.no_stall) {
       if (window[i].stall != 0) report(cycle, l.name + ": column stalled in a two-term stream");
       long eops = l.plane_words;
@@ -1001,9 +1008,11 @@ int main(int argc, char **argv) {
   // only, whose cycles are checked
   std::vector<int> odd;
   for (int c = 1; c < 64; c += 2) odd.push_back(c);
-  for (int draw = 1; draw <= 4; ++draw)
+  for (int draw = 1; draw <= 4; ++draw) {
     bench.plane_layer("dw half dead, draw " + std::to_string(draw), kDwconv, 64, 10, 9, 80, kRelu,
                       odd, true, 0);
+    bench.min_busy(bench.layer_count() - 1, 70.0);
+  }
   bench.plane_layer("drain all pruned", kPwconv, 16, 6, 4, 100, kNone, {}, true, 0);
   bench.check_passes(bench.layer_count() - 1);
   bench.plane_layer("drain one channel", kConv, 1, 8, 9, 100, kRelu, {}, true, 0);
