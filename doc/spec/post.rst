@@ -311,7 +311,9 @@ hands out one record per cycle and starts each pass at record
 ``P_OFFSET >> 3``, which need not be the first record of a slot word. The
 fetcher runs up to one layer ahead of the dispatcher, so a plane layer, which
 uses one record every two cycles, never waits on the slot arbiter unless that
-arbiter is busy for several cycles in a row.
+arbiter is busy for several cycles in a row. A run of drains uses one record
+per cycle, one slot word every four cycles, and it waits whenever the
+arbiter falls behind that rate.
 
 Note that the fetcher reads whatever slot ``sched_slot_sel`` selects at the
 time of the request. tv_sched must therefore hand over the first layer of a
