@@ -40,6 +40,9 @@ layers that have a new input step (see `Streaming models`_). tv_sched runs on
    * - ``sched_copy_wr_*``
      - tv_act
      - Feature copy writes into buffer 0
+   * - ``sched_copy_zero``
+     - tv_loop
+     - The newest frame of the last streaming copy is all zero
    * - ``sched_lcfg_*``, ``loop_lcfg_ready``, ``post_lcfg_ready``
      - tv_loop, tv_post
      - Layer configuration, with the ring fields of streaming layers
@@ -86,11 +89,12 @@ submodules, connected by name.
      - Header and layer descriptor checks and the derived layer fields
      - the ``sched_lcfg_*`` fields of the descriptor
    * - ``tv_sched_copy``
-     - Feature copy from a tv_mel ring into buffer 0
-     - ``sched_ring_rd_*``, ``sched_copy_wr_*``
+     - Feature copy from a tv_mel ring into buffer 0, and the zero bit of
+       a streaming copy
+     - ``sched_ring_rd_*``, ``sched_copy_wr_*``, ``sched_copy_zero``
    * - ``tv_sched_stream``
-     - Stream state of every position and layer, and the ring fields of a
-       streaming layer
+     - Stream state of every position and layer, the write slot and bitmap
+       flag of every ring, and the ring fields of a streaming layer
      - none
    * - ``tv_sched_track``
      - Frame handshake, hop timing, engine clock enable, zero-skip enable,
@@ -177,7 +181,7 @@ already sees its new binding.
 
 For example, with the reference full model bound at position 0 and a bind of
 the reference streaming network pending at position 1, the header read finds
-136 and 321 words. At the hop start 640 + 136 > 768, so the bind is dropped,
+144 and 336 words. At the hop start 640 + 144 > 768, so the bind is dropped,
 and model 0 runs as before in the same hop.
 
 .. list-table:: Status outputs to tv_reg
@@ -422,6 +426,8 @@ failed stream is kept, so the next hop runs the model again from its header.
      - Input is a vector (FC), output is a vector (GAPOOL, FC)
    * - ``last``
      - Last layer of the model, whose outputs are the logits
+   * - ``first``
+     - Layer 0 of the model, whether or not it runs in this hop
    * - ``stream``
      - Layer of a streaming model
    * - ``in_base``
@@ -444,6 +450,15 @@ failed stream is kept, so the next hop runs the model again from its header.
        held (saturating at R), first word of slot R - 1
    * - ``tpool_n``
      - N of a ``TPOOL`` layer
+   * - ``step_words``
+     - Streaming: W_step, the words of one input step, so the bitmap word of
+       a slot lies at its ``tap_base`` plus W_step
+   * - ``in_bitmap``
+     - Streaming: the input ring carries bitmap words (the layer's
+       RING_BITMAP)
+   * - ``out_bitmap``
+     - Streaming: the output ring carries bitmap words (RING_BITMAP of the
+       next layer, 0 for the last layer)
 
 In a streaming layer ``in_plane_words`` and ``out_plane_words`` are the
 segment lines per channel of the input and output step (2^ly), or the vector
@@ -452,9 +467,14 @@ RING_BUF of the layer (the output goes to the other buffer). Absolute
 addresses are given, so tv_loop and tv_post never see regions. ``tap_base``
 holds the slot address for every kx < KW whose distance KW - 1 - kx is below
 R, whether or not the tap is live, and 0 for the other kx. ``tpool_n`` is
-passed for every streaming layer as stored. Full-mode layers have ``stream``
-= 0 and the ring fields at 0, and their ``in_base`` and ``out_base`` are the
-model's plane bases in ``in_buf`` and in the other buffer.
+passed for every streaming layer as stored, and ``step_words`` is given for
+every streaming layer whether or not its ring carries bitmaps. Full-mode
+layers have ``stream`` = 0 and the ring fields at 0, ``in_bitmap``,
+``out_bitmap`` and ``step_words`` included, and their ``in_base`` and
+``out_base`` are the model's plane bases in ``in_buf`` and in the other
+buffer. ``first`` is set for layer 0 in both modes. tv_loop uses it to take
+the newest bitmap of a streaming layer 0 from ``sched_copy_zero`` rather than
+from tv_post.
 
 Read watermark
 ~~~~~~~~~~~~~~
@@ -786,6 +806,8 @@ unless, besides the common rules above:
 * Ws holds the step, 64 Ws >= 2^ly IN_CH R0 bytes for a plane input at level
   ly, and Ws >= ceil(IN_CH / 64) for a vector. Since 2^ly R0 is 5 times a
   power of two, the byte count is a shift and an add.
+* RING_BITMAP is set only in a CONV, DWCONV or PWCONV layer, and then Ws
+  also holds the bitmap word behind the step, so Ws >= W_step + 1.
 * RING_BUF differs from the previous layer's RING_BUF. Layer 0's RING_BUF is
   0, because the copy writes buffer 0 only.
 * RING_BASE is at or above the running end of RING_BUF, and RING_BASE + R Ws
@@ -795,13 +817,28 @@ unless, besides the common rules above:
   above the running end of OUT_BUF, and OUT_BASE + ceil(OUT_CH / 64) at most
   FOOT of OUT_BUF.
 
+W_step is the number of words of one input step, ceil(2^ly IN_CH R0 / 64)
+for a plane and ceil(IN_CH / 64) for a vector. We never form it for the check.
+With RING_BITMAP set the byte compare is made with Ws - 1 in place of Ws,
+which is the same as Ws >= W_step + 1, and Ws = 0 fails on its own. So a
+layer with Ws = W_step is accepted without the flag and rejected with it, and
+Ws = W_step + 1 is accepted either way. RING_BITMAP of a full-recompute model
+is never looked at, like the other ring fields.
+
+For example, layer 1 of the reference streaming network reads 64 channels at
+ly = 0 with R0 = 20, so its step is 1280 bytes and W_step = 20. Its ring needs
+Ws = 21 with RING_BITMAP set and Ws = 20 without. Layer 0's step is the 40
+bytes of one frame, so W_step = 1 and the flag needs Ws = 2.
+
 R Ws is a 7 x 8 bit product taken in the second decoder stage from the
 registered slot word, and the compares use it a cycle later. During the check
 pass we also keep, for every layer, the absolute word of its ring slot at the
-write pointer. That word is where the layer before writes its output step
-(``out_base``), and for layer 0 it is the target of the copy. It cannot change
+write pointer and its RING_BITMAP. That word is where the layer before writes
+its output step (``out_base``), and for layer 0 it is the target of the copy.
+The flag becomes the layer before's ``out_bitmap``. Neither can change
 between the check pass and the hand-off, because a ring only moves when its
-own layer takes a step, which is after the layer before has been configured.
+own layer takes a step, which is after the layer before has been configured,
+and the descriptor cannot change while its slot is in use.
 
 Ring fields
 ~~~~~~~~~~~
@@ -817,6 +854,8 @@ region base plus RING_BASE:
   add of R Ws, and ``tap_live`` = d < ``ring_steps``.
 * ``out_base`` is the ring slot kept from the check pass for the next layer,
   or the region base of OUT_BUF plus OUT_BASE for the last layer.
+* ``out_bitmap`` is the RING_BITMAP kept from the check pass for the next
+  layer, or 0 for the last layer, whose output word carries no bitmap.
 
 n Ws is a 6 x 8 bit multiply from flops, and the products d Ws are shifts and
 one add. No ring field is computed from a RAM output in the same cycle.
@@ -832,6 +871,27 @@ row the copy writes one word at the slot of layer 0's ring at its write
 pointer, with bytes 40 to 63 zero. The ring read protocol and
 ``sched_copy_hold`` work as for a full copy, and the copy takes 41 cycles plus
 the ring latency with no ring stalls.
+
+When layer 0 has RING_BITMAP set, the copy writes the slot's bitmap word in
+the cycle after the step, at slot word 1 (the step of one 40-byte frame is
+one word). Bit 0 of it is 1 when all 40 band bytes of the frame are zero, and
+every other bit is 0, because layer 0 has a single input channel. The copy
+then makes exactly two writes and takes one cycle more. Without the flag it
+writes the step alone, as before, and slot word 1 is not touched.
+
+``sched_copy_zero`` is the same zero bit as a register for tv_loop's mask
+builder, which takes the newest bitmap of layer 0 from it instead of reading
+the word back. It is loaded at every streaming copy, whether or not layer 0's
+ring carries bitmaps, and shows the new value from the cycle of the step
+write, which is before the copy ends and so before layer 0's barrier opens.
+It holds until the next streaming copy writes its step, a full copy leaves
+it unchanged, and reset clears it. tv_loop looks at it only for a streaming
+layer 0 with ``in_bitmap`` set, which is always just after that model's own
+copy.
+
+For example, in a silent stretch every band of the newest frame is zero. The
+copy writes the step word with 64 zero bytes and then the bitmap word 1, and
+``sched_copy_zero`` is 1 until the next hop's copy finds a nonzero band.
 
 Engine clock
 ------------
@@ -921,6 +981,23 @@ output word beside the last ring, a strided TPOOL, and TPOOL in a full model)
 must raise ``sched_err_model`` in every hop with no hand-off, and a bad
 stream must owe its restart and detector clear to the next hop.
 
+Ring bitmaps get their own streaming cases. The six-layer network is run
+with RING_BITMAP set on its three convolutions and each of their slots one
+word longer, at position 0 beside the network without bitmaps at position 1,
+over hops whose newest frame is random, all zero, or zero except one band.
+The testbench computes W_step, ``in_bitmap``, ``out_bitmap`` and ``first``
+of every hand-off from the descriptors, and expects the copy to write the
+step and then the bitmap word at slot word 1 with bit 0 set exactly for the
+all-zero frames, and ``sched_copy_zero`` to show the same bit from the copy's
+end until the next streaming copy. The model without bitmaps must write one
+word and leave slot word 1 alone, while its ``sched_copy_zero`` still
+follows its frames. A reference function in the testbench applies the two
+bitmap rules to an image, and a set of images is run against it: RING_BITMAP
+on GAPOOL and on TPOOL (rejected), RING_BITMAP set on every layer of a
+full-recompute model (ignored, and the hand-offs equal those without it), and
+a depthwise ring with Ws = W_step and Ws = W_step + 1, each with and without
+the flag. Only Ws = W_step with the flag is rejected.
+
 The bound checker also asserts that ``sched_zero_skip`` changes only in the
 ack cycle of a hop start and then equals ``reg_zero_skip`` of the cycle
 before, and, for the builder watermark, that ``sched_mb_wm_tiles`` is 0
@@ -943,4 +1020,12 @@ before the start until the result, no write or restart falls in that cycle,
 a restart never meets a layer in the pipeline, and a layer's ring fields
 change only with a restart. The warm-up checker asserts that every decision
 carries the ``sched_det_warm`` of its model's hop count, and the copy checker
-that a streaming copy makes no full-mode write job.
+that a streaming copy makes no full-mode write job. The copy checker also
+asserts that a streaming copy whose layer 0 has RING_BITMAP set writes slot
+word 1 exactly once, right after the step word, with bit 0 equal to the zero
+test of the 40 band bytes and every other bit 0, that a copy without the flag
+makes exactly one write, and that ``sched_copy_zero`` changes only with a
+streaming step write. The layer configuration checker holds ``in_bitmap``,
+``out_bitmap``, ``step_words`` and ``first`` stable with the other fields
+while ``sched_lcfg_valid`` waits, and asserts that all four are 0 in a
+full-recompute layer except ``first``.
