@@ -93,6 +93,11 @@ module tv_sched (
     sched_lcfg_ring_steps,
     sched_lcfg_ring_top,
     sched_lcfg_tpool_n,
+    sched_lcfg_in_bitmap,
+    sched_lcfg_step_words,
+    sched_lcfg_first,
+    sched_lcfg_out_bitmap,
+    sched_copy_zero,
     loop_layer_next,
     loop_stream_done,
     loop_stream_err,
@@ -210,6 +215,11 @@ module tv_sched (
   output wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
   output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
   output wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
+  output wire sched_lcfg_in_bitmap;
+  output wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
+  output wire sched_lcfg_first;
+  output wire sched_lcfg_out_bitmap;
+  output wire sched_copy_zero;
 
   // Read watermark
   input wire loop_layer_next;
@@ -806,5 +816,10 @@ module tv_sched (
   assign sched_lcfg_ring_steps = stream ? ring_steps : {TV_RING_DEPTH_W{1'b0}};
   assign sched_lcfg_ring_top = stream ? ring_top : {TV_ACT_ADDR_W{1'b0}};
   assign sched_lcfg_tpool_n = stream ? tpool_n : {TV_TPOOL_N_W{1'b0}};
+  assign sched_lcfg_in_bitmap = 1'b0;
+  assign sched_lcfg_step_words = {TV_RING_WORDS_W{1'b0}};
+  assign sched_lcfg_first = (layer == 5'd0);
+  assign sched_lcfg_out_bitmap = 1'b0;
+  assign sched_copy_zero = 1'b0;
 
 endmodule

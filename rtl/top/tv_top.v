@@ -180,6 +180,11 @@ module tv_top (
   wire [             TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
   wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
   wire [                TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
+  wire                                    sched_lcfg_in_bitmap;
+  wire [             TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
+  wire                                    sched_lcfg_first;
+  wire                                    sched_lcfg_out_bitmap;
+  wire                                    sched_copy_zero;
   wire                                    sched_det_warm;
   wire [                   TV_TILE_W-1:0] sched_rd_wm_tiles;
   wire                                    sched_rd_wm_all;
@@ -213,6 +218,7 @@ module tv_top (
   wire                                    loop_rd_bcast;
   wire [                    TV_TAG_W-1:0] loop_rd_tag;
   wire [          (1 << TV_CH_IDX_W)-1:0] loop_pass_dead;
+  wire                                    loop_pass_first;
   wire                                    loop_mb_layer_next;
   wire                                    loop_zf_buf;
   wire [               TV_ACT_ADDR_W-1:0] loop_zf_word;
@@ -251,6 +257,7 @@ module tv_top (
   wire                                    act_zb_ready;
   wire                                    act_zb_valid;
   wire [               TV_WORD_BYTES-1:0] act_zb_zero;
+  wire [                   TV_CH_MAX-1:0] act_zb_bits;
 
   // tv_col
   wire                                    col_stall;
@@ -273,6 +280,7 @@ module tv_top (
   wire [                   TV_WORD_W-1:0] post_wr_data;
   wire                                    post_tile_done;
   wire                                    post_layer_done;
+  wire [                   TV_CH_MAX-1:0] post_step_zero;
   wire                                    post_logit_valid;
   wire [                  TV_CLASS_W-1:0] post_logit_class;
   wire [                    TV_ACT_W-1:0] post_logit_value;
@@ -564,6 +572,11 @@ module tv_top (
       .sched_lcfg_ring_steps     (sched_lcfg_ring_steps),
       .sched_lcfg_ring_top       (sched_lcfg_ring_top),
       .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
+      .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
+      .sched_lcfg_step_words     (sched_lcfg_step_words),
+      .sched_lcfg_first          (sched_lcfg_first),
+      .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
+      .sched_copy_zero           (sched_copy_zero),
       .loop_layer_next           (loop_layer_next),
       .loop_stream_done          (loop_stream_done),
       .loop_stream_err           (loop_stream_err),
@@ -630,6 +643,11 @@ module tv_top (
       .sched_lcfg_ring_steps     (sched_lcfg_ring_steps),
       .sched_lcfg_ring_top       (sched_lcfg_ring_top),
       .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
+      .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
+      .sched_lcfg_step_words     (sched_lcfg_step_words),
+      .sched_lcfg_first          (sched_lcfg_first),
+      .sched_copy_zero           (sched_copy_zero),
+      .post_step_zero            (post_step_zero),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
       .sched_rd_wm_all           (sched_rd_wm_all),
       .sched_zero_skip           (sched_zero_skip),
@@ -645,6 +663,7 @@ module tv_top (
       .loop_zb_word              (loop_zb_word),
       .act_zb_valid              (act_zb_valid),
       .act_zb_zero               (act_zb_zero),
+      .act_zb_bits               (act_zb_bits),
       .loop_pass_valid           (loop_pass_valid),
       .wdec_pass_ready           (wdec_pass_ready),
       .loop_pass_kind            (loop_pass_kind),
@@ -654,6 +673,7 @@ module tv_top (
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
       .loop_pass_dead            (loop_pass_dead),
+      .loop_pass_first           (loop_pass_first),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
@@ -693,6 +713,7 @@ module tv_top (
       .loop_pass_in_ch     (loop_pass_in_ch),
       .loop_pass_out_ch    (loop_pass_out_ch),
       .loop_pass_dead      (loop_pass_dead),
+      .loop_pass_first     (loop_pass_first),
       .wdec_slot_req       (wdec_slot_req),
       .wdec_slot_addr      (wdec_slot_addr),
       .dma_slot_gnt        (dma_rd_gnt[TV_SLOT_RD_WDEC]),
@@ -748,7 +769,8 @@ module tv_top (
       .loop_zb_buf        (loop_zb_buf),
       .loop_zb_word       (loop_zb_word),
       .act_zb_valid       (act_zb_valid),
-      .act_zb_zero        (act_zb_zero)
+      .act_zb_zero        (act_zb_zero),
+      .act_zb_bits        (act_zb_bits)
   );
 
   tv_col u_col (
@@ -787,6 +809,7 @@ module tv_top (
       .sched_lcfg_last           (sched_lcfg_last),
       .sched_lcfg_stream         (sched_lcfg_stream),
       .sched_lcfg_out_base       (sched_lcfg_out_base),
+      .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
       .col_out_valid             (col_out_valid),
       .post_in_ready             (post_in_ready),
       .col_out_eop               (col_out_eop),
@@ -805,6 +828,7 @@ module tv_top (
       .post_wr_data              (post_wr_data),
       .post_tile_done            (post_tile_done),
       .post_layer_done           (post_layer_done),
+      .post_step_zero            (post_step_zero),
       .post_logit_valid          (post_logit_valid),
       .post_logit_class          (post_logit_class),
       .post_logit_value          (post_logit_value),
