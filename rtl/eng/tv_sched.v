@@ -357,6 +357,8 @@ module tv_sched (
   wire [TV_SCHED_OFFSET_W-1:0] ring_span;
   wire [TV_ACT_ADDR_W-1:0] slot_word;
   wire [TV_ACT_ADDR_W-1:0] out_word;
+  wire ring_bitmap;
+  wire [TV_RING_WORDS_W-1:0] step_words;
   wire [TV_RING_SLOT_W-1:0] state_wp;
   wire desc_restart;
   wire last_layer = ({1'b0, layer} == n_layers - 1'b1);
@@ -412,13 +414,16 @@ module tv_sched (
       .in_vector      (sched_lcfg_in_vector),
       .out_vector     (sched_lcfg_out_vector),
       .last           (sched_lcfg_last),
+      .first          (sched_lcfg_first),
       .ring_depth     (ring_depth),
       .ring_words     (ring_words),
       .tpool_n        (tpool_n),
       .ring_abs       (ring_abs),
       .span           (ring_span),
       .slot_word      (slot_word),
-      .out_word       (out_word)
+      .out_word       (out_word),
+      .ring_bitmap    (ring_bitmap),
+      .step_words     (step_words)
   );
 
   // Stream state
@@ -428,6 +433,7 @@ module tv_sched (
   wire hop_step = (state == TV_SCHED_DRAIN) && stream && drain_end;
   wire [TV_WARMUP_W-1:0] hop_count;
   wire [TV_ACT_ADDR_W-1:0] next_slot;
+  wire next_bitmap;
   wire ring_done;
   wire ring_run;
   wire [TV_ACT_ADDR_W-1:0] ring_in_base;
@@ -438,34 +444,36 @@ module tv_sched (
   wire [TV_ACT_ADDR_W-1:0] ring_top;
 
   tv_sched_stream u_stream (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (stream_restart),
-      .model     (model),
-      .layer     (layer),
-      .wp        (state_wp),
-      .hop_count (hop_count),
-      .hop_step  (hop_step),
-      .slot_write(slot_write),
-      .slot_word (slot_word),
-      .next_slot (next_slot),
-      .start     (stream_start),
-      .take      (step_in),
-      .fc        (sched_lcfg_kind == TV_KIND_FC),
-      .sx2       (sched_lcfg_sx2),
-      .kw        (sched_lcfg_kw),
-      .depth     (ring_depth),
-      .words     (ring_words),
-      .ring_abs  (ring_abs),
-      .span      (ring_span),
-      .done      (ring_done),
-      .run       (ring_run),
-      .in_base   (ring_in_base),
-      .tap_base  (ring_tap_base),
-      .tap_live  (ring_tap_live),
-      .ring_slot (ring_slot),
-      .ring_steps(ring_steps),
-      .ring_top  (ring_top)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (stream_restart),
+      .model      (model),
+      .layer      (layer),
+      .wp         (state_wp),
+      .hop_count  (hop_count),
+      .hop_step   (hop_step),
+      .slot_write (slot_write),
+      .slot_word  (slot_word),
+      .slot_bitmap(ring_bitmap),
+      .next_slot  (next_slot),
+      .next_bitmap(next_bitmap),
+      .start      (stream_start),
+      .take       (step_in),
+      .fc         (sched_lcfg_kind == TV_KIND_FC),
+      .sx2        (sched_lcfg_sx2),
+      .kw         (sched_lcfg_kw),
+      .depth      (ring_depth),
+      .words      (ring_words),
+      .ring_abs   (ring_abs),
+      .span       (ring_span),
+      .done       (ring_done),
+      .run        (ring_run),
+      .in_base    (ring_in_base),
+      .tap_base   (ring_tap_base),
+      .tap_live   (ring_tap_live),
+      .ring_slot  (ring_slot),
+      .ring_steps (ring_steps),
+      .ring_top   (ring_top)
   );
 
   // Feature copy
@@ -481,6 +489,7 @@ module tv_sched (
       .rst_n        (rst_n),
       .start        (copy_start),
       .stream       (stream),
+      .bitmap       (ring_bitmap),
       .base         (stream ? slot_word : region_base0),
       .ly0          (ly0),
       .lx0          (lx0),
@@ -497,7 +506,8 @@ module tv_sched (
       .wr_word      (sched_copy_wr_word),
       .wr_data      (sched_copy_wr_data),
       .rows_done    (copy_rows_done),
-      .busy         (copy_busy)
+      .busy         (copy_busy),
+      .zero         (sched_copy_zero)
   );
 
   // Stream checks, one report per layer in layer order
@@ -816,10 +826,8 @@ module tv_sched (
   assign sched_lcfg_ring_steps = stream ? ring_steps : {TV_RING_DEPTH_W{1'b0}};
   assign sched_lcfg_ring_top = stream ? ring_top : {TV_ACT_ADDR_W{1'b0}};
   assign sched_lcfg_tpool_n = stream ? tpool_n : {TV_TPOOL_N_W{1'b0}};
-  assign sched_lcfg_in_bitmap = 1'b0;
-  assign sched_lcfg_step_words = {TV_RING_WORDS_W{1'b0}};
-  assign sched_lcfg_first = (layer == 5'd0);
-  assign sched_lcfg_out_bitmap = 1'b0;
-  assign sched_copy_zero = 1'b0;
+  assign sched_lcfg_in_bitmap = stream && ring_bitmap;
+  assign sched_lcfg_step_words = stream ? step_words : {TV_RING_WORDS_W{1'b0}};
+  assign sched_lcfg_out_bitmap = stream && !sched_lcfg_last && next_bitmap;
 
 endmodule

@@ -3,14 +3,15 @@
 // phase, land in an 8 x 64-byte staging array and leave one word per cycle
 // while the next group arrives. The array is filled row-wise and read
 // column-wise on alternate groups, so each arriving row takes exactly the
-// bytes the previous group has just written out. A streaming copy reads the
-// rows in the same order but keeps only the newest frame of each, which makes
-// one 40-byte word for the input ring.
+// bytes the previous group has just written out. A streaming copy keeps only
+// the newest frame of each row, writes it as one word into layer 0's ring and
+// follows it with the slot's bitmap word when that ring carries one.
 module tv_sched_copy (
     clk,
     rst_n,
     start,
     stream,
+    bitmap,
     base,
     ly0,
     lx0,
@@ -27,7 +28,8 @@ module tv_sched_copy (
     wr_word,
     wr_data,
     rows_done,
-    busy
+    busy,
+    zero
 );
 
   `include "tv_defs.vh"
@@ -37,6 +39,7 @@ module tv_sched_copy (
   input wire rst_n;
   input wire start;
   input wire stream;
+  input wire bitmap;
   input wire [TV_ACT_ADDR_W-1:0] base;
   input wire [1:0] ly0;
   input wire [1:0] lx0;
@@ -54,16 +57,20 @@ module tv_sched_copy (
   output reg [511:0] wr_data;
   output wire rows_done;
   output wire busy;
+  output reg zero;
 
   localparam integer PY_W = 3;
   localparam integer Q_W = 3;
   localparam integer LINE_W = TV_FEAT_BANDS * TV_ACT_W;
 
+  // Copy state
   reg                      active;
   reg                      copy_chan;
   reg                      copy_stream;
+  reg                      copy_bitmap;
   reg  [TV_ACT_ADDR_W-1:0] stream_word;
   reg                      stream_write;
+  reg                      bitmap_write;
   reg  [       LINE_W-1:0] stream_line;
   wire [          Q_W-1:0] group_last = (3'd1 << lx0) - 3'd1;
   wire [TV_ACT_ADDR_W-1:0] py_stride = {4'd0, sub_words} << lx0;
@@ -116,13 +123,6 @@ module tv_sched_copy (
   reg [Q_W-1:0] wait_rows_last;
   reg [TV_ACT_ADDR_W-1:0] wait_word;
 
-  wire job_finish = job_active && (job_px == group_last);
-  wire new_job = ring_rvalid && arrive_group_end && !copy_stream;
-  wire load_wait = wait_valid && (!job_active || job_finish);
-  wire load_new = new_job && !wait_valid && (!job_active || job_finish);
-
-  assign busy = active;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
@@ -142,12 +142,16 @@ module tv_sched_copy (
       arrive_py_base <= {TV_ACT_ADDR_W{1'b0}};
       arrive_orient <= 1'b0;
       arrive_count <= {(TV_SUBROWS_W + 1) {1'b0}};
+      copy_bitmap <= 1'b0;
+      bitmap_write <= 1'b0;
     end else if (start) begin
       active <= 1'b1;
       copy_chan <= chan;
       copy_stream <= stream;
+      copy_bitmap <= stream && bitmap;
       stream_word <= base;
       stream_write <= 1'b0;
+      bitmap_write <= 1'b0;
       issue_active <= 1'b1;
       write_ahead <= 5'd0;
       issue_py <= {PY_W{1'b0}};
@@ -164,6 +168,7 @@ module tv_sched_copy (
       // Band order py, row gives the ring step's byte order directly
       stream_write <= copy_stream && ring_rvalid &&
           (arrive_count == TV_FEAT_BANDS[TV_SUBROWS_W:0] - 1'b1);
+      bitmap_write <= stream_write && copy_bitmap;
 
       // Issue side
       if (issue_fire) begin
@@ -212,13 +217,21 @@ module tv_sched_copy (
         end
       end
 
-      if (!issue_active && rows_done && !job_active && !wait_valid && !stream_write) begin
+      if (!issue_active && rows_done && !job_active && !wait_valid && !stream_write &&
+          !bitmap_write) begin
         active <= 1'b0;
       end
     end
   end
 
+  assign busy = active;
+
   // Write-out sequencing
+  wire job_finish = job_active && (job_px == group_last);
+  wire new_job = ring_rvalid && arrive_group_end && !copy_stream;
+  wire load_wait = wait_valid && (!job_active || job_finish);
+  wire load_new = new_job && !wait_valid && (!job_active || job_finish);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_active <= 1'b0;
@@ -342,14 +355,23 @@ module tv_sched_copy (
     end
   end
 
+  // The zero bit is taken with the step, so the bitmap word behind it and
+  // tv_loop see the same value
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid <= 1'b0;
-      wr_word  <= {TV_ACT_ADDR_W{1'b0}};
-      wr_data  <= {TV_WORD_W{1'b0}};
+      wr_word <= {TV_ACT_ADDR_W{1'b0}};
+      wr_data <= {TV_WORD_W{1'b0}};
+      zero <= 1'b0;
     end else begin
-      wr_valid <= job_active || stream_write;
+      wr_valid <= job_active || stream_write || bitmap_write;
       if (stream_write) begin
+        zero <= (stream_line == {LINE_W{1'b0}});
+      end
+      if (bitmap_write) begin
+        wr_word <= stream_word + 1'b1;
+        wr_data <= {{(TV_WORD_W - 1) {1'b0}}, zero};
+      end else if (stream_write) begin
         wr_word <= stream_word;
         wr_data <= {{(TV_WORD_W - LINE_W) {1'b0}}, stream_line};
       end else if (job_active) begin

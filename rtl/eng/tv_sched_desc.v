@@ -50,13 +50,16 @@ module tv_sched_desc (
     in_vector,
     out_vector,
     last,
+    first,
     ring_depth,
     ring_words,
     tpool_n,
     ring_abs,
     span,
     slot_word,
-    out_word
+    out_word,
+    ring_bitmap,
+    step_words
 );
 
   `include "tv_defs.vh"
@@ -118,6 +121,7 @@ module tv_sched_desc (
   output reg in_vector;
   output reg out_vector;
   output reg last;
+  output reg first;
 
   // Ring of a streaming layer, words absolute
   output reg [TV_RING_DEPTH_W-1:0] ring_depth;
@@ -127,6 +131,8 @@ module tv_sched_desc (
   output reg [TV_SCHED_OFFSET_W-1:0] span;
   output reg [TV_ACT_ADDR_W-1:0] slot_word;
   output reg [TV_ACT_ADDR_W-1:0] out_word;
+  output reg ring_bitmap;
+  output reg [TV_RING_WORDS_W-1:0] step_words;
 
   // Registered slot word
   reg                      valid_s1;
@@ -195,6 +201,7 @@ module tv_sched_desc (
   wire [TV_BYTES_W-1:0] d_w_bytes = word_s1[TV_LD_WBYTES_LSB+:TV_BYTES_W];
   wire [TV_BYTES_W-1:0] d_p_offset = word_s1[TV_LD_POFF_LSB+:TV_BYTES_W];
   wire d_ring_buf = word_s1[TV_LD_RING_BUF];
+  wire d_bitmap = word_s1[TV_LD_RING_BITMAP];
   wire [TV_RING_DEPTH_W-1:0] d_depth = word_s1[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
   wire [TV_RING_WORDS_W-1:0] d_words = word_s1[TV_LD_RING_WORDS_LSB+:TV_RING_WORDS_W];
   wire [TV_TPOOL_N_W-1:0] d_tpool_n = word_s1[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
@@ -227,8 +234,12 @@ module tv_sched_desc (
       (d_tpool_n != {TV_TPOOL_N_W{1'b0}}) &&
       (d_tpool_n <= TV_TPOOL_N_MAX[TV_TPOOL_N_W-1:0]) && (d_depth >= d_tpool_n));
   wire d_ring_order = run_first ? !d_ring_buf : (d_ring_buf != run_ring_buf);
-  wire d_stream_ok = d_depth_ok && d_time_ok && d_tpool_ok && d_ring_order &&
+  wire d_bitmap_ok = !d_bitmap || (d_is_conv && (d_words != {TV_RING_WORDS_W{1'b0}}));
+  wire d_stream_ok = d_depth_ok && d_time_ok && d_tpool_ok && d_ring_order && d_bitmap_ok &&
       (!last_s1 || (d_out_buf != d_ring_buf));
+
+  // Slot words left for the step once the bitmap word is set aside
+  wire [TV_RING_WORDS_W-1:0] d_step_room = d_words - {{(TV_RING_WORDS_W - 1) {1'b0}}, d_bitmap};
 
   // One step of the input: R0 << ly bytes per channel, R0 << ly = 5 << (3 - LY0 + ly)
   wire [TV_LEVEL_W-1:0] d_line_log2 = TV_LEVEL_MAX[TV_LEVEL_W-1:0] - ly0 + run_ly;
@@ -273,6 +284,8 @@ module tv_sched_desc (
   reg [TV_SCHED_OFFSET_W-1:0] span_s2;
   reg [TV_ACT_ADDR_W-1:0] slot_offset_s2;
   reg [TV_SCHED_OFFSET_W-1:0] step_bytes_s2;
+  reg [TV_RING_WORDS_W-1:0] step_room_s2;
+  reg conv_s2;
   reg [GROUPS_W-1:0] in_groups_s2;
   reg [GROUPS_W-1:0] out_groups_s2;
 
@@ -304,6 +317,8 @@ module tv_sched_desc (
       span_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
       slot_offset_s2 <= {TV_ACT_ADDR_W{1'b0}};
       step_bytes_s2 <= {TV_SCHED_OFFSET_W{1'b0}};
+      step_room_s2 <= {TV_RING_WORDS_W{1'b0}};
+      conv_s2 <= 1'b0;
       in_groups_s2 <= {GROUPS_W{1'b0}};
       out_groups_s2 <= {GROUPS_W{1'b0}};
     end else begin
@@ -355,6 +370,8 @@ module tv_sched_desc (
         span_s2 <= d_depth * d_words;
         slot_offset_s2 <= d_slot_offset[TV_ACT_ADDR_W-1:0];
         step_bytes_s2 <= d_step_bytes;
+        step_room_s2 <= d_step_room;
+        conv_s2 <= d_is_conv;
         out_vector_s2 <= d_out_vector;
         weights_s2 <= d_is_conv || d_is_fc;
         out_ly_s2 <= d_out_ly;
@@ -402,9 +419,19 @@ module tv_sched_desc (
   wire [TV_FOOT_W-1:0] ring_foot = ring_buf_s2 ? foot1 : foot0;
   wire [TV_FOOT_W-1:0] out_word_foot = out_buf_s2 ? foot1 : foot0;
   wire ring_fits = (ring_base_wide >= ring_start_min) && (ring_end <= ring_foot);
-  wire step_fits = run_vector ? ({{(TV_RING_WORDS_W - GROUPS_W) {1'b0}}, in_groups_s2} <= words_s2) :
-      ({{(TV_SCHED_OFFSET_W - TV_RING_WORDS_W - TV_OFFSET_W) {1'b0}}, words_s2, {TV_OFFSET_W{1'b0}}} >=
+  wire step_fits = run_vector ? ({{(TV_RING_WORDS_W - GROUPS_W) {1'b0}}, in_groups_s2} <= step_room_s2) :
+      ({{(TV_SCHED_OFFSET_W - TV_RING_WORDS_W - TV_OFFSET_W) {1'b0}}, step_room_s2, {TV_OFFSET_W{1'b0}}} >=
        step_bytes_s2);
+
+  // Words of one input step. A legal step is at most 160 words, so W_step
+  // keeps the low bits only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TV_SCHED_OFFSET_W-1:0] step_wide = {
+    {TV_OFFSET_W{1'b0}}, step_bytes_s2[TV_SCHED_OFFSET_W-1:TV_OFFSET_W]
+  } + {{(TV_SCHED_OFFSET_W - 1) {1'b0}}, |step_bytes_s2[TV_OFFSET_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TV_RING_WORDS_W-1:0] step_plane = step_wide[TV_RING_WORDS_W-1:0];
+  wire [TV_RING_WORDS_W-1:0] step_vector = {{(TV_RING_WORDS_W - GROUPS_W) {1'b0}}, in_groups_s2};
   wire [TV_ACT_ADDR_W-1:0] ring_region = ring_buf_s2 ? region_base1 : region_base0;
   wire [TV_ACT_ADDR_W-1:0] out_region = out_buf_s2 ? region_base1 : region_base0;
   wire out_word_fits = !last_s2 || ((out_base_wide >= out_start_min) && (out_end <= out_word_foot));
@@ -426,6 +453,9 @@ module tv_sched_desc (
       span <= {TV_SCHED_OFFSET_W{1'b0}};
       slot_word <= {TV_ACT_ADDR_W{1'b0}};
       out_word <= {TV_ACT_ADDR_W{1'b0}};
+      ring_bitmap <= 1'b0;
+      step_words <= {TV_RING_WORDS_W{1'b0}};
+      first <= 1'b0;
       run_ring_buf <= 1'b0;
       run_first <= 1'b1;
       run_end0 <= {TV_SCHED_OFFSET_W{1'b0}};
@@ -545,6 +575,7 @@ module tv_sched_desc (
         in_vector <= run_vector;
         out_vector <= out_vector_s2;
         last <= last_s2;
+        first <= run_first;
         ring_depth <= raw_s2[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
         ring_words <= words_s2;
         tpool_n <= raw_s2[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
@@ -552,6 +583,12 @@ module tv_sched_desc (
         span <= span_s2;
         slot_word <= ring_region + ring_base_s2 + slot_offset_s2;
         out_word <= out_region + out_base_s2;
+        ring_bitmap <= stream && conv_s2 && raw_s2[TV_LD_RING_BITMAP];
+        if (!stream) begin
+          step_words <= {TV_RING_WORDS_W{1'b0}};
+        end else begin
+          step_words <= run_vector ? step_vector : step_plane;
+        end
       end
     end
   end

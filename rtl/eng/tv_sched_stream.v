@@ -15,7 +15,9 @@ module tv_sched_stream (
     hop_step,
     slot_write,
     slot_word,
+    slot_bitmap,
     next_slot,
+    next_bitmap,
     start,
     take,
     fc,
@@ -47,10 +49,12 @@ module tv_sched_stream (
   output wire [TV_WARMUP_W-1:0] hop_count;
   input wire hop_step;
 
-  // Write slots found by the check pass
+  // Write slots and bitmap flags found by the check pass
   input wire slot_write;
   input wire [TV_ACT_ADDR_W-1:0] slot_word;
+  input wire slot_bitmap;
   output reg [TV_ACT_ADDR_W-1:0] next_slot;
+  output reg next_bitmap;
 
   // Layer being handed off
   input wire start;
@@ -81,6 +85,7 @@ module tv_sched_stream (
   reg [TV_SCHED_STATE_ENTRIES-1:0] phase_mem;
   reg [TV_WARMUP_W-1:0] hops[0:TV_MODELS-1];
   reg [TV_ACT_ADDR_W-1:0] slot_cache[0:TV_MAX_LAYERS-1];
+  reg [TV_MAX_LAYERS-1:0] bitmap_cache;
 
   wire [TV_SCHED_LAYER_W:0] entry = {model, layer};
   wire [TV_SCHED_LAYER_W-1:0] layer_after = layer + 1'b1;
@@ -144,18 +149,22 @@ module tv_sched_stream (
     end
   end
 
-  // Write slots of the current model, one per layer
+  // Write slots and bitmap flags of the current model, one per layer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < TV_MAX_LAYERS; k = k + 1) begin
         slot_cache[k] <= {TV_ACT_ADDR_W{1'b0}};
       end
+      bitmap_cache <= {TV_MAX_LAYERS{1'b0}};
       next_slot <= {TV_ACT_ADDR_W{1'b0}};
+      next_bitmap <= 1'b0;
     end else begin
       if (slot_write) begin
-        slot_cache[layer] <= slot_word;
+        slot_cache[layer]   <= slot_word;
+        bitmap_cache[layer] <= slot_bitmap;
       end
-      next_slot <= slot_cache[layer_after];
+      next_slot   <= slot_cache[layer_after];
+      next_bitmap <= bitmap_cache[layer_after];
     end
   end
 
