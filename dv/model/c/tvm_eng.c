@@ -171,10 +171,6 @@ static void decode_stream(tvm_eng_model *model, tvm_eng_layer *layer)
    behind a weight or a second escape, an optional end of filter. Steps pair up in order, but
    a step with an end of filter, the pass's last step and a step that needs a byte past the
    stream's end each take a cycle of their own. */
-typedef struct {
-  int end_of_filter, past_end;
-} decode_step;
-
 static int next_filter(int position, int filter_size)
 {
   return (position / filter_size + 1) * filter_size;
@@ -182,32 +178,25 @@ static int next_filter(int position, int filter_size)
 
 uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch, int filter_size)
 {
-  int total = out_ch * filter_size, position = 0;
+  int total = out_ch * filter_size, position = 0, holding = 0;
   uint32_t index = 0, cycles = 0;
-  int holding = 0;
 
   while (position < total) {
-    decode_step step = {0, 0};
-    int main_entry = 1, ended = 0;
+    int end_of_filter = 0, past_end = 0, ended = 0;
 
-    if (index >= bytes) {
-      step.past_end = 1;
-      ended = 1;
-    } else if ((stream[index] & 15) == 0 && (stream[index] >> 4)) {
+    /* optional escape */
+    if (index < bytes && (stream[index] & 15) == 0 && (stream[index] >> 4)) {
       position += (stream[index] >> 4) + 1;
       index++;
-      if (position >= total) {
-        main_entry = 0;
-        ended = 1;
-      } else if (index >= bytes) {
-        step.past_end = 1;
-        ended = 1;
-      }
+      ended = position >= total;
     }
 
-    if (main_entry && !ended) {
+    /* main entry, then an end of filter right behind a weight or a second escape */
+    if (!ended && index >= bytes) {
+      past_end = ended = 1;
+    } else if (!ended) {
       uint8_t entry = stream[index++];
-      int value = entry & 15, run = entry >> 4, behind = 1;
+      int value = entry & 15, run = entry >> 4;
       if (value) {
         position += run;
         ended = position >= total;
@@ -216,22 +205,20 @@ uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch
         position += run + 1;
       } else {
         position = next_filter(position, filter_size);
-        step.end_of_filter = 1;
-        behind = 0;
+        end_of_filter = 1;
       }
-      if (!ended && behind && position < total && index < bytes && stream[index] == 0) {
+      if (!ended && !end_of_filter && position < total && index < bytes && stream[index] == 0) {
         position = next_filter(position, filter_size);
-        step.end_of_filter = 1;
+        end_of_filter = 1;
         index++;
       }
+      ended |= position >= total;
     }
-    ended |= position >= total;
 
-    /* pair with the step held back, or hold this one for the next */
     if (holding) {
       cycles++;
       holding = 0;
-    } else if (step.end_of_filter || step.past_end || ended) {
+    } else if (end_of_filter || past_end || ended) {
       cycles++;
     } else {
       holding = 1;
