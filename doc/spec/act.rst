@@ -265,4 +265,5 @@ The bound checker asserts the exclusive write ports, the ready rule, the held
 request and output, and the latency. For the zero flags it asserts that every
 write leaves its word's flag equal to the test of its data for zero, that
 reset clears the flags, and the window, and for the byte-zero port the ready
-rule and the exact three-cycle latency.
+rule, the exact three-cycle latency, and that bytes 0 to 31 of
+``act_zb_bits`` are zero exactly where ``act_zb_zero`` says so.
