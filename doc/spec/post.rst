@@ -338,7 +338,8 @@ The parameter ``REQUANT_LANES`` of tv_post sets the requantizer width. The
 product uses 32, and the requantizer is then most of tv_post's area. Layout can
 run tv_post alone with 4, 8 or 16 lanes. A plane tile-channel then takes
 ``64 / REQUANT_LANES`` jobs, each later job reusing the record of the first,
-and the word is written with the last one. The ports and the GAPOOL and FC
+and the word is written with the last one. A drain from the bias byte store
+is still one job. The ports and the GAPOOL and FC
 jobs do not change, but the drain no longer keeps up with the column, so only
 the product width meets the column-busy targets.
 
