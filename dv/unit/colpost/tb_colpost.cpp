@@ -923,8 +923,12 @@ int main(int argc, char **argv) {
   auto top = std::make_unique<Vtb_colpost>(context.get());
 
   // Traffic cut off by a reset, with banks, staging entries and slot reads in
-  // flight
+  // flight, known bias bytes and the zero bits of a streaming step. The
+  // first layer end of the checked run expects those bits cleared.
   Bench cut(0x7265736574ULL);
+  cut.next_layer(10, true, 20);
+  cut.zero_lines(true, {}, {}, {2, 7});
+  cut.plane_layer("cut stream bitmap", kPwconv, 12, 2, 4, 50, kRelu, {0, 5}, false, 0);
   cut.plane_layer("cut conv", kConv, 24, 4, 9, 50, kRelu, {3, 23}, false, 0);
   cut.gap_layer("cut gapool", 30, 5, 40, false);
   cut.run(top.get(), 300);
