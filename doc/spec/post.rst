@@ -494,8 +494,9 @@ mode.
        one segment only, drained lines, a step that ends on a word boundary
 
 Before the checked run the testbench starts other traffic and resets both
-units in the middle of it, with banks, staging entries and slot reads in
-flight. The checked run then starts in the first cycle after the reset.
+units in the middle of it, with banks, staging entries, slot reads and known
+bias bytes in flight and the zero bits of a finished streaming step on
+``post_step_zero``. The checked run expects those bits to read 0. The checked run then starts in the first cycle after the reset.
 
 .. list-table:: Column busy in ``make test-colpost``, no bubbles from tv_act, slot port always granted
    :header-rows: 1
