@@ -689,7 +689,8 @@ run in which no event followed the warm-up.
      - the reference network made causal (CONV 3x3 with ``SY2`` and ``SX2``
        at ``LY0`` = 1, five DW 3x3 + PW blocks, GAPOOL, TPOOL of 32, FC to
        12), 50%, 50%, 30% and 80%
-     - warm-up of 84 hops, 136 words in buffer 0 and 321 in buffer 1
+     - warm-up of 84 hops, 144 words in buffer 0 and 336 in buffer 1 with
+       the bitmap words
    * - ``stream_small``, ``stream_small_b``
      - CONV 3x3 stride 2 (1 to 8), DW 3x3, PW 8 to 16, GAPOOL, TPOOL of 4,
        FC to 4
@@ -1078,9 +1079,9 @@ output channels of every hidden ReLU or ReLU6 layer and gives them a bias
 below any accumulator the weights can reach, so they are 0 whatever the
 input. ``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
-``build.sh`` runs it beside the image list. It also patches the
-``RING_BITMAP`` bit and Ws of packed images for the images that break the
-bitmap rules or carry no bitmaps, and raises biases for the cost images.
+``build.sh`` runs it beside the image list. It also sets ``RING_BITMAP`` and
+Ws in packed images where the packer's own ``--bad`` rules do not reach,
+and raises the biases of the cost images.
 
 .. list-table:: Images for zero-skipping
    :header-rows: 1
@@ -1134,8 +1135,8 @@ bitmap rules or carry no bitmaps, and raises biases for the cost images.
      - reference streaming network, seed 10, 50%
      - channel 0 of the last pointwise layer, so bit 0 of the last plane step
        that tv_post writes before each layer 0 is set
-   * - ``zero_stream_plain``
-     - ``stream_ref_dead25`` with ``RING_BITMAP`` cleared in every layer
+   * - ``stream_ref_plain25``
+     - ``stream_ref_dead25`` packed with ``--no-bitmaps``
      - as ``stream_ref_dead25``, but no ring carries bitmap words
    * - ``zero_cost_ref``, ``zero_cost_stream``
      - ``reference_0`` and ``stream_ref_0`` with every hidden bias raised
@@ -1146,9 +1147,10 @@ bitmap rules or carry no bitmaps, and raises biases for the cost images.
      - ``stream_small`` (seed 14) with ``RING_BITMAP`` set on its GAPOOL,
        TPOOL or FC layer
      - ``MODEL_BAD``
-   * - ``bad_bitmap_ws``
-     - ``stream_small`` with ``RING_BITMAP`` on layer 1 and Ws equal to the
-       step's three words
+   * - ``bad_bitmap_words``, ``-words-dw``
+     - ``stream_small`` with Ws equal to the step's words and the flag set,
+       in layer 0 (one word, written by the copy) or in layer 1 (three words,
+       written by tv_post)
      - ``MODEL_BAD``
    * - ``bitmap_full``
      - ``mixed`` with ``RING_BITMAP`` set in every layer
@@ -1273,7 +1275,7 @@ Targets
      - ``bound`` over both images, so the streaming convolutions of both
        models drop the weights of their dead channels
    * - ``test-top-zero-stream-plain``
-     - ``zero_stream_plain``, six hops
+     - ``stream_ref_plain25``, six hops
      - ``bound --unskipped``: only the FC layer drops, and every streaming
        convolution retires all its terms
    * - ``test-top-zero-stream-bands``
@@ -1294,9 +1296,9 @@ Targets
        (``+mel_offset=20``)
      - ``perf``, column busy of the depthwise layers on live terms
    * - ``test-top-model-bad-bitmap``
-     - ``bad_bitmap_gapool``, ``-tpool``, ``-fc`` and ``-ws`` as model 1 and
-       ``bad_bitmap_ws`` as model 0 beside ``minimal``, then ``bitmap_full``
-       as a control
+     - ``bad_bitmap_gapool``, ``-tpool``, ``-fc``, ``-words`` and
+       ``-words-dw`` as model 1 and ``bad_bitmap_words`` as model 0 beside
+       ``minimal``, then ``bitmap_full`` as a control
      - ``MODEL_BAD`` from the block and the C model for each bad image, and
        a clean run of ``bitmap_full``
 
@@ -1490,7 +1492,7 @@ Design-review cases
    * - M1
      - Ring use per buffer was miscounted
      - ``test-top-stream-two``, ``test-top-stream-two-perf`` (two reference
-       streaming networks, 457 words each)
+       streaming networks, 480 words each with bitmaps)
    * - M2
      - A restart keeps the old smoothing and hysteresis state
      - ``test-top-stream-restart`` (overrun with every class on),

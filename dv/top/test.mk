@@ -168,8 +168,8 @@ test-top-model-bad-stream:
 # model that has the flag everywhere, where it is not looked at
 test-top-model-bad-bitmap:
 	@$(RUN_TEST) top_model_bad_bitmap bash dv/top/run.sh model_bad \
-		+bad=bad_bitmap_gapool,bad_bitmap_tpool,bad_bitmap_fc,bad_bitmap_ws +control=bitmap_full \
-		+bad_first=bad_bitmap_ws
+		+bad=bad_bitmap_gapool,bad_bitmap_tpool,bad_bitmap_fc,bad_bitmap_words,bad_bitmap_words_dw \
+		+control=bitmap_full +bad_first=bad_bitmap_words
 
 $(STREAM_RANDOM:%=test-top-stream-random-%): test-top-stream-random-%:
 	@$(RUN_TEST) top_stream_random_$* bash dv/top/run.sh stream_run +model0=stream_random_$* +hops=8 \

@@ -102,7 +102,7 @@ test-top-zero-stream-two:
 	@$(RUN_TEST) top_zero_stream_two bash dv/top/zero_run.sh stream_ref_dead25 \
 		"bound --drops --with stream_ref_dead50" -- +model1=stream_ref_dead50 +hops=6 +on=0
 test-top-zero-stream-plain:
-	@$(RUN_TEST) top_zero_stream_plain bash dv/top/zero_run.sh zero_stream_plain \
+	@$(RUN_TEST) top_zero_stream_plain bash dv/top/zero_run.sh stream_ref_plain25 \
 		"bound --unskipped" -- +hops=6 +on=0
 
 # Layer 0 on features with silent bands, whose wholly dead tiles are not decoded, and

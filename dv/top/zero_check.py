@@ -30,7 +30,7 @@ def read_trace(path):
             elif fields[0] == "hop" and fields[2] == "end":
                 values = dict(zip(fields[3::2], fields[4::2]))
                 hops[-1].update({key: int(values[key]) for key in
-                                 ("cycles", "terms", "all", "dropped", "decoded")})
+                                 ("cycles", "terms", "all", "dropped", "decode_cycles")})
             elif fields[0] == "copy":
                 word = bytes.fromhex(fields[2])[::-1]
                 hops[-1]["copy"].append(word)
@@ -118,10 +118,7 @@ def load(path):
 
 
 def ring_bitmaps(path):
-    """RING_BITMAP of every layer, descriptor bit 141."""
-    with open(path, "rb") as image:
-        data = image.read()
-    return [bool(data[32 * (index + 1) + 17] >> 5 & 1) for index in range(data[4])]
+    return [bool(layer.ring_bitmap) for layer in load(path).layers]
 
 
 def stream_runs(model, step):
@@ -278,25 +275,26 @@ def read_log(path):
     with open(path) as log:
         for line in log:
             found = re.match(r"hop figures: cycles (\d+) retired (\d+) live terms (\d+) "
-                             r"all terms (\d+) dropped (\d+) decoded (\d+)", line)
+                             r"all terms (\d+) dropped (\d+) decode cycles (\d+)", line)
             if found:
-                hops.append(dict(zip(("cycles", "retired", "live", "all", "dropped", "decoded"),
+                hops.append(dict(zip(("cycles", "retired", "live", "all", "dropped", "decode"),
                                      map(int, found.groups())), busy=[]))
                 continue
-            # layer, kind, retired terms, live terms, window, busy on retired terms
-            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%", line)
+            # layer, kind, retired terms, live terms, decode cycles, window, busy, target
+            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%\s+\d+%",
+                             line)
             if not found and hops and re.match(r"\s+\d+ \w+\s+\d+", line):
                 raise SystemExit(f"FAIL zero_check: unparsed busy row: {line.rstrip()}")
             if found and hops:
-                live, window = int(found[4]), int(found[5])
-                busy = 100.0 * live / window if window else 0.0
+                live, window = int(found[4]), int(found[6])
+                busy = 100.0 * live / window if window else None
                 hops[-1]["busy"].append((int(found[1]), found[2], busy))
     return hops
 
 
 def check_perf(args):
-    """Frame-ready to decision against max(live terms, nonzero weights decoded), and column
-    busy of the standard and pointwise layers. The live terms are the C model's, which may
+    """Frame-ready to decision against max(live terms, decode cycles), and column busy of
+    the layers asked for. The live terms are the C model's, which may
     not exceed the terms left once the channels dead by construction are taken out."""
     model = load(args.image)
     hops = read_log(args.log)
@@ -316,11 +314,11 @@ def check_perf(args):
     if live > ceiling:
         failures.append(f"the model counts {live} live terms, more than the {ceiling} that the "
                         "dead channels leave")
-    figure = max(live, hop["decoded"])
+    figure = max(live, hop["decode"])
     limit = args.ratio * figure if args.ratio else float("inf")
     verdict = "met" if hop["cycles"] <= limit else "MISSED"
     print(f"frame-ready to decision {hop['cycles']} cycles, {hop['cycles'] / figure:.3f} x "
-          f"max({live} live terms, {hop['decoded']} decoded), target "
+          f"max({live} live terms, {hop['decode']} decode cycles), target "
           f"{f'{args.ratio} x: {verdict}' if args.ratio else 'none'}")
     if verdict != "met":
         failures.append(f"{hop['cycles']} cycles, over {limit:.0f}")
@@ -331,6 +329,9 @@ def check_perf(args):
         if not rows:
             failures.append(f"no {' or '.join(kinds)} layer in the busy table")
         for layer, kind, busy in rows:
+            if busy is None:
+                print(f"layer {layer} {kind}: no term retired, no busy figure")
+                continue
             miss = busy < target
             print(f"layer {layer} {kind}: column busy {busy:.1f}% on live terms, target "
                   f"{target}%{'  MISSED' if miss else ''}")

@@ -24,7 +24,7 @@ def read_trace(path):
                     sys.exit(f"{path}:{number}: hop {fields[1]} ends inside hop {hop['hop']}")
                 hop["cycles"] = int(values["cycles"])
                 hop["kinds"] = int(values["kinds"], 16)
-                for key in ("terms", "all", "dropped", "decoded"):
+                for key in ("terms", "all", "dropped", "decode_cycles"):
                     hop[key] = int(values[key])
             elif fields[0] == "perf":
                 hops[-1]["perf"] = (int(fields[3]), int(fields[5]))

@@ -3,7 +3,6 @@
 
 import argparse
 import os
-import struct
 import sys
 
 import numpy as np
@@ -110,18 +109,6 @@ def stream_tpool(seed):
     return tp.stream_model(layers, rng, 12, 1)
 
 
-def set_ring_bitmap(image, index, on, ring_words=None):
-    """Descriptor bit RING_BITMAP (bit 13 of the ring fields) of one layer, and optionally its
-    RING_WORDS."""
-    data = bytearray(image[:-8])
-    offset = 32 * (index + 1) + 16
-    ring = struct.unpack_from("<Q", data, offset)[0] & ~(1 << 13) | int(on) << 13
-    if ring_words is not None:
-        ring = ring & ~(0xFF << 24) | ring_words << 24
-    struct.pack_into("<Q", data, offset, ring)
-    return tp.with_trailer(data)
-
-
 def input_words(model, index):
     """Words of one input step of a streaming layer, without the bitmap word."""
     ly, channels, vector = model.ly0, 1, False
@@ -130,16 +117,18 @@ def input_words(model, index):
     return tp.step_words(model, ly, channels, vector)
 
 
-def bitmap_rule(rule):
-    """stream_small with RING_BITMAP on a pooling or FC layer, or with the flag on layer 1 and
-    no room for the bitmap word."""
+def bitmap_fc():
+    """stream_small with RING_BITMAP on its FC layer."""
     model = tp.stream_small_model(seed=14, sparsity=0.5)
-    image = tp.pack(model)
-    kinds = [layer.kind for layer in model.layers]
-    if rule == "ws":
-        return set_ring_bitmap(image, 1, True, input_words(model, 1))
-    kind = {"gapool": tp.GAPOOL, "tpool": tp.TPOOL, "fc": tp.FC}[rule]
-    return set_ring_bitmap(image, kinds.index(kind), True)
+    index = [layer.kind for layer in model.layers].index(tp.FC)
+    return tp.set_ring(tp.pack(model), index, ring_bitmap=1)
+
+
+def bitmap_words_dw():
+    """stream_small with no room for the bitmap word in the ring of its depthwise layer,
+    which tv_post rather than the copy writes."""
+    model = tp.stream_small_model(seed=14, sparsity=0.5)
+    return tp.set_ring(tp.pack(model), 1, ring_words=input_words(model, 1))
 
 
 def bitmap_full():
@@ -147,16 +136,7 @@ def bitmap_full():
     model = tp.mixed_model(seed=30, sparsity=0.5, empty_last=True, minus8=True)
     image = tp.pack(model)
     for index in range(len(model.layers)):
-        image = set_ring_bitmap(image, index, True)
-    return image
-
-
-def without_bitmaps(model):
-    """A streaming image whose rings carry no bitmap word. Ws keeps its room for the word,
-    which is legal and never written."""
-    image = tp.pack(model)
-    for index in range(len(model.layers)):
-        image = set_ring_bitmap(image, index, False)
+        image = tp.set_ring(image, index, ring_bitmap=1)
     return image
 
 
@@ -212,15 +192,11 @@ IMAGES = {
     "zero_stream_bands": lambda: stream_bands(10),
 }
 
-# Images patched after packing: the bitmap rules, and a streaming image without bitmaps
+# RING_BITMAP patched into packed images, beside the packer's own bitmap rules
 PATCHED = {
-    "bad_bitmap_gapool": lambda: bitmap_rule("gapool"),
-    "bad_bitmap_tpool": lambda: bitmap_rule("tpool"),
-    "bad_bitmap_fc": lambda: bitmap_rule("fc"),
-    "bad_bitmap_ws": lambda: bitmap_rule("ws"),
+    "bad_bitmap_fc": bitmap_fc,
+    "bad_bitmap_words_dw": bitmap_words_dw,
     "bitmap_full": bitmap_full,
-    "zero_stream_plain": lambda: without_bitmaps(
-        tp.stream_ref_model(seed=10, sparsity=0.5, dead_fraction=0.25, dead_seed=25)),
 }
 
 # A weight stream error in the PW layer, whose input has dead channels
