@@ -39,6 +39,10 @@ module tv_sched_sva (
     input logic [ 9:0] sched_lcfg_out_plane_words,
     input logic        sched_lcfg_last,
     input logic        sched_lcfg_stream,
+    input logic        sched_lcfg_in_bitmap,
+    input logic [ 7:0] sched_lcfg_step_words,
+    input logic        sched_lcfg_first,
+    input logic        sched_lcfg_out_bitmap,
     input logic        loop_layer_next,
     input logic        loop_stream_done,
     input logic        loop_stream_err,
@@ -194,7 +198,12 @@ module tv_sched_sva (
         sched_lcfg_in_buf,
         sched_lcfg_in_plane_words,
         sched_lcfg_out_plane_words,
-        sched_lcfg_last
+        sched_lcfg_last,
+        sched_lcfg_stream,
+        sched_lcfg_in_bitmap,
+        sched_lcfg_step_words,
+        sched_lcfg_first,
+        sched_lcfg_out_bitmap
       }
   ));
   a_lcfg_once :
@@ -202,6 +211,17 @@ module tv_sched_sva (
   a_lcfg_channels :
   assert property (sched_lcfg_valid |-> sched_lcfg_in_ch inside {[1 : 256]} &&
       sched_lcfg_out_ch inside {[1 : 256]});
+
+  // Ring bitmaps only on streaming convolution rings, and none behind the last layer
+  a_lcfg_full_no_ring :
+  assert property (sched_lcfg_valid && !sched_lcfg_stream |-> !sched_lcfg_in_bitmap &&
+      !sched_lcfg_out_bitmap && sched_lcfg_step_words == 8'd0);
+  a_lcfg_bitmap_conv :
+  assert property (sched_lcfg_valid && sched_lcfg_in_bitmap |-> sched_lcfg_kind <= 4'd2);
+  a_lcfg_last_no_bitmap :
+  assert property (sched_lcfg_valid && sched_lcfg_last |-> !sched_lcfg_out_bitmap);
+  a_lcfg_step_words :
+  assert property (sched_lcfg_valid && sched_lcfg_stream |-> sched_lcfg_step_words != 8'd0);
 
   // One decision at a time
   logic det_outstanding;
@@ -279,7 +299,8 @@ module tv_sched_copy_sva (
     input logic issue_active,
     input logic [2:0] issue_q,
     input logic copy_stream,
-    input logic stream_write
+    input logic stream_write,
+    input logic bitmap_write
 );
 
   default clocking cb @(posedge clk);
@@ -292,7 +313,7 @@ module tv_sched_copy_sva (
   a_rows_bounded :
   assert property (rows_done |-> !ring_rvalid);
   a_write_follows_job :
-  assert property (wr_valid |-> $past(job_active || stream_write));
+  assert property (wr_valid |-> $past(job_active || stream_write || bitmap_write));
   a_stream_no_job :
   assert property (copy_stream |-> !job_active && !wait_valid);
 
@@ -341,6 +362,10 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_lcfg_out_plane_words(sched_lcfg_out_plane_words),
     .sched_lcfg_last           (sched_lcfg_last),
     .sched_lcfg_stream         (sched_lcfg_stream),
+    .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
+    .sched_lcfg_step_words     (sched_lcfg_step_words),
+    .sched_lcfg_first          (sched_lcfg_first),
+    .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
     .loop_layer_next           (loop_layer_next),
     .loop_stream_done          (loop_stream_done),
     .loop_stream_err           (loop_stream_err),
@@ -371,7 +396,107 @@ bind tv_sched_copy tv_sched_copy_sva u_copy_sva (
     .issue_active(issue_active),
     .issue_q     (issue_q),
     .copy_stream (copy_stream),
-    .stream_write(stream_write)
+    .stream_write(stream_write),
+    .bitmap_write(bitmap_write)
+);
+
+// Layer 0's bitmap word in a streaming copy: written exactly once when its
+// ring carries bitmaps, in the cycle after the step and at the next word,
+// with bit 0 set when every newest-frame byte that arrived was zero. The
+// frame is tracked from the ring rows, not from the step word.
+module tv_sched_bitmap_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         start,
+    input logic         stream,
+    input logic         bitmap,
+    input logic [  9:0] base,
+    input logic         ring_rvalid,
+    input logic [511:0] ring_rdata,
+    input logic         wr_valid,
+    input logic [  9:0] wr_word,
+    input logic [511:0] wr_data,
+    input logic         busy,
+    input logic         zero
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic       in_stream;
+  logic       want_bitmap;
+  logic       frame_live;
+  logic [9:0] step_word;
+  int         step_writes;
+  int         bitmap_writes;
+
+  wire step_write = in_stream && wr_valid && (wr_word == step_word);
+  wire bitmap_write = in_stream && wr_valid && (wr_word == step_word + 10'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_stream <= 1'b0;
+      want_bitmap <= 1'b0;
+      frame_live <= 1'b0;
+      step_word <= 10'd0;
+      step_writes <= 0;
+      bitmap_writes <= 0;
+    end else if (start) begin
+      in_stream <= stream;
+      want_bitmap <= stream && bitmap;
+      frame_live <= 1'b0;
+      step_word <= base;
+      step_writes <= 0;
+      bitmap_writes <= 0;
+    end else begin
+      if (in_stream && ring_rvalid && ring_rdata[511:504] != 8'd0) frame_live <= 1'b1;
+      if (step_write) step_writes <= step_writes + 1;
+      if (bitmap_write) bitmap_writes <= bitmap_writes + 1;
+    end
+  end
+
+  a_stream_words :
+  assert property (in_stream && wr_valid |-> step_write || bitmap_write);
+  a_step_once :
+  assert property (step_write |-> step_writes == 0);
+  a_bitmap_wanted :
+  assert property (bitmap_write |-> want_bitmap && bitmap_writes == 0);
+  a_bitmap_after_step :
+  assert property (bitmap_write |-> $past(step_write));
+  a_bitmap_value :
+  assert property (bitmap_write |-> wr_data == {511'd0, !frame_live});
+  a_copy_writes :
+  assert property (in_stream && $fell(busy) |-> step_writes == 1 &&
+      bitmap_writes == (want_bitmap ? 1 : 0));
+
+  // sched_copy_zero moves only with a streaming step and shows its frame
+  a_zero_with_step :
+  assert property (step_write |-> zero == !frame_live);
+  a_zero_held :
+  assert property ($changed(zero) |-> step_write);
+
+  c_bitmap_zero :
+  cover property (bitmap_write && wr_data[0]);
+  c_bitmap_live :
+  cover property (bitmap_write && !wr_data[0]);
+
+endmodule
+
+bind tv_sched_copy tv_sched_bitmap_sva u_bitmap_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .stream     (stream),
+    .bitmap     (bitmap),
+    .base       (base),
+    .ring_rvalid(ring_rvalid),
+    .ring_rdata (ring_rdata),
+    .wr_valid   (wr_valid),
+    .wr_word    (wr_word),
+    .wr_data    (wr_data),
+    .busy       (busy),
+    .zero       (zero)
 );
 
 // Slot protection: a running model reads its own bound slot, and every slot
