@@ -981,22 +981,32 @@ output word beside the last ring, a strided TPOOL, and TPOOL in a full model)
 must raise ``sched_err_model`` in every hop with no hand-off, and a bad
 stream must owe its restart and detector clear to the next hop.
 
-Ring bitmaps get their own streaming cases. The six-layer network is run
-with RING_BITMAP set on its three convolutions and each of their slots one
-word longer, at position 0 beside the network without bitmaps at position 1,
-over hops whose newest frame is random, all zero, or zero except one band.
-The testbench computes W_step, ``in_bitmap``, ``out_bitmap`` and ``first``
-of every hand-off from the descriptors, and expects the copy to write the
-step and then the bitmap word at slot word 1 with bit 0 set exactly for the
-all-zero frames, and ``sched_copy_zero`` to show the same bit from the copy's
-end until the next streaming copy. The model without bitmaps must write one
-word and leave slot word 1 alone, while its ``sched_copy_zero`` still
-follows its frames. A reference function in the testbench applies the two
-bitmap rules to an image, and a set of images is run against it: RING_BITMAP
-on GAPOOL and on TPOOL (rejected), RING_BITMAP set on every layer of a
-full-recompute model (ignored, and the hand-offs equal those without it), and
-a depthwise ring with Ws = W_step and Ws = W_step + 1, each with and without
-the flag. Only Ws = W_step with the flag is rejected.
+Ring bitmaps get their own streaming cases. The six-layer network is given
+RING_BITMAP on its three convolutions, with each of their slots one word
+longer, and a ten-layer version with three depthwise blocks carries bitmaps
+on its seven convolutions. The ten-layer network runs at position 0 beside
+the six-layer one for nine hops, and then at position 1 beside the network
+without bitmaps for six hops, over newest frames that are random, all zero,
+or zero except one band. The six-layer networks' last layer therefore comes
+after a model whose layer 6 carries a bitmap, and its ``out_bitmap`` must
+stay 0. The testbench computes W_step, ``in_bitmap``, ``out_bitmap`` and
+``first`` of every hand-off from the descriptors, and expects each copy with
+the flag to write the step and then the bitmap word at slot word 1, with bit
+0 set exactly for the all-zero frames. ``sched_copy_zero`` must show the
+frame's zero bit at the copy's writes. The model without bitmaps must write
+one word and leave slot word 1 alone, while its ``sched_copy_zero`` still
+follows its frames. The test fails unless bitmap words of both values have
+been checked.
+
+A reference function in the testbench applies the two bitmap rules to an
+image, and a set of images, each otherwise legal, is run against it for
+three hops each: RING_BITMAP on GAPOOL and on TPOOL with room for the word
+(rejected), RING_BITMAP set on every layer of a full-recompute model (ignored,
+and the hand-offs equal those without it), a depthwise ring with Ws = W_step
+and with Ws = W_step + 1, each with and without the flag, and layer 0's ring
+of one word with the flag. Of the depthwise rings only Ws = W_step with the
+flag is rejected. Each case also states the verdict it is meant to have, and
+the test fails when the reference function disagrees with it.
 
 The bound checker also asserts that ``sched_zero_skip`` changes only in the
 ack cycle of a hop start and then equals ``reg_zero_skip`` of the cycle

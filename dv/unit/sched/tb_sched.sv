@@ -144,7 +144,7 @@ module tb_sched;
 
   // Input ring of a streaming layer, and the output word of the last one
   typedef struct {
-    int base, rbuf, depth, words, tpool_n, out_base, out_buf;
+    int base, rbuf, bitmap, depth, words, tpool_n, out_base, out_buf;
   } ring_t;
 
   // loaded is the BYTES of the load that made the slot valid
@@ -160,6 +160,7 @@ module tb_sched;
     int kind, in_ch, out_ch, in_buf, in_ly, in_lx, out_ly, out_lx;
     int sub_rows, pitch_log2, sub_words, in_words, out_words, in_vec, out_vec, last;
     int w_bytes, relu6;
+    int first, in_bitmap, out_bitmap, step_words;
   } config_t;
 
   logic [255:0] slot_mem[3][1024];
@@ -202,6 +203,7 @@ module tb_sched;
     logic [255:0] w = '0;
     w[137:128] = r.base;
     w[140] = r.rbuf;
+    w[141] = r.bitmap;
     w[150:144] = r.depth;
     w[159:152] = r.words;
     w[166:160] = r.tpool_n;
@@ -290,6 +292,10 @@ module tb_sched;
       cfg[k].last = last;
       cfg[k].w_bytes = d.w_bytes;
       cfg[k].relu6 = d.relu6;
+      cfg[k].first = (k == 0);
+      cfg[k].in_bitmap = 0;
+      cfg[k].out_bitmap = 0;
+      cfg[k].step_words = 0;
       ly = oly;
       lx = olx;
       ch = d.out_ch;
@@ -451,12 +457,25 @@ module tb_sched;
   int next_hop = 0;
   int frames_sent = 0;
 
+  // Newest frame of a new ring: random, all zero, or zero but for one band
+  typedef enum {
+    FrameRandom,
+    FrameSilent,
+    FrameOneBand
+  } frame_mode_t;
+  frame_mode_t frame_mode = FrameRandom;
+
   // Write a new frame into the rings (only while the hold is low) and offer it
   task automatic send_frame(bit expect_overrun = 0);
     int wait_cycles = 0;
     while (sched_copy_hold) @(posedge clk);
     for (int c = 0; c < 2; c++)
       for (int y = 0; y < 40; y++) for (int x = 0; x < 64; x++) ring[c][y][x] = $urandom();
+    if (frame_mode != FrameRandom)
+      for (int c = 0; c < 2; c++) begin
+        for (int y = 0; y < 40; y++) ring[c][y][63] = 8'h0;
+        if (frame_mode == FrameOneBand) ring[c][$urandom_range(0, 39)][63] = 8'($urandom_range(1, 255));
+      end
     @(negedge clk);
     mel_frame_valid = 1'b1;
     mel_frame_hop   = next_hop;
@@ -520,6 +539,7 @@ module tb_sched;
     logic [49:0] tap_base;
     logic [4:0] tap_live;
     int slot, depth, words, steps, top, tpool_n, last;
+    int first, in_bitmap, out_bitmap, step_words;
   } ring_cfg_t;
   ring_cfg_t seen_ring[2][$];
   job_t loop_queue[$];
@@ -538,6 +558,7 @@ module tb_sched;
   int copy_first_cycle = -1;
   int copy_read_cycle = -1;
   int copy_last_cycle = -1;
+  int copy_zero_seen[3] = '{-1, -1, -1};
 
   // Progress of the running model per layer, and the layer tv_loop issues
   int loop_layer = -1;
@@ -639,6 +660,10 @@ module tb_sched;
     c.last = sched_lcfg_last;
     c.w_bytes = sched_lcfg_w_bytes;
     c.relu6 = sched_lcfg_relu6_max;
+    c.first = sched_lcfg_first;
+    c.in_bitmap = sched_lcfg_in_bitmap;
+    c.out_bitmap = sched_lcfg_out_bitmap;
+    c.step_words = sched_lcfg_step_words;
     loop_take = sched_lcfg_valid && loop_lcfg_ready;
     post_take = sched_lcfg_valid && post_lcfg_ready;
 
@@ -703,7 +728,11 @@ module tb_sched;
           steps: sched_lcfg_ring_steps,
           top: sched_lcfg_ring_top,
           tpool_n: sched_lcfg_tpool_n,
-          last: sched_lcfg_last
+          last: sched_lcfg_last,
+          first: sched_lcfg_first,
+          in_bitmap: sched_lcfg_in_bitmap,
+          out_bitmap: sched_lcfg_out_bitmap,
+          step_words: sched_lcfg_step_words
       });
       if (!sched_eng_clk_en) fail("layer handed off with the engine clock off");
       if (hand_layer > 0 && !layer_written[hand_layer-1]) overlap_handoffs++;
@@ -724,6 +753,7 @@ module tb_sched;
       copy_words++;
       if (copy_first_cycle < 0) copy_first_cycle = cycle;
       copy_last_cycle = cycle;
+      copy_zero_seen[sched_slot_sel] = sched_copy_zero;
     end
   end
 
@@ -1200,6 +1230,7 @@ module tb_sched;
     copy_first_cycle = -1;
     copy_read_cycle = -1;
     copy_last_cycle = -1;
+    copy_zero_seen = '{-1, -1, -1};
     seen_cfg[0].delete();
     seen_cfg[1].delete();
     det_starts.delete();
@@ -1788,16 +1819,33 @@ module tb_sched;
     md.layer[4] = md.layer[3];
     md.layer[4].kind = 6;
     md.layer[4].p_offset = 8704;
-    md.ring[0] = '{base: 0, rbuf: 0, depth: 3, words: 1, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[1] = '{base: 0, rbuf: 1, depth: 3, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[2] = '{base: 3, rbuf: 0, depth: 1, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[3] = '{base: 9, rbuf: 1, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[4] = '{base: 6, rbuf: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
-    md.ring[5] = '{base: 14, rbuf: 1, depth: 1, words: 1, tpool_n: 0, out_base: 10, out_buf: 0};
+    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 0, depth: 3, words: 1, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 0, depth: 3, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[2] = '{base: 3, rbuf: 0, bitmap: 0, depth: 1, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[3] = '{base: 9, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[4] = '{base: 6, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
+    md.ring[5] = '{base: 14, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 10, out_buf: 0};
     md.foot0 = 11;
     md.foot1 = 15;
     return md;
   endfunction
+
+  // W_step of layer k: the words of one input step in its ring
+  function automatic int step_words_of(model_t md, int k);
+    int r0 = 40 >> md.ly0;
+    int ly = md.ly0;
+    bit vec = 0;
+    for (int i = 0; i < k; i++) begin
+      bit out_vec = (md.layer[i].kind >= 4);
+      if (!out_vec) ly -= md.layer[i].sy2;
+      vec = out_vec;
+    end
+    return vec ? ceil_div(md.layer[k].in_ch, 64) : ceil_div((1 << ly) * md.layer[k].in_ch * r0, 64);
+  endfunction
+
+  // Streaming copies checked with a bitmap word, by the frame's zero bit
+  int bitmap_zero_copies = 0;
+  int bitmap_live_copies = 0;
 
   // Reference stream state per position, written from the run rule
   int st_wp[2][32];
@@ -1873,6 +1921,10 @@ module tb_sched;
         e.top = abs_base + (r.depth - 1) * r.words;
         e.tpool_n = r.tpool_n;
         e.last = (k == md.n_layers - 1);
+        e.first = (k == 0);
+        e.in_bitmap = r.bitmap;
+        e.out_bitmap = e.last ? 0 : md.ring[k+1].bitmap;
+        e.step_words = step_words_of(md, k);
         expect_ring.push_back(e);
         if (e.last) begin
           decided = 1;
@@ -1901,21 +1953,34 @@ module tb_sched;
         ring_cfg_t e = expect_ring[i];
         if (s != e)
           fail($sformatf(
-               "%s: hand-off %0d kind %0d differs: in %0d/%0d out %0d/%0d slot %0d/%0d steps %0d/%0d taps %h/%h live %b/%b top %0d/%0d words %0d,%0d/%0d,%0d",
+               "%s: hand-off %0d kind %0d differs: in %0d/%0d out %0d/%0d slot %0d/%0d steps %0d/%0d taps %h/%h live %b/%b top %0d/%0d words %0d,%0d/%0d,%0d bitmaps %0d,%0d/%0d,%0d step %0d/%0d first %0d/%0d",
                name, i, e.kind, s.in_base, e.in_base, s.out_base, e.out_base, s.slot, e.slot,
                s.steps, e.steps, s.tap_base, e.tap_base, s.tap_live, e.tap_live, s.top, e.top,
-               s.in_words, s.out_words, e.in_words, e.out_words));
+               s.in_words, s.out_words, e.in_words, e.out_words, s.in_bitmap, s.out_bitmap,
+               e.in_bitmap, e.out_bitmap, s.step_words, e.step_words, s.first, e.first));
       end
     end
 
-    // One word of copy, the newest frame in slot byte order
+    // One word of copy, the newest frame in slot byte order, and the bitmap
+    // word behind it when layer 0's ring carries one
     for (int y = 0; y < 40; y++)
       line[((y%(1<<md.ly0))*r0+(y>>md.ly0))*8+:8] = ring_at_start[chan][y][63];
     for (int w = 0; w < 768; w++) begin
-      if (writes_per_word[slot][w] != (w == copy_word))
+      bit expected = (w == copy_word) || (md.ring[0].bitmap && w == copy_word + 1);
+      if (writes_per_word[slot][w] != expected)
         fail($sformatf("%s: copy word %0d written %0d times", name, w, writes_per_word[slot][w]));
     end
     if (buffer0[slot][copy_word] !== line) fail($sformatf("%s: copy word differs", name));
+    if (md.ring[0].bitmap) begin
+      if (buffer0[slot][copy_word+1] !== {511'd0, line == '0})
+        fail($sformatf("%s: bitmap word %h for a frame %s zero", name,
+                       buffer0[slot][copy_word+1][15:0], (line == '0) ? "all" : "not all"));
+      else if (line == '0) bitmap_zero_copies++;
+      else bitmap_live_copies++;
+    end
+    if (copy_zero_seen[slot] != int'(line == '0))
+      fail($sformatf("%s: sched_copy_zero %0d at the copy of a frame %s zero", name,
+                     copy_zero_seen[slot], (line == '0) ? "all" : "not all"));
 
     seen_decisions = 0;
     seen_warm = 0;
@@ -2176,6 +2241,214 @@ module tb_sched;
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // Ring bitmaps
+  // ------------------------------------------------------------------
+  // The small causal network with RING_BITMAP on its three convolutions and
+  // each of their slots one word longer, laid out again from word 0
+  function automatic model_t stream_bitmap_model(int warmup);
+    model_t md = stream_model(warmup);
+    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 1, depth: 3, words: 2, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[2] = '{base: 6, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[3] = '{base: 12, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[4] = '{base: 10, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
+    md.ring[5] = '{base: 17, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 14, out_buf: 0};
+    md.foot0 = 15;
+    md.foot1 = 18;
+    return md;
+  endfunction
+
+  // A ten-layer version with three depthwise blocks, so that its layer 6
+  // carries a bitmap where the six-layer network has no layer
+  function automatic model_t stream_bitmap_deep_model(int warmup);
+    model_t six = stream_model(warmup);
+    model_t md = six;
+    md.n_layers = 10;
+    md.layer[3] = six.layer[1];
+    md.layer[5] = six.layer[1];
+    md.layer[2] = md.layer[6];
+    md.layer[4] = md.layer[6];
+    md.layer[6] = six.layer[2];
+    md.layer[7] = six.layer[3];
+    md.layer[8] = six.layer[4];
+    md.layer[9] = six.layer[5];
+    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 1, depth: 3, words: 2, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[2] = '{base: 6, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[3] = '{base: 12, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[4] = '{base: 10, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[5] = '{base: 24, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[6] = '{base: 14, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[7] = '{base: 36, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
+    md.ring[8] = '{base: 18, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
+    md.ring[9] = '{base: 41, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 22, out_buf: 0};
+    md.foot0 = 23;
+    md.foot1 = 42;
+    return md;
+  endfunction
+
+  // The two bitmap rules: RING_BITMAP only on a convolution, and then a slot
+  // of at least W_step + 1 words; otherwise a slot of at least W_step. A
+  // full-recompute model is not looked at. Images passed here are legal in
+  // every other respect.
+  function automatic bit bitmap_rules_ok(model_t md);
+    if (!md.stream) return 1;
+    for (int k = 0; k < md.n_layers; k++) begin
+      if (md.ring[k].bitmap && md.layer[k].kind > 2) return 0;
+      if (md.ring[k].words < step_words_of(md, k) + md.ring[k].bitmap) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Bitmap image cases, each with the verdict it is meant to have
+  function automatic model_t bitmap_case(int index, output string name, output bit meant_ok);
+    model_t md = stream_bitmap_model(0);
+    meant_ok = 0;
+    case (index)
+      0: begin
+        name = "RING_BITMAP on GAPOOL";
+        md.ring[3].bitmap = 1;
+        md.ring[3].words = 6;
+        md.ring[5].base = 18;
+        md.foot1 = 19;
+      end
+      1: begin
+        name = "RING_BITMAP on TPOOL";
+        md.ring[4].bitmap = 1;
+        md.ring[4].words = 2;
+        md.ring[5].out_base = 18;
+        md.foot0 = 19;
+      end
+      2: begin
+        name = "RING_BITMAP on every layer of a full model";
+        md = base_model(1, 1, 12);
+        for (int k = 0; k < md.n_layers; k++) md.ring[k].bitmap = 1;
+        meant_ok = 1;
+      end
+      3: begin
+        name = "depthwise slot of W_step words with RING_BITMAP";
+        md.ring[1].words = 3;
+      end
+      4: begin
+        name = "depthwise slot of W_step words without RING_BITMAP";
+        md.ring[1].words = 3;
+        md.ring[1].bitmap = 0;
+        meant_ok = 1;
+      end
+      5: begin
+        name = "depthwise slot of W_step + 1 words with RING_BITMAP";
+        meant_ok = 1;
+      end
+      6: begin
+        name = "depthwise slot of W_step + 1 words without RING_BITMAP";
+        md.ring[1].bitmap = 0;
+        meant_ok = 1;
+      end
+      default: begin
+        name = "first ring of one word with RING_BITMAP";
+        md.ring[0].words = 1;
+      end
+    endcase
+    return md;
+  endfunction
+
+  localparam int BitmapCases = 8;
+
+  // Bitmap rule cases at position 0, against the reference function
+  task automatic test_bitmap_checks();
+    int errs;
+    string name;
+    bit meant_ok;
+    model_t md;
+    send_bind(1, 3, 0, 0);
+    for (int index = 0; index < BitmapCases; index++) begin
+      bit expect_ok;
+      md = bitmap_case(index, name, meant_ok);
+      expect_ok = bitmap_rules_ok(md);
+      if (expect_ok != meant_ok)
+        fail($sformatf("%s: reference gives %0d, the case is meant to give %0d", name, expect_ok,
+                       meant_ok));
+      load_slot(2, md);
+      send_bind(0, 2, 1, 0);
+      stream_restart(0);
+      errs = model_errors;
+      for (int h = 0; h < 3; h++) begin
+        frame_mode = frame_mode_t'(h % 3);
+        clear_capture();
+        send_frame();
+        wait_hop_end();
+        if (!expect_ok) begin
+          if (seen_cfg[0].size() != 0 || det_starts.size() != 0)
+            fail($sformatf("%s: rejected model ran", name));
+        end else if (md.stream) begin
+          check_stream_hop($sformatf("%s, hop %0d", name, h), 0, md, 2, 1);
+        end else begin
+          check_configs($sformatf("%s, hop %0d", name, h), 0, md);
+        end
+      end
+      if (model_errors != errs + (expect_ok ? 0 : 3))
+        fail($sformatf("%s: %0d MODEL_BAD in 3 hops, expected %0d", name, model_errors - errs,
+                       expect_ok ? 0 : 3));
+      send_bind(0, 3, 0, 0);
+      send_frame();
+      wait_hop_end();
+    end
+    frame_mode = FrameRandom;
+  endtask
+
+  // Bitmap networks of ten and six layers side by side, then the ten-layer
+  // one at position 1 beside the network without bitmaps, over random,
+  // silent and one-band frames. The six-layer models' last layer follows a
+  // model whose layer 6 carries a bitmap, which its output ring must not.
+  task automatic test_bitmap_streaming();
+    model_t deep = stream_bitmap_deep_model(2);
+    model_t bm = stream_bitmap_model(0);
+    model_t plain = stream_model(0);
+    int zero_before = bitmap_zero_copies;
+    int live_before = bitmap_live_copies;
+    load_slot(1, deep);
+    load_slot(0, bm);
+    send_bind(0, 1, 1, 0);
+    send_bind(1, 0, 0, 0);
+    stream_restart(0);
+    stream_restart(1);
+    for (int h = 0; h < 9; h++) begin
+      frame_mode = frame_mode_t'(h % 3);
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("bitmap stream hop %0d, model 0", h), 0, deep, 1, 1);
+      check_stream_hop($sformatf("bitmap stream hop %0d, model 1", h), 1, bm, 0, 0);
+    end
+
+    // The bitmap network grows down from the last word
+    load_slot(2, plain);
+    send_bind(0, 2, 0, 0);
+    send_bind(1, 1, 1, 0);
+    for (int h = 0; h < 6; h++) begin
+      frame_mode = frame_mode_t'((h + 1) % 3);
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      if (h == 0) begin
+        stream_restart(0);
+        stream_restart(1);
+      end
+      check_stream_hop($sformatf("swapped bitmap stream hop %0d, model 0", h), 0, plain, 2, 0);
+      check_stream_hop($sformatf("swapped bitmap stream hop %0d, model 1", h), 1, deep, 1, 1);
+    end
+    frame_mode = FrameRandom;
+    send_bind(0, 3, 0, 0);
+    send_bind(1, 3, 0, 0);
+    send_frame();
+    wait_hop_end();
+    $display("ring bitmaps: %0d copies of silent frames, %0d of live frames",
+             bitmap_zero_copies - zero_before, bitmap_live_copies - live_before);
+    if (bitmap_zero_copies == zero_before || bitmap_live_copies == live_before)
+      fail("bitmap copies not seen with both zero bits");
+  endtask
+
   initial begin
     void'($urandom(32'd7411));
     if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
@@ -2215,6 +2488,8 @@ module tb_sched;
     test_builder();
     test_streaming();
     test_stream_checks();
+    test_bitmap_streaming();
+    test_bitmap_checks();
 
     $display("skipping enable: %0d hops started with it off, %0d on, %0d flips during hops",
              skip_starts[0], skip_starts[1], skip_flips_in_hop);
