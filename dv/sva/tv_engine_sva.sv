@@ -57,7 +57,10 @@ module tv_engine_sva (
     input logic [ 7:0] sched_lcfg_ring_words,
     input logic [ 6:0] sched_lcfg_ring_steps,
     input logic [ 9:0] sched_lcfg_ring_top,
-    input logic [ 6:0] sched_lcfg_tpool_n
+    input logic [ 6:0] sched_lcfg_tpool_n,
+    input logic        sched_lcfg_in_bitmap,
+    input logic [ 7:0] sched_lcfg_step_words,
+    input logic        sched_lcfg_out_bitmap
 );
 
   localparam int KindAvgPool = 3;
@@ -88,6 +91,9 @@ module tv_engine_sva (
     int        ring_steps;
     int        ring_top;
     int        tpool_n;
+    bit        in_bitmap;
+    int        step_words;
+    bit        out_bitmap;
     int        run;
     int        position;
   } layer_t;
@@ -202,6 +208,11 @@ module tv_engine_sva (
     return ceil64(layer.out_plane_words * layer.out_ch * layer.sub_rows);
   endfunction
 
+  // Words a streaming layer writes into its output slot, the bitmap word included
+  function automatic int out_slot_words(layer_t layer);
+    return out_step_words(layer) + int'(layer.out_bitmap);
+  endfunction
+
   function automatic int ring_base(layer_t layer);
     return layer.ring_top - (layer.ring_depth - 1) * layer.ring_words;
   endfunction
@@ -234,6 +245,9 @@ module tv_engine_sva (
     layer.ring_steps = int'(sched_lcfg_ring_steps);
     layer.ring_top = int'(sched_lcfg_ring_top);
     layer.tpool_n = int'(sched_lcfg_tpool_n);
+    layer.in_bitmap = sched_lcfg_in_bitmap;
+    layer.step_words = int'(sched_lcfg_step_words);
+    layer.out_bitmap = sched_lcfg_out_bitmap;
     layer.run = 0;
     layer.position = 0;
     return layer;
@@ -254,9 +268,12 @@ module tv_engine_sva (
     if (layer.ring_steps < 1 || layer.ring_steps > layer.ring_depth)
       report($sformatf("streaming layer runs with %0d steps in a ring of %0d",
                        layer.ring_steps, layer.ring_depth));
-    if (layer.ring_words < in_step_words(layer))
-      report($sformatf("ring slots of %0d words hold no step of %0d words", layer.ring_words,
-                       in_step_words(layer)));
+    if (layer.ring_words < in_step_words(layer) + int'(layer.in_bitmap))
+      report($sformatf("ring slots of %0d words hold no step of %0d words (bitmap %0d)",
+                       layer.ring_words, in_step_words(layer), layer.in_bitmap));
+    if (layer.step_words != in_step_words(layer))
+      report($sformatf("streaming layer has step_words %0d for a step of %0d words",
+                       layer.step_words, in_step_words(layer)));
     if (layer.kind <= KindAvgPool)
       for (int kx = 0; kx < layer.kw; kx++) begin
         automatic int age = layer.kw - 1 - kx;
@@ -568,7 +585,7 @@ module tv_engine_sva (
         // A streaming step lands whole in its own slot, once
         if (post_known && post_layer.stream) begin
           automatic int first = post_layer.out_base;
-          automatic int words = out_step_words(post_layer);
+          automatic int words = out_slot_words(post_layer);
           automatic int word = int'(post_wr_word);
           if (post_wr_buf == post_layer.in_buf || word < first || word >= first + words)
             report($sformatf("streaming layer writes buffer %0d word %0d outside its step of %0d words at buffer %0d word %0d",
@@ -589,7 +606,7 @@ module tv_engine_sva (
         if (post_known && post_layer.stream) begin
           automatic int missing = 0;
           automatic bit buffer = !post_layer.in_buf;
-          for (int w = post_layer.out_base; w < post_layer.out_base + out_step_words(post_layer) && w < 768;
+          for (int w = post_layer.out_base; w < post_layer.out_base + out_slot_words(post_layer) && w < 768;
                w++)
             if (stamp_run[buffer][w] != post_layer.run) missing++;
           if (missing != 0)
@@ -627,7 +644,7 @@ module tv_engine_sva (
           steps_word.push_back(layer.out_base);
         end
         if (layer.stream)
-          for (int w = layer.out_base; w < layer.out_base + out_step_words(layer) && w < 768; w++)
+          for (int w = layer.out_base; w < layer.out_base + out_slot_words(layer) && w < 768; w++)
             stamp_valid[!layer.in_buf][w] = 1'b0;
         post_queue.push_back(layer);
       end
@@ -714,5 +731,8 @@ bind tv_top tv_engine_sva u_engine_sva (
     .sched_lcfg_ring_words     (sched_lcfg_ring_words),
     .sched_lcfg_ring_steps     (sched_lcfg_ring_steps),
     .sched_lcfg_ring_top       (sched_lcfg_ring_top),
-    .sched_lcfg_tpool_n        (sched_lcfg_tpool_n)
+    .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
+    .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
+    .sched_lcfg_step_words     (sched_lcfg_step_words),
+    .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap)
 );

@@ -65,6 +65,9 @@ module tb_engine_sva;
   logic [ 6:0] sched_lcfg_ring_steps = '0;
   logic [ 9:0] sched_lcfg_ring_top = '0;
   logic [ 6:0] sched_lcfg_tpool_n = '0;
+  logic        sched_lcfg_in_bitmap = 1'b0;
+  logic [ 7:0] sched_lcfg_step_words = '0;
+  logic        sched_lcfg_out_bitmap = 1'b0;
 
   always #1.302 eclk = ~eclk;
   assign clk = eclk;
