@@ -140,32 +140,41 @@ def bitmap_full():
     return image
 
 
+def lift_layer(layer, channels=None):
+    """Biases of the chosen output channels (all by default) raised above the most negative
+    accumulator the layer can reach, so that none of their output bytes is ever 0."""
+    channels = np.arange(layer.out_ch) if channels is None else np.asarray(channels)
+    reach = -tp.dead_bias(layer)
+    margin = np.array([-(-(1 << int(s)) // int(m)) + 1 for s, m in
+                       zip(layer.shift, layer.mult)], dtype=np.int64)
+    layer.bias = np.array(layer.bias, dtype=np.int64)
+    layer.bias[channels] = (reach + margin)[channels]
+    if layer.bias.max() >= 1 << 23:
+        raise ValueError(f"{tp.KIND_NAMES[layer.kind]} bias past 24 bits")
+    low = tp.requant(-reach, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
+    if low[channels].min() < 1:
+        raise ValueError(f"{tp.KIND_NAMES[layer.kind]} output can still reach 0")
+
+
+def lift(model):
+    """Every hidden layer lifted, so that no word, line or vector element is ever dead."""
+    for layer in model.layers[:-1]:
+        lift_layer(layer)
+    return model
+
+
 def dw_half(seed):
-    """The reference network at 80% with half the channels that feed each depthwise layer
-    dead (layer 0 and every pointwise layer but the last). The depthwise filters of those
+    """The reference network at 80% in which exactly half the channels that feed each
+    depthwise layer are dead in every tile: layer 0 and every pointwise layer ahead of a
+    depthwise one get 32 dead channels and 32 lifted ones. The depthwise filters of the dead
     channels keep their biases, so their tiles are bias-only."""
     model = tp.reference_model(seed=seed, sparsity=0.8)
     rng = np.random.default_rng(seed)
     for index, layer in enumerate(model.layers):
         if index + 1 < len(model.layers) and model.layers[index + 1].kind == tp.DWCONV:
-            kill(layer, rng.choice(layer.out_ch, layer.out_ch // 2, replace=False))
-    return model
-
-
-def lift(model):
-    """Every hidden bias raised above the largest negative accumulator, so that no output
-    byte of any hidden layer is 0 and no word, line or vector element is ever dead."""
-    for layer in model.layers[:-1]:
-        reach = -tp.dead_bias(layer)
-        margin = np.array([-(-(1 << int(s)) // int(m)) + 1 for s, m in
-                           zip(layer.shift, layer.mult)], dtype=np.int64)
-        layer.bias = reach + margin
-        if layer.bias.max() >= 1 << 23:
-            raise ValueError(f"{tp.KIND_NAMES[layer.kind]} bias past 24 bits")
-        low = tp.requant(-reach, layer.bias, layer.mult, layer.shift, layer.clamp,
-                         layer.relu6_max)
-        if low.min() < 1:
-            raise ValueError(f"{tp.KIND_NAMES[layer.kind]} output can still reach 0")
+            dead = rng.choice(layer.out_ch, layer.out_ch // 2, replace=False)
+            lift_layer(layer, np.setdiff1d(np.arange(layer.out_ch), dead))
+            kill(layer, dead)
     return model
 
 
