@@ -1129,7 +1129,8 @@ and raises the biases of the cost images.
    * - ``zero_dw_half``
      - reference network, seed 13, 80%
      - half the outputs of layer 0 and of each pointwise layer that feeds a
-       depthwise layer, so every depthwise layer has 32 empty filters whose
+       depthwise layer, with the other half lifted above 0, so every
+       depthwise layer has exactly 32 empty filters in every tile, whose
        biases give bias-only tiles
    * - ``zero_stream_bands``
      - reference streaming network, seed 10, 50%

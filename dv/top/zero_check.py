@@ -136,15 +136,16 @@ def stream_runs(model, step):
     return runs
 
 
-def copy_bitmap_words(path):
-    """Bitmap words of layer 0's ring at model position 0, which the copy writes beside the
-    frame."""
+def copy_bitmap_words(path, position):
+    """Bitmap words of layer 0's ring, which the copy writes beside the frame. Position 1's
+    region ends at the last word of the buffer."""
     model = load(path)
     first = model.layers[0]
     if not model.stream or not ring_bitmaps(path)[0]:
         return set()
+    base = first.ring_base + (768 - model.foot[0] if position else 0)
     step = tp.step_words(model, model.ly0, 1, False)
-    return {first.ring_base + k * first.ring_words + step for k in range(first.ring_depth)}
+    return {base + k * first.ring_words + step for k in range(first.ring_depth)}
 
 
 def hop_bound(path, model_index, hop, binds, silent, stream_silent):
@@ -175,7 +176,9 @@ def check_bound(args):
                   if layer.kind == tp.FC)
     if args.unskipped:
         failures += check_unskipped(args.image)
-    bitmap_words = copy_bitmap_words(args.image)
+    bitmap_words = set()
+    for position, path in enumerate(images):
+        bitmap_words |= copy_bitmap_words(path, position)
     for hop in hops:
         if "dropped" not in hop:
             failures.append(f"hop {hop['hop']} never ended")
