@@ -230,8 +230,12 @@ def main():
         with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
             out.write(image)
     for name, make in PATCHED.items():
+        image = make()
+        verdict = tp.check_rules(image)
+        if (verdict is None) == name.startswith("bad_"):
+            sys.exit(f"{name}: the packer's layer rules give {verdict}")
         with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
-            out.write(make())
+            out.write(image)
 
 
 if __name__ == "__main__":
