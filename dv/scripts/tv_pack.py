@@ -171,6 +171,62 @@ def decode_stream(data, offset, out_ch, size, length=None):
     return weights.reshape(out_ch, size), address - offset, failed
 
 
+def decode_cycles(data, offset, out_ch, size, length):
+    """Decode cycles of one pass by the two-step rule. The entries are walked one at a time
+    first, then grouped into steps (an optional escape, the main entry, and an end of filter
+    behind a weight or a second escape), and the steps are paired."""
+    total, end = out_ch * size, offset + length
+    kinds, position, address, past_end = [], 0, offset, False
+    while position < total:
+        if address >= end:
+            past_end = True
+            break
+        value, run = data[address] & 15, data[address] >> 4
+        address += 1
+        kinds.append("weight" if value else "escape" if run else "end")
+        if value:
+            position += run
+            if position >= total:
+                break
+            position += 1
+        elif run:
+            position += run + 1
+        else:
+            position = (position // size + 1) * size
+
+    steps, k = [], 0
+    while k < len(kinds):
+        step = [kinds[k]]
+        k += 1
+        if step[0] == "escape" and k < len(kinds):
+            step.append(kinds[k])
+            k += 1
+        if step[-1] != "end" and step != ["escape"] and k < len(kinds) and kinds[k] == "end":
+            step.append("end")
+            k += 1
+        steps.append(step)
+    # a pass that ran out of bytes ends on a step that needs one, maybe its lone escape
+    if past_end:
+        if steps and steps[-1] == ["escape"]:
+            steps[-1] = ["escape", "past"]
+        else:
+            steps.append(["past"])
+
+    cycles, k = 0, 0
+    while k < len(steps):
+        alone = "end" in steps[k] or "past" in steps[k] or k == len(steps) - 1
+        cycles += 1
+        k += 1 if alone else 2
+    return cycles
+
+
+def layer_decode_cycles(image):
+    """Decode cycles of one pass of every layer, 0 for the layers without a weight stream."""
+    model = parse(image)
+    return [decode_cycles(image, layer.w_offset, layer.out_ch, layer.filter_size, layer.w_bytes)
+            if layer.kind in SKIPPING_KINDS else 0 for layer in model.layers]
+
+
 def stream_positions(stream, size):
     """Position before each entry of a stream that decodes without error."""
     positions, position = [], 0
@@ -1979,6 +2035,17 @@ def selftest():
     plain = pack(reference_model(seed=3))
     check(plain == pack(reference_model(seed=3, dead_fraction=0.0, dead_seed=9)),
           "a dead fraction of 0 changes the image")
+
+    # decode cycles of hand-made streams: (bytes, OUT_CH, filter size, cycles)
+    for data, out_ch, size, cycles in [
+            (b"\x01\x00\x00\x21\x00\x00", 4, 9, 4), (b"\x01\x02\x00", 1, 9, 1),
+            (b"\x01\x02\x03\x00", 1, 9, 2), (b"\x01\x01\x01\x01\x01", 1, 5, 3),
+            (b"\xF0\x23\x00", 1, 25, 1), (b"\xF0\xF0\xF0\x01\x00", 1, 64, 1),
+            (b"\x01\xF0\x00\x05", 2, 20, 2), (b"\x01\xF0\x05", 1, 10, 1),
+            (b"\x01\xF1", 1, 4, 1), (b"\x01", 1, 9, 1), (b"\x01\x01\xF0", 4, 9, 2),
+            (b"", 2, 9, 1), (b"\x05\xF0\xF3", 2, 18, 2), (b"\x81\x00\x01", 3, 9, 2)]:
+        got = decode_cycles(data, 0, out_ch, size, len(data))
+        check(got == cycles, f"decode cycles of {data.hex()}: {got}, want {cycles}")
     print(f"tv_pack self-test: {failures} failures")
     return failures == 0
 
@@ -2198,6 +2265,9 @@ def main():
     compare.add_argument("library", help="shared build of tvm_eng.c")
     compare.add_argument("images", nargs="+")
     compare.add_argument("--mutants", type=int, default=0, help="random field changes per image")
+    cycles = sub.add_parser("decode-cycles",
+                            help="print the decode cycles of one pass of each layer, comma-separated")
+    cycles.add_argument("image")
     describe = sub.add_parser("show", help="print the layers of an image")
     describe.add_argument("image")
     sub.add_parser("selftest")
@@ -2236,6 +2306,9 @@ def main():
         return 0 if crosscheck(args.library, args.images, args.mutants) else 1
     if args.command == "show":
         show(parse(open(args.image, "rb").read()))
+        return 0
+    if args.command == "decode-cycles":
+        print(",".join(str(c) for c in layer_decode_cycles(open(args.image, "rb").read())))
         return 0
     return 0 if selftest() else 1
 

@@ -98,6 +98,10 @@ args+=(--foot "$out/stream_ref_1.bin" 144 336 --foot "$out/stream_ref_76.bin" 13
        --fits "$out/stream_ref_1.bin" "$out/stream_ref_2.bin" 1
        --fits "$out/fit_mixed.bin" "$out/stream_ref_1.bin" 1
        --fits "$out/fit_reference.bin" "$out/reference_4.bin" 1)
+# decode cycles of every image against the packer's walk of its streams
+for image in $(printf '%s\n' "${args[@]}" | grep '\.bin$' | sort -u); do
+  args+=(--cycles "$image" "$(python3 dv/scripts/tv_pack.py decode-cycles "$image")")
+done
 "$out/tvm_eng_test" "${args[@]}"
 
 # the DPI layer played by the engine model: a streaming model beside a full one, a second bind

@@ -1141,6 +1141,28 @@ static void test_stream_terms(const char *path, long long want)
   free(model);
 }
 
+/* Decode cycles of one pass of every layer against the packer's own walk, a comma-separated
+   list with 0 for the layers that have no weight stream */
+static void test_cycles(const char *path, const char *list)
+{
+  tvm_eng_model *model = load_model(path);
+  if (!model)
+    return;
+  const char *next = list;
+  int layers = 0, differ = 0;
+  while (*next && layers < model->n_layers) {
+    char *end;
+    long want = strtol(next, &end, 10);
+    differ += end == next || (long)model->layer[layers].decode_cycles != want;
+    layers++;
+    next = *end == ',' ? end + 1 : end;
+  }
+  CHECK(!differ && layers == model->n_layers && !*next,
+        "%s: decode cycles per layer differ from the packer's %s", path, list);
+  tvm_eng_free(model);
+  free(model);
+}
+
 /* Footprint of a streaming image, and bitmap words on exactly the rings of its convolutions */
 static void test_foot(const char *path, int foot0, int foot1)
 {
@@ -1523,6 +1545,9 @@ int main(int argc, char **argv)
 #endif
     } else if (!strcmp(argv[k], "--terms") && k + 2 < argc) {
       test_stream_terms(argv[k + 1], atoll(argv[k + 2]));
+      k += 3;
+    } else if (!strcmp(argv[k], "--cycles") && k + 2 < argc) {
+      test_cycles(argv[k + 1], argv[k + 2]);
       k += 3;
     } else if (!strcmp(argv[k], "--foot") && k + 3 < argc) {
       test_foot(argv[k + 1], atoi(argv[k + 2]), atoi(argv[k + 3]));
