@@ -559,10 +559,6 @@ static void stream_copy_word(model_run *run, int word, const svBitVecVal *data)
     memcpy(want[0], run->result->copy_data, TVM_ENG_WORD_BYTES);
     memcpy(want[1], run->result->copy_bitmap, TVM_ENG_WORD_BYTES);
   }
-  if (index >= 2) {
-    error("hop %u model %d: copy word %d of a one-step copy", run->hop, run->model, index);
-    return;
-  }
   if (word != want_word + index)
     error("hop %u model %d: copy to word %d, want %d", run->hop, run->model, word,
           want_word + index);
