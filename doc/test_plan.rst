@@ -1054,7 +1054,7 @@ Plusargs
      - Writes every copy word, output word, logit, popped event and bind, and
        for each hop its setting, its cycles from frame-ready to the last
        decision, the layer kinds handed over and the model's live terms,
-       terms without skipping, dropped weights and decoded weights, then the
+       terms without skipping, dropped weights and decode cycles, then the
        two registers as read.
    * - ``+steady``
      - PCM noise drawn from the sample index, so that two runs hear the same
@@ -1313,10 +1313,11 @@ counts from the image the terms left once the channels dead by construction
 are taken out, and the model's live terms may not exceed them. Column busy
 is taken as the live terms of a layer over its window.
 
-The busy targets hold with skipping on and without any exemption. The C
-model's busy table holds every standard and pointwise layer to 92% and every
-depthwise layer to 70% on the terms retired, in ``test-top-perf-ref30``,
-``-ref50`` and ``-ref80`` as in their ``-off`` twins. Tests that measure
+The busy targets hold with skipping on, and a layer that drops weights gets
+no allowance for it. The C model's busy table holds every standard and
+pointwise layer to 92% and every depthwise layer to 70% on the terms retired,
+in ``test-top-perf-ref30``, ``-ref50`` and ``-ref80`` as in their ``-off``
+twins. Tests that measure
 networks outside the targets (dead channels, silent bands) pass ``+busy=0``
 and hold only the figures that ``perf`` is given.
 
