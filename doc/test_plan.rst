@@ -1216,8 +1216,10 @@ Targets
        input all zero
    * - ``test-top-zero-fc-stream``
      - ``zero_stream_tpool``, rebound after 11 hops, then 4 more
-     - FC input all zero with exactly 63 weights dropped in the first hop of
-       both streams, nonzero in some later hop
+     - FC input all zero in the first hop of both streams, nonzero in some
+       later hop. Exactly 63 weights dropped in the second hop of each stream,
+       where the FC alone reads the same vector again, because the streaming
+       convolutions of the first hop drop weights too
    * - ``test-top-zero-fc-first``, ``-fc-last``
      - ``zero_fc_first`` and ``zero_fc_last``, two hops
      - FC input zero at element 0, or 63, and nowhere else

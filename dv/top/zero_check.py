@@ -31,6 +31,7 @@ def read_trace(path):
                 values = dict(zip(fields[3::2], fields[4::2]))
                 hops[-1].update({key: int(values[key]) for key in
                                  ("cycles", "terms", "all", "dropped", "decode_cycles")})
+                hops[-1]["kinds"] = int(values["kinds"], 16)
             elif fields[0] == "copy":
                 word = bytes.fromhex(fields[2])[::-1]
                 hops[-1]["copy"].append(word)
@@ -235,6 +236,28 @@ def fc_input(hop, in_ch):
     return hop["writes"][-2][:in_ch]
 
 
+def check_fc_drops(hops, hop, args):
+    """The FC's own dropped count. Streaming convolutions drop weights too, so at a stream
+    start the count is taken from the next hop, in which the FC alone runs on the same
+    vector."""
+    if not args.at_binds:
+        got = hop.get("dropped")
+        return [] if got == args.dropped else [f"hop {hop['hop']}: {got} weights dropped, want "
+                                               f"{args.dropped}"]
+    after = [h for h in hops if h["hop"] == hop["hop"] + 1]
+    if not after or after[0].get("kinds") != 1 << tp.FC:
+        return [f"hop {hop['hop'] + 1} does not run the FC layer alone"]
+    got = after[0].get("dropped")
+    print(f"hop {hop['hop'] + 1}: FC alone, {got} weights dropped")
+    failures = []
+    if got != args.dropped:
+        failures.append(f"hop {hop['hop'] + 1}: {got} weights dropped, want {args.dropped}")
+    if hop.get("dropped", 0) < args.dropped:
+        failures.append(f"hop {hop['hop']}: {hop.get('dropped')} weights dropped, fewer than "
+                        f"{args.dropped}")
+    return failures
+
+
 def check_fc(args):
     """The FC input of each hop (or of the first hop of each stream) has exactly the dead
     elements asked for, and the model drops what that needs."""
@@ -258,9 +281,8 @@ def check_fc(args):
         print(f"hop {hop['hop']}: FC input zero at {shown}, {hop.get('dropped')} weights dropped")
         if zero != want:
             failures.append(f"hop {hop['hop']}: FC input zero at {zero}, want {want}")
-        if args.dropped is not None and hop.get("dropped") != args.dropped:
-            failures.append(f"hop {hop['hop']}: {hop.get('dropped')} weights dropped, want "
-                            f"{args.dropped}")
+        if args.dropped is not None:
+            failures += check_fc_drops(hops, hop, args)
         if hop["skip"] and not hop.get("dropped"):
             failures.append(f"hop {hop['hop']}: no weight dropped")
         checked += 1
