@@ -109,6 +109,39 @@ module tb_engine_sva;
     step();
   endtask
 
+  // A depthwise streaming layer of 8 channels at R0 = 20 (a step of three
+  // words) whose ring of three slots starts at word 100 of buffer 1, handed
+  // to tv_loop with its newest step in slot 0
+  task automatic hand_stream(int step_words, int slot_words, bit in_bitmap);
+    sched_lcfg_valid = 1'b1;
+    loop_lcfg_ready = 1'b1;
+    sched_lcfg_stream = 1'b1;
+    sched_lcfg_kind = 4'd1;
+    sched_lcfg_kw = 3'd3;
+    sched_lcfg_in_ch = 9'd8;
+    sched_lcfg_out_ch = 9'd8;
+    sched_lcfg_in_buf = 1'b1;
+    sched_lcfg_sub_rows = 6'd20;
+    sched_lcfg_in_plane_words = 10'd1;
+    sched_lcfg_out_plane_words = 10'd1;
+    sched_lcfg_ring_depth = 7'd3;
+    sched_lcfg_ring_words = slot_words[7:0];
+    sched_lcfg_ring_slot = 6'd0;
+    sched_lcfg_ring_steps = 7'd1;
+    sched_lcfg_ring_top = 10'(100 + 2 * slot_words);
+    sched_lcfg_in_base = 10'd100;
+    sched_lcfg_out_base = 10'd200;
+    sched_lcfg_tap_base = 50'(100) << 20;
+    sched_lcfg_tap_live = 5'b00100;
+    sched_lcfg_in_bitmap = in_bitmap;
+    sched_lcfg_step_words = step_words[7:0];
+    step();
+    sched_lcfg_valid = 1'b0;
+    loop_lcfg_ready = 1'b0;
+    sched_lcfg_stream = 1'b0;
+    step();
+  endtask
+
   task automatic expect_count(int count, string where);
     if (u_check.violations != count) begin
       $display("ERROR %s: %0d violations, expected %0d", where, u_check.violations, count);
@@ -169,6 +202,19 @@ module tb_engine_sva;
     sched_ring_rd_valid = 1'b1;
     step();
     expect_count(7, "copy with no model bound to the selected slot");
+
+    // Ring bitmaps: the slot must hold the step and its bitmap word, and
+    // step_words must be the step's own word count
+    sched_slot_sel = 2'd0;
+    sched_ring_rd_valid = 1'b1;
+    step();
+    hand_stream(3, 4, 1'b1);
+    hand_stream(3, 3, 1'b0);
+    expect_count(7, "streaming layers with legal bitmap fields");
+    hand_stream(3, 3, 1'b1);
+    expect_count(8, "slot without room for the bitmap word");
+    hand_stream(4, 5, 1'b1);
+    expect_count(9, "step_words not the step's word count");
 
     if (errors == 0) $display("PASS engine_sva");
     else $display("FAIL engine_sva");
