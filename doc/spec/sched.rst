@@ -818,8 +818,9 @@ unless, besides the common rules above:
   FOOT of OUT_BUF.
 
 W_step is the number of words of one input step, ceil(2^ly IN_CH R0 / 64)
-for a plane and ceil(IN_CH / 64) for a vector. We never form it for the check.
-With RING_BITMAP set the byte compare is made with Ws - 1 in place of Ws,
+for a plane and ceil(IN_CH / 64) for a vector. The check compares bytes and
+does not need it. It is formed in the last decoder stage for ``step_words``,
+as the byte count rounded up to whole words. With RING_BITMAP set the byte compare is made with Ws - 1 in place of Ws,
 which is the same as Ws >= W_step + 1, and Ws = 0 fails on its own. So a
 layer with Ws = W_step is accepted without the flag and rejected with it, and
 Ws = W_step + 1 is accepted either way. RING_BITMAP of a full-recompute model
@@ -886,8 +887,9 @@ ring carries bitmaps, and shows the new value from the cycle of the step
 write, which is before the copy ends and so before layer 0's barrier opens.
 It holds until the next streaming copy writes its step, a full copy leaves
 it unchanged, and reset clears it. tv_loop looks at it only for a streaming
-layer 0 with ``in_bitmap`` set, which is always just after that model's own
-copy.
+layer 0 with ``in_bitmap`` set and only once that layer's barrier has opened,
+so it always sees the bit of its own model's copy. The next model's copy
+starts only after this model has finished.
 
 For example, in a silent stretch every band of the newest frame is zero. The
 copy writes the step word with 64 zero bytes and then the bitmap word 1, and
@@ -1037,5 +1039,7 @@ test of the 40 band bytes and every other bit 0, that a copy without the flag
 makes exactly one write, and that ``sched_copy_zero`` changes only with a
 streaming step write. The layer configuration checker holds ``in_bitmap``,
 ``out_bitmap``, ``step_words`` and ``first`` stable with the other fields
-while ``sched_lcfg_valid`` waits, and asserts that all four are 0 in a
-full-recompute layer except ``first``.
+while ``sched_lcfg_valid`` waits. It also asserts that ``in_bitmap``,
+``out_bitmap`` and ``step_words`` are 0 in a full-recompute layer, that
+``in_bitmap`` comes only with a convolution, that the last layer has no
+``out_bitmap``, and that ``step_words`` of a streaming layer is not 0.
