@@ -1294,6 +1294,11 @@ Targets
        ``+pcm=bands`` (``+mel_offset=20``)
      - ``perf`` with ``--dead-tiles 2``, column busy of every layer on live
        terms, and at 50% the hop figure
+   * - ``test-top-zero-stream-bad-bands``
+     - ``reference_past_l0`` (``reference_0`` with a ``past`` stream error in
+       layer 0) beside ``minimal_b`` on ``+pcm=bands``, skipping on and off
+     - As ``stream_bad`` in both runs and ``zero_compare``, so the wholly
+       dead passes that are not decoded still report the error
    * - ``test-top-zero-dw-half``
      - One measured hop of ``zero_dw_half`` on the tones
        (``+mel_offset=20``)
@@ -1523,7 +1528,8 @@ Design-review cases
    * - D1
      - A wholly dead pass of layer 0 still decodes its weights
      - ``test-top-zero-bands-ref50`` and ``-bands-ref80`` (four dead tiles
-       between live ones)
+       between live ones), ``test-top-zero-stream-bad-bands`` (a stream
+       error behind them)
    * - D2
      - Bias-only tile-channels of a depthwise layer with half its channels
        dead hold the drain at two cycles each

@@ -13,7 +13,7 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
 	test-top-zero-stream-perf-ref50 test-top-zero-stream-two test-top-zero-stream-plain \
 	test-top-zero-bands-ref50 test-top-zero-bands-ref80 test-top-zero-dw-half \
-	test-top-zero-stream-bands test-top-zero-stream-silence
+	test-top-zero-stream-bands test-top-zero-stream-silence test-top-zero-stream-bad-bands
 
 # Every layer output, logit and event alike with skipping on and off
 .PHONY: test-top-zero-onoff
@@ -113,6 +113,11 @@ test-top-zero-bands-ref50:
 test-top-zero-bands-ref80:
 	@$(RUN_TEST) top_zero_bands_ref80 bash dv/top/zero_perf.sh reference_80 \
 		"--ratio 0 --busy 92 --busy-dw 70 --dead-tiles 2" perf +pcm=bands +mel_offset=20 +busy=0
+# A stream error in layer 0 on the same features: the passes that are not decoded must still
+# report it, with the same output with skipping on and off
+test-top-zero-stream-bad-bands:
+	@$(RUN_TEST) top_zero_stream_bad_bands bash dv/top/zero_onoff.sh stream_bad_bands --drops \
+		stream_bad +model0=reference_past_l0 +model1=minimal_b +pcm=bands +mel_offset=20
 test-top-zero-dw-half:
 	@$(RUN_TEST) top_zero_dw_half bash dv/top/zero_perf.sh zero_dw_half "--ratio 0 --busy-dw 70" perf \
 		+pcm=tone +mel_offset=20 +busy=0
