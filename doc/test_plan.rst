@@ -1170,8 +1170,9 @@ identical in order. It prints the cycles of both runs for every hop.
 weights that read channels dead by construction, where a channel is dead
 when its bias requantizes to 0 with the largest and with the smallest
 accumulator that INT8 inputs can reach through its live inputs. Layer 0's
-input is dead when every copied word is zero, and deadness carries through
-the layers. Every hop with skipping on must drop at least those weights,
+input is dead when every copied word is zero, leaving out the bitmap words
+that the copy writes into a streaming layer 0's ring, and deadness carries
+through the layers. Every hop with skipping on must drop at least those weights,
 since zero words in the data only add drops. A streaming hop counts the
 layers that run in it, worked out from the hop of the stream (a stride-2
 layer runs on its even input steps, an FC layer and everything behind it in
@@ -1185,7 +1186,8 @@ reads the figures and the column-busy table of a measured hop from the log.
 With ``--dead-tiles N`` it also reads the copied map from the trace and
 counts the tiles of the reference network's first layer whose word set is
 all zero. At least N of them must lie before a live tile, because only those
-fall inside the layer's busy window. ``zero_compare --no-drops`` fails a hop
+fall inside the layer's busy window. On ``+pcm=bands`` the measured hop has
+tiles 2 to 5 dead and the others live. ``zero_compare --no-drops`` fails a hop
 that has a dead input, since the cost figure is defined only for hops without
 one.
 
