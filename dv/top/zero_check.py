@@ -17,7 +17,7 @@ SPARSE = (tp.CONV, tp.DWCONV, tp.PWCONV)
 
 def read_trace(path):
     """Hops in order, each with its figures, copy words and output words (bytes, byte 0
-    first), and the hops at which a bind took effect."""
+    first), and the binds as (model, hop at which it took effect)."""
     hops, binds = [], []
     with open(path) as trace:
         for line in trace:
@@ -26,17 +26,20 @@ def read_trace(path):
                 continue
             if fields[0] == "hop" and fields[2] == "start":
                 hops.append({"hop": int(fields[1]), "skip": int(fields[4]), "copy": [],
-                             "writes": []})
+                             "copy_at": {}, "writes": []})
             elif fields[0] == "hop" and fields[2] == "end":
                 values = dict(zip(fields[3::2], fields[4::2]))
                 hops[-1].update({key: int(values[key]) for key in
-                                 ("cycles", "terms", "all", "dropped", "decoded")})
+                                 ("cycles", "terms", "all", "dropped", "decode_cycles")})
+                hops[-1]["kinds"] = int(values["kinds"], 16)
             elif fields[0] == "copy":
-                hops[-1]["copy"].append(bytes.fromhex(fields[2])[::-1])
+                word = bytes.fromhex(fields[2])[::-1]
+                hops[-1]["copy"].append(word)
+                hops[-1]["copy_at"].setdefault(int(fields[1]), word)
             elif fields[0] == "write":
                 hops[-1]["writes"].append(bytes.fromhex(fields[3])[::-1])
             elif fields[0] == "bind":
-                binds.append(int(fields[3]))
+                binds.append((int(fields[1]), int(fields[3])))
     return hops, binds
 
 
@@ -65,15 +68,17 @@ def dead_outputs(layer, dead_in):
     return {c for c in range(layer.out_ch) if high[c] == 0 and low[c] == 0}
 
 
-def dead_channel_counts(model, input_dead, skipping=SPARSE):
+def dead_channel_counts(model, input_dead, skips=None):
     """Per layer of one hop that runs every layer: passes, the weights and terms dropped for
     the channels that are dead by construction, and the terms without skipping. Only the
-    kinds in `skipping` drop anything (FC always does)."""
+    convolutions whose index is in `skips` drop anything (FC always does), by default all."""
+    if skips is None:
+        skips = range(len(model.layers))
     rows, pitch, sub_words = tp.geometry(model)
     ly, lx = model.ly0, model.lx0
     dead = {0} if input_dead else set()
     layers = []
-    for layer in model.layers:
+    for index, layer in enumerate(model.layers):
         entry = {"kind": layer.kind, "dropped": 0, "dropped_terms": 0, "terms": 0}
         if layer.kind in tp.VECTOR_KINDS:
             passes = 1
@@ -90,7 +95,7 @@ def dead_channel_counts(model, input_dead, skipping=SPARSE):
                 on_dead = np.zeros((layer.out_ch, layer.in_ch, layer.taps), dtype=bool)
                 on_dead[:, list(dead), :] = True
                 on_dead = on_dead.reshape(layer.weights.shape)
-            if layer.kind in skipping:
+            if index in skips:
                 entry["dropped"] = passes * int(np.count_nonzero(layer.weights[on_dead]))
                 entry["dropped_terms"] = passes * int(lengths[on_dead].sum())
         elif layer.kind == tp.FC:
@@ -113,23 +118,83 @@ def load(path):
         return tp.parse(image.read())
 
 
+def ring_bitmaps(path):
+    return [bool(layer.ring_bitmap) for layer in load(path).layers]
+
+
+def stream_runs(model, step):
+    """Layers that run in hop `step` of a stream. A stride-2 layer runs on its even input
+    steps, and a fully connected layer and everything behind it run in every hop."""
+    runs, period = [], 1
+    for layer in model.layers:
+        if layer.kind == tp.FC:
+            runs.append(True)
+            period = 1
+            continue
+        stride = 2 if layer.sx2 else 1
+        runs.append(step % (period * stride) == 0)
+        period *= stride
+    return runs
+
+
+def copy_bitmap_words(path, position):
+    """Bitmap words of layer 0's ring, which the copy writes beside the frame. Position 1's
+    region ends at the last word of the buffer."""
+    model = load(path)
+    first = model.layers[0]
+    if not model.stream or not ring_bitmaps(path)[0]:
+        return set()
+    base = first.ring_base + (768 - model.foot[0] if position else 0)
+    step = tp.step_words(model, model.ly0, 1, False)
+    return {base + k * first.ring_words + step for k in range(first.ring_depth)}
+
+
+def hop_bound(path, model_index, hop, binds, silent, stream_silent):
+    """Weights that a hop must drop at least in one model. A streaming hop counts the layers
+    that run in it, and its convolutions only where their input rings carry bitmaps."""
+    model = load(path)
+    if not model.stream:
+        return sum(entry["dropped"] for entry in dead_channel_counts(model, silent))
+    starts = [at for position, at in binds if position == model_index and at <= hop]
+    if not starts:
+        raise SystemExit(f"FAIL zero_check: no bind of model {model_index} before hop {hop}")
+    bitmaps = ring_bitmaps(path)
+    skips = [i for i, layer in enumerate(model.layers)
+             if layer.kind == tp.FC or (layer.kind in SPARSE and bitmaps[i])]
+    layers = dead_channel_counts(model, stream_silent, skips)
+    runs = stream_runs(model, hop - max(starts))
+    return sum(entry["dropped"] for entry, ran in zip(layers, runs) if ran)
+
+
 def check_bound(args):
     """Every hop with skipping on drops at least the weights on dead channels."""
-    model = load(args.image)
-    hops, _ = read_trace(args.trace)
+    images = [args.image] + [os.path.join(os.path.dirname(args.image), name + ".bin")
+                             for name in args.with_image]
+    hops, binds = read_trace(args.trace)
     failures = []
     checked = 0
+    fc_most = sum(layer.in_ch * -(-layer.out_ch // 64) for layer in load(args.image).layers
+                  if layer.kind == tp.FC)
+    if args.unskipped:
+        failures += check_unskipped(args.image)
+    bitmap_words = set()
+    for position, path in enumerate(images):
+        bitmap_words |= copy_bitmap_words(path, position)
     for hop in hops:
         if "dropped" not in hop:
             failures.append(f"hop {hop['hop']} never ended")
             continue
-        # streaming convolutions keep every weight, and one copied frame is not the input
-        silent = bool(hop["copy"]) and not any(any(word) for word in hop["copy"])
-        if model.stream:
-            layers = dead_channel_counts(model, False, skipping=())
-        else:
-            layers = dead_channel_counts(model, silent)
-        bound = sum(entry["dropped"] for entry in layers) if hop["skip"] else 0
+        data = [word for at, word in hop["copy_at"].items() if at not in bitmap_words]
+        silent = bool(data) and not any(any(word) for word in data)
+
+        # a streaming layer 0 counts as dead only when every frame of the run is silent
+        bound = 0
+        if hop["skip"]:
+            bound = sum(hop_bound(path, index, hop["hop"], binds, silent, args.silence)
+                        for index, path in enumerate(images))
+        if args.unskipped and hop["dropped"] > fc_most:
+            failures.append(f"hop {hop['hop']}: {hop['dropped']} weights dropped, more than the "
+                            f"{fc_most} that the FC layers can drop")
         exact = args.exact and hop["skip"]
         verdict = ""
         if hop["dropped"] < bound or (exact and hop["dropped"] != bound):
@@ -138,13 +203,13 @@ def check_bound(args):
                             f"{'exactly' if exact else 'at least'} {bound}")
         if args.silence and not silent:
             failures.append(f"hop {hop['hop']}: the copied map is not all zero")
-        zero_words = sum(not any(word) for word in hop["copy"])
-        if args.partial and not 0 < zero_words < len(hop["copy"]):
-            failures.append(f"hop {hop['hop']}: {zero_words} of {len(hop['copy'])} copied words "
+        zero_words = sum(not any(word) for word in data)
+        if args.partial and not 0 < zero_words < len(data):
+            failures.append(f"hop {hop['hop']}: {zero_words} of {len(data)} copied words "
                             "are zero, want some but not all")
         if args.partial and hop["skip"] and hop["dropped"] <= bound:
             failures.append(f"hop {hop['hop']}: no weight dropped beyond the dead channels")
-        print(f"hop {hop['hop']}: skip {hop['skip']}, {zero_words} of {len(hop['copy'])} copied "
+        print(f"hop {hop['hop']}: skip {hop['skip']}, {zero_words} of {len(data)} copied "
               f"words zero, {hop['dropped']} weights dropped, {bound} on dead channels{verdict}")
         checked += hop["skip"]
     if not checked:
@@ -154,11 +219,43 @@ def check_bound(args):
     return failures
 
 
+def check_unskipped(path):
+    """The image has streaming convolutions and no ring with bitmap words."""
+    model = load(path)
+    if not model.stream or not any(layer.kind in SPARSE for layer in model.layers):
+        return ["the image has no streaming convolution"]
+    if any(ring_bitmaps(path)):
+        return ["the image carries bitmap words"]
+    return []
+
+
 def fc_input(hop, in_ch):
     """The FC input of a hop: the word written before the FC output word."""
     if len(hop["writes"]) < 2:
         return None
     return hop["writes"][-2][:in_ch]
+
+
+def check_fc_drops(hops, hop, args):
+    """The FC's own dropped count. Streaming convolutions drop weights too, so at a stream
+    start the count is taken from the next hop, in which the FC alone runs on the same
+    vector."""
+    if not args.at_binds:
+        got = hop.get("dropped")
+        return [] if got == args.dropped else [f"hop {hop['hop']}: {got} weights dropped, want "
+                                               f"{args.dropped}"]
+    after = [h for h in hops if h["hop"] == hop["hop"] + 1]
+    if not after or after[0].get("kinds") != 1 << tp.FC:
+        return [f"hop {hop['hop'] + 1} does not run the FC layer alone"]
+    got = after[0].get("dropped")
+    print(f"hop {hop['hop'] + 1}: FC alone, {got} weights dropped")
+    failures = []
+    if got != args.dropped:
+        failures.append(f"hop {hop['hop'] + 1}: {got} weights dropped, want {args.dropped}")
+    if hop.get("dropped", 0) < args.dropped:
+        failures.append(f"hop {hop['hop']}: {hop.get('dropped')} weights dropped, fewer than "
+                        f"{args.dropped}")
+    return failures
 
 
 def check_fc(args):
@@ -175,7 +272,7 @@ def check_fc(args):
         vector = fc_input(hop, fc.in_ch)
         if vector is None:
             continue
-        if args.at_binds and hop["hop"] not in binds:
+        if args.at_binds and hop["hop"] not in [at for _, at in binds]:
             others += any(vector)
             continue
         zero = [i for i, value in enumerate(vector) if value == 0]
@@ -184,9 +281,8 @@ def check_fc(args):
         print(f"hop {hop['hop']}: FC input zero at {shown}, {hop.get('dropped')} weights dropped")
         if zero != want:
             failures.append(f"hop {hop['hop']}: FC input zero at {zero}, want {want}")
-        if args.dropped is not None and hop.get("dropped") != args.dropped:
-            failures.append(f"hop {hop['hop']}: {hop.get('dropped')} weights dropped, want "
-                            f"{args.dropped}")
+        if args.dropped is not None:
+            failures += check_fc_drops(hops, hop, args)
         if hop["skip"] and not hop.get("dropped"):
             failures.append(f"hop {hop['hop']}: no weight dropped")
         checked += 1
@@ -204,25 +300,26 @@ def read_log(path):
     with open(path) as log:
         for line in log:
             found = re.match(r"hop figures: cycles (\d+) retired (\d+) live terms (\d+) "
-                             r"all terms (\d+) dropped (\d+) decoded (\d+)", line)
+                             r"all terms (\d+) dropped (\d+) decode cycles (\d+)", line)
             if found:
-                hops.append(dict(zip(("cycles", "retired", "live", "all", "dropped", "decoded"),
+                hops.append(dict(zip(("cycles", "retired", "live", "all", "dropped", "decode"),
                                      map(int, found.groups())), busy=[]))
                 continue
-            # layer, kind, retired terms, live terms, window, busy on retired terms
-            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%", line)
+            # layer, kind, retired terms, live terms, decode cycles, window, busy, target
+            found = re.match(r"\s+(\d+) (\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+(\d+)\s+[\d.]+%\s+\d+%",
+                             line)
             if not found and hops and re.match(r"\s+\d+ \w+\s+\d+", line):
                 raise SystemExit(f"FAIL zero_check: unparsed busy row: {line.rstrip()}")
             if found and hops:
-                live, window = int(found[4]), int(found[5])
-                busy = 100.0 * live / window if window else 0.0
+                live, window = int(found[4]), int(found[6])
+                busy = 100.0 * live / window if window else None
                 hops[-1]["busy"].append((int(found[1]), found[2], busy))
     return hops
 
 
 def check_perf(args):
-    """Frame-ready to decision against max(live terms, nonzero weights decoded), and column
-    busy of the standard and pointwise layers. The live terms are the C model's, which may
+    """Frame-ready to decision against max(live terms, decode cycles), and column busy of
+    the layers asked for. The live terms are the C model's, which may
     not exceed the terms left once the channels dead by construction are taken out."""
     model = load(args.image)
     hops = read_log(args.log)
@@ -242,23 +339,31 @@ def check_perf(args):
     if live > ceiling:
         failures.append(f"the model counts {live} live terms, more than the {ceiling} that the "
                         "dead channels leave")
-    figure = max(live, hop["decoded"])
-    limit = args.ratio * figure
+    figure = max(live, hop["decode"])
+    limit = args.ratio * figure if args.ratio else float("inf")
     verdict = "met" if hop["cycles"] <= limit else "MISSED"
     print(f"frame-ready to decision {hop['cycles']} cycles, {hop['cycles'] / figure:.3f} x "
-          f"max({live} live terms, {hop['decoded']} decoded), target {args.ratio} x: {verdict}")
+          f"max({live} live terms, {hop['decode']} decode cycles), target "
+          f"{f'{args.ratio} x: {verdict}' if args.ratio else 'none'}")
     if verdict != "met":
         failures.append(f"{hop['cycles']} cycles, over {limit:.0f}")
-    if args.busy is not None:
-        rows = [row for row in hop["busy"] if row[1] in ("conv", "pwconv")]
+    for kinds, target in ((("conv", "pwconv"), args.busy), (("dwconv",), args.busy_dw)):
+        if target is None:
+            continue
+        rows = [row for row in hop["busy"] if row[1] in kinds]
         if not rows:
-            failures.append("no standard or pointwise layer in the busy table")
+            failures.append(f"no {' or '.join(kinds)} layer in the busy table")
         for layer, kind, busy in rows:
-            miss = busy < args.busy
+            if busy is None:
+                print(f"layer {layer} {kind}: no term retired, no busy figure")
+                continue
+            miss = busy < target
             print(f"layer {layer} {kind}: column busy {busy:.1f}% on live terms, target "
-                  f"{args.busy}%{'  MISSED' if miss else ''}")
+                  f"{target}%{'  MISSED' if miss else ''}")
             if miss:
                 failures.append(f"layer {layer} {kind}: column busy {busy:.1f}%")
+    if args.dead_tiles is not None:
+        failures += check_dead_tiles(args, model)
     if args.second_max is not None:
         if len(hops) < 2:
             failures.append("no second measured hop")
@@ -268,6 +373,37 @@ def check_perf(args):
             if second > args.second_max:
                 failures.append(f"copy and FC hop of {second} cycles")
     return failures
+
+
+def reference_l0_words(tile):
+    """Word set of a tile of the reference network's first layer (3 x 3, stride 2, pad 1, on a
+    level (1, 1) map of four ten-word sub-planes)."""
+    return {w for w in (tile, tile + 9, tile + 10, tile + 19, tile + 20, tile + 29, tile + 30)
+            if w < 40}
+
+
+def check_dead_tiles(args, model):
+    """Tiles of layer 0 whose every input word the copy wrote as zero, in the first hop of
+    the trace. Such a pass drops every weight, and past tile 0 is not decoded at all. Only a
+    dead tile before a live one falls inside the layer's busy window."""
+    first = model.layers[0]
+    shape = (first.kind, first.in_ch, first.kh, first.kw, first.sy2, first.sx2, first.pad_y,
+             first.pad_x, model.ly0, model.lx0)
+    if shape != (tp.CONV, 1, 3, 3, 1, 1, 1, 1, 1, 1):
+        return ["the dead-tile count knows only the reference network's first layer"]
+    if not args.trace:
+        return ["the dead-tile count needs --trace"]
+    hops, _ = read_trace(args.trace)
+    if not hops or len(hops[0]["copy_at"]) < 40:
+        return ["no copied map in the trace"]
+    words = hops[0]["copy_at"]
+    dead = [t for t in range(10) if not any(any(words[w]) for w in reference_l0_words(t))]
+    inner = [t for t in dead if any(live not in dead for live in range(t + 1, 10))]
+    print(f"layer 0: tiles {dead} read only zero words, {len(inner)} of them before a live tile")
+    if len(inner) < args.dead_tiles:
+        return [f"{len(inner)} dead tiles of layer 0 lie before a live tile, want "
+                f"{args.dead_tiles}"]
+    return []
 
 
 def main():
@@ -281,6 +417,10 @@ def main():
     bound.add_argument("--drops", action="store_true", help="some hop must drop weights")
     bound.add_argument("--partial", action="store_true",
                        help="some copied words must be zero, and drops go beyond dead channels")
+    bound.add_argument("--with", dest="with_image", action="append", default=[],
+                       help="image of model 1, from the folder of the first image")
+    bound.add_argument("--unskipped", action="store_true",
+                       help="an image without bitmaps, whose convolutions drop nothing")
     fc = sub.add_parser("fc", help="dead elements of the FC input")
     fc.add_argument("trace")
     fc.add_argument("image")
@@ -290,9 +430,14 @@ def main():
     perf = sub.add_parser("perf", help="hop cycles and column busy of a measured hop")
     perf.add_argument("log")
     perf.add_argument("image")
-    perf.add_argument("--ratio", type=float, default=1.15)
+    perf.add_argument("--ratio", type=float, default=1.15, help="0 for no hop target")
     perf.add_argument("--busy", type=float)
     perf.add_argument("--second-max", type=int)
+    perf.add_argument("--busy-dw", type=float, help="column busy of depthwise layers")
+    perf.add_argument("--trace", help="trace of the run, for --dead-tiles")
+    perf.add_argument("--dead-tiles", type=int,
+                      help="layer 0 must have at least this many tiles on zero words before a "
+                      "live tile")
     args = parser.parse_args()
     failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf}[args.command](args)
     for failure in failures:

@@ -109,6 +109,85 @@ def stream_tpool(seed):
     return tp.stream_model(layers, rng, 12, 1)
 
 
+def input_words(model, index):
+    """Words of one input step of a streaming layer, without the bitmap word."""
+    ly, channels, vector = model.ly0, 1, False
+    for layer in model.layers[:index]:
+        ly, channels, vector = ly - layer.sy2, layer.out_ch, layer.kind in tp.VECTOR_KINDS
+    return tp.step_words(model, ly, channels, vector)
+
+
+def bitmap_fc():
+    """stream_small with RING_BITMAP on its FC layer."""
+    model = tp.stream_small_model(seed=14, sparsity=0.5)
+    index = [layer.kind for layer in model.layers].index(tp.FC)
+    return tp.set_ring(tp.pack(model), index, ring_bitmap=1)
+
+
+def bitmap_words_dw():
+    """stream_small with no room for the bitmap word in the ring of its depthwise layer,
+    which tv_post rather than the copy writes."""
+    model = tp.stream_small_model(seed=14, sparsity=0.5)
+    return tp.set_ring(tp.pack(model), 1, ring_words=input_words(model, 1))
+
+
+def bitmap_full():
+    """A full-recompute image with RING_BITMAP set in every layer, which must be ignored."""
+    model = tp.mixed_model(seed=30, sparsity=0.5, empty_last=True, minus8=True)
+    image = tp.pack(model)
+    for index in range(len(model.layers)):
+        image = tp.set_ring(image, index, ring_bitmap=1)
+    return image
+
+
+def lift_layer(layer, channels=None):
+    """Biases of the chosen output channels (all by default) raised above the most negative
+    accumulator the layer can reach, so that none of their output bytes is ever 0."""
+    channels = np.arange(layer.out_ch) if channels is None else np.asarray(channels)
+    reach = -tp.dead_bias(layer)
+    margin = np.array([-(-(1 << int(s)) // int(m)) + 1 for s, m in
+                       zip(layer.shift, layer.mult)], dtype=np.int64)
+    layer.bias = np.array(layer.bias, dtype=np.int64)
+    layer.bias[channels] = (reach + margin)[channels]
+    if layer.bias.max() >= 1 << 23:
+        raise ValueError(f"{tp.KIND_NAMES[layer.kind]} bias past 24 bits")
+    low = tp.requant(-reach, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
+    if low[channels].min() < 1:
+        raise ValueError(f"{tp.KIND_NAMES[layer.kind]} output can still reach 0")
+
+
+def lift(model):
+    """Every hidden layer lifted, so that no word, line or vector element is ever dead."""
+    for layer in model.layers[:-1]:
+        lift_layer(layer)
+    return model
+
+
+def dw_half(seed):
+    """The reference network at 80% in which exactly half the channels that feed each
+    depthwise layer are dead in every tile: layer 0 and every pointwise layer ahead of a
+    depthwise one get 32 dead channels and 32 lifted ones. The depthwise filters of the dead
+    channels keep their biases, so their tiles are bias-only."""
+    model = tp.reference_model(seed=seed, sparsity=0.8)
+    rng = np.random.default_rng(seed)
+    for index, layer in enumerate(model.layers):
+        if index + 1 < len(model.layers) and model.layers[index + 1].kind == tp.DWCONV:
+            dead = rng.choice(layer.out_ch, layer.out_ch // 2, replace=False)
+            lift_layer(layer, np.setdiff1d(np.arange(layer.out_ch), dead))
+            kill(layer, dead)
+    return model
+
+
+def stream_bands(seed):
+    """The reference streaming network with channel 0 of its last pointwise layer dead, so the
+    last plane step written before each layer 0 has bit 0 set while the copied frame does
+    not."""
+    model = tp.stream_ref_model(seed=seed, sparsity=0.5)
+    pointwise = [layer for layer in model.layers if layer.kind == tp.PWCONV]
+    kill(pointwise[-1], [0])
+    return model
+
+
 IMAGES = {
     "zero_fc_silence": lambda: fc_silence(71),
     "zero_fc_first": lambda: fc_dead(72, [0]),
@@ -116,6 +195,17 @@ IMAGES = {
     "zero_dw_pw": lambda: dw_pw(74),
     "zero_watermark": lambda: watermark(75),
     "zero_stream_tpool": lambda: stream_tpool(77),
+    "zero_dw_half": lambda: dw_half(13),
+    "zero_cost_ref": lambda: lift(tp.reference_model(seed=10, sparsity=0.5)),
+    "zero_cost_stream": lambda: lift(tp.stream_ref_model(seed=10, sparsity=0.5)),
+    "zero_stream_bands": lambda: stream_bands(10),
+}
+
+# RING_BITMAP patched into packed images, beside the packer's own bitmap rules
+PATCHED = {
+    "bad_bitmap_fc": bitmap_fc,
+    "bad_bitmap_words_dw": bitmap_words_dw,
+    "bitmap_full": bitmap_full,
 }
 
 # A weight stream error in the PW layer, whose input has dead channels
@@ -137,6 +227,13 @@ def main():
         image = tp.break_stream(IMAGES[base](), kind, str(layer), seed)
         if tp.check_rules(image) is not None:
             sys.exit(f"{name}: breaks a layer rule")
+        with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
+            out.write(image)
+    for name, make in PATCHED.items():
+        image = make()
+        verdict = tp.check_rules(image)
+        if (verdict is None) == name.startswith("bad_"):
+            sys.exit(f"{name}: the packer's layer rules give {verdict}")
         with open(os.path.join(args.folder, name + ".bin"), "wb") as out:
             out.write(image)
 
