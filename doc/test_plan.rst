@@ -1554,7 +1554,7 @@ Cover points
 Every cover point is a cover property in ``dv/sva/tv_cover_sva.sv``, except
 the four streaming points that need the stream record of the buffer checker,
 which are in ``dv/sva/tv_engine_sva.sv``, and the zero-skipping points, which
-are in the checkers of tv_loop and tv_wdec.
+are in the checkers of tv_loop, tv_wdec and tv_post.
 ``make coverage`` reads the counts from the merged coverage data of the test
 run and fails if any of them is zero or missing.
 
@@ -1627,6 +1627,19 @@ run and fails if any of them is zero or missing.
    * - A mask read as soon as the builder watermark allows it
      - ``c_builder_watermark`` (tv_loop checker, a flag window read whose
        highest word is the last one the watermark allows)
+   * - A ring bitmap word read for a streaming mask, and a streaming pass
+       with a dead channel
+     - ``c_bitmap_read``, ``c_stream_mask_dead`` (tv_loop checker)
+   * - A streaming bitmap word written
+     - ``c_post_bitmap_write`` (tv_post checker)
+   * - A pair of decode steps that places two weights, a step sent alone
+       because it ends its filter, and a second step discarded behind a
+       pass end or failure
+     - ``c_pair``, ``c_pair_cut``, ``c_pair_discard`` (tv_wdec checker)
+   * - A wholly dead pass left undecoded
+     - ``c_dead_pass`` (tv_wdec checker)
+   * - A bias-only tile-channel drained from the byte store
+     - ``c_post_bias_byte_drain`` (tv_post checker)
 
 Line and branch coverage
 ========================

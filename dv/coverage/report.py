@@ -32,7 +32,7 @@ UNITS = [
 
 # Checkers whose cover properties count towards the cover points
 COVER_SOURCES = ("dv/sva/tv_cover_sva.sv", "dv/sva/tv_engine_sva.sv", "dv/sva/tv_loop_sva.sv",
-                 "dv/sva/tv_wdec_sva.sv")
+                 "dv/sva/tv_wdec_sva.sv", "dv/sva/tv_post_sva.sv")
 
 # Cover points of the test plan and the cover properties that count them
 COVER_POINTS = [
@@ -65,6 +65,14 @@ COVER_POINTS = [
     ("dense pass with every element dead", ["c_dense_all_dead", "c_vector_all_dead"]),
     ("sparse pass that drops weights", ["c_sparse_dropped"]),
     ("mask read as soon as the builder watermark allows it", ["c_builder_watermark"]),
+    ("ring bitmap word read for a streaming mask", ["c_bitmap_read"]),
+    ("streaming pass with a dead channel", ["c_stream_mask_dead"]),
+    ("streaming bitmap word written", ["c_post_bitmap_write"]),
+    ("pair of decode steps placing two weights", ["c_pair"]),
+    ("step sent alone because it ends its filter", ["c_pair_cut"]),
+    ("second step discarded behind a pass end or failure", ["c_pair_discard"]),
+    ("wholly dead pass left undecoded", ["c_dead_pass"]),
+    ("bias-only tile-channel drained from the byte store", ["c_post_bias_byte_drain"]),
 ]
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
