@@ -281,9 +281,98 @@ layer's first pass wait for the watermark.
      - high
      - Every ring that a convolution reads carries one bitmap word per
        slot, one bit per channel, written by tv_post and by the feature
-       copy, and the streaming masks are built from these bits. This fix is
-       not in this release. Streaming convolution layers do not skip yet,
-       so the failing case cannot occur, and they run as with skipping off.
-     - ``top_zero_stream_perf_ref25`` and ``top_zero_stream_perf_ref50``,
-       which measure the miss of the dead-channel targets of the reference
-       streaming network
+       copy. The newest step's bits go straight from their writer to the
+       mask builder, and the older live steps cost at most KW - 1 bitmap
+       reads. The reference streaming network grows to 144 and 336 words
+       per model, and two still fit.
+     - ``top_zero_stream_perf_ref25`` and ``top_zero_stream_perf_ref50``
+       (dropped count against the C model, 1.15 x max(live terms, decode
+       cycles)), ``top_zero_cost`` (nothing dead, streaming and full mode),
+       ``top_zero_stream_two`` (two streaming models with dead channels side
+       by side), ``top_zero_stream_plain`` (a streaming image without
+       bitmap words) and ``top_model_bad_bitmap`` (the layer rules of the
+       bitmap flag)
+
+Two decode steps per cycle
+==========================
+
+The zero-skipping measurements showed pointwise layers bound by decoding one
+weight per cycle. With skipping on, the worst pointwise layers of the
+reference network were busy on 90.3% (50% sparsity) and 85.5% (80%) of their
+cycles, because zero regions of the features drop 20% to 44% of their
+weights. The answer, a decoder that makes up to two steps per cycle, passes
+that skip decoding when every input is dead, and a one-cycle drain of
+bias-only outputs, was reviewed in the same way before its design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Layer 0 has one input channel, so each of its passes is wholly live
+       or wholly dead. With two of its ten tiles reading all-zero features
+       at 50% sparsity, each dead pass still decodes its 288 weights (at
+       least 144 pair cycles) only to drop them, and the column retires
+       nothing meanwhile. Layer 0 is then busy for about 89% of its cycles,
+       and about 80% at 80% sparsity.
+     - high
+     - A pass whose mask marks every input channel dead is not decoded
+       unless it is its layer's first pass. Its end-of-pass token follows at
+       once with every filter empty, the first pass's error flag and its
+       dropped count, which is the token a full decode gives.
+     - ``top_zero_bands_ref50`` and ``top_zero_bands_ref80`` (layer 0 on
+       features with silent bands, busy and outputs against the C model),
+       ``top_zero_stream_bad_bands`` (a malformed stream whose later passes
+       are wholly dead, with skipping on and off), and the dead-pass cases
+       of the tv_wdec unit test
+   * - D2
+     - A steady tone settles the normalized features to zero, so about half
+       of layer 1's channels are dead in every tile. A depthwise pass at 80%
+       sparsity then has about 88 live terms but needs 128 drain cycles, two
+       per tile-channel, and the layer is busy for about 69% of its cycles.
+       Two steps per cycle does not help.
+     - high
+     - tv_post keeps each channel's requantized bias byte once it is known
+       in the layer and writes every later bias-only tile-channel or line of
+       that channel from it in one cycle.
+     - ``top_zero_dw_half`` (depthwise layers with half their channels dead
+       at 80% sparsity, tone stimulus, busy on live terms and outputs
+       against the C model) and the half-dead depthwise layers of the
+       tv_col and tv_post unit test
+   * - D3
+     - A step that ends its filter goes alone, so a 9-tap depthwise filter
+       at 80% sparsity decodes about 1.8 weights in about 1.28 cycles, and a
+       bound of half the nonzero weights runs low.
+     - low
+     - The figures count decode cycles as the C model counts pairs and lone
+       steps.
+     - ``top_zero_perf_ref25``, ``top_zero_perf_ref50`` and the streaming
+       speed figures (decode cycles of every hop from the C model), and the
+       model self-test ``top_model``, which checks the C model's count
+       against a second count written apart from it
+   * - D4
+     - With skipping on, the delivered term stream leaves out the dropped
+       weights, so the first invariant of the requirements, read literally,
+       fails at the reset value.
+     - low
+     - The invariant reads: the delivered terms and the terms of the
+       dropped weights together equal the CSD expansion of the dense
+       weights, and a weight is dropped only where its input channel is
+       dead for the pass. It is checked at the drop stage's input and
+       output.
+     - the tv_wdec checker in every unit and top-level test. The drop-stage
+       proof of ``make formal`` is not built yet.
+   * - D5
+     - The newest input step of a streaming layer 0 is written by the
+       feature copy, not by tv_post, so taking the newest bits from tv_post
+       would use another layer's bits.
+     - low
+     - Layer 0's newest bits come from the copy.
+     - ``top_zero_stream_bands`` (a dead channel in the last layer before
+       a layer 0 whose frame is never zero) and ``top_zero_stream_silence``
+       (every frame zero), dropped count against the C model
