@@ -19,7 +19,12 @@ foreach lib $::env(TV_LIBS) {
   read_liberty -corner $corner $lib
 }
 read_verilog $netlist
-link_design tv_top
+# TV_TOP names the module of a unit netlist; the block is tv_top
+if {[info exists ::env(TV_TOP)]} {
+  link_design $::env(TV_TOP)
+} else {
+  link_design tv_top
+}
 read_sdc $sdc
 
 # The reset net has no buffer tree until placement, so its fanout of over ten

@@ -190,6 +190,25 @@ pnr-synth-%:
 	@sed -n 's/^ *\([0-9]*\) *[^ ]* cells$$/$* \1 cells/p' \
 	  $(PNR_WORK)/reports/asap7/$*/base/synth_stat.txt
 
+# Post-synthesis timing of one run's netlist, at both corners, with the
+# block's timing script and the synthesis SDC
+pnr-synth-timing-%:
+	@mkdir -p $(PNR_WORK)/synth_timing/$*
+	@set -e; for corner in wc bc; do \
+	  upper=$$(echo $$corner | tr a-z A-Z); \
+	  TV_NETLIST=$(PNR_WORK)/results/asap7/$*/base/1_2_yosys.v \
+	  TV_TOP=$(call pnr_module,$*) \
+	  TV_SDC=syn/constraint.sdc \
+	  TV_REPORT_DIR=$(PNR_WORK)/synth_timing/$* \
+	  TV_CORNER=$$corner \
+	  TV_LIBS="$$($(PNR_FLOW) $(call pnr_args,$*) print-$${upper}_LIB_FILES | \
+	    sed -n 's/^[A-Z]*_LIB_FILES: //p')" \
+	  $(STA) -no_splash -exit syn/timing.tcl > $(PNR_WORK)/synth_timing/$*/sta_$$corner.log 2>&1 \
+	    || { tail -20 $(PNR_WORK)/synth_timing/$*/sta_$$corner.log; exit 1; }; \
+	done
+	@cat $(PNR_WORK)/synth_timing/$*/summary_wc.txt
+	@tail -2 $(PNR_WORK)/synth_timing/$*/summary_bc.txt
+
 # Margin between the free and the gated clock trees, from the flat netlist of
 # make synth. No unit run holds both trees.
 pnr-gated-skew: pnr-gated-skew-wc pnr-gated-skew-bc
