@@ -9,24 +9,26 @@ is reported, but its failure does not fail the run.
 Failing tests
 =============
 
-- ``top_zero_perf_ref25``: in the reference network with 25% of each hidden
-  layer's channels dead, the column is busy on live terms for 88.2% of
-  pointwise layer 2 and 78.6% of pointwise layer 4, against 92%. Those layers
-  drop 42% and 49% of their weights, because zero regions of the features
-  add to the dead channels, and past about a third of the weights dropped a
-  layer is bound by decoding one weight per cycle, not by the column (18,095
-  and 16,122 live terms against 20,480 weights decoded). The hop still meets
-  its own target at 1.082 x max(live terms, decoded weights). A faster
-  decoder is not part of zero-skipping.
-- ``top_zero_stream_perf_ref25``: the reference streaming network with 25%
-  of its hidden channels dead takes 19,223 cycles from frame-ready to
-  decision, 1.323 x max(live terms, decoded weights) against 1.15 x, and its
-  column is busy on live terms for 58.1% to 66.5% of its pointwise layers
-  against 92%, because its convolution layers do not skip yet
-  (``zero_stream_bitmaps``).
-- ``top_zero_stream_perf_ref50``: the same network with 50% of its hidden
-  channels dead takes 19,223 cycles, 1.598 x max(live terms, decoded
-  weights) against 1.15 x, for the same reason.
+- ``top_zero_bands_ref80``: the same as ``top_zero_bands_ref50`` at 80%
+  sparsity, where layer 0 is busy for 77.0% of its cycles.
+- ``top_zero_bands_ref50``: layer 0 of the reference network on features
+  whose tiles 2 to 5 read only zeros is busy for 89.6% of its cycles at 50%
+  sparsity, against 92%. The four dead passes are not decoded, as the
+  design review's D1 asks, but each leaves 64 bias-only tile-channels that tv_post writes in tile order
+  (the first of each channel through the requantizer in two cycles, the
+  later ones from the byte store in one). The column fills its two banks and
+  two staging entries behind them and stops, about 310 cycles in all.
+  Writing a dead pass's words in the cycles that live work leaves free would
+  keep the column going, but it changes the order of a layer's writes, which
+  the specification and the testbench's write check fix today. Outputs and
+  dropped counts match the C model.
+- ``top_zero_dw_half``: in the reference network at 80% sparsity with
+  exactly half of each depthwise layer's channels dead, depthwise layer 1 is
+  busy on live terms for 66.1% of its cycles, against 70% (layers 3 to 9:
+  77.3% to 89.4%). Its producer, layer 0, also ends in wholly dead tiles,
+  and layer 1's banks wait until tv_post has written layer 0's 448 bias-only
+  words, because a layer's writes finish before the next layer's begin.
+  Outputs and dropped counts match the C model.
 
 Missed targets and open figures
 ===============================
@@ -60,19 +62,23 @@ Missed targets and open figures
   of hold slack from free to gated flops at the fast corner after routing
   (``make pnr-gated-run``).
 
-- ``zero_stream_bitmaps``: the convolution layers of a streaming model do
-  not skip. The bitmap word per ring slot, written by tv_post and by the
-  feature copy, which the streaming masks need because a slot word packs the
-  lines of many channels, is not built, and neither are the descriptor flag,
-  the larger footprints and the layer checks that go with it. Streaming FC
-  layers skip. The cover point of a bitmap read does not exist yet.
-- ``zero_signoff``: synthesis, layout and the gate-level tests have not been
-  run on the RTL with zero-skipping. The synthesis, layout and gate-level
-  figures in the README and in ``doc/timing.rst`` were measured on the RTL
-  before it. The changed units are tv_act, tv_loop, tv_wdec, tv_sched (its
-  hop tracking), tv_reg and the wiring of tv_top. The layout harness
-  ``tv_loop_gated`` does not yet connect the mask builder's ports, and the
-  gate-level hop runs with ``CTRL.ZERO_SKIP`` at 0.
+- ``zero_signoff``: ``make synth``, layout and the gate-level tests have not
+  been run on the RTL with zero-skipping. The synthesis, layout and
+  gate-level figures in the README and in ``doc/timing.rst`` come from the
+  RTL before it, except the synthesis of tv_wdec alone. The changed units
+  are tv_act, tv_loop, tv_wdec, tv_post, tv_sched, tv_reg and the wiring of
+  tv_top. The gate-level hop runs with ``CTRL.ZERO_SKIP`` at 0, and the
+  layout harness ``tv_loop_gated`` leaves the older streaming and mask
+  builder ports of tv_loop unconnected, so most of the builder is pruned
+  there.
+- ``pnr_wdec_size``: tv_wdec synthesizes alone to 48,292 cells with two
+  decode steps per cycle (``make pnr-synth-tv_wdec``), mostly its banks of
+  64 multiple comparators, which is past the 40,000 cells up to which a unit
+  is laid out whole. ``make pnr-tv_wdec`` still runs it whole, and has not
+  been run on this RTL.
+- ``zero_formal``: the proofs of the drop stage of tv_wdec and of the zero
+  flags of tv_act are not built. The drop-stage invariant and the flags are
+  checked by the bound checkers in simulation only.
 
 Weaknesses
 ==========
@@ -83,17 +89,38 @@ Weaknesses
   of a sub-plane). Such a pass keeps a channel live that is zero wherever it
   is really read. In the C model's self-test this left 60 of 7,318 truly dead
   channels live, in 43 of 2,815 passes.
-- ``zero_busy_rule``: the column-busy targets of the full computation (92%
-  and 70%) assume that no weight is dropped. In a test with skipping on, a
-  layer that drops weights and misses its busy target passes when its window
-  is at most 1.15 x max(live terms, weights decoded), the bound of
-  zero-skipping. The full-computation figures are measured with skipping off
-  by the ``test-top-perf-*-off`` targets.
 - ``zero_plane_bound``: the mask builder keeps the word set of a pass in 64
   bits, because the layer rules keep every full-mode plane at 64 words or
   fewer. A later rule that allowed larger planes would need a wider set; a
   bound assertion catches such a plane in simulation only.
 
+- ``wdec_pass_time``: the pass-time table of the tv_wdec specification bounds
+  a pass with dead channels by its terms plus its decode cycles plus 6, as
+  if decoding and the column never overlapped. Measured passes come much
+  closer to the larger of the two, and the top-level busy targets are met,
+  but the unit test holds such a pass to the loose bound only. The row for
+  passes without dead channels is not a bound for every stream either (the
+  specification gives one that exceeds it), and the unit test has no such
+  stream.
+- ``wdec_single_steps``: tv_wdec also sends a step alone when its window
+  does not hold the five bytes a pair may need, or when the weight FIFO has
+  room for one weight but not two. The second happens mostly while the
+  column sets the pace, so it costs no term cycle, but the hardware's decode
+  cycles can exceed the count of the two-step rule that the C model gives.
+- ``wdec_decode_size``: tv_wdec_decode holds about 660 lines of logic, past
+  the 600 at which a module is split.
+- ``post_record_supply``: a run of byte-store drains in tv_post takes one
+  parameter record per cycle, that is one slot word every four cycles, so
+  it waits whenever the slot arbiter falls behind. The unit test grants the
+  slot port at once.
+- ``stream_mask_reads``: the bitmap reads of a streaming mask use the
+  byte-zero read port of tv_act, where term reads and writes of the same
+  buffer come first. They are normally issued before the layer's barrier,
+  but a busy buffer can push them past it, and that wait has not been
+  measured at the top level.
+- ``sched_stream_proof_bitmap``: the ``sched_stream`` proof leaves the two
+  bitmap outputs of tv_sched_stream unconnected, so it says nothing about
+  them. They are checked by the tv_sched unit test and the bound checkers.
 - ``fft_rotator_margin``: the first FFT stage's rotator residue lies only
   1.5 dB below that stage's rounding (rms over the test frames). The choice
   was made on rms error at the output with windowed signals. Judged by peak
