@@ -689,7 +689,8 @@ run in which no event followed the warm-up.
      - the reference network made causal (CONV 3x3 with ``SY2`` and ``SX2``
        at ``LY0`` = 1, five DW 3x3 + PW blocks, GAPOOL, TPOOL of 32, FC to
        12), 50%, 50%, 30% and 80%
-     - warm-up of 84 hops, 136 words in buffer 0 and 321 in buffer 1
+     - warm-up of 84 hops, 144 words in buffer 0 and 336 in buffer 1 with
+       the bitmap words
    * - ``stream_small``, ``stream_small_b``
      - CONV 3x3 stride 2 (1 to 8), DW 3x3, PW 8 to 16, GAPOOL, TPOOL of 4,
        FC to 4
@@ -1023,6 +1024,13 @@ the mask of every pass from the data the block wrote, and checks the terms of
 each pass against its live weights, so a dropped weight that should have run,
 or the reverse, is a term mismatch.
 
+Streaming convolutions skip when their input ring carries bitmap words. The
+packer sets ``RING_BITMAP`` on every streaming CONV, DWCONV and PWCONV layer
+by default and sizes Ws to hold the word, so every streaming test runs on
+bitmaps unless its image was packed without them. The C model predicts the
+bitmap words that the copy and tv_post write together with the step, and
+builds each streaming mask from the bitmaps of the live kernel columns.
+
 After every hop, in every top-level test, a reader process reads
 ``PERF_COL_BUSY`` and ``PERF_DROPPED`` and compares them with the model's live
 terms and dropped weights of that hop. The reader takes the APB bus ahead of
@@ -1046,7 +1054,7 @@ Plusargs
      - Writes every copy word, output word, logit, popped event and bind, and
        for each hop its setting, its cycles from frame-ready to the last
        decision, the layer kinds handed over and the model's live terms,
-       terms without skipping, dropped weights and decoded weights, then the
+       terms without skipping, dropped weights and decode cycles, then the
        two registers as read.
    * - ``+steady``
      - PCM noise drawn from the sample index, so that two runs hear the same
@@ -1054,6 +1062,9 @@ Plusargs
    * - ``+pcm=silence``, ``+pcm=tone``
      - Zero samples, or the two tones without noise, which leaves the bands
        far from both tones at the floor.
+   * - ``+pcm=bands``
+     - As ``tone``, with a second tone of 6 kHz on channel 0. Channel 0 then
+       has live bands near 440 Hz and 6 kHz and silent bands between them.
    * - ``+mel_offset=N``
      - ``LOG_OFFSET`` of the front end, 30 by default. With 20 a band at the
        floor gives a feature of exactly 0, so silence copies zero words.
@@ -1068,7 +1079,9 @@ output channels of every hidden ReLU or ReLU6 layer and gives them a bias
 below any accumulator the weights can reach, so they are 0 whatever the
 input. ``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
-``build.sh`` runs it beside the image list.
+``build.sh`` runs it beside the image list. It also sets ``RING_BITMAP`` and
+Ws in packed images where the packer's own ``--bad`` rules do not reach,
+and raises the biases of the cost images.
 
 .. list-table:: Images for zero-skipping
    :header-rows: 1
@@ -1113,6 +1126,36 @@ chosen by hand. It empties their filters and zeroes their biases, and
      - reference streaming network whose TPOOL scales its sum by 1/256
      - none, but one step over 32 rounds to 0 in every channel, so the FC
        input of the first hop of a stream is all zero
+   * - ``zero_dw_half``
+     - reference network, seed 13, 80%
+     - half the outputs of layer 0 and of each pointwise layer that feeds a
+       depthwise layer, with the other half lifted above 0, so every
+       depthwise layer has exactly 32 empty filters in every tile, whose
+       biases give bias-only tiles
+   * - ``zero_stream_bands``
+     - reference streaming network, seed 10, 50%
+     - channel 0 of the last pointwise layer, so bit 0 of the last plane step
+       that tv_post writes before each layer 0 is set
+   * - ``stream_ref_plain25``
+     - ``stream_ref_dead25`` packed with ``--no-bitmaps``
+     - as ``stream_ref_dead25``, but no ring carries bitmap words
+   * - ``zero_cost_ref``, ``zero_cost_stream``
+     - ``reference_0`` and ``stream_ref_0`` with every hidden bias raised
+       above the most negative accumulator the layer can reach
+     - none. No hidden output byte can be 0, so no word, line or vector
+       element is ever dead
+   * - ``bad_bitmap_gapool``, ``-tpool``, ``-fc``
+     - ``stream_small`` (seed 14) with ``RING_BITMAP`` set on its GAPOOL,
+       TPOOL or FC layer
+     - ``MODEL_BAD``
+   * - ``bad_bitmap_words``, ``-words-dw``
+     - ``stream_small`` with Ws equal to the step's words and the flag set,
+       in layer 0 (one word, written by the copy) or in layer 1 (three words,
+       written by tv_post)
+     - ``MODEL_BAD``
+   * - ``bitmap_full``
+     - ``mixed`` with ``RING_BITMAP`` set in every layer
+     - none. A full-recompute model ignores the flag and must run
 
 Checks
 ~~~~~~
@@ -1129,10 +1172,22 @@ when its bias requantizes to 0 with the largest and with the smallest
 accumulator that INT8 inputs can reach through its live inputs. Layer 0's
 input is dead when every copied word is zero, and deadness carries through
 the layers. Every hop with skipping on must drop at least those weights,
-since zero words in the data only add drops. A streaming hop counts its FC
-layers only. ``fc`` finds the FC input in the trace (the word written just
+since zero words in the data only add drops. A streaming hop counts the
+layers that run in it, worked out from the hop of the stream (a stride-2
+layer runs on its even input steps, an FC layer and everything behind it in
+every hop). Its convolutions count only where their input ring carries
+bitmaps, and its layer 0 only when every frame of the run is silent. With
+``--with IMAGE`` the bound adds model 1's image, and with ``--unskipped`` the
+image must carry no bitmaps and no hop may drop more weights than its FC
+layers hold. ``fc`` finds the FC input in the trace (the word written just
 before the FC output) and checks which of its elements are zero. ``perf``
 reads the figures and the column-busy table of a measured hop from the log.
+With ``--dead-tiles N`` it also reads the copied map from the trace and
+counts the tiles of the reference network's first layer whose word set is
+all zero. At least N of them must lie before a live tile, because only those
+fall inside the layer's busy window. ``zero_compare --no-drops`` fails a hop
+that has a dead input, since the cost figure is defined only for hops without
+one.
 
 For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
 in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and
@@ -1161,8 +1216,10 @@ Targets
        input all zero
    * - ``test-top-zero-fc-stream``
      - ``zero_stream_tpool``, rebound after 11 hops, then 4 more
-     - FC input all zero with exactly 63 weights dropped in the first hop of
-       both streams, nonzero in some later hop
+     - FC input all zero in the first hop of both streams, nonzero in some
+       later hop. Exactly 63 weights dropped in the second hop of each stream,
+       where the FC alone reads the same vector again, because the streaming
+       convolutions of the first hop drop weights too
    * - ``test-top-zero-fc-first``, ``-fc-last``
      - ``zero_fc_first`` and ``zero_fc_last``, two hops
      - FC input zero at element 0, or 63, and nowhere else
@@ -1203,9 +1260,10 @@ Targets
        (``+causal``)
      - As above
    * - ``test-top-zero-cost``
-     - ``reference_0`` for 3 hops and ``stream_ref_0`` for 12, skipping on
-       and off
-     - See the figures below
+     - ``reference_0`` and ``zero_cost_ref`` for 3 hops, ``stream_ref_0`` and
+       ``zero_cost_stream`` for 12, skipping on and off
+     - See the figures below. The two lifted images must drop nothing in any
+       hop (``--no-drops``)
    * - ``test-top-zero-perf-ref25``, ``-perf-ref50``
      - One measured hop of ``reference_dead25`` and ``reference_dead50``
        (``perf``)
@@ -1214,18 +1272,56 @@ Targets
      - ``stream_ref_dead25`` and ``stream_ref_dead50`` as in
        ``test-top-stream-perf-ref50``
      - See the figures below
+   * - ``test-top-zero-stream-two``
+     - ``stream_ref_dead25`` as model 0 and ``stream_ref_dead50`` as model
+       1, six hops
+     - ``bound`` over both images, so the streaming convolutions of both
+       models drop the weights of their dead channels
+   * - ``test-top-zero-stream-plain``
+     - ``stream_ref_plain25``, six hops
+     - ``bound --unskipped``: only the FC layer drops, and every streaming
+       convolution retires all its terms
+   * - ``test-top-zero-stream-bands``
+     - ``zero_stream_bands`` on the tones (``+mel_offset=20``), 12 hops
+     - ``bound``. The copied frame is never all zero while tv_post's last
+       step has bit 0 set, so layer 0 must not drop anything
+   * - ``test-top-zero-stream-silence``
+     - ``stream_ref_0`` on silence (``+mel_offset=20``), six hops
+     - ``bound --silence``: every frame is zero, so every weight of layer 0
+       is dropped
+   * - ``test-top-zero-bands-ref50``, ``-bands-ref80``
+     - One measured hop of ``reference_0`` and ``reference_80`` on
+       ``+pcm=bands`` (``+mel_offset=20``)
+     - ``perf`` with ``--dead-tiles 2``, column busy of every layer on live
+       terms, and at 50% the hop figure
+   * - ``test-top-zero-dw-half``
+     - One measured hop of ``zero_dw_half`` on the tones
+       (``+mel_offset=20``)
+     - ``perf``, column busy of the depthwise layers on live terms
+   * - ``test-top-model-bad-bitmap``
+     - ``bad_bitmap_gapool``, ``-tpool``, ``-fc``, ``-words`` and
+       ``-words-dw`` as model 1 and ``bad_bitmap_words`` as model 0 beside
+       ``minimal``, then ``bitmap_full`` as a control
+     - ``MODEL_BAD`` from the block and the C model for each bad image, and
+       a clean run of ``bitmap_full``
 
-The live terms and decoded weights of a hop are the C model's. A live term
-belongs to a weight whose input is not dead, by the masks of skipping in
-full-mode convolutions and FC layers, and in a streaming convolution by the
-lines of each ring step that a kernel column reads, although streaming
-convolutions still retire every term. The decoded weights are the nonzero
-weights of every sparse pass, dropped or not, plus the dense words fetched.
-``perf`` also counts from the image the terms left once the channels dead by
-construction are taken out, and the model's live terms may not exceed them.
-Column busy is taken as the live terms of a layer over its window. Because
-streaming convolutions do not skip yet, the two streaming speed targets and
-the streaming column busy are missed.
+The live terms and decode cycles of a hop are the C model's. A live term
+belongs to a weight whose input is not dead, by the mask of its pass. With
+bitmaps the column retires exactly the live terms, and a streaming image
+without bitmaps retires every term of its convolutions. The decode cycles
+count the pairs and lone steps of every sparse pass by the two-step rule, and
+none for a wholly dead pass that is not its layer's first. ``perf`` also
+counts from the image the terms left once the channels dead by construction
+are taken out, and the model's live terms may not exceed them. Column busy
+is taken as the live terms of a layer over its window.
+
+The busy targets hold with skipping on, and a layer that drops weights gets
+no allowance for it. The C model's busy table holds every standard and
+pointwise layer to 92% and every depthwise layer to 70% on the terms retired,
+in ``test-top-perf-ref30``, ``-ref50`` and ``-ref80`` as in their ``-off``
+twins. Tests that measure
+networks outside the targets (dead channels, silent bands) pass ``+busy=0``
+and hold only the figures that ``perf`` is given.
 
 .. list-table:: Zero-skipping figures
    :header-rows: 1
@@ -1242,7 +1338,7 @@ the streaming column busy are missed.
      - at most 16 cycles above
      - ``test-top-zero-cost``
    * - Frame-ready to decision, 25% and 50% dead
-     - at most 1.15 x max(live terms, decoded weights)
+     - at most 1.15 x max(live terms, decode cycles)
      - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
        ``-stream-perf-ref50``
    * - Column busy on live terms, CONV and PWCONV, 25% dead
@@ -1251,6 +1347,14 @@ the streaming column busy are missed.
    * - Streaming copy and FC hop, 25% and 50% dead
      - at most 2,000 cycles
      - ``-stream-perf-ref25``, ``-stream-perf-ref50``
+   * - Column busy on live terms, first layer on silent bands at 50% and
+       80% sparsity, and every other layer of that hop
+     - at least 92% (CONV, PWCONV), 70% (DWCONV)
+     - ``test-top-zero-bands-ref50``, ``-bands-ref80``
+   * - Column busy on live terms, depthwise layers with half their inputs
+       dead at 80% sparsity
+     - at least 70%
+     - ``test-top-zero-dw-half``
 
 Performance figures
 ===================
@@ -1392,7 +1496,7 @@ Design-review cases
    * - M1
      - Ring use per buffer was miscounted
      - ``test-top-stream-two``, ``test-top-stream-two-perf`` (two reference
-       streaming networks, 457 words each)
+       streaming networks, 480 words each with bitmaps)
    * - M2
      - A restart keeps the old smoothing and hysteresis state
      - ``test-top-stream-restart`` (overrun with every class on),
@@ -1412,9 +1516,29 @@ Design-review cases
        and ``-fc-last``, cover point ``c_dense_all_dead``
    * - Z2
      - Word flags seldom find a dead channel in a streaming ring slot
-     - Its fix, a bitmap word per slot, is not built, and streaming
-       convolutions do not skip. ``test-top-zero-stream-perf-ref25`` and
-       ``-ref50`` measure the resulting miss (known issues)
+     - ``test-top-zero-stream-perf-ref25`` and ``-ref50`` (speed with
+       bitmaps), ``test-top-zero-stream-two``, ``test-top-zero-cost``
+       (``zero_cost_stream``), ``test-top-zero-stream-plain``,
+       ``test-top-model-bad-bitmap``
+   * - D1
+     - A wholly dead pass of layer 0 still decodes its weights
+     - ``test-top-zero-bands-ref50`` and ``-bands-ref80`` (four dead tiles
+       between live ones)
+   * - D2
+     - Bias-only tile-channels of a depthwise layer with half its channels
+       dead hold the drain at two cycles each
+     - ``test-top-zero-dw-half``
+   * - D3
+     - Decode budgets counted as half the weights
+     - The hop figures of ``test-top-zero-perf-ref25``, ``-ref50`` and the
+       streaming twins use the C model's decode cycles
+   * - D4
+     - The term invariant fails literally with skipping on
+     - The C model's term check in every test (delivered terms against the
+       live weights of each pass)
+   * - D5
+     - A streaming layer 0 took its newest bits from tv_post
+     - ``test-top-zero-stream-bands`` and ``test-top-zero-stream-silence``
 
 Cover points
 ============

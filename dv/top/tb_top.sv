@@ -50,7 +50,7 @@ module tb_top;
   import "DPI-C" function longint tvm_dpi_hop_live_terms();
   import "DPI-C" function longint tvm_dpi_hop_all_terms();
   import "DPI-C" function longint tvm_dpi_hop_dropped();
-  import "DPI-C" function longint tvm_dpi_hop_decoded();
+  import "DPI-C" function longint tvm_dpi_hop_decode_cycles();
   import "DPI-C" function void tvm_dpi_set_zero_skip(input int on);
   import "DPI-C" function int tvm_dpi_busy_report(input int enforce);
   import "DPI-C" function void tvm_dpi_dump_open(input string path);
@@ -434,7 +434,8 @@ module tb_top;
   endfunction
 
   // +pcm=silence sends zeros, and +pcm=tone leaves out the noise, so that the bands far from
-  // both tones stay at the floor
+  // both tones stay at the floor. +pcm=bands adds a 6 kHz tone to channel 0, so that its
+  // silent bands lie between two live ones.
   string pcm_mode = "noise";
 
   function automatic logic [31:0] pcm_sample(longint n);
@@ -444,8 +445,10 @@ module tb_top;
     phase0 = 2.0 * 3.14159265358979 * 440.0 * real'(n) / 16000.0;
     phase1 = 2.0 * 3.14159265358979 * (1200.0 + 0.05 * real'(n % 16000)) * real'(n) / 16000.0;
     noise = real'(pcm_steady ? steady_noise(n) : $urandom_range(0, 4000)) - 2000.0;
-    if (pcm_mode == "tone") noise = 0.0;
+    if (pcm_mode == "tone" || pcm_mode == "bands") noise = 0.0;
     ch0 = int'(8000.0 * $sin(phase0) + noise);
+    if (pcm_mode == "bands")
+      ch0 += int'(6000.0 * $sin(2.0 * 3.14159265358979 * 6000.0 * real'(n) / 16000.0));
     ch1 = int'(2000.0 * $sin(phase1));
     return {16'(ch1), 16'(ch0)};
   endfunction
@@ -621,8 +624,8 @@ module tb_top;
         if (trace) begin
           $fwrite(trace, "hop %0d end cycles %0d kinds %h", hop_number,
                   hop_last_done > hop_start_cycle ? last_hop_cycles : -1, hop_kinds);
-          $fdisplay(trace, " terms %0d all %0d dropped %0d decoded %0d", want_col_busy,
-                    tvm_dpi_hop_all_terms(), want_dropped, tvm_dpi_hop_decoded());
+          $fdisplay(trace, " terms %0d all %0d dropped %0d decode_cycles %0d", want_col_busy,
+                    tvm_dpi_hop_all_terms(), want_dropped, tvm_dpi_hop_decode_cycles());
         end
       end
     end else begin
@@ -818,7 +821,8 @@ module tb_top;
              real'(last_hop_cycles) / real'(tvm_dpi_hop_terms()));
     $display("hop figures: cycles %0d retired %0d live terms %0d all terms %0d dropped %0d%s%0d",
              last_hop_cycles, tvm_dpi_hop_terms(), tvm_dpi_hop_live_terms(),
-             tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(), " decoded ", tvm_dpi_hop_decoded());
+             tvm_dpi_hop_all_terms(), tvm_dpi_hop_dropped(), " decode cycles ",
+             tvm_dpi_hop_decode_cycles());
   endtask
 
   function automatic int load_image(input int id, input string name);
@@ -2613,7 +2617,7 @@ module tb_top;
       if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
     end
     if ($value$plusargs("pcm=%s", pcm_mode) && pcm_mode != "silence" && pcm_mode != "tone" &&
-        pcm_mode != "noise")
+        pcm_mode != "bands" && pcm_mode != "noise")
       fail({"unknown PCM source ", pcm_mode});
     if ($value$plusargs("mel_offset=%d", mel_offset)) ;
     if ($value$plusargs("busy=%d", busy_enforce)) ;
