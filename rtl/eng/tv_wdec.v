@@ -209,12 +209,15 @@ module tv_wdec (
   wire dense_done;
   wire out_idle;
 
-  wire quiet = sparse_idle && out_idle && !cur_active;
+  // A dense pass hands over in the cycle its EOP is taken. The term port
+  // still shows that EOP, and the dense path keeps nothing else of the pass.
+  wire cur_free = !cur_active || dense_done;
+  wire quiet = sparse_idle && out_idle && cur_free;
 
   // A sparse pass may restart in the cycle in which the previous pass's last
   // step sits in the drop stage. That step still sees the old mask, because
   // cur_dead only takes the new one at the end of the cycle.
-  assign restart = next_valid && head_ready && !cur_active && (!(next_dense || cur_dense) || quiet);
+  assign restart = next_valid && head_ready && cur_free && (!(next_dense || cur_dense) || quiet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
