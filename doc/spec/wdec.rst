@@ -450,10 +450,18 @@ From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
 has a single weight far from the next one.
 
-With ``loop_term_ready`` held high and immediate grants, a pass must end
-within the following number of cycles, counted from the cycle after the
-previous pass's EOP is taken (or from its request on an idle decoder). Terms
-include the EOP, and decode cycles are those of the two-step rule.
+With ``loop_term_ready`` held high and immediate grants, every pass ends
+within the number of cycles in the table below. We count up to and including
+the cycle in which the pass's EOP is taken, starting at the later of two
+cycles:
+
+* the cycle after the previous pass's EOP is taken;
+* the eighth cycle after the pass's request is taken, or the fourth for an
+  undecoded dead pass.
+
+Terms include the EOP, and decode cycles are those of the two-step rule. A
+sparse pass whose previous pass was dense may take 2 cycles more than its
+row.
 
 .. list-table:: Pass time at full rate
    :header-rows: 1
@@ -461,19 +469,50 @@ include the EOP, and decode cycles are those of the two-step rule.
    * - Pass
      - Cycles at most
    * - Sparse, no dead channel
-     - max(terms, decode cycles) + 4
-   * - Sparse, some channels dead
-     - max(terms, decode cycles) + 32
-   * - Undecoded dead pass, queued behind another pass
+     - max(terms, decode cycles) + 6
+   * - Sparse, some input channels dead
+     - terms + decode cycles + 6
+   * - Undecoded dead pass
      - 5
-   * - Undecoded dead pass, idle decoder
-     - 8
+   * - Dense
+     - terms + 2
 
-The margin with dead channels is larger because dropped weights come in
-runs. Inside a run the decoder is the bound and the weight FIFO drains, and
-between runs the column is the bound, so the two do not overlap perfectly.
-The 5x5 layer from 256 to 4 channels with half its inputs dead comes closest
-at 30 cycles per pass.
+A sparse pass restarts at the earliest while the previous pass's last step
+is in the drop stage, and issues its first group one cycle before that pass's
+EOP can be taken. After its last group it needs 7 more cycles to its EOP, or
+8 when its last weight has two digits, because the weight waits in the drop
+stage for the end of the pass. A decoder-bound pass can therefore end 6
+cycles after max(terms, decode cycles).
+Behind a dense pass the restart comes only in the cycle the dense EOP is
+taken, because both paths share the word window and the term port, which
+adds 2 cycles.
+
+The second starting point covers a request taken late. A queued request
+first fetches its two head words, so its first group cannot issue before the
+sixth cycle after the request. The eighth cycle after the request then plays
+the part of the cycle after the previous EOP. This start latency cannot hide behind a previous pass that lasts only a few
+cycles. For example, back-to-back passes over the stream ``0x05 0xF0 0xF0
+0x33`` (3 terms, 2 decode cycles) take 8 cycles each from the previous EOP,
+because each request is taken only 7 cycles before that EOP. The same rule
+covers a pass on an idle decoder. An undecoded dead pass fetches no head
+words and starts 4 cycles sooner.
+
+With dead channels the decoder and the column take turns. A run of live
+weights fills the weight FIFO while the column is the bound, and a run of
+dropped weights keeps the decoder busy while the FIFO drains. Every step in
+flight holds a FIFO entry until the drop stage, dropped or not. The FIFO
+therefore cannot bridge long runs, and the two overlap only in part. What
+holds is that in every cycle the column sends a term or the decoder issues a
+group. For
+example, the 3x3 layer from 8 to 16 channels at 30% zeros with only its
+first and last input channel live takes 440 cycles for 309 terms and 397
+decode cycles.
+
+The first row rests on the weight FIFO covering the change from a
+column-bound stretch to a decoder-bound one. A stream that follows a long
+column-bound stretch with a long run of steps without weights, such as a
+filter of 30 weights of 7 followed by 60 pruned filters, can exceed it, and
+such a pass meets only the bound of the second row.
 
 Verification
 ------------
@@ -492,7 +531,9 @@ elements. The reference drops the weights of dead channels after its walk of
 the bytes, so it knows nothing of the decoder's stages. It gives the terms,
 tags, empty counts, the error flag and the dropped count of each pass, and
 the testbench checks every drop report against it, in pass order and no later
-than the cycle after the EOP is taken. For every grant of a dense pass it
+than the cycle after the EOP is taken. At full rate it holds every pass to
+its row of the pass time table, with decode cycles from its own walk of the
+steps. For every grant of a dense pass it
 checks that the word belongs to an element the pass runs. Three small FC
 layers with one input, two inputs and two groups add passes that fetch only
 one or two words.
