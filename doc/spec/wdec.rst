@@ -509,10 +509,13 @@ first and last input channel live takes 440 cycles for 309 terms and 397
 decode cycles.
 
 The first row rests on the weight FIFO covering the change from a
-column-bound stretch to a decoder-bound one. A stream that follows a long
-column-bound stretch with a long run of steps without weights, such as a
-filter of 30 weights of 7 followed by 60 pruned filters, can exceed it, and
-such a pass meets only the bound of the second row.
+column-bound stretch to a decoder-bound one, and it is not a guarantee. A
+stream that follows a long column-bound stretch with a long run of steps
+without weights exceeds it, and such a pass meets only the bound of the
+second row. For example, a 3x3 layer from 4 to 64 channels whose first
+filter holds 36 weights of 7 and whose other 63 filters are pruned has 73
+terms and 80 decode cycles per pass, and a pass queued behind another takes
+115 cycles.
 
 Verification
 ------------
