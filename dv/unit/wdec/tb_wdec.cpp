@@ -488,7 +488,7 @@ struct Bench {
   long last_eop_cycle = -1;
   int last_eop_layer = 0;
   std::vector<PassTiming> timings;
-  long slow_kinds[3] = {0, 0, 0}, idle_over = 0;
+  long row_over[4] = {0, 0, 0, 0}, row_margin[4] = {1000000, 1000000, 1000000, 1000000};
 
   // Long stretches of loop_term_ready low, to fill the weight FIFO
   bool stretches = false;
@@ -695,23 +695,28 @@ struct Bench {
       errors++;
     }
 
-    // Pass time bounds. Decoded passes on an idle decoder also carry the
-    // start of the pipeline and are only tallied.
-    long bound = -1;
-    if (cur.undecoded)
-      bound = queued ? 5 : 8;
-    else if (!dense && queued)
-      bound = ideal + (cur.dead.none() ? 4 : 32);
-    else if (!dense)
-      idle_over = std::max(idle_over, cycles - ideal);
-    if (bound >= 0 && cycles > bound) {
-      // Kinds of slow pass: behind a dense pass, requested less than the
-      // 12-cycle start latency before the previous EOP, any other
-      int kind = layers[last_eop_layer].kind == FC ? 0 : last_eop_cycle - cur.accepted < 12 ? 1 : 2;
-      if (slow_kinds[kind]++ < 3)
+    // Pass time bounds. The count starts at the previous EOP, or later when
+    // the request came too late to fetch its head words behind that pass.
+    long start = std::max(last_eop_cycle, cur.accepted + (cur.undecoded ? 3 : 7)), spent = cycle - start;
+    bool after_dense = last_eop_cycle >= 0 && layers[last_eop_layer].kind == FC;
+    long bound;
+    int row;
+    if (cur.undecoded) {
+      row = 2;
+      bound = 5;
+    } else if (dense) {
+      row = 3;
+      bound = terms + 2;
+    } else {
+      row = cur.dead.none() ? 0 : 1;
+      bound = (row == 0 ? ideal : terms + cur.rule_cycles) + 6 + (after_dense ? 2 : 0);
+    }
+    row_margin[row] = std::min(row_margin[row], bound - spent);
+    if (spent > bound) {
+      if (row_over[row]++ < 3)
         printf("cycle %ld layer %s (%zu dead): pass took %ld cycles, at most %ld allowed (terms %ld, decode %ld), "
                "request taken %ld cycles before the EOP of %s\n",
-               cycle, name, cur.dead.count(), cycles, bound, terms, cur.rule_cycles, last_eop_cycle - cur.accepted,
+               cycle, name, cur.dead.count(), spent, bound, terms, cur.rule_cycles, last_eop_cycle - cur.accepted,
                layers[last_eop_layer].name.c_str());
       errors++;
     }
@@ -1687,9 +1692,10 @@ int main(int argc, char** argv) {
     }
   }
   printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
-  printf("passes over their time bound at full rate: %ld behind a dense pass, %ld requested late, %ld others\n",
-         b.slow_kinds[0], b.slow_kinds[1], b.slow_kinds[2]);
-  printf("worst decoded pass on an idle decoder: %ld cycles over max(terms, decode)\n", b.idle_over);
+  const char* rows[4] = {"sparse, no dead channel", "sparse, channels dead", "undecoded dead", "dense"};
+  for (int r = 0; r < 4; r++)
+    printf("pass time at full rate, %-24s %ld passes over their row, smallest margin %ld cycles\n", rows[r],
+           b.row_over[r], b.row_margin[r]);
 
   b.dut->final();
   delete b.dut;
