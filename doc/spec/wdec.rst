@@ -450,8 +450,9 @@ From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
 has a single weight far from the next one.
 
-With ``loop_term_ready`` held high and immediate grants, every pass ends
-within the number of cycles in the table below. We count up to and including
+With ``loop_term_ready`` held high and immediate grants, a pass ends within
+the number of cycles in the table below, with one exception to the first row
+that is given at the end of this section. We count up to and including
 the cycle in which the pass's EOP is taken, starting at the later of two
 cycles:
 
@@ -482,16 +483,15 @@ is in the drop stage, and issues its first group one cycle before that pass's
 EOP can be taken. After its last group it needs 7 more cycles to its EOP, or
 8 when its last weight has two digits, because the weight waits in the drop
 stage for the end of the pass. A decoder-bound pass can therefore end 6
-cycles after max(terms, decode cycles).
-Behind a dense pass the restart comes only in the cycle the dense EOP is
-taken, because both paths share the word window and the term port, which
-adds 2 cycles.
+cycles after max(terms, decode cycles). Behind a dense pass the restart
+comes only in the cycle the dense EOP is taken, because both paths share the
+word window and the term port, and this adds 2 cycles.
 
 The second starting point covers a request taken late. A queued request
 first fetches its two head words, so its first group cannot issue before the
 sixth cycle after the request. The eighth cycle after the request then plays
-the part of the cycle after the previous EOP. This start latency cannot hide behind a previous pass that lasts only a few
-cycles. For example, back-to-back passes over the stream ``0x05 0xF0 0xF0
+the part of the cycle after the previous EOP. This start latency cannot
+hide behind a previous pass that lasts only a few cycles. For example, back-to-back passes over the stream ``0x05 0xF0 0xF0
 0x33`` (3 terms, 2 decode cycles) take 8 cycles each from the previous EOP,
 because each request is taken only 7 cycles before that EOP. The same rule
 covers a pass on an idle decoder. An undecoded dead pass fetches no head
@@ -503,10 +503,9 @@ dropped weights keeps the decoder busy while the FIFO drains. Every step in
 flight holds a FIFO entry until the drop stage, dropped or not. The FIFO
 therefore cannot bridge long runs, and the two overlap only in part. What
 holds is that in every cycle the column sends a term or the decoder issues a
-group. For
-example, the 3x3 layer from 8 to 16 channels at 30% zeros with only its
-first and last input channel live takes 440 cycles for 309 terms and 397
-decode cycles.
+group. For example, the 3x3 layer from 8 to 16 channels at 30% zeros with
+only its first and last input channel live takes 440 cycles for 309 terms
+and 397 decode cycles.
 
 The first row rests on the weight FIFO covering the change from a
 column-bound stretch to a decoder-bound one, and it is not a guarantee. A
