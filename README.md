@@ -12,17 +12,19 @@ zero-skipping added on top. A streaming model computes only the newest time
 step of every layer in each hop and keeps the steps its kernels still need in
 history rings that survive between hops. Zero-skipping drops every weight
 whose input is zero across the whole tile before it becomes column work, with
-results bit-identical to skipping off. Full-recompute convolutions and fully
-connected layers skip, and the convolutions of streaming models do not skip
-yet. Every figure measured stands beside its target and the make target that
-measured it under measured results, and every miss is in the known-issues
-list (`doc/known_issues.rst`).
+results bit-identical to skipping off. Convolutions and fully connected
+layers skip in full-recompute and in streaming models, and the weight
+decoder makes up to two steps per cycle so that it keeps ahead of the column
+when many weights are dropped. Every figure measured stands beside its
+target and the make target that measured it under measured results, and
+every miss is in the known-issues list (`doc/known_issues.rst`).
 
 Streaming runs in simulation and meets its cycle targets there. On the RTL
 before zero-skipping, `make synth` met setup at 2604 ps at both corners, the
 netlist passed the reset, register, full-recompute hop and streaming hop
 tests, and every run of `make pnr` passed. Zero-skipping runs in simulation
-only: synthesis, layout and the gate-level tests have not been run on it yet.
+only. Of synthesis, layout and the gate-level tests, only the synthesis of
+tv_wdec alone has been run on it.
 tv_act and the requantizer of tv_post are laid out only at reduced size, so
 384 MHz is not signed off for the block as a whole.
 
@@ -65,7 +67,7 @@ tv_act and the requantizer of tv_post are laid out only at reduced size, so
   flight and a CRC-32 check. Loads never disturb running models.
 - Run-length-encoded sparse INT4 weights recoded into canonical-signed-digit
   terms, one term per cycle, with zero runs and pruned filters at no column
-  cycle.
+  cycle. The decoder takes up to two run-length steps per cycle.
 - Weight streams checked as they are decoded. A stream that runs out of
   bytes or places a weight past its last filter stops its model after that
   layer with an error code of its own, and the other model runs on.
@@ -82,11 +84,15 @@ tv_act and the requantizer of tv_post are laid out only at reduced size, so
   streaming model share the buffers with a second streaming or a small full
   model. A bind that would not fit is refused and the running models go on.
 - Activation zero-skipping. tv_act keeps a zero flag per activation word,
-  tv_loop builds the dead-input mask of each tile pass one pass ahead (from
-  the input bytes for a fully connected layer), and tv_wdec drops the
-  weights of dead inputs before the weight FIFO, so they cost no column
-  cycle. `CTRL.ZERO_SKIP` (on after reset) turns it off, and `PERF_DROPPED`
-  gives the weights dropped in the last hop.
+  and every ring slot that a streaming convolution reads carries a bitmap
+  word with a zero bit per channel. tv_loop builds the dead-input mask of
+  each tile pass one pass ahead in full mode, from the bitmaps of the live
+  taps in streaming mode and from the input bytes for a fully connected
+  layer. tv_wdec drops the weights of dead inputs before the weight FIFO, so
+  they cost no column cycle, and does not decode a later pass whose inputs
+  are all dead. tv_post writes a channel's later bias-only outputs from a
+  stored byte in one cycle. `CTRL.ZERO_SKIP` (on after reset) turns skipping
+  off, and `PERF_DROPPED` gives the weights dropped in the last hop.
 
 ## Layout
 
