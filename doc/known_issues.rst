@@ -96,12 +96,14 @@ Weaknesses
 
 - ``wdec_pass_time``: the pass-time table of the tv_wdec specification bounds
   a pass with dead channels by its terms plus its decode cycles plus 6, as
-  if decoding and the column never overlapped. Measured passes come much
-  closer to the larger of the two, and the top-level busy targets are met,
-  but the unit test holds such a pass to the loose bound only. The row for
-  passes without dead channels is not a bound for every stream either (the
-  specification gives one that exceeds it), and the unit test has no such
-  stream.
+  if decoding and the column never overlapped, because a step in flight holds
+  room in the weight FIFO whether its weight is then dropped or not.
+  Measured passes come much closer to the larger of the two, and the
+  top-level busy targets are met, but the unit test can only catch a large
+  regression there. The row for passes without dead channels, the larger of
+  terms and decode cycles plus 6, is not a bound for every stream (the
+  specification gives a layer that exceeds it), and the unit test has no
+  such stream.
 - ``wdec_single_steps``: tv_wdec also sends a step alone when its window
   does not hold the five bytes a pair may need, or when the weight FIFO has
   room for one weight but not two. The second happens mostly while the
