@@ -71,7 +71,7 @@ Missed targets and open figures
   layout harness ``tv_loop_gated`` leaves the older streaming and mask
   builder ports of tv_loop unconnected, so most of the builder is pruned
   there.
-- ``pnr_wdec_size``: tv_wdec synthesizes alone to 48,292 cells with two
+- ``pnr_wdec_size``: tv_wdec synthesizes alone to 50,351 cells with two
   decode steps per cycle (``make pnr-synth-tv_wdec``), mostly its banks of
   64 multiple comparators, which is past the 40,000 cells up to which a unit
   is laid out whole. ``make pnr-tv_wdec`` still runs it whole, and has not

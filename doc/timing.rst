@@ -12,9 +12,10 @@ With ``TV_ASAP7_MACROS`` defined, the RAM wrappers map every array above
 gate becomes one ``ICGx1_ASAP7_75t_R`` cell.
 
 Every synthesis and layout figure below was measured on the RTL before
-activation zero-skipping. tv_act, tv_loop, tv_wdec, tv_sched, tv_reg and
-the wiring of tv_top have changed since, and their runs have not been made
-again (``zero_signoff`` in the known-issues list).
+activation zero-skipping, except the synthesis of tv_wdec alone under
+`Weight decoder after synthesis`_. tv_act, tv_loop, tv_wdec, tv_post,
+tv_sched, tv_reg and the wiring of tv_top have changed since, and their runs
+have not been made again (``zero_signoff`` in the known-issues list).
 
 Clock and port constraints
 ==========================
@@ -158,6 +159,29 @@ in one cycle from flops. Every other unit keeps at least 1,026 ps, and
 ``u_loop`` and ``u_act`` keep more than 1,450 ps. The worst paths into
 ``u_act`` and ``u_reg`` start at the read pointer of tv_col's hand-off queue,
 which drives ``col_stall``.
+
+Weight decoder after synthesis
+------------------------------
+
+tv_wdec decodes two run-length steps per cycle, and its loop from the window
+pointer through the step lengths back to the pointer, and the digit stages
+with their 64 multiples per radix, must each close in one cycle. We
+synthesize it alone with its layout configuration (``make
+pnr-synth-tv_wdec``) and time that netlist with the block's timing script
+and the synthesis SDC (``make pnr-synth-timing-tv_wdec``).
+
+.. csv-table::
+   :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
+
+   "``wc``", "532 ps", "67 ps", "none"
+   "``bc``", "1209 ps", "23 ps", "none"
+
+The netlist has 50,351 cells. The worst setup path at ``wc`` runs from the
+``loop_pass_valid`` port (781 ps of input delay) through 22 cells to the
+main fetch address of ``u_fetch``, which is not new logic. The new loops keep
+more: the input channel digit of ``u_decode`` closes with 1170 ps to spare.
+The cell count is past the 40,000 up to which a unit is laid out whole
+(``pnr_wdec_size`` in the known-issues list).
 
 Layout
 ======
