@@ -208,34 +208,37 @@ known-issues list gives the reason for each miss.
 ## Measured results
 
 Every figure below comes from the make target named beside it. The
-simulation figures were measured on the design as it is in this repository,
-and the synthesis, layout and gate-level figures on the RTL before
-zero-skipping. The cycle figures are simulation cycles
-of the 384 MHz clock.
+simulation figures and the synthesis of tv_wdec were measured on the design
+as it is in this repository, and the other synthesis, layout and gate-level
+figures on the RTL before zero-skipping. The cycle figures are simulation
+cycles of the 384 MHz clock.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 146,081 cycles for 143,533 terms with skipping on (1.018 x), 184,646 cycles for 184,328 terms with it off (1.002 x) | `test-top-perf-ref50`, `test-top-perf-ref50-off` |
-| Column busy, standard and pointwise layers, 30 / 50 / 80% sparsity, skipping off | at least 92% | 97.4% to 100% | `test-top-perf-ref30-off`, `-ref50-off`, `-ref80-off` |
-| Column busy, depthwise layers, 30 / 50 / 80% sparsity, skipping off | at least 70% | 98.0% to 99.8% | `test-top-perf-ref30-off`, `-ref50-off`, `-ref80-off` |
-| First layer at 80% sparsity, four weight draws | at least 92% | 96.7% to 99.5% | `test-top-perf-l0` |
-| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 285,970 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
+| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 143,916 cycles for 143,533 terms with skipping on (1.003 x), 184,645 cycles for 184,328 terms with it off (1.002 x) | `test-top-perf-ref50`, `test-top-perf-ref50-off` |
+| Column busy, standard and pointwise layers, 30 / 50 / 80% sparsity, on the terms the column retires | at least 92% | 98.8% to 100% with skipping on, 98.8% to 100% with it off | `test-top-perf-ref30`, `-ref50`, `-ref80`, and each with `-off` |
+| Column busy, depthwise layers, 30 / 50 / 80% sparsity, on the terms the column retires | at least 70% | 93.6% to 99.8% with skipping on, 99.1% to 99.8% with it off | `test-top-perf-ref30`, `-ref50`, `-ref80`, and each with `-off` |
+| First layer at 80% sparsity, four weight draws | at least 92% | 98.7% to 99.5% | `test-top-perf-l0` |
+| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 281,458 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
-| Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
-| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 19,258 cycles for 18,615 terms with skipping on (1.035 x), 19,241 with it off (1.034 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
+| Top class against the float network in onnxruntime | at least 97% | 99.5% (191 of 192 decisions) | `test-top-onnx` |
+| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 15,475 cycles for 14,630 terms with skipping on (1.058 x), 19,250 cycles for 18,615 terms with it off (1.034 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 440 cycles with skipping on, 433 with it off | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
-| Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
-| Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 98.8% to 100% | `test-top-stream-ref30`, `-ref50`, `-ref80` |
-| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 38,483 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
+| Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 89.9% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 28,295 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
-| Words of the reference streaming network in each buffer | 136 and 321 | 136 and 321 (`WARMUP` 84) | `test-top-model` |
-| Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels | `test-top-zero-onoff` |
-| Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off | `test` |
-| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.09% (19,223 against 19,206 cycles, reference streaming network). No hop of the full reference network is free of zero input under the test's stimulus, and those hops take 17% to 21% fewer cycles with skipping on | `test-top-zero-cost` |
+| Words of the reference streaming network in each buffer, bitmap words included | 144 and 336 | 144 and 336 (`WARMUP` 84) | `test-top-model` |
+| Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels, and on a stream error whose later passes are wholly dead | `test-top-zero-onoff`, `test-top-zero-stream-bad-bands` |
+| Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off, streaming images with and without bitmap words and two streaming models with dead channels side by side included | `test` |
+| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +1.08% in streaming mode (19,422 against 19,215), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
 | Zero-skipping cost where nothing is dropped, hop of copy and FC only | at most 16 cycles over skipping off | at most +7 cycles (441 against 434) | `test-top-zero-cost` |
-| Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, nonzero weights decoded) | 1.082 x (129,898 cycles) and 1.076 x (128,851 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
-| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, nonzero weights decoded) | missed: 1.323 x and 1.598 x (19,223 cycles), because streaming convolutions do not skip yet | `test-top-zero-stream-perf-ref25`, `-ref50` |
-| Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | reference network: missed in two of six layers, 78.6% to 99.8% (decoding bound); reference streaming network: missed, 58.1% to 66.5% | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
+| Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.004 x (120,490 cycles) and 1.007 x (87,934 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
+| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.068 x (13,274 cycles) and 1.096 x (10,014 cycles) | `test-top-zero-stream-perf-ref25`, `-ref50` |
+| Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
+| First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
+| Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
+| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
@@ -244,8 +247,8 @@ of the 384 MHz clock.
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
 | Synthesized netlist: one hop of the reference streaming network, registers and term count against the C models | pass | pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (4,997 of 5,009), 99.6% of branches (2,552 of 2,561), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 28 reached | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 36 reached | `coverage` |
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 17.4 minutes (`make check` 1,042 s, 151 tests, 3 of them failing as listed known issues) | `check` |
