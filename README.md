@@ -251,8 +251,8 @@ cycles of the 384 MHz clock.
 | Cover points of the test plan | each reached | all 36 reached | `coverage` |
 | SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 17.4 minutes (`make check` 1,042 s, 151 tests, 3 of them failing as listed known issues) | `check` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 46.9 minutes (`make check` 2,804 s, 151 tests, 3 of them failing as listed known issues) | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 20.6 minutes (`make check` 1,236 s, 160 tests, 3 of them failing as listed known issues) | `check` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 46.9 minutes on the tree before streaming bitmaps and two decode steps per cycle (151 tests), not measured again since | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
