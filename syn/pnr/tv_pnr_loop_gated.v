@@ -1,7 +1,8 @@
 // Layout harness for the balance of the free and the gated clock trees.
 // tv_loop runs on the gated clock as in tv_top, and its configuration and
 // read-window inputs come from flops on the free clock, as they do from
-// tv_sched. Its answers to tv_sched are taken by flops on the free clock. The other ports meet gated units in tv_top and stay ports here.
+// tv_sched. Its answers to tv_sched are taken by flops on the free clock.
+// The other ports meet gated units in tv_top and stay ports here.
 module tv_pnr_loop_gated (
     clk,
     rst_n,
@@ -31,6 +32,16 @@ module tv_pnr_loop_gated (
     sched_lcfg_in_plane_words,
     sched_lcfg_out_plane_words,
     sched_lcfg_in_vector,
+    sched_lcfg_stream,
+    sched_lcfg_in_base,
+    sched_lcfg_tap_base,
+    sched_lcfg_tap_live,
+    sched_lcfg_ring_slot,
+    sched_lcfg_ring_depth,
+    sched_lcfg_ring_words,
+    sched_lcfg_ring_steps,
+    sched_lcfg_ring_top,
+    sched_lcfg_tpool_n,
     sched_lcfg_in_bitmap,
     sched_lcfg_step_words,
     sched_lcfg_first,
@@ -39,6 +50,19 @@ module tv_pnr_loop_gated (
     act_zb_bits,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
+    sched_zero_skip,
+    loop_mb_layer_next,
+    sched_mb_wm_tiles,
+    sched_mb_wm_all,
+    loop_zf_buf,
+    loop_zf_word,
+    act_zf_flags,
+    loop_zb_valid,
+    act_zb_ready,
+    loop_zb_buf,
+    loop_zb_word,
+    act_zb_valid,
+    act_zb_zero,
     loop_stream_done,
     loop_stream_err,
     loop_pass_valid,
@@ -49,6 +73,7 @@ module tv_pnr_loop_gated (
     loop_pass_taps,
     loop_pass_in_ch,
     loop_pass_out_ch,
+    loop_pass_dead,
     loop_pass_first,
     wdec_term_valid,
     loop_term_ready,
@@ -78,6 +103,7 @@ module tv_pnr_loop_gated (
 );
 
   `include "tv_defs.vh"
+  `include "tv_loop_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -107,6 +133,16 @@ module tv_pnr_loop_gated (
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_plane_words;
   input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_out_plane_words;
   input wire sched_lcfg_in_vector;
+  input wire sched_lcfg_stream;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_in_base;
+  input wire [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] sched_lcfg_tap_base;
+  input wire [TV_STREAM_TAPS-1:0] sched_lcfg_tap_live;
+  input wire [TV_RING_SLOT_W-1:0] sched_lcfg_ring_slot;
+  input wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_depth;
+  input wire [TV_RING_WORDS_W-1:0] sched_lcfg_ring_words;
+  input wire [TV_RING_DEPTH_W-1:0] sched_lcfg_ring_steps;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_ring_top;
+  input wire [TV_TPOOL_N_W-1:0] sched_lcfg_tpool_n;
   input wire sched_lcfg_in_bitmap;
   input wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
   input wire sched_lcfg_first;
@@ -115,6 +151,19 @@ module tv_pnr_loop_gated (
   input wire [TV_CH_MAX-1:0] act_zb_bits;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
+  input wire sched_zero_skip;
+  output reg loop_mb_layer_next;
+  input wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
+  input wire sched_mb_wm_all;
+  output wire loop_zf_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_zf_word;
+  input wire [TV_LANES-1:0] act_zf_flags;
+  output wire loop_zb_valid;
+  input wire act_zb_ready;
+  output wire loop_zb_buf;
+  output wire [TV_ACT_ADDR_W-1:0] loop_zb_word;
+  input wire act_zb_valid;
+  input wire [TV_LANES-1:0] act_zb_zero;
   output reg loop_stream_done;
   output reg loop_stream_err;
   output wire loop_pass_valid;
@@ -125,6 +174,7 @@ module tv_pnr_loop_gated (
   output wire [TV_TAPS_W-1:0] loop_pass_taps;
   output wire [TV_CH_W-1:0] loop_pass_in_ch;
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
+  output wire [TV_LOOP_DEAD_W-1:0] loop_pass_dead;
   output wire loop_pass_first;
   input wire wdec_term_valid;
   output wire loop_term_ready;
@@ -172,39 +222,53 @@ module tv_pnr_loop_gated (
   );
 
   // Scheduler side on the free clock
-  reg                        lcfg_valid_q;
-  reg  [      TV_KIND_W-1:0] lcfg_kind_q;
-  reg  [         TV_K_W-1:0] lcfg_kh_q;
-  reg  [         TV_K_W-1:0] lcfg_kw_q;
-  reg                        lcfg_sy2_q;
-  reg                        lcfg_sx2_q;
-  reg  [       TV_PAD_W-1:0] lcfg_pad_y_q;
-  reg  [       TV_PAD_W-1:0] lcfg_pad_x_q;
-  reg  [        TV_CH_W-1:0] lcfg_in_ch_q;
-  reg  [        TV_CH_W-1:0] lcfg_out_ch_q;
-  reg  [     TV_BYTES_W-1:0] lcfg_w_offset_q;
-  reg  [     TV_BYTES_W-1:0] lcfg_w_bytes_q;
-  reg                        lcfg_in_buf_q;
-  reg  [     TV_LEVEL_W-1:0] lcfg_in_ly_q;
-  reg  [     TV_LEVEL_W-1:0] lcfg_in_lx_q;
-  reg  [     TV_LEVEL_W-1:0] lcfg_out_ly_q;
-  reg  [     TV_LEVEL_W-1:0] lcfg_out_lx_q;
-  reg  [   TV_SUBROWS_W-1:0] lcfg_sub_rows_q;
-  reg  [TV_PITCH_LOG2_W-1:0] lcfg_pitch_log2_q;
-  reg  [  TV_SUBWORDS_W-1:0] lcfg_sub_words_q;
-  reg  [  TV_ACT_ADDR_W-1:0] lcfg_in_plane_words_q;
-  reg  [  TV_ACT_ADDR_W-1:0] lcfg_out_plane_words_q;
-  reg                        lcfg_in_vector_q;
-  reg                        lcfg_in_bitmap_q;
-  reg  [TV_RING_WORDS_W-1:0] lcfg_step_words_q;
-  reg                        lcfg_first_q;
-  reg                        copy_zero_q;
-  reg  [      TV_TILE_W-1:0] rd_wm_tiles_q;
-  reg                        rd_wm_all_q;
-  wire                       lcfg_ready;
-  wire                       layer_next;
-  wire                       stream_done;
-  wire                       stream_err;
+  reg                                     lcfg_valid_q;
+  reg  [                   TV_KIND_W-1:0] lcfg_kind_q;
+  reg  [                      TV_K_W-1:0] lcfg_kh_q;
+  reg  [                      TV_K_W-1:0] lcfg_kw_q;
+  reg                                     lcfg_sy2_q;
+  reg                                     lcfg_sx2_q;
+  reg  [                    TV_PAD_W-1:0] lcfg_pad_y_q;
+  reg  [                    TV_PAD_W-1:0] lcfg_pad_x_q;
+  reg  [                     TV_CH_W-1:0] lcfg_in_ch_q;
+  reg  [                     TV_CH_W-1:0] lcfg_out_ch_q;
+  reg  [                  TV_BYTES_W-1:0] lcfg_w_offset_q;
+  reg  [                  TV_BYTES_W-1:0] lcfg_w_bytes_q;
+  reg                                     lcfg_in_buf_q;
+  reg  [                  TV_LEVEL_W-1:0] lcfg_in_ly_q;
+  reg  [                  TV_LEVEL_W-1:0] lcfg_in_lx_q;
+  reg  [                  TV_LEVEL_W-1:0] lcfg_out_ly_q;
+  reg  [                  TV_LEVEL_W-1:0] lcfg_out_lx_q;
+  reg  [                TV_SUBROWS_W-1:0] lcfg_sub_rows_q;
+  reg  [             TV_PITCH_LOG2_W-1:0] lcfg_pitch_log2_q;
+  reg  [               TV_SUBWORDS_W-1:0] lcfg_sub_words_q;
+  reg  [               TV_ACT_ADDR_W-1:0] lcfg_in_plane_words_q;
+  reg  [               TV_ACT_ADDR_W-1:0] lcfg_out_plane_words_q;
+  reg                                     lcfg_in_vector_q;
+  reg                                     lcfg_in_bitmap_q;
+  reg  [             TV_RING_WORDS_W-1:0] lcfg_step_words_q;
+  reg                                     lcfg_first_q;
+  reg                                     copy_zero_q;
+  reg                                     lcfg_stream_q;
+  reg  [               TV_ACT_ADDR_W-1:0] lcfg_in_base_q;
+  reg  [TV_STREAM_TAPS*TV_ACT_ADDR_W-1:0] lcfg_tap_base_q;
+  reg  [              TV_STREAM_TAPS-1:0] lcfg_tap_live_q;
+  reg  [              TV_RING_SLOT_W-1:0] lcfg_ring_slot_q;
+  reg  [             TV_RING_DEPTH_W-1:0] lcfg_ring_depth_q;
+  reg  [             TV_RING_WORDS_W-1:0] lcfg_ring_words_q;
+  reg  [             TV_RING_DEPTH_W-1:0] lcfg_ring_steps_q;
+  reg  [               TV_ACT_ADDR_W-1:0] lcfg_ring_top_q;
+  reg  [                TV_TPOOL_N_W-1:0] lcfg_tpool_n_q;
+  reg                                     zero_skip_q;
+  reg  [                   TV_TILE_W-1:0] mb_wm_tiles_q;
+  reg                                     mb_wm_all_q;
+  reg  [                   TV_TILE_W-1:0] rd_wm_tiles_q;
+  reg                                     rd_wm_all_q;
+  wire                                    lcfg_ready;
+  wire                                    layer_next;
+  wire                                    stream_done;
+  wire                                    stream_err;
+  wire                                    mb_layer_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,12 +277,14 @@ module tv_pnr_loop_gated (
       loop_layer_next <= 1'b0;
       loop_stream_done <= 1'b0;
       loop_stream_err <= 1'b0;
+      loop_mb_layer_next <= 1'b0;
     end else begin
       lcfg_valid_q    <= sched_lcfg_valid;
       loop_lcfg_ready <= lcfg_ready;
       loop_layer_next <= layer_next;
       loop_stream_done <= stream_done;
       loop_stream_err <= stream_err;
+      loop_mb_layer_next <= mb_layer_next;
     end
   end
 
@@ -249,6 +315,19 @@ module tv_pnr_loop_gated (
     lcfg_step_words_q      <= sched_lcfg_step_words;
     lcfg_first_q           <= sched_lcfg_first;
     copy_zero_q            <= sched_copy_zero;
+    lcfg_stream_q          <= sched_lcfg_stream;
+    lcfg_in_base_q         <= sched_lcfg_in_base;
+    lcfg_tap_base_q        <= sched_lcfg_tap_base;
+    lcfg_tap_live_q        <= sched_lcfg_tap_live;
+    lcfg_ring_slot_q       <= sched_lcfg_ring_slot;
+    lcfg_ring_depth_q      <= sched_lcfg_ring_depth;
+    lcfg_ring_words_q      <= sched_lcfg_ring_words;
+    lcfg_ring_steps_q      <= sched_lcfg_ring_steps;
+    lcfg_ring_top_q        <= sched_lcfg_ring_top;
+    lcfg_tpool_n_q         <= sched_lcfg_tpool_n;
+    zero_skip_q            <= sched_zero_skip;
+    mb_wm_tiles_q          <= sched_mb_wm_tiles;
+    mb_wm_all_q            <= sched_mb_wm_all;
     rd_wm_tiles_q          <= sched_rd_wm_tiles;
     rd_wm_all_q            <= sched_rd_wm_all;
   end
@@ -282,6 +361,16 @@ module tv_pnr_loop_gated (
       .sched_lcfg_in_plane_words (lcfg_in_plane_words_q),
       .sched_lcfg_out_plane_words(lcfg_out_plane_words_q),
       .sched_lcfg_in_vector      (lcfg_in_vector_q),
+      .sched_lcfg_stream         (lcfg_stream_q),
+      .sched_lcfg_in_base        (lcfg_in_base_q),
+      .sched_lcfg_tap_base       (lcfg_tap_base_q),
+      .sched_lcfg_tap_live       (lcfg_tap_live_q),
+      .sched_lcfg_ring_slot      (lcfg_ring_slot_q),
+      .sched_lcfg_ring_depth     (lcfg_ring_depth_q),
+      .sched_lcfg_ring_words     (lcfg_ring_words_q),
+      .sched_lcfg_ring_steps     (lcfg_ring_steps_q),
+      .sched_lcfg_ring_top       (lcfg_ring_top_q),
+      .sched_lcfg_tpool_n        (lcfg_tpool_n_q),
       .sched_lcfg_in_bitmap      (lcfg_in_bitmap_q),
       .sched_lcfg_step_words     (lcfg_step_words_q),
       .sched_lcfg_first          (lcfg_first_q),
@@ -290,6 +379,19 @@ module tv_pnr_loop_gated (
       .act_zb_bits               (act_zb_bits),
       .sched_rd_wm_tiles         (rd_wm_tiles_q),
       .sched_rd_wm_all           (rd_wm_all_q),
+      .sched_zero_skip           (zero_skip_q),
+      .loop_mb_layer_next        (mb_layer_next),
+      .sched_mb_wm_tiles         (mb_wm_tiles_q),
+      .sched_mb_wm_all           (mb_wm_all_q),
+      .loop_zf_buf               (loop_zf_buf),
+      .loop_zf_word              (loop_zf_word),
+      .act_zf_flags              (act_zf_flags),
+      .loop_zb_valid             (loop_zb_valid),
+      .act_zb_ready              (act_zb_ready),
+      .loop_zb_buf               (loop_zb_buf),
+      .loop_zb_word              (loop_zb_word),
+      .act_zb_valid              (act_zb_valid),
+      .act_zb_zero               (act_zb_zero),
       .loop_stream_done          (stream_done),
       .loop_stream_err           (stream_err),
       .loop_pass_valid           (loop_pass_valid),
@@ -300,6 +402,7 @@ module tv_pnr_loop_gated (
       .loop_pass_taps            (loop_pass_taps),
       .loop_pass_in_ch           (loop_pass_in_ch),
       .loop_pass_out_ch          (loop_pass_out_ch),
+      .loop_pass_dead            (loop_pass_dead),
       .loop_pass_first           (loop_pass_first),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
