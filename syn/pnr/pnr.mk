@@ -11,13 +11,14 @@ OPENROAD ?= openroad
 # A run is named after its module. A run at a reduced size or with the
 # parameters of one instance has a name of its own and sets its module and
 # parameters below.
-PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_wdec tv_act128 tv_col
+PNR_WHOLE := tv_reg tv_dma tv_loop tv_pcm tv_act128 tv_col
 PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
 	tv_post_requant4 tv_post_param \
-	tv_sched_copy tv_sched_desc
+	tv_sched_copy tv_sched_desc \
+	tv_wdec_decode
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
@@ -167,6 +168,9 @@ PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
 PNR_GLUE_tv_post := tv_post_requant tv_post_param
 # tv_sched_bind, tv_sched_stream and tv_sched_track are small and stay in the glue
 PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
+# The run-length decoder with its digit stages is half of tv_wdec, which is
+# past the whole-unit limit with two decode steps per cycle
+PNR_GLUE_tv_wdec := tv_wdec_decode
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
 PNR_VARS_tv_post_glue := CORE_UTILIZATION=40
