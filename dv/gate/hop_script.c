@@ -86,22 +86,23 @@ static uint32_t pcm_sample(long n, uint32_t *noise)
 
 int main(int argc, char **argv)
 {
-  if (argc != 7) {
-    fprintf(stderr, "usage: %s IMAGE0 IMAGE1 HOPS MODELS SCRIPT PCM\n", argv[0]);
+  if (argc != 8) {
+    fprintf(stderr, "usage: %s IMAGE0 IMAGE1 HOPS MODELS ZERO_SKIP SCRIPT PCM\n", argv[0]);
     return 2;
   }
   int hops = atoi(argv[3]);
   int models = atoi(argv[4]);
-  if (hops < 1 || hops > 64 || models < 1 || models > 2) {
-    fprintf(stderr, "HOPS must be 1 to 64 and MODELS 1 or 2\n");
+  int zero_skip = atoi(argv[5]);
+  if (hops < 1 || hops > 64 || models < 1 || models > 2 || zero_skip < 0 || zero_skip > 1) {
+    fprintf(stderr, "HOPS must be 1 to 64, MODELS 1 or 2 and ZERO_SKIP 0 or 1\n");
     return 2;
   }
   static tvm_eng_model model[2];
   size_t bytes[2];
   read_image(argv[1], &bytes[0], &model[0]);
   read_image(argv[2], &bytes[1], &model[1]);
-  script = fopen(argv[5], "w");
-  FILE *pcm = fopen(argv[6], "w");
+  script = fopen(argv[6], "w");
+  FILE *pcm = fopen(argv[7], "w");
   if (!script || !pcm) {
     fprintf(stderr, "cannot write the script or the PCM file\n");
     return 1;
@@ -116,8 +117,11 @@ int main(int argc, char **argv)
   write_reg(TV_REG_DET_CFG, DET_CFG);
   det.det_cfg = DET_CFG;
 
-  /* Front end: six bins per band, absolute log level */
-  write_reg(TV_REG_CTRL, 0);
+  /* Front end: six bins per band, absolute log level. ZERO_SKIP is on after reset, and a
+     user who starts the front end keeps it so. */
+  uint32_t ctrl = zero_skip ? TV_CTRL_ZERO_SKIP_MASK : 0u;
+  expect(TV_REG_CTRL, 0xFFFFFFFFu, TV_CTRL_RESET);
+  write_reg(TV_REG_CTRL, ctrl);
   write_reg(TV_REG_MEL_TAB_ADDR, 0);
   for (uint32_t band = 0; band < 40; band++)
     for (uint32_t k = 0; k < 6; k++)
@@ -126,7 +130,9 @@ int main(int argc, char **argv)
   write_reg(TV_REG_MEL_CTRL, 30u << 24 | 240u);
   write_reg(TV_REG_MEL_SCALE, 15u << 16 | 1u);
   write_reg(TV_REG_PREEMPH, 31785u);
-  write_reg(TV_REG_CTRL, TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK);
+  ctrl |= TV_CTRL_RUN_MASK | TV_CTRL_PREEMPH_EN_MASK;
+  write_reg(TV_REG_CTRL, ctrl);
+  expect(TV_REG_CTRL, 0xFFFFFFFFu, ctrl);
 
   /* Models: loads, thresholds, and binds that fall due at the last hop. The
      last bind asks for a completion interrupt, which IRQ_ENABLE leaves off.
@@ -180,10 +186,12 @@ int main(int argc, char **argv)
     return 1;
   }
   uint64_t terms = 0;
+  uint64_t dropped = 0;
   int events_per_model[2] = {0, 0};
   int decisions[2] = {0, 0};
   for (int m = 0; m < models; m++) {
     tvm_eng_result *result = tvm_eng_result_new();
+    result->zero_skip = zero_skip;
     int status;
     if (model[m].stream) {
       int base[2];
@@ -211,6 +219,7 @@ int main(int argc, char **argv)
       return 1;
     }
     terms += result->terms;
+    dropped += result->dropped;
     if (decisions[m])
       events_per_model[m] =
           tvm_eng_det_decide(&det, m, model[m].n_classes, (uint32_t)hops, result->logits);
@@ -245,6 +254,7 @@ int main(int argc, char **argv)
   expect(TV_REG_ERR_FIRST, 0xFFFFFFFFu, 0);
   expect(TV_REG_PERF_OVERRUNS, 0xFFFFFFFFu, 0);
   expect(TV_REG_PERF_COL_BUSY, 0xFFFFFFFFu, (uint32_t)terms);
+  expect(TV_REG_PERF_DROPPED, 0xFFFFFFFFu, (uint32_t)dropped);
   record(OP_WINDOW, TV_REG_PERF_HOP_CYCLES, (uint32_t)terms, 0);
   expect(TV_REG_DESC_DONE, 0xFFFFFFFFu, (uint32_t)descriptors);
   expect(TV_REG_IRQ_STATUS, 0xFFFFFFFFu, (events ? TV_IRQ_EVENT_MASK : 0u) | TV_IRQ_DONE_MASK);
@@ -272,10 +282,11 @@ int main(int argc, char **argv)
 
   fclose(script);
   fclose(pcm);
-  printf("hop script: %d hops, %d models, %ld PCM beats, %d descriptors, %llu terms, decisions "
-         "%d + %d, events %d + %d\n",
-         hops, models, samples, descriptors, (unsigned long long)terms, decisions[0], decisions[1],
-         events_per_model[0], events_per_model[1]);
+  printf("hop script: %d hops, %d models, %ld PCM beats, %d descriptors, skipping %s, %llu terms, "
+         "%llu weights dropped, decisions %d + %d, events %d + %d\n",
+         hops, models, samples, descriptors, zero_skip ? "on" : "off", (unsigned long long)terms,
+         (unsigned long long)dropped, decisions[0], decisions[1], events_per_model[0],
+         events_per_model[1]);
   tvm_fe_free(fe);
   return 0;
 }

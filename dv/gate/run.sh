@@ -34,13 +34,15 @@ PY
   mv "$out/$name.hex.new" "$out/$name.hex"
 }
 
-# Images of the hop tests: model 0, the image in slot 1, and the models bound.
-# The streaming hops bind model 0 alone, because the minimal images do not
-# fit beside the reference streaming network.
+# Images of the hop tests: model 0, the image in slot 1, the models bound and
+# CTRL.ZERO_SKIP. The streaming hops bind model 0 alone, because the minimal
+# images do not fit beside the reference streaming network, and they keep
+# skipping off as in their netlist runs.
 models=${GATE_MODELS:-2}
+zero_skip=1
 case $test in
-  hop_stream) images=(stream_ref_0 minimal_b) models=1 ;;
-  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 ;;
+  hop_stream) images=(stream_ref_0 minimal_b) models=1 zero_skip=0 ;;
+  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 zero_skip=0 ;;
   *) images=(minimal minimal_b) ;;
 esac
 image "${images[0]}"
@@ -53,7 +55,7 @@ case $test in
     gcc -O2 -Wall -Idv/model/c -Isw -o "$out/hop_script" dv/gate/hop_script.c \
       dv/model/c/tvm_fe.c dv/model/c/tvm_eng.c -lm
     "$out/hop_script" "$out/${images[0]}.bin" "$out/${images[1]}.bin" "${GATE_HOPS:-1}" "$models" \
-      "$out/$test.script" "$out/$test.pcm"
+      "$zero_skip" "$out/$test.script" "$out/$test.pcm"
     arguments+=(+test=hop +image1="$out/${images[1]}.hex"
       +image1_bytes="$(stat -c %s "$out/${images[1]}.bin")" +script="$out/$test.script"
       +script_lines="$(wc -l <"$out/$test.script")" +pcm="$out/$test.pcm"
