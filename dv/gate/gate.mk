@@ -3,10 +3,10 @@
 GATE_NETLIST ?= $(BUILD)/syn/results/asap7/tv_top/base/1_2_yosys.v
 GATE_RESULT = grep -q '^PASS' $(TV_BUILD)/results/$(1)
 
-.PHONY: gate gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide gate-rtl \
-	gate-rtl-hop gate-rtl-hop-stream gate-rtl-hop-stream-decide
+.PHONY: gate gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide gate-hop-zero \
+	gate-rtl gate-rtl-hop gate-rtl-hop-stream gate-rtl-hop-stream-decide gate-rtl-hop-zero
 
-gate: gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide
+gate: gate-reset gate-top gate-hop gate-hop-stream gate-hop-stream-decide gate-hop-zero
 
 # Reset from X, with every control output known in and after reset
 gate-reset:
@@ -18,10 +18,10 @@ gate-top:
 	@$(RUN_TEST) gate_registers bash dv/gate/run.sh registers $(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_registers)
 
-# One hop of both models from PCM to events, against the C models, once per
-# seed. Every flop without reset and every macro starts at a random value
-# drawn from the seed, and rst_n is low from time zero. make -j2 runs the
-# seeds side by side.
+# One hop of both models from PCM to events, with zero-skipping on, against
+# the C models, once per seed. Every flop without reset and every macro starts
+# at a random value drawn from the seed, and rst_n is low from time zero.
+# make -j2 runs the seeds side by side.
 GATE_SEEDS ?= 1 2
 GATE_HOP_RUNS := $(addprefix gate-hop-seed-,$(GATE_SEEDS))
 .PHONY: $(GATE_HOP_RUNS)
@@ -53,6 +53,18 @@ $(GATE_DECIDE_RUNS): gate-hop-stream-decide-seed-%:
 		$(GATE_NETLIST)
 	@$(call GATE_RESULT,gate_hop_stream_decide_seed$*)
 
+# One hop of two networks with dead channels, zero_dw_pw and random_dead_144,
+# whose dropped weights PERF_DROPPED must count
+GATE_ZERO_SEEDS ?= 1
+GATE_ZERO_RUNS := $(addprefix gate-hop-zero-seed-,$(GATE_ZERO_SEEDS))
+.PHONY: $(GATE_ZERO_RUNS)
+
+gate-hop-zero: $(GATE_ZERO_RUNS)
+
+$(GATE_ZERO_RUNS): gate-hop-zero-seed-%:
+	@GATE_SEED=$* $(RUN_TEST) gate_hop_zero_seed$* bash dv/gate/run.sh hop_zero $(GATE_NETLIST)
+	@$(call GATE_RESULT,gate_hop_zero_seed$*)
+
 # The same tests on the RTL built with the macro wrappers
 gate-rtl:
 	@$(RUN_TEST) gate_rtl_reset bash dv/gate/run.sh reset rtl
@@ -70,3 +82,7 @@ gate-rtl-hop-stream:
 gate-rtl-hop-stream-decide:
 	@$(RUN_TEST) gate_rtl_hop_stream_decide bash dv/gate/run.sh hop_stream_decide rtl
 	@$(call GATE_RESULT,gate_rtl_hop_stream_decide)
+
+gate-rtl-hop-zero:
+	@$(RUN_TEST) gate_rtl_hop_zero bash dv/gate/run.sh hop_zero rtl
+	@$(call GATE_RESULT,gate_rtl_hop_zero)

@@ -87,14 +87,16 @@ static uint32_t pcm_sample(long n, uint32_t *noise)
 int main(int argc, char **argv)
 {
   if (argc != 8) {
-    fprintf(stderr, "usage: %s IMAGE0 IMAGE1 HOPS MODELS ZERO_SKIP SCRIPT PCM\n", argv[0]);
+    fprintf(stderr, "usage: %s IMAGE0 IMAGE1 HOPS MODELS off|on|drops SCRIPT PCM\n", argv[0]);
     return 2;
   }
   int hops = atoi(argv[3]);
   int models = atoi(argv[4]);
-  int zero_skip = atoi(argv[5]);
-  if (hops < 1 || hops > 64 || models < 1 || models > 2 || zero_skip < 0 || zero_skip > 1) {
-    fprintf(stderr, "HOPS must be 1 to 64, MODELS 1 or 2 and ZERO_SKIP 0 or 1\n");
+  int zero_skip = strcmp(argv[5], "off") != 0;
+  int need_drops = strcmp(argv[5], "drops") == 0;
+  if (hops < 1 || hops > 64 || models < 1 || models > 2 ||
+      (zero_skip && !need_drops && strcmp(argv[5], "on") != 0)) {
+    fprintf(stderr, "HOPS must be 1 to 64, MODELS 1 or 2 and skipping off, on or drops\n");
     return 2;
   }
   static tvm_eng_model model[2];
@@ -228,6 +230,10 @@ int main(int argc, char **argv)
   int silent = 0;
   for (int m = 0; m < models; m++)
     silent += decisions[m] && !events_per_model[m];
+  if (need_drops && dropped == 0) {
+    fprintf(stderr, "the hop drops no weight, so PERF_DROPPED shows nothing\n");
+    return 1;
+  }
   if (det.overflows || silent) {
     fprintf(stderr,
             "the thresholds give %d and %d events and %d overflows; each decision needs one\n",

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Netlist simulation in Icarus: run.sh TEST NETLIST, or run.sh TEST rtl
-# The hop tests (hop, hop_stream, hop_stream_decide) take GATE_HOPS (frames
-# streamed, 1), and hop takes GATE_MODELS (models bound, 2).
+# The hop tests (hop, hop_stream, hop_stream_decide, hop_zero) take GATE_HOPS
+# (frames streamed, 1), and hop and hop_zero take GATE_MODELS (models bound, 2).
 # GATE_SEED=N starts a netlist's flops without reset and every macro model at
 # random values drawn from seed N, with rst_n low from time zero.
 set -euo pipefail
@@ -20,9 +20,18 @@ flock 9
 # beside this one may be reading the files, so they are replaced, not rewritten.
 image() {
   local name kind seed sparsity extra
-  read -r name kind seed sparsity extra < <(grep "^$1 " dv/top/images.lst)
-  python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
-    -o "$out/$name.bin.new"
+  if grep -q "^$1 " dv/top/images.lst; then
+    read -r name kind seed sparsity extra < <(grep "^$1 " dv/top/images.lst)
+    python3 dv/scripts/tv_pack.py build "$kind" --seed "$seed" --sparsity "$sparsity" $extra \
+      -o "$out/$name.bin.new"
+  else
+    # dead channels chosen by hand
+    name=$1
+    mkdir -p "$out/zero"
+    python3 dv/top/zero_images.py "$out/zero"
+    [ -s "$out/zero/$name.bin" ] || { echo "no image $name"; exit 1; }
+    cp "$out/zero/$name.bin" "$out/$name.bin.new"
+  fi
   python3 - "$out/$name.bin.new" >"$out/$name.hex.new" <<'PY'
 import sys
 data = open(sys.argv[1], "rb").read()
@@ -37,12 +46,14 @@ PY
 # Images of the hop tests: model 0, the image in slot 1, the models bound and
 # CTRL.ZERO_SKIP. The streaming hops bind model 0 alone, because the minimal
 # images do not fit beside the reference streaming network, and they keep
-# skipping off as in their netlist runs.
+# skipping off as in their netlist runs. The zero hop runs two networks with
+# dead channels and must drop weights.
 models=${GATE_MODELS:-2}
-zero_skip=1
+skipping=on
 case $test in
-  hop_stream) images=(stream_ref_0 minimal_b) models=1 zero_skip=0 ;;
-  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 zero_skip=0 ;;
+  hop_stream) images=(stream_ref_0 minimal_b) models=1 skipping=off ;;
+  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 skipping=off ;;
+  hop_zero) images=(zero_dw_pw random_dead_144) skipping=drops ;;
   *) images=(minimal minimal_b) ;;
 esac
 image "${images[0]}"
@@ -55,7 +66,7 @@ case $test in
     gcc -O2 -Wall -Idv/model/c -Isw -o "$out/hop_script" dv/gate/hop_script.c \
       dv/model/c/tvm_fe.c dv/model/c/tvm_eng.c -lm
     "$out/hop_script" "$out/${images[0]}.bin" "$out/${images[1]}.bin" "${GATE_HOPS:-1}" "$models" \
-      "$zero_skip" "$out/$test.script" "$out/$test.pcm"
+      "$skipping" "$out/$test.script" "$out/$test.pcm"
     arguments+=(+test=hop +image1="$out/${images[1]}.hex"
       +image1_bytes="$(stat -c %s "$out/${images[1]}.bin")" +script="$out/$test.script"
       +script_lines="$(wc -l <"$out/$test.script")" +pcm="$out/$test.pcm"
