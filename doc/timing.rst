@@ -457,9 +457,10 @@ quarter period before the edge, because the netlist's flops have no delay.
 
    "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
    "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
-   "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), every control output known.", "pass with seeds 1 and 2", "pass", "15,152"
-   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop and no event, every control output known.", "pass with seed 1", "pass", "26,430"
-   "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "26,502"
+   "``make gate-hop``", "One hop of both models from 256 PCM beats with ``CTRL.ZERO_SKIP`` on, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), with ``PERF_DROPPED`` equal to the 42 weights the model drops, every control output known.", "not run (with skipping off, pass with seeds 1 and 2)", "pass", "15,158"
+   "``make gate-hop-zero``", "One hop of ``zero_dw_pw`` and ``random_dead_144``, two full-recompute networks with dead channels, with ``CTRL.ZERO_SKIP`` on, once per seed (``GATE_ZERO_SEEDS``, 1 by default). Checked as ``gate-hop``, with ``PERF_DROPPED`` equal to the 1,880 weights the model drops.", "not run", "pass", "11,516"
+   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats with ``CTRL.ZERO_SKIP`` off, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop, ``PERF_DROPPED`` at 0 and no event, every control output known.", "pass with seed 1", "pass", "26,436"
+   "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "26,542"
 
 The reset test starts the netlist from X as after power-up. The hop starts
 it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
@@ -473,8 +474,24 @@ loads the term alone, and the netlist builds one bit of that sum as ``f AND
 NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
 but X in simulation while the old bit is still X. Each seed takes 36 to 60
 minutes and about 3.7 GB, and ``make -j2 gate-hop`` runs both side by side.
-On the present netlist the two seeds passed in 53 and 54 minutes, and the
-streaming hop with seed 1 in 76 minutes, side by side.
+The netlist results in the table come from the RTL before zero-skipping, on
+which the hop ran with skipping off. There the two seeds passed in 53 and 54
+minutes, and the streaming hop with seed 1 in 76 minutes, side by side.
+
+The full-recompute hops run with ``CTRL.ZERO_SKIP`` on, as firmware leaves it
+after reset, so the netlist must build the zero flags and masks and drop the
+weights of dead inputs. The script reads ``CTRL`` back and compares
+``PERF_COL_BUSY`` and ``PERF_DROPPED`` with the C model. The ``minimal``
+networks of ``gate-hop`` drop only 42 weights, all in their FC layers, so
+``gate-hop-zero`` binds two networks whose dead channels are built in. In
+``zero_dw_pw`` three dead CONV channels empty their depthwise filters, two of
+which keep a bias, and two dead depthwise channels feed the pointwise layer.
+In ``random_dead_144`` every CONV channel is dead, so every pass of the
+pointwise layer behind it is all dead and only its first pass is decoded,
+and in this hop none of the 24 FC inputs is live. The hop drops 192 weights in the
+depthwise layer, 1,665 in the pointwise layers and 23 in the FC layer, and
+the script refuses a hop that drops none. It takes fewer cycles than
+``gate-hop``, because the two networks retire 6,835 terms against 10,269.
 
 The streaming hops bind the reference streaming network alone at position 0,
 because the ``minimal`` images (640 words in buffer 1) do not fit beside it,
@@ -486,8 +503,10 @@ layer output goes unseen. No header rule limits ``WARMUP``, so
 ``stream_ref_0_warmup0`` is a legal image of the same network whose first hop
 decides. Its thresholds (``ON`` and ``OFF`` of 0) turn every class on, and the
 events then show all twelve smoothed scores that the C model predicts. Each
-streaming hop takes 20 to 30 seconds on the RTL in Icarus. Neither has been
-run on a netlist.
+streaming hop takes 20 to 30 seconds on the RTL in Icarus.
+``gate-hop-stream-decide`` has not been run on a netlist. The streaming hops
+keep ``CTRL.ZERO_SKIP`` off as in their netlist run, and check that
+``PERF_DROPPED`` stays 0.
 
 The planted faults were run against the tests from X on earlier netlists, and
 each test failed on its fault (``arvalid`` of ``tv_dma_issue`` held in reset,
@@ -497,4 +516,7 @@ random start. The streaming hops were checked on the RTL only. A changed
 expected score and an FC bias raised by 64 each fail
 ``gate-hop-stream-decide``, and the ``WARMUP`` = 0 image fails
 ``gate-hop-stream`` with twelve events. The same bias change passes
-``gate-hop-stream``.
+``gate-hop-stream``. On the RTL an expected ``PERF_DROPPED`` one higher
+fails ``gate-hop`` and ``gate-hop-zero``, and so does a ``CTRL`` write that
+clears ``ZERO_SKIP``, after which ``PERF_DROPPED`` reads 0 and
+``PERF_COL_BUSY`` reads more than the model's terms.
