@@ -119,8 +119,8 @@ int main(int argc, char **argv)
   write_reg(TV_REG_DET_CFG, DET_CFG);
   det.det_cfg = DET_CFG;
 
-  /* Front end: six bins per band, absolute log level. ZERO_SKIP is on after reset, and a
-     user who starts the front end keeps it so. */
+  /* Front end: six bins per band, absolute log level. ZERO_SKIP is on after reset and stays
+     on unless the test runs with skipping off. */
   uint32_t ctrl = zero_skip ? TV_CTRL_ZERO_SKIP_MASK : 0u;
   expect(TV_REG_CTRL, 0xFFFFFFFFu, TV_CTRL_RESET);
   write_reg(TV_REG_CTRL, ctrl);
