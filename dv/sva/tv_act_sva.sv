@@ -121,6 +121,40 @@ module tv_act_sva #(
   a_flag_follows_write :
   assert property (wr_last |-> flag_of(wr_last_buf, int'(wr_last_word)) == wr_last_zero);
 
+  // Reference flags and words from the writes alone. A word's contents
+  // survive reset, but we compare them only after a write since reset.
+  logic [WORDS-1:0] flags_ref0;
+  logic [WORDS-1:0] flags_ref1;
+  logic [WORDS-1:0] written0;
+  logic [WORDS-1:0] written1;
+  logic [511:0] words_ref[2][WORDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_ref0 <= '0;
+      flags_ref1 <= '0;
+      written0   <= '0;
+      written1   <= '0;
+    end else if (wr_any) begin
+      if (wr_buf) begin
+        flags_ref1[INDEX_W'(wr_flag_word)] <= wr_zero;
+        written1[INDEX_W'(wr_flag_word)]   <= 1'b1;
+      end else begin
+        flags_ref0[INDEX_W'(wr_flag_word)] <= wr_zero;
+        written0[INDEX_W'(wr_flag_word)]   <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_any) words_ref[wr_buf][INDEX_W'(wr_flag_word)] <= wr_data;
+  end
+
+  // Every flag is that of its word's last write, and nothing else moves it
+  a_flags_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_flags0 == flags_ref0 && zero_flags1 == flags_ref1);
+
   // Checked while reset is asserted, so without the default disable
   wire reset_state = zero_flags0 == '0 && zero_flags1 == '0 && act_zf_flags == '0 && !act_zb_valid;
 
@@ -151,6 +185,38 @@ module tv_act_sva #(
 
   a_zb_no_extra :
   assert property (act_zb_valid |-> $past(zb_fire, 3));
+
+  // A byte-zero read returns the word as last written, and all its bytes
+  // are zero exactly when its flag was set at the request
+  wire [9:0] zb_top_word = 10'(LAST - 1 + int'(loop_zb_word[0]));
+  wire [9:0] zb_flag_word = (int'(loop_zb_word) > LAST) ? zb_top_word : loop_zb_word;
+  wire [INDEX_W-1:0] zb_index = INDEX_W'(zb_flag_word);
+  wire zb_written = loop_zb_buf ? written1[zb_index] : written0[zb_index];
+  wire zb_flag = loop_zb_buf ? flags_ref1[zb_index] : flags_ref0[zb_index];
+  wire [511:0] zb_word = words_ref[loop_zb_buf][zb_index];
+
+  function automatic logic [63:0] zero_bytes(input logic [511:0] word);
+    for (int j = 0; j < 64; j++) zero_bytes[j] = word[8*j+:8] == 8'd0;
+  endfunction
+
+  property p_zb_word;
+    logic [511:0] word
+    ;
+    logic flag;
+    (zb_fire && zb_written,
+    word = zb_word
+    ,
+    flag = zb_flag
+    ) |-> ##3 act_zb_zero == zero_bytes(
+        word
+    ) && act_zb_bits == word[255:0] && (&act_zb_zero) == flag;
+  endproperty
+
+  a_zb_word :
+  assert property (p_zb_word);
+
+  c_zb_flagged :
+  cover property (zb_fire && zb_written && zb_flag);
 
   // The raw bits and the zero bits come from the same word
   logic [31:0] zb_bits_zero;
