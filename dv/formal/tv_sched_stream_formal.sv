@@ -10,6 +10,7 @@ module tv_sched_stream_formal #(
     input logic                  hop_step,
     input logic                  slot_write,
     input logic [           9:0] slot_word,
+    input logic                  slot_bitmap,
     input logic                  start,
     input logic                  take,
     input logic [           7:0] words,
@@ -29,6 +30,7 @@ module tv_sched_stream_formal #(
   logic [TV_RING_SLOT_W-1:0] wp;
   logic [TV_WARMUP_W-1:0] hop_count;
   logic [TV_ACT_ADDR_W-1:0] next_slot;
+  logic next_bitmap;
   logic done;
   logic run;
   logic [TV_ACT_ADDR_W-1:0] in_base;
@@ -51,34 +53,36 @@ module tv_sched_stream_formal #(
   wire fc = fc_of[current];
 
   tv_sched_stream dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (restart),
-      .model     (model),
-      .layer     (layer),
-      .wp        (wp),
-      .hop_count (hop_count),
-      .hop_step  (hop_step),
-      .slot_write(slot_write),
-      .slot_word (slot_word),
-      .next_slot (next_slot),
-      .start     (start),
-      .take      (take),
-      .fc        (fc),
-      .sx2       (sx2),
-      .kw        (kw),
-      .depth     (depth),
-      .words     (words),
-      .ring_abs  (ring_abs),
-      .span      (span),
-      .done      (done),
-      .run       (run),
-      .in_base   (in_base),
-      .tap_base  (tap_base),
-      .tap_live  (tap_live),
-      .ring_slot (ring_slot),
-      .ring_steps(ring_steps),
-      .ring_top  (ring_top)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (restart),
+      .model      (model),
+      .layer      (layer),
+      .wp         (wp),
+      .hop_count  (hop_count),
+      .hop_step   (hop_step),
+      .slot_write (slot_write),
+      .slot_word  (slot_word),
+      .slot_bitmap(slot_bitmap),
+      .next_slot  (next_slot),
+      .next_bitmap(next_bitmap),
+      .start      (start),
+      .take       (take),
+      .fc         (fc),
+      .sx2        (sx2),
+      .kw         (kw),
+      .depth      (depth),
+      .words      (words),
+      .ring_abs   (ring_abs),
+      .span       (span),
+      .done       (done),
+      .run        (run),
+      .in_base    (in_base),
+      .tap_base   (tap_base),
+      .tap_live   (tap_live),
+      .ring_slot  (ring_slot),
+      .ring_steps (ring_steps),
+      .ring_top   (ring_top)
   );
 
   // Reset in the first cycle
@@ -221,6 +225,30 @@ module tv_sched_stream_formal #(
     end
   end
 
+  // Write slot and bitmap flag of each layer as the check pass wrote them,
+  // whichever model wrote them last. Layer LAYERS is never written, so the
+  // last tracked layer must see 0 behind it.
+  logic [TV_ACT_ADDR_W-1:0] slot_ref[LAYERS+1];
+  logic [LAYERS:0] bitmap_ref;
+  logic [TV_ACT_ADDR_W-1:0] expect_slot;
+  logic expect_bitmap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t <= LAYERS; t++) slot_ref[t] <= '0;
+      bitmap_ref <= '0;
+      expect_slot <= '0;
+      expect_bitmap <= 1'b0;
+    end else begin
+      if (slot_write) begin
+        slot_ref[layer]   <= slot_word;
+        bitmap_ref[layer] <= slot_bitmap;
+      end
+      expect_slot   <= slot_ref[layer+1];
+      expect_bitmap <= bitmap_ref[layer+1];
+    end
+  end
+
   // Layer 0 of position 0 restarted on an odd step
   logic odd_restart;
   always @(posedge clk or negedge rst_n) begin
@@ -258,6 +286,13 @@ module tv_sched_stream_formal #(
       if (start) assert ({1'b0, wp} < depth);
       if (start && count_now == '0) assert (wp == '0 && dut.steps == '0 && !dut.phase);
 
+      // Slot and bitmap flag of the layer after the one addressed a cycle
+      // earlier, as written at its check
+      assert (next_slot == expect_slot && next_bitmap == expect_bitmap);
+      for (int t = 0; t <= LAYERS; t++) begin
+        assert (dut.slot_cache[t] == slot_ref[t] && dut.bitmap_cache[t] == bitmap_ref[t]);
+      end
+
       // Run rule and tap mask of the handed layer
       assert (done == pipe_valid[4]);
       if (pipe_valid[4]) begin
@@ -276,6 +311,8 @@ module tv_sched_stream_formal #(
       cover (pipe_valid[4] && expect_stride2[4] && run && expect_count[4] == 7'd3);
       cover (restart[0] && sx2_of[0] && parity_ref[0]);
       cover (odd_restart && pipe_valid[4] && expect_stride2[4] && run && expect_entry[4] == 6'd0);
+      cover (start && next_bitmap && next_slot != '0 && model);
+      cover (slot_write && layer == 5'd1 && bitmap_ref[1] && !slot_bitmap);
     end
   end
 
