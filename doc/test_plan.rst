@@ -1734,19 +1734,39 @@ tracked item, and runs in the unit and top-level tests.
        counted from the restart; a handed layer runs by the run rule, so a
        stride-2 layer exactly on phase 0; a restart clears the position,
        hop count included, for the next cycle; no tap of a step before the
-       restart is live, and ``tap_live`` is d < ``ring_steps``
+       restart is live, and ``tap_live`` is d < ``ring_steps``;
+       ``next_slot`` and ``next_bitmap`` are the slot word and bitmap flag
+       last written for the layer after the one addressed a cycle earlier,
+       and 0 until it is written after reset
      - layer and ring fields held from the cycle before the start to the
        result, with no write or restart in that cycle; no restart while a
        layer is in the ring pipeline; ring fields change only with a restart
+   * - ``formal_act_zero``
+     - prove, k = 6
+     - tv_act, 10 words per buffer, banks that keep one row
+     - a word's zero flag is set exactly when its last write since reset
+       held 64 zero bytes, for writes from either port, from both in one
+       cycle and above the last word; reset clears every flag and
+       ``act_zf_flags``; the window shows each flag as it stood a cycle
+       earlier and 0 past the last word; a byte-zero read returns the word
+       as written, with all 64 zero bits set exactly when its flag was set
+       at the request
+     - none
 
 ``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18),
-``formal_sched_slots_cover`` (depth 20) and ``formal_sched_stream_cover``
-(depth 24) show that the cases above are reached. They reach a full hand-off
-queue and a bank refilled as it leaves, a clean and a failed load completing,
-a load or a replacing bind while a model is bound, and, in the stream state,
-a pointer wrap at R > 2, a pre-start tap masked beside a live one, a
-stride-2 layer that rests on a phase of 1 and produces again on 0, and a
-restart on an odd step after which that layer produces on its first step.
+``formal_sched_slots_cover`` (depth 20), ``formal_sched_stream_cover``
+(depth 24) and ``formal_act_zero_cover`` (depth 8) show that the cases above
+are reached. They reach a full hand-off queue and a bank refilled as it
+leaves, a clean and a failed load completing, a load or a replacing bind
+while a model is bound, and, in the stream state, a pointer wrap at R > 2, a
+pre-start tap masked beside a live one, a stride-2 layer that rests on a
+phase of 1 and produces again on 0, a restart on an odd step after which
+that layer produces on its first step, and a hand-off in model 1 whose next
+layer has a slot and a set bitmap flag. In tv_act they reach a flag set and
+cleared again, a zero write above the last word, both write ports in one
+cycle, a set flag in a window that runs past the last word, a byte-zero
+read of a flagged word during a stall, and a word that still holds zeros
+from before a reset and reads as all zero with its flag clear.
 One cover is the case that a pointer and a step count alone cannot tell
 apart. A stride-2 layer with R = 3 rests on input step 3, where its pointer
 is at slot 0 and its count saturated at 3, the same as before step 6, on
@@ -1767,6 +1787,22 @@ with all 32 layers had not finished its base case after eleven minutes. The
 bound checker keeps the same count for all 64 entries, learns the ring fields
 of a layer at its first start after a restart, and asserts the harness
 assumptions as properties of tv_sched.
+
+The stream harness also keeps the slot word and bitmap flag that the check
+pass last wrote for layers 0 to 3, whichever model wrote them. Layer 3 is
+never written, so layer 2 must see 0 behind it. Whether the last layer's
+``out_bitmap`` is 0 is decided in tv_sched and is not part of this proof.
+
+The tv_act proof tracks one word of one buffer, chosen freely and held for
+the whole trace, with a shadow of its flag and contents. Each bank is a
+stand-in that stores only the row of that word and returns free data for
+the others, so the proof holds for any contents of the rest. At 10 words per
+buffer the addresses from 10 to 1023 all land on the last row of a bank,
+and the proof closes by induction in about 20 seconds. The bound checker of
+tv_act keeps reference flags for every word of both buffers and the
+contents of every word written since reset, and asserts the same
+properties in the unit test and at the top level. Unlike the proof, it does
+not compare contents that were written before a reset.
 
 Mutants
 =======
