@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I include tv_wdec_drop.v tv_wdec_drop_formal.sv --top tv_wdec_drop_formal
+prep -top tv_wdec_drop_formal
+
+[files]
+../../rtl/include
+../../rtl/eng/tv_wdec_drop.v
+tv_wdec_drop_formal.sv
