@@ -1,6 +1,7 @@
 # SymbiYosys proofs, run in parallel with a time limit each
-FORMAL_PROOFS := fifo det_fifo reg_queue col col_cover dma dma_cover sched_slots wdec_drop wdec_drop_cover \
+FORMAL_PROOFS := fifo det_fifo reg_queue col col_cover dma dma_cover sched_slots \
   sched_slots_cover sched_stream sched_stream_cover
+FORMAL_PROOFS += wdec_drop wdec_drop_cover
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 300
 
