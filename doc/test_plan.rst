@@ -1738,6 +1738,20 @@ tracked item, and runs in the unit and top-level tests.
      - layer and ring fields held from the cycle before the start to the
        result, with no write or restart in that cycle; no restart while a
        layer is in the ring pipeline; ring fields change only with a restart
+   * - ``formal_wdec_drop``
+     - prove, k = 6
+     - tv_wdec_drop at full width, mask free in every cycle
+     - the weights of live channels leave in stream order with their fields,
+       and no weight of a dead channel leaves; ``first`` and ``last`` sit on
+       the first and last live weight of each filter; the empty counts of
+       first weights and of the end-of-pass are those of the unmasked stream
+       with the dead channels removed; each pass gets exactly one
+       end-of-pass, in the cycle after its last step; only the last live
+       weight waits; ``busy`` and the drop report are exact, undecoded dead
+       passes included
+     - output channels never go back within a pass and stay below OUT_CH,
+       which holds for the pass; no step in the cycle after a pass's last
+       step
 
 ``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18),
 ``formal_sched_slots_cover`` (depth 20) and ``formal_sched_stream_cover``
@@ -1767,6 +1781,30 @@ with all 32 layers had not finished its base case after eleven minutes. The
 bound checker keeps the same count for all 64 entries, learns the ring fields
 of a layer at its first start after a restart, and asserts the harness
 assumptions as properties of tv_sched.
+
+The drop stage of tv_wdec has no parameters, so we prove it at full width.
+Its state is one held weight, the pending end-of-pass with its empty count
+and error flag, and three 16-bit counters. The harness does not use a
+tracked item here. It keeps a reference queue of the tokens the stage still
+owes, built from the drop rules alone: a weight is live when its mask bit is
+clear, a live weight at or past the next unaccounted filter opens that
+filter and counts the filters it passes over as empty, and a weight is last
+when the next live token is the end-of-pass or lies in another filter. The
+queue never holds more than the held weight and the end-of-pass, so a fixed
+queue of three covers it. Induction closes at k = 6 in about 20 seconds,
+with the held weight, the counters and the flush flop tied to the reference.
+``formal_wdec_drop_cover`` (depth 8, 2 seconds) reaches two pushes behind a
+held weight with a channel dead, a failed pass whose end-of-pass carries its
+last live weight, a filter emptied by drops before a live one, a pass with
+every weight dropped, an undecoded dead pass after a failed first pass, and
+``last`` on a weight whose filter lost its later weights.
+
+The bound checker ``tv_wdec_drop_sva`` keeps the same reference in
+simulation and asserts each property as a concurrent assertion. It also
+asserts the rules that the proof assumes of the digit stages, so the unit
+and top-level tests check them on the real decoder. Planted in a copy of
+the drop stage, a ``last`` lost at the end of a pass and a dead second
+weight let through both fail the proof and ``make test-wdec``.
 
 Mutants
 =======

@@ -106,8 +106,9 @@ module tv_wdec_drop_formal (
   endfunction
 
   // Upstream contract of the digit stages. Positions only move forward in a
-  // pass, every weight lies below OUT_CH, OUT_CH holds for the whole pass,
-  // and no step follows a pass's last step in the next cycle.
+  // pass, every weight lies below OUT_CH, and OUT_CH holds for the whole
+  // pass. The stage clears its held weight in the cycle after a pass's last
+  // step and would lose a weight arriving then, so that cycle must be empty.
   logic pass_open;
   logic pass_placed;
   logic [7:0] pass_oc;

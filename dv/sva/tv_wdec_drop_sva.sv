@@ -109,7 +109,7 @@ module tv_wdec_drop_sva (
   localparam int SEQ = 6;
 
   token_t pending[PENDING];
-  logic [3:0] pending_count;
+  logic [2:0] pending_count;
   logic [8:0] next_filter;
   logic [15:0] expect_dropped;
   logic [15:0] expect_placed;
@@ -117,7 +117,7 @@ module tv_wdec_drop_sva (
   logic expect_layer_err;
 
   token_t expected[SEQ];
-  logic [3:0] expected_count;
+  logic [2:0] expected_count;
   logic [8:0] filter_after;
   logic [15:0] dropped_now;
   logic [15:0] placed_now;
@@ -160,7 +160,7 @@ module tv_wdec_drop_sva (
   // of its end-of-pass
   token_t delivered[SEQ];
   logic [SEQ-1:0] delivered_last;
-  logic [3:0] delivered_count;
+  logic [2:0] delivered_count;
 
   always_comb begin
     for (int i = 0; i < SEQ; i++) delivered[i] = '0;
@@ -186,7 +186,7 @@ module tv_wdec_drop_sva (
     end
   end
 
-  wire [3:0] remaining_count = expected_count - delivered_count;
+  wire [2:0] remaining_count = expected_count - delivered_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,9 +200,9 @@ module tv_wdec_drop_sva (
     end else begin
       // A count past the capacity fails a_pending_bound first
       for (int i = 0; i < PENDING; i++) begin
-        pending[i] <= (delivered_count + i < SEQ) ? expected[delivered_count+i] : '0;
+        pending[i] <= (int'(delivered_count) + i < SEQ) ? expected[int'(delivered_count)+i] : '0;
       end
-      pending_count <= (delivered_count <= expected_count && remaining_count <= PENDING) ?
+      pending_count <= (delivered_count <= expected_count && int'(remaining_count) <= PENDING) ?
           remaining_count : '0;
       if (step_end) begin
         next_filter    <= '0;
@@ -220,9 +220,7 @@ module tv_wdec_drop_sva (
     end
   end
 
-  // Upstream contract of the digit stages: positions only move forward in a
-  // pass, weights lie below OUT_CH, which holds for the whole pass, and no
-  // step arrives in the cycle after a pass's last step
+  // Upstream rules that the drop-stage proof assumes
   logic pass_open;
   logic pass_placed;
   logic [7:0] pass_oc;
