@@ -1790,9 +1790,11 @@ owes, built from the drop rules alone: a weight is live when its mask bit is
 clear, a live weight at or past the next unaccounted filter opens that
 filter and counts the filters it passes over as empty, and a weight is last
 when the next live token is the end-of-pass or lies in another filter. The
-queue never holds more than the held weight and the end-of-pass, so a fixed
-queue of three covers it. Induction closes at k = 6 in about 20 seconds,
-with the held weight, the counters and the flush flop tied to the reference.
+queue never holds more than the held weight and the end-of-pass, and it is
+sized for three so that an overrun fails an assertion instead of losing a
+token. The held weight, the counters and the flush flop are tied to the
+reference, so induction closes at k = 4. We run it at k = 6 for a deeper
+base case, which takes about 20 seconds.
 ``formal_wdec_drop_cover`` (depth 8, 2 seconds) reaches two pushes behind a
 held weight with a channel dead, a failed pass whose end-of-pass carries its
 last live weight, a filter emptied by drops before a live one, a pass with
