@@ -1793,7 +1793,7 @@ when the next live token is the end-of-pass or lies in another filter. The
 queue never holds more than the held weight and the end-of-pass, and it is
 sized for three so that an overrun fails an assertion instead of losing a
 token. The held weight, the counters and the flush flop are tied to the
-reference, so induction closes at k = 4. We run it at k = 6 for a deeper
+reference, so induction closes at k = 3. We run it at k = 6 for a deeper
 base case, which takes about 20 seconds.
 ``formal_wdec_drop_cover`` (depth 8, 2 seconds) reaches two pushes behind a
 held weight with a channel dead, a failed pass whose end-of-pass carries its
