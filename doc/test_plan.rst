@@ -1752,6 +1752,20 @@ tracked item, and runs in the unit and top-level tests.
        as written, with all 64 zero bits set exactly when its flag was set
        at the request
      - none
+   * - ``formal_wdec_drop``
+     - prove, k = 6
+     - tv_wdec_drop at full width, mask free in every cycle
+     - the weights of live channels leave in stream order with their fields,
+       and no weight of a dead channel leaves; ``first`` and ``last`` sit on
+       the first and last live weight of each filter; the empty counts of
+       first weights and of the end-of-pass are those of the unmasked stream
+       with the dead channels removed; each pass gets exactly one
+       end-of-pass, in the cycle after its last step; only the last live
+       weight waits; ``busy`` and the drop report are exact, undecoded dead
+       passes included
+     - output channels never go back within a pass and stay below OUT_CH,
+       which holds for the pass; no step in the cycle after a pass's last
+       step
 
 ``formal_col_cover`` (depth 10), ``formal_dma_cover`` (depth 18),
 ``formal_sched_slots_cover`` (depth 20), ``formal_sched_stream_cover``
@@ -1803,6 +1817,32 @@ tv_act keeps reference flags for every word of both buffers and the
 contents of every word written since reset, and asserts the same
 properties in the unit test and at the top level. Unlike the proof, it does
 not compare contents that were written before a reset.
+
+The drop stage of tv_wdec has no parameters, so we prove it at full width.
+Its state is one held weight, the pending end-of-pass with its empty count
+and error flag, and three 16-bit counters. The harness does not use a
+tracked item here. It keeps a reference queue of the tokens the stage still
+owes, built from the drop rules alone: a weight is live when its mask bit is
+clear, a live weight at or past the next unaccounted filter opens that
+filter and counts the filters it passes over as empty, and a weight is last
+when the next live token is the end-of-pass or lies in another filter. The
+queue never holds more than the held weight and the end-of-pass, and it is
+sized for three so that an overrun fails an assertion instead of losing a
+token. The held weight, the counters and the flush flop are tied to the
+reference, so induction closes at k = 3. We run it at k = 6 for a deeper
+base case, which takes about 20 seconds.
+``formal_wdec_drop_cover`` (depth 8, 2 seconds) reaches two pushes behind a
+held weight with a channel dead, a failed pass whose end-of-pass carries its
+last live weight, a filter emptied by drops before a live one, a pass with
+every weight dropped, an undecoded dead pass after a failed first pass, and
+``last`` on a weight whose filter lost its later weights.
+
+The bound checker ``tv_wdec_drop_sva`` keeps the same reference in
+simulation and asserts each property as a concurrent assertion. It also
+asserts the rules that the proof assumes of the digit stages, so the unit
+and top-level tests check them on the real decoder. Planted in a copy of
+the drop stage, a ``last`` lost at the end of a pass and a dead second
+weight let through both fail the proof and ``make test-wdec``.
 
 Mutants
 =======
