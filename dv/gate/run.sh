@@ -45,14 +45,13 @@ PY
 
 # Images of the hop tests: model 0, the image in slot 1, the models bound and
 # CTRL.ZERO_SKIP. The streaming hops bind model 0 alone, because the minimal
-# images do not fit beside the reference streaming network, and they keep
-# skipping off as in their netlist runs. The zero hop runs two networks with
-# dead channels and must drop weights.
+# images do not fit beside the reference streaming network. The zero hop runs
+# two networks with dead channels and must drop weights.
 models=${GATE_MODELS:-2}
 skipping=on
 case $test in
-  hop_stream) images=(stream_ref_0 minimal_b) models=1 skipping=off ;;
-  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 skipping=off ;;
+  hop_stream) images=(stream_ref_0 minimal_b) models=1 ;;
+  hop_stream_decide) images=(stream_ref_0_warmup0 minimal_b) models=1 ;;
   hop_zero) images=(zero_dw_pw random_dead_144) skipping=drops ;;
   *) images=(minimal minimal_b) ;;
 esac
