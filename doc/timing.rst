@@ -107,17 +107,17 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` on the RTL before zero-skipping gave 660,351 cells, of which 43
-are memory macros and one is the clock gate. There are 68,993 flops (13,815
-with asynchronous reset), and the area is 176,781 um2, of which 82,600 um2 is
-the thirty ``fakeram7_256x256`` macros. Its Yosys step took 38 minutes at a
-peak of 2.6 GB, beside layout runs.
+``make synth`` gives 727,020 cells, of which 43 are memory macros and one is
+the clock gate. There are 76,282 flops (17,501 with asynchronous reset), and
+the area is 185,175 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. Its Yosys step took 37 minutes at a peak of 3.2
+GB, beside layout runs.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "402 ps", "48 ps", "none"
-   "``bc``", "761 ps", "-2 ps", "46 (hold)"
+   "``wc``", "405 ps", "48 ps", "none"
+   "``bc``", "764 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -140,14 +140,15 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "``u_mel``", 402, 42, 4, "``u_power.u_queue.rd_ptr[2]``", "``u_walk.u_weigh1.high_m1[39]``"
-   "``u_post``", 426, 43, 2, "``u_requant.round_s3[8]``", "``u_requant.g_lane[0].q_s4[57]``"
-   "ports", 452, 8, 5, "``paddr[1]``", "``prdata[14]``"
-   "``u_sched``", 479, 43, 4, "``u_bind.pend_foot0[16]``", "``u_bind.bound_foot0[11]``"
-   "``u_det``", 562, 42, 1, "``u_smooth.row_value_h2[0]``", "``u_smooth.sum_h3[11]``"
-   "``u_fft``", 630, 42, 2, "``u_stage2.u_rotator.by_s1[2]``", "``u_stage2.u_rotator.out_im[18]``"
-   "``u_pcm``", 736, 43, 1, "``u_window0.shifted_s1[2]``", "``u_window0.product_s2[31]``"
-   "``u_reg``", 804, 31, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[31]``"
+   "``u_post``", 405, 42, 5, "``u_requant.round_s3[2]``", "``u_requant.g_lane[14].q_s4[57]``"
+   "``u_mel``", 421, 40, 6, "``u_walk.u_entries.rd_ptr[1]``", "``u_walk.u_weigh0.high_m1[38]``"
+   "ports", 457, 8, 3, "``paddr[1]``", "``prdata[9]``"
+   "``u_det``", 537, 42, 2, "``u_smooth.row_value_h2[0]``", "``u_smooth.sum_h3[10]``"
+   "``u_sched``", 610, 41, 3, "``u_bind.bound_foot0[1]``", "``u_bind.bound_foot0[9]``"
+   "``u_fft``", 654, 40, 2, "``u_twiddle1.table_re[1]``", "``u_twiddle1.xc_s1[35]``"
+   "``u_wdec``", 688, 27, 14, "``u_decode.ptr[1]``", "``u_fetch.win_last1``"
+   "``u_pcm``", 734, 42, 1, "``u_reg.preemph[5]``", "``u_preemph0.product_s1[31]``"
+   "``u_reg``", 762, 31, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
@@ -155,10 +156,12 @@ budgets. The mel weight products, the requantizer, the smoothing sum, the
 softmax, the rotators and the window are multiplier and adder stages of about
 40 cells. In ``u_sched`` the worst path is the footprint check of a due bind,
 which adds the pending and the bound footprints and selects the new binding
-in one cycle from flops. Every other unit keeps at least 1,026 ps, and
-``u_loop`` and ``u_act`` keep more than 1,450 ps. The worst paths into
-``u_act`` and ``u_reg`` start at the read pointer of tv_col's hand-off queue,
-which drives ``col_stall``.
+in one cycle from flops. In ``u_wdec`` it is the loop of two decode steps,
+from the decoder's window pointer through both step lengths to the fetch
+window, with a buffer tree on the pointer. Every other unit keeps at least
+1,003 ps, and ``u_loop`` and ``u_act`` keep more than 1,190 ps. The worst
+paths into ``u_act`` and ``u_reg`` start at the read pointer of tv_col's
+hand-off queue, which drives ``col_stall``.
 
 Weight decoder after synthesis
 ------------------------------
