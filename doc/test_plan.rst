@@ -1792,6 +1792,10 @@ The stream harness also keeps the slot word and bitmap flag that the check
 pass last wrote for layers 0 to 3, whichever model wrote them. Layer 3 is
 never written, so layer 2 must see 0 behind it. Whether the last layer's
 ``out_bitmap`` is 0 is decided in tv_sched and is not part of this proof.
+The bound checker of tv_sched_stream records the same writes for all 32
+layers, checks both caches against them, and checks ``next_slot`` and
+``next_bitmap`` after every layer below 31 in the unit test and at the top
+level.
 
 The tv_act proof tracks one word of one buffer, chosen freely and held for
 the whole trace, with a shadow of its flag and contents. Each bank is a

@@ -86,9 +86,10 @@ Zero flags
 tv_act keeps one zero flag for every word of both buffers, in flops. A write
 through either port sets the flag of its word when all 64 bytes are 0 and
 clears it otherwise, at the same clock edge as the RAM write. A write above
-the last word sets the flag of the word it lands in. tv_loop uses the flags to
-find input channels that are zero over a whole tile, and they are kept whether
-skipping is enabled or not.
+the last word lands in the last row of its bank, and the flag of that word
+follows the same rule (a write to word 1023 sets or clears the flag of word
+767). tv_loop uses the flags to find input channels that are zero over a
+whole tile, and they are kept whether skipping is enabled or not.
 
 tv_loop reads the flags through a window of 64 that always answers. It
 presents ``loop_zf_buf`` and ``loop_zf_word`` in cycle n, and in cycle n + 1

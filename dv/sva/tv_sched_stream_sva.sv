@@ -1,11 +1,12 @@
-// Stream state of tv_sched_stream against the checker's own count of steps
-// since each restart
+// Stream state and write slots of tv_sched_stream against the checker's own
+// step counts and write record
 
 module tv_sched_stream_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] restart,
     input logic [ 5:0] entry,
+    input logic [ 4:0] layer,
     input logic        start,
     input logic        take,
     input logic        commit,
@@ -20,13 +21,20 @@ module tv_sched_stream_sva (
     input logic        wrap,
     input logic [ 5:0] wp_taken,
     input logic [ 6:0] steps_taken,
-    input logic [ 5:0] wp_mem     [64],
-    input logic [ 6:0] steps_mem  [64],
+    input logic [ 5:0] wp_mem      [64],
+    input logic [ 6:0] steps_mem   [64],
     input logic [63:0] phase_mem,
-    input logic [15:0] hops       [ 2],
+    input logic [15:0] hops        [ 2],
     input logic        done,
     input logic        run,
-    input logic [ 4:0] tap_live
+    input logic [ 4:0] tap_live,
+    input logic        slot_write,
+    input logic [ 9:0] slot_word,
+    input logic        slot_bitmap,
+    input logic [ 9:0] slot_cache  [32],
+    input logic [31:0] bitmap_cache,
+    input logic [ 9:0] next_slot,
+    input logic        next_bitmap
 );
 
   default clocking cb @(posedge clk);
@@ -175,6 +183,45 @@ module tv_sched_stream_sva (
   a_taps_live :
   assert property (done |-> tap_live == $past(tap_expected, 4));
 
+  // Write slot and bitmap flag of each layer as last written, by either
+  // model, kept apart from the design's caches
+  logic [9:0] slot_ref[32];
+  logic [31:0] bitmap_ref;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 32; k++) slot_ref[k] <= 10'd0;
+      bitmap_ref <= '0;
+    end else if (slot_write) begin
+      slot_ref[layer]   <= slot_word;
+      bitmap_ref[layer] <= slot_bitmap;
+    end
+  end
+
+  // Layer 31 is left out because no layer follows it. The design's index
+  // wraps to layer 0 there, and tv_sched takes OUT_BASE for a last layer.
+  wire followed = layer != 5'd31;
+  wire [4:0] layer_after = layer + 5'd1;
+  wire [9:0] slot_ahead = slot_ref[layer_after];
+  wire bitmap_ahead = bitmap_ref[layer_after];
+
+  logic caches_ok;
+
+  always_comb begin
+    caches_ok = bitmap_cache == bitmap_ref;
+    for (int k = 0; k < 32; k++) begin
+      if (slot_cache[k] != slot_ref[k]) caches_ok = 1'b0;
+    end
+  end
+
+  // Next layer's slot and flag, a cycle after the address
+  a_next_slot :
+  assert property (followed |=> next_slot == $past(slot_ahead));
+  a_next_bitmap :
+  assert property (followed |=> next_bitmap == $past(bitmap_ahead));
+  a_slot_caches :
+  assert property (caches_ok);
+
   c_restart_state :
   cover property (restart[0] && !position_clear[0]);
   c_stride2_run :
@@ -187,33 +234,43 @@ module tv_sched_stream_sva (
   cover property (commit && sx2 && wp_taken == 6'd0);
   c_tap_before :
   cover property (start && expect_run && tap_before != 5'd0);
+  c_next_bitmap :
+  cover property (start && next_bitmap && next_slot != 10'd0);
 
 endmodule
 
 bind tv_sched_stream tv_sched_stream_sva u_stream_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .restart    (restart),
-    .entry      (entry),
-    .start      (start),
-    .take       (take),
-    .commit     (commit),
-    .in_pipe    (a_valid || b_valid || c_valid),
-    .fc         (fc),
-    .sx2        (sx2),
-    .kw         (kw),
-    .depth      (depth),
-    .wp         (wp),
-    .steps      (steps),
-    .phase      (phase),
-    .wrap       (wrap),
-    .wp_taken   (wp_taken),
-    .steps_taken(steps_taken),
-    .wp_mem     (wp_mem),
-    .steps_mem  (steps_mem),
-    .phase_mem  (phase_mem),
-    .hops       (hops),
-    .done       (done),
-    .run        (run),
-    .tap_live   (tap_live)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .restart     (restart),
+    .entry       (entry),
+    .layer       (layer),
+    .start       (start),
+    .take        (take),
+    .commit      (commit),
+    .in_pipe     (a_valid || b_valid || c_valid),
+    .fc          (fc),
+    .sx2         (sx2),
+    .kw          (kw),
+    .depth       (depth),
+    .wp          (wp),
+    .steps       (steps),
+    .phase       (phase),
+    .wrap        (wrap),
+    .wp_taken    (wp_taken),
+    .steps_taken (steps_taken),
+    .wp_mem      (wp_mem),
+    .steps_mem   (steps_mem),
+    .phase_mem   (phase_mem),
+    .hops        (hops),
+    .done        (done),
+    .run         (run),
+    .tap_live    (tap_live),
+    .slot_write  (slot_write),
+    .slot_word   (slot_word),
+    .slot_bitmap (slot_bitmap),
+    .slot_cache  (slot_cache),
+    .bitmap_cache(bitmap_cache),
+    .next_slot   (next_slot),
+    .next_bitmap (next_bitmap)
 );
