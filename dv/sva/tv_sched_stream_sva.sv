@@ -221,6 +221,8 @@ module tv_sched_stream_sva (
   assert property (followed |=> next_bitmap == $past(bitmap_ahead));
   a_slot_caches :
   assert property (caches_ok);
+  a_next_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> next_slot == 10'd0 && !next_bitmap);
 
   c_restart_state :
   cover property (restart[0] && !position_clear[0]);
