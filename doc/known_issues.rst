@@ -76,9 +76,6 @@ Missed targets and open figures
   64 multiple comparators, which is past the 40,000 cells up to which a unit
   is laid out whole. ``make pnr-tv_wdec`` still runs it whole, and has not
   been run on this RTL.
-- ``zero_formal``: the proofs of the drop stage of tv_wdec and of the zero
-  flags of tv_act are not built. The drop-stage invariant and the flags are
-  checked by the bound checkers in simulation only.
 
 Weaknesses
 ==========
@@ -120,9 +117,6 @@ Weaknesses
   buffer come first. They are normally issued before the layer's barrier,
   but a busy buffer can push them past it, and that wait has not been
   measured at the top level.
-- ``sched_stream_proof_bitmap``: the ``sched_stream`` proof leaves the two
-  bitmap outputs of tv_sched_stream unconnected, so it says nothing about
-  them. They are checked by the tv_sched unit test and the bound checkers.
 - ``fft_rotator_margin``: the first FFT stage's rotator residue lies only
   1.5 dB below that stage's rounding (rms over the test frames). The choice
   was made on rms error at the output with windowed signals. Judged by peak
