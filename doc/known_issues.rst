@@ -54,10 +54,10 @@ Missed targets and open figures
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
   (``tv_sched_copy`` routed with six threads at a peak of 14.0 GB).
-- ``gated_clock_skew``: the block's gated tree (31,340 flops and macros) has
+- ``gated_clock_skew``: the block's gated tree (38,489 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
-  most 42 ps and lead by at most 45 ps (``make pnr-gated-skew``). Only the
+  most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
   harness run shows clock tree synthesis balancing the two trees, with 17 ps
   of hold slack from free to gated flops at the fast corner after routing
   (``make pnr-gated-run``).

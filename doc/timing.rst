@@ -408,12 +408,12 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the 660,351-cell netlist 31,340 flops and macros sit behind the gate. The
-gated tree may lag by at most 42 ps, set by the hold at ``bc`` from
-``u_sched.u_copy.wr_word`` into the write port of a tv_act macro, and lead by
-at most 45 ps, set by the hold at ``bc`` from ``u_wdec.u_fetch.main_addr``
-into the read port of a weight-slot macro. Setup leaves 804 ps or more in
-both directions.
+the 727,020-cell netlist 38,489 flops and macros sit behind the gate. The
+gated tree may lag by at most 46 ps, set by the hold at ``bc`` from
+``u_sched.u_stream.next_bitmap`` into the layer configuration of tv_post
+(``u_post.cfg0``), and lead by at most 49 ps, set by the hold at ``bc`` from
+``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
+762 ps or more in both directions.
 
 In the harness run (2,424 gated and 127 free flops), clock tree synthesis
 balances the two trees. After routing, ``make pnr-gated-run`` reports:
