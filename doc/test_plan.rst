@@ -1810,6 +1810,33 @@ all four unit testbenches run streaming layers. ``--target GLOB=TARGET``
 gives rows drawn from matching files another test, such as a top-level
 streaming test, and none of the rows so far needs it.
 
+Rows m42 to m51 come from the zero-skipping lines, five of each class. The
+limits keep the lines of ``tv_act``, ``tv_loop`` (with ``tv_loop_mask``),
+``tv_wdec``, ``tv_post`` and ``tv_sched`` that changed after release 1.1
+(``--since 69b8471``). They also run their unit tests, because each of
+those testbenches drives and checks the new ports of its unit. The tv_act
+test checks the zero-flag read port cycle by cycle, the tv_loop test checks
+every pass mask and bitmap read against its own reference, and the tv_wdec
+test checks the drop report of every pass against the C model's count.
+
+Each draw is one command, given here with the commit it drew from.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - Rows
+     - Command
+   * - m01 to m30
+     - ``python3 dv/mutants/draw.py --commit 7f7ec3c``
+   * - m31 (for m28)
+     - ``python3 dv/mutants/draw.py --drop m28 --data 1 --commit f4523a1``
+   * - m32 to m39
+     - ``python3 dv/mutants/draw.py --control 4 --data 4 --files 'rtl/eng/tv_sched*.v' --files 'rtl/eng/tv_loop*.v' --files 'rtl/eng/tv_post*.v' --files 'rtl/eng/tv_det*.v' --since 4368882 --commit 0545fd0``
+   * - m40, m41
+     - ``python3 dv/mutants/draw.py --control 1 --data 1 --files 'rtl/eng/tv_det*.v' --since 4368882 --commit 4945594``
+   * - m42 to m51
+     - ``python3 dv/mutants/draw.py --control 5 --data 5 --since 69b8471 --files 'rtl/eng/tv_act*.v' --files 'rtl/eng/tv_loop*.v' --files 'rtl/eng/tv_wdec*.v' --files 'rtl/eng/tv_post*.v' --files 'rtl/eng/tv_sched*.v' --commit 67ebf62``
+
 A survivor whose fault cannot change any output is proved equivalent instead.
 Its eqy configuration ``dv/mutants/equiv/<id>.eqy`` compares the planted
 module with the unmutated one, and ``run.py`` runs that proof in place of the
@@ -1820,6 +1847,20 @@ so the state of both lies in one partition, and PDR proves every output equal
 from reset onwards. The proof takes a few seconds. It fails, as it should,
 when the footprint that a header fetch writes or the reset value of ``busy``
 is changed instead, and when the designs start from undefined values.
+
+m45 sets the reset value of ``layer_placed`` in tv_wdec_drop to all ones.
+The register is read only when an undecoded dead pass reports, and a first
+pass of the same layer writes it before that. tv_loop opens every layer with
+a first pass, tv_wdec always decodes a first pass and reports passes in
+order, and a reset clears both units. So the value written at reset is never
+seen. PDR on the whole of tv_wdec did not finish within ten minutes, so the
+proof covers the drop stage alone. Its wrapper
+(``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) clears ``pass_skip`` until a
+first pass has reported since reset and leaves every other input free. The
+proof takes a few seconds. It fails, as it should, without that rule and
+when a first pass stores its dropped count instead of its placed count. The
+report order itself rests on the tv_wdec unit test, which checks the drop
+report of every pass in order against the C model.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
 the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,
@@ -1853,13 +1894,19 @@ on its own share of the cores.
 The target fails on any row that is not killed or proved equivalent, unless
 the table waives that survivor with a reason (two rows at most).
 
-The table holds 40 rows. The 30 earlier rows were last run with 29 killed,
-and m24 is waived because its two accumulator banks are symmetric, so no test
-or checker can tell a start in bank 1 from a start in bank 0. Of the eight
-rows drawn from the streaming lines of tv_sched, tv_loop, tv_post and tv_det,
-seven were killed by their unit tests and m36 was proved equivalent. None of
-them fell in tv_det, so two more were drawn from its streaming lines alone.
-m40 is killed, and m41 is waived: it changes the reset value of
+The table holds 50 rows. The 30 earlier rows were last run with 29 killed,
+and m24 is waived because its two accumulator banks are symmetric, so no
+test or checker can tell a start in bank 1 from a start in bank 0. Of the
+eight rows drawn from the streaming lines of tv_sched, tv_loop, tv_post and
+tv_det, seven were killed by their unit tests and m36 was proved equivalent.
+None of them fell in tv_det, so two more were drawn from its streaming lines
+alone. m40 is killed, and m41 is waived: it changes the reset value of
 ``start_warm``, which is written with every decision start before anything
 reads it, and eqy could not run the proof of tv_det with its children as
-black boxes. That makes 37 killed, one proved equivalent and two waived.
+black boxes. Of the ten rows drawn from the zero-skipping lines, nine are
+killed by their unit tests (eight by assertions of the bound checkers, m44
+by the drop-count check of the tv_wdec testbench) and m45 is proved
+equivalent. That makes 46 killed, two proved equivalent (m36 and m45) and
+two waived (m24 and m41). The ten rows take about three minutes with
+``MUTANT_JOBS=2`` and a little over two with ``MUTANT_JOBS=4``, counting the
+builds of their three unmutated targets.
