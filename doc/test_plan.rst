@@ -1858,9 +1858,22 @@ proof covers the drop stage alone. Its wrapper
 (``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) clears ``pass_skip`` until a
 first pass has reported since reset and leaves every other input free. The
 proof takes a few seconds. It fails, as it should, without that rule and
-when a first pass stores its dropped count instead of its placed count. The
-report order itself rests on the tv_wdec unit test, which checks the drop
-report of every pass in order against the C model.
+when a first pass stores its dropped count instead of its placed count.
+
+The report order is proved on the whole of tv_wdec by
+``dv/mutants/equiv/m45_order.sby``, which takes two to three minutes::
+
+    sby -f -d build/m45_order dv/mutants/equiv/m45_order.sby
+
+Its wrapper (``tv_wdec_m45_env.v``) marks the first request after reset or
+after an FC request as a first pass, as tv_loop does, and a checker bound
+into tv_wdec_drop asserts that no dead pass reports before a first pass. The
+window bytes and flags, the head fetch's ready, the outputs of both FIFOs,
+the mask search and the stop decisions of the digit stages are free inputs
+there. PDR run time swings widely with small changes to this cut and even
+to the source layout, from half a minute to more than seven minutes. The
+proof fails without the request rule. ``run.py`` does not run it, so
+``make mutants`` checks only the drop stage part of m45.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
 the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,

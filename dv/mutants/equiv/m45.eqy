@@ -10,8 +10,8 @@ read_slang -I rtl/include rtl/eng/tv_wdec_drop.v dv/mutants/equiv/tv_wdec_drop_m
 # As for m36, both designs start from the state after a held reset and only
 # the ports are matched, so PDR compares the outputs from reset onwards. We
 # prove the drop stage alone, because PDR on the whole of tv_wdec did not
-# finish in ten minutes. The wrapper holds the one rule that the rest of
-# tv_wdec and tv_loop guarantee (see its comment).
+# finish in ten minutes. The wrapper holds the report order, which
+# m45_order.sby proves on the whole of tv_wdec.
 [script]
 prep -top tv_wdec_drop_m45_env
 flatten
