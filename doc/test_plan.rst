@@ -1861,7 +1861,7 @@ proof takes a few seconds. It fails, as it should, without that rule and
 when a first pass stores its dropped count instead of its placed count.
 
 The report order is proved on the whole of tv_wdec by
-``dv/mutants/equiv/m45_order.sby``, which takes two to three minutes::
+``dv/mutants/equiv/m45_order.sby``::
 
     sby -f -d build/m45_order dv/mutants/equiv/m45_order.sby
 
@@ -1870,9 +1870,10 @@ after an FC request as a first pass, as tv_loop does, and a checker bound
 into tv_wdec_drop asserts that no dead pass reports before a first pass. The
 window bytes and flags, the head fetch's ready, the outputs of both FIFOs,
 the mask search and the stop decisions of the digit stages are free inputs
-there. PDR run time swings widely with small changes to this cut and even
-to the source layout, from half a minute to more than seven minutes. The
-proof fails without the request rule. ``run.py`` does not run it, so
+there. The proof fails without the request rule. Its run time is not
+stable. The committed cut passed in two and a half minutes once and ran out
+of a 15-minute limit on the same netlist in a later run, and two nearby cuts
+passed in 30 and 100 seconds. ``run.py`` does not run it, so
 ``make mutants`` checks only the drop stage part of m45.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
