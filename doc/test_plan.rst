@@ -1872,8 +1872,8 @@ window bytes and flags, the head fetch's ready, the outputs of both FIFOs,
 the mask search and the stop decisions of the digit stages are free inputs
 there. The proof fails without the request rule. Its run time is not
 stable. The committed cut passed in two and a half minutes once and ran out
-of a 15-minute limit on the same netlist in a later run, and two nearby cuts
-passed in 30 and 100 seconds. ``run.py`` does not run it, so
+of a 15-minute limit on the same netlist in a later run. A cut with fewer
+free inputs passed in 30 and 100 seconds and once ran past seven minutes. ``run.py`` does not run it, so
 ``make mutants`` checks only the drop stage part of m45.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
