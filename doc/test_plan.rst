@@ -1870,11 +1870,12 @@ after an FC request as a first pass, as tv_loop does, and a checker bound
 into tv_wdec_drop asserts that no dead pass reports before a first pass. The
 window bytes and flags, the head fetch's ready, the outputs of both FIFOs,
 the mask search and the stop decisions of the digit stages are free inputs
-there. The proof fails without the request rule. Its run time is not
-stable. The committed cut passed in two and a half minutes once and ran out
-of a 15-minute limit on the same netlist in a later run. A cut with fewer
-free inputs passed in 30 and 100 seconds and once ran past seven minutes. ``run.py`` does not run it, so
-``make mutants`` checks only the drop stage part of m45.
+there. The proof fails without the request rule. Its run time is not stable.
+The committed cut passed in two and a half minutes once and ran out of a
+15-minute limit on the same netlist in a later run. A cut with fewer free
+inputs passed in 30 and 100 seconds and once ran past seven minutes.
+``run.py`` does not run it, so ``make mutants`` checks only the drop stage
+part of m45.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
 the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,
