@@ -117,6 +117,15 @@ Weaknesses
   buffer come first. They are normally issued before the layer's barrier,
   but a busy buffer can push them past it, and that wait has not been
   measured at the top level.
+- ``mutant_m45_rule``: m45 is proved equivalent on the drop stage of tv_wdec
+  under the rule that a layer's first pass reports before any of its
+  undecoded dead passes. That rule is proved on the whole of tv_wdec by
+  ``dv/mutants/equiv/m45_order.sby``, whose run time is not stable (two and
+  a half minutes once, past fifteen minutes on the same netlist later), so
+  ``make mutants`` does not run it.
+- ``mutant_zero_units``: the ten mutant rows drawn from the zero-skipping
+  lines fell in tv_act, tv_loop and tv_wdec. None lies on the zero-skipping
+  lines of tv_post or tv_sched.
 - ``fft_rotator_margin``: the first FFT stage's rotator residue lies only
   1.5 dB below that stage's rounding (rms over the test frames). The choice
   was made on rms error at the output with windowed signals. Judged by peak
