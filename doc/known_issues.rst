@@ -58,9 +58,9 @@ Missed targets and open figures
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
   most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
-  harness run shows clock tree synthesis balancing the two trees, with 17 ps
-  of hold slack from free to gated flops at the fast corner after routing
-  (``make pnr-gated-run``).
+  harness run shows clock tree synthesis balancing the two trees, with 36 ps
+  of hold slack from free to gated flops and 21 ps back at the fast corner
+  after routing (``make pnr-gated-run``).
 
 - ``zero_signoff``: ``make synth``, layout and the gate-level tests have not
   been run on the RTL with zero-skipping. The synthesis, layout and

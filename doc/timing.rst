@@ -11,11 +11,11 @@ With ``TV_ASAP7_MACROS`` defined, the RAM wrappers map every array above
 4,096 bits to the platform's fakeram and fakeregfile macros, and the clock
 gate becomes one ``ICGx1_ASAP7_75t_R`` cell.
 
-Every synthesis and layout figure below was measured on the RTL before
-activation zero-skipping, except the synthesis of tv_wdec alone under
-`Weight decoder after synthesis`_. tv_act, tv_loop, tv_wdec, tv_post,
-tv_sched, tv_reg and the wiring of tv_top have changed since, and their runs
-have not been made again (``zero_signoff`` in the known-issues list).
+Every synthesis figure below was measured on the present RTL, with
+activation zero-skipping. Zero-skipping changed tv_act, tv_loop, tv_wdec,
+tv_post, tv_sched, tv_reg and the wiring of tv_top. The layout table gives
+for each run the RTL it was made on, and the runs of changed units that have
+not been made again are listed as ``zero_signoff`` in the known-issues list.
 
 Clock and port constraints
 ==========================
@@ -76,7 +76,7 @@ Synthesis
 =========
 
 ``make synth`` synthesizes ``rtl/tv_top_syn.f`` with ``syn/config.mk`` on one
-core in about 22 minutes at a peak of 2.5 GB, then times the netlist at each
+core in 22 to 37 minutes at a peak of up to 3.2 GB, then times the netlist at each
 corner in about two minutes and 3 GB. It fails when the worst setup slack is
 negative at either corner. Hold is reported but not checked, because it is
 repaired after clock tree synthesis. The Hann window and the 512th-root
@@ -183,13 +183,16 @@ The netlist has 50,351 cells. The worst setup path at ``wc`` runs from the
 ``loop_pass_valid`` port (781 ps of input delay) through 22 cells to the
 main fetch address of ``u_fetch``, which is not new logic. The new loops keep
 more: the input channel digit of ``u_decode`` closes with 1170 ps to spare.
-The cell count is past the 40,000 up to which a unit is laid out whole
-(``pnr_wdec_size`` in the known-issues list).
+The cell count is past the 40,000 up to which a unit is laid out whole, so
+``make pnr`` lays tv_wdec out as its run-length decoder ``tv_wdec_decode``,
+with the digit stages and the drop stage inside (24,771 cells in its own
+synthesis), and its glue (29,375 cells), which holds the fetch window, the
+weight FIFO, the digit recoder and the dense path.
 
 Layout
 ======
 
-At 660,351 cells the block is far past what one layout run can take on a 24 GB
+At 727,020 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -229,7 +232,7 @@ a guide rather than exact shares of the flat netlist.
    "``u_sched``", "40,942", "``u_copy``, 36,237 (an 8 x 512 staging array)", "split"
    "``u_col``", "37,472", "two banks of 64 accumulators", "whole"
    "``u_act``", "34,026", "", "reduced"
-   "``u_wdec``", "27,226", "", "whole"
+   "``u_wdec``", "27,226", "``u_decode``, 24,771 in its own run", "split"
    "``u_pcm``", "11,959", "", "whole"
    "``u_loop``", "10,934", "", "whole"
    "``u_dma``", "10,362", "", "whole"
@@ -302,51 +305,53 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Every run below was made on the RTL before zero-skipping. Cells come from the
-run's own synthesis, slack (ps) is the worst after routing, and peak memory is
+Cells come from the run's own synthesis, slack (ps) is the worst after routing, and peak memory is
 that of the largest flow step. A run that has not passed names its entry in
 the known-issues list (Known issues, Missed targets and open figures).
 
 .. csv-table::
-   :header: "Run", "Form", "Module and parameters", "Cells", "Macros", "Setup ``wc``", "Hold ``wc``", "Setup ``bc``", "Hold ``bc``", "DRC", "Unrouted", "Peak (GB)", "Make target"
+   :header: "Run", "Form", "Module and parameters", "Cells", "Macros", "Setup ``wc``", "Hold ``wc``", "Setup ``bc``", "Hold ``bc``", "DRC", "Unrouted", "Peak (GB)", "RTL of the run", "Make target"
 
-   "``tv_reg``", "whole", "``tv_reg``", "6,177", "none", 263, 84, 664, 34, 0, 0, 3.1, "``pnr-tv_reg``"
-   "``tv_dma``", "whole", "``tv_dma``, hold margin 40 ps", "10,014", "12 ``fakeram7_256x256``", 648, 85, 867, 30, 0, 0, 15.9, "``pnr-tv_dma``"
-   "``tv_pcm``", "whole", "``tv_pcm``", "12,096", "4 ``fakeram7_256x34``", 284, 60, 949, 18, 0, 0, 4.7, "``pnr-tv_pcm``"
-   "``tv_fft_stage1``", "split", "``tv_fft_stage`` ``IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8``", "20,053", "3 ``fakeregfile_128x64``", 624, 84, 1208, 14, 0, 0, 6.4, "``pnr-tv_fft_stage1``"
-   "``tv_fft_twiddle1``", "split", "``tv_fft_twiddle`` ``IN_W=19 OUT_W=19 LOG2_SIZE=9``", "11,076", "none", 291, 100, 1077, 40, 0, 0, 3.8, "``pnr-tv_fft_twiddle1``, timing by ``pnr-timing-tv_fft_twiddle1 PNR_SDC=syn/constraint.sdc``"
-   "``tv_fft_stage2``", "split", "``tv_fft_stage`` ``IN_W=19 ROT_W=19 DEPTH=32 LOG2_DEPTH=5``", "19,410", "none", 835, 92, 1308, 28, 0, 0, 6.4, "``pnr-tv_fft_stage2``"
-   "``tv_fft_twiddle2``", "split", "``tv_fft_twiddle`` ``IN_W=20 OUT_W=19 LOG2_SIZE=6``", "10,373", "none", 267, 103, 1063, 35, 0, 0, 3.6, "``pnr-tv_fft_twiddle2``"
-   "``tv_fft_stage3``", "split", "``tv_fft_stage`` ``IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2``", "6,868", "none", 845, 102, 1356, 37, 0, 0, 2.5, "``pnr-tv_fft_stage3``"
-   "``tv_fft_split``", "split", "``tv_fft_split``", "4,668", "2 ``fakeram7_256x256``", 788, 82, 1250, 24, 0, 0, 3.7, "``pnr-tv_fft_split``"
-   "``tv_fft_glue``", "glue", "``tv_fft``, core use 20%", 874, "none", 876, 102, 964, 39, 0, 0, 1.4, "``pnr-tv_fft_glue``"
-   "``tv_mel_power``", "split", "``tv_mel_power``", "17,548", "none", 1002, 53, 1434, 24, 0, 0, 8.5, "``pnr-tv_mel_power``"
-   "``tv_mel_band``", "split", "``tv_mel_band``", "19,284", "none", 300, 58, 1090, 27, 0, 0, 6.8, "``pnr-tv_mel_band``"
-   "``tv_mel_ring``", "split", "``tv_mel_ring``", "15,483", "4 ``fakeram7_64x256``", 414, 67, 709, 7, 0, 0, 11.5, "``pnr-tv_mel_ring``"
-   "``tv_mel_acc``", "split", "``tv_mel_acc``, one channel", "19,004", "none", 214, 83, 595, 38, 0, 0, 7.1, "``pnr-tv_mel_acc``"
-   "``tv_mel_weigh``", "split", "``tv_mel_weigh``, one channel", "4,574", "none", 387, 64, 1132, 31, 0, 0, 1.9, "``pnr-tv_mel_weigh``"
-   "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "``pnr-tv_mel_walk_glue``"
-   "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "``pnr-tv_mel_glue``"
-   "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_sched``"
-   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,971", "none", 580, 82, 896, 32, 0, 0, 14.0, "``pnr-tv_sched_copy``"
-   "``tv_sched_desc``", "split", "``tv_sched_desc``", "6,001", "none", 1075, 80, 1462, 34, 0, 0, 3.9, "``pnr-tv_sched_desc``"
-   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "``pnr-tv_sched_glue``"
-   "``tv_loop``", "whole", "``tv_loop``", "14,715", "none", 408, 83, 740, 32, 0, 0, 5.6, "``pnr-tv_loop``"
-   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "12,751", "none", 714, 36, 892, 16, 0, 0, 5.2, "``pnr-tv_loop_gated``"
-   "``tv_wdec``", "whole", "``tv_wdec``", "25,625", "none", 660, 50, 1294, 22, 0, 0, 8.5, "``pnr-tv_wdec``"
-   "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "``pnr-tv_act``"
-   "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "``pnr-tv_act128``"
-   "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "``pnr-tv_col``"
-   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", 505, 54, 1175, 24, 0, 0, 9.1, "``pnr-tv_post_requant4``"
-   "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "``pnr-tv_post_param``"
-   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "51,817", "none", 286, 68, 680, 32, 0, 0, 16.6, "``pnr-tv_post_glue``"
-   "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "``pnr-tv_det_softmax``"
-   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,727", "none", 347, 57, 1286, 24, 0, 0, 7.9, "``pnr-tv_det_smooth``"
-   "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "``pnr-tv_det_fifo``"
-   "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "``pnr-tv_det_glue``"
+   "``tv_reg``", "whole", "``tv_reg``", "6,614", "none", 247, 83, 658, 35, 0, 0, 3.4, "present", "``pnr-tv_reg``"
+   "``tv_dma``", "whole", "``tv_dma``, hold margin 40 ps", "10,014", "12 ``fakeram7_256x256``", 648, 85, 867, 30, 0, 0, 15.9, "earlier, unchanged since", "``pnr-tv_dma``"
+   "``tv_pcm``", "whole", "``tv_pcm``", "12,096", "4 ``fakeram7_256x34``", 284, 60, 949, 18, 0, 0, 4.7, "earlier, unchanged since", "``pnr-tv_pcm``"
+   "``tv_fft_stage1``", "split", "``tv_fft_stage`` ``IN_W=18 ROT_W=18 DEPTH=256 LOG2_DEPTH=8``", "20,053", "3 ``fakeregfile_128x64``", 624, 84, 1208, 14, 0, 0, 6.4, "earlier, unchanged since", "``pnr-tv_fft_stage1``"
+   "``tv_fft_twiddle1``", "split", "``tv_fft_twiddle`` ``IN_W=19 OUT_W=19 LOG2_SIZE=9``", "11,076", "none", 291, 100, 1077, 40, 0, 0, 3.8, "earlier, unchanged since", "``pnr-tv_fft_twiddle1``, timing by ``pnr-timing-tv_fft_twiddle1 PNR_SDC=syn/constraint.sdc``"
+   "``tv_fft_stage2``", "split", "``tv_fft_stage`` ``IN_W=19 ROT_W=19 DEPTH=32 LOG2_DEPTH=5``", "19,410", "none", 835, 92, 1308, 28, 0, 0, 6.4, "earlier, unchanged since", "``pnr-tv_fft_stage2``"
+   "``tv_fft_twiddle2``", "split", "``tv_fft_twiddle`` ``IN_W=20 OUT_W=19 LOG2_SIZE=6``", "10,373", "none", 267, 103, 1063, 35, 0, 0, 3.6, "earlier, unchanged since", "``pnr-tv_fft_twiddle2``"
+   "``tv_fft_stage3``", "split", "``tv_fft_stage`` ``IN_W=19 ROT_W=19 DEPTH=4 LOG2_DEPTH=2``", "6,868", "none", 845, 102, 1356, 37, 0, 0, 2.5, "earlier, unchanged since", "``pnr-tv_fft_stage3``"
+   "``tv_fft_split``", "split", "``tv_fft_split``", "4,668", "2 ``fakeram7_256x256``", 788, 82, 1250, 24, 0, 0, 3.7, "earlier, unchanged since", "``pnr-tv_fft_split``"
+   "``tv_fft_glue``", "glue", "``tv_fft``, core use 20%", 874, "none", 876, 102, 964, 39, 0, 0, 1.4, "earlier, unchanged since", "``pnr-tv_fft_glue``"
+   "``tv_mel_power``", "split", "``tv_mel_power``", "17,548", "none", 1002, 53, 1434, 24, 0, 0, 8.5, "earlier, unchanged since", "``pnr-tv_mel_power``"
+   "``tv_mel_band``", "split", "``tv_mel_band``", "19,284", "none", 300, 58, 1090, 27, 0, 0, 6.8, "earlier, unchanged since", "``pnr-tv_mel_band``"
+   "``tv_mel_ring``", "split", "``tv_mel_ring``", "15,483", "4 ``fakeram7_64x256``", 414, 67, 709, 7, 0, 0, 11.5, "earlier, unchanged since", "``pnr-tv_mel_ring``"
+   "``tv_mel_acc``", "split", "``tv_mel_acc``, one channel", "19,004", "none", 214, 83, 595, 38, 0, 0, 7.1, "earlier, unchanged since", "``pnr-tv_mel_acc``"
+   "``tv_mel_weigh``", "split", "``tv_mel_weigh``, one channel", "4,574", "none", 387, 64, 1132, 31, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_mel_weigh``"
+   "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "earlier, unchanged since", "``pnr-tv_mel_walk_glue``"
+   "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "earlier, unchanged since", "``pnr-tv_mel_glue``"
+   "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_sched``"
+   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,971", "none", 580, 82, 896, 32, 0, 0, 14.0, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_copy``"
+   "``tv_sched_desc``", "split", "``tv_sched_desc``", "5,965", "none", 1088, 79, 1422, 32, 0, 0, 3.2, "present", "``pnr-tv_sched_desc``"
+   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_glue``"
+   "``tv_loop``", "whole", "``tv_loop``", "21,611", "none", 420, 67, 772, 32, 0, 0, 7.6, "present", "``pnr-tv_loop``"
+   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "present", "``pnr-tv_loop_gated``"
+   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", "not yet made (``zero_signoff``)", "", "", "", "", "", "", "", "``pnr-tv_wdec_decode``"
+   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", "not yet made (``zero_signoff``)", "", "", "", "", "", "", "", "``pnr-tv_wdec_glue``"
+   "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
+   "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "before zero-skipping (``zero_signoff``)", "``pnr-tv_act128``"
+   "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "earlier, unchanged since", "``pnr-tv_col``"
+   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", 505, 54, 1175, 24, 0, 0, 9.1, "before zero-skipping (``zero_signoff``)", "``pnr-tv_post_requant4``"
+   "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "earlier, unchanged since", "``pnr-tv_post_param``"
+   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "51,817", "none", 286, 68, 680, 32, 0, 0, 16.6, "before zero-skipping (``zero_signoff``)", "``pnr-tv_post_glue``"
+   "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "earlier, unchanged since", "``pnr-tv_det_softmax``"
+   "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,727", "none", 347, 57, 1286, 24, 0, 0, 7.9, "earlier, unchanged since", "``pnr-tv_det_smooth``"
+   "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_det_fifo``"
+   "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "earlier, unchanged since", "``pnr-tv_det_glue``"
 
-Thirty-two runs make up ``make pnr``, and each has passed. The worst setup
-slack among them is 214 ps (``tv_mel_acc`` at ``wc``, on the combinational
+Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
+runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
+``tv_loop`` and ``tv_loop_gated`` have been made on the present RTL, and the
+others not yet. The worst setup slack among the runs in the table is 214 ps (``tv_mel_acc`` at ``wc``, on the combinational
 read path from ``rd_band`` to ``rd_data``, which uses both port budgets) and
 the worst hold slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop
 stages of the row pipeline), which is below the 10 ps that repair aims at but
@@ -355,6 +360,16 @@ not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1`` and
 ``tv_fft_twiddle1`` was laid out with port delays counted from the clock
 port, and its slack is that of the routed design timed against the present
 SDC.
+
+On the present RTL, ``tv_reg`` and ``tv_sched_desc`` each took 11 minutes
+and ``tv_loop`` 38 minutes at 7.6 GB. ``tv_reg`` and ``tv_loop`` routed beside
+``make synth``, and ``tv_loop`` also beside the gate-level hops, so they were
+not alone on the machine. The harness ``tv_loop_gated`` now connects every
+port of tv_loop, so the mask builder and the streaming ports are laid out
+with it, at 22,324 cells against 12,751 before. It routed with four threads
+in 44 minutes at 7.9 GB, beside the global routing of other runs and a
+2-core RTL test run. ``make synth`` ran beside it too, paused whenever the
+detailed router was past 7.5 GB.
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader
 and its glue, which keeps the staging entries, the lane-sum tree and the word
@@ -415,16 +430,16 @@ gated tree may lag by at most 46 ps, set by the hold at ``bc`` from
 ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
 762 ps or more in both directions.
 
-In the harness run (2,424 gated and 127 free flops), clock tree synthesis
-balances the two trees. After routing, ``make pnr-gated-run`` reports:
+In the harness run (3,612 gated and 261 free flops and macros, with every
+port of tv_loop connected), clock tree synthesis balances the two trees. After routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1271 ps", "36 ps", "1690 ps", "98 ps"
-   "``bc``", "1915 ps", "17 ps", "2145 ps", "43 ps"
+   "``wc``", "1279 ps", "79 ps", "1812 ps", "50 ps"
+   "``bc``", "1907 ps", "36 ps", "2226 ps", "21 ps"
 
-In tv_top the gated tree is more than ten times larger, and no run holds it
+In tv_top the gated tree is ten times larger, and no run holds it
 together with tv_sched.
 
 Paths between units
@@ -455,67 +470,75 @@ idle macro). A write makes the read data X, which catches logic that samples
 a RAM late. The testbench drives only the ports and samples the outputs a
 quarter period before the edge, because the netlist's flops have no delay.
 
-.. csv-table::
-   :header: "Target", "Test", "Netlist (660,351 cells)", "RTL (``gate-rtl``)", "Cycles"
+Every test runs with ``CTRL.ZERO_SKIP`` on, as firmware finds it after reset.
+The netlist column gives the result on the netlist of ``make synth`` of the
+present RTL, and where a test has not been run on it, the result on the
+netlist of the RTL before zero-skipping, on which the hops ran with skipping
+off.
 
-   "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "pass", "pass", 118
-   "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "pass", "pass", "1,290"
-   "``make gate-hop``", "One hop of both models from 256 PCM beats with ``CTRL.ZERO_SKIP`` on, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), with ``PERF_DROPPED`` equal to the 42 weights the model drops, every control output known.", "not run (with skipping off, pass with seeds 1 and 2)", "pass", "15,158"
-   "``make gate-hop-zero``", "One hop of ``zero_dw_pw`` and ``random_dead_144``, two full-recompute networks with dead channels, with ``CTRL.ZERO_SKIP`` on, once per seed (``GATE_ZERO_SEEDS``, 1 by default). Checked as ``gate-hop``, with ``PERF_DROPPED`` equal to the 1,880 weights the model drops.", "not run", "pass", "11,516"
-   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats with ``CTRL.ZERO_SKIP`` off, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 18,580 terms of the hop, ``PERF_DROPPED`` at 0 and no event, every control output known.", "pass with seed 1", "pass", "26,436"
-   "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "26,542"
+.. csv-table::
+   :header: "Target", "Test", "Netlist (727,020 cells)", "RTL (``gate-rtl``)", "Cycles"
+
+   "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "@RESET@", "pass", 118
+   "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "@TOP@", "pass", "1,290"
+   "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), with ``PERF_COL_BUSY`` equal to the 10,269 terms of the hop and ``PERF_DROPPED`` equal to the 42 weights the model drops, every control output known.", "pass with seeds 1 and 2", "pass", "15,158"
+   "``make gate-hop-zero``", "One hop of ``zero_dw_pw`` and ``random_dead_144``, two full-recompute networks with dead channels, once per seed (``GATE_ZERO_SEEDS``, 1 by default). Checked as ``gate-hop``, with the 6,835 terms and the 1,880 dropped weights of the hop.", "pass with seed 1", "pass", "11,516"
+   "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 12,946 terms of the hop, ``PERF_DROPPED`` equal to its 3,700 dropped weights and no event, every control output known.", "not run (before zero-skipping: pass with seed 1)", "pass", "20,996"
+   "``make gate-hop-stream-decide``", "The same with ``WARMUP`` = 0 (``stream_ref_0_warmup0``), so the hop decides. Every class turns on, and the twelve events carry every smoothed score of the model.", "not run", "pass", "21,102"
 
 The reset test starts the netlist from X as after power-up. The hop starts
 it the way silicon and the RTL tests start, with ``rst_n`` low from time zero
-and every flop without reset (55,178 ``DFFHQx4_ASAP7_75t_R``) and every macro
-model at a random value drawn from the seed (``+seed``). The flop model in
+and every flop without reset (``DFFHQx4_ASAP7_75t_R``) and every macro model
+at a random value drawn from the seed (``+seed``). The flop model in
 ``dv/gate/asap7_dff_init.v`` replaces the library's model for that run only.
 Started from X, the hop fails because of X pessimism in tv_col (on the
 netlist of an earlier RTL ``irq`` went to X at cycle 9,696; the present
 netlist was not run from X). On the first term of a tile each accumulator
 loads the term alone, and the netlist builds one bit of that sum as ``f AND
 NOT f`` of a net that carries the old accumulator bit, which is 0 in silicon
-but X in simulation while the old bit is still X. Each seed takes 36 to 60
-minutes and about 3.7 GB, and ``make -j2 gate-hop`` runs both side by side.
-The netlist results in the table come from the RTL before zero-skipping, on
-which the hop ran with skipping off. There the two seeds passed in 53 and 54
+but X in simulation while the old bit is still X.
+
+Compiling the present netlist takes about 6 minutes. Its two seeds of
+``gate-hop`` passed in 55 and 56 minutes side by side, beside
+``gate-hop-zero`` (47 minutes) and layout runs, at about 3.1 GB each. On the
+netlist of the RTL before zero-skipping the two seeds passed in 53 and 54
 minutes, and the streaming hop with seed 1 in 76 minutes, side by side.
 
-The full-recompute hops run with ``CTRL.ZERO_SKIP`` on, as firmware leaves it
-after reset, so the netlist must build the zero flags and masks and drop the
-weights of dead inputs. The script reads ``CTRL`` back and compares
-``PERF_COL_BUSY`` and ``PERF_DROPPED`` with the C model. The ``minimal``
-networks of ``gate-hop`` drop only 42 weights, all in their FC layers, so
+The script reads ``CTRL`` back and compares ``PERF_COL_BUSY`` and
+``PERF_DROPPED`` with the C model, so the netlist must build the zero flags
+and masks and drop the weights of dead inputs. The ``minimal`` networks of
+``gate-hop`` drop only 42 weights, all in their FC layers, so
 ``gate-hop-zero`` binds two networks whose dead channels are built in. In
 ``zero_dw_pw`` three dead CONV channels empty their depthwise filters, two of
 which keep a bias, and two dead depthwise channels feed the pointwise layer.
 In ``random_dead_144`` every CONV channel is dead, so every pass of the
 pointwise layer behind it is all dead and only its first pass is decoded,
-and in this hop none of the 24 FC inputs is live. The hop drops 192 weights in the
-depthwise layer, 1,665 in the pointwise layers and 23 in the FC layer, and
-the script refuses a hop that drops none. It takes fewer cycles than
-``gate-hop``, because the two networks retire 6,835 terms against 10,269.
+and in this hop none of the 24 FC inputs is live. The hop drops 192 weights
+in the depthwise layer, 1,665 in the pointwise layers and 23 in the FC
+layer, and the script refuses a hop that drops none. It takes fewer cycles
+than ``gate-hop``, because the two networks retire 6,835 terms against
+10,269.
 
 The streaming hops bind the reference streaming network alone at position 0,
 because the ``minimal`` images (640 words in buffer 1) do not fit beside it,
 and leave ``minimal_b`` unbound in slot 1. The hop after the bind is hop 0 of
-the stream and runs every layer. In
-``gate-hop-stream`` that hop lies inside the warm-up of 84 hops, so the ports
-show its work only through the counters and the missing events, and a wrong
-layer output goes unseen. No header rule limits ``WARMUP``, so
-``stream_ref_0_warmup0`` is a legal image of the same network whose first hop
-decides. Its thresholds (``ON`` and ``OFF`` of 0) turn every class on, and the
-events then show all twelve smoothed scores that the C model predicts. Each
-streaming hop takes 20 to 30 seconds on the RTL in Icarus.
-``gate-hop-stream-decide`` has not been run on a netlist. The streaming hops
-keep ``CTRL.ZERO_SKIP`` off as in their netlist run, and check that
-``PERF_DROPPED`` stays 0.
+the stream and runs every layer, and its ring slots carry bitmap words, so
+the streaming masks drop 3,700 weights. In ``gate-hop-stream`` that hop lies
+inside the warm-up of 84 hops, so the ports show its work only through the
+counters and the missing events, and a wrong layer output goes unseen. No
+header rule limits ``WARMUP``, so ``stream_ref_0_warmup0`` is a legal image
+of the same network whose first hop decides. Its thresholds (``ON`` and
+``OFF`` of 0) turn every class on, and the events then show all twelve
+smoothed scores that the C model predicts. Each streaming hop takes 20 to 30
+seconds on the RTL in Icarus. Neither streaming hop has been run on the
+present netlist, and ``gate-hop-stream-decide`` has not been run on any.
 
 The planted faults were run against the tests from X on earlier netlists, and
 each test failed on its fault (``arvalid`` of ``tv_dma_issue`` held in reset,
 descriptors one 8-byte word short of the image, one expected event changed,
 one feature bit of ``tv_mel_ring`` flipped). They were not run again with the
-random start. The streaming hops were checked on the RTL only. A changed
+random start. The streaming hops were checked on the RTL only, and with
+``CTRL.ZERO_SKIP`` off. A changed
 expected score and an FC bias raised by 64 each fail
 ``gate-hop-stream-decide``, and the ``WARMUP`` = 0 image fails
 ``gate-hop-stream`` with twelve events. The same bias change passes

@@ -19,14 +19,18 @@ when many weights are dropped. Every figure measured stands beside its
 target and the make target that measured it under measured results, and
 every miss is in the known-issues list (`doc/known_issues.rst`).
 
-Streaming runs in simulation and meets its cycle targets there. On the RTL
-before zero-skipping, `make synth` met setup at 2604 ps at both corners, the
-netlist passed the reset, register, full-recompute hop and streaming hop
-tests, and every run of `make pnr` passed. Zero-skipping runs in simulation
-only. Of synthesis, layout and the gate-level tests, only the synthesis of
-tv_wdec alone has been run on it.
-tv_act and the requantizer of tv_post are laid out only at reduced size, so
-384 MHz is not signed off for the block as a whole.
+Streaming runs in simulation and meets its cycle targets there, and so does
+zero-skipping except for the two column-busy figures listed as missed under
+measured results. On the present RTL `make synth` meets setup at 2604 ps at
+both corners, and the netlist passes the full-recompute hop with both seeds
+and the hop of two networks with dead channels, with zero-skipping on and
+the dropped weights counted as in the C model. Of the layout runs whose RTL
+zero-skipping changed, tv_reg, tv_loop, the tv_loop harness and the
+descriptor unit of tv_sched have been made again and pass. The others have
+not been made on the present RTL yet (listed in the known-issues list), and
+their figures below come from the RTL before zero-skipping. tv_act and the
+requantizer of tv_post are laid out only at reduced size, so 384 MHz is not
+signed off for the block as a whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
@@ -124,22 +128,24 @@ which runs, in this order:
 | `make test` | every unit and top-level test, closing with a line of the form `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged from the runs of `make test` (the suite is not run twice), per unit and for the design, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
-| `make mutants` | the 40 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
+| `make mutants` | the 50 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit
 and checks each run's reports, and `make gate` runs the reset test from X, a
-register and load test, one hop of both full-recompute models, and one hop of
-the reference streaming network with and without its warm-up on the
-synthesized netlist in Icarus, checked through the ports against the C models.
-The hops start from a seeded random state with `rst_n` low from time zero,
-once for each of `GATE_SEEDS` (1 and 2 by default), and the streaming hops
-once for each of `GATE_STREAM_SEEDS` (1). They need the OpenROAD flow scripts
+register and load test, one hop of both full-recompute models, one hop of two
+networks with dead channels, and one hop of the reference streaming network
+with and without its warm-up on the synthesized netlist in Icarus, checked
+through the ports against the C models, with zero-skipping on and the
+dropped-weight counter compared. The hops start from a seeded random state
+with `rst_n` low from time zero, once for each of `GATE_SEEDS` (1 and 2 by
+default), the hop with dead channels once for each of `GATE_ZERO_SEEDS` (1)
+and the streaming hops once for each of `GATE_STREAM_SEEDS` (1). They need the OpenROAD flow scripts
 (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
 of `make gate-hop` 36 to 60 minutes (`make -j2 gate-hop` runs both side by
 side).
 
-At 660,000 cells after synthesis the block is far past what one layout run
+At 727,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
 flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
 and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
@@ -149,56 +155,58 @@ the mel table walk and the glue, which come from their own runs.
 
 | Form | Units |
 | --- | --- |
-| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934), tv_pcm (11,959), tv_wdec (27,226), tv_col (37,472) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,971 in its own run) and descriptor unit (3,274) |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 21,611 in its own run), tv_pcm (11,959), tv_col (37,472) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,971 in its own run) and descriptor unit (3,274); tv_wdec (27,226) into its run-length decoder with its digit and drop stages (24,771 in its own run) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) and tv_sched (15,202, with its bind, stream-state and hop-tracking units inside); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) tv_sched (15,202, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-`make pnr` holds 32 runs, and each passed layout at both corners on the RTL
-before zero-skipping (listed under measured results). The runs of the units
-that zero-skipping changed have not been made again.
+`make pnr` holds 33 runs. The last column says on which RTL each was made:
+the present RTL, earlier RTL of a unit that has not changed since, or the
+RTL before zero-skipping for a run whose unit it changed and which has not
+been made again. Each run made has passed layout at both corners.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
 parameters.
 
-| Run | Form | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Peak (GB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tv_reg` | whole | 263 | 84 | 664 | 34 | 0 | 0 | 3.1 |
-| `tv_dma` | whole | 648 | 85 | 867 | 30 | 0 | 0 | 15.9 |
-| `tv_pcm` | whole | 284 | 60 | 949 | 18 | 0 | 0 | 4.7 |
-| `tv_fft_stage1` | split | 624 | 84 | 1208 | 14 | 0 | 0 | 6.4 |
-| `tv_fft_twiddle1` | split | 291 | 100 | 1077 | 40 | 0 | 0 | 3.8 |
-| `tv_fft_stage2` | split | 835 | 92 | 1308 | 28 | 0 | 0 | 6.4 |
-| `tv_fft_twiddle2` | split | 267 | 103 | 1063 | 35 | 0 | 0 | 3.6 |
-| `tv_fft_stage3` | split | 845 | 102 | 1356 | 37 | 0 | 0 | 2.5 |
-| `tv_fft_split` | split | 788 | 82 | 1250 | 24 | 0 | 0 | 3.7 |
-| `tv_fft_glue` | glue | 876 | 102 | 964 | 39 | 0 | 0 | 1.4 |
-| `tv_mel_power` | split | 1002 | 53 | 1434 | 24 | 0 | 0 | 8.5 |
-| `tv_mel_band` | split | 300 | 58 | 1090 | 27 | 0 | 0 | 6.8 |
-| `tv_mel_ring` | split | 414 | 67 | 709 | 7 | 0 | 0 | 11.5 |
-| `tv_mel_acc` | split | 214 | 83 | 595 | 38 | 0 | 0 | 7.1 |
-| `tv_mel_weigh` | split | 387 | 64 | 1132 | 31 | 0 | 0 | 1.9 |
-| `tv_mel_walk_glue` | glue | 536 | 64 | 804 | 30 | 0 | 0 | 2.9 |
-| `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 |
-| `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |
-| `tv_sched_copy` | split | 580 | 82 | 896 | 32 | 0 | 0 | 14.0 |
-| `tv_sched_desc` | split | 1075 | 80 | 1462 | 34 | 0 | 0 | 3.9 |
-| `tv_sched_glue` | glue | 316 | 83 | 745 | 32 | 0 | 0 | 16.5 |
-| `tv_loop` | whole | 408 | 83 | 740 | 32 | 0 | 0 | 5.6 |
-| `tv_loop_gated` | harness | 714 | 36 | 892 | 16 | 0 | 0 | 5.2 |
-| `tv_wdec` | whole | 660 | 50 | 1294 | 22 | 0 | 0 | 8.5 |
-| `tv_act` | whole | not passed (`pnr_act`) | | | | | | |
-| `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 |
-| `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 |
-| `tv_post_requant4` | reduced | 505 | 54 | 1175 | 24 | 0 | 0 | 9.1 |
-| `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 |
-| `tv_post_glue` | glue | 286 | 68 | 680 | 32 | 0 | 0 | 16.6 |
-| `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 |
-| `tv_det_smooth` | split | 347 | 57 | 1286 | 24 | 0 | 0 | 7.9 |
-| `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 |
-| `tv_det_glue` | glue | 459 | 61 | 955 | 28 | 0 | 0 | 6.7 |
+| Run | Form | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Peak (GB) | RTL of the run |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tv_reg` | whole | 247 | 83 | 658 | 35 | 0 | 0 | 3.4 | present |
+| `tv_dma` | whole | 648 | 85 | 867 | 30 | 0 | 0 | 15.9 | earlier, unchanged since |
+| `tv_pcm` | whole | 284 | 60 | 949 | 18 | 0 | 0 | 4.7 | earlier, unchanged since |
+| `tv_fft_stage1` | split | 624 | 84 | 1208 | 14 | 0 | 0 | 6.4 | earlier, unchanged since |
+| `tv_fft_twiddle1` | split | 291 | 100 | 1077 | 40 | 0 | 0 | 3.8 | earlier, unchanged since |
+| `tv_fft_stage2` | split | 835 | 92 | 1308 | 28 | 0 | 0 | 6.4 | earlier, unchanged since |
+| `tv_fft_twiddle2` | split | 267 | 103 | 1063 | 35 | 0 | 0 | 3.6 | earlier, unchanged since |
+| `tv_fft_stage3` | split | 845 | 102 | 1356 | 37 | 0 | 0 | 2.5 | earlier, unchanged since |
+| `tv_fft_split` | split | 788 | 82 | 1250 | 24 | 0 | 0 | 3.7 | earlier, unchanged since |
+| `tv_fft_glue` | glue | 876 | 102 | 964 | 39 | 0 | 0 | 1.4 | earlier, unchanged since |
+| `tv_mel_power` | split | 1002 | 53 | 1434 | 24 | 0 | 0 | 8.5 | earlier, unchanged since |
+| `tv_mel_band` | split | 300 | 58 | 1090 | 27 | 0 | 0 | 6.8 | earlier, unchanged since |
+| `tv_mel_ring` | split | 414 | 67 | 709 | 7 | 0 | 0 | 11.5 | earlier, unchanged since |
+| `tv_mel_acc` | split | 214 | 83 | 595 | 38 | 0 | 0 | 7.1 | earlier, unchanged since |
+| `tv_mel_weigh` | split | 387 | 64 | 1132 | 31 | 0 | 0 | 1.9 | earlier, unchanged since |
+| `tv_mel_walk_glue` | glue | 536 | 64 | 804 | 30 | 0 | 0 | 2.9 | earlier, unchanged since |
+| `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 | earlier, unchanged since |
+| `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |  |
+| `tv_sched_copy` | split | 580 | 82 | 896 | 32 | 0 | 0 | 14.0 | before zero-skipping (`zero_signoff`) |
+| `tv_sched_desc` | split | 1088 | 79 | 1422 | 32 | 0 | 0 | 3.2 | present |
+| `tv_sched_glue` | glue | 316 | 83 | 745 | 32 | 0 | 0 | 16.5 | before zero-skipping (`zero_signoff`) |
+| `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | present |
+| `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | present |
+| `tv_wdec_decode` | split | not yet made (`zero_signoff`) | | | | | | | |
+| `tv_wdec_glue` | glue | not yet made (`zero_signoff`) | | | | | | | |
+| `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
+| `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 | before zero-skipping (`zero_signoff`) |
+| `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | earlier, unchanged since |
+| `tv_post_requant4` | reduced | 505 | 54 | 1175 | 24 | 0 | 0 | 9.1 | before zero-skipping (`zero_signoff`) |
+| `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 | earlier, unchanged since |
+| `tv_post_glue` | glue | 286 | 68 | 680 | 32 | 0 | 0 | 16.6 | before zero-skipping (`zero_signoff`) |
+| `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 | earlier, unchanged since |
+| `tv_det_smooth` | split | 347 | 57 | 1286 | 24 | 0 | 0 | 7.9 | earlier, unchanged since |
+| `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 | earlier, unchanged since |
+| `tv_det_glue` | glue | 459 | 61 | 955 | 28 | 0 | 0 | 6.7 | earlier, unchanged since |
 
 `make pnr-tv_act` (full size) and `make pnr-tv_sched` (whole unit) do not pass,
 and neither is part of `make pnr`, which lays out tv_sched as its two
@@ -240,17 +248,18 @@ cycles of the 384 MHz clock.
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 402 ps and 761 ps (46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
-| Free and gated clock trees after layout (harness run) | no negative slack | hold 17 ps from free to gated flops and 43 ps back at the fast corner | `pnr-gated-run` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
-| Synthesized netlist: one hop of both models from a seeded random start, events and registers against the C models | pass | pass with seeds 1 and 2 (15,152 cycles each) | `gate-hop` |
-| Synthesized netlist: one hop of the reference streaming network, registers and term count against the C models | pass | pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
+| Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,158 cycles each, 42 weights dropped) | `gate-hop` |
+| Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
+| Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 36 reached | `coverage` |
-| SymbiYosys proofs | all pass | 11 of 11 (seven proofs, four covers), the tv_dma proof bounded at depth 18 | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 37 of 40 killed, m36 proved equivalent, m24 and m41 waived | `mutants` |
+| SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
+| One-line RTL faults caught by their own test | all, at most two waived | 46 of 50 killed, m36 and m45 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 20.6 minutes (`make check` 1,236 s, 160 tests, 3 of them failing as listed known issues) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 46.9 minutes on the tree before streaming bitmaps and two decode steps per cycle (151 tests), not measured again since | `check` |
 
