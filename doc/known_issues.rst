@@ -62,20 +62,16 @@ Missed targets and open figures
   of hold slack from free to gated flops and 21 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
-- ``zero_signoff``: ``make synth``, layout and the gate-level tests have not
-  been run on the RTL with zero-skipping. The synthesis, layout and
-  gate-level figures in the README and in ``doc/timing.rst`` come from the
-  RTL before it, except the synthesis of tv_wdec alone. The changed units
-  are tv_act, tv_loop, tv_wdec, tv_post, tv_sched, tv_reg and the wiring of
-  tv_top. The gate-level hop runs with ``CTRL.ZERO_SKIP`` at 0, and the
-  layout harness ``tv_loop_gated`` leaves the older streaming and mask
-  builder ports of tv_loop unconnected, so most of the builder is pruned
-  there.
-- ``pnr_wdec_size``: tv_wdec synthesizes alone to 50,351 cells with two
-  decode steps per cycle (``make pnr-synth-tv_wdec``), mostly its banks of
-  64 multiple comparators, which is past the 40,000 cells up to which a unit
-  is laid out whole. ``make pnr-tv_wdec`` still runs it whole, and has not
-  been run on this RTL.
+- ``zero_signoff``: the sign-off of zero-skipping is not complete. On the
+  present RTL ``make synth`` meets setup at both corners, the netlist passes
+  ``gate-hop`` with both seeds and ``gate-hop-zero``, and the layout runs
+  ``tv_reg``, ``tv_sched_desc``, ``tv_loop`` and ``tv_loop_gated`` pass. The
+  runs ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_requant4``,
+  ``tv_post_glue``, ``tv_sched_copy``, ``tv_sched_glue`` and ``tv_act128``,
+  whose units zero-skipping changed, have not been made on the present RTL,
+  and the figures of the last five come from the RTL before it.
+  ``gate-reset``, ``gate-top`` and both streaming hops have not been run on
+  the present netlist.
 
 Weaknesses
 ==========
