@@ -216,9 +216,9 @@ known-issues list gives the reason for each miss.
 ## Measured results
 
 Every figure below comes from the make target named beside it. The
-simulation figures and the synthesis of tv_wdec were measured on the design
-as it is in this repository, and the other synthesis, layout and gate-level
-figures on the RTL before zero-skipping. The cycle figures are simulation
+simulation, synthesis, formal and mutant figures were measured on the design
+as it is in this repository, and the layout and gate-level figures on the
+RTL that each row names. The cycle figures are simulation
 cycles of the 384 MHz clock.
 
 | Figure | Target | Measured | Make target |
@@ -249,10 +249,10 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 32 runs of `make pnr` clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_wdec`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, the 31 made are clean: worst setup 214 ps (tv_mel_acc, slow corner), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop and tv_loop_gated were made on the present RTL; tv_wdec_decode and tv_wdec_glue have not been made, and five runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
-| Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
-| Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
+| Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist; on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
+| Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist; pass on the netlist of the RTL before zero-skipping | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,158 cycles each, 42 weights dropped) | `gate-hop` |
 | Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
@@ -265,10 +265,12 @@ cycles of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis figures, the
-gate-level results and every layout run come from the RTL before
-zero-skipping, and have not been measured again since. tv_act and the requantizer of tv_post are laid out at reduced
-size, so the block as a whole is not signed off at 384 MHz.
+`make fe-accuracy` measures the RTL directly. The synthesis figures and
+the gate-level results of `gate-hop` and `gate-hop-zero` come from the
+present RTL. The other gate-level results and the layout runs not marked as
+made on the present RTL come from earlier RTL (`zero_signoff`). tv_act and
+the requantizer of tv_post are laid out at reduced size, so the block as a
+whole is not signed off at 384 MHz.
 
 ## Known issues
 
