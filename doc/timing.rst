@@ -479,8 +479,8 @@ off.
 .. csv-table::
    :header: "Target", "Test", "Netlist (727,020 cells)", "RTL (``gate-rtl``)", "Cycles"
 
-   "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "@RESET@", "pass", 118
-   "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "@TOP@", "pass", "1,290"
+   "``make gate-reset``", "Reset from X, with ``rst_n`` unknown for three edges. Control outputs low in reset, and they, ``pslverr`` and every AXI address field known through the release and 100 idle cycles.", "not run (before zero-skipping: pass)", "pass", 118
+   "``make gate-top``", "Registers, byte strobes, PSLVERR, a bad descriptor, a load of the ``minimal`` image into slot 0 and of a corrupted copy into slot 1, which must end with ``LOAD_CRC``.", "not run (before zero-skipping: pass)", "pass", "1,290"
    "``make gate-hop``", "One hop of both models from 256 PCM beats, once per seed (``GATE_SEEDS``, 1 and 2 by default). Events, registers and ``irq`` against the C models (``dv/gate/hop_script.c``), with ``PERF_COL_BUSY`` equal to the 10,269 terms of the hop and ``PERF_DROPPED`` equal to the 42 weights the model drops, every control output known.", "pass with seeds 1 and 2", "pass", "15,158"
    "``make gate-hop-zero``", "One hop of ``zero_dw_pw`` and ``random_dead_144``, two full-recompute networks with dead channels, once per seed (``GATE_ZERO_SEEDS``, 1 by default). Checked as ``gate-hop``, with the 6,835 terms and the 1,880 dropped weights of the hop.", "pass with seed 1", "pass", "11,516"
    "``make gate-hop-stream``", "One hop of the reference streaming network (``stream_ref_0``) from 256 PCM beats, the first after its bind, which runs all 14 layers in warm-up, once per seed (``GATE_STREAM_SEEDS``, 1 by default). Registers and ``irq`` against the C models, with ``PERF_COL_BUSY`` equal to the 12,946 terms of the hop, ``PERF_DROPPED`` equal to its 3,700 dropped weights and no event, every control output known.", "not run (before zero-skipping: pass with seed 1)", "pass", "20,996"
