@@ -257,11 +257,11 @@ cycles of the 384 MHz clock.
 | Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 36 reached | `coverage` |
+| Cover points of the test plan | each reached | all 37 reached | `coverage` |
 | SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 46 of 50 killed, m36 and m45 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 20.6 minutes (`make check` 1,236 s, 160 tests, 3 of them failing as listed known issues) | `check` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | well within 120 minutes | 46.9 minutes on the tree before streaming bitmaps and two decode steps per cycle (151 tests), not measured again since | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 20.6 minutes (`make check` 1,236 s, 160 tests, 3 of them failing as listed known issues) on the tree before the zero-skipping proofs and mutant rows, not measured again since | `check` |
+| `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes (`make check` 4,787 s, 160 tests, 3 of them failing as listed known issues), with layout runs sharing the machine and free to run on the same two cores | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
