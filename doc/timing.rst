@@ -335,7 +335,7 @@ the known-issues list (Known issues, Missed targets and open figures).
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "21,611", "none", 420, 67, 772, 32, 0, 0, 7.6, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "present", "``pnr-tv_loop_gated``"
-   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", "not yet made (``zero_signoff``)", "", "", "", "", "", "", "", "``pnr-tv_wdec_decode``"
+   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", 31, 55, 560, 26, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", "not yet made (``zero_signoff``)", "", "", "", "", "", "", "", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "before zero-skipping (``zero_signoff``)", "``pnr-tv_act128``"
@@ -350,9 +350,11 @@ the known-issues list (Known issues, Missed targets and open figures).
 
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
-``tv_loop`` and ``tv_loop_gated`` have been made on the present RTL, and the
-others not yet. The worst setup slack among the runs in the table is 214 ps (``tv_mel_acc`` at ``wc``, on the combinational
-read path from ``rd_band`` to ``rd_data``, which uses both port budgets) and
+``tv_loop``, ``tv_loop_gated`` and ``tv_wdec_decode`` have been made on the
+present RTL, and the others not yet. The worst setup slack among the runs in
+the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
+214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
+``rd_band`` to ``rd_data``, which uses both port budgets), and
 the worst hold slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop
 stages of the row pipeline), which is below the 10 ps that repair aims at but
 not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1`` and
@@ -370,6 +372,16 @@ with it, at 22,324 cells against 12,751 before. It routed with four threads
 in 44 minutes at 7.9 GB, beside the global routing of other runs and a
 2-core RTL test run. ``make synth`` ran beside it too, paused whenever the
 detailed router was past 7.5 GB.
+
+``tv_wdec_decode`` routed with six threads in 31 minutes at 9.7 GB, beside
+a 2-core RTL test run and, in its first minutes, the global routing of other
+runs. ``make synth`` was paused while its detailed router was past 7.5 GB,
+and then stopped. Its worst setup path (31 ps at ``wc``) runs from the
+``dead`` input, the dead-input mask of the pass, through the drop stage's
+count of dropped weights to the ``drop_count`` output. In the run it is
+combinational from port to port and so takes both 781 ps port budgets, while
+in tv_wdec the mask comes from a register of the glue (``cur_dead``) and the
+count goes into one (``wdec_drop_count``).
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader
 and its glue, which keeps the staging entries, the lane-sum tree and the word
