@@ -253,7 +253,8 @@ placement finds slots for them (40%, 4% and 20% for the glue of tv_post,
 tv_mel and tv_fft, and 6% for that of tv_sched).
 ``tv_mel_walk_glue`` uses 20% because its two 46 um tall table macros do not
 fit the core at 45%. A run uses at most 4 threads by default (``NUM_CORES``),
-and a run that routes alone on the machine may take six.
+and a run that routes alone on the machine may take six, or eight on a
+machine with eight cores.
 
 A fakeram has every signal pin on its left edge, on M4, and blocks M1 to M4
 over its whole area, so routes reach its pins from that edge only. With the
@@ -336,7 +337,7 @@ the known-issues list (Known issues, Missed targets and open figures).
    "``tv_loop``", "whole", "``tv_loop``", "21,611", "none", 420, 67, 772, 32, 0, 0, 7.6, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", 31, 55, 560, 26, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
-   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", "not yet made (``zero_signoff``)", "", "", "", "", "", "", "", "``pnr-tv_wdec_glue``"
+   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", 260, 63, 882, 27, 0, 0, 10.9, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "before zero-skipping (``zero_signoff``)", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "earlier, unchanged since", "``pnr-tv_col``"
@@ -350,8 +351,8 @@ the known-issues list (Known issues, Missed targets and open figures).
 
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
-``tv_loop``, ``tv_loop_gated`` and ``tv_wdec_decode`` have been made on the
-present RTL, and the others not yet. The worst setup slack among the runs in
+``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode`` and ``tv_wdec_glue`` have
+been made on the present RTL, and the others not yet. The worst setup slack among the runs in
 the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
 214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
 ``rd_band`` to ``rd_data``, which uses both port budgets), and
@@ -382,6 +383,11 @@ count of dropped weights to the ``drop_count`` output. In the run it is
 combinational from port to port and so takes both 781 ps port budgets, while
 in tv_wdec the mask comes from a register of the glue (``cur_dead``) and the
 count goes into one (``wdec_drop_count``).
+
+``tv_wdec_glue`` routed with eight threads in 19 minutes at 10.9 GB, beside
+the global routing of ``tv_act128`` with two threads. Its worst setup path
+(260 ps at ``wc``) runs from the ``dma_slot_gnt`` input to the walk address
+of the fetch window.
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader
 and its glue, which keeps the staging entries, the lane-sum tree and the word

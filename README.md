@@ -26,8 +26,8 @@ both corners, and the netlist passes the full-recompute hop with both seeds
 and the hop of two networks with dead channels, with zero-skipping on and
 the dropped weights counted as in the C model. Of the layout runs whose RTL
 zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the
-descriptor unit of tv_sched and the run-length decoder of tv_wdec have been
-made again and pass. The others have
+descriptor unit of tv_sched and both runs of tv_wdec have been made again
+and pass. The others have
 not been made on the present RTL yet (listed in the known-issues list), and
 their figures below come from the RTL before zero-skipping. tv_act and the
 requantizer of tv_post are laid out only at reduced size, so 384 MHz is not
@@ -197,7 +197,7 @@ parameters.
 | `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | present |
 | `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | present |
 | `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | present |
-| `tv_wdec_glue` | glue | not yet made (`zero_signoff`) | | | | | | | |
+| `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 | before zero-skipping (`zero_signoff`) |
 | `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | earlier, unchanged since |
@@ -250,7 +250,7 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, the 32 made are clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated and tv_wdec_decode were made on the present RTL; tv_wdec_glue has not been made, and five runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, all 33 are clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode and tv_wdec_glue were made on the present RTL, and five runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist; on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist; pass on the netlist of the RTL before zero-skipping | `gate-top` |
