@@ -25,11 +25,10 @@ measured results. On the present RTL `make synth` meets setup at 2604 ps at
 both corners, and the netlist passes the full-recompute hop with both seeds
 and the hop of two networks with dead channels, with zero-skipping on and
 the dropped weights counted as in the C model. Of the layout runs whose RTL
-zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the
-descriptor unit of tv_sched and both runs of tv_wdec have been made again
-and pass. The others have
-not been made on the present RTL yet (listed in the known-issues list), and
-their figures below come from the RTL before zero-skipping. tv_act and the
+zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the descriptor
+unit of tv_sched and both runs of tv_wdec have been made again and pass. The
+others have not been made on the present RTL yet (listed in the known-issues
+list), and their figures below come from the RTL before zero-skipping. tv_act and the
 requantizer of tv_post are laid out only at reduced size, so 384 MHz is not
 signed off for the block as a whole.
 
@@ -141,8 +140,8 @@ through the ports against the C models, with zero-skipping on and the
 dropped-weight counter compared. The hops start from a seeded random state
 with `rst_n` low from time zero, once for each of `GATE_SEEDS` (1 and 2 by
 default), the hop with dead channels once for each of `GATE_ZERO_SEEDS` (1)
-and the streaming hops once for each of `GATE_STREAM_SEEDS` (1). They need the OpenROAD flow scripts
-(`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
+and the streaming hops once for each of `GATE_STREAM_SEEDS` (1). They need
+the OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
 of `make gate-hop` 36 to 60 minutes (`make -j2 gate-hop` runs both side by
 side).
 
@@ -159,7 +158,7 @@ the mel table walk and the glue, which come from their own runs.
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 21,611 in its own run), tv_pcm (11,959), tv_col (37,472) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,971 in its own run) and descriptor unit (3,274); tv_wdec (27,226) into its run-length decoder with its digit and drop stages (24,771 in its own run) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,328 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside) tv_sched (15,202, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (51,817, with its staging entries, lane-sum tree and word assembly inside), tv_sched (15,202, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
 `make pnr` holds 33 runs. The last column says on which RTL each was made:
