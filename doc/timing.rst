@@ -341,7 +341,7 @@ the known-issues list (Known issues, Missed targets and open figures).
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "before zero-skipping (``zero_signoff``)", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "earlier, unchanged since", "``pnr-tv_col``"
-   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,328", "none", 505, 54, 1175, 24, 0, 0, 9.1, "before zero-skipping (``zero_signoff``)", "``pnr-tv_post_requant4``"
+   "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,408", "none", 369, 58, 1118, 28, 0, 0, 9.8, "present", "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "earlier, unchanged since", "``pnr-tv_post_param``"
    "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "51,817", "none", 286, 68, 680, 32, 0, 0, 16.6, "before zero-skipping (``zero_signoff``)", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "earlier, unchanged since", "``pnr-tv_det_softmax``"
@@ -351,8 +351,9 @@ the known-issues list (Known issues, Missed targets and open figures).
 
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
-``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode`` and ``tv_wdec_glue`` have
-been made on the present RTL, and the others not yet. The worst setup slack among the runs in
+``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue`` and
+``tv_post_requant4`` have been made on the present RTL, and the others not
+yet. The worst setup slack among the runs in
 the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
 214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
 ``rd_band`` to ``rd_data``, which uses both port budgets), and
@@ -421,9 +422,11 @@ enable of a buffer macro (264 ps at ``wc``), and its worst hold path from an
 ``act_out_tag`` flop to its output (10 ps at ``bc``).
 
 ``tv_post_requant4``, with a copy of the shared operands for each group of
-four lanes, routed alone with six threads in 12 minutes at 9.1 GB. Its worst
-setup path runs from the stage-4 shift of a lane group to the ``out_bytes``
-outputs (505 ps at ``wc``).
+four lanes, routed with eight threads in 11 minutes at 9.8 GB on the present
+RTL, whose control word through the pipeline is 56 bits wide against 43
+before, beside the global routing of ``tv_act128`` with two threads for its
+first eight minutes. Its worst setup path runs from the stage-4 shift of a
+lane group to the ``out_bytes`` outputs (369 ps at ``wc``).
 
 ``tv_det_smooth`` registers its row mask and the average factor, both
 functions of its ``depth`` input. Its smoothing sum and average multiply
