@@ -353,17 +353,16 @@ Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
 ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue`` and
 ``tv_post_requant4`` have been made on the present RTL, and the others not
-yet. The worst setup slack among the runs in
-the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
-214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
-``rd_band`` to ``rd_data``, which uses both port budgets), and
-the worst hold slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop
-stages of the row pipeline), which is below the 10 ps that repair aims at but
-not negative. The figures of ``tv_pcm``, ``tv_fft_twiddle1`` and
-``tv_fft_twiddle2`` come from runs that repaired hold with no margin.
-``tv_fft_twiddle1`` was laid out with port delays counted from the clock
-port, and its slack is that of the routed design timed against the present
-SDC.
+yet. The worst setup slack among the runs in the table is 31 ps
+(``tv_wdec_decode`` at ``wc``, described below), the next 214 ps
+(``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
+``rd_data``, which uses both port budgets), and the worst hold slack 7 ps
+(``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
+which is below the 10 ps that repair aims at but not negative. The figures
+of ``tv_pcm``, ``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from runs
+that repaired hold with no margin. ``tv_fft_twiddle1`` was laid out with port
+delays counted from the clock port, and its slack is that of the routed
+design timed against the present SDC.
 
 On the present RTL, ``tv_reg`` and ``tv_sched_desc`` each took 11 minutes
 and ``tv_loop`` 38 minutes at 7.6 GB. ``tv_reg`` and ``tv_loop`` routed beside
