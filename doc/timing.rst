@@ -343,7 +343,7 @@ the known-issues list (Known issues, Missed targets and open figures).
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "earlier, unchanged since", "``pnr-tv_col``"
    "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,408", "none", 369, 58, 1118, 28, 0, 0, 9.8, "present", "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "earlier, unchanged since", "``pnr-tv_post_param``"
-   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "51,817", "none", 286, 68, 680, 32, 0, 0, 16.6, "before zero-skipping (``zero_signoff``)", "``pnr-tv_post_glue``"
+   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "69,349", "none", 237, 66, 635, 28, 0, 0, 21.8, "present", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "earlier, unchanged since", "``pnr-tv_det_softmax``"
    "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,727", "none", 347, 57, 1286, 24, 0, 0, 7.9, "earlier, unchanged since", "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_det_fifo``"
@@ -351,9 +351,9 @@ the known-issues list (Known issues, Missed targets and open figures).
 
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
-``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue`` and
-``tv_post_requant4`` have been made on the present RTL, and the others not
-yet. The worst setup slack among the runs in the table is 31 ps
+``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``,
+``tv_post_requant4`` and ``tv_post_glue`` have been made on the present RTL,
+and the others not yet. The worst setup slack among the runs in the table is 31 ps
 (``tv_wdec_decode`` at ``wc``, described below), the next 214 ps
 (``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
 ``rd_data``, which uses both port budgets), and the worst hold slack 7 ps
@@ -394,12 +394,17 @@ and its glue, which keeps the staging entries, the lane-sum tree and the word
 assembly with the write combiner inside. Those three had runs of their own
 before, and their pins then made the glue's 9,536 ports, for which IO
 placement needed a die that did not route in 24 GB. With them inside, the
-glue has 51,817 cells and 4,067 ports, the banks between the staging entries,
-the tree and the job mux stay inside the run, and the core takes 40% use.
-It routed alone on the machine with six threads, and detailed routing took
-33 minutes at a peak of 16.6 GB. Its worst setup path runs from the
-``u_param_rec_valid`` input to the ``u_requant_in_bias_next`` outputs
-(286 ps at ``wc``), through both port budgets.
+banks between the staging entries, the tree and the job mux stay inside the
+run, and the core takes 40% use. Before zero-skipping the glue had 51,817
+cells and routed at a peak of 16.6 GB. On the present RTL, with the bias
+byte store of the one-cycle bias-only drain, the bitmap words of streaming
+outputs and a control word of 56 bits against 43 through the staging, it
+has 69,349 cells. It routed alone on the machine with six threads, and
+detailed routing took 40 minutes at a peak of 21.8 GB, the largest of any
+run in ``make pnr`` and within 2.3 GB of the machine's memory. Its worst
+setup path runs from the ``u_param_rec_valid`` input to the
+``u_requant_in_bias_next`` outputs (237 ps at ``wc``), through both port
+budgets.
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
