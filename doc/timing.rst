@@ -420,7 +420,8 @@ margin, routed alone with six threads in 19 minutes at 15.9 GB and keeps 30
 ps of hold slack at ``bc``.
 
 ``tv_act128`` routed alone on the machine with four threads; its detailed
-routing took 60 minutes at a peak of 20.7 GB, the largest of any run. Its
+routing took 60 minutes at a peak of 20.7 GB, on the RTL before
+zero-skipping. Its
 worst setup path runs from the ``sched_copy_wr_valid`` input to the write
 enable of a buffer macro (264 ps at ``wc``), and its worst hold path from an
 ``act_out_tag`` flop to its output (10 ps at ``bc``).
