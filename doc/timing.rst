@@ -421,10 +421,10 @@ ps of hold slack at ``bc``.
 
 ``tv_act128`` routed alone on the machine with four threads; its detailed
 routing took 60 minutes at a peak of 20.7 GB, on the RTL before
-zero-skipping. Its
-worst setup path runs from the ``sched_copy_wr_valid`` input to the write
-enable of a buffer macro (264 ps at ``wc``), and its worst hold path from an
-``act_out_tag`` flop to its output (10 ps at ``bc``).
+zero-skipping. Its worst setup path runs from the ``sched_copy_wr_valid``
+input to the write enable of a buffer macro (264 ps at ``wc``), and its
+worst hold path from an ``act_out_tag`` flop to its output (10 ps at
+``bc``).
 
 ``tv_post_requant4``, with a copy of the shared operands for each group of
 four lanes, routed with eight threads in 11 minutes at 9.8 GB on the present
