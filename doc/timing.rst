@@ -331,7 +331,7 @@ the known-issues list (Known issues, Missed targets and open figures).
    "``tv_mel_walk_glue``", "glue", "``tv_mel_walk``, core use 20%", "1,942", "2 ``fakeram7_256x32``", 536, 64, 804, 30, 0, 0, 2.9, "earlier, unchanged since", "``pnr-tv_mel_walk_glue``"
    "``tv_mel_glue``", "glue", "``tv_mel``, core use 4%", "1,508", "none", 767, 81, 914, 34, 0, 0, 2.8, "earlier, unchanged since", "``pnr-tv_mel_glue``"
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_sched``"
-   "``tv_sched_copy``", "split", "``tv_sched_copy``", "37,971", "none", 580, 82, 896, 32, 0, 0, 14.0, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_copy``"
+   "``tv_sched_copy``", "split", "``tv_sched_copy``", "38,200", "none", 482, 82, 882, 35, 0, 0, 15.1, "present", "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "5,965", "none", 1088, 79, 1422, 32, 0, 0, 3.2, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "21,611", "none", 420, 67, 772, 32, 0, 0, 7.6, "present", "``pnr-tv_loop``"
@@ -352,8 +352,8 @@ the known-issues list (Known issues, Missed targets and open figures).
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
 ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``,
-``tv_post_requant4`` and ``tv_post_glue`` have been made on the present RTL,
-and the others not yet. The worst setup slack among the runs in the table is 31 ps
+``tv_post_requant4``, ``tv_post_glue`` and ``tv_sched_copy`` have been made
+on the present RTL, and the others not yet. The worst setup slack among the runs in the table is 31 ps
 (``tv_wdec_decode`` at ``wc``, described below), the next 214 ps
 (``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
 ``rd_data``, which uses both port budgets), and the worst hold slack 7 ps
@@ -410,8 +410,11 @@ tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
 tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
 flops of the staging array and its byte permutations, took 44 minutes from
-global routing to the final report with six threads, at a peak of 14.0 GB. The
-glue, which holds the bind, stream-state and hop-tracking units beside the
+global routing to the final report with six threads, at a peak of 14.0 GB,
+on the RTL before zero-skipping. On the present RTL it has 38,200 cells and
+routed alone on the machine with eight threads, in 30 minutes at a peak of
+15.1 GB. Its worst setup path runs from the ``lx0`` input to the staging
+array (482 ps at ``wc``). The glue, which holds the bind, stream-state and hop-tracking units beside the
 pins of the other two, routed with four threads at a peak of 16.5 GB, on a
 184 um die whose 6% core use gives IO placement slots for those pins. No other
 layout or gate-level job shared the machine with either run, but a 2-core RTL

@@ -25,9 +25,9 @@ measured results. On the present RTL `make synth` meets setup at 2604 ps at
 both corners, and the netlist passes the full-recompute hop with both seeds
 and the hop of two networks with dead channels, with zero-skipping on and
 the dropped weights counted as in the C model. Of the layout runs whose RTL
-zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the descriptor
-unit of tv_sched, both runs of tv_wdec and the requantizer and glue of
-tv_post have been made again and pass. The
+zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the feature
+copy and descriptor unit of tv_sched, both runs of tv_wdec and the
+requantizer and glue of tv_post have been made again and pass. The
 others have not been made on the present RTL yet (listed in the known-issues
 list), and their figures below come from the RTL before zero-skipping. tv_act and the
 requantizer of tv_post are laid out only at reduced size, so 384 MHz is not
@@ -157,7 +157,7 @@ the mel table walk and the glue, which come from their own runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 21,611 in its own run), tv_pcm (11,959), tv_col (37,472) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (37,971 in its own run) and descriptor unit (3,274); tv_wdec (27,226) into its run-length decoder with its digit and drop stages (24,771 in its own run) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226) into its run-length decoder with its digit and drop stages (24,771 in its own run) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (69,349 in its own run, with its staging entries, lane-sum tree and word assembly inside), tv_sched (15,202, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
@@ -191,7 +191,7 @@ parameters.
 | `tv_mel_walk_glue` | glue | 536 | 64 | 804 | 30 | 0 | 0 | 2.9 | earlier, unchanged since |
 | `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 | earlier, unchanged since |
 | `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |  |
-| `tv_sched_copy` | split | 580 | 82 | 896 | 32 | 0 | 0 | 14.0 | before zero-skipping (`zero_signoff`) |
+| `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
 | `tv_sched_desc` | split | 1088 | 79 | 1422 | 32 | 0 | 0 | 3.2 | present |
 | `tv_sched_glue` | glue | 316 | 83 | 745 | 32 | 0 | 0 | 16.5 | before zero-skipping (`zero_signoff`) |
 | `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | present |
@@ -250,7 +250,7 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, all 33 are clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode, tv_wdec_glue, tv_post_requant4 and tv_post_glue were made on the present RTL, and three runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, all 33 are clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode, tv_wdec_glue, tv_post_requant4, tv_post_glue and tv_sched_copy were made on the present RTL, and two runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist; on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist; pass on the netlist of the RTL before zero-skipping | `gate-top` |
