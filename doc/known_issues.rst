@@ -53,7 +53,7 @@ Missed targets and open figures
   stopped making progress at 30% of the first iteration at 15.0 GB, so
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
-  (``tv_sched_copy`` routed with six threads at a peak of 14.0 GB).
+  (``tv_sched_copy`` routed with eight threads at a peak of 15.1 GB).
 - ``gated_clock_skew``: the block's gated tree (38,489 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at

@@ -408,19 +408,18 @@ budgets.
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
-tv_act at its full size is in ``make pnr``. The copy, which holds the 4,096
-flops of the staging array and its byte permutations, took 44 minutes from
-global routing to the final report with six threads, at a peak of 14.0 GB,
-on the RTL before zero-skipping. On the present RTL it has 38,200 cells and
-routed alone on the machine with eight threads, in 30 minutes at a peak of
-15.1 GB. Its worst setup path runs from the ``lx0`` input to the staging
-array (482 ps at ``wc``). The glue, which holds the bind, stream-state and hop-tracking units beside the
-pins of the other two, routed with four threads at a peak of 16.5 GB, on a
-184 um die whose 6% core use gives IO placement slots for those pins. No other
-layout or gate-level job shared the machine with either run, but a 2-core RTL
-test run did for the glue's routing and the first minutes of the copy's. ``tv_dma``, with its 40 ps hold
-margin, routed alone with six threads in 19 minutes at 15.9 GB and keeps 30
-ps of hold slack at ``bc``.
+tv_act at its full size is in ``make pnr``. The copy holds the 4,096 flops of
+the staging array and its byte permutations. On the present RTL it has
+38,200 cells and routed alone on the machine with eight threads, in 30
+minutes at a peak of 15.1 GB, and its worst setup path runs from the ``lx0``
+input to the staging array (482 ps at ``wc``). The glue, which holds the
+bind, stream-state and hop-tracking units beside the pins of the other two,
+routed on the RTL before zero-skipping with four threads at a peak of 16.5
+GB, on a 184 um die whose 6% core use gives IO placement slots for those
+pins. No other layout or gate-level job shared the machine with it, but a
+2-core RTL test run did. ``tv_dma``, with its 40 ps hold margin, routed alone
+with six threads in 19 minutes at 15.9 GB and keeps 30 ps of hold slack at
+``bc``.
 
 ``tv_act128`` routed alone on the machine with four threads; its detailed
 routing took 60 minutes at a peak of 20.7 GB, on the RTL before
