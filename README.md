@@ -27,11 +27,12 @@ and the hop of two networks with dead channels, with zero-skipping on and
 the dropped weights counted as in the C model. Of the layout runs whose RTL
 zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the feature
 copy and descriptor unit of tv_sched, both runs of tv_wdec and the
-requantizer and glue of tv_post have been made again and pass. The
-others have not been made on the present RTL yet (listed in the known-issues
-list), and their figures below come from the RTL before zero-skipping. tv_act and the
-requantizer of tv_post are laid out only at reduced size, so 384 MHz is not
-signed off for the block as a whole.
+requantizer and glue of tv_post have been made again and pass. The glue of
+tv_sched and the reduced tv_act have not been made on the present RTL yet
+(`zero_signoff` in the known-issues list), and their figures below come from
+the RTL before zero-skipping. tv_act and the requantizer of tv_post are laid
+out only at reduced size, so 384 MHz is not signed off for the block as a
+whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
