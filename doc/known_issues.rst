@@ -66,7 +66,7 @@ Missed targets and open figures
   present RTL ``make synth`` meets setup at both corners, the netlist passes
   ``gate-hop`` with both seeds and ``gate-hop-zero``, and the layout runs
   ``tv_reg``, ``tv_sched_desc``, ``tv_loop``, ``tv_loop_gated``,
-  ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_requant4`` and
+  ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_requant4``,
   ``tv_post_glue`` and ``tv_sched_copy`` pass. The runs ``tv_sched_glue``
   and ``tv_act128``, whose units zero-skipping changed, have not been made on
   the present RTL, and their figures come from the RTL before it.

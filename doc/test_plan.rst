@@ -1999,9 +1999,9 @@ alone. m40 is killed, and m41 is waived: it changes the reset value of
 ``start_warm``, which is written with every decision start before anything
 reads it, and eqy could not run the proof of tv_det with its children as
 black boxes. Of the ten rows drawn from the zero-skipping lines, nine are
-killed by their unit tests (eight by assertions of the bound checkers, m44
-by the drop-count check of the tv_wdec testbench) and m45 is proved
-equivalent. That makes 46 killed, two proved equivalent (m36 and m45) and
+killed by their unit tests, in the last run of ``make mutants`` each by an
+assertion of a bound checker (m44 by ``a_report_count`` of the drop stage's
+checker), and m45 is proved equivalent. That makes 46 killed, two proved equivalent (m36 and m45) and
 two waived (m24 and m41). The ten rows take about three minutes with
 ``MUTANT_JOBS=2`` and a little over two with ``MUTANT_JOBS=4``, counting the
 builds of their three unmutated targets.
