@@ -76,15 +76,15 @@ Synthesis
 =========
 
 ``make synth`` synthesizes ``rtl/tv_top_syn.f`` with ``syn/config.mk`` on one
-core in 22 to 37 minutes at a peak of up to 3.2 GB, then times the netlist at each
-corner in about two minutes and 3 GB. It fails when the worst setup slack is
-negative at either corner. Hold is reported but not checked, because it is
-repaired after clock tree synthesis. The Hann window and the 512th-root
-twiddle table are case tables of at most 4,096 bits each, so the flow reads
-them as ROMs within its memory limit. slang runs with ``--no-proc`` so that
-Yosys lowers the processes, and ``ADDER_MAP_FILE`` is empty so that adders
-keep the flow's Kogge-Stone map. The reports, with the worst paths of each
-unit, are in ``build/syn/timing``.
+core in 22 to 37 minutes at a peak of up to 3.2 GB, then times the netlist at
+each corner in about two minutes and 3 GB. It fails when the worst setup slack
+is negative at either corner. Hold is reported but not checked, because it is
+repaired after clock tree synthesis. The Hann window and the 512th-root twiddle
+table are case tables of at most 4,096 bits each, so the flow reads them as
+ROMs within its memory limit. slang runs with ``--no-proc`` so that Yosys
+lowers the processes, and ``ADDER_MAP_FILE`` is empty so that adders keep the
+flow's Kogge-Stone map. The reports, with the worst paths of each unit, are in
+``build/syn/timing``.
 
 Memory macros
 -------------
@@ -306,9 +306,10 @@ final report. A missing file, key or value fails the run.
 Layout results
 --------------
 
-Cells come from the run's own synthesis, slack (ps) is the worst after routing, and peak memory is
-that of the largest flow step. A run that has not passed names its entry in
-the known-issues list (Known issues, Missed targets and open figures).
+Cells come from the run's own synthesis, slack (ps) is the worst after routing,
+and peak memory is that of the largest flow step. A run that has not passed
+names its entry in the known-issues list (Known issues, Missed targets and open
+figures).
 
 .. csv-table::
    :header: "Run", "Form", "Module and parameters", "Cells", "Macros", "Setup ``wc``", "Hold ``wc``", "Setup ``bc``", "Hold ``bc``", "DRC", "Unrouted", "Peak (GB)", "RTL of the run", "Make target"
@@ -352,16 +353,16 @@ the known-issues list (Known issues, Missed targets and open figures).
 Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
 runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
 ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``,
-``tv_post_requant4``, ``tv_post_glue`` and ``tv_sched_copy`` have been made
-on the present RTL, and the others not yet. The worst setup slack among the runs in the table is 31 ps
-(``tv_wdec_decode`` at ``wc``, described below), the next 214 ps
-(``tv_mel_acc`` at ``wc``, on the combinational read path from ``rd_band`` to
-``rd_data``, which uses both port budgets), and the worst hold slack 7 ps
-(``tv_mel_ring`` at ``bc``, between two flop stages of the row pipeline),
-which is below the 10 ps that repair aims at but not negative. The figures
-of ``tv_pcm``, ``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from runs
-that repaired hold with no margin. ``tv_fft_twiddle1`` was laid out with port
-delays counted from the clock port, and its slack is that of the routed
+``tv_post_requant4``, ``tv_post_glue`` and ``tv_sched_copy`` have been made on
+the present RTL, and the others not yet. The worst setup slack among the runs
+in the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
+214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
+``rd_band`` to ``rd_data``, which uses both port budgets), and the worst hold
+slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop stages of the row
+pipeline), which is below the 10 ps that repair aims at but not negative. The
+figures of ``tv_pcm``, ``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from
+runs that repaired hold with no margin. ``tv_fft_twiddle1`` was laid out with
+port delays counted from the clock port, and its slack is that of the routed
 design timed against the present SDC.
 
 On the present RTL, ``tv_reg`` and ``tv_sched_desc`` each took 11 minutes
@@ -458,8 +459,9 @@ gated tree may lag by at most 46 ps, set by the hold at ``bc`` from
 ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
 762 ps or more in both directions.
 
-In the harness run (3,612 gated and 261 free flops and macros, with every
-port of tv_loop connected), clock tree synthesis balances the two trees. After routing, ``make pnr-gated-run`` reports:
+In the harness run (3,612 gated and 261 free flops and macros, with every port
+of tv_loop connected), clock tree synthesis balances the two trees. After
+routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
