@@ -133,8 +133,8 @@ which runs, in this order:
 | `make mutants` | the 50 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
-synthesizes and times the whole block, `make pnr` lays it out unit by unit
-and checks each run's reports, and `make gate` runs the reset test from X, a
+synthesizes and times the whole block, `make pnr` lays it out unit by unit and
+checks each run's reports, and `make gate` runs the reset test from X, a
 register and load test, one hop of both full-recompute models, one hop of two
 networks with dead channels, and one hop of the reference streaming network
 with and without its warm-up on the synthesized netlist in Icarus, checked
@@ -142,10 +142,10 @@ through the ports against the C models, with zero-skipping on and the
 dropped-weight counter compared. The hops start from a seeded random state
 with `rst_n` low from time zero, once for each of `GATE_SEEDS` (1 and 2 by
 default), the hop with dead channels once for each of `GATE_ZERO_SEEDS` (1)
-and the streaming hops once for each of `GATE_STREAM_SEEDS` (1). They need
-the OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each seed
-of `make gate-hop` 36 to 60 minutes (`make -j2 gate-hop` runs both side by
-side).
+and the streaming hops once for each of `GATE_STREAM_SEEDS` (1). They need the
+OpenROAD flow scripts (`FLOW_HOME`). `make synth` takes 25 to 75 minutes on
+one core, and each seed of `make gate-hop` 36 to 60 minutes (`make -j2
+gate-hop` runs both side by side).
 
 At 727,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
@@ -251,7 +251,7 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | of the 33 runs of `make pnr`, all 33 are clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode, tv_wdec_glue, tv_post_requant4, tv_post_glue and tv_sched_copy were made on the present RTL, and two runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean on the RTL it was made on: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode, tv_wdec_glue, tv_post_requant4, tv_post_glue and tv_sched_copy were made on the present RTL, and two runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist; on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist; pass on the netlist of the RTL before zero-skipping | `gate-top` |
