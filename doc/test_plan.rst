@@ -1936,8 +1936,11 @@ order, and a reset clears both units. So the value written at reset is never
 seen. PDR on the whole of tv_wdec did not finish within ten minutes, so the
 proof covers the drop stage alone. Its wrapper
 (``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) clears ``pass_skip`` until a
-first pass has reported since reset and leaves every other input free. The
-proof takes a few seconds. It fails, as it should, without that rule and
+first pass has reported since reset and leaves every other input free. It
+clears it at every cycle before that report, not only at reports; outside a
+report ``pass_skip`` reaches only the combinational ``report_count``, which
+tv_wdec samples only on a report, so no cycle that tv_wdec sees is
+constrained further. The proof takes a few seconds. It fails, as it should, without that rule and
 when a first pass stores its dropped count instead of its placed count.
 
 The report order is proved on the whole of tv_wdec by

@@ -61,7 +61,11 @@ module tv_wdec_drop_m45_env (
   // tv_loop opens every layer with a first pass, tv_wdec always decodes a
   // first pass and reports passes in order, and reset clears both units. So
   // an undecoded dead pass never reports before a first pass has since reset.
-  // We clear pass_skip until then and leave every other input free.
+  // We clear pass_skip until then and leave every other input free. The
+  // clear holds at every cycle before that report, not only at reports:
+  // outside a report pass_skip reaches only the combinational report_count,
+  // which tv_wdec samples only on a report, so no cycle that tv_wdec can see
+  // is constrained further.
   reg  first_reported;
   wire skip = pass_skip && first_reported;
 
