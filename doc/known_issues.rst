@@ -42,10 +42,12 @@ Missed targets and open figures
 - ``pnr_act``: tv_act at its full size (768 words per buffer, sixteen
   ``fakeram7_256x256``) has no layout, so ``make pnr-tv_act`` does not pass
   and is not part of ``make pnr``. Its detailed routing peaked at 21.3 GB in
-  its first iteration and did not finish. The reduced run ``tv_act128`` (128
-  words per buffer, eight ``fakeram7_64x256``, the same read funnel, write
-  ports and pipeline) stands for it and passes, alone on the machine with
-  four threads, at a peak of 20.7 GB. The full size, on a die twice as tall
+  its first iteration and did not finish, on the RTL before zero-skipping.
+  The reduced run ``tv_act128`` (128 words per buffer, eight
+  ``fakeram7_64x256``, the same read funnel, write ports, zero flags and
+  pipeline) stands for it and passes on the present RTL, alone on the
+  machine with four threads, at a peak of 22.9 GB, within 0.6 GB of the
+  machine's memory. The full size, on a die twice as tall
   (430 x 216 um against 430 x 111 um) with 3.6 times the macro area, is not
   expected to fit on a 24 GB machine.
 - ``pnr_sched_whole``: tv_sched (43,209 cells, past the 40,000-cell limit)
@@ -62,16 +64,14 @@ Missed targets and open figures
   of hold slack from free to gated flops and 21 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
-- ``zero_signoff``: the sign-off of zero-skipping is not complete. On the
-  present RTL ``make synth`` meets setup at both corners, the netlist passes
-  ``gate-hop`` with both seeds and ``gate-hop-zero``, and the layout runs
-  ``tv_reg``, ``tv_sched_desc``, ``tv_loop``, ``tv_loop_gated``,
-  ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_requant4``,
-  ``tv_post_glue`` and ``tv_sched_copy`` pass. The runs ``tv_sched_glue``
-  and ``tv_act128``, whose units zero-skipping changed, have not been made on
-  the present RTL, and their figures come from the RTL before it.
-  ``gate-reset``, ``gate-top`` and both streaming hops have not been run on
-  the present netlist.
+- ``gate_netlist``: ``gate-reset``, ``gate-top``, ``gate-hop-stream`` and
+  ``gate-hop-stream-decide`` have not been run on the netlist of the present
+  RTL. The same tests on the present RTL (``gate-rtl``,
+  ``gate-rtl-hop-stream`` and ``gate-rtl-hop-stream-decide``) pass. On the
+  netlist of the RTL before zero-skipping ``gate-reset``, ``gate-top`` and
+  ``gate-hop-stream`` (with skipping off) passed, and
+  ``gate-hop-stream-decide`` has not been run on any netlist. The netlist of
+  the present RTL passes ``gate-hop`` with both seeds and ``gate-hop-zero``.
 
 Weaknesses
 ==========

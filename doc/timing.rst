@@ -14,8 +14,8 @@ gate becomes one ``ICGx1_ASAP7_75t_R`` cell.
 Every synthesis figure below was measured on the present RTL, with
 activation zero-skipping. Zero-skipping changed tv_act, tv_loop, tv_wdec,
 tv_post, tv_sched, tv_reg and the wiring of tv_top. The layout table gives
-for each run the RTL it was made on, and the runs of changed units that have
-not been made again are listed as ``zero_signoff`` in the known-issues list.
+for each run the RTL it was made on; every run of a changed unit has been
+made again on the present RTL.
 
 Clock and port constraints
 ==========================
@@ -334,13 +334,13 @@ figures).
    "``tv_sched``", "whole", "``tv_sched``", "43,209", "none", "not passed (``pnr_sched_whole``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_sched``"
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "38,200", "none", 482, 82, 882, 35, 0, 0, 15.1, "present", "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "5,965", "none", 1088, 79, 1422, 32, 0, 0, 3.2, "present", "``pnr-tv_sched_desc``"
-   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,202", "none", 316, 83, 745, 32, 0, 0, 16.5, "before zero-skipping (``zero_signoff``)", "``pnr-tv_sched_glue``"
+   "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "present", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "21,611", "none", 420, 67, 772, 32, 0, 0, 7.6, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", 31, 55, 560, 26, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", 260, 63, 882, 27, 0, 0, 10.9, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
-   "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "28,741", "8 ``fakeram7_64x256``", 264, 74, 826, 10, 0, 0, 20.7, "before zero-skipping (``zero_signoff``)", "``pnr-tv_act128``"
+   "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "present", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "earlier, unchanged since", "``pnr-tv_col``"
    "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,408", "none", 369, 58, 1118, 28, 0, 0, 9.8, "present", "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "7,229", "none", 275, 83, 662, 39, 0, 0, 3.3, "earlier, unchanged since", "``pnr-tv_post_param``"
@@ -350,11 +350,12 @@ figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "earlier, unchanged since", "``pnr-tv_det_glue``"
 
-Thirty-three runs make up ``make pnr``, and each one made has passed. Of the
-runs whose unit zero-skipping changed, ``tv_reg``, ``tv_sched_desc``,
-``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``,
-``tv_post_requant4``, ``tv_post_glue`` and ``tv_sched_copy`` have been made on
-the present RTL, and the others not yet. The worst setup slack among the runs
+Thirty-three runs make up ``make pnr``, and each has passed. The runs whose
+unit zero-skipping changed (``tv_reg``, ``tv_sched_copy``, ``tv_sched_desc``,
+``tv_sched_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode``,
+``tv_wdec_glue``, ``tv_act128``, ``tv_post_requant4`` and ``tv_post_glue``)
+were made on the present RTL, and the others on earlier RTL of units that
+have not changed since. The worst setup slack among the runs
 in the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
 214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
 ``rd_band`` to ``rd_data``, which uses both port budgets), and the worst hold
@@ -401,8 +402,7 @@ cells and routed at a peak of 16.6 GB. On the present RTL, with the bias
 byte store of the one-cycle bias-only drain, the bitmap words of streaming
 outputs and a control word of 56 bits against 43 through the staging, it
 has 69,349 cells. It routed alone on the machine with six threads, and
-detailed routing took 40 minutes at a peak of 21.8 GB, the largest of any
-run in ``make pnr`` and within 2.3 GB of the machine's memory. Its worst
+detailed routing took 40 minutes at a peak of 21.8 GB. Its worst
 setup path runs from the ``u_param_rec_valid`` input to the
 ``u_requant_in_bias_next`` outputs (237 ps at ``wc``), through both port
 budgets.
@@ -415,19 +415,26 @@ the staging array and its byte permutations. On the present RTL it has
 minutes at a peak of 15.1 GB, and its worst setup path runs from the ``lx0``
 input to the staging array (482 ps at ``wc``). The glue, which holds the
 bind, stream-state and hop-tracking units beside the pins of the other two,
-routed on the RTL before zero-skipping with four threads at a peak of 16.5
-GB, on a 184 um die whose 6% core use gives IO placement slots for those
-pins. No other layout or gate-level job shared the machine with it, but a
-2-core RTL test run did. ``tv_dma``, with its 40 ps hold margin, routed alone
+lies on a 184 um die whose 6% core use gives IO placement slots for those
+pins. On the present RTL it has 15,365 cells and routed alone on the machine
+with eight threads, in 28 minutes, of which detailed routing took 17, at a
+peak of 17.1 GB. Its worst setup path runs from the ``mel_frame_valid``
+input to the bound channel of a slot in the bind unit (290 ps at ``wc``), and
+its worst hold path between two flops of the stream-state unit (28 ps at
+``bc``). ``tv_dma``, with its 40 ps hold margin, routed alone
 with six threads in 19 minutes at 15.9 GB and keeps 30 ps of hold slack at
 ``bc``.
 
-``tv_act128`` routed alone on the machine with four threads; its detailed
-routing took 60 minutes at a peak of 20.7 GB, on the RTL before
-zero-skipping. Its worst setup path runs from the ``sched_copy_wr_valid``
-input to the write enable of a buffer macro (264 ps at ``wc``), and its
-worst hold path from an ``act_out_tag`` flop to its output (10 ps at
-``bc``).
+``tv_act128`` on the present RTL, with a zero flag for every word, has
+39,102 cells against 28,741 before zero-skipping and
+takes 41% of its die. It routed alone on the machine with four threads in
+181 minutes. Global routing took 36 minutes, and detailed routing 128
+minutes at a peak of 22.9 GB, the largest of any run in ``make pnr`` and
+within 0.6 GB of the machine's memory; it left 16,904 violations after its
+first iteration and none after its sixth. Its worst setup path runs from the
+``sched_copy_wr_valid`` input to a zero flag of buffer 0 (382 ps at ``wc``),
+and its worst hold path between two stages of the read pipeline
+(``s1_even_hold`` to ``s2_even_word``, 14 ps at ``bc``).
 
 ``tv_post_requant4``, with a copy of the shared operands for each group of
 four lanes, routed with eight threads in 11 minutes at 9.8 GB on the present

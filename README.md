@@ -7,8 +7,8 @@ depthwise-separable networks per 16 ms hop on a 64-lane bit-serial column.
 Firmware loads model images over AXI4, binds models to slots and channels, sets
 per-class thresholds and reads detection events through APB4 registers.
 
-This is release 1.1, which adds streaming models, with activation
-zero-skipping added on top. A streaming model computes only the newest time
+This is release 1.2, which adds activation zero-skipping to the streaming
+models of release 1.1. A streaming model computes only the newest time
 step of every layer in each hop and keeps the steps its kernels still need in
 history rings that survive between hops. Zero-skipping drops every weight
 whose input is zero across the whole tile before it becomes column work, with
@@ -19,20 +19,17 @@ when many weights are dropped. Every figure measured stands beside its
 target and the make target that measured it under measured results, and
 every miss is in the known-issues list (`doc/known_issues.rst`).
 
-Streaming runs in simulation and meets its cycle targets there, and so does
-zero-skipping except for the two column-busy figures listed as missed under
-measured results. On the present RTL `make synth` meets setup at 2604 ps at
-both corners, and the netlist passes the full-recompute hop with both seeds
-and the hop of two networks with dead channels, with zero-skipping on and
-the dropped weights counted as in the C model. Of the layout runs whose RTL
-zero-skipping changed, tv_reg, tv_loop, the tv_loop harness, the feature
-copy and descriptor unit of tv_sched, both runs of tv_wdec and the
-requantizer and glue of tv_post have been made again and pass. The glue of
-tv_sched and the reduced tv_act have not been made on the present RTL yet
-(`zero_signoff` in the known-issues list), and their figures below come from
-the RTL before zero-skipping. tv_act and the requantizer of tv_post are laid
-out only at reduced size, so 384 MHz is not signed off for the block as a
-whole.
+Streaming and zero-skipping run in simulation and meet their cycle targets
+there, except for the two column-busy figures of zero-skipping listed as
+missed under measured results. `make synth` meets setup at 2604 ps at both
+corners, and the netlist passes the full-recompute hop with both seeds and
+the hop of two networks with dead channels, with zero-skipping on and the
+dropped weights counted as in the C model. Every run of `make pnr` passes,
+each made on the present RTL or, for a unit that zero-skipping did not
+change, on the earlier RTL it still has. The reset, register and streaming
+gate-level tests have not been run on the present netlist (`gate_netlist` in
+the known-issues list). tv_act and the requantizer of tv_post are laid out
+only at reduced size, so 384 MHz is not signed off for the block as a whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
@@ -159,14 +156,13 @@ the mel table walk and the glue, which come from their own runs.
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 21,611 in its own run), tv_pcm (11,959), tv_col (37,472) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer and parameter reader (7,229); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226) into its run-length decoder with its digit and drop stages (24,771 in its own run) |
-| reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 28,741 cells and eight `fakeram7_64x256` in its own synthesis, against 34,026 cells and sixteen `fakeram7_256x256` at the full size) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (69,349 in its own run, with its staging entries, lane-sum tree and word assembly inside), tv_sched (15,202, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
+| reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (69,349 in its own run, with its staging entries, lane-sum tree and word assembly inside), tv_sched (15,365 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (29,375, with its fetch window, weight FIFO, digit recoder and dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-`make pnr` holds 33 runs. The last column says on which RTL each was made:
-the present RTL, earlier RTL of a unit that has not changed since, or the
-RTL before zero-skipping for a run whose unit it changed and which has not
-been made again. Each run made has passed layout at both corners.
+`make pnr` holds 33 runs, and each has passed layout at both corners. The
+last column says on which RTL each was made: the present RTL, or earlier RTL
+of a unit that has not changed since.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -194,13 +190,13 @@ parameters.
 | `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |  |
 | `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
 | `tv_sched_desc` | split | 1088 | 79 | 1422 | 32 | 0 | 0 | 3.2 | present |
-| `tv_sched_glue` | glue | 316 | 83 | 745 | 32 | 0 | 0 | 16.5 | before zero-skipping (`zero_signoff`) |
+| `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | present |
 | `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | present |
 | `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | present |
 | `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | present |
 | `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
-| `tv_act128` | reduced | 264 | 74 | 826 | 10 | 0 | 0 | 20.7 | before zero-skipping (`zero_signoff`) |
+| `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | present |
 | `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | earlier, unchanged since |
 | `tv_post_requant4` | reduced | 369 | 58 | 1118 | 28 | 0 | 0 | 9.8 | present |
 | `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 | earlier, unchanged since |
@@ -251,13 +247,13 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean on the RTL it was made on: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). tv_reg, tv_sched_desc, tv_loop, tv_loop_gated, tv_wdec_decode, tv_wdec_glue, tv_post_requant4, tv_post_glue and tv_sched_copy were made on the present RTL, and two runs of units that zero-skipping changed were made on the RTL before it (`zero_signoff`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). The eleven runs of units that zero-skipping changed were made on the present RTL, the others on earlier RTL of units unchanged since. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
-| Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist; on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
-| Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist; pass on the netlist of the RTL before zero-skipping | `gate-top` |
+| Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist (`gate_netlist`); on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
+| Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist (`gate_netlist`); pass on the netlist of the RTL before zero-skipping | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,158 cycles each, 42 weights dropped) | `gate-hop` |
 | Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
-| Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
+| Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (`gate_netlist`) (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 37 reached | `coverage` |
 | SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
@@ -269,8 +265,9 @@ The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis figures and
 the gate-level results of `gate-hop` and `gate-hop-zero` come from the
-present RTL. The other gate-level results and the layout runs not marked as
-made on the present RTL come from earlier RTL (`zero_signoff`). tv_act and
+present RTL. The other gate-level results come from the netlist of the RTL
+before zero-skipping (`gate_netlist`), and the layout runs not marked as made
+on the present RTL from earlier RTL of units that have not changed. tv_act and
 the requantizer of tv_post are laid out at reduced size, so the block as a
 whole is not signed off at 384 MHz.
 
