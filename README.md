@@ -258,7 +258,7 @@ cycles of the 384 MHz clock.
 | Cover points of the test plan | each reached | all 37 reached | `coverage` |
 | SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 46 of 50 killed, m36 and m45 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 20.6 minutes (`make check` 1,236 s, 160 tests, 3 of them failing as listed known issues) on the tree before the zero-skipping proofs and mutant rows, not measured again since | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | missed: 31.8 minutes (`make check` 1,899 s, 160 tests, 3 of them failing as listed known issues), alone on the machine (`ci_time`) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes (`make check` 4,787 s, 160 tests, 3 of them failing as listed known issues), with layout runs sharing the machine and free to run on the same two cores | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
