@@ -421,13 +421,11 @@ with eight threads, in 28 minutes, of which detailed routing took 17, at a
 peak of 17.1 GB. Its worst setup path runs from the ``mel_frame_valid``
 input to the bound channel of a slot in the bind unit (290 ps at ``wc``), and
 its worst hold path between two flops of the stream-state unit (28 ps at
-``bc``). ``tv_dma``, with its 40 ps hold margin, routed alone
-with six threads in 19 minutes at 15.9 GB and keeps 30 ps of hold slack at
-``bc``.
+``bc``). ``tv_dma``, with its 40 ps hold margin, routed alone with six
+threads in 19 minutes at 15.9 GB and keeps 30 ps of hold slack at ``bc``.
 
 ``tv_act128`` on the present RTL, with a zero flag for every word, has
-39,102 cells against 28,741 before zero-skipping and
-takes 41% of its die. It routed alone on the machine with four threads in
+39,102 cells against 28,741 before zero-skipping and takes 41% of its die. It routed alone on the machine with four threads in
 181 minutes. Global routing took 36 minutes, and detailed routing 128
 minutes at a peak of 22.9 GB, the largest of any run in ``make pnr`` and
 within 0.6 GB of the machine's memory; it left 16,904 violations after its

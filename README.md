@@ -253,7 +253,7 @@ cycles of the 384 MHz clock.
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist (`gate_netlist`); pass on the netlist of the RTL before zero-skipping | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,158 cycles each, 42 weights dropped) | `gate-hop` |
 | Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
-| Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (`gate_netlist`) (20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
+| Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (`gate_netlist`; 20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 37 reached | `coverage` |
 | SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
