@@ -424,15 +424,15 @@ its worst hold path between two flops of the stream-state unit (28 ps at
 ``bc``). ``tv_dma``, with its 40 ps hold margin, routed alone with six
 threads in 19 minutes at 15.9 GB and keeps 30 ps of hold slack at ``bc``.
 
-``tv_act128`` on the present RTL, with a zero flag for every word, has
-39,102 cells against 28,741 before zero-skipping and takes 41% of its die. It routed alone on the machine with four threads in
-181 minutes. Global routing took 36 minutes, and detailed routing 128
-minutes at a peak of 22.9 GB, the largest of any run in ``make pnr`` and
-within 0.6 GB of the machine's memory; it left 16,904 violations after its
-first iteration and none after its sixth. Its worst setup path runs from the
-``sched_copy_wr_valid`` input to a zero flag of buffer 0 (382 ps at ``wc``),
-and its worst hold path between two stages of the read pipeline
-(``s1_even_hold`` to ``s2_even_word``, 14 ps at ``bc``).
+``tv_act128`` on the present RTL, with a zero flag for every word, has 39,102
+cells against 28,741 before zero-skipping and takes 41% of its die. It routed
+alone on the machine with four threads in 181 minutes. Global routing took 36
+minutes, and detailed routing 128 minutes at a peak of 22.9 GB, the largest of
+any run in ``make pnr`` and within 0.6 GB of the machine's memory; it left
+16,904 violations after its first iteration and none after its sixth. Its
+worst setup path runs from the ``sched_copy_wr_valid`` input to a zero flag of
+buffer 0 (382 ps at ``wc``), and its worst hold path between two stages of the
+read pipeline (``s1_even_hold`` to ``s2_even_word``, 14 ps at ``bc``).
 
 ``tv_post_requant4``, with a copy of the shared operands for each group of
 four lanes, routed with eight threads in 11 minutes at 9.8 GB on the present
