@@ -555,7 +555,8 @@ Layer *i* is described by slot word 1 + *i*.
    * - [3:0]
      - ``KIND``: 0 standard convolution, 1 depthwise convolution, 2 pointwise
        convolution, 3 average pooling (k x k), 4 global average pooling, 5
-       fully connected, 6 time pooling (``TPOOL``, streaming models only).
+       fully connected, 6 time pooling (``TPOOL``, streaming models only), 7
+       GRU (streaming models only, see `INT8 dense mode and GRU layers`_).
    * - [6:4], [9:7]
      - ``KH``, ``KW``: kernel height and width, 1 to 5.
    * - [10], [11]
@@ -563,13 +564,16 @@ Layer *i* is described by slot word 1 + *i*.
    * - [14:12], [17:15]
      - ``PAD_Y``, ``PAD_X``: leading padding, 0 to 4.
    * - [19:18]
-     - ``CLAMP``: 0 none, 1 ReLU, 2 ReLU6.
+     - ``CLAMP``: 0 none, 1 ReLU, 2 ReLU6, 3 ``GATE`` (GRU layers only).
    * - [27:20]
      - ``RELU6_MAX``: the INT8 code of 6.0, 0 to 127.
+   * - [28]
+     - ``W8``: INT8 dense weights. Fully connected and GRU layers only.
    * - [39:32]
-     - ``IN_CH`` minus one.
+     - ``IN_CH`` minus one. For a GRU this is I, its input size.
    * - [47:40]
-     - ``OUT_CH`` minus one.
+     - ``OUT_CH`` minus one. For a GRU this is H, its number of hidden
+       units.
    * - [79:64]
      - ``W_OFFSET``: byte offset of the weight stream, or of the dense
        weights of a fully connected layer (32-byte aligned).
@@ -638,7 +642,8 @@ past the one that holds the stream's last byte.
 A fully connected layer has dense weights instead. For output group *g* (64
 outputs) and input *i*, the 32-byte word at ``W_OFFSET + 32 * (g * IN_CH + i)``
 holds in nibble *l* the weight of output 64 *g* + *l*. Outputs past ``OUT_CH``
-have weight 0.
+have weight 0. With ``W8`` set the dense area holds INT8 weights instead (see
+`INT8 dense weights`_).
 
 Stream errors
 ~~~~~~~~~~~~~
@@ -685,15 +690,16 @@ A stream error stops the model after the failing layer:
   state of a failed stream between hops, as for ``MODEL_BAD``, so that a
   bind never has to clear one and every hop reports the fault.
 
-A fully connected layer cannot have a stream error. Its dense area has a
-fixed size, which the layer rules check.
+A fully connected or GRU layer cannot have a stream error. Its dense area has
+a fixed size, which the layer rules check.
 
 Parameter records and trailer
 -----------------------------
 
 Output channel *c* of a layer has an 8-byte record at ``P_OFFSET + 8c``: [23:0]
 ``BIAS`` (signed), [55:24] ``MULT`` (unsigned), [61:56] ``SHIFT`` (0 to 63).
-Every layer kind has them, pooling layers included.
+Every layer kind has them, pooling layers included. A GRU has four records per
+hidden unit (see `GRU layers`_).
 
 The last 8 bytes of the image are the trailer, ``CRC32`` in bytes
 ``IMAGE_BYTES - 8`` to ``IMAGE_BYTES - 5`` and zero in the four bytes after.
@@ -757,9 +763,10 @@ hop. The rules are:
 * ``MAGIC``, ``N_LAYERS`` 1 to 32, ``N_CLASSES`` 1 to 16, ``LY0`` and ``LX0``
   at most 3, and ``IMAGE_BYTES`` equal to the loaded size (the ``BYTES`` of
   the load that made the slot valid).
-* ``KIND`` at most 6, ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most
-  4, ``CLAMP`` not 3, and ``RELU6_MAX`` at most 127 in every layer, whatever
-  its ``CLAMP``.
+* ``KH`` and ``KW`` 1 to 5, ``PAD_Y`` and ``PAD_X`` at most 4, and
+  ``RELU6_MAX`` at most 127 in every layer, whatever its ``CLAMP``.
+* ``CLAMP`` 3 (``GATE``) in a GRU layer and in no other. ``W8`` only in a
+  fully connected or GRU layer.
 * A pointwise layer has a 1 x 1 kernel and no padding. Depthwise, average
   pooling and global average pooling layers have ``IN_CH`` = ``OUT_CH``.
 * A fully connected layer has a vector input, a 1 x 1 kernel and no stride.
@@ -769,10 +776,13 @@ hop. The rules are:
 * Input and output must each fit in the model's footprint in their buffer
   (channels times plane words for planes, ceil(channels / 64) for vectors,
   at most ``FOOT0`` in buffer 0 and ``FOOT1`` in buffer 1).
-* ``KIND`` 6 (``TPOOL``) is allowed in streaming models only.
+* ``KIND`` 6 (``TPOOL``) and 7 (GRU) are allowed in streaming models only.
+  A GRU follows the rules of `GRU layer rules`_.
 * The weight area and the parameter records lie inside the image, before the
   trailer. A fully connected layer's ``W_OFFSET`` is a multiple of 32 and
-  its ``W_BYTES`` is at least 32 ceil(``OUT_CH`` / 64) ``IN_CH``.
+  its ``W_BYTES`` is at least 32 ceil(``OUT_CH`` / 64) ``IN_CH``, or with
+  ``W8`` at least the size of its INT8 dense area (see `INT8 dense
+  weights`_).
 * The last layer is a global average pooling or fully connected layer with
   ``OUT_CH`` = ``N_CLASSES``. Its first ``N_CLASSES`` outputs are the logits.
 
@@ -819,14 +829,19 @@ padding, stride and levels.
 vector step. It works on every 64-channel word of the vector, so every
 channel up to 256 is pooled. Both scale their sums with the channel's
 parameter record, like average pooling. A fully connected layer reads the
-newest vector step of its input.
+newest vector step of its input. A GRU (``KIND`` 7) takes one vector step
+and its own previous output step and produces one vector step (see `GRU
+layers`_).
 
 The C reference model defines these semantics bit-exactly. Its streaming
 results equal its own full-mode computation of the causal network over every
 frame since the stream start, that is, the same layers run on a plane as wide
 as the stream with left padding KW - 1, per-step ``GAPOOL`` and ``TPOOL``,
-and each FC on the newest step of its input in every hop, so that the layers
-behind an FC have one step per hop.
+an FC that is not the last layer on each of its input steps, and the last
+layer, when it is an FC, on the newest step of its input in every hop. A
+network with a GRU is computed in full mode up to the GRU's input and then
+by a sequential GRU scan over the vector steps from the stream start, with
+h = 0 before the first step.
 
 Which layers run
 ----------------
@@ -835,16 +850,22 @@ A streaming model runs in every hop. Its feature copy writes the newest
 frame of its channel, and nothing else, as one step into layer 0's input
 ring. Then, in layer order:
 
-* A convolution, average pooling, ``GAPOOL`` or ``TPOOL`` layer whose input
-  ring received a step in this hop takes it: the ring's write pointer and
-  step count advance. A stride-1 layer then runs and writes one output step
-  into the next layer's input ring. A stride-2 layer toggles its phase flop
-  and runs only when the phase was 0, so on its odd steps it only advances
-  its state.
+* A convolution, average pooling, ``GAPOOL``, ``TPOOL`` or GRU layer, or a
+  fully connected layer that is not the model's last, whose input ring
+  received a step in this hop takes it: the ring's write pointer and step
+  count advance. A stride-1 layer then runs and writes one output step into
+  the next layer's input ring. A stride-2 layer toggles its phase flop and
+  runs only when the phase was 0, so on its odd steps it only advances its
+  state.
 * Such a layer whose input ring received no step in this hop does not run.
-* A fully connected layer runs in every hop in which its input ring holds at
-  least one step of the current stream, on the newest step, whether or not
-  that step arrived in this hop.
+* A fully connected layer that is the model's last runs in every hop in
+  which its input ring holds at least one step of the current stream, on the
+  newest step, whether or not that step arrived in this hop.
+
+A fully connected layer that is not the last therefore writes one output
+step for each input step, as a convolution does. If it ran in every hop,
+behind a stride-2 layer it would write the same step twice, and a GRU behind
+it would advance its state twice for one real step.
 
 Layers that do not run are not handed to the engine at all. The model's
 logits are the output of its last layer, so the model makes a decision in
@@ -885,27 +906,22 @@ Time pooling behind a fully connected layer
 -------------------------------------------
 
 A ``TPOOL`` may also take its input from an FC layer, as in a head of
-``GAPOOL``, FC, ``TPOOL`` and FC. Every layer runs in hop 0 of a stream, so
-the FC runs in every hop from then on, and each of its runs writes one step
-into the ``TPOOL`` ring. The ``TPOOL`` therefore takes a step and runs in
-every hop of the stream, and so does every layer behind it.
-
-Behind a stride-2 layer the FC has a new input step only in some hops. In
-the others it reads the same step again and writes the same output once
-more. The ``TPOOL`` ring holds one FC output per hop, so a ``TPOOL`` of N
-averages the FC outputs of the newest N hops, and a vector step that the FC
-read in two hops counts twice. While the ring holds fewer than N steps, in
-the first N - 1 hops of a stream, the missing steps count as zero like every
-step before the start. Note that they are zero vectors and not the FC output
-of a zero input, which carries the bias. The sum is scaled by the channel's
-parameter record in every hop, and is not rescaled to the number of steps
-that exist.
+``GAPOOL``, FC, ``TPOOL`` and FC. The first FC is not the last layer, so it
+runs only in hops in which ``GAPOOL`` wrote a step, and each of its runs
+writes one step into the ``TPOOL`` ring. The ``TPOOL`` runs in the same hops,
+and the last FC runs in every hop on the newest ``TPOOL`` step. A ``TPOOL``
+of N therefore averages the FC outputs of the newest N ``GAPOOL`` steps.
+While the ring holds fewer than N steps, the missing steps count as zero
+like every step before the start. Note that they are zero vectors and not
+the FC output of a zero input, which carries the bias. The sum is scaled by
+the channel's parameter record in every run, and is not rescaled to the
+number of steps that exist.
 
 For example, take the reference streaming network with its head changed to
 ``GAPOOL``, an FC to 64 channels, a ``TPOOL`` with N = 4 and an FC to 12
 classes. With *g0*, *g1* and *g2* for the first ``GAPOOL`` steps and
-F(*g0*) for the requantized output of the first FC on *g0*, the ``TPOOL``
-sums the following.
+F(*g0*) for the requantized output of the first FC on *g0*, the hops run as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -914,30 +930,30 @@ sums the following.
    * - Hop of the stream
      - New ``GAPOOL`` step
      - First FC output
-     - ``TPOOL`` sum
+     - ``TPOOL`` sum read by the last FC
    * - 0
      - *g0*
      - F(*g0*)
      - F(*g0*) and three zero steps
    * - 1
      - none
-     - F(*g0*)
-     - 2 F(*g0*) and two zero steps
+     - none, the FC does not run
+     - the sum of hop 0
    * - 2
      - *g1*
      - F(*g1*)
-     - 2 F(*g0*) + F(*g1*) and one zero step
+     - F(*g0*) + F(*g1*) and two zero steps
    * - 3
      - none
-     - F(*g1*)
-     - 2 F(*g0*) + 2 F(*g1*)
+     - none
+     - the sum of hop 2
    * - 4
      - *g2*
      - F(*g2*)
-     - F(*g0*) + 2 F(*g1*) + F(*g2*)
+     - F(*g0*) + F(*g1*) + F(*g2*) and one zero step
 
-Both FC layers and the ``TPOOL`` run in every hop, odd hops run the copy and
-these three layers, and the model gives logits in every hop.
+Odd hops run the copy and the last FC only, and the model gives logits in
+every hop.
 
 Slot layout
 -----------
@@ -1075,12 +1091,20 @@ layer 0 two input steps, so its earliest input step is 2 floor(*n* / 2) -
 width 5 and a ``TPOOL`` of 64 needs 258 hops, which is why ``WARMUP`` has 16
 bits.
 
-A ``TPOOL`` behind an FC reaches back N - 1 hops rather than N - 1 steps of
-the layers ahead of the FC. It adds N - 1 to the first hop from which the FC
-output depends on no step before the start. In the example of `Time pooling
-behind a fully connected layer`_ the FC at hop *n* reads ``GAPOOL`` step
-floor(*n* / 2), whose earliest input step is 2 floor(*n* / 2) - 22, so the
-FC output is free of the start from hop 22 and ``WARMUP`` is 25.
+A ``TPOOL`` behind an FC reaches back N - 1 steps of the FC's input, like
+a ``TPOOL`` behind ``GAPOOL``. In the example of `Time pooling behind a fully
+connected layer`_ the last FC at hop *n* reads ``TPOOL`` step *m* =
+floor(*n* / 2), which sums the FC outputs of ``GAPOOL`` steps *m* - 3 to
+*m*. ``GAPOOL`` step *m* - 3 has the earliest input step 2 (*m* - 3) - 22,
+so the output is free of the start from *m* = 14 and ``WARMUP`` is 28.
+
+A GRU reaches back to the stream start through its state, so no finite
+count would free its output of the start. The zero initial state is its
+defined start, as ``initial_h`` = 0 is for the float network, and the GRU
+adds nothing to ``WARMUP``: the packer counts the receptive field of the
+layers that are not recurrent and takes a GRU as reading its newest input
+step only. For the reference GRU network (see `Reference GRU network`_)
+``WARMUP`` is therefore 2, the two older input steps of layer 0.
 
 Streaming layer rules
 ---------------------
@@ -1104,7 +1128,8 @@ following changes. A violation raises ``MODEL_BAD`` as before.
 * Layer 0's input ring lies in buffer 0, where the copy writes.
 * Layer *k*'s output lands in the input ring of layer *k* + 1, or in the
   output word (``OUT_BUF``, ``OUT_BASE``) for the last layer, and that must
-  lie in the other buffer than layer *k*'s input ring.
+  lie in the other buffer than layer *k*'s input ring. A GRU is the
+  exception: its output ring lies in the same buffer as its input ring.
 * Rings are allocated in layer order. The check keeps a running end per
   buffer, which starts at 0. Layer *k*'s input ring needs ``RING_BASE`` at or
   above the end of its buffer and ``RING_BASE`` + R Ws at most the model's
@@ -1186,6 +1211,8 @@ because an activation has a magnitude of at most 128 and a weight at most 8,
 so a 5 x 5 kernel over 256 channels sums at
 most 6,400 x 1,024 = 6,553,600 < 2^23. A global pooling sum covers at most 2,560
 pixels of magnitude 128, and a fully connected output at most 256 inputs.
+An INT8 dense pass (see `INT8 dense weights`_) sums at most 320 products of
+magnitude at most 128 x 128 = 2^14, which is 5,242,880 < 2^23.
 
 Requantization
 --------------
@@ -1198,7 +1225,9 @@ accumulator into INT8 as follows:
 3. r = p when ``SHIFT`` is 0, otherwise (p + 2^(``SHIFT`` - 1)) >> ``SHIFT``
    with an arithmetic shift (round half up).
 4. r is clamped to [-128, 127] with no clamp, to [0, 127] with ReLU, and to
-   [0, ``RELU6_MAX``] with ReLU6.
+   [0, ``RELU6_MAX``] with ReLU6. With ``GATE`` it is clamped to [-2048,
+   2047], a 12-bit gate value with 8 fraction bits (-8 to 8 - 1/256), which
+   only the gate stage of a GRU reads.
 
 A fully pruned filter has no terms, so its channel's tiles are bias-only (acc =
 0). Average pooling sums the window with padding as zero, and the channel's
@@ -1560,6 +1589,283 @@ with 31 zero steps, so that vector can be all zero. With only elements
 0 and 63 dead, ``first`` goes on element 1, ``last`` on the final term of
 element 62, and the dropped count is 2.
 
+INT8 dense mode and GRU layers
+==============================
+
+A GRU layer lets a streaming model carry context in a small recurrent state
+instead of a deep stack of convolutions. Recurrent weights lose too much at
+4 bits and are rarely sparse, so a GRU's weights are dense INT8, and tv_post
+applies its sigmoid and tanh from fixed tables. The same INT8 dense mode
+serves fully connected layers, in full-recompute and in streaming models.
+
+INT8 dense weights
+------------------
+
+A fully connected or GRU layer with ``W8`` set has INT8 dense weights. For
+each output group *g* (outputs 64 *g* to 64 *g* + 63) and each input element
+*i*, the dense area holds one block of the group's weights as bytes, byte
+*l* being the weight of output 64 *g* + *l*. A block is one slot word (E =
+32 bytes) when the group has at most 32 outputs and two slot words (E = 64)
+otherwise. Bytes of outputs past ``OUT_CH`` are 0, and every INT8 value,
+-128 included, is a legal weight.
+
+A fully connected layer keeps its blocks in the order group, element. With
+G = ceil(``OUT_CH`` / 64) groups, block (*g*, *i*) starts at ``W_OFFSET`` +
+64 ``IN_CH`` *g* + E_g *i*, because every group before the last has 64
+outputs. The area takes 64 ``IN_CH`` (G - 1) + E_(G-1) ``IN_CH`` bytes. An
+FC from 64 inputs to 12 classes therefore takes 2,048 bytes, and one from
+48 inputs to 130 outputs takes 48 x (64 + 64 + 32) = 7,680 bytes.
+
+A GRU has one group (H is at most 64), and its blocks follow in the order
+pass, element, as `GRU passes`_ gives them: the I + H elements of R, the I +
+H elements of Z, the H elements of NH and the I elements of NX. Block *k* of
+that order starts at ``W_OFFSET`` + E *k*, and the area takes 3 (I + H) E
+bytes, 24,576 for I = H = 64.
+
+Every weight is sent as its canonical-signed-digit form, the non-adjacent
+form w = sum of d_k 2^k with every d_k in {-1, 0, +1} and no two adjacent
+nonzero digits. The INT4 table of `Canonical-signed-digit terms`_ is the same
+form. Every INT8 value has its digits in bits 0 to 7 (127 = 2^7 - 2^0, -128
+= -2^7), and each bit pair (2 *k*, 2 *k* + 1) holds at most one digit. An
+element is therefore sent as exactly four term cycles, pair 0 first. In cycle
+*k* every lane gets the digit of its own weight in pair *k*: ``lane_nz``
+when it has one, ``lane_neg`` for -1, and a ``lane_shift`` of 2 *k* or 2 *k*
++ 1. Each lane adds its digit times the broadcast input byte. The lane shift
+field is 3 bits wide in both dense modes. For example, lane weights 9, -128
+and 107 give the following digits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - Cycle 0
+     - Cycle 1
+     - Cycle 2
+     - Cycle 3
+   * - 9 = 2^3 + 2^0
+     - +, shift 0
+     - +, shift 3
+     - none
+     - none
+   * - -128 = -2^7
+     - none
+     - none
+     - none
+     - -, shift 7
+   * - 107 = 2^7 - 2^4 - 2^2 - 2^0
+     - -, shift 0
+     - -, shift 2
+     - -, shift 4
+     - +, shift 7
+
+``first`` goes on cycle 0 of a group's lowest live element and ``last`` on
+cycle 3 of its highest, and ``oc`` is the group. Skipping works as in the
+INT4 dense mode (see `Masks of fully connected layers`_): a dead element's
+blocks are not fetched and cost no cycle, and a group whose elements are
+all dead runs element 0, which costs four cycles. The dropped count of a
+group is its elements less its live ones, or its elements less 1 when none
+is live.
+
+GRU layers
+----------
+
+A GRU layer (``KIND`` 7) with I inputs (``IN_CH``, 1 to 256) and H hidden
+units (``OUT_CH``, 1 to 64) computes, for each input step x with the
+previous state h,
+
+.. code-block:: text
+
+   r  = sigmoid(W_r [x; h] + b_r)
+   z  = sigmoid(W_z [x; h] + b_z)
+   n  = tanh(W_nx x + b_nx + r * (W_nh h + b_nh))
+   h' = n + z * (h - n)
+
+which is the ONNX GRU with ``linear_before_reset`` = 1 and the PyTorch GRU.
+b_r and b_z are the sums of the input and recurrent biases of those gates.
+The input x is the newest step of the layer's input ring, I bytes in the
+vector layout, at the scale of the layer that wrote it. The state h and the
+output h' are INT8 with 7 fraction bits (code / 128). h' is the layer's
+output step and the state of its next step.
+
+A GRU runs only in streaming models, by the rule of `Which layers run`_, so
+it takes one step each time its input ring receives one. Its state is the
+previous slot of its output ring, which is the input ring of the next layer,
+and it writes h' into the new slot of that ring. The ring therefore carries
+the state from one step to the next like any ring history, and the GRU
+needs no storage of its own. The output ring has R of at least 2 and lies
+in the same buffer as the GRU's input ring, so the GRU reads the buffer it
+writes but never a word that it writes in the same hop.
+
+While the output ring holds no step of the current stream (in the first
+step after a stream start), the previous slot lies before the start and h
+reads as zero, as every pre-start step does. A stream restart (see `Stream
+state and restart`_) therefore starts the GRU from h = 0.
+
+GRU passes
+----------
+
+The engine runs a GRU step as five passes in a fixed order. Each pass fills
+one bank, lane *u* holding unit *u*, and lanes from H up are masked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Pass
+     - Terms
+     - Bank, lane *u*
+   * - state
+     - one synthetic +1 term that reads word 0 of the previous slot of the
+       output ring, lanes as units (all lanes masked before the start)
+     - h_u
+   * - R
+     - elements x_0 to x_(I-1), then h_0 to h_(H-1), four cycles each
+     - (W_r [x; h])_u
+   * - Z
+     - as R
+     - (W_z [x; h])_u
+   * - NH
+     - elements h_0 to h_(H-1)
+     - (W_nh h)_u
+   * - NX
+     - elements x_0 to x_(I-1)
+     - (W_nx x)_u
+
+An element reads its input byte as a fully connected input does (x_i is byte
+*i* & 63 of word *i* >> 6 of the newest input step, h_u is byte *u* of word
+0 of the previous output slot) and broadcasts it to every lane. Before the
+start every h element reads zero.
+
+Each unit has four parameter records, one in each of four blocks of H
+records: the record of pass *k* (0 R, 1 Z, 2 NH, 3 NX) and unit *u* lies at
+``P_OFFSET`` + 8 (*k* H + *u*). Each gate pass's bank is requantized with
+its pass's record and the ``GATE`` clamp (see `Requantization`_), which
+gives the 12-bit gate values g_r, g_z, b (from NH) and a (from NX) with 8
+fraction bits. The packer puts b_r, b_z, b_nh and b_nx into the ``BIAS``
+fields. The state bank skips the requantizer, because its lanes already
+hold the INT8 state.
+
+Gate arithmetic
+---------------
+
+A table index is a gate value rounded to a step of 1/64:
+
+.. code-block:: text
+
+   tidx(v)    = (v + 2) >> 2                       -512 to 512
+   sigmoid(i) = TS[min(i, 511)]         i >= 0
+              = 256 - TS[min(-i, 511)]  i < 0
+   tanh(i)    = TT[min(i, 511)]         i >= 0
+              = -TT[min(-i, 511)]       i < 0
+
+   TS[k] = min(255, floor(256 sigmoid(k / 64) + 1/2))   k = 0 to 511
+   TT[k] = min(127, floor(128 tanh(k / 64) + 1/2))
+
+Shifts are arithmetic. Each table is a 512-entry constant ROM over the
+non-negative inputs. TS runs from 128 to 255 (255 from *k* = 329 on), and TT
+from 0 to 127 (127 from *k* = 165 on). For each unit the gate stage then
+forms
+
+.. code-block:: text
+
+   r  = sigmoid(tidx(g_r))                          1 to 255, r / 256
+   z  = sigmoid(tidx(g_z))                          1 to 255, z / 256
+   s  = 256 a + r b                                 exact, 21 bits signed
+   n  = tanh((s + 512) >> 10)                       -127 to 127, n / 128
+   h' = n + ((z (h - n) + 128) >> 8)                -127 to 127
+
+s holds a + r b / 256 with 16 fraction bits and is rounded once, to the
+table step. h' lies between n and h, so it stays within -127 to 127. For
+example, with g_r = 256 (1.0), g_z = -512 (-2.0), b = 384, a = -100 and h
+= 50, the stage gives r = 187, z = 31, s = 46,208, a table index of 45, n
+= 78 and h' = 75. The float computation gives 74.52.
+
+The gate stage takes at least four units per cycle, so a bank passes it in
+at most 16 cycles. It packs h' into one vector word, byte *u* = h'_u for
+*u* below H and 0 above, and writes it to word 0 of the new slot of the
+output ring. A GRU step writes exactly that one word.
+
+Skipping in GRU layers
+----------------------
+
+The gate passes skip like INT8 fully connected passes. x_i is dead when
+byte *i* of the input step is 0, and h_u is dead when byte *u* of the
+previous output slot is 0 or when that slot lies before the start, so in
+the first step after a start every h element is dead. tv_loop reads the
+zero bits of the x words and of the h word once per GRU step. An element
+dead for one pass is dead for every pass that reads it. A gate pass whose
+elements are all dead runs its first element (x_0, or h_0 for NH), whose
+input is zero or dead, and costs four cycles. The dropped count of a gate
+pass is its elements less its live ones, or its elements less 1 when none
+is live. The state pass never skips and drops nothing.
+
+GRU layer rules
+---------------
+
+A GRU layer must also meet the following rules, and a violation raises
+``MODEL_BAD``.
+
+* The model streams (``STREAM`` = 1).
+* ``W8`` and ``CLAMP`` = 3 (``GATE``) are set.
+* H (``OUT_CH``) is 1 to 64, and I (``IN_CH``) is 1 to 256.
+* The kernel is 1 x 1 with no stride and no padding.
+* The input is a vector step, so the GRU is not layer 0.
+* The GRU is not the last layer.
+* Its output ring, the input ring of the next layer, has R of at least 2
+  and lies in the buffer of the GRU's own input ring.
+* ``W_OFFSET`` is a multiple of 32 and ``W_BYTES`` is at least 3 (I + H) E.
+  The dense area and the 4 H parameter records lie inside the image, before
+  the trailer.
+
+Reference GRU network
+---------------------
+
+The reference GRU network is layer 0 of the reference streaming network (the
+causal 3 x 3 convolution with ``SY2`` and ``SX2`` to 64 channels, INT4), a
+``GAPOOL`` to a 64-element vector step, a GRU with I = H = 64, and an INT8
+fully connected layer from 64 inputs to 12 classes. Its image takes about 30
+KB, 24,576 bytes of it GRU weights. Its rings take 9 words in buffer 0 and
+21 in buffer 1, so it can be bound beside the reference full model or
+beside a second copy of itself. Layer 0 has time stride 2, so the
+``GAPOOL`` and the GRU run in even hops, and the FC runs in every hop on the
+newest state. ``WARMUP`` is 2.
+
+INT8 and GRU performance figures
+--------------------------------
+
+Each cycle of an INT8 dense element counts as one term, so an element gives
+four terms per group, and the state pass gives one. Live terms count the
+live elements, and an all-dead group or gate pass keeps the four terms of
+its first element. The cycles of a GRU layer run from its first retired
+term to the write of its h' word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Target
+   * - GRU layer of the reference GRU network, first term to h' write
+     - at most 1.10 x 4 x its elements + 100 cycles (1,790)
+   * - Column busy in that layer, first term to last
+     - at least 92%
+   * - INT8 fully connected layer, first term to last write
+     - at most 4 x elements x groups + 60 cycles
+   * - Reference GRU network at 50% sparsity, a hop that runs every layer,
+       frame-ready to decision
+     - at most 3,200 cycles
+   * - One GRU step of the C reference model against float64 with the same
+       INT8 inputs and dequantized weights
+     - at least 99% of h' values within 2 LSB (2/128)
+   * - Top class against onnxruntime (the float network with the ONNX GRU,
+       ``initial_h`` = 0) after warm-up
+     - at least 97% of decisions over at least 200 hops
+   * - Reference full model beside the reference GRU network, and two
+       reference GRU networks
+     - within 450,000 cycles of frame ready, PCM never stalled
+   * - Layer outputs, logits and events with skipping on and off
+     - identical
+
 Detection
 =========
 
@@ -1645,6 +1951,14 @@ Where requests meet
        hop.
      - The order is free. The hop runs with the old or the new
        ``ZERO_SKIP``, and its results are the same with both.
+   * - A GRU reads its state and writes its new step in one buffer.
+     - The state is the previous slot of the output ring and h' goes to the
+       new slot. R is at least 2, so the two never share a word, and the
+       read comes first.
+   * - A bind, an overrun, ``MODEL_BAD``, ``STREAM_BAD`` or a reset while a
+       streaming model with a GRU runs.
+     - The stream restarts as for any streaming model, and the first GRU
+       step after the restart reads h = 0.
 
 Performance figures
 ===================
@@ -1654,8 +1968,9 @@ targets refer to.
 
 * Terms of a model: the sum over convolution layers of tiles x the CSD terms of
   its nonzero weights, plus one term per tap per channel per tile of an average
-  pooling layer, one per word per channel of a global pooling layer, and one or
-  two per input per group of a fully connected layer.
+  pooling layer, one per word per channel of a global pooling layer, one or
+  two per input per group of a fully connected layer, four per input element
+  per group of an INT8 dense pass, and one for the state pass of a GRU.
 * Column-busy figure of a layer: the cycles in which the column retires a term
   of that layer, divided by the cycles from its first retired term to its last.
 * Frame-ready-to-decision window: from the frame-ready that starts a hop to the

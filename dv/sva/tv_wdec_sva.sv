@@ -30,7 +30,7 @@ module tv_wdec_sva (
     input logic wdec_term_dense,
     input logic [63:0] wdec_term_lane_nz,
     input logic [63:0] wdec_term_lane_neg,
-    input logic [127:0] wdec_term_lane_shift,
+    input logic [191:0] wdec_term_lane_shift,
     input logic wdec_drop_valid,
     input logic [15:0] wdec_drop_count,
     input logic weight_push,

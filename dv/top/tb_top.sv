@@ -26,7 +26,7 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_term(
       input int eop, input int neg, input int shift, input int first, input int last,
       input int oc, input int ic, input int tap, input int empty, input int dense,
-      input bit [63:0] lane_nz, input bit [63:0] lane_neg, input bit [127:0] lane_shift);
+      input bit [63:0] lane_nz, input bit [63:0] lane_neg, input bit [191:0] lane_shift);
   import "DPI-C" function void tvm_dpi_retire(input longint cycle);
   import "DPI-C" function void tvm_dpi_logit(input int cls, input int value, input int last);
   import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);

@@ -92,7 +92,7 @@ module tv_col (
   integer                         lane;
   reg                             lane_nz;
   reg                             lane_neg;
-  reg     [                  1:0] lane_shift;
+  reg     [  TV_LANE_SHIFT_W-1:0] lane_shift;
   reg     [    TV_COL_TERM_W-1:0] lane_term;
   reg     [         TV_ACC_W-1:0] lane_old;
 
@@ -101,11 +101,11 @@ module tv_col (
       if (in_dense) begin
         lane_nz    = act_out_tag[TV_TAG_LANE_NZ_LSB+lane];
         lane_neg   = act_out_tag[TV_TAG_LANE_NEG_LSB+lane];
-        lane_shift = act_out_tag[TV_TAG_LANE_SHIFT_LSB+lane*TV_DIGIT_SHIFT_W+:TV_DIGIT_SHIFT_W];
+        lane_shift = act_out_tag[TV_TAG_LANE_SHIFT_LSB+lane*TV_LANE_SHIFT_W+:TV_LANE_SHIFT_W];
       end else begin
         lane_nz    = 1'b1;
         lane_neg   = in_neg;
-        lane_shift = in_shift;
+        lane_shift = {1'b0, in_shift};
       end
       lane_term = {{(TV_COL_TERM_W - TV_ACT_W) {act_out_data[lane*TV_ACT_W+TV_ACT_W-1]}},
                    act_out_data[lane*TV_ACT_W+:TV_ACT_W]} << lane_shift;

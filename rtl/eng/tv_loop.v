@@ -192,7 +192,7 @@ module tv_loop (
   input wire wdec_term_dense;
   input wire [TV_LANES-1:0] wdec_term_lane_nz;
   input wire [TV_LANES-1:0] wdec_term_lane_neg;
-  input wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  input wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
   input wire col_stall;
   output wire loop_rd_valid;
   input wire act_rd_ready;
@@ -616,7 +616,7 @@ module tv_loop (
       item_tag[TV_TAG_DENSE] = wdec_term_dense;
       item_tag[TV_TAG_LANE_NZ_LSB+:TV_LANES] = wdec_term_lane_nz;
       item_tag[TV_TAG_LANE_NEG_LSB+:TV_LANES] = wdec_term_lane_neg;
-      item_tag[TV_TAG_LANE_SHIFT_LSB+:TV_LANES*TV_DIGIT_SHIFT_W] = wdec_term_lane_shift;
+      item_tag[TV_TAG_LANE_SHIFT_LSB+:TV_LANES*TV_LANE_SHIFT_W] = wdec_term_lane_shift;
     end
     if (src_eop) begin
       item_mode = TV_LOOP_MODE_EOP;

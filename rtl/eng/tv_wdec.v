@@ -79,7 +79,7 @@ module tv_wdec (
   output wire wdec_term_dense;
   output wire [TV_LANES-1:0] wdec_term_lane_nz;
   output wire [TV_LANES-1:0] wdec_term_lane_neg;
-  output wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  output wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
   output reg wdec_drop_valid;
   output reg [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
@@ -415,7 +415,7 @@ module tv_wdec (
   wire [TV_CH_IDX_W-1:0] dense_ic;
   wire [TV_LANES-1:0] dense_lane_nz;
   wire [TV_LANES-1:0] dense_lane_neg;
-  wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] dense_lane_shift;
+  wire [TV_LANES*TV_LANE_SHIFT_W-1:0] dense_lane_shift;
 
   tv_wdec_dense u_dense (
       .clk            (clk),
@@ -459,7 +459,7 @@ module tv_wdec (
   assign wdec_term_dense = cur_dense && !dense_eop;
   assign wdec_term_lane_nz = cur_dense ? dense_lane_nz : {TV_LANES{1'b0}};
   assign wdec_term_lane_neg = cur_dense ? dense_lane_neg : {TV_LANES{1'b0}};
-  assign wdec_term_lane_shift = cur_dense ? dense_lane_shift : {(TV_LANES * TV_DIGIT_SHIFT_W) {1'b0}};
+  assign wdec_term_lane_shift = cur_dense ? dense_lane_shift : {(TV_LANES * TV_LANE_SHIFT_W) {1'b0}};
 
   // Drop report, one per pass. A sparse pass reports as its end-of-pass token
   // enters the weight FIFO, a dense pass right after its token is taken.

@@ -56,7 +56,7 @@ module tv_wdec_dense (
   output wire [TV_CH_IDX_W-1:0] term_ic;
   output reg [TV_LANES-1:0] term_lane_nz;
   output reg [TV_LANES-1:0] term_lane_neg;
-  output reg [TV_LANES*TV_DIGIT_SHIFT_W-1:0] term_lane_shift;
+  output reg [TV_LANES*TV_LANE_SHIFT_W-1:0] term_lane_shift;
 
   reg [TV_CH_IDX_W-1:0] ic_first;
   reg [TV_CH_IDX_W-1:0] ic_last;
@@ -107,20 +107,33 @@ module tv_wdec_dense (
 
   wire two_digits = |second_nz;
 
+  // INT4 digits reach shift 3, so the top bit of each lane shift is 0
+  function automatic [TV_LANES*TV_LANE_SHIFT_W-1:0] widen_shift;
+    input [TV_LANES*TV_DIGIT_SHIFT_W-1:0] shifts;
+    integer digit;
+    begin
+      for (digit = 0; digit < TV_LANES; digit = digit + 1) begin
+        widen_shift[TV_LANE_SHIFT_W*digit+:TV_LANE_SHIFT_W] = {
+          1'b0, shifts[TV_DIGIT_SHIFT_W*digit+:TV_DIGIT_SHIFT_W]
+        };
+      end
+    end
+  endfunction
+
   always @(*) begin
     if (second) begin
       term_lane_nz    = second_nz;
       term_lane_neg   = second_neg;
-      term_lane_shift = second_shift;
+      term_lane_shift = widen_shift(second_shift);
     end else begin
       term_lane_nz    = first_nz;
       term_lane_neg   = first_neg;
-      term_lane_shift = first_shift;
+      term_lane_shift = widen_shift(first_shift);
     end
     if (eop_phase) begin
       term_lane_nz    = {TV_LANES{1'b0}};
       term_lane_neg   = {TV_LANES{1'b0}};
-      term_lane_shift = {(TV_LANES * TV_DIGIT_SHIFT_W) {1'b0}};
+      term_lane_shift = {(TV_LANES * TV_LANE_SHIFT_W) {1'b0}};
     end
   end
 

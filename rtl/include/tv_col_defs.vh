@@ -9,6 +9,6 @@ localparam integer TV_COL_QUEUE_DEPTH = 8;
 localparam integer TV_COL_QUEUE_PTR_W = 3;
 localparam integer TV_COL_EOP_MAX = 2;
 
-// Digit term before sign extension: INT8 shifted left by up to 3, then negated
-localparam integer TV_COL_TERM_W = 12;
+// Digit term before sign extension: INT8 shifted left by up to 7, then negated
+localparam integer TV_COL_TERM_W = 16;
 /* verilator lint_on UNUSEDPARAM */

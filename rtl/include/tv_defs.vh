@@ -152,6 +152,7 @@ localparam integer TV_LD_PADY_LSB = 12;
 localparam integer TV_LD_PADX_LSB = 15;
 localparam integer TV_LD_CLAMP_LSB = 18;
 localparam integer TV_LD_RELU6_LSB = 20;
+localparam integer TV_LD_W8 = 28;
 localparam integer TV_LD_INCH_LSB = 32;
 localparam integer TV_LD_OUTCH_LSB = 40;
 localparam integer TV_LD_WOFF_LSB = 64;
@@ -177,11 +178,13 @@ localparam [TV_KIND_W-1:0] TV_KIND_AVGPOOL = 4'd3;
 localparam [TV_KIND_W-1:0] TV_KIND_GAPOOL = 4'd4;
 localparam [TV_KIND_W-1:0] TV_KIND_FC = 4'd5;
 localparam [TV_KIND_W-1:0] TV_KIND_TPOOL = 4'd6;
+localparam [TV_KIND_W-1:0] TV_KIND_GRU = 4'd7;
 
 // Clamp modes
 localparam [1:0] TV_CLAMP_NONE = 2'd0;
 localparam [1:0] TV_CLAMP_RELU = 2'd1;
 localparam [1:0] TV_CLAMP_RELU6 = 2'd2;
+localparam [1:0] TV_CLAMP_GATE = 2'd3;
 
 // Layer limits
 localparam integer TV_K_MAX = 5;
@@ -230,8 +233,10 @@ localparam integer TV_SUBROWS_W = 6;
 localparam integer TV_PITCH_LOG2_W = 3;
 localparam integer TV_SUBWORDS_W = 6;
 
-// CSD digit: sign and shift (weight value = sum of +-2^shift)
+// CSD digit: sign and shift (weight value = sum of +-2^shift). Dense lane
+// digits carry a 3-bit shift because INT8 weights reach bit 7.
 localparam integer TV_DIGIT_SHIFT_W = 2;
+localparam integer TV_LANE_SHIFT_W = 3;
 localparam integer TV_EMPTY_W = 9;
 
 // Weights dropped in one pass, reported by tv_wdec
@@ -250,7 +255,34 @@ localparam integer TV_TAG_DENSE = 33;
 localparam integer TV_TAG_LANE_NZ_LSB = 34;
 localparam integer TV_TAG_LANE_NEG_LSB = 98;
 localparam integer TV_TAG_LANE_SHIFT_LSB = 162;
-localparam integer TV_TAG_W = 290;
+localparam integer TV_TAG_W = 354;
+
+// INT8 dense mode: elements of one pass (I + H of a GRU gate pass), term
+// cycles per element, and block bytes of a group of up to 32 or 64 outputs
+localparam integer TV_DENSE8_ELEM_MAX = 320;
+localparam integer TV_DENSE8_ELEM_W = 9;
+localparam integer TV_DENSE8_CYCLES = 4;
+localparam integer TV_DENSE8_HALF_OUTPUTS = 32;
+
+// GRU layers: hidden units, passes in their fixed order, records per unit
+localparam integer TV_GRU_H_MAX = 64;
+localparam integer TV_GRU_H_W = 7;
+localparam integer TV_GRU_PASS_W = 3;
+localparam [TV_GRU_PASS_W-1:0] TV_GRU_PASS_STATE = 3'd0;
+localparam [TV_GRU_PASS_W-1:0] TV_GRU_PASS_R = 3'd1;
+localparam [TV_GRU_PASS_W-1:0] TV_GRU_PASS_Z = 3'd2;
+localparam [TV_GRU_PASS_W-1:0] TV_GRU_PASS_NH = 3'd3;
+localparam [TV_GRU_PASS_W-1:0] TV_GRU_PASS_NX = 3'd4;
+localparam integer TV_GRU_RECORDS = 4;
+
+// Gate values (GATE clamp): 12 bits with 8 fraction bits, tables indexed in
+// steps of 1/64 over the non-negative inputs
+localparam integer TV_GATE_W = 12;
+localparam integer TV_GATE_FRAC = 8;
+localparam integer TV_GATE_TAB_DEPTH = 512;
+localparam integer TV_GATE_TAB_ADDR_W = 9;
+localparam integer TV_GATE_SIG_W = 8;
+localparam integer TV_GATE_TANH_W = 7;
 
 // Detection
 localparam integer TV_SCORE_W = 8;

@@ -46,7 +46,10 @@ localparam integer TV_LC_TPOOLN = 255;
 localparam integer TV_LC_INBITMAP = 262;
 localparam integer TV_LC_STEPWORDS = 263;
 localparam integer TV_LC_FIRST = 271;
-localparam integer TV_LC_W = 272;
+localparam integer TV_LC_W8 = 272;
+localparam integer TV_LC_HBASE = 273;
+localparam integer TV_LC_HLIVE = 283;
+localparam integer TV_LC_W = 284;
 
 // Lanes valid in the last word of a sub-plane, 1..64
 localparam integer TV_LOOP_TAIL_W = 7;

@@ -243,7 +243,7 @@ module tv_top (
   wire                                    wdec_term_dense;
   wire [                    TV_LANES-1:0] wdec_term_lane_nz;
   wire [                    TV_LANES-1:0] wdec_term_lane_neg;
-  wire [   TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  wire [    TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
   wire                                    wdec_term_err;
   wire                                    wdec_drop_valid;
   wire [             TV_DROP_COUNT_W-1:0] wdec_drop_count;

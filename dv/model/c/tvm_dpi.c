@@ -785,6 +785,16 @@ static void build_pass(model_run *run, const tvm_eng_layer_out *out)
   cover.dense_all_dead += dead_inputs == layer->in_ch && layer->kind == TVM_ENG_KIND_FC;
 }
 
+/* 3-bit lane shift of a dense term, lane l in bits 3l+2:3l */
+static int lane_shift_of(const svBitVecVal *shifts, int lane)
+{
+  int bit = 3 * lane;
+  uint64_t pair = (uint64_t)shifts[bit / 32];
+  if (bit / 32 + 1 < 6)
+    pair |= (uint64_t)shifts[bit / 32 + 1] << 32;
+  return (int)((pair >> (bit % 32)) & 7);
+}
+
 void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
                   int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
                   const svBitVecVal *lane_shift)
@@ -811,7 +821,7 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
       bad |= nz != t->lane_nz || (ng & nz) != t->lane_neg;
       for (int lane = 0; lane < TVM_ENG_LANES; lane++)
         if ((nz >> lane) & 1)
-          bad |= (int)((lane_shift[lane / 16] >> (2 * (lane % 16))) & 3) != t->lane_shift[lane];
+          bad |= lane_shift_of(lane_shift, lane) != t->lane_shift[lane];
     } else {
       bad |= neg != t->neg || shift != t->shift || tap != t->tap;
     }

@@ -72,7 +72,7 @@ module tv_wdec_m45_env (
   output wire wdec_term_dense;
   output wire [TV_LANES-1:0] wdec_term_lane_nz;
   output wire [TV_LANES-1:0] wdec_term_lane_neg;
-  output wire [TV_LANES*TV_DIGIT_SHIFT_W-1:0] wdec_term_lane_shift;
+  output wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
   output wire wdec_drop_valid;
   output wire [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 

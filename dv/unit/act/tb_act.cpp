@@ -21,7 +21,7 @@ constexpr int kBytes = 64;
 constexpr int kLatency = 4;
 constexpr int kZeroLatency = 3;
 constexpr int kWindow = 64;
-constexpr int kTagWords = 10;  // 290 bits
+constexpr int kTagWords = 12;  // 354 bits
 
 struct Word {
   uint8_t b[kBytes];
@@ -229,8 +229,11 @@ int main(int argc, char **argv) {
       req.offset = rng() % 64;
       req.bcast = chance(10);
       req.mask = chance(50) ? 0 : (rng() & rng());
-      for (auto &t : req.tag) t = rng();
-      req.tag[kTagWords - 1] &= 0x3;
+      // Words 10 and 11 come from the others, so the random sequence and
+      // with it the stimulus stay as they were with a 290-bit tag
+      for (int i = 0; i < 10; ++i) req.tag[i] = rng();
+      req.tag[10] = req.tag[0] ^ req.tag[7];
+      req.tag[11] = (req.tag[3] ^ req.tag[9]) & 0x3;
     }
     top->loop_rd_valid = req.valid;
     top->loop_rd_buf = req.buf;

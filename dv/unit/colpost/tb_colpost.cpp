@@ -19,7 +19,7 @@ namespace {
 
 constexpr int kLanes = 64;
 constexpr int kImageBytes = 32768;
-constexpr int kTagWords = 10;
+constexpr int kTagWords = 12;
 
 enum Kind { kConv = 0, kDwconv = 1, kPwconv = 2, kAvgpool = 3, kGapool = 4, kFc = 5, kTpool = 6 };
 enum Clamp { kNone = 0, kRelu = 1, kRelu6 = 2 };
@@ -610,7 +610,7 @@ void Bench::drive_item(Vtb_colpost *top, const Item &it) {
   set(33, it.dense, 1);
   set(34, it.lane_nz, 64);
   set(98, it.lane_neg, 64);
-  for (int lane = 0; lane < kLanes; ++lane) set(162 + 2 * lane, it.lane_shift[lane], 2);
+  for (int lane = 0; lane < kLanes; ++lane) set(162 + 3 * lane, it.lane_shift[lane], 3);
   for (int i = 0; i < kTagWords; ++i) top->act_out_tag[i] = tag[i];
   for (int i = 0; i < 16; ++i) {
     uint32_t v = 0;

@@ -4,7 +4,7 @@ module tb_colpost (
     input  logic         rst_n,
     input  logic         act_out_valid,
     input  logic [511:0] act_out_data,
-    input  logic [289:0] act_out_tag,
+    input  logic [353:0] act_out_tag,
     output logic         col_stall,
     output logic         col_retire,
     input  logic         sched_lcfg_valid,

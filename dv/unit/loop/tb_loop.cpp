@@ -72,8 +72,21 @@ struct Item {
   int layer;
   bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0, tile = 0, word = 0;
-  uint64_t lane_nz = 0, lane_neg = 0, lane_shift[2] = {0, 0};
+  uint64_t lane_nz = 0, lane_neg = 0, lane_shift[3] = {0, 0, 0};
 };
+
+// Random 3-bit lane shifts from two random words: the low two bits of lane l
+// are bits 2l+1:2l of the pair, the top bit is bit l of their XOR
+void set_lane_shifts(Item& it, uint64_t low, uint64_t high) {
+  for (int k = 0; k < 3; k++) it.lane_shift[k] = 0;
+  for (int l = 0; l < 64; l++) {
+    uint64_t pair = l < 32 ? low >> (2 * l) : high >> (2 * (l - 32));
+    uint64_t value = (pair & 3) | (((low ^ high) >> l) & 1) << 2;
+    int bit = 3 * l;
+    it.lane_shift[bit / 64] |= value << (bit % 64);
+    if (bit % 64 > 61) it.lane_shift[bit / 64 + 1] |= value >> (64 - bit % 64);
+  }
+}
 
 Layer random_layer() {
   Layer L{};
@@ -709,7 +722,15 @@ struct Bench {
     if (dut->loop_rd_valid) {
       mix(dut->loop_rd_buf | dut->loop_rd_word << 1 | dut->loop_rd_offset << 11 | dut->loop_rd_bcast << 17);
       mix(dut->loop_rd_mask);
-      for (int k = 0; k < 10; k++) mix(dut->loop_rd_tag[k]);
+      // The tag in its release 1.1 layout, 2-bit lane shifts from bit 162,
+      // so that the signature below still holds
+      uint32_t old_tag[10] = {};
+      for (int b = 0; b < 162; b++) old_tag[b / 32] |= (uint32_t)bits(dut->loop_rd_tag.data(), b, 1) << (b % 32);
+      for (int l = 0; l < 64; l++)
+        for (int b = 0; b < 2; b++)
+          old_tag[(162 + 2 * l + b) / 32] |=
+              (uint32_t)bits(dut->loop_rd_tag.data(), 162 + 3 * l + b, 1) << ((162 + 2 * l + b) % 32);
+      for (int k = 0; k < 10; k++) mix(old_tag[k]);
     }
   }
 
@@ -748,8 +769,9 @@ struct Bench {
               it.ic = rnd(0, L.in_ch - 1);
               it.lane_nz = rng();
               it.lane_neg = rng();
-              it.lane_shift[0] = rng();
-              it.lane_shift[1] = rng();
+              uint64_t low = rng();
+              uint64_t high = rng();
+              set_lane_shifts(it, low, high);
               it.neg = false;
               it.shift = 0;
             } else {
@@ -897,7 +919,7 @@ struct Bench {
     dut->wdec_term_dense = it.dense;
     dut->wdec_term_lane_nz = it.lane_nz;
     dut->wdec_term_lane_neg = it.lane_neg;
-    for (int k = 0; k < 4; k++) dut->wdec_term_lane_shift[k] = (uint32_t)(it.lane_shift[k / 2] >> (32 * (k % 2)));
+    for (int k = 0; k < 6; k++) dut->wdec_term_lane_shift[k] = (uint32_t)(it.lane_shift[k / 2] >> (32 * (k % 2)));
   }
 
   // Producer progress seen by the read side
@@ -966,7 +988,8 @@ struct Bench {
     if ((int)bits(tag, 33, 1) != it.dense) bad("tag dense", bits(tag, 33, 1), it.dense);
     if (it.dense) {
       if (bits(tag, 34, 64) != it.lane_nz || bits(tag, 98, 64) != it.lane_neg ||
-          bits(tag, 162, 64) != it.lane_shift[0] || bits(tag, 226, 64) != it.lane_shift[1])
+          bits(tag, 162, 64) != it.lane_shift[0] || bits(tag, 226, 64) != it.lane_shift[1] ||
+          bits(tag, 290, 64) != it.lane_shift[2])
         bad("tag lanes", 0, 1);
     } else if (it.first && (int)bits(tag, 24, 9) != it.empty) {
       bad("tag empty", bits(tag, 24, 9), it.empty);

@@ -23,7 +23,7 @@ struct Term {
   bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0;
   uint64_t lane_nz = 0, lane_neg = 0;
-  uint64_t lane_shift[2] = {0, 0};
+  uint64_t lane_shift[3] = {0, 0, 0};  // lane l in bits 3l+2:3l
 };
 
 struct Digit {
@@ -381,7 +381,8 @@ std::vector<Term> expect_dense(const Layer& L, const Mask& dead = Mask(), long* 
           if (k) two = true;
           a[k].lane_nz |= 1ull << l;
           if (d[k].neg) a[k].lane_neg |= 1ull << l;
-          a[k].lane_shift[l / 32] |= (uint64_t)d[k].shift << (2 * (l % 32));
+          a[k].lane_shift[3 * l / 64] |= (uint64_t)d[k].shift << (3 * l % 64);
+          if (3 * l % 64 > 61) a[k].lane_shift[3 * l / 64 + 1] |= (uint64_t)d[k].shift >> (64 - 3 * l % 64);
         }
       }
       for (int k = 0; k < (two ? 2 : 1); k++) {
@@ -427,7 +428,8 @@ bool same(const Term& a, const Term& b) {
     return false;
   if (a.dense)
     return a.lane_nz == b.lane_nz && a.lane_neg == b.lane_neg &&
-           a.lane_shift[0] == b.lane_shift[0] && a.lane_shift[1] == b.lane_shift[1];
+           a.lane_shift[0] == b.lane_shift[0] && a.lane_shift[1] == b.lane_shift[1] &&
+           a.lane_shift[2] == b.lane_shift[2];
   if (a.neg != b.neg || a.shift != b.shift || a.tap != b.tap) return false;
   return !a.first || a.empty == b.empty;
 }
@@ -636,8 +638,9 @@ struct Bench {
     x.dense = dut->wdec_term_dense;
     x.lane_nz = dut->wdec_term_lane_nz;
     x.lane_neg = dut->wdec_term_lane_neg;
-    x.lane_shift[0] = (uint64_t)dut->wdec_term_lane_shift[0] | ((uint64_t)dut->wdec_term_lane_shift[1] << 32);
-    x.lane_shift[1] = (uint64_t)dut->wdec_term_lane_shift[2] | ((uint64_t)dut->wdec_term_lane_shift[3] << 32);
+    for (int k = 0; k < 3; k++)
+      x.lane_shift[k] = (uint64_t)dut->wdec_term_lane_shift[2 * k] |
+                        ((uint64_t)dut->wdec_term_lane_shift[2 * k + 1] << 32);
     return x;
   }
 
