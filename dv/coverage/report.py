@@ -75,7 +75,20 @@ COVER_POINTS = [
     ("bias-only tile-channel drained from the byte store", ["c_post_bias_byte_drain"]),
 ]
 
+# Cover points that the C model counts behind the DPI scoreboard, one "model cover" line
+# each in the log of every simulation
+MODEL_POINTS = [
+    ("GRU state pass", ["m_gru_state_pass"]),
+    ("GRU gate passes", ["m_gru_r_pass", "m_gru_z_pass", "m_gru_nh_pass", "m_gru_nx_pass"]),
+    ("INT8 fully connected pass", ["m_fc8_pass"]),
+    ("gate value saturated at either end", ["m_gate_sat_low", "m_gate_sat_high"]),
+    ("gate table address 0 and 511", ["m_gate_index_0", "m_gate_index_511"]),
+    ("GRU step with every h element dead", ["m_gru_h_all_dead"]),
+    ("h' at -127 and at 127", ["m_gru_out_min", "m_gru_out_max"]),
+]
+
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
+MODEL_POINT_RE = re.compile(r"^model cover: (\w+) (\d+)$")
 EXCLUSION_RE = re.compile(
     r"^(?P<file>rtl/\S+):(?P<first>\d+)(-(?P<last>\d+))? "
     r"(?P<kind>line|branch|all|if|else|elsif|case|cond_then|cond_else) "
@@ -136,6 +149,21 @@ def read_points(path, root):
             points[key] += int(match.group(2))
             lines_of[key] = line_set(fields.get("S", ""))
     return points, lines_of
+
+
+def read_model_points(build, tests):
+    """Model cover counts summed over the logs of the tests that ran."""
+    counts = collections.defaultdict(int)
+    for test in tests:
+        path = os.path.join(build, "logs", test + ".log")
+        if not os.path.exists(path):
+            continue
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for raw in handle:
+                match = MODEL_POINT_RE.match(raw.strip())
+                if match:
+                    counts[match.group(1)] += int(match.group(2))
+    return counts
 
 
 def read_exclusions(path, root):
@@ -324,6 +352,18 @@ def main():
                 continue
             counts.append(f"{name} {cover_counts[name]}")
             if cover_counts[name] == 0:
+                failures.append(f"cover point never reached: {description} ({name})")
+        report.append(f"  {description}: " + ", ".join(counts))
+    model_counts = read_model_points(args.build, results)
+    for description, names in MODEL_POINTS:
+        counts = []
+        for name in names:
+            if name not in model_counts:
+                failures.append(f"model cover point {name} is in no test log")
+                counts.append(f"{name} missing")
+                continue
+            counts.append(f"{name} {model_counts[name]}")
+            if model_counts[name] == 0:
                 failures.append(f"cover point never reached: {description} ({name})")
         report.append(f"  {description}: " + ", ".join(counts))
 

@@ -72,7 +72,9 @@ for spec in "stream_ref 1 0.5 200" "stream_ref 2 0.8 200 --empty-last --minus8" 
             "stream_random 73 1.0 150 --dead-fraction 0.5 --dead-seed 6" \
             "stream_random 75 1.0 150 --dead-fraction 0.5 --dead-seed 75" \
             "stream_ref 76 0.5 200 --no-bitmaps --dead-fraction 0.5 --dead-seed 7" \
-            "stream_c128 77 0.8 100 --dead-fraction 0.25 --dead-seed 8"; do
+            "stream_c128 77 0.8 100 --dead-fraction 0.25 --dead-seed 8" \
+            "gru_ref 81 0.5 200 --dead-fraction 0.5 --dead-seed 9" "gru_g2 82 0.5 120" \
+            "fc8_stream 83 0.5 80 --fc8-out 33 --fc8-extreme"; do
   set -- $spec
   name="$out/$1_$2"
   restart=$(( $4 / 3 | 1 ))
@@ -123,6 +125,8 @@ for skip in 1 0; do
     "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 1
   "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/stream_ref_76.bin" \
     "$out/dpi_mixed_dead.bin" "$out/fit_reference.bin" 1
+  "$out/tvm_dpi_test" --zero-skip $skip --dpi "$out/gru_ref_81.bin" "$out/fit_mixed.bin" \
+    "$out/fit_reference.bin" 0
 done
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad stream_pad -o "$out/dpi_bad_0.bin"
 python3 dv/scripts/tv_pack.py build stream_small --seed 18 --bad ring_overlap -o "$out/dpi_bad_2.bin"

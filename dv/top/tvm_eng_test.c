@@ -90,6 +90,10 @@ static void test_requant(void)
       {8388607, -8388608, 0xFFFFFFFFu, 63, 0, 0, 0},
       {-8388608, 0, 0xFFFFFFFFu, 63, 0, 0, 0},
       {100, -4, 3, 2, 0, 0, 72},
+      {5000, 0, 1, 0, 3, 0, 2047},     /* GATE saturates to 12 bits */
+      {-5000, 0, 1, 0, 3, 0, -2048},
+      {-2048, 0, 1, 0, 3, 0, -2048},
+      {-300, 44, 1, 1, 3, 0, -128},    /* no INT8 or ReLU clamp under GATE */
   };
   for (size_t k = 0; k < sizeof cases / sizeof cases[0]; k++) {
     int got = tvm_eng_requant(cases[k].acc, cases[k].bias, cases[k].mult, cases[k].shift,
@@ -842,6 +846,10 @@ static int streaming_conv(const tvm_eng_layer *layer)
          layer->kind == TVM_ENG_KIND_PWCONV;
 }
 
+static void check_stream_gru(const char *path, int hop, const tvm_eng_layer *layer,
+                             const tvm_eng_layer_out *on, const tvm_eng_layer_out *off,
+                             const int8_t *x, int8_t *h, int start);
+
 /* A streaming image over a stream of frames with a restart, against the model's own
    full-mode computation of the causal network and the packer's logits of every hop. With
    dead set, the image has dead channels that the live terms of its convolutions must show. */
@@ -873,6 +881,8 @@ static void test_stream(const char *path, const char *frames_path, const char *e
   uint64_t dropped = 0, conv_live = 0, conv_all = 0;
   uint8_t vector[TVM_ENG_MAX_LAYERS][TVM_ENG_MAX_CH] = {{0}};
   input_steps inputs[TVM_ENG_MAX_LAYERS] = {{0}};
+  int8_t state[TVM_ENG_MAX_LAYERS][TVM_ENG_GRU_UNITS_MAX] = {{0}};
+  int gru_steps[TVM_ENG_MAX_LAYERS] = {0};
 
   for (int hop = 0; hop < hops; hop++) {
     if (hop == restart) {
@@ -884,6 +894,7 @@ static void test_stream(const char *path, const char *frames_path, const char *e
       tvm_eng_stream_restart(&skipping);
       for (int l = 0; l < model->n_layers; l++)
         inputs[l].received = 0;
+      memset(gru_steps, 0, sizeof gru_steps);
     }
     const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
     int stream_hop = hop < restart ? hop : hop - restart;
@@ -908,10 +919,13 @@ static void test_stream(const char *path, const char *frames_path, const char *e
         for (int c = 0; c < layer->in_ch; c++)
           if (layer->kind == TVM_ENG_KIND_FC)
             fc_differs += mask_bit(out->dead[0], c) != (vector[l][c] == 0);
-          else if (!layer->ring_bitmap)
+          else if (!layer->ring_bitmap && layer->kind != TVM_ENG_KIND_GRU)
             conv_masked += mask_bit(out->dead[pass], c);
       fc_masks += out->ran && layer->kind == TVM_ENG_KIND_FC;
-      if (out->ran && out->pass)
+      if (out->ran && layer->kind == TVM_ENG_KIND_GRU)
+        check_stream_gru(path, hop, layer, out, &result->layer[l], (const int8_t *)vector[l],
+                         state[l], gru_steps[l]++ == 0);
+      else if (out->ran && out->pass)
         check_passes(path, l, layer, out);
       if (out->ran && layer->out_vector && !layer->last)
         memcpy(vector[l + 1], out->data[0], (size_t)out->words * TVM_ENG_WORD_BYTES);
@@ -1003,16 +1017,13 @@ static void test_stream(const char *path, const char *frames_path, const char *e
                       (result->has_logits &&
                        memcmp(packer + 1, result->logits, (size_t)model->n_classes));
 
-    /* hop 0 runs every layer, and odd hops after a decimating first layer run only the first
-       FC layer and the vector layers behind it */
-    int first_fc = model->n_layers;
-    for (int l = model->n_layers - 1; l >= 0; l--)
-      if (model->layer[l].kind == TVM_ENG_KIND_FC)
-        first_fc = l;
+    /* hop 0 runs every layer, and odd hops after a decimating first layer run only a last FC
+       layer, because every other layer waits for a new input step */
     for (int l = 0; l < model->n_layers; l++) {
+      int every_hop = model->layer[l].last && model->layer[l].kind == TVM_ENG_KIND_FC;
       CHECK(stream_hop || result->layer[l].ran, "%s hop %d: layer %d idle at the stream start",
             path, hop, l);
-      CHECK(!(model->layer[0].sx2 && (stream_hop & 1)) || result->layer[l].ran == (l >= first_fc),
+      CHECK(!(model->layer[0].sx2 && (stream_hop & 1)) || result->layer[l].ran == every_hop,
             "%s hop %d: layer %d %s on an odd step of layer 0", path, hop, l,
             result->layer[l].ran ? "runs" : "is idle");
     }
@@ -1055,7 +1066,15 @@ static void test_stream(const char *path, const char *frames_path, const char *e
         first_decision, model->warmup);
 
   /* From WARMUP on, the logits do not depend on the frames before the start: a stream with
-     more frames in front, by a whole number of decimation periods, gives the same ones */
+     more frames in front, by a whole number of decimation periods, gives the same ones. A GRU
+     reaches back to the start through its state, so in a network with one the input step of
+     the newest h' must be the same instead. */
+  int gru = -1;
+  for (int l = model->n_layers - 1; l > 0; l--)
+    if (model->layer[l].kind == TVM_ENG_KIND_GRU)
+      gru = l;
+  uint8_t gru_input[2][TVM_ENG_WORD_BYTES];
+  memset(gru_input, 0, sizeof gru_input);
   int period = 1;
   for (int l = 0; l < model->n_layers; l++)
     period <<= model->layer[l].sx2;
@@ -1075,10 +1094,17 @@ static void test_stream(const char *path, const char *frames_path, const char *e
     const int8_t *frame = (const int8_t *)frames + (size_t)hop * TVM_ENG_BANDS;
     tvm_eng_stream_hop(model, &plain, frame, base, result);
     tvm_eng_stream_hop(model, &longer, frame, base, plan);
+    if (gru > 0 && result->layer[gru - 1].ran)
+      memcpy(gru_input[0], result->layer[gru - 1].data[0], TVM_ENG_WORD_BYTES);
+    if (gru > 0 && plan->layer[gru - 1].ran)
+      memcpy(gru_input[1], plan->layer[gru - 1].data[0], TVM_ENG_WORD_BYTES);
     if (hop < model->warmup || !result->has_logits)
       continue;
     compared++;
-    depends += memcmp(result->logits, plan->logits, (size_t)model->n_classes) != 0;
+    if (gru > 0)
+      depends += memcmp(gru_input[0], gru_input[1], TVM_ENG_WORD_BYTES) != 0;
+    else
+      depends += memcmp(result->logits, plan->logits, (size_t)model->n_classes) != 0;
   }
   CHECK(depends == 0, "%s: %d of %d hops after warm-up depend on frames before the start", path,
         depends, compared);
@@ -1198,6 +1224,820 @@ static void test_fits(const char *first_path, const char *second_path, int want)
     }
 }
 
+/* INT8 dense terms */
+
+/* Non-adjacent form by the 3n trick, as an independent check of the recode */
+static int naf_digit(int weight, int bit)
+{
+  int magnitude = weight < 0 ? -weight : weight;
+  int plus = ((3 * magnitude) >> 1) & ~(magnitude >> 1);
+  int minus = (magnitude >> 1) & ~((3 * magnitude) >> 1);
+  int digit = ((plus >> bit) & 1) - ((minus >> bit) & 1);
+  return weight < 0 ? -digit : digit;
+}
+
+static void test_csd8(void)
+{
+  for (int weight = -128; weight < 128; weight++) {
+    int digit[8], sum = 0, nonzero = 0;
+    int count = tvm_eng_csd8(weight, digit);
+    for (int k = 0; k < 8; k++) {
+      sum += digit[k] * (1 << k);
+      nonzero += digit[k] != 0;
+      CHECK(digit[k] == naf_digit(weight, k), "INT8 CSD of %d: digit %d is %d, want %d", weight,
+            k, digit[k], naf_digit(weight, k));
+      CHECK(k == 0 || !digit[k] || !digit[k - 1], "INT8 CSD of %d: adjacent digits at %d", weight,
+            k);
+    }
+    CHECK(sum == weight && count == nonzero, "INT8 CSD of %d sums to %d", weight, sum);
+  }
+
+  /* every INT8 value in one pass: element i, lane l holds l + 64 i - 128 */
+  tvm_eng_layer layer;
+  memset(&layer, 0, sizeof layer);
+  layer.kind = TVM_ENG_KIND_FC;
+  layer.w8 = 1;
+  layer.in_ch = 4;
+  layer.out_ch = 64;
+  layer.weights = malloc(256);
+  for (int o = 0; o < 64; o++)
+    for (int i = 0; i < 4; i++)
+      layer.weights[o * 4 + i] = (int8_t)(o + 64 * i - 128);
+  tvm_eng_term list[20];
+  int count = tvm_eng_pass_terms(&layer, NULL, list);
+  CHECK(count == 17 && list[16].eop && list[16].empty == 0, "INT8 pass of 4 elements: %d entries",
+        count);
+  int rebuilt[4][64] = {{0}};
+  for (int k = 0; k < 16 && k < count; k++) {
+    const tvm_eng_term *t = &list[k];
+    int cycle = k & 3, element = k >> 2;
+    CHECK(t->dense && !t->eop && !t->h && t->oc == 0 && t->ic == element,
+          "INT8 term %d: dense %d oc %d ic %d", k, t->dense, t->oc, t->ic);
+    CHECK(t->first == (k == 0) && t->last == (k == 15), "INT8 term %d: first %d last %d", k,
+          t->first, t->last);
+    for (int lane = 0; lane < 64; lane++) {
+      if (!((t->lane_nz >> lane) & 1))
+        continue;
+      int shift = t->lane_shift[lane];
+      CHECK(shift >> 1 == cycle, "INT8 term %d lane %d: shift %d in cycle %d", k, lane, shift,
+            cycle);
+      rebuilt[element][lane] += (((t->lane_neg >> lane) & 1) ? -1 : 1) * (1 << shift);
+    }
+  }
+  for (int i = 0; i < 4; i++)
+    for (int lane = 0; lane < 64; lane++)
+      CHECK(rebuilt[i][lane] == lane + 64 * i - 128, "INT8 value %d rebuilt as %d",
+            lane + 64 * i - 128, rebuilt[i][lane]);
+
+  /* the digits of the specification's example lanes */
+  static const struct {
+    int weight, digit[4];
+  } example[] = {{9, {1, 8, 0, 0}}, {-128, {0, 0, 0, -128}}, {107, {-1, -4, -16, 128}}};
+  for (int e = 0; e < 3; e++) {
+    layer.weights[0] = (int8_t)example[e].weight;
+    tvm_eng_pass_terms(&layer, NULL, list);
+    for (int cycle = 0; cycle < 4; cycle++) {
+      const tvm_eng_term *t = &list[cycle];
+      int value = (t->lane_nz & 1) ? ((t->lane_neg & 1) ? -1 : 1) * (1 << t->lane_shift[0]) : 0;
+      CHECK(value == example[e].digit[cycle], "INT8 weight %d cycle %d: %d, want %d",
+            example[e].weight, cycle, value, example[e].digit[cycle]);
+    }
+  }
+
+  /* skipping: elements 0 and 3 dead, then all dead */
+  uint64_t dead[TVM_ENG_MASK_WORDS] = {0x9};
+  count = tvm_eng_pass_terms(&layer, dead, list);
+  CHECK(count == 9 && list[0].ic == 1 && list[0].first && list[7].ic == 2 && list[7].last,
+        "INT8 pass with elements 0 and 3 dead: %d entries", count);
+  dead[0] = 0xF;
+  count = tvm_eng_pass_terms(&layer, dead, list);
+  CHECK(count == 5 && list[0].ic == 0 && list[0].first && list[3].last,
+        "INT8 pass with every element dead: %d entries", count);
+  free(layer.weights);
+}
+
+/* Gate stage */
+
+static double sigmoid(double v) { return 1.0 / (1.0 + exp(-v)); }
+
+static void test_gate(void)
+{
+  for (int k = 0; k < 512; k++) {
+    int ts = (int)floor(256.0 * sigmoid(k / 64.0) + 0.5);
+    int tt = (int)floor(128.0 * tanh(k / 64.0) + 0.5);
+    ts = ts > 255 ? 255 : ts;
+    tt = tt > 127 ? 127 : tt;
+    CHECK(tvm_eng_gate_sigmoid(k) == ts && tvm_eng_gate_tanh(k) == tt,
+          "gate tables at %d: %d %d, want %d %d", k, tvm_eng_gate_sigmoid(k), tvm_eng_gate_tanh(k),
+          ts, tt);
+    CHECK(tvm_eng_gate_sigmoid(-k) == 256 - ts && tvm_eng_gate_tanh(-k) == -tt,
+          "gate tables at %d", -k);
+  }
+  CHECK(tvm_eng_gate_sigmoid(328) == 254 && tvm_eng_gate_sigmoid(329) == 255 &&
+            tvm_eng_gate_tanh(164) == 126 && tvm_eng_gate_tanh(165) == 127,
+        "gate table saturation points");
+  CHECK(tvm_eng_gate_index(-2048) == -512 && tvm_eng_gate_index(2047) == 512 &&
+            tvm_eng_gate_index(-3) == -1 && tvm_eng_gate_index(-2) == 0 &&
+            tvm_eng_gate_index(1) == 0 && tvm_eng_gate_index(2) == 1,
+        "gate table index rounding");
+  CHECK(tvm_eng_gate_sigmoid(512) == 255 && tvm_eng_gate_sigmoid(-512) == 1 &&
+            tvm_eng_gate_tanh(1022) == 127 && tvm_eng_gate_tanh(-1023) == -127,
+        "gate tables past index 511");
+  CHECK(tvm_eng_gate_step(256, -512, 384, -100, 50) == 75, "gate step of the example: %d, want 75",
+        tvm_eng_gate_step(256, -512, 384, -100, 50));
+
+  /* Table edges against float: indices 0 and past 511 for r, z and n, with h at its ends and
+     |b| up to 1.0. At least 99% must lie within 2/128, the target of a whole step. None may be
+     off by 3/128, because r and z are off by at most 1/256 and the tanh input by its rounding
+     to 1/64, which adds up to about 2 LSB at the steepest point. */
+  static const int gates[] = {-2048, -2047, -2046, -2045, -2044, -3,   -2,
+                              -1,    0,     1,     2,     2043,  2044, 2047};
+  static const int biases[] = {-256, -100, 0, 100, 255};
+  static const int states[] = {-127, -64, -1, 0, 1, 64, 127};
+  int cases = 0, worst_case = 0, within = 0;
+  double worst = 0.0;
+  for (size_t ir = 0; ir < sizeof gates / sizeof *gates; ir++)
+    for (size_t iz = 0; iz < sizeof gates / sizeof *gates; iz++)
+      for (size_t ia = 0; ia < sizeof gates / sizeof *gates; ia++)
+        for (size_t ib = 0; ib < sizeof biases / sizeof *biases; ib++)
+          for (size_t ih = 0; ih < sizeof states / sizeof *states; ih++) {
+            int g_r = gates[ir], g_z = gates[iz], a = gates[ia], b = biases[ib], h = states[ih];
+            int got = tvm_eng_gate_step(g_r, g_z, b, a, h);
+            double r = sigmoid(g_r / 256.0), z = sigmoid(g_z / 256.0);
+            double n = tanh(a / 256.0 + r * b / 256.0);
+            double want = 128.0 * (n + z * (h / 128.0 - n));
+            double error = fabs(got - want);
+            CHECK(got >= -127 && got <= 127, "gate step (%d, %d, %d, %d, %d) gives %d", g_r, g_z,
+                  b, a, h, got);
+            if (error > worst) {
+              worst = error;
+              worst_case = cases;
+            }
+            CHECK(error < 3.0, "gate step (%d, %d, %d, %d, %d): %d, float %.3f", g_r, g_z, b, a,
+                  h, got, want);
+            within += error <= 2.0;
+            cases++;
+          }
+  CHECK(within >= 0.99 * cases, "gate step: %d of %d cases within 2 LSB", within, cases);
+  printf("gate step: %d cases at the table edges, %d within 2 LSB, worst %.3f LSB (case %d)\n",
+         cases, within, worst, worst_case);
+}
+
+/* A small streaming GRU network built from the specification: CONV 3x3 with SY2 and SX2,
+   GAPOOL, an optional INT8 FC in front, the GRU and an INT8 FC to the classes. Unit 1 has
+   no weight and no bias, so its state stays 0 and its h element is always dead. */
+typedef struct {
+  int channels, front, inputs, units, classes;
+  int gru, last;                  /* layer indices */
+  int8_t *gru_weights;            /* [block][unit] */
+  int32_t bias[4 * 64];
+  uint32_t mult[4 * 64];
+  int shift[4 * 64];
+} gru_net;
+
+enum {
+  BAD_NONE,
+  BAD_FULL,
+  BAD_UNITS,
+  BAD_W8,
+  BAD_CLAMP,
+  BAD_KERNEL,
+  BAD_STRIDE,
+  BAD_PAD,
+  BAD_LAST,
+  BAD_DEPTH,
+  BAD_BUFFER,
+  BAD_OFFSET,
+  BAD_BYTES,
+  BAD_RECORDS,
+  BAD_FC_GATE,
+  BAD_CONV_W8,
+  BAD_FC8_BYTES,
+  BAD_COUNT
+};
+
+static const char *bad_names[BAD_COUNT] = {
+    "none",     "full model", "H of 65", "W8 of 0",      "CLAMP 1",    "3x3 kernel",
+    "SY2",      "PAD_Y 1",    "GRU last", "output ring R 1", "output ring buffer",
+    "W_OFFSET 16", "W_BYTES short", "records past the trailer", "GATE on an FC", "W8 on a CONV",
+    "INT8 FC W_BYTES short"};
+
+static void put16(uint8_t *p, uint32_t value)
+{
+  p[0] = (uint8_t)value;
+  p[1] = (uint8_t)(value >> 8);
+}
+
+static void put_record(uint8_t *image, uint32_t offset, int32_t bias, uint32_t mult, int shift)
+{
+  uint64_t record = ((uint64_t)(uint32_t)bias & 0xFFFFFFu) | (uint64_t)mult << 24 |
+                    (uint64_t)shift << 56;
+  for (int k = 0; k < 8; k++)
+    image[offset + k] = (uint8_t)(record >> (8 * k));
+}
+
+typedef struct {
+  int kind, kh, kw, sy2, sx2, pad_y, pad_x, clamp, w8, in_ch, out_ch;
+  uint32_t w_offset, w_bytes, p_offset;
+  int ring_base, ring_buf, depth, words, out_base, out_buf;
+} test_desc;
+
+static void put_desc(uint8_t *image, int l, const test_desc *d)
+{
+  uint8_t *p = image + 32 * (l + 1);
+  uint32_t bits = (uint32_t)d->kind | (uint32_t)d->kh << 4 | (uint32_t)d->kw << 7 |
+                  (uint32_t)d->sy2 << 10 | (uint32_t)d->sx2 << 11 | (uint32_t)d->pad_y << 12 |
+                  (uint32_t)d->pad_x << 15 | (uint32_t)d->clamp << 18 | (uint32_t)d->w8 << 28;
+  memset(p, 0, 32);
+  for (int k = 0; k < 4; k++)
+    p[k] = (uint8_t)(bits >> (8 * k));
+  p[4] = (uint8_t)(d->in_ch - 1);
+  p[5] = (uint8_t)(d->out_ch - 1);
+  put16(p + 8, d->w_offset);
+  put16(p + 10, d->w_bytes);
+  put16(p + 12, d->p_offset);
+  put16(p + 16, (uint32_t)d->ring_base | (uint32_t)d->ring_buf << 12);
+  p[18] = (uint8_t)d->depth;
+  p[19] = (uint8_t)d->words;
+  put16(p + 21, (uint32_t)d->out_base | (uint32_t)d->out_buf << 12);
+}
+
+static int random_int(int low, int high) { return low + rand() % (high - low + 1); }
+
+/* Returns the image size. FC blocks have E = 32 below 33 outputs, which every FC here has. */
+static int gru_image(uint8_t *image, gru_net *net, int bad)
+{
+  int c0 = net->channels, units = net->units, inputs = net->front ? net->inputs : c0;
+  int layers = 4 + net->front, gru = 2 + net->front, last = gru + 1;
+  int span = inputs + units, block = units > 32 ? 64 : 32;
+  uint32_t at = 32u * (1 + (uint32_t)layers);
+  test_desc d[6];
+  memset(image, 0, TVM_ENG_IMAGE_MAX);
+  memset(d, 0, sizeof d);
+  net->inputs = inputs;
+  net->gru = gru;
+  net->last = last;
+
+  /* layer 0: CONV 3x3, SY2 and SX2, ReLU, one dense INT4 entry per weight */
+  d[0] = (test_desc){0, 3, 3, 1, 1, 1, 2, 1, 0, 1, c0, at, (uint32_t)(9 * c0), 0, 0, 0, 3, 1, 0, 0};
+  for (int k = 0; k < 9 * c0; k++)
+    image[at + k] = (uint8_t)(random_int(1, 15) & 15);
+  at = (at + 9u * c0 + 31) & ~31u;
+
+  /* layer 1: GAPOOL of 20 rows, ReLU */
+  int gap_words = (c0 * 20 + 63) / 64;
+  d[1] = (test_desc){4, 1, 1, 0, 0, 0, 0, 1, 0, c0, c0, 0, 0, 0, 0, 1, 1, gap_words, 0, 0};
+
+  /* front FC, INT8, ReLU */
+  int8_t front[64][64];
+  if (net->front) {
+    d[2] = (test_desc){5, 1, 1, 0, 0, 0, 0, 1, 1, c0, inputs, at, 32u * c0, 0, 3, 0, 1, 1, 0, 0};
+    for (int o = 0; o < inputs; o++)
+      for (int i = 0; i < c0; i++) {
+        front[o][i] = (int8_t)random_int(-128, 127);
+        image[at + 32 * i + o] = (uint8_t)front[o][i];
+      }
+    at += 32u * c0;
+  }
+
+  /* GRU: input ring in the buffer that the producer does not use, output ring right after it */
+  int gru_buf = net->front ? 1 : 0, gru_base = net->front ? gap_words : 3;
+  d[gru] = (test_desc){7, 1, 1, 0, 0, 0, 0, 3, 1, inputs, units, at,
+                       (uint32_t)(3 * span * block), 0, gru_base, gru_buf, 1, 1, 0, 0};
+  net->gru_weights = realloc(net->gru_weights, (size_t)3 * span * units);
+  for (int k = 0; k < 3 * span; k++)
+    for (int u = 0; u < units; u++) {
+      int8_t w = u == 1 ? 0 : (int8_t)random_int(-128, 127);
+      net->gru_weights[(size_t)k * units + u] = w;
+      image[at + (uint32_t)(block * k + u)] = (uint8_t)w;
+    }
+  at += (uint32_t)(3 * span * block);
+
+  /* last FC, INT8, no clamp, output word in the other buffer */
+  d[last] = (test_desc){5, 1, 1, 0, 0, 0, 0, 0, 1, units, net->classes, at, 32u * units, 0,
+                        gru_base + 1, gru_buf, 2, 1, 0, !gru_buf};
+  int8_t head[16][64];
+  for (int o = 0; o < net->classes; o++)
+    for (int u = 0; u < units; u++) {
+      head[o][u] = (int8_t)random_int(-128, 127);
+      image[at + 32 * u + o] = (uint8_t)head[o][u];
+    }
+  at += 32u * units;
+  int end[2] = {3, gap_words};
+  end[gru_buf] = gru_base + 3;
+  if (net->front)
+    end[0] = 4;
+  d[last].out_base = end[!gru_buf];
+  end[!gru_buf]++;
+
+  /* records */
+  for (int l = 0; l < layers; l++) {
+    int records = l == gru ? 4 * units : d[l].out_ch;
+    d[l].p_offset = at;
+    for (int c = 0; c < records; c++) {
+      int32_t bias = 0;
+      uint32_t mult = 1;
+      int shift = 0;
+      if (l == 0) {
+        bias = random_int(-40, 40);
+        mult = 3;
+        shift = 3;
+      } else if (l == 1) {
+        bias = c == 2 ? -100000 : 0;    /* channel 2 stays 0, a dead x element */
+        mult = 3277;
+        shift = 16;
+      } else if (l == gru) {
+        int u = c % units;
+        bias = u == 1 ? 0 : random_int(-20000, 20000);
+        mult = u == 1 ? 1 : (uint32_t)random_int(300, 3000);
+        shift = 16;
+        if (c / units == 0 && u == 3)
+          mult = 200000;                /* r of unit 3 saturates often */
+        net->bias[c] = bias;
+        net->mult[c] = mult;
+        net->shift[c] = shift;
+      } else {
+        bias = random_int(-3000, 3000);
+        mult = 300;
+        shift = 16;
+      }
+      put_record(image, at + 8u * c, bias, mult, shift);
+    }
+    at += 8u * records;
+  }
+  int size = (int)((at + 8 + 7) & ~7u);
+
+  switch (bad) {
+  case BAD_UNITS: d[gru].out_ch = 65; d[last].in_ch = 65; break;
+  case BAD_W8: d[gru].w8 = 0; break;
+  case BAD_CLAMP: d[gru].clamp = 1; break;
+  case BAD_KERNEL: d[gru].kh = d[gru].kw = 3; break;
+  case BAD_STRIDE: d[gru].sy2 = 1; break;
+  case BAD_PAD: d[gru].pad_y = 1; break;
+  case BAD_DEPTH: d[last].depth = 1; break;
+  case BAD_BUFFER:
+    d[last].ring_buf = !gru_buf;
+    d[last].ring_base = end[!gru_buf];
+    d[last].out_buf = gru_buf;
+    d[last].out_base = end[gru_buf] + 2;
+    break;
+  case BAD_OFFSET: d[gru].w_offset += 16; break;
+  case BAD_BYTES: d[gru].w_bytes--; break;
+  case BAD_RECORDS: d[gru].p_offset = (uint32_t)size - 8 - 8u * (4 * units - 1); break;
+  case BAD_FC_GATE: d[last].clamp = 3; break;
+  case BAD_CONV_W8: d[0].w8 = 1; break;
+  case BAD_FC8_BYTES: d[last].w_bytes--; break;
+  default: break;
+  }
+  int n_layers = bad == BAD_LAST ? gru + 1 : layers;
+  for (int l = 0; l < n_layers; l++)
+    put_desc(image, l, &d[l]);
+
+  image[0] = 0x54, image[1] = 0x56, image[2] = 0x57, image[3] = 0x4B;
+  image[4] = (uint8_t)n_layers;
+  image[5] = (uint8_t)(bad == BAD_LAST ? units : net->classes);
+  image[6] = bad == BAD_FULL ? 0x11 : 0x01;
+  image[7] = bad != BAD_FULL;
+  put16(image + 8, (uint32_t)size);
+  put16(image + 10, 2);
+  put16(image + 12, bad == BAD_FULL ? 768u : (uint32_t)end[0] + (bad == BAD_BUFFER ? 8 : 0));
+  put16(image + 14, bad == BAD_FULL ? 768u : (uint32_t)end[1] + (bad == BAD_BUFFER ? 8 : 0));
+  uint32_t crc = tvm_eng_crc32(image, (size_t)size - 8);
+  for (int k = 0; k < 4; k++)
+    image[size - 8 + k] = (uint8_t)(crc >> (8 * k));
+  return size;
+}
+
+/* The GRU step written out from the specification, apart from the model's own */
+static int spec_requant(int64_t acc, int32_t bias, uint32_t mult, int shift, int low, int high)
+{
+  int64_t p = (acc + bias) * (int64_t)mult;
+  int64_t r = shift ? (p + ((int64_t)1 << (shift - 1))) >> shift : p;
+  return (int)(r < low ? low : r > high ? high : r);
+}
+
+static int table_sigmoid(int i)
+{
+  int k = i < 0 ? -i : i, value = (int)floor(256.0 * sigmoid((k > 511 ? 511 : k) / 64.0) + 0.5);
+  value = value > 255 ? 255 : value;
+  return i < 0 ? 256 - value : value;
+}
+
+static int table_tanh(int i)
+{
+  int k = i < 0 ? -i : i, value = (int)floor(128.0 * tanh((k > 511 ? 511 : k) / 64.0) + 0.5);
+  value = value > 127 ? 127 : value;
+  return i < 0 ? -value : value;
+}
+
+static void spec_gru(const gru_net *net, const int8_t *x, const int8_t *h, int8_t *out)
+{
+  int inputs = net->inputs, units = net->units, span = inputs + units;
+  for (int u = 0; u < units; u++) {
+    int64_t acc[4] = {0, 0, 0, 0};
+    for (int e = 0; e < span; e++) {
+      int v = e < inputs ? x[e] : h[e - inputs];
+      acc[0] += net->gru_weights[(size_t)e * units + u] * v;
+      acc[1] += net->gru_weights[(size_t)(span + e) * units + u] * v;
+    }
+    for (int e = 0; e < units; e++)
+      acc[2] += net->gru_weights[(size_t)(2 * span + e) * units + u] * h[e];
+    for (int e = 0; e < inputs; e++)
+      acc[3] += net->gru_weights[(size_t)(2 * span + units + e) * units + u] * x[e];
+    int g[4];
+    for (int k = 0; k < 4; k++)
+      g[k] = spec_requant(acc[k], net->bias[k * units + u], net->mult[k * units + u],
+                          net->shift[k * units + u], -2048, 2047);
+    int r = table_sigmoid((g[0] + 2) >> 2), z = table_sigmoid((g[1] + 2) >> 2);
+    int n = table_tanh((256 * g[3] + r * g[2] + 512) >> 10);
+    out[u] = (int8_t)(n + ((z * (h[u] - n) + 128) >> 8));
+  }
+}
+
+/* Passes of one GRU step against the dense weights, with the expected skipping */
+static void check_gru_passes(const char *name, int hop, const gru_net *net,
+                             const tvm_eng_layer *layer, const tvm_eng_layer_out *out,
+                             const int8_t *x, const int8_t *h, int start, int skip)
+{
+  int inputs = net->inputs, units = net->units, span = inputs + units;
+  static const int first_block[4] = {0, 1, 2, 2};
+  uint64_t terms = 1, dropped = 0, all_terms = 1, live_terms = 1;
+  tvm_eng_term *list = malloc(sizeof *list * (size_t)(4 * span + 1));
+  CHECK(out->passes == 4, "%s hop %d: GRU has %d wdec passes", name, hop, out->passes);
+  for (int pass = 0; pass < 4 && pass < out->passes; pass++) {
+    int elements = pass < 2 ? span : pass == 2 ? units : inputs;
+    int live[320], any = 0, figure_any = 0, fetched = 0, figure = 0;
+    for (int e = 0; e < elements; e++) {
+      int reads_h = pass == 2 || (pass < 2 && e >= inputs);
+      int index = pass == 2 ? e : reads_h ? e - inputs : e;
+      int value = reads_h ? (start ? 0 : h[index]) : x[index];
+      live[e] = value != 0;
+      any |= live[e];
+    }
+    figure_any = any;
+    for (int e = 0; e < elements; e++) {
+      fetched += !skip || (any ? live[e] : e == 0);
+      figure += figure_any ? live[e] : e == 0;
+    }
+    terms += 4u * (uint64_t)fetched;
+    all_terms += 4u * (uint64_t)elements;
+    live_terms += 4u * (uint64_t)figure;
+    dropped += (uint64_t)(elements - fetched);
+
+    int count = tvm_eng_pass_terms_at(layer, pass, out->dead[pass], list);
+    CHECK(count == 4 * fetched + 1 && list[count - 1].eop && list[count - 1].empty == 0,
+          "%s hop %d pass %d: %d entries, want %d", name, hop, pass, count, 4 * fetched + 1);
+    int k = 0;
+    for (int e = 0; e < elements && k + 4 < count; e++) {
+      if (skip && (any ? !live[e] : e != 0))
+        continue;
+      int reads_h = pass == 2 || (pass < 2 && e >= inputs);
+      int index = pass == 2 ? e : reads_h ? e - inputs : e;
+      int blockno = first_block[pass] * span + (pass == 3 ? units : 0) + e;
+      int rebuilt[64] = {0};
+      for (int cycle = 0; cycle < 4; cycle++, k++) {
+        const tvm_eng_term *t = &list[k];
+        CHECK(t->dense && t->oc == 0 && t->ic == index && t->h == reads_h,
+              "%s hop %d pass %d term %d: ic %d h %d, want ic %d h %d", name, hop, pass, k, t->ic,
+              t->h, index, reads_h);
+        CHECK(t->first == (k == 0) && t->last == (k == count - 2),
+              "%s hop %d pass %d term %d: first %d last %d", name, hop, pass, k, t->first, t->last);
+        CHECK(units == 64 || !(t->lane_nz >> units),
+              "%s hop %d pass %d: lanes from H up carry digits", name, hop, pass);
+        for (int lane = 0; lane < units; lane++)
+          if ((t->lane_nz >> lane) & 1) {
+            CHECK(t->lane_shift[lane] >> 1 == cycle, "%s: shift %d in cycle %d", name,
+                  t->lane_shift[lane], cycle);
+            rebuilt[lane] += (((t->lane_neg >> lane) & 1) ? -1 : 1) * (1 << t->lane_shift[lane]);
+          }
+      }
+      for (int lane = 0; lane < units; lane++)
+        CHECK(rebuilt[lane] == net->gru_weights[(size_t)blockno * units + lane],
+              "%s hop %d pass %d element %d lane %d: weight %d, want %d", name, hop, pass, e,
+              lane, rebuilt[lane], net->gru_weights[(size_t)blockno * units + lane]);
+    }
+  }
+  free(list);
+  CHECK(out->terms == terms && out->all_terms == all_terms && out->live_terms == live_terms &&
+            out->dropped == dropped,
+        "%s hop %d: GRU terms %llu live %llu all %llu dropped %llu, want %llu %llu %llu %llu", name,
+        hop, (unsigned long long)out->terms, (unsigned long long)out->live_terms,
+        (unsigned long long)out->all_terms, (unsigned long long)out->dropped,
+        (unsigned long long)terms, (unsigned long long)live_terms, (unsigned long long)all_terms,
+        (unsigned long long)dropped);
+}
+
+static void test_gru_network(const char *name, int channels, int front, int inputs, int units,
+                             int classes, int hops, int restart, unsigned seed)
+{
+  static uint8_t image[TVM_ENG_IMAGE_MAX];
+  gru_net net;
+  memset(&net, 0, sizeof net);
+  net.channels = channels;
+  net.front = front;
+  net.inputs = inputs;
+  net.units = units;
+  net.classes = classes;
+  srand(seed);
+  int size = gru_image(image, &net, BAD_NONE);
+  tvm_eng_model *model = malloc(sizeof *model);
+  int status = tvm_eng_parse(model, image, (size_t)size);
+  CHECK(status == TVM_ENG_OK, "%s: image refused (%s)", name, model->error);
+  if (status) {
+    free(model);
+    free(net.gru_weights);
+    return;
+  }
+
+  /* skipping on and off side by side */
+  tvm_eng_stream stream[2];
+  tvm_eng_result *result[2] = {tvm_eng_result_new(), tvm_eng_result_new()};
+  int base[2] = {0, 0};
+  for (int k = 0; k < 2; k++) {
+    tvm_eng_stream_init(&stream[k], model, hops);
+    result[k]->zero_skip = !k;
+  }
+  int8_t h[64] = {0}, h_next[64];
+  int steps = 0, checks = 0, start_dead = 0, gru_runs = 0;
+  tvm_eng_gru_cover cover;
+  memset(&cover, 0, sizeof cover);
+  for (int hop = 0; hop < hops; hop++) {
+    if (hop == restart) {
+      char message[200];
+      int mismatches = tvm_eng_stream_check(model, &stream[0], message, sizeof message);
+      CHECK(mismatches == 0, "%s before the restart: %d mismatches with the scan (%s)", name,
+            mismatches, message);
+      checks++;
+      for (int k = 0; k < 2; k++)
+        tvm_eng_stream_restart(&stream[k]);
+      memset(h, 0, sizeof h);
+      steps = 0;
+    }
+    int8_t frame[TVM_ENG_BANDS];
+    for (int y = 0; y < TVM_ENG_BANDS; y++)
+      frame[y] = (int8_t)(hop % 16 >= 11 ? 0 : random_int(-128, 127));
+    for (int k = 0; k < 2; k++)
+      tvm_eng_stream_hop(model, &stream[k], frame, base, result[k]);
+    int stream_hop = (int)result[0]->stream_hop;
+
+    const tvm_eng_layer_out *out = &result[0]->layer[net.gru];
+    const tvm_eng_layer_out *producer = &result[0]->layer[net.gru - 1];
+    CHECK(out->ran == producer->ran && out->ran == !(stream_hop & 1),
+          "%s hop %d: GRU ran %d, its producer %d", name, hop, out->ran, producer->ran);
+    CHECK(result[0]->layer[net.last].ran && result[0]->has_logits, "%s hop %d: no logits", name,
+          hop);
+    if (front)
+      CHECK(result[0]->layer[2].ran == !(stream_hop & 1), "%s hop %d: front FC ran %d", name, hop,
+            result[0]->layer[2].ran);
+    for (int l = 0; l < model->n_layers; l++) {
+      const tvm_eng_layer_out *on = &result[0]->layer[l], *off = &result[1]->layer[l];
+      int same = on->ran == off->ran && on->words == off->words;
+      for (int w = 0; same && w < on->words; w++)
+        same = on->word[w] == off->word[w] && !memcmp(on->data[w], off->data[w], 64);
+      CHECK(same, "%s hop %d layer %d: writes differ with skipping off", name, hop, l);
+    }
+    CHECK(!memcmp(result[0]->logits, result[1]->logits, sizeof result[0]->logits),
+          "%s hop %d: logits differ with skipping off", name, hop);
+    if (!out->ran)
+      continue;
+
+    const int8_t *x = (const int8_t *)producer->data[0];
+    spec_gru(&net, x, h, h_next);
+    const tvm_eng_layer *next = &model->layer[net.last];
+    int want_word = next->ring_base + (steps % next->ring_depth) * next->ring_words;
+    CHECK(out->words == 1 && out->word[0] == want_word && out->buf == next->ring_buf,
+          "%s hop %d: GRU wrote %d words to buffer %d word %d, want one to %d word %d", name, hop,
+          out->words, out->buf, out->words ? out->word[0] : -1, next->ring_buf, want_word);
+    int same = 1;
+    for (int b = 0; b < 64; b++)
+      same &= out->data[0][b] == (b < units ? (uint8_t)h_next[b] : 0);
+    CHECK(same, "%s hop %d: h' differs from the specification's step", name, hop);
+    for (int k = 0; k < 2; k++)
+      check_gru_passes(name, hop, &net, &model->layer[net.gru], &result[k]->layer[net.gru], x, h,
+                       steps == 0, !k);
+    if (steps == 0) {
+      int all = 1;
+      for (int u = 0; u < units; u++)
+        all &= (int)((out->dead[0][(inputs + u) >> 6] >> ((inputs + u) & 63)) & 1);
+      start_dead += all;
+    }
+    cover.gate_low += out->gru.gate_low;
+    cover.gate_high += out->gru.gate_high;
+    cover.index_zero += out->gru.index_zero;
+    cover.index_top += out->gru.index_top;
+    cover.out_low += out->gru.out_low;
+    cover.out_high += out->gru.out_high;
+    memcpy(h, h_next, sizeof h);
+    steps++;
+    gru_runs++;
+  }
+
+  /* the scan against the stream, and once more with one h' byte changed, which it must see */
+  char message[200];
+  int mismatches = tvm_eng_stream_check(model, &stream[0], message, sizeof message);
+  CHECK(mismatches == 0, "%s: %d mismatches with the scan (%s)", name, mismatches, message);
+  CHECK(stream[0].produced[net.gru] > 1, "%s: only %d GRU steps recorded", name,
+        stream[0].produced[net.gru]);
+  if (stream[0].produced[net.gru] > 1) {
+    stream[0].history[net.gru][64 + 0] ^= 1;
+    CHECK(tvm_eng_stream_check(model, &stream[0], message, sizeof message) > 0,
+          "%s: the scan misses a changed h' byte", name);
+    stream[0].history[net.gru][64 + 0] ^= 1;
+  }
+  checks++;
+  CHECK(start_dead == 2, "%s: h all dead in %d first steps, want 2", name, start_dead);
+  printf("%s: %d hops, restart at %d, %d GRU steps, %d scan checks, cover: %llu gate values at "
+         "-2048, %llu at 2047, %llu index 0, %llu index 511, %llu h' at -127, %llu at 127\n",
+         name, hops, restart, gru_runs, checks, (unsigned long long)cover.gate_low,
+         (unsigned long long)cover.gate_high, (unsigned long long)cover.index_zero,
+         (unsigned long long)cover.index_top, (unsigned long long)cover.out_low,
+         (unsigned long long)cover.out_high);
+  for (int k = 0; k < 2; k++) {
+    tvm_eng_stream_free(&stream[k]);
+    tvm_eng_result_free(result[k]);
+  }
+  tvm_eng_free(model);
+  free(model);
+  free(net.gru_weights);
+}
+
+static void test_gru_rules(void)
+{
+  static uint8_t image[TVM_ENG_IMAGE_MAX];
+  tvm_eng_model *model = malloc(sizeof *model);
+  for (int bad = 0; bad < BAD_COUNT; bad++) {
+    gru_net net;
+    memset(&net, 0, sizeof net);
+    net.channels = 8;
+    net.front = bad == BAD_CONV_W8 ? 0 : 1;
+    net.inputs = 20;
+    net.units = bad == BAD_LAST ? 12 : 40;
+    net.classes = 12;
+    srand(7);
+    int size = gru_image(image, &net, bad);
+    int status = tvm_eng_parse(model, image, (size_t)size);
+    int at_last = bad == BAD_DEPTH || bad == BAD_BUFFER || bad == BAD_FC_GATE ||
+                  bad == BAD_FC8_BYTES;
+    int layer = bad == BAD_CONV_W8 ? 0 : at_last ? net.last : bad ? net.gru : model->n_layers;
+    CHECK(status == (bad ? TVM_ENG_ERR_MODEL_BAD : TVM_ENG_OK) && model->checked == layer,
+          "GRU rule %s: status %d at layer %d, want layer %d (%s)", bad_names[bad], status,
+          model->checked, layer, model->error);
+    tvm_eng_free(model);
+    free(net.gru_weights);
+  }
+  free(model);
+}
+
+/* A full-recompute model with INT8 FC layers of three groups: PWCONV, GAPOOL, FC 8 to 130,
+   FC 130 to 12 */
+static void test_fc8_full(void)
+{
+  static uint8_t image[TVM_ENG_IMAGE_MAX];
+  static const int sizes[3] = {8, 130, 12};
+  int8_t weights[2][130][130];
+  memset(image, 0, sizeof image);
+  srand(11);
+  test_desc d[4];
+  memset(d, 0, sizeof d);
+  uint32_t at = 160;
+  d[0] = (test_desc){2, 1, 1, 0, 0, 0, 0, 1, 0, 1, 8, at, 8, 0, 0, 0, 0, 0, 0, 0};
+  for (int k = 0; k < 8; k++)
+    image[at + k] = (uint8_t)random_int(1, 7);
+  at += 32;
+  d[1] = (test_desc){4, 1, 1, 0, 0, 0, 0, 1, 0, 8, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  for (int f = 0; f < 2; f++) {
+    int in = sizes[f], out = sizes[f + 1], groups = (out + 63) / 64;
+    uint32_t bytes = 64u * in * (groups - 1) + (out - 64 * (groups - 1) > 32 ? 64u : 32u) * in;
+    d[2 + f] =
+        (test_desc){5, 1, 1, 0, 0, 0, 0, f ? 0 : 1, 1, in, out, at, bytes, 0, 0, 0, 0, 0, 0, 0};
+    for (int o = 0; o < out; o++)
+      for (int i = 0; i < in; i++) {
+        int g = o / 64, block = out - 64 * g > 32 ? 64 : 32;
+        weights[f][o][i] = (int8_t)random_int(-128, 127);
+        if (i % 5 == 3 && f == 0)
+          weights[f][o][i] = 0;
+        image[at + 64u * in * g + (uint32_t)(block * i) + (o & 63)] = (uint8_t)weights[f][o][i];
+      }
+    at += bytes;
+  }
+  int32_t bias[4][130];
+  for (int l = 0; l < 4; l++) {
+    d[l].p_offset = at;
+    for (int c = 0; c < d[l].out_ch; c++) {
+      bias[l][c] = l < 2 ? 0 : random_int(-5000, 5000);
+      uint32_t mult = l == 0 ? 1 : l == 1 ? 1 : 700;
+      int shift = l == 0 ? 0 : l == 1 ? 11 : 16;
+      if (l == 1 && c == 5)
+        bias[l][c] = -1000000;          /* a dead FC element */
+      put_record(image, at + 8u * c, bias[l][c], mult, shift);
+    }
+    at += 8u * d[l].out_ch;
+    put_desc(image, l, &d[l]);
+  }
+  int size = (int)((at + 8 + 7) & ~7u);
+  image[0] = 0x54, image[1] = 0x56, image[2] = 0x57, image[3] = 0x4B;
+  image[4] = 4, image[5] = 12, image[6] = 0x11;
+  put16(image + 8, (uint32_t)size);
+  put16(image + 12, 64);
+  put16(image + 14, 320);
+  uint32_t crc = tvm_eng_crc32(image, (size_t)size - 8);
+  for (int k = 0; k < 4; k++)
+    image[size - 8 + k] = (uint8_t)(crc >> (8 * k));
+
+  tvm_eng_model *model = malloc(sizeof *model);
+  int status = tvm_eng_parse(model, image, (size_t)size);
+  CHECK(status == TVM_ENG_OK, "INT8 FC model refused (%s)", model->error);
+  if (status) {
+    free(model);
+    return;
+  }
+  int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES];
+  for (int y = 0; y < TVM_ENG_BANDS; y++)
+    for (int x = 0; x < TVM_ENG_FRAMES; x++)
+      map[y][x] = (int8_t)random_int(-20, 60);
+  tvm_eng_result *result = tvm_eng_result_new();
+  result->zero_skip = 1;
+  tvm_eng_run(model, map, result);
+
+  /* the FC outputs from the GAPOOL vector, and the figures of the two passes */
+  int8_t vector[3][130];
+  for (int c = 0; c < 8; c++)
+    vector[0][c] = (int8_t)result->layer[1].data[0][c];
+  for (int f = 0; f < 2; f++) {
+    int in = sizes[f], out = sizes[f + 1], groups = (out + 63) / 64, live = 0;
+    for (int o = 0; o < out; o++) {
+      int64_t acc = 0;
+      for (int i = 0; i < in; i++)
+        acc += weights[f][o][i] * vector[f][i];
+      vector[f + 1][o] = (int8_t)spec_requant(acc, bias[2 + f][o], 700, 16, f ? -128 : 0, 127);
+    }
+    for (int i = 0; i < in; i++)
+      live += vector[f][i] != 0;
+    int fetched = live ? live : 1;
+    const tvm_eng_layer_out *out_layer = &result->layer[2 + f];
+    int same = out_layer->words == groups;
+    for (int o = 0; same && o < out; o++)
+      same = (int8_t)out_layer->data[o >> 6][o & 63] == vector[f + 1][o];
+    CHECK(same, "INT8 FC layer %d differs from the specification", 2 + f);
+    CHECK(out_layer->terms == 4u * (uint64_t)groups * fetched &&
+              out_layer->all_terms == 4u * (uint64_t)groups * in &&
+              out_layer->dropped == (uint64_t)groups * (in - fetched),
+          "INT8 FC layer %d: terms %llu all %llu dropped %llu", 2 + f,
+          (unsigned long long)out_layer->terms, (unsigned long long)out_layer->all_terms,
+          (unsigned long long)out_layer->dropped);
+    tvm_eng_term *list = malloc(sizeof *list * (size_t)(4 * groups * in + 1));
+    int count = tvm_eng_pass_terms(&model->layer[2 + f], out_layer->dead[0], list);
+    int rebuilt_ok = count == 4 * groups * fetched + 1;
+    for (int k = 0; rebuilt_ok && k + 1 < count; k += 4) {
+      int g = list[k].oc, i = list[k].ic;
+      for (int lane = 0; lane < 64; lane++) {
+        int value = 0;
+        for (int cycle = 0; cycle < 4; cycle++)
+          if ((list[k + cycle].lane_nz >> lane) & 1)
+            value += (((list[k + cycle].lane_neg >> lane) & 1) ? -1 : 1) *
+                     (1 << list[k + cycle].lane_shift[lane]);
+        int o = 64 * g + lane;
+        rebuilt_ok &= value == (o < out ? weights[f][o][i] : 0);
+      }
+    }
+    CHECK(rebuilt_ok, "INT8 FC layer %d: term stream does not rebuild the weights", 2 + f);
+    free(list);
+  }
+  CHECK(!memcmp(result->logits, vector[2], 12), "INT8 FC model: logits differ");
+  printf("INT8 FC model: %llu terms, %llu dropped\n", (unsigned long long)result->terms,
+         (unsigned long long)result->dropped);
+  tvm_eng_result_free(result);
+  tvm_eng_free(model);
+  free(model);
+}
+
+/* A GRU step of a packed image: h' against the specification's step, and both passes sets
+   against the masks that the data gives */
+static void check_stream_gru(const char *path, int hop, const tvm_eng_layer *layer,
+                             const tvm_eng_layer_out *on, const tvm_eng_layer_out *off,
+                             const int8_t *x, int8_t *h, int start)
+{
+  gru_net net;
+  int8_t h_next[TVM_ENG_GRU_UNITS_MAX];
+  memset(&net, 0, sizeof net);
+  net.inputs = layer->in_ch;
+  net.units = layer->out_ch;
+  net.gru_weights = layer->weights;
+  memcpy(net.bias, layer->bias, sizeof(int32_t) * (size_t)layer->records);
+  memcpy(net.mult, layer->mult, sizeof(uint32_t) * (size_t)layer->records);
+  memcpy(net.shift, layer->shift, sizeof(int) * (size_t)layer->records);
+  if (start)
+    memset(h, 0, TVM_ENG_GRU_UNITS_MAX);
+  spec_gru(&net, x, h, h_next);
+  int same = on->words == 1;
+  for (int b = 0; same && b < 64; b++)
+    same = on->data[0][b] == (b < net.units ? (uint8_t)h_next[b] : 0);
+  CHECK(same, "%s hop %d: h' differs from the specification's step", path, hop);
+  check_gru_passes(path, hop, &net, layer, on, x, h, start, 1);
+  check_gru_passes(path, hop, &net, layer, off, x, h, start, 0);
+  memcpy(h, h_next, (size_t)net.units);
+}
+
 #ifdef TVM_DPI_TEST
 #include <fcntl.h>
 #include <unistd.h>
@@ -1215,7 +2055,7 @@ void tvm_dpi_copy_word(int word, const svBitVecVal *data);
 void tvm_dpi_post_write(int buf, int word, const svBitVecVal *data, long long cycle);
 void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
                   int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
-                  const svBitVecVal *lane_shift);
+                  const svBitVecVal *lane_shift, int h);
 void tvm_dpi_retire(long long cycle);
 void tvm_dpi_logit(int cls, int value, int last);
 void tvm_dpi_det_start(int model, int nclass, int hop);
@@ -1260,16 +2100,20 @@ static void play_layers(int m, const tvm_eng_result *result, const int base[2])
     const tvm_eng_layer_out *out = &result->layer[l];
     tvm_eng_term *list = out->pass ? malloc(sizeof *list * (size_t)out->pass_terms) : NULL;
     for (int pass = 0; pass < out->passes && out->pass; pass++) {
-      int count = tvm_eng_pass_terms(&block.model[m]->layer[l], out->dead[pass], list);
+      int count = tvm_eng_pass_terms_at(&block.model[m]->layer[l], pass, out->dead[pass], list);
       for (int k = 0; k < count; k++) {
         const tvm_eng_term *t = &list[k];
         svBitVecVal nz[2] = {(svBitVecVal)t->lane_nz, (svBitVecVal)(t->lane_nz >> 32)};
         svBitVecVal neg[2] = {(svBitVecVal)t->lane_neg, (svBitVecVal)(t->lane_neg >> 32)};
-        svBitVecVal shift[4] = {0};
-        for (int lane = 0; lane < TVM_ENG_LANES; lane++)
-          shift[lane / 16] |= (svBitVecVal)t->lane_shift[lane] << (2 * (lane % 16));
+        svBitVecVal shift[6] = {0};
+        for (int lane = 0; lane < TVM_ENG_LANES; lane++) {
+          uint64_t bits = (uint64_t)t->lane_shift[lane] << (3 * lane % 32);
+          shift[3 * lane / 32] |= (svBitVecVal)bits;
+          if (3 * lane / 32 + 1 < 6)
+            shift[3 * lane / 32 + 1] |= (svBitVecVal)(bits >> 32);
+        }
         tvm_dpi_term(t->eop, t->neg, t->shift, t->first, t->last, t->oc, t->ic, t->tap, t->empty,
-                     t->dense, nz, neg, shift);
+                     t->dense, nz, neg, shift, t->h);
       }
     }
     free(list);
@@ -1525,6 +2369,13 @@ int main(int argc, char **argv)
   test_refractory();
   test_stream_errors();
   test_decode_cycles();
+  test_csd8();
+  test_gate();
+  test_fc8_full();
+  test_gru_rules();
+  test_gru_network("GRU 8 to 12", 8, 0, 8, 12, 10, 150, 63, 21);
+  test_gru_network("FC and GRU 8 to 20 to 40", 8, 1, 20, 40, 12, 120, 41, 22);
+  test_gru_network("GRU 16 to 64", 16, 0, 16, 64, 16, 90, 37, 23);
   int k = 1;
   while (k < argc) {
     if (!strcmp(argv[k], "--zero-skip") && k + 1 < argc) {

@@ -114,6 +114,8 @@ static int fe_check;
 static struct {
   long lone_eop, empty_first, empty_eop, minus8, dense_two_digit, passes, terms, writes, copies;
   long dead_passes, all_dead_passes, dense_all_dead, undecoded_passes;
+  long gru_passes[TVM_ENG_GRU_PASSES], fc8_passes, h_unobserved;
+  tvm_eng_gru_cover gru;
 } cover;
 static int reported;
 static int runs_checked;
@@ -771,18 +773,23 @@ static void build_pass(model_run *run, const tvm_eng_layer_out *out)
     run->list = (tvm_eng_term *)malloc(sizeof(tvm_eng_term) * (size_t)out->pass_terms);
     run->list_capacity = out->pass_terms;
   }
-  run->list_count = tvm_eng_pass_terms(layer, dead, run->list);
+  run->list_count = tvm_eng_pass_terms_at(layer, run->term_pass, dead, run->list);
   run->list_layer = run->term_layer;
   run->list_pass = run->term_pass;
 
+  int gru = layer->kind == TVM_ENG_KIND_GRU;
+  int inputs = gru ? layer->in_ch + layer->out_ch : layer->in_ch;
   int dead_inputs = 0;
-  for (int c = 0; dead && c < layer->in_ch; c++)
+  for (int c = 0; dead && c < inputs; c++)
     dead_inputs += (int)((dead[c >> 6] >> (c & 63)) & 1);
   cover.dead_passes += dead_inputs > 0;
-  cover.all_dead_passes += dead_inputs == layer->in_ch;
-  cover.undecoded_passes += dead_inputs == layer->in_ch && run->term_pass > 0 &&
-                            layer->kind != TVM_ENG_KIND_FC;
-  cover.dense_all_dead += dead_inputs == layer->in_ch && layer->kind == TVM_ENG_KIND_FC;
+  cover.all_dead_passes += dead_inputs == inputs;
+  cover.undecoded_passes += dead_inputs == inputs && run->term_pass > 0 &&
+                            layer->kind != TVM_ENG_KIND_FC && !gru;
+  cover.dense_all_dead += dead_inputs == inputs && (layer->kind == TVM_ENG_KIND_FC || gru);
+  if (gru)
+    cover.gru_passes[run->term_pass]++;
+  cover.fc8_passes += layer->kind == TVM_ENG_KIND_FC && layer->w8;
 }
 
 /* 3-bit lane shift of a dense term, lane l in bits 3l+2:3l */
@@ -795,9 +802,11 @@ static int lane_shift_of(const svBitVecVal *shifts, int lane)
   return (int)((pair >> (bit % 32)) & 7);
 }
 
+/* h flags a dense element of h rather than x, or is -1 from a testbench that cannot see it.
+   Only the passes of a GRU need it, and there a term without it fails. */
 void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
                   int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
-                  const svBitVecVal *lane_shift)
+                  const svBitVecVal *lane_shift, int h)
 {
   while (term_run < run_count && !next_pass_layer(&runs[term_run]))
     term_run++;
@@ -813,6 +822,14 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
   if (!bad && !eop) {
     bad |= first != t->first || last != t->last || oc != t->oc || dense != t->dense;
     bad |= ic != t->ic;
+    if (h >= 0 && dense) {
+      bad |= h != t->h;
+    } else if (h < 0 && run->eng->layer[run->term_layer].kind == TVM_ENG_KIND_GRU) {
+      if (cover.h_unobserved++ == 0)
+        error("hop %u model %d layer %d: GRU term without its h flag, so x and h elements "
+              "cannot be told apart",
+              run->hop, run->model, run->term_layer);
+    }
     if (t->first)
       bad |= empty != t->empty;
     if (dense) {
@@ -843,11 +860,11 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
   }
   if (bad)
     error("hop %u model %d layer %d pass %d term %d: got eop %d neg %d shift %d first %d last %d "
-          "oc %d ic %d tap %d empty %d, want eop %d neg %d shift %d first %d last %d oc %d ic %d "
-          "tap %d empty %d",
+          "oc %d ic %d h %d tap %d empty %d, want eop %d neg %d shift %d first %d last %d oc %d "
+          "ic %d h %d tap %d empty %d",
           run->hop, run->model, run->term_layer, run->term_pass, run->term_index, eop, neg, shift,
-          first, last, oc, ic, tap, empty, t->eop, t->neg, t->shift, t->first, t->last, t->oc,
-          t->ic, t->tap, t->empty);
+          first, last, oc, ic, h, tap, empty, t->eop, t->neg, t->shift, t->first, t->last, t->oc,
+          t->ic, t->h, t->tap, t->empty);
   if (++run->term_index >= run->list_count) {
     run->term_index = 0;
     run->term_pass++;
@@ -1038,6 +1055,17 @@ void tvm_dpi_hop_end(int stream_pulses)
     }
     if (run->aborted)
       continue;
+    for (int l = 0; run->result && l < run->result->n_layers; l++) {
+      const tvm_eng_gru_cover *gru = &run->result->layer[l].gru;
+      cover.gru.steps += gru->steps;
+      cover.gru.h_all_dead += gru->h_all_dead;
+      cover.gru.gate_low += gru->gate_low;
+      cover.gru.gate_high += gru->gate_high;
+      cover.gru.index_zero += gru->index_zero;
+      cover.gru.index_top += gru->index_top;
+      cover.gru.out_low += gru->out_low;
+      cover.gru.out_high += gru->out_high;
+    }
     if (!layer_done(run))
       error("hop %u model %d: hop ended at layer %d write %d", run->hop, run->model,
             run->write_layer, run->write_index);
@@ -1140,7 +1168,8 @@ long long tvm_dpi_hop_decode_cycles(void)
    number of layers under target. A layer that retires no term has no busy figure. */
 int tvm_dpi_busy_report(int enforce)
 {
-  static const char *names[] = {"conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"};
+  static const char *names[] = {"conv",   "dwconv", "pwconv", "avgpool",
+                                "gapool", "fc",     "tpool",  "gru"};
   int missed = 0;
   for (int r = 0; r < run_count; r++) {
     const model_run *run = &runs[r];
@@ -1182,6 +1211,28 @@ void tvm_dpi_cover_report(void)
          cover.copies, cover.writes, cover.terms, cover.passes, cover.lone_eop, cover.empty_eop,
          cover.empty_first, cover.minus8, cover.dense_two_digit, cover.dead_passes,
          cover.all_dead_passes, cover.dense_all_dead, cover.undecoded_passes);
+
+  /* one line per point, read by the coverage report */
+  const struct {
+    const char *name;
+    long long count;
+  } points[] = {
+      {"m_gru_state_pass", (long long)cover.gru.steps},
+      {"m_gru_r_pass", cover.gru_passes[TVM_ENG_GRU_R]},
+      {"m_gru_z_pass", cover.gru_passes[TVM_ENG_GRU_Z]},
+      {"m_gru_nh_pass", cover.gru_passes[TVM_ENG_GRU_NH]},
+      {"m_gru_nx_pass", cover.gru_passes[TVM_ENG_GRU_NX]},
+      {"m_fc8_pass", cover.fc8_passes},
+      {"m_gate_sat_low", (long long)cover.gru.gate_low},
+      {"m_gate_sat_high", (long long)cover.gru.gate_high},
+      {"m_gate_index_0", (long long)cover.gru.index_zero},
+      {"m_gate_index_511", (long long)cover.gru.index_top},
+      {"m_gru_h_all_dead", (long long)cover.gru.h_all_dead},
+      {"m_gru_out_min", (long long)cover.gru.out_low},
+      {"m_gru_out_max", (long long)cover.gru.out_high},
+  };
+  for (size_t k = 0; k < sizeof points / sizeof points[0]; k++)
+    printf("model cover: %s %lld\n", points[k].name, points[k].count);
 }
 
 void tvm_dpi_dump_open(const char *path)

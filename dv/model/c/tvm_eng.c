@@ -1,5 +1,6 @@
 /* Tarvisio-KWS engine and detection reference model */
 #include "tvm_eng.h"
+#include "tvm_gate_tables.h"
 
 #include <math.h>
 #include <stdarg.h>
@@ -73,11 +74,134 @@ int tvm_eng_requant(int64_t acc, int32_t bias, uint32_t mult, int shift, int cla
   int64_t result = shift == 0 ? product : (product + ((int64_t)1 << (shift - 1))) >> shift;
   int64_t low = clamp == TVM_ENG_CLAMP_NONE ? -128 : 0;
   int64_t high = clamp == TVM_ENG_CLAMP_RELU6 ? relu6_max : 127;
+  if (clamp == TVM_ENG_CLAMP_GATE) {
+    low = TVM_ENG_GATE_MIN;
+    high = TVM_ENG_GATE_MAX;
+  }
   if (result < low)
     result = low;
   if (result > high)
     result = high;
   return (int)result;
+}
+
+/* Non-adjacent form of an INT8 weight. Every value from -128 to 127 ends within bit 7. */
+int tvm_eng_csd8(int weight, int digit[8])
+{
+  int n = weight, count = 0;
+  for (int k = 0; k < 8; k++) {
+    int d = (n & 1) ? 2 - (n & 3) : 0;
+    n = (n - d) / 2;
+    digit[k] = d;
+    count += d != 0;
+  }
+  return n ? -1 : count;
+}
+
+/* Gate stage */
+
+int tvm_eng_gate_index(int value) { return (value + 2) >> 2; }
+
+int tvm_eng_gate_sigmoid(int index)
+{
+  if (index >= 0)
+    return tvm_gate_sigmoid[index < 511 ? index : 511];
+  return 256 - tvm_gate_sigmoid[-index < 511 ? -index : 511];
+}
+
+int tvm_eng_gate_tanh(int index)
+{
+  if (index >= 0)
+    return tvm_gate_tanh[index < 511 ? index : 511];
+  return -tvm_gate_tanh[-index < 511 ? -index : 511];
+}
+
+static void count_lookup(tvm_eng_gru_cover *cover, int index)
+{
+  int address = index < 0 ? -index : index;
+  if (!cover)
+    return;
+  cover->index_zero += address == 0;
+  cover->index_top += address >= 511;
+}
+
+static int gate_step(int g_r, int g_z, int b, int a, int h, tvm_eng_gru_cover *cover)
+{
+  int r_index = tvm_eng_gate_index(g_r), z_index = tvm_eng_gate_index(g_z);
+  int r = tvm_eng_gate_sigmoid(r_index), z = tvm_eng_gate_sigmoid(z_index);
+  int32_t sum = 256 * a + r * b;
+  int n_index = (sum + 512) >> 10;
+  int n = tvm_eng_gate_tanh(n_index);
+  count_lookup(cover, r_index);
+  count_lookup(cover, z_index);
+  count_lookup(cover, n_index);
+  return n + ((z * (h - n) + 128) >> 8);
+}
+
+int tvm_eng_gate_step(int g_r, int g_z, int b, int a, int h)
+{
+  return gate_step(g_r, g_z, b, a, h, NULL);
+}
+
+static int gru_step(int in_ch, int units, const int8_t *x, const int8_t *h, const int8_t *weights,
+                    const int32_t *bias, const uint32_t *mult, const int *shift, int8_t *h_next,
+                    int32_t *gates, tvm_eng_gru_cover *cover)
+{
+  if (in_ch < 1 || in_ch > TVM_ENG_MAX_CH || units < 1 || units > TVM_ENG_GRU_UNITS_MAX)
+    return -1;
+  int span = in_ch + units;
+  int first[TVM_ENG_GRU_PASSES] = {0, span, 2 * span, 2 * span + units};
+  for (int u = 0; u < units; u++) {
+    int64_t acc[TVM_ENG_GRU_PASSES] = {0, 0, 0, 0};
+    for (int k = 0; k < span; k++) {
+      int input = k < in_ch ? x[k] : h[k - in_ch];
+      acc[TVM_ENG_GRU_R] += weights[(size_t)(first[0] + k) * units + u] * input;
+      acc[TVM_ENG_GRU_Z] += weights[(size_t)(first[1] + k) * units + u] * input;
+    }
+    for (int k = 0; k < units; k++)
+      acc[TVM_ENG_GRU_NH] += weights[(size_t)(first[2] + k) * units + u] * h[k];
+    for (int k = 0; k < in_ch; k++)
+      acc[TVM_ENG_GRU_NX] += weights[(size_t)(first[3] + k) * units + u] * x[k];
+
+    int value[TVM_ENG_GRU_PASSES];
+    for (int pass = 0; pass < TVM_ENG_GRU_PASSES; pass++) {
+      int record = pass * units + u;
+      value[pass] = tvm_eng_requant(acc[pass], bias[record], mult[record], shift[record],
+                                    TVM_ENG_CLAMP_GATE, 0);
+      if (cover) {
+        cover->gate_low += value[pass] == TVM_ENG_GATE_MIN;
+        cover->gate_high += value[pass] == TVM_ENG_GATE_MAX;
+      }
+      if (gates)
+        gates[pass * units + u] = value[pass];
+    }
+    int out = gate_step(value[0], value[1], value[2], value[3], h[u], cover);
+    h_next[u] = (int8_t)out;
+    if (cover) {
+      cover->out_low += out == -127;
+      cover->out_high += out == 127;
+    }
+  }
+  return 0;
+}
+
+int tvm_eng_gru_step(int in_ch, int units, const int8_t *x, const int8_t *h, const int8_t *weights,
+                     const int32_t *bias, const uint32_t *mult, const int *shift, int8_t *h_next,
+                     int32_t *gates)
+{
+  return gru_step(in_ch, units, x, h, weights, bias, mult, shift, h_next, gates, NULL);
+}
+
+int tvm_eng_gru_layer_step(const tvm_eng_model *model, int l, const int8_t *x, const int8_t *h,
+                           int8_t *h_next)
+{
+  if (l < 0 || l >= model->n_layers || l >= model->checked)
+    return -1;
+  const tvm_eng_layer *layer = &model->layer[l];
+  if (layer->kind != TVM_ENG_KIND_GRU || !layer->weights)
+    return -1;
+  return gru_step(layer->in_ch, layer->out_ch, x, h, layer->weights, layer->bias, layer->mult,
+                  layer->shift, h_next, NULL, NULL);
 }
 
 /* Layout */
@@ -229,8 +353,46 @@ uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch
   return cycles;
 }
 
+/* Bytes of one INT8 block: a slot word for a group of at most 32 outputs, else two */
+static uint32_t block_bytes(int outputs) { return outputs > 32 ? 64u : 32u; }
+
+/* Size of an INT8 dense area: FC blocks in the order group, element, GRU in the order pass,
+   element */
+static uint32_t dense8_bytes(const tvm_eng_layer *layer)
+{
+  int groups = (layer->out_ch + 63) >> 6;
+  if (layer->kind == TVM_ENG_KIND_GRU)
+    return 3u * (uint32_t)(layer->in_ch + layer->out_ch) * block_bytes(layer->out_ch);
+  return 64u * layer->in_ch * (uint32_t)(groups - 1) +
+         block_bytes(layer->out_ch - 64 * (groups - 1)) * layer->in_ch;
+}
+
+static void decode_dense8(tvm_eng_model *model, tvm_eng_layer *layer)
+{
+  if (layer->kind == TVM_ENG_KIND_GRU) {
+    int units = layer->out_ch, blocks = 3 * (layer->in_ch + units);
+    uint32_t size = block_bytes(units);
+    for (int k = 0; k < blocks; k++)
+      for (int u = 0; u < units; u++)
+        layer->weights[(size_t)k * units + u] =
+            (int8_t)model->image[layer->w_offset + size * k + u];
+    return;
+  }
+  for (int o = 0; o < layer->out_ch; o++) {
+    int group = o >> 6;
+    uint32_t size = block_bytes(layer->out_ch - 64 * group);
+    uint32_t start = layer->w_offset + 64u * layer->in_ch * group;
+    for (int i = 0; i < layer->in_ch; i++)
+      layer->weights[o * layer->in_ch + i] = (int8_t)model->image[start + size * i + (o & 63)];
+  }
+}
+
 static void decode_dense(tvm_eng_model *model, tvm_eng_layer *layer)
 {
+  if (layer->w8) {
+    decode_dense8(model, layer);
+    return;
+  }
   for (int o = 0; o < layer->out_ch; o++)
     for (int i = 0; i < layer->in_ch; i++) {
       int group = o >> 6, lane = o & 63;
@@ -255,7 +417,9 @@ static int check_ring(tvm_eng_model *model, tvm_eng_layer *layer, int l, int pro
                                           : words_of((rows << layer->in_ly) * layer->in_ch);
   layer->out_step_words = layer->out_vector ? (layer->out_ch + 63) >> 6
                                             : words_of((rows << layer->out_ly) * layer->out_ch);
-  layer->passes = layer->out_vector ? 1 : 1 << layer->out_ly;
+  layer->passes = kind == TVM_ENG_KIND_GRU ? TVM_ENG_GRU_PASSES
+                 : layer->out_vector            ? 1
+                                                : 1 << layer->out_ly;
 
   if (kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_DWCONV || kind == TVM_ENG_KIND_PWCONV ||
       kind == TVM_ENG_KIND_AVGPOOL) {
@@ -284,8 +448,15 @@ static int check_ring(tvm_eng_model *model, tvm_eng_layer *layer, int l, int pro
                 layer->ring_words);
   if (l == 0 && buf)
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer 0: ring in buffer 1, out of the copy's reach");
-  if (l > 0 && buf == producer_buf)
+  if (l > 0 && model->layer[l - 1].kind == TVM_ENG_KIND_GRU) {
+    /* the GRU reads its state back from this ring */
+    if (buf != producer_buf)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: GRU output ring in another buffer", l);
+    if (depth < 2)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: GRU output ring of depth %d", l, depth);
+  } else if (l > 0 && buf == producer_buf) {
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring in its producer's buffer", l);
+  }
   if (layer->ring_base < end[buf])
     return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: ring at %d below the end %d", l,
                 layer->ring_base, end[buf]);
@@ -364,6 +535,7 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     layer->pad_x = (bits >> 15) & 7;
     layer->clamp = (bits >> 18) & 3;
     layer->relu6_max = (bits >> 20) & 255;
+    layer->w8 = (bits >> 28) & 1;
     layer->in_ch = d[4] + 1;
     layer->out_ch = d[5] + 1;
     layer->w_offset = read16(d + 8);
@@ -382,18 +554,26 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     layer->last = l == model->n_layers - 1;
 
     int kind = layer->kind;
+    int gru = kind == TVM_ENG_KIND_GRU;
     int vector_out = kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_FC ||
-                     kind == TVM_ENG_KIND_TPOOL;
-    if (kind > TVM_ENG_KIND_TPOOL)
+                     kind == TVM_ENG_KIND_TPOOL || gru;
+    layer->records = gru ? TVM_ENG_GRU_PASSES * layer->out_ch : layer->out_ch;
+    if (kind > TVM_ENG_KIND_GRU)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: KIND %d", l, kind);
-    if (kind == TVM_ENG_KIND_TPOOL && !model->stream)
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL in a full model", l);
+    if ((kind == TVM_ENG_KIND_TPOOL || gru) && !model->stream)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: KIND %d in a full model", l, kind);
     if (layer->kh < 1 || layer->kh > 5 || layer->kw < 1 || layer->kw > 5)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: kernel %dx%d", l, layer->kh, layer->kw);
     if (layer->pad_y > 4 || layer->pad_x > 4)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: padding", l);
-    if (layer->clamp == 3)
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: CLAMP 3", l);
+    if ((layer->clamp == TVM_ENG_CLAMP_GATE) != gru)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: CLAMP %d on kind %d", l, layer->clamp,
+                  kind);
+    if (layer->w8 ? kind != TVM_ENG_KIND_FC && !gru : gru)
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: W8 %d on kind %d", l, layer->w8, kind);
+    if (gru && (layer->out_ch > TVM_ENG_GRU_UNITS_MAX || layer->last))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: GRU of %d units%s", l, layer->out_ch,
+                  layer->last ? " as the last layer" : "");
     if (layer->relu6_max > 127)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: RELU6_MAX %d", l, layer->relu6_max);
     if (kind == TVM_ENG_KIND_PWCONV &&
@@ -403,11 +583,11 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
          kind == TVM_ENG_KIND_GAPOOL || kind == TVM_ENG_KIND_TPOOL) &&
         layer->in_ch != layer->out_ch)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: IN_CH != OUT_CH", l);
-    if (kind == TVM_ENG_KIND_FC || kind == TVM_ENG_KIND_TPOOL) {
+    if (kind == TVM_ENG_KIND_FC || kind == TVM_ENG_KIND_TPOOL || gru) {
       if (!vector || layer->kh != 1 || layer->kw != 1 || layer->sy2 || layer->sx2)
-        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC or TPOOL shape or input", l);
-      if (kind == TVM_ENG_KIND_TPOOL && (layer->pad_y || layer->pad_x))
-        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL padding", l);
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC, TPOOL or GRU shape or input", l);
+      if (kind != TVM_ENG_KIND_FC && (layer->pad_y || layer->pad_x))
+        return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: TPOOL or GRU padding", l);
     } else if (vector) {
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: plane layer after a vector", l);
     }
@@ -459,16 +639,17 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
     }
 
     /* offsets */
-    if ((layer->p_offset & 7) || layer->p_offset + 8u * layer->out_ch > limit)
+    if ((layer->p_offset & 7) || layer->p_offset + 8u * layer->records > limit)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: P_OFFSET 0x%x", l, layer->p_offset);
     int weighted = kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_DWCONV ||
-                   kind == TVM_ENG_KIND_PWCONV || kind == TVM_ENG_KIND_FC;
+                   kind == TVM_ENG_KIND_PWCONV || kind == TVM_ENG_KIND_FC || gru;
     if (weighted && layer->w_offset + layer->w_bytes > limit)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: W_OFFSET 0x%x", l, layer->w_offset);
-    if (kind == TVM_ENG_KIND_FC &&
+    if ((kind == TVM_ENG_KIND_FC || gru) &&
         ((layer->w_offset & 31) ||
-         layer->w_bytes < 32u * layer->in_ch * (uint32_t)layer->out_plane_words))
-      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: FC dense area", l);
+         layer->w_bytes < (layer->w8 ? dense8_bytes(layer)
+                                     : 32u * layer->in_ch * (uint32_t)layer->out_plane_words)))
+      return fail(model, TVM_ENG_ERR_MODEL_BAD, "layer %d: dense area", l);
 
     if (layer->last &&
         ((kind != TVM_ENG_KIND_GAPOOL && kind != TVM_ENG_KIND_FC &&
@@ -477,7 +658,7 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       return fail(model, TVM_ENG_ERR_MODEL_BAD, "last layer must be GAPOOL or FC to N_CLASSES");
 
     /* parameters */
-    for (int c = 0; c < layer->out_ch; c++) {
+    for (int c = 0; c < layer->records; c++) {
       uint64_t record = read64(model->image + layer->p_offset + 8 * c);
       int32_t bias = (int32_t)(record & 0xFFFFFFu);
       layer->bias[c] = bias >= 0x800000 ? bias - 0x1000000 : bias;
@@ -493,7 +674,11 @@ int tvm_eng_parse(tvm_eng_model *model, const uint8_t *image, size_t bytes)
       layer->filter_size = taps;
     else if (kind == TVM_ENG_KIND_FC)
       layer->filter_size = layer->in_ch;
-    if (weighted) {
+    if (gru) {
+      size_t blocks = (size_t)3 * (layer->in_ch + layer->out_ch);
+      layer->weights = (int8_t *)calloc(blocks * layer->out_ch, 1);
+      decode_dense(model, layer);
+    } else if (weighted) {
       layer->weights = (int8_t *)calloc((size_t)layer->out_ch * layer->filter_size, 1);
       if (kind == TVM_ENG_KIND_FC) {
         decode_dense(model, layer);
@@ -652,11 +837,117 @@ static int dense_pass(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_
   return push_term(list, count, &eop);
 }
 
-int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list)
+/* INT8 dense passes. Element e of pass p has a mask bit, an input index within x or h, and a
+   block of lane weights. An FC pass runs every group over the layer's inputs. A GRU gate pass
+   runs its own elements: R and Z read x then h, NH h only and NX x only. */
+static int dense8_groups(const tvm_eng_layer *layer)
 {
+  return layer->kind == TVM_ENG_KIND_GRU ? 1 : (layer->out_ch + 63) >> 6;
+}
+
+static int dense8_elements(const tvm_eng_layer *layer, int pass)
+{
+  int in_ch = layer->in_ch, units = layer->out_ch;
+  if (layer->kind != TVM_ENG_KIND_GRU)
+    return in_ch;
+  return pass == TVM_ENG_GRU_NH ? units : pass == TVM_ENG_GRU_NX ? in_ch : in_ch + units;
+}
+
+static int dense8_bit(const tvm_eng_layer *layer, int pass, int e)
+{
+  return layer->kind == TVM_ENG_KIND_GRU && pass == TVM_ENG_GRU_NH ? layer->in_ch + e : e;
+}
+
+static int dense8_weight(const tvm_eng_layer *layer, int pass, int group, int e, int lane)
+{
+  int in_ch = layer->in_ch, units = layer->out_ch;
+  if (layer->kind != TVM_ENG_KIND_GRU) {
+    int o = 64 * group + lane;
+    return o < layer->out_ch ? layer->weights[o * in_ch + e] : 0;
+  }
+  static const int first_block[TVM_ENG_GRU_PASSES] = {0, 1, 2, 2};
+  int block = first_block[pass] * (in_ch + units) + (pass == TVM_ENG_GRU_NX ? units : 0) + e;
+  return lane < units ? layer->weights[(size_t)block * units + lane] : 0;
+}
+
+/* Elements fetched under a mask: the live ones, or the first alone when none is */
+static int dense8_fetched(const tvm_eng_layer *layer, int pass, const uint64_t *dead, int e)
+{
+  int elements = dense8_elements(layer, pass);
+  for (int k = 0; dead && k < elements; k++)
+    if (!is_dead(dead, dense8_bit(layer, pass, k)))
+      return !is_dead(dead, dense8_bit(layer, pass, e));
+  return !dead || e == 0;
+}
+
+static int dense8_count(const tvm_eng_layer *layer, int pass, const uint64_t *dead)
+{
+  int count = 0;
+  for (int e = 0; e < dense8_elements(layer, pass); e++)
+    count += dense8_fetched(layer, pass, dead, e);
+  return count;
+}
+
+static int dense8_pass(const tvm_eng_layer *layer, int pass, const uint64_t *dead,
+                       tvm_eng_term *list)
+{
+  int count = 0, elements = dense8_elements(layer, pass);
+  int low = -1, high = -1;
+  for (int e = 0; e < elements; e++)
+    if (dense8_fetched(layer, pass, dead, e)) {
+      low = low < 0 ? e : low;
+      high = e;
+    }
+
+  for (int g = 0; g < dense8_groups(layer); g++)
+    for (int e = low; e <= high; e++) {
+      if (!dense8_fetched(layer, pass, dead, e))
+        continue;
+      int bit = dense8_bit(layer, pass, e);
+      int h = layer->kind == TVM_ENG_KIND_GRU && bit >= layer->in_ch;
+      tvm_eng_term term[4];
+      memset(term, 0, sizeof term);
+      for (int lane = 0; lane < TVM_ENG_LANES; lane++) {
+        int digit[8];
+        tvm_eng_csd8(dense8_weight(layer, pass, g, e, lane), digit);
+        for (int bit_index = 0; bit_index < 8; bit_index++) {
+          if (!digit[bit_index])
+            continue;
+          tvm_eng_term *cycle = &term[bit_index >> 1];
+          cycle->lane_nz |= 1ull << lane;
+          cycle->lane_neg |= (uint64_t)(digit[bit_index] < 0) << lane;
+          cycle->lane_shift[lane] = (uint8_t)bit_index;
+        }
+      }
+      for (int k = 0; k < 4; k++) {
+        term[k].dense = 1;
+        term[k].h = (uint8_t)h;
+        term[k].oc = (uint16_t)g;
+        term[k].ic = (uint16_t)(h ? bit - layer->in_ch : bit);
+        term[k].first = e == low && k == 0;
+        term[k].last = e == high && k == 3;
+        count = push_term(list, count, &term[k]);
+      }
+    }
+  tvm_eng_term eop;
+  memset(&eop, 0, sizeof eop);
+  eop.eop = 1;
+  return push_term(list, count, &eop);
+}
+
+int tvm_eng_pass_terms_at(const tvm_eng_layer *layer, int pass, const uint64_t *dead,
+                          tvm_eng_term *list)
+{
+  if (layer->w8)
+    return dense8_pass(layer, layer->kind == TVM_ENG_KIND_GRU ? pass : 0, dead, list);
   if (layer->kind == TVM_ENG_KIND_FC)
     return dense_pass(layer, dead, list);
   return conv_pass(layer, dead, list);
+}
+
+int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list)
+{
+  return tvm_eng_pass_terms_at(layer, 0, dead, list);
 }
 
 /* Nonzero weights and their terms per input channel (depthwise: per filter) */
@@ -777,7 +1068,7 @@ static void full_dead(const tvm_eng_model *model, const tvm_eng_layer *layer, co
       }
   }
 
-  memset(dead, 0, sizeof(uint64_t) * (TVM_ENG_MAX_CH / 64));
+  memset(dead, 0, sizeof(uint64_t) * TVM_ENG_MASK_WORDS);
   for (int c = 0; c < layer->in_ch; c++) {
     int zero_all = 1;
     for (int k = 0; k < size && zero_all; k++)
@@ -801,6 +1092,7 @@ static void release_layer(tvm_eng_layer_out *out)
   out->decode_cycles = 0;
   out->pass_terms = 0;
   out->passes = 0;
+  memset(&out->gru, 0, sizeof out->gru);
 }
 
 /* Passes of a weighted layer: the term stream with every input live, and the masks of the
@@ -830,10 +1122,34 @@ static int all_dead(const tvm_eng_layer *layer, const uint64_t *dead)
   return 1;
 }
 
+/* Four term cycles per fetched INT8 element and group, and one state term per GRU step */
+static void count_dense8(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
+{
+  for (int pass = 0; pass < out->passes; pass++) {
+    uint64_t groups = (uint64_t)dense8_groups(layer);
+    uint64_t elements = (uint64_t)dense8_elements(layer, pass);
+    uint64_t fetched = (uint64_t)dense8_count(layer, pass, out->dead[pass]);
+    out->terms += 4 * groups * fetched;
+    out->live_terms += 4 * groups * (uint64_t)dense8_count(layer, pass, out->figure_dead[pass]);
+    out->all_terms += 4 * groups * elements;
+    out->dropped += groups * (elements - fetched);
+    out->decoded += groups * fetched;
+  }
+  if (layer->kind == TVM_ENG_KIND_GRU) {
+    out->terms++;
+    out->live_terms++;
+    out->all_terms++;
+  }
+}
+
 /* A pass whose mask marks every input dead is not decoded, unless it is the layer's first */
 static void count_passes(const tvm_eng_layer *layer, tvm_eng_layer_out *out)
 {
   channel_load load;
+  if (layer->w8) {
+    count_dense8(layer, out);
+    return;
+  }
   layer_load(layer, &load);
   for (int pass = 0; pass < out->passes; pass++) {
     count_pass(layer, &load, out->dead[pass], out);
@@ -1114,10 +1430,24 @@ static void record_step(tvm_eng_stream *stream, int l, const uint8_t *step, size
   stream->produced[l]++;
 }
 
+/* State of a GRU: word 0 of the previous slot of its output ring, zero before the start */
+static const uint8_t *gru_state(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
+                                const tvm_eng_ring *rings)
+{
+  static const uint8_t zero[TVM_ENG_WORD_BYTES];
+  const tvm_eng_layer *next = &model->layer[l + 1];
+  const tvm_eng_ring *ring = &rings[l + 1];
+  if (ring->steps == 0)
+    return zero;
+  int previous = (ring->write + next->ring_depth - 1) % next->ring_depth;
+  return stream->slots[l + 1] + (size_t)previous * slot_size(next);
+}
+
 /* Output step of one layer from its input ring, in slot layout */
 static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
-                         const tvm_eng_ring *ring, uint8_t *step)
+                         const tvm_eng_ring *rings, uint8_t *step, tvm_eng_gru_cover *cover)
 {
+  const tvm_eng_ring *ring = &rings[l];
   const tvm_eng_layer *layer = &model->layer[l];
   int rows = model->sub_rows, depth = layer->ring_depth;
   int newest = (ring->write + depth - 1) % depth;
@@ -1178,6 +1508,13 @@ static void stream_layer(const tvm_eng_model *model, const tvm_eng_stream *strea
       step[c] = (uint8_t)tvm_eng_requant(acc, layer->bias[c], layer->mult[c], layer->shift[c],
                                          layer->clamp, layer->relu6_max);
     }
+    break;
+
+  case TVM_ENG_KIND_GRU:
+    gru_step(layer->in_ch, layer->out_ch, (const int8_t *)(slots + (size_t)newest * size),
+             (const int8_t *)gru_state(model, stream, l, rings), layer->weights, layer->bias,
+             layer->mult, layer->shift, (int8_t *)step, NULL, cover);
+    cover->steps++;
     break;
 
   case TVM_ENG_KIND_FC: {
@@ -1257,10 +1594,11 @@ static void ring_dead(const tvm_eng_model *model, const tvm_eng_stream *stream, 
    ring carries bitmaps masks from them and an FC masks the zero bytes of its newest input
    step. A plan has no ring contents, so it counts every input live. */
 static void stream_terms(const tvm_eng_model *model, const tvm_eng_stream *stream, int l,
-                         const tvm_eng_ring *ring, int commit, int zero_skip,
+                         const tvm_eng_ring *rings, int commit, int zero_skip,
                          tvm_eng_layer_out *out)
 {
   const tvm_eng_layer *layer = &model->layer[l];
+  const tvm_eng_ring *ring = &rings[l];
   int taps = layer->kh * layer->kw;
   switch (layer->kind) {
   case TVM_ENG_KIND_AVGPOOL:
@@ -1283,6 +1621,35 @@ static void stream_terms(const tvm_eng_model *model, const tvm_eng_stream *strea
     }
     apply_skip(out, zero_skip);
     count_passes(layer, out);
+    return;
+  case TVM_ENG_KIND_GRU:
+    /* x_i and h_u are dead in every gate pass when their byte is 0, and every h_u before the
+       start. A plan leaves h live too, because it does not know the ring. */
+    start_passes(layer, out, layer->passes);
+    if (commit) {
+      int newest = (ring->write + layer->ring_depth - 1) % layer->ring_depth;
+      const uint8_t *input = stream->slots[l] + (size_t)newest * slot_size(layer);
+      const uint8_t *state = gru_state(model, stream, l, rings);
+      int before_start = rings[l + 1].steps == 0;
+      for (int i = 0; i < layer->in_ch; i++)
+        if (!input[i])
+          out->figure_dead[0][i >> 6] |= 1ull << (i & 63);
+      for (int u = 0; u < layer->out_ch; u++) {
+        int bit = layer->in_ch + u;
+        if (before_start || !state[u])
+          out->figure_dead[0][bit >> 6] |= 1ull << (bit & 63);
+      }
+      for (int pass = 1; pass < out->passes; pass++)
+        memcpy(out->figure_dead[pass], out->figure_dead[0], sizeof *out->figure_dead);
+    }
+    apply_skip(out, zero_skip);
+    count_passes(layer, out);
+    if (commit) {
+      int h_dead = 1;
+      for (int u = 0; u < layer->out_ch; u++)
+        h_dead &= is_dead(out->dead[0], layer->in_ch + u);
+      out->gru.h_all_dead += (uint64_t)h_dead;
+    }
     return;
   default:
     start_passes(layer, out, layer->passes);
@@ -1360,7 +1727,7 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
         state->steps++;
       run = !(layer->sx2 && state->phase);
       state->phase ^= layer->sx2;
-    } else if (layer->kind == TVM_ENG_KIND_FC && state->steps > 0) {
+    } else if (layer->kind == TVM_ENG_KIND_FC && layer->last && state->steps > 0) {
       run = 1;
     }
     received = run;
@@ -1370,10 +1737,10 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
     out->ran = 1;
     size_t bytes = out_step_size(layer);
     if (commit)
-      stream_layer(model, stream, l, state, step);
+      stream_layer(model, stream, l, ring, step, &out->gru);
     else
       memset(step, 0, bytes);
-    stream_terms(model, stream, l, state, commit, result->zero_skip, out);
+    stream_terms(model, stream, l, ring, commit, result->zero_skip, out);
     add_counts(result, out);
 
     int buf, word;
@@ -1432,7 +1799,8 @@ int tvm_eng_stream_hop(const tvm_eng_model *model, tvm_eng_stream *stream,
 }
 
 /* Full-mode computation of the causal network over every recorded frame: planes as wide as
-   the stream, left padding KW - 1, GAPOOL and TPOOL per step, and each FC on the newest step
+   the stream, left padding KW - 1, GAPOOL, TPOOL and an FC that is not the last per step, a
+   GRU as a sequential scan over its input steps from h = 0, and a last FC on the newest step
    of its input at every hop. Returns the number of mismatches with the streamed results. */
 int tvm_eng_stream_check(const tvm_eng_model *model, const tvm_eng_stream *stream, char *message,
                          size_t size)
@@ -1459,20 +1827,32 @@ int tvm_eng_stream_check(const tvm_eng_model *model, const tvm_eng_stream *strea
     const tvm_eng_layer *layer = &model->layer[l];
     int kind = layer->kind, out_height = 1, out_width = width;
     int sx = layer->sx2 ? 2 : 1, sy = layer->sy2 ? 2 : 1;
-    if (kind == TVM_ENG_KIND_FC)
+    int every_hop = kind == TVM_ENG_KIND_FC && layer->last;
+    if (every_hop)
       out_width = frames;
     else if (!layer->out_vector)
       out_height = height / sy;
-    if (kind != TVM_ENG_KIND_FC)
+    if (!every_hop)
       out_width = (width + sx - 1) / sx;
     for (int n = 0; n < frames; n++)
-      count_out[n] = kind == TVM_ENG_KIND_FC ? (count_in[n] > 0 ? n + 1 : 0)
-                                             : (count_in[n] + sx - 1) / sx;
+      count_out[n] = every_hop ? (count_in[n] > 0 ? n + 1 : 0) : (count_in[n] + sx - 1) / sx;
     int8_t *output = (int8_t *)calloc((size_t)layer->out_ch * out_height * out_width, 1);
     int taps = layer->kh * layer->kw;
     int dense = kind == TVM_ENG_KIND_CONV || kind == TVM_ENG_KIND_PWCONV;
 
-    for (int c = 0; c < layer->out_ch; c++)
+    if (kind == TVM_ENG_KIND_GRU) {
+      int8_t x_step[TVM_ENG_MAX_CH], h[TVM_ENG_GRU_UNITS_MAX] = {0}, h_next[TVM_ENG_GRU_UNITS_MAX];
+      for (int x = 0; x < out_width; x++) {
+        for (int i = 0; i < layer->in_ch; i++)
+          x_step[i] = input[(size_t)i * width + x];
+        gru_step(layer->in_ch, layer->out_ch, x_step, h, layer->weights, layer->bias, layer->mult,
+                 layer->shift, h_next, NULL, NULL);
+        for (int u = 0; u < layer->out_ch; u++)
+          output[(size_t)u * out_width + x] = h[u] = h_next[u];
+      }
+    }
+
+    for (int c = 0; c < layer->out_ch && kind != TVM_ENG_KIND_GRU; c++)
       for (int y = 0; y < out_height; y++)
         for (int x = 0; x < out_width; x++) {
           int64_t acc = 0;
@@ -1483,10 +1863,11 @@ int tvm_eng_stream_check(const tvm_eng_model *model, const tvm_eng_stream *strea
             for (int back = 0; back < layer->tpool_n && back <= x; back++)
               acc += input[(size_t)c * width + x - back];
           } else if (kind == TVM_ENG_KIND_FC) {
-            if (count_in[x] == 0)
+            int source = every_hop ? count_in[x] - 1 : x;
+            if (source < 0)
               continue;
             for (int i = 0; i < layer->in_ch; i++)
-              acc += layer->weights[c * layer->in_ch + i] * input[(size_t)i * width + count_in[x] - 1];
+              acc += layer->weights[c * layer->in_ch + i] * input[(size_t)i * width + source];
           } else {
             for (int ic = dense ? 0 : c; ic <= (dense ? layer->in_ch - 1 : c); ic++)
               for (int tap = 0; tap < taps; tap++) {

@@ -31,14 +31,35 @@ enum {
   TVM_ENG_KIND_AVGPOOL = 3,
   TVM_ENG_KIND_GAPOOL = 4,
   TVM_ENG_KIND_FC = 5,
-  TVM_ENG_KIND_TPOOL = 6
+  TVM_ENG_KIND_TPOOL = 6,
+  TVM_ENG_KIND_GRU = 7
 };
 
 #define TVM_ENG_RING_DEPTH_MAX 64
 #define TVM_ENG_TPOOL_MAX 64
 #define TVM_ENG_HOPS_MAX 65535
 
-enum { TVM_ENG_CLAMP_NONE = 0, TVM_ENG_CLAMP_RELU = 1, TVM_ENG_CLAMP_RELU6 = 2 };
+enum {
+  TVM_ENG_CLAMP_NONE = 0,
+  TVM_ENG_CLAMP_RELU = 1,
+  TVM_ENG_CLAMP_RELU6 = 2,
+  TVM_ENG_CLAMP_GATE = 3
+};
+
+/* GRU layers: units, gate values with 8 fraction bits, passes in engine order */
+#define TVM_ENG_GRU_UNITS_MAX 64
+#define TVM_ENG_GATE_MIN (-2048)
+#define TVM_ENG_GATE_MAX 2047
+enum {
+  TVM_ENG_GRU_R = 0,
+  TVM_ENG_GRU_Z = 1,
+  TVM_ENG_GRU_NH = 2,
+  TVM_ENG_GRU_NX = 3,
+  TVM_ENG_GRU_PASSES = 4
+};
+
+/* Dead-input masks: up to 256 channels, or I + H elements of a GRU */
+#define TVM_ENG_MASK_WORDS 5
 
 /* Error codes as in ERR_STATUS */
 enum {
@@ -49,7 +70,7 @@ enum {
 };
 
 typedef struct {
-  int kind, kh, kw, sy2, sx2, pad_y, pad_x, clamp, relu6_max;
+  int kind, kh, kw, sy2, sx2, pad_y, pad_x, clamp, relu6_max, w8;
   int in_ch, out_ch;
   uint32_t w_offset, w_bytes, p_offset;
 
@@ -61,7 +82,8 @@ typedef struct {
   int out_words;
   int tiles;
   int filter_size;
-  int8_t *weights;        /* dense, [oc][filter position] or FC [oc][ic] */
+  int8_t *weights;        /* dense, [oc][filter position], FC [oc][ic], GRU [block][unit] */
+  int records;            /* parameter records, 4 H for a GRU */
   int32_t bias[TVM_ENG_MAX_CH];
   uint32_t mult[TVM_ENG_MAX_CH];
   int shift[TVM_ENG_MAX_CH];
@@ -91,11 +113,16 @@ typedef struct {
 
 /* One term of the wdec stream, or an end-of-pass token */
 typedef struct {
-  uint8_t eop, neg, shift, first, last, dense;
+  uint8_t eop, neg, shift, first, last, dense, h;
   uint16_t oc, ic, tap, empty;
   uint64_t lane_nz, lane_neg;
   uint8_t lane_shift[TVM_ENG_LANES];
 } tvm_eng_term;
+
+/* GRU events of one run, for the cover points */
+typedef struct {
+  uint64_t steps, h_all_dead, gate_low, gate_high, index_zero, index_top, out_low, out_high;
+} tvm_eng_gru_cover;
 
 typedef struct {
   int ran;                        /* streaming: the layer ran in this hop */
@@ -112,8 +139,9 @@ typedef struct {
   int pass_terms;                 /* entries of one wdec pass incl. EOP (0 for pooling) */
   int passes;
   tvm_eng_term *pass;             /* one pass with every input live */
-  uint64_t (*dead)[TVM_ENG_MAX_CH / 64]; /* dead input mask of each pass, bit c of word c / 64 */
-  uint64_t (*figure_dead)[TVM_ENG_MAX_CH / 64]; /* inputs the live-term figure counts dead */
+  uint64_t (*dead)[TVM_ENG_MASK_WORDS]; /* dead input mask of each pass, bit c of word c / 64 */
+  uint64_t (*figure_dead)[TVM_ENG_MASK_WORDS]; /* inputs the live-term figure counts dead */
+  tvm_eng_gru_cover gru;
 } tvm_eng_layer_out;
 
 /* A run that stops at a stream error has n_layers up to the failing layer and no logits */
@@ -191,6 +219,29 @@ int tvm_eng_stream_layer(const tvm_eng_model *model);
 int tvm_eng_csd(int weight, int neg[2], int shift[2]);
 int tvm_eng_requant(int64_t acc, int32_t bias, uint32_t mult, int shift, int clamp, int relu6_max);
 
+/* INT8 canonical-signed-digit form: digit[k] of bit k in {-1, 0, +1}, returns the nonzero count */
+int tvm_eng_csd8(int weight, int digit[8]);
+
+/* Gate stage of a GRU unit: table index of a gate value, the two tables over a signed index,
+   and h' from the requantized gate values g_r, g_z, b (NH), a (NX) and the state h */
+int tvm_eng_gate_index(int value);
+int tvm_eng_gate_sigmoid(int index);
+int tvm_eng_gate_tanh(int index);
+int tvm_eng_gate_step(int g_r, int g_z, int b, int a, int h);
+
+/* One GRU step of I inputs and H units. weights holds the dense blocks in image order (R and Z
+   over x then h, NH over h, NX over x), block k at weights + k H, and bias, mult and shift the
+   4 H records, record k H + u for pass k and unit u. gates, when not NULL, receives the 4 H
+   requantized gate values in the same order (g_r, g_z, b, a). Returns 0, or -1 for sizes out
+   of range. */
+int tvm_eng_gru_step(int in_ch, int units, const int8_t *x, const int8_t *h, const int8_t *weights,
+                     const int32_t *bias, const uint32_t *mult, const int *shift, int8_t *h_next,
+                     int32_t *gates);
+
+/* The same step for GRU layer l of a parsed model; -1 when l is not a GRU */
+int tvm_eng_gru_layer_step(const tvm_eng_model *model, int l, const int8_t *x, const int8_t *h,
+                           int8_t *h_next);
+
 /* Layout */
 int tvm_eng_plane_words(const tvm_eng_model *model, int ly, int lx);
 void tvm_eng_plane_to_words(const tvm_eng_model *model, int ly, int lx, const int8_t *plane,
@@ -200,8 +251,12 @@ void tvm_eng_words_to_plane(const tvm_eng_model *model, int ly, int lx, const ui
 void tvm_eng_feature_words(const tvm_eng_model *model, const int8_t map[TVM_ENG_BANDS][TVM_ENG_FRAMES],
                            uint8_t *words);
 
-/* Term stream of one pass, NULL mask for every input live; returns entries incl. EOP */
+/* Term stream of one pass, NULL mask for every input live; returns entries incl. EOP. A GRU
+   has the tv_wdec passes R, Z, NH and NX (0 to 3) and a mask over x_i (bit i) and h_u (bit
+   I + u); every other layer's wdec passes are all alike, so pass is not looked at. */
 int tvm_eng_pass_terms(const tvm_eng_layer *layer, const uint64_t *dead, tvm_eng_term *list);
+int tvm_eng_pass_terms_at(const tvm_eng_layer *layer, int pass, const uint64_t *dead,
+                          tvm_eng_term *list);
 
 /* Decode cycles of one pass over a weight stream by the two-step rule */
 uint32_t tvm_eng_decode_cycles(const uint8_t *stream, uint32_t bytes, int out_ch, int filter_size);
