@@ -13,6 +13,7 @@ import tv_pack  # noqa: E402
 ONNX_VERSION = "1.23.2"
 ONNXRUNTIME_VERSION = "1.31.1"
 TARGET = 0.97
+GRU_DECISIONS_MIN = 200
 
 
 class Graph:
@@ -68,6 +69,34 @@ class Graph:
         high = float(layer.relu6_max) if layer.clamp == tv_pack.CLAMP_RELU6 else 127.0
         return self.node("Clip", [y, self.const(np.float32(low)), self.const(np.float32(high))])
 
+    def gru(self, x, layer):
+        """ONNX GRU over the steps of x [1, I, 1, T], giving h' in codes of 1/128.
+
+        A gate value of the engine is its requantized accumulator, so each gate row of the
+        float weights is the INT8 row times the float scale of its record. The h columns are
+        also scaled by 128 because the float GRU keeps h in [-1, 1].
+        """
+        inputs, units = layer.in_ch, layer.out_ch
+        scale = (layer.mult.astype(np.float64) / np.power(2.0, layer.shift.astype(np.float64))
+                 / 256).reshape(4, units, 1)
+        bias = layer.bias.astype(np.float64).reshape(4, units, 1) * scale
+        w_r, w_z, w_nh, w_nx = (w.astype(np.float64) for w in tv_pack.gru_parts(layer))
+        r, z, nh, nx = (scale[k] for k in (tv_pack.GATE_R, tv_pack.GATE_Z, tv_pack.GATE_NH,
+                                           tv_pack.GATE_NX))
+        # ONNX gate order z, r, h, with b_r and b_z in Wb and b_nh in Rb
+        w = np.concatenate([w_z[:, :inputs] * z, w_r[:, :inputs] * r, w_nx * nx])
+        rec = 128 * np.concatenate([w_z[:, inputs:] * z, w_r[:, inputs:] * r, w_nh * nh])
+        b = np.concatenate([bias[tv_pack.GATE_Z], bias[tv_pack.GATE_R], bias[tv_pack.GATE_NX],
+                            np.zeros((2 * units, 1)), bias[tv_pack.GATE_NH]]).reshape(1, -1)
+        steps = self.node("Transpose", [x], perm=[3, 0, 2, 1])
+        steps = self.node("Reshape", [steps, self.const(np.array([-1, 1, inputs], np.int64))])
+        h = self.node("GRU", [steps, self.const(w[None].astype(np.float32)),
+                              self.const(rec[None].astype(np.float32)),
+                              self.const(b.astype(np.float32))],
+                      hidden_size=units, linear_before_reset=1)
+        h = self.node("Mul", [h, self.const(np.float32(128))])
+        return self.node("Transpose", [h], perm=[1, 3, 2, 0])
+
     def model(self, name, in_shape, out, out_shape):
         from onnx import TensorProto
 
@@ -106,14 +135,17 @@ def stream_graph(model, steps):
     """ONNX graph of a streaming network over `steps` frames, every layer causal.
 
     Output step j of each layer is computed from the frames up to its own hop only, so one run
-    over the whole stream gives the logits of every hop.
+    over the whole stream gives the logits of every hop. A GRU runs over the steps from h = 0.
     """
     g = Graph()
     x = "features"
     height, width, factor = tv_pack.BANDS, steps, 1
-    for layer in model.layers:
+    for index, layer in enumerate(model.layers):
         shape = (1, -1, 1, 1)
-        if layer.kind == tv_pack.FC and factor > 1:
+        if layer.kind == tv_pack.GRU:
+            x = g.gru(x, layer)
+            continue
+        if layer.kind == tv_pack.FC and index == len(model.layers) - 1 and factor > 1:
             # the FC runs in every hop on the newest step, so its input is held over the hops
             hold = np.kron(np.eye(width, dtype=np.float32), np.ones((1, factor), np.float32))
             x = g.node("MatMul", [x, g.const(hold)])
@@ -196,7 +228,9 @@ def check_streams(streams, onnx, onnxruntime):
             raise ValueError(f"{image} is not a streaming model")
         steps = len(stream["frames"])
         factor = decimation(model)
-        held = any(layer.kind == tv_pack.FC for layer in model.layers)
+        held = model.layers[-1].kind == tv_pack.FC
+        recurrent = any(layer.kind == tv_pack.GRU for layer in model.layers)
+        stream_decisions = decisions
         width = -(-steps // factor) * factor
         frames = np.zeros((40, width), np.int64)
         frames[:, :steps] = np.stack(stream["frames"], axis=1)
@@ -232,6 +266,10 @@ def check_streams(streams, onnx, onnxruntime):
                       f"INT8 top class {int(np.argmax(logits))} (logits {logits.tolist()})")
         print(f"stream of {image} on model {stream['model']}: {steps} hops, warm-up "
               f"{model.warmup}")
+        if recurrent and decisions - stream_decisions < GRU_DECISIONS_MIN:
+            raise ValueError(f"{image} on model {stream['model']}: "
+                             f"{decisions - stream_decisions} decisions after warm-up, a GRU"
+                             f" network needs {GRU_DECISIONS_MIN}")
     return decisions, agree
 
 

@@ -2,11 +2,14 @@
 """Tarvisio-KWS model image packer and NumPy integer reference."""
 
 import argparse
+import functools
+import math
 import re
 import struct
 import sys
 import zlib
 from dataclasses import dataclass, field
+from decimal import Decimal, localcontext
 
 import numpy as np
 
@@ -15,12 +18,18 @@ MAX_CLASSES = 16
 BANDS, FRAMES = 40, 64
 WORDS, WORD_BYTES = 768, 64
 IMAGE_MAX = 32768
-CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC, TPOOL = range(7)
-CLAMP_NONE, CLAMP_RELU, CLAMP_RELU6 = range(3)
-KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool"]
-VECTOR_KINDS = (GAPOOL, FC, TPOOL)
+CONV, DWCONV, PWCONV, AVGPOOL, GAPOOL, FC, TPOOL, GRU = range(8)
+CLAMP_NONE, CLAMP_RELU, CLAMP_RELU6, CLAMP_GATE = range(4)
+KIND_NAMES = ["conv", "dwconv", "pwconv", "avgpool", "gapool", "fc", "tpool", "gru"]
+VECTOR_KINDS = (GAPOOL, FC, TPOOL, GRU)
 SKIPPING_KINDS = (CONV, DWCONV, PWCONV)
 RING_DEPTH_MAX, TPOOL_MAX = 64, 64
+W8_BIT = 28
+GRU_UNITS_MAX = 64
+GATE_LOW, GATE_HIGH = -2048, 2047
+TABLE_DEPTH = 512
+# gate passes in record order
+GATE_R, GATE_Z, GATE_NH, GATE_NX = range(4)
 
 CSD = {
     0: [], 1: [(0, 0)], 2: [(0, 1)], 3: [(0, 2), (1, 0)], 4: [(0, 2)], 5: [(0, 2), (0, 0)],
@@ -71,6 +80,7 @@ class Layer:
     tpool_n: int = 0
     out_base: int = 0
     out_buf: int = 0
+    w8: int = 0
 
     @property
     def taps(self):
@@ -89,6 +99,17 @@ class Layer:
     @property
     def weighted(self):
         return self.kind in (CONV, DWCONV, PWCONV, FC)
+
+    @property
+    def records(self):
+        return 4 * self.out_ch if self.kind == GRU else self.out_ch
+
+    @property
+    def elements(self):
+        """Dense elements: FC inputs, or the R, Z, NH and NX elements of a GRU in area order."""
+        if self.kind == GRU:
+            return 3 * (self.in_ch + self.out_ch)
+        return self.in_ch
 
 
 @dataclass
@@ -253,13 +274,51 @@ def encode_dense(weights):
     return bytes(area)
 
 
+def block_bytes(lanes):
+    return 32 if lanes <= 32 else 64
+
+
+def encode_dense8(weights):
+    """INT8 blocks of a [outputs, elements] array in the order group, element."""
+    out_ch, elements = weights.shape
+    area = bytearray()
+    for first in range(0, out_ch, 64):
+        lanes = min(64, out_ch - first)
+        block = np.zeros((elements, block_bytes(lanes)), dtype=np.uint8)
+        block[:, :lanes] = (weights[first:first + lanes].T & 255).astype(np.uint8)
+        area += block.tobytes()
+    return bytes(area)
+
+
+def decode_dense8(data, offset, out_ch, elements):
+    weights = np.zeros((out_ch, elements), dtype=np.int64)
+    for first in range(0, out_ch, 64):
+        lanes = min(64, out_ch - first)
+        width = block_bytes(lanes)
+        start = offset + 64 * elements * (first // 64)
+        block = np.frombuffer(data, np.int8, elements * width, start)
+        weights[first:first + lanes] = block.reshape(elements, width)[:, :lanes].T
+    return weights
+
+
+def dense_bytes(kind, in_ch, out_ch, w8):
+    """Size of the dense area of an FC or GRU layer."""
+    if kind == GRU:
+        return 3 * (in_ch + out_ch) * block_bytes(out_ch)
+    groups = -(-out_ch // 64)
+    if not w8:
+        return 32 * groups * in_ch
+    return 64 * in_ch * (groups - 1) + block_bytes(out_ch - 64 * (groups - 1)) * in_ch
+
+
 # Image
 
 def descriptor(layer):
     if not 0 <= layer.relu6_max <= 127:
         raise ValueError(f"RELU6_MAX {layer.relu6_max} is outside 0 to 127")
     bits = (layer.kind | layer.kh << 4 | layer.kw << 7 | layer.sy2 << 10 | layer.sx2 << 11
-            | layer.pad_y << 12 | layer.pad_x << 15 | layer.clamp << 18 | layer.relu6_max << 20)
+            | layer.pad_y << 12 | layer.pad_x << 15 | layer.clamp << 18 | layer.relu6_max << 20
+            | layer.w8 << W8_BIT)
     word = struct.pack("<IBBH", bits, layer.in_ch - 1, layer.out_ch - 1, 0)
     word += struct.pack("<HHH", layer.w_offset, layer.w_bytes, layer.p_offset)
     word = word.ljust(16, b"\0") + struct.pack("<Q", ring_fields(layer))
@@ -293,9 +352,13 @@ def param_record(bias, mult, shift):
 def pack(model):
     body = bytearray(32 * (1 + len(model.layers)))
     for layer in model.layers:
-        if layer.kind == FC:
+        if layer.kind in (FC, GRU):
             body.extend(b"\0" * (-len(body) % 32))
-            blob = encode_dense(layer.weights)
+            if layer.kind == GRU:
+                # one lane group, so a GRU past 64 units (a broken image) loses the rest
+                blob = encode_dense8(layer.weights[:GRU_UNITS_MAX])
+            else:
+                blob = encode_dense8(layer.weights) if layer.w8 else encode_dense(layer.weights)
         elif layer.stream is not None:
             blob = layer.stream
         elif layer.weighted:
@@ -308,7 +371,7 @@ def pack(model):
     for layer in model.layers:
         body.extend(b"\0" * (-len(body) % 8))
         layer.p_offset = len(body)
-        for c in range(layer.out_ch):
+        for c in range(layer.records):
             body.extend(param_record(layer.bias[c], layer.mult[c], layer.shift[c]))
     body.extend(b"\0" * (-len(body) % 8))
     size = len(body) + 8
@@ -340,8 +403,15 @@ def parse(image):
                       sx2=bits >> 11 & 1, pad_y=bits >> 12 & 7, pad_x=bits >> 15 & 7,
                       clamp=bits >> 18 & 3, relu6_max=bits >> 20 & 255, in_ch=in_m1 + 1,
                       out_ch=out_m1 + 1, w_offset=w_offset, w_bytes=w_bytes, p_offset=p_offset,
+                      w8=bits >> W8_BIT & 1,
                       **unpack_ring(struct.unpack_from("<Q", image, 32 * (index + 1) + 16)[0]))
-        if layer.kind == FC:
+        if layer.kind == GRU:
+            layer.weights = np.zeros((layer.out_ch, layer.elements), dtype=np.int64)
+            units = min(layer.out_ch, GRU_UNITS_MAX)
+            layer.weights[:units] = decode_dense8(image, w_offset, units, layer.elements)
+        elif layer.kind == FC and layer.w8:
+            layer.weights = decode_dense8(image, w_offset, layer.out_ch, layer.elements)
+        elif layer.kind == FC:
             area = np.frombuffer(image, np.uint8, 32 * layer.in_ch * ((layer.out_ch + 63) // 64),
                                  w_offset)
             nibbles = np.stack([area & 15, area >> 4], axis=1).reshape(-1, 64).astype(np.int64)
@@ -351,7 +421,7 @@ def parse(image):
         elif layer.weighted:
             layer.weights, _, layer.stream_error = decode_stream(
                 image, w_offset, layer.out_ch, layer.filter_size, w_bytes)
-        records = np.frombuffer(image, "<u8", layer.out_ch, p_offset).astype(object)
+        records = np.frombuffer(image, "<u8", layer.records, p_offset).astype(object)
         bias = np.array([int(r) & 0xFFFFFF for r in records], dtype=np.int64)
         layer.bias = np.where(bias >= 1 << 23, bias - (1 << 24), bias)
         layer.mult = np.array([int(r) >> 24 & 0xFFFFFFFF for r in records], dtype=np.int64)
@@ -369,9 +439,94 @@ def requant(acc, bias, mult, shift, clamp, relu6_max):
     shift = shift.reshape(shape)
     half = np.where(shift > 0, np.left_shift(1, np.maximum(shift - 1, 0)), 0)
     result = np.right_shift(value + half, shift)
+    if clamp == CLAMP_GATE:
+        return np.clip(result, GATE_LOW, GATE_HIGH).astype(np.int64)
     low = -128 if clamp == CLAMP_NONE else 0
     high = relu6_max if clamp == CLAMP_RELU6 else 127
     return np.clip(result, low, high).astype(np.int64)
+
+
+# GRU gate stage
+
+@functools.lru_cache(maxsize=None)
+def gate_tables():
+    """TS and TT from their definition, in 40-digit decimal so that no entry can round the
+    wrong way."""
+    sigmoid, tanh = [], []
+    with localcontext() as context:
+        context.prec = 40
+        for k in range(TABLE_DEPTH):
+            v = Decimal(k) / 64
+            sigmoid.append(min(255, math.floor(256 / (1 + (-v).exp()) + Decimal("0.5"))))
+            e = (-2 * v).exp()
+            tanh.append(min(127, math.floor(128 * (1 - e) / (1 + e) + Decimal("0.5"))))
+    return np.array(sigmoid, dtype=np.int64), np.array(tanh, dtype=np.int64)
+
+
+def table_index(value):
+    return np.right_shift(value + 2, 2)
+
+
+def sigmoid_code(index):
+    ts, _ = gate_tables()
+    entry = ts[np.minimum(np.abs(index), TABLE_DEPTH - 1)]
+    return np.where(index >= 0, entry, 256 - entry)
+
+
+def tanh_code(index):
+    _, tt = gate_tables()
+    entry = tt[np.minimum(np.abs(index), TABLE_DEPTH - 1)]
+    return np.where(index >= 0, entry, -entry)
+
+
+def gru_parts(layer):
+    """Weight blocks of the R, Z, NH and NX passes, [H, elements] each."""
+    inputs, units = layer.in_ch, layer.out_ch
+    both = inputs + units
+    w = layer.weights
+    return (w[:, :both], w[:, both:2 * both], w[:, 2 * both:2 * both + units],
+            w[:, 2 * both + units:])
+
+
+def gru_accs(layer, x, h):
+    w_r, w_z, w_nh, w_nx = gru_parts(layer)
+    xh = np.concatenate([x, h])
+    return [w_r @ xh, w_z @ xh, w_nh @ h, w_nx @ x]
+
+
+def gate_values(layer, accs):
+    units = layer.out_ch
+    return [requant(acc, layer.bias[k * units:(k + 1) * units],
+                    layer.mult[k * units:(k + 1) * units], layer.shift[k * units:(k + 1) * units],
+                    CLAMP_GATE, 0) for k, acc in enumerate(accs)]
+
+
+def gate_stage(g_r, g_z, b, a, h):
+    r = sigmoid_code(table_index(g_r))
+    z = sigmoid_code(table_index(g_z))
+    s = 256 * a + r * b
+    n = tanh_code(np.right_shift(s + 512, 10))
+    return n + np.right_shift(z * (h - n) + 128, 8)
+
+
+def gru_step(layer, x, h):
+    g_r, g_z, b, a = gate_values(layer, gru_accs(layer, x, h))
+    return gate_stage(g_r, g_z, b, a, h)
+
+
+def gru_scan(layer, x, keep_accs=False):
+    """h' of every input step [I, T] from h = 0, and the gate accumulators when asked."""
+    x = np.asarray(x, dtype=np.int64).reshape(layer.in_ch, -1)
+    h = np.zeros(layer.out_ch, dtype=np.int64)
+    out = np.zeros((layer.out_ch, x.shape[1]), dtype=np.int64)
+    accs = []
+    for t in range(x.shape[1]):
+        step = gru_accs(layer, x[:, t], h)
+        if keep_accs:
+            accs.append(step)
+        h = gate_stage(*gate_values(layer, step), h)
+        out[:, t] = h
+    return (out, accs) if keep_accs else out
 
 
 def conv_acc(layer, planes):
@@ -426,6 +581,11 @@ def forward(model, feature_map, keep_acc=False):
     x = np.asarray(feature_map, dtype=np.int64).reshape(1, BANDS, -1)
     outputs = []
     for layer in model.layers:
+        if layer.kind == GRU:
+            y = gru_scan(layer, x).reshape((layer.out_ch,) + x.shape[1:])
+            outputs.append((y, None))
+            x = y
+            continue
         acc = stream_layer_acc(layer, x) if model.stream else layer_acc(layer, x)
         y = requant(acc, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
         outputs.append((y, acc if keep_acc else None))
@@ -466,21 +626,29 @@ def step_words(model, ly, channels, vector):
     return -(-((1 << ly) * channels * (BANDS >> model.ly0)) // 64)
 
 
-def allocate_rings(model, bitmaps=True):
+def allocate_rings(model, bitmaps=True, gru_same=True):
     """Ring fields of every layer, alternating buffers from buffer 0, and the footprint. The
-    input ring of every convolution carries a bitmap word per slot unless bitmaps is off."""
+    input ring of every convolution carries a bitmap word per slot unless bitmaps is off. A
+    GRU's output ring stays in the buffer of its input ring and holds at least two slots,
+    because the previous slot is the state."""
     end = [0, 0]
     ly, channels, vector = model.ly0, 1, False
-    for index, layer in enumerate(model.layers):
-        layer.ring_buf = index & 1
+    buf, previous = 0, None
+    for layer in model.layers:
+        if previous is not None and not (gru_same and previous.kind == GRU):
+            buf ^= 1
+        layer.ring_buf = buf
         layer.ring_bitmap = int(bitmaps and layer.kind in SKIPPING_KINDS)
         layer.ring_words = step_words(model, ly, channels, vector) + layer.ring_bitmap
         layer.ring_depth = layer.tpool_n if layer.kind == TPOOL else layer.kw
+        if previous is not None and previous.kind == GRU:
+            layer.ring_depth = max(layer.ring_depth, 2)
         layer.ring_base = end[layer.ring_buf]
         end[layer.ring_buf] += layer.ring_depth * layer.ring_words
         ly, channels, vector = ly - layer.sy2, layer.out_ch, layer.kind in VECTOR_KINDS
+        previous = layer
     last = model.layers[-1]
-    last.out_buf = len(model.layers) & 1
+    last.out_buf = buf ^ 1
     last.out_base = end[last.out_buf]
     end[last.out_buf] += -(-last.out_ch // 64)
     model.foot = tuple(end)
@@ -506,12 +674,13 @@ def stream_warmup(model, limit=65535):
                 del ring[:-max(layer.ring_depth, 1)]
                 run = not (layer.sx2 and phase[index])
                 phase[index] ^= layer.sx2
-            elif layer.kind == FC and ring:
+            elif layer.kind == FC and index == len(layers) - 1 and ring:
                 run = True
             incoming = None
             if run:
+                # a GRU's zero initial state is its defined start, so it reads one step
                 span = (layer.tpool_n if layer.kind == TPOOL else
-                        1 if layer.kind in (GAPOOL, FC) else layer.kw)
+                        1 if layer.kind in (GAPOOL, FC, GRU) else layer.kw)
                 incoming = min(ring[-span:]) if len(ring) >= span else -1
         if incoming is not None and incoming >= 0:
             return hop
@@ -565,16 +734,20 @@ def layer_writes(model, outputs):
 
 def stream_logits(model, frames):
     """Logits of every hop of a stream of frames [T, 40] by the causal network on the step
-    axis, None for a hop in which the last layer does not run. An FC layer reads the newest
-    step of its input at every hop."""
+    axis, None for a hop in which the last layer does not run. The last layer, when it is an
+    FC, reads the newest step of its input at every hop. Every other layer, an FC or GRU
+    included, makes one output step per input step."""
     frames = np.asarray(frames, dtype=np.int64)
     hops = frames.shape[0]
     x = frames.T.reshape(1, BANDS, hops)
     count = np.arange(1, hops + 1)
-    for layer in model.layers:
-        if layer.kind == FC:
+    for index, layer in enumerate(model.layers):
+        if layer.kind == FC and index == len(model.layers) - 1:
             x = x[:, count - 1]
             count = np.arange(1, hops + 1)
+        if layer.kind == GRU:
+            x = gru_scan(layer, x)
+            continue
         acc = stream_layer_acc(layer, x)
         if layer.sx2:
             count = (count + 1) // 2
@@ -712,6 +885,11 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
     xs = [np.asarray(m, dtype=np.int64).reshape(1, BANDS, -1) for m in maps]
     held = np.zeros(0, dtype=np.int64)
     for layer in model.layers:
+        if layer.kind == GRU:
+            calibrate_gru(layer, xs, rng)
+            xs = [gru_scan(layer, x).reshape((layer.out_ch,) + x.shape[1:]) for x in xs]
+            held = np.zeros(0, dtype=np.int64)
+            continue
         accs = [(stream_layer_acc if model.stream else layer_acc)(layer, x) for x in xs]
         chosen = layer.dead if layer.dead is not None else np.zeros(0, dtype=np.int64)
         if layer.fixed:
@@ -758,6 +936,73 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
               for a in accs]
     return model
+
+
+GATE_PEAK = 3.0
+GATE_ROUNDS = 3
+
+
+def calibrate_gru(layer, xs, rng):
+    """Records of the four gate passes. Each unit's scale puts the 99.9th percentile of its
+    accumulators over the calibration steps at GATE_PEAK, well inside the GATE range of 8. The
+    state depends on the scales, so the scan is repeated a few times."""
+    units = layer.out_ch
+    # bias of each pass in gate units
+    offsets = rng.normal(0, 0.5, (4, units))
+    layer.bias = np.zeros(4 * units, dtype=np.int64)
+    layer.mult = np.zeros(4 * units, dtype=np.int64)
+    layer.shift = np.zeros(4 * units, dtype=np.int64)
+    for _ in range(GATE_ROUNDS):
+        steps = []
+        for x in xs:
+            steps += gru_scan(layer, x, keep_accs=True)[1]
+        for k in range(4):
+            accs = np.stack([step[k] for step in steps], axis=1).astype(np.float64)
+            if accs.shape[1] > 16:
+                peak = np.percentile(np.abs(accs), 99.9, axis=1)
+            else:
+                peak = np.abs(accs).max(axis=1)
+            scale = 256 * GATE_PEAK / np.maximum(peak, 1.0)
+            rows = slice(k * units, (k + 1) * units)
+            layer.bias[rows] = np.clip(np.round(256 * offsets[k] / scale), -(1 << 23),
+                                       (1 << 23) - 1)
+            for u in range(units):
+                layer.mult[k * units + u], layer.shift[k * units + u] = split_multiplier(scale[u])
+
+
+def quantize_gru(w_ih, w_hh, b_ih, b_hh, x_scale):
+    """INT8 GRU layer from a float GRU in PyTorch form: w_ih [3H, I], w_hh [3H, H], b_ih and
+    b_hh [3H], gates r, z and n in that order. Inputs are codes of scale x_scale and h is in
+    units of 1/128. The x and h weights of one gate row share the row's accumulator scale."""
+    units, inputs = w_hh.shape[1], w_ih.shape[1]
+    w_ir, w_iz, w_in = np.split(np.asarray(w_ih, np.float64) * x_scale, 3)
+    w_hr, w_hz, w_hn = np.split(np.asarray(w_hh, np.float64) / 128, 3)
+    b_ir, b_iz, b_in = np.split(np.asarray(b_ih, np.float64), 3)
+    b_hr, b_hz, b_hn = np.split(np.asarray(b_hh, np.float64), 3)
+    passes = [(np.hstack([w_ir, w_hr]), b_ir + b_hr), (np.hstack([w_iz, w_hz]), b_iz + b_hz),
+              (w_hn, b_hn), (w_in, b_in)]
+    layer = Layer(kind=GRU, in_ch=inputs, out_ch=units, clamp=CLAMP_GATE, w8=1)
+    blocks, bias, mult, shift = [], [], [], []
+    for rows, offsets in passes:
+        step = np.maximum(np.abs(rows).max(axis=1), 1e-12) / 127
+        blocks.append(np.round(rows / step[:, None]).astype(np.int64))
+        bias += list(np.clip(np.round(offsets / step), -(1 << 23), (1 << 23) - 1).astype(np.int64))
+        for value in step:
+            m, sh = split_multiplier(256 * value)
+            mult.append(m)
+            shift.append(sh)
+    layer.weights = np.hstack(blocks)
+    layer.bias = np.array(bias, dtype=np.int64)
+    layer.mult = np.array(mult, dtype=np.int64)
+    layer.shift = np.array(shift, dtype=np.int64)
+    return layer
+
+
+def gate_saturation(layer, x):
+    """Fraction of gate values at the ends of the GATE range over a scan of input steps."""
+    _, steps = gru_scan(layer, x, keep_accs=True)
+    values = np.concatenate([np.concatenate(gate_values(layer, step)) for step in steps])
+    return float(np.mean((values <= GATE_LOW) | (values >= GATE_HIGH)))
 
 
 def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False,
@@ -1379,6 +1624,183 @@ def stream_decimate_model(seed=1, sparsity=0.5, classes=None, **options):
 BUILDERS["stream_decimate"] = stream_decimate_model
 
 
+# INT8 dense layers and GRU networks
+
+EXTREME_WEIGHTS = (-128, 127, 85, -86, 107, -107)
+
+
+def int8_weights(rng, shape):
+    return rng.integers(-128, 128, size=shape).astype(np.int64)
+
+
+def fc8_layer(rng, in_ch, out_ch, clamp=CLAMP_NONE):
+    layer = Layer(kind=FC, in_ch=in_ch, out_ch=out_ch, clamp=clamp, w8=1)
+    layer.weights = int8_weights(rng, (out_ch, in_ch))
+    return layer
+
+
+GRU_RECURRENT_MAX = 32
+
+
+def gru_layer(rng, inputs, units):
+    """Full-range INT8 weights on x. The weights on h are kept small, so that the state
+    forgets and a rounding step in it dies out instead of changing the decisions for good."""
+    layer = Layer(kind=GRU, in_ch=inputs, out_ch=units, clamp=CLAMP_GATE, w8=1)
+    layer.weights = int8_weights(rng, (units, 3 * (inputs + units)))
+    both = inputs + units
+    recurrent = np.zeros(layer.weights.shape[1], dtype=bool)
+    for start in (inputs, both + inputs, 2 * both):
+        recurrent[start:start + units] = True
+    layer.weights[:, recurrent] = rng.integers(-GRU_RECURRENT_MAX, GRU_RECURRENT_MAX + 1,
+                                               (units, 3 * units))
+    return layer
+
+
+def plant_extreme(layers):
+    """Each extreme value once per lane of every INT8 layer, at elements spread over the
+    whole area, so every pass of a GRU gets some."""
+    for layer in layers:
+        if not layer.w8:
+            continue
+        lanes, elements = layer.weights.shape
+        stride = elements // len(EXTREME_WEIGHTS) + 1
+        for lane in range(lanes):
+            for k, value in enumerate(EXTREME_WEIGHTS):
+                layer.weights[lane, (7 * lane + k * stride) % elements] = value
+
+
+def stream_front(rng, sparsity):
+    """Layer 0 of the reference streaming network and a per-step GAPOOL."""
+    return [stream_layer(rng, CONV, 1, 64, stride=(2, 2), sparsity=sparsity),
+            Layer(kind=GAPOOL, in_ch=64, out_ch=64)]
+
+
+def image_bytes(model):
+    """Size that pack() gives the model, without encoding the dense areas."""
+    size = 32 * (1 + len(model.layers))
+    for layer in model.layers:
+        if layer.kind in (FC, GRU):
+            size += -size % 32 + dense_bytes(layer.kind, layer.in_ch, layer.out_ch, layer.w8)
+        elif layer.stream is not None:
+            size += len(layer.stream)
+        elif layer.weighted:
+            size += len(encode_stream(layer.weights, layer.tail_escape))
+    for layer in model.layers:
+        size += -size % 8 + 8 * layer.records
+    return size + -size % 8 + 8
+
+
+def gru_layers(rng, sparsity, classes, inputs, units, front_fc=False, bad=None):
+    """Layer 0, GAPOOL, an INT8 FC to the GRU's inputs when they are not 64 or front_fc is
+    set, the GRU and an INT8 FC to the classes. `bad` gives the variants that break one rule."""
+    layers = stream_front(rng, sparsity)
+    if front_fc or inputs != 64:
+        layers.append(fc8_layer(rng, 64, inputs))
+    layers.append(gru_layer(rng, inputs, units))
+    if bad != "gru_last":
+        layers.append(fc8_layer(rng, units, classes))
+    return layers
+
+
+def gru_model(seed=1, sparsity=0.5, classes=None, gru_i=64, gru_h=64, front_fc=False,
+              fc8_extreme=False, bad_gru=None, **options):
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    if bad_gru == "gru_h65":
+        gru_h = 65
+    elif not 1 <= gru_h <= GRU_UNITS_MAX:
+        raise ValueError(f"a GRU has 1 to {GRU_UNITS_MAX} hidden units, not {gru_h}")
+    if bad_gru == "gru_last":
+        gru_h = classes
+    if gru_i == "max":
+        gru_i = gru_inputs_max(seed, sparsity, classes, gru_h, front_fc)
+    gru_i = int(gru_i)
+    if not 1 <= gru_i <= 256:
+        raise ValueError(f"a GRU has 1 to 256 inputs, not {gru_i}")
+    layers = gru_layers(rng, sparsity, classes, gru_i, gru_h, front_fc, bad_gru)
+    apply_options(layers, rng, **options)
+    if fc8_extreme:
+        plant_extreme(layers)
+    model = Model(layers=layers, n_classes=classes, ly0=1, lx0=0, stream=1)
+    size = image_bytes(model)
+    if size > IMAGE_MAX:
+        raise ValueError(f"a GRU of {gru_i} inputs and {gru_h} units makes an image of {size}"
+                         f" bytes, past the {IMAGE_MAX} of a slot")
+    if bad_gru == "gru_full":
+        # layer 0 as the full-recompute reference model has it
+        layers[0].pad_x, model.lx0, model.stream = 1, 1, 0
+        return calibrate(model, rng, calibration_maps(rng))
+    model = stream_finish(model, rng)
+    if bad_gru == "gru_plane":
+        # a 1 x 1 average pooling in place of GAPOOL hands the GRU a plane
+        layers[1].kind, layers[1].clamp = AVGPOOL, CLAMP_NONE
+        allocate_rings(model)
+    elif bad_gru == "gru_ring_buf":
+        allocate_rings(model, gru_same=False)
+    return model
+
+
+def gru_inputs_max(seed, sparsity, classes, units, front_fc=False):
+    """Largest I whose image fits a slot, for the given H."""
+    front = stream_front(np.random.default_rng(seed), sparsity)
+    for inputs in range(256, 0, -1):
+        layers = list(front)
+        if front_fc or inputs != 64:
+            layers.append(Layer(kind=FC, in_ch=64, out_ch=inputs, w8=1))
+        layers += [Layer(kind=GRU, in_ch=inputs, out_ch=units, w8=1),
+                   Layer(kind=FC, in_ch=units, out_ch=classes, w8=1)]
+        if image_bytes(Model(layers=layers, n_classes=classes)) <= IMAGE_MAX:
+            return inputs
+    raise ValueError(f"no GRU of {units} units fits a slot")
+
+
+def fc8_stream_model(seed=1, sparsity=0.5, classes=None, fc8_out=12, fc8_extreme=False,
+                     **options):
+    """Layer 0, GAPOOL and an INT8 FC to fc8_out, then an INT8 FC to the classes when
+    fc8_out is not the class count. That hidden FC runs by the convolution rule."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    if not 1 <= fc8_out <= 256:
+        raise ValueError(f"--fc8-out {fc8_out} lies outside 1 to 256")
+    layers = stream_front(rng, sparsity)
+    if fc8_out == classes:
+        layers.append(fc8_layer(rng, 64, classes))
+    else:
+        layers += [fc8_layer(rng, 64, fc8_out, CLAMP_RELU), fc8_layer(rng, fc8_out, classes)]
+    apply_options(layers, rng, **options)
+    if fc8_extreme:
+        plant_extreme(layers)
+    model = Model(layers=layers, n_classes=classes, ly0=1, lx0=0, stream=1)
+    return stream_finish(model, rng)
+
+
+def fc8_full_model(seed=1, sparsity=0.5, classes=12, fc8_extreme=False, **options):
+    """The reference full model with INT8 dense weights in its FC."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 12
+    layers = [conv_layer(CONV, rng, sparsity, 1, 64, stride=1)]
+    for block in range(5):
+        relu6 = block % 2 == 1
+        layers.append(conv_layer(DWCONV, rng, sparsity, 64, 64,
+                                 clamp=CLAMP_RELU6 if relu6 else CLAMP_RELU,
+                                 relu6_max=96 if relu6 else 0))
+        layers.append(conv_layer(PWCONV, rng, sparsity, 64, 64, k=1, clamp=CLAMP_NONE))
+    layers += [Layer(kind=GAPOOL, in_ch=64, out_ch=64), fc8_layer(rng, 64, classes)]
+    apply_options(layers, rng, **options)
+    if fc8_extreme:
+        plant_extreme(layers)
+    model = Model(layers=layers, n_classes=classes, ly0=1, lx0=1)
+    return calibrate(model, rng, calibration_maps(rng))
+
+
+BUILDERS.update({"gru_ref": gru_model,
+                 "gru_g2": lambda **args: gru_model(front_fc=True, gru_h=48, **args),
+                 "gru_shape": gru_model, "fc8_full": fc8_full_model,
+                 "fc8_stream": fc8_stream_model})
+INT8_BUILDERS = ("gru_ref", "gru_g2", "gru_shape", "fc8_full", "fc8_stream")
+GRU_BUILDERS = ("gru_ref", "gru_g2", "gru_shape")
+
+
 # Layer rules, as tv_sched checks them
 
 def check_rules(image):
@@ -1409,7 +1831,7 @@ def check_rules(image):
     rows = BANDS >> ly
     sub_words = -(-rows * (FRAMES >> lx) // 64)
     vector, channels = False, 1
-    end, ring_buf = [0, 0], None
+    end, ring_buf, previous_kind = [0, 0], None, None
     for index in range(n_layers):
         base = 32 * (index + 1)
         bits, in_m1, out_m1 = struct.unpack_from("<IBB", image, base)
@@ -1417,28 +1839,43 @@ def check_rules(image):
         ring = unpack_ring(struct.unpack_from("<Q", image, base + 16)[0])
         kind, kh, kw = bits & 15, bits >> 4 & 7, bits >> 7 & 7
         sy2, sx2, pad_y, pad_x = bits >> 10 & 1, bits >> 11 & 1, bits >> 12 & 7, bits >> 15 & 7
-        clamp, relu6_max = bits >> 18 & 3, bits >> 20 & 255
+        clamp, relu6_max, w8 = bits >> 18 & 3, bits >> 20 & 255, bits >> W8_BIT & 1
         in_ch, out_ch = in_m1 + 1, out_m1 + 1
         last = index == n_layers - 1
-        if kind > TPOOL:
+        if kind > GRU:
             return index, "KIND"
         if kind == TPOOL and not stream:
             return index, "TPOOL in a full model"
+        if kind == GRU and not stream:
+            return index, "GRU in a full model"
         if not (1 <= kh <= 5 and 1 <= kw <= 5):
             return index, "kernel size"
         if pad_y > 4 or pad_x > 4:
             return index, "padding"
-        if clamp == 3:
-            return index, "CLAMP"
+        if clamp == CLAMP_GATE and kind != GRU:
+            return index, "GATE clamp outside a GRU"
+        if w8 and kind not in (FC, GRU):
+            return index, "W8 outside FC and GRU"
         if relu6_max > 127:
             return index, "RELU6_MAX"
         if in_ch != channels:
             return index, "IN_CH differs from the producer"
+        if kind == GRU:
+            if not w8:
+                return index, "GRU without W8"
+            if clamp != CLAMP_GATE:
+                return index, "GRU without the GATE clamp"
+            if out_ch > GRU_UNITS_MAX:
+                return index, "GRU hidden units"
+            if kh != 1 or kw != 1 or sy2 or sx2 or pad_y or pad_x:
+                return index, "GRU kernel"
+            if last:
+                return index, "GRU as the last layer"
         if kind == PWCONV and (kh != 1 or kw != 1 or pad_y or pad_x):
             return index, "pointwise kernel"
         if kind in (DWCONV, AVGPOOL, GAPOOL, TPOOL) and in_ch != out_ch:
             return index, "IN_CH differs from OUT_CH"
-        if (kind in (FC, TPOOL)) != vector:
+        if (kind in (FC, TPOOL, GRU)) != vector:
             return index, "input shape"
         if kind in (FC, TPOOL) and (kh != 1 or kw != 1):
             return index, "FC kernel"
@@ -1450,7 +1887,7 @@ def check_rules(image):
             return index, "stride 2 below level 1"
         out_ly, out_lx = ly - sy2, 0 if stream else lx - sx2
         if stream:
-            failed = check_ring(ring, kind, kw, pad_x, index, ring_buf, end, foot,
+            failed = check_ring(ring, kind, kw, pad_x, index, ring_buf, previous_kind, end, foot,
                                 -(-in_ch // 64) if vector else
                                 -(-((1 << ly) * in_ch * rows) // 64))
             if failed:
@@ -1472,22 +1909,26 @@ def check_rules(image):
                 return index, "input over the footprint"
             if out_words > foot[~index & 1]:
                 return index, "output over the footprint"
-        if p_offset % 8 or p_offset + 8 * out_ch > limit:
+        records = 4 * out_ch if kind == GRU else out_ch
+        if p_offset % 8 or p_offset + 8 * records > limit:
             return index, "P_OFFSET"
-        if kind in (CONV, DWCONV, PWCONV, FC) and w_offset + w_bytes > limit:
+        if kind in (CONV, DWCONV, PWCONV, FC, GRU) and w_offset + w_bytes > limit:
             return index, "weight area"
-        if kind == FC and (w_offset % 32 or w_bytes < 32 * ((out_ch + 63) // 64) * in_ch):
-            return index, "FC dense area"
+        if kind in (FC, GRU) and (w_offset % 32 or
+                                  w_bytes < dense_bytes(kind, in_ch, out_ch, w8)):
+            return index, "FC dense area" if kind == FC else "GRU dense area"
         if last and kind not in ((GAPOOL, FC, TPOOL) if stream else (GAPOOL, FC)):
             return index, "last layer kind"
         if last and out_ch != n_classes:
             return index, "last layer OUT_CH"
         ly, lx, channels, vector = out_ly, out_lx, out_ch, kind in VECTOR_KINDS
+        previous_kind = kind
     return None
 
 
-def check_ring(ring, kind, kw, pad_x, index, previous_buf, end, foot, words):
-    """Streaming rules of one layer's input ring. Moves the running end of its buffer."""
+def check_ring(ring, kind, kw, pad_x, index, previous_buf, previous_kind, end, foot, words):
+    """Streaming rules of one layer's input ring. Moves the running end of its buffer. The
+    output ring of a GRU is checked with its consumer, like every other producer's."""
     depth, buf = ring["ring_depth"], ring["ring_buf"]
     if kind in (CONV, DWCONV, PWCONV, AVGPOOL):
         if pad_x != kw - 1:
@@ -1509,7 +1950,12 @@ def check_ring(ring, kind, kw, pad_x, index, previous_buf, end, foot, words):
         return "RING_WORDS leaves no bitmap word"
     if index == 0 and buf:
         return "ring of layer 0 out of the copy's buffer"
-    if index and buf == previous_buf:
+    if previous_kind == GRU:
+        if depth < 2:
+            return "GRU output ring below 2 slots"
+        if buf != previous_buf:
+            return "GRU output ring in another buffer"
+    elif index and buf == previous_buf:
         return "ring in its producer's buffer"
     if ring["ring_base"] < end[buf]:
         return "ring below the running end"
@@ -1571,6 +2017,17 @@ BAD_RULES = {"kind": "KIND", "kernel": "kernel size", "channels": "IN_CH differs
              "bitmap_gapool": "RING_BITMAP on a layer that does not skip",
              "bitmap_tpool": "RING_BITMAP on a layer that does not skip",
              "bitmap_words": "RING_WORDS leaves no bitmap word"}
+INT8_RULES = {"gru_full": "GRU in a full model", "gru_h65": "GRU hidden units",
+              "w8_conv": "W8 outside FC and GRU", "gru_no_w8": "GRU without W8",
+              "gate_conv": "GATE clamp outside a GRU", "gru_clamp": "GRU without the GATE clamp",
+              "gru_plane": "input shape", "gru_last": "GRU as the last layer",
+              "gru_ring_r1": "GRU output ring below 2 slots",
+              "gru_ring_buf": "GRU output ring in another buffer", "gru_area": "weight area",
+              "fc8_area": "weight area", "gru_kernel": "GRU kernel",
+              "gru_wbytes": "GRU dense area", "fc8_wbytes": "FC dense area"}
+BAD_RULES.update(INT8_RULES)
+# rules that the GRU builders break while they build the network
+GRU_MODEL_RULES = ("gru_full", "gru_h65", "gru_plane", "gru_last", "gru_ring_buf")
 STREAM_RULES = ("stream_lx0", "stream_pad", "stream_depth", "tpool_depth", "ring_overlap",
                 "ring_buffer", "out_buffer", "ring_words", "ring_foot", "bitmap_gapool",
                 "bitmap_tpool", "bitmap_words")
@@ -1660,11 +2117,51 @@ def break_header(model, image, rule):
     return None
 
 
+def break_int8_rule(model, image, rule):
+    """Break one rule of the INT8 dense mode or the GRU in a packed image."""
+    layers = model.layers
+    if rule in GRU_MODEL_RULES:
+        return image
+    kinds = [layer.kind for layer in layers]
+    if rule in ("fc8_area", "fc8_wbytes"):
+        index = next((i for i, layer in enumerate(layers) if layer.kind == FC and layer.w8), None)
+    elif rule in ("w8_conv", "gate_conv"):
+        index = next((i for i, kind in enumerate(kinds) if kind in SKIPPING_KINDS), None)
+    else:
+        index = kinds.index(GRU) if GRU in kinds else None
+    if index is None:
+        raise ValueError(f"--bad {rule} finds no layer to break")
+    bits = struct.unpack_from("<I", image, 32 * (index + 1))[0]
+    if rule == "w8_conv":
+        return set_descriptor(image, index, bits=bits | 1 << W8_BIT)
+    if rule == "gru_no_w8":
+        return set_descriptor(image, index, bits=bits & ~(1 << W8_BIT))
+    if rule in ("gate_conv", "gru_clamp"):
+        clamp = CLAMP_GATE if rule == "gate_conv" else CLAMP_NONE
+        return set_descriptor(image, index, bits=(bits & ~(3 << 18)) | clamp << 18)
+    if rule == "gru_kernel":
+        return set_descriptor(image, index, bits=(bits & ~(7 << 4)) | 3 << 4)
+    if rule == "gru_ring_r1":
+        return set_ring(image, index + 1, ring_depth=1)
+    layer = layers[index]
+    data = bytearray(image[:-8])
+    if rule.endswith("wbytes"):
+        struct.pack_into("<H", data, 32 * (index + 1) + 10, layer.w_bytes - 32)
+    else:
+        # the dense area moved whole past the trailer, W_OFFSET still a multiple of 32
+        limit = len(image) - 8
+        struct.pack_into("<H", data, 32 * (index + 1) + 8,
+                         ((limit - layer.w_bytes) // 32 + 1) * 32)
+    return with_trailer(data)
+
+
 def break_rule(model, image, rule):
     """Break one rule in a packed image. The capacity break is built by the wide network."""
     broken = break_header(model, image, rule)
     if broken is not None:
         return broken
+    if rule in INT8_RULES:
+        return break_int8_rule(model, image, rule)
     layers = model.layers
     later = range(1, len(layers) - 1)
     if rule == "capacity":
@@ -1688,7 +2185,7 @@ def break_rule(model, image, rule):
         field = 1 << 10
     elif rule in ("kind", "tpool_full"):
         index = next(i for i in later if layers[i].kind in (AVGPOOL, DWCONV))
-        field = 7 if rule == "kind" else TPOOL
+        field = GRU + 1 if rule == "kind" else TPOOL
     else:
         index = next(i for i in later if layers[i].kind == DWCONV)
         field = 6 << 4
@@ -1762,6 +2259,13 @@ def break_stream(model, kind, where, seed):
     return image
 
 
+def dense8_terms(layer):
+    """Four term cycles per element and group, and one for a GRU's state pass."""
+    if layer.kind == GRU:
+        return 4 * layer.elements + 1
+    return 4 * layer.elements * -(-layer.out_ch // 64)
+
+
 def stream_terms_per_layer(model):
     """Column terms per layer of a streaming hop in which every layer runs."""
     csd_len = np.vectorize(lambda w: len(CSD[int(w)]))
@@ -1772,6 +2276,8 @@ def stream_terms_per_layer(model):
             counts.append(layer.in_ch << ly)
         elif layer.kind == TPOOL:
             counts.append(layer.tpool_n * -(-layer.in_ch // 64))
+        elif layer.w8 or layer.kind == GRU:
+            counts.append(dense8_terms(layer))
         elif layer.kind == FC:
             lengths = csd_len(layer.weights)
             counts.append(sum(int(np.maximum(lengths[64 * g:64 * g + 64].max(axis=0), 1).sum())
@@ -1799,6 +2305,8 @@ def terms_per_layer(model):
         if layer.kind in (GAPOOL, FC):
             if layer.kind == GAPOOL:
                 counts.append(layer.out_ch * in_words)
+            elif layer.w8:
+                counts.append(dense8_terms(layer))
             else:
                 lengths = csd_len(layer.weights)
                 groups = (layer.out_ch + 63) // 64
@@ -2036,6 +2544,110 @@ def selftest():
     check(plain == pack(reference_model(seed=3, dead_fraction=0.0, dead_seed=9)),
           "a dead fraction of 0 changes the image")
 
+    # gate tables against double precision, and the worked example of the gate stage
+    ts, tt = gate_tables()
+    check(list(ts[[0, 64, 328, 329]]) == [128, 187, 254, 255] and list(ts).index(255) == 329,
+          "sigmoid table ends")
+    check(list(tt[[0, 45, 164, 165]]) == [0, 78, 126, 127] and list(tt).index(127) == 165,
+          "tanh table ends")
+    k = np.arange(TABLE_DEPTH)
+    check(np.array_equal(ts, np.minimum(255, np.floor(256 / (1 + np.exp(-k / 64)) + 0.5)))
+          and np.array_equal(tt, np.minimum(127, np.floor(128 * np.tanh(k / 64) + 0.5))),
+          "gate tables against double precision")
+    check(int(sigmoid_code(table_index(np.array(-512)))) == 31
+          and int(tanh_code(np.array(-45))) == -78, "negative table halves")
+    got = gate_stage(np.array([256]), np.array([-512]), np.array([384]), np.array([-100]),
+                     np.array([50]))
+    check(list(got) == [75], f"gate stage example gives h' {list(got)}, want 75")
+    extremes = gate_stage(np.array([GATE_HIGH, GATE_LOW]), np.array([GATE_LOW, GATE_HIGH]),
+                          np.array([GATE_HIGH, GATE_LOW]), np.array([GATE_HIGH, GATE_LOW]),
+                          np.array([-127, 127]))
+    check(np.all(np.abs(extremes) <= 127), f"h' at the gate extremes {list(extremes)}")
+    got = requant(np.array([5000, -5000]), np.zeros(2, np.int64), np.ones(2, np.int64),
+                  np.zeros(2, np.int64), CLAMP_GATE, 0)
+    check(list(got) == [GATE_HIGH, GATE_LOW], "GATE clamp")
+
+    # INT8 dense layout: area sizes and block positions of the specification
+    check(dense_bytes(FC, 64, 12, 1) == 2048 and dense_bytes(FC, 48, 130, 1) == 7680
+          and dense_bytes(GRU, 64, 64, 1) == 24576, "INT8 dense area sizes")
+    weights = np.random.default_rng(5).integers(-128, 128, (130, 48))
+    weights[70, 5], weights[129, 47] = -128, 127
+    area = encode_dense8(weights)
+    check(len(area) == 7680 and area[64 * 48 + 64 * 5 + 6] == 0x80
+          and area[2 * 64 * 48 + 32 * 47 + 1] == 127, "INT8 block positions")
+    check(np.array_equal(decode_dense8(area, 0, 130, 48), weights), "INT8 dense round trip")
+
+    # INT8 and GRU networks: legal, sized and allocated as specified
+    model = gru_model(seed=3)
+    image = pack(model)
+    back = parse(image)
+    check(check_rules(image) is None and model.foot == (9, 21) and model.warmup == 2
+          and 29000 < len(image) <= 31000,
+          f"reference GRU network: {check_rules(image)}, {model.foot}, warm-up {model.warmup},"
+          f" {len(image)} bytes")
+    gru = back.layers[2]
+    check(gru.kind == GRU and gru.w8 and gru.clamp == CLAMP_GATE and gru.w_bytes == 24576
+          and np.array_equal(gru.weights, model.layers[2].weights)
+          and np.array_equal(gru.bias, model.layers[2].bias)
+          and np.array_equal(gru.mult, model.layers[2].mult), "GRU round trip")
+    check([layer.ring_depth for layer in back.layers] == [3, 1, 1, 2]
+          and [layer.ring_buf for layer in back.layers] == [0, 1, 0, 0]
+          and (back.layers[-1].out_buf, back.layers[-1].out_base) == (1, 20),
+          "rings of the reference GRU network")
+    frames = np.concatenate(calibration_maps(np.random.default_rng(12), 2), axis=1)
+    saturated = gate_saturation(model.layers[2], forward(model, frames)[1][0])
+    check(saturated < 0.01, f"{100 * saturated:.2f}% of gate values saturate")
+    for units in (1, 32, 33, 63, 64):
+        for inputs in (1, "max"):
+            model = gru_model(seed=3, gru_i=inputs, gru_h=units)
+            image = pack(model)
+            check(check_rules(image) is None and len(image) <= IMAGE_MAX
+                  and len(image) == image_bytes(model), f"gru_shape I {inputs} H {units}")
+    try:
+        gru_model(seed=3, gru_i=gru_inputs_max(3, 0.5, 12, 40) + 1, gru_h=40)
+        check(False, "an oversized GRU image was built")
+    except ValueError:
+        pass
+    for out in (12, 32, 33, 64, 200):
+        image = pack(fc8_stream_model(seed=3, fc8_out=out, fc8_extreme=True))
+        check(check_rules(image) is None, f"fc8_stream {out}: {check_rules(image)}")
+    for name in INT8_BUILDERS:
+        back = parse(pack(BUILDERS[name](seed=3, fc8_extreme=True)))
+        for layer in back.layers:
+            if layer.w8:
+                check(all(np.count_nonzero(layer.weights == v) >= layer.out_ch // 2
+                          for v in EXTREME_WEIGHTS), f"{name} extreme weights")
+    check(gru_model(seed=3, dead_fraction=0.9).layers[0].dead.size == 58,
+          "dead channels ahead of the GRU")
+
+    # a fully connected layer that is not the last runs only on new steps
+    rng = np.random.default_rng(3)
+    layers = [stream_layer(rng, CONV, 1, 64, stride=(2, 2))]
+    for _ in range(5):
+        layers += [stream_layer(rng, DWCONV, 64, 64),
+                   stream_layer(rng, PWCONV, 64, 64, (1, 1), clamp=CLAMP_NONE)]
+    layers += [Layer(kind=GAPOOL, in_ch=64, out_ch=64), make_layer(rng, FC, 64, 64),
+               Layer(kind=TPOOL, in_ch=64, out_ch=64, tpool_n=4),
+               make_layer(rng, FC, 64, 12, clamp=CLAMP_NONE)]
+    model = Model(layers=layers, n_classes=12, ly0=1, stream=1)
+    allocate_rings(model)
+    check(stream_warmup(model) == 28, f"warm-up of the FC-into-TPOOL example: "
+          f"{stream_warmup(model)}")
+
+    # one broken INT8 or GRU rule per image
+    expected = {"gru_full": 2, "gru_h65": 2, "w8_conv": 0, "gru_no_w8": 2, "gate_conv": 0,
+                "gru_clamp": 2, "gru_plane": 2, "gru_last": 2, "gru_ring_r1": 3,
+                "gru_ring_buf": 3, "gru_area": 2, "gru_kernel": 2, "gru_wbytes": 2,
+                "fc8_wbytes": 3}
+    for rule, index in expected.items():
+        model = gru_model(seed=3, bad_gru=rule if rule in GRU_MODEL_RULES else None)
+        image = break_rule(model, pack(model), rule)
+        check(check_rules(image) == (index, BAD_RULES[rule]), f"--bad {rule}: {check_rules(image)}")
+    model = fc8_full_model(seed=3)
+    image = break_rule(model, pack(model), "fc8_area")
+    check(check_rules(image) == (12, BAD_RULES["fc8_area"]),
+          f"--bad fc8_area: {check_rules(image)}")
+
     # decode cycles of hand-made streams: (bytes, OUT_CH, filter size, cycles)
     for data, out_ch, size, cycles in [
             (b"\x01\x00\x00\x21\x00\x00", 4, 9, 4), (b"\x01\x02\x00", 1, 9, 1),
@@ -2078,7 +2690,7 @@ def mutate(image, rng):
     else:
         base = 32 * (1 + int(rng.integers(n_layers)))
         if pick < 7:
-            lsb, width = [(0, 4), (4, 3), (7, 3), (10, 2), (12, 6), (18, 10)][pick - 1]
+            lsb, width = [(0, 4), (4, 3), (7, 3), (10, 2), (12, 6), (18, 11)][pick - 1]
             bits = struct.unpack_from("<I", data, base)[0]
             value = int(rng.integers(1 << width))
             struct.pack_into("<I", data, base, (bits & ~(((1 << width) - 1) << lsb)) | value << lsb)
@@ -2153,6 +2765,23 @@ def build_image(args):
         if args.model != "wide":
             raise ValueError("--bad capacity needs the wide network")
         options["bad_capacity"] = True
+    if args.bad in GRU_MODEL_RULES:
+        if args.model not in GRU_BUILDERS:
+            raise ValueError(f"--bad {args.bad} needs a GRU network")
+        options["bad_gru"] = args.bad
+    if args.gru_i is not None or args.gru_h is not None:
+        if args.model != "gru_shape":
+            raise ValueError("--gru-i and --gru-h need the gru_shape network")
+        options["gru_i"] = 64 if args.gru_i is None else args.gru_i
+        options["gru_h"] = 64 if args.gru_h is None else args.gru_h
+    if args.fc8_out is not None:
+        if args.model != "fc8_stream":
+            raise ValueError("--fc8-out needs the fc8_stream network")
+        options["fc8_out"] = args.fc8_out
+    if args.fc8_extreme:
+        if args.model not in INT8_BUILDERS:
+            raise ValueError("--fc8-extreme needs a network with INT8 layers")
+        options["fc8_extreme"] = True
     model = BUILDERS[args.model](**options)
     if args.no_bitmaps:
         if not model.stream:
@@ -2182,8 +2811,8 @@ def build_image(args):
 
 
 def show(model):
-    names = ["CONV", "DWCONV", "PWCONV", "AVGPOOL", "GAPOOL", "FC", "TPOOL"]
-    clamps = ["none", "ReLU", "ReLU6"]
+    names = ["CONV", "DWCONV", "PWCONV", "AVGPOOL", "GAPOOL", "FC", "TPOOL", "GRU"]
+    clamps = ["none", "ReLU", "ReLU6", "GATE"]
     mode = f"streaming, warm-up {model.warmup} hops" if model.stream else "full recompute"
     print(f"level ({model.ly0}, {model.lx0}), {model.n_classes} classes, {mode}")
     use = buffer_use(model)
@@ -2194,11 +2823,13 @@ def show(model):
         if layer.kind in (CONV, DWCONV, AVGPOOL, PWCONV):
             text += (f" {layer.kh}x{layer.kw} stride ({1 + layer.sy2},{1 + layer.sx2})"
                      f" pad ({layer.pad_y},{layer.pad_x})")
-        if layer.weighted:
+        if layer.w8:
+            text += f" INT8 dense {layer.w_bytes} bytes"
+        elif layer.weighted:
             text += f" sparsity {1 - np.count_nonzero(layer.weights) / layer.weights.size:.2f}"
         if layer.kind == TPOOL:
             text += f" N {layer.tpool_n}"
-        held = int(np.count_nonzero(layer.bias <= dead_bias(layer)))
+        held = 0 if layer.kind == GRU else int(np.count_nonzero(layer.bias <= dead_bias(layer)))
         if held and layer.clamp != CLAMP_NONE:
             text += f" {held} dead"
         if layer.stream_error:
@@ -2211,6 +2842,10 @@ def show(model):
     if model.stream:
         last = model.layers[-1]
         print(f"output word {last.out_base} of buffer {last.out_buf}")
+
+
+def gru_inputs(text):
+    return text if text == "max" else int(text)
 
 
 def main():
@@ -2242,6 +2877,13 @@ def main():
                        help="streaming rings without bitmap words, so no streaming layer skips")
     build.add_argument("--dead-seed", type=int, default=1, metavar="S",
                        help="seed of the choice of dead channels")
+    build.add_argument("--gru-i", type=gru_inputs, metavar="N",
+                       help="GRU inputs of gru_shape, 1 to 256, or max for the most that fit")
+    build.add_argument("--gru-h", type=int, metavar="N", help="GRU hidden units of gru_shape")
+    build.add_argument("--fc8-out", type=int, metavar="N",
+                       help="outputs of the first INT8 FC of fc8_stream")
+    build.add_argument("--fc8-extreme", action="store_true",
+                       help="plant -128, 127 and four-digit weights in every INT8 layer")
     expect = sub.add_parser("expect", help="write the NumPy reference writes for one map")
     expect.add_argument("image")
     expect.add_argument("features", help="40 x 64 INT8, band-major")
@@ -2274,7 +2916,11 @@ def main():
     args = parser.parse_args()
 
     if args.command == "build":
-        _, image = build_image(args)
+        try:
+            _, image = build_image(args)
+        except ValueError as error:
+            print(f"tv_pack build {args.model}: {error}", file=sys.stderr)
+            return 1
         with open(args.output, "wb") as handle:
             handle.write(image)
         return 0
