@@ -107,8 +107,6 @@ Weaknesses
   room for one weight but not two. The second happens mostly while the
   column sets the pace, so it costs no term cycle, but the hardware's decode
   cycles can exceed the count of the two-step rule that the C model gives.
-- ``wdec_decode_size``: tv_wdec_decode holds about 660 lines of logic, past
-  the 600 at which a module is split.
 - ``post_record_supply``: a run of byte-store drains in tv_post takes one
   parameter record per cycle, that is one slot word every four cycles, so
   it waits whenever the slot arbiter falls behind. The unit test grants the

@@ -6,7 +6,8 @@ digit (CSD) terms, one term per cycle, in the order output channel, input
 channel, tap. tv_loop asks for one pass over the layer's weights per output
 tile, and tv_wdec answers each pass with its terms followed by one end-of-pass
 (EOP) token. Fully connected layers use a dense mode in which every term
-carries one digit for each of the 64 lanes. Each request also names the
+carries one digit for each of the 64 lanes, with INT4 weights or, for
+fully connected and GRU layers with ``W8``, INT8 weights. Each request also names the
 input channels whose input is zero for the whole pass, and we drop the
 weights of those channels before they become terms. The unit runs on the
 engine clock ``eclk``.
@@ -28,7 +29,8 @@ counts, not counts minus one.
    * - ``loop_pass_kind``
      - 4
      - Layer kind. ``TV_KIND_FC`` selects dense mode, ``TV_KIND_DWCONV`` drops
-       the input channel level. Every other kind is decoded as a convolution.
+       the input channel level. Every other kind is decoded as a convolution,
+       unless ``loop_pass_w8`` is set.
    * - ``loop_pass_w_offset``
      - 16
      - Byte offset of the stream in the slot (32-byte aligned for FC).
@@ -40,10 +42,11 @@ counts, not counts minus one.
      - KH * KW, 1 to 25 (1 for FC).
    * - ``loop_pass_in_ch``
      - 9
-     - IN_CH, 1 to 256.
+     - IN_CH, 1 to 256. In an INT8 pass, the number of x elements, 0 to 256
+       (0 for a GRU's NH pass).
    * - ``loop_pass_out_ch``
      - 9
-     - OUT_CH, 1 to 256.
+     - OUT_CH, 1 to 256 (a GRU: H).
    * - ``loop_pass_dead``
      - 256
      - Pass mask, bit c set when input channel c is dead (depthwise: channel
@@ -52,6 +55,18 @@ counts, not counts minus one.
      - 1
      - The pass is the first pass of its layer (full mode: tile 0, streaming:
        the first output segment, FC: its only pass).
+   * - ``loop_pass_w8``
+     - 1
+     - INT8 dense pass (an FC layer with ``W8``, or a GRU gate pass).
+       ``loop_pass_kind`` is then ``TV_KIND_FC`` or ``TV_KIND_GRU``.
+   * - ``loop_pass_h_ch``
+     - 7
+     - Number of h elements of an INT8 pass, 0 to 64 (0 for FC and for a
+       GRU's NX pass).
+   * - ``loop_pass_dead_h``
+     - 64
+     - Dead bits of the h elements, bit u for h_u. Bits at or above
+       ``loop_pass_h_ch`` are 0.
 
 Every pass starts again at the stream's first entry with the position at 0,
 so the tile passes of one layer produce identical term streams. A request
@@ -229,9 +244,13 @@ holds its value.
      - 1
      - Dense mode term.
    * - ``wdec_term_lane_nz``, ``_lane_neg``, ``_lane_shift``
-     - 64, 64, 128
-     - Dense mode lane digits, lane l in bit l (shift in bits 2l+1:2l). Zero
-       on sparse terms.
+     - 64, 64, 192
+     - Dense mode lane digits, lane l in bit l (shift in bits 3l+2:3l). Zero
+       on sparse terms. INT4 digits have a shift of at most 3.
+   * - ``wdec_term_h``
+     - 1
+     - INT8 term whose element is h_ic rather than x_ic. Zero on every other
+       term.
 
 Each nonzero weight becomes one or two terms, larger magnitude first:
 
@@ -295,6 +314,76 @@ i = 0 and ``last`` the final term of i = IN_CH - 1 of each group, ``oc`` is g
 and ``ic`` is i. After
 the last group (g = ceil(OUT_CH/64) - 1) comes one EOP with ``empty`` = 0.
 Lanes past OUT_CH hold zero in the image and so carry no digit.
+
+INT8 dense mode
+---------------
+
+An INT8 pass (``loop_pass_w8`` = 1) runs over the elements x_0 to
+x_(IN_CH-1) and then h_0 to h_(H-1), H being ``loop_pass_h_ch``. An FC pass
+has x elements only, a GRU's R and Z passes have both, its NH pass h only
+and its NX pass x only. Output group g holds outputs 64 g to 64 g + 63, and
+its block for element e (counted over x, then h) has E_g = 32 bytes when the
+group has at most 32 outputs and 64 otherwise, byte l being the weight of
+lane l. With n = IN_CH + H elements, block (g, e) starts at byte W_OFFSET +
+64 n g + E_g e, so an element takes one slot word or two. A GRU has one
+group, and tv_loop points W_OFFSET at the pass's own blocks.
+
+Each lane's weight w is sent in its non-adjacent form, the CSD form of the
+INT4 table, with digits d_k in {-1, 0, +1} at bits 0 to 7 and never two
+adjacent. We get it without a table. With x the weight sign-extended to 10
+bits, the digits sit where 3x and x differ, one bit up: +1 where 3x has the
+bit and -1 where x has it. Each bit pair (2k, 2k + 1) then holds at most one
+digit, so an element is exactly four term cycles, pair 0 first. In cycle k
+lane l has ``lane_nz`` when its weight has a digit in pair k, ``lane_neg``
+when that digit is -1, and ``lane_shift`` 2k or 2k + 1. A lane without a
+digit has ``lane_neg`` and ``lane_shift`` at 0. ``oc`` is the group, ``ic``
+the element's index within x or within h, and ``wdec_term_h`` tells which.
+For example, lane weights 9, -128 and 107 give the following digits.
+
+.. list-table:: INT8 digits by cycle
+   :header-rows: 1
+
+   * - Weight
+     - Cycle 0
+     - Cycle 1
+     - Cycle 2
+     - Cycle 3
+   * - 9 = 8 + 1
+     - +, shift 0
+     - +, shift 3
+     -
+     -
+   * - -128
+     -
+     -
+     -
+     - -, shift 7
+   * - 107 = 128 - 16 - 4 - 1
+     - -, shift 0
+     - -, shift 2
+     - -, shift 4
+     - +, shift 7
+
+Each group runs its live elements in sequence order, x before h. ``first``
+goes on cycle 0 of the lowest live element and ``last`` on cycle 3 of the
+highest. A group with no live element runs the pass's first element (x_0,
+or h_0 when IN_CH is 0) with both tags, so an INT8 pass is never empty.
+After the last group comes one EOP with ``empty`` = 0. The drop report of an
+INT8 pass is, per group, n minus the live elements, or n - 1 when none is
+live, summed over the groups. For example, a GRU R pass with I = 16, H = 40,
+x_3 dead and every h dead (the first step after a stream start) sends x_0 to
+x_15 without x_3 in 60 cycles, with ``first`` on x_0 and ``last`` on x_15,
+and reports 41.
+
+An element walk picks the next live element with two priority encoders,
+one over the x elements above the current one and one over the h elements,
+so a dead element costs no cycle. The walk fetches the element's one or two
+words into a four-entry element FIFO, and each entry holds the 64 weight
+bytes with the element's tags. The walk runs ahead of the term cycles and
+needs at most two grants per four cycles. It starts on a queued INT8 pass as
+soon as it has finished the running pass, so the next pass's first elements
+wait in the FIFO when the running one sends its EOP. The recode works on the
+FIFO's head entry and the cycle count selects the pair.
 
 Weight drops
 ------------
@@ -366,7 +455,8 @@ Every pass, failed passes included, reports how much it dropped.
      - 16
      - Sparse pass: nonzero weights dropped. Dense pass: dense words not
        fetched, summed over the groups, which is IN_CH minus the live
-       elements per group, or IN_CH - 1 per group when none is live.
+       elements per group, or IN_CH - 1 per group when none is live. INT8
+       pass: elements not sent, counted the same way over its n elements.
 
 The report comes no later than the cycle after tv_loop takes the pass's EOP.
 A sparse pass reports in the cycle its EOP enters the weight FIFO, which can
@@ -423,6 +513,14 @@ a single word learns so at its first head grant and fetches one. The main
 fetch carries on the walk from the third word and stops after the last
 element of the last group, even when W_BYTES reaches further.
 
+An INT8 pass fetches no head words. Its element walk reads the slot port
+whenever the fetch above leaves it free, which is always the case while an
+INT8 pass runs, and it too reads only the words of the elements it sends.
+It does not compare them with W_BYTES, because the layer rules make W_BYTES
+cover the INT8 dense area.
+While a sparse or INT4 dense pass runs, the walk of a queued INT8 pass takes
+the cycles in which that pass's fetch does not request.
+
 Timing
 ------
 
@@ -444,6 +542,11 @@ cycles:
   weights this shows as about two idle cycles per pass.
 * A dense pass starts only after the previous pass has fully drained, which
   costs one or two cycles per pass.
+* An INT8 element takes exactly four cycles, whatever its weights. Its
+  walk runs one or more elements ahead, so neither an element change nor a
+  group change costs a cycle, and an INT8 pass queued behind another INT8
+  pass of two or more elements sends its first term in the cycle after the
+  other's EOP. Behind a pass of one element it may wait one cycle.
 * A dropped weight takes its place in a decode step but no term cycle.
 
 From an idle decoder with immediate grants, the first term of a pass appears
@@ -477,6 +580,8 @@ row.
      - 5
    * - Dense
      - terms + 2
+   * - INT8 dense
+     - terms + 2, terms being 4 x elements sent + 1
 
 A sparse pass restarts at the earliest while the previous pass's last step
 is in the drop stage, and issues its first group one cycle before that pass's
@@ -580,6 +685,35 @@ The FIFO's own checker ``tv_fifo_2w_sva`` compares every entry read with a
 reference queue fed by both write ports, and checks the level and that
 neither port writes without room.
 
+INT8 passes have a testbench section of their own, which runs after the
+others and writes the slot afresh. Its reference computes each weight's
+non-adjacent form with the textbook digit recurrence (take d = 2 - (w mod 4)
+while w is odd, subtract it, halve), so it shares nothing with the
+recoder. Two FC layers from 256 inputs to 64 and to 32 outputs hold every
+INT8 value in every lane, with blocks of two words and of one. FC layers
+with 12, 32, 33, 64, 130, 200 and 256 outputs and GRU gate passes (x then
+h, x only and h only, H of 1, 24, 40 and 64) run with x masks of none dead,
+all dead, half dead and one live, crossed with h masks of none dead, all
+dead, half dead and the last dead, then back to back with sparse and INT4
+dense passes, under random ready and grant, slow grants, long stretches of
+``loop_term_ready`` low, and resets in mid-pass. Grants are checked against
+the blocks of the elements each pass runs, and every pass at full rate
+against the INT8 row of the pass time table. Four gate passes of a GRU step
+with I = H = 64 (384 elements) run back to back in 1,540 cycles from the
+first term to the last EOP, that is 4 cycles per element and one per EOP,
+and with half of x dead 288 elements take 1,156 cycles.
+
+The bound checker ``tv_wdec_dense8_sva`` keeps each pass's x and h masks
+and checks every INT8 element against the weight bytes at the head of the
+element FIFO: each cycle k carries only shifts 2k and 2k + 1, no lane gets a
+digit next to its digit of the previous cycle, after four cycles each lane's
+digits sum to its signed weight byte, the element's tags stay put over its
+four cycles with ``first`` only in cycle 0 and ``last`` only in cycle 3, and
+an EOP comes only between elements. It checks that every element sent is
+live, or the pass's first element in a group with nothing live, that
+``first`` and ``last`` sit on the lowest and highest live elements, and that
+each INT8 drop report has its count.
+
 .. list-table:: Cycles at full rate, three passes per layer
    :header-rows: 1
 
@@ -613,8 +747,20 @@ neither port writes without room.
      - 0
    * - FC, 48 inputs to 130 outputs
      - 795
-     - 799
-     - 4
+     - 797
+     - 2
+   * - INT8 FC, 12 inputs to 130 outputs
+     - 435
+     - 435
+     - 0
+   * - INT8 GRU R pass, I = 16, H = 40
+     - 675
+     - 675
+     - 0
+   * - INT8 GRU NH pass, H = 1
+     - 15
+     - 16
+     - 1
 
 .. list-table:: Cycles at full rate, three passes per layer, exactly half the input channels dead
    :header-rows: 1
@@ -658,7 +804,7 @@ neither port writes without room.
      - 396
      - 216
      - 216
-     - 400
+     - 398
 
 Decoded weights counts every nonzero weight the walk places, dropped or not,
 and for FC the dense words fetched. Terms include the EOPs.

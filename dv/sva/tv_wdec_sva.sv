@@ -11,6 +11,9 @@ module tv_wdec_sva (
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
     input logic [255:0] loop_pass_dead,
+    input logic loop_pass_w8,
+    input logic [6:0] loop_pass_h_ch,
+    input logic [63:0] loop_pass_dead_h,
     input logic wdec_slot_req,
     input logic [9:0] wdec_slot_addr,
     input logic dma_slot_gnt,
@@ -31,6 +34,7 @@ module tv_wdec_sva (
     input logic [63:0] wdec_term_lane_nz,
     input logic [63:0] wdec_term_lane_neg,
     input logic [191:0] wdec_term_lane_shift,
+    input logic wdec_term_h,
     input logic wdec_drop_valid,
     input logic [15:0] wdec_drop_count,
     input logic weight_push,
@@ -87,7 +91,7 @@ module tv_wdec_sva (
     wdec_term_valid && !loop_term_ready |=> wdec_term_valid && $stable(
         {wdec_term_eop, wdec_term_err, wdec_term_neg, wdec_term_shift, wdec_term_first, wdec_term_last,
                  wdec_term_oc, wdec_term_ic, wdec_term_tap, wdec_term_dense, wdec_term_lane_nz,
-                 wdec_term_lane_neg, wdec_term_lane_shift}
+                 wdec_term_lane_neg, wdec_term_lane_shift, wdec_term_h}
     );
   endproperty
   a_term_hold :
@@ -103,7 +107,7 @@ module tv_wdec_sva (
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
       {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch,
-       loop_pass_dead}
+       loop_pass_dead, loop_pass_w8, loop_pass_h_ch, loop_pass_dead_h}
   ));
 
   // Slot port
@@ -143,6 +147,8 @@ module tv_wdec_sva (
                                 !wdec_term_first && !wdec_term_last && !wdec_term_dense);
   a_sparse_lanes :
   assert property (wdec_term_valid && !wdec_term_dense |-> wdec_term_lane_nz == '0);
+  a_h_dense :
+  assert property (wdec_term_valid && wdec_term_h |-> wdec_term_dense);
   a_err_on_eop :
   assert property (wdec_term_valid && wdec_term_err |-> wdec_term_eop);
 
@@ -158,6 +164,7 @@ module tv_wdec_sva (
   logic [  3:0] ring_kind  [PASS_RING];
   logic [  8:0] ring_in_ch [PASS_RING];
   logic [  8:0] ring_out_ch[PASS_RING];
+  logic         ring_w8    [PASS_RING];
   logic [31:0] passes_taken, passes_ended, passes_reported;
 
   function automatic logic [255:0] live_of(logic [255:0] dead, logic [8:0] in_ch);
@@ -195,6 +202,7 @@ module tv_wdec_sva (
         ring_kind[passes_taken%PASS_RING]   <= loop_pass_kind;
         ring_in_ch[passes_taken%PASS_RING]  <= loop_pass_in_ch;
         ring_out_ch[passes_taken%PASS_RING] <= loop_pass_out_ch;
+        ring_w8[passes_taken%PASS_RING]     <= loop_pass_w8;
       end
       passes_taken    <= passes_taken + pass_take;
       passes_ended    <= passes_ended + (term_take && wdec_term_eop);
@@ -206,7 +214,9 @@ module tv_wdec_sva (
   wire [255:0] term_live = ring_live[passes_ended%PASS_RING];
   wire term_depthwise = ring_kind[passes_ended%PASS_RING] == KIND_DWCONV;
   wire [7:0] term_channel = term_depthwise ? wdec_term_oc : wdec_term_ic;
-  wire report_dense = ring_kind[passes_reported%PASS_RING] == KIND_FC;
+  wire term_w8 = ring_w8[passes_ended%PASS_RING];
+  wire report_dense = ring_kind[passes_reported%PASS_RING] == KIND_FC && !ring_w8[passes_reported%PASS_RING];
+  wire report_w8 = ring_w8[passes_reported%PASS_RING];
   wire [255:0] report_live = ring_live[passes_reported%PASS_RING];
 
   a_ring_room :
@@ -216,17 +226,18 @@ module tv_wdec_sva (
   a_sparse_live :
   assert property (term_take && !wdec_term_eop && !wdec_term_dense |-> !term_dead[term_channel]);
 
-  // Dense terms name live elements, or element 0 of a group with none live,
-  // and first and last sit on the lowest and highest of them
+  // INT4 dense terms name live elements, or element 0 of a group with none
+  // live, and first and last sit on the lowest and highest of them. INT8
+  // terms have a checker of their own.
   a_dense_live :
-  assert property (term_take && wdec_term_dense |->
+  assert property (term_take && wdec_term_dense && !term_w8 |->
                    term_live[wdec_term_ic] || (wdec_term_ic == 8'd0 && term_live == '0));
   a_dense_first :
-  assert property (term_take && wdec_term_dense && wdec_term_first |-> int'(wdec_term_ic) == lowest(
+  assert property (term_take && wdec_term_dense && !term_w8 && wdec_term_first |-> int'(wdec_term_ic) == lowest(
       term_live
   ));
   a_dense_last :
-  assert property (term_take && wdec_term_dense && wdec_term_last |-> int'(wdec_term_ic) == highest(
+  assert property (term_take && wdec_term_dense && !term_w8 && wdec_term_last |-> int'(wdec_term_ic) == highest(
       term_live
   ));
 
@@ -254,15 +265,15 @@ module tv_wdec_sva (
       '0, loop_pass_in_ch
   ));
   c_mask_all_dead :
-  cover property (pass_take && loop_pass_kind != KIND_FC && live_of(
+  cover property (pass_take && loop_pass_kind != KIND_FC && !loop_pass_w8 && live_of(
       loop_pass_dead, loop_pass_in_ch
   ) == '0);
   c_dense_all_dead :
-  cover property (pass_take && loop_pass_kind == KIND_FC && live_of(
+  cover property (pass_take && loop_pass_kind == KIND_FC && !loop_pass_w8 && live_of(
       loop_pass_dead, loop_pass_in_ch
   ) == '0);
   c_sparse_dropped :
-  cover property (wdec_drop_valid && !report_dense && wdec_drop_count != '0);
+  cover property (wdec_drop_valid && !report_dense && !report_w8 && wdec_drop_count != '0);
 
   // Slot words stay inside the stream. Head words belong to the queued pass
   // and main words to the running one, which takes the queued stream at

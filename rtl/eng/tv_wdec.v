@@ -5,7 +5,8 @@
 // by an end-of-pass token. Weights of the input channels that the request's
 // mask marks dead are dropped before they become terms, and a later pass of a
 // layer with every channel dead is answered from the layer's first pass
-// without decoding. Fully connected layers take the dense path instead.
+// without decoding. Fully connected layers take the INT4 dense path, and INT8
+// fully connected and GRU gate passes the INT8 dense path.
 module tv_wdec (
     clk,
     rst_n,
@@ -19,6 +20,9 @@ module tv_wdec (
     loop_pass_out_ch,
     loop_pass_dead,
     loop_pass_first,
+    loop_pass_w8,
+    loop_pass_h_ch,
+    loop_pass_dead_h,
     wdec_slot_req,
     wdec_slot_addr,
     dma_slot_gnt,
@@ -40,6 +44,7 @@ module tv_wdec (
     wdec_term_lane_nz,
     wdec_term_lane_neg,
     wdec_term_lane_shift,
+    wdec_term_h,
     wdec_drop_valid,
     wdec_drop_count
 );
@@ -59,6 +64,9 @@ module tv_wdec (
   input wire [TV_CH_W-1:0] loop_pass_out_ch;
   input wire [TV_CH_MAX-1:0] loop_pass_dead;
   input wire loop_pass_first;
+  input wire loop_pass_w8;
+  input wire [TV_GRU_H_W-1:0] loop_pass_h_ch;
+  input wire [TV_GRU_H_MAX-1:0] loop_pass_dead_h;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
   input wire dma_slot_gnt;
@@ -80,12 +88,17 @@ module tv_wdec (
   output wire [TV_LANES-1:0] wdec_term_lane_nz;
   output wire [TV_LANES-1:0] wdec_term_lane_neg;
   output wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
+  output wire wdec_term_h;
   output reg wdec_drop_valid;
   output reg [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
   // Queued pass
   reg next_valid;
   reg next_dense;
+  reg next_w8;
+  reg [TV_SLOT_ADDR_W-1:0] next_word;
+  reg [TV_GRU_H_W-1:0] next_h_ch;
+  reg [TV_GRU_H_MAX-1:0] next_dead_h;
   reg next_depthwise;
   reg [TV_WDEC_PTR_W-1:0] next_start;
   reg [TV_WDEC_PTR_W-1:0] next_end_ptr;
@@ -142,7 +155,8 @@ module tv_wdec (
 
   // A sparse pass with no live input channel is not decoded, except the
   // first pass of its layer
-  wire accept_skip = loop_pass_kind != TV_KIND_FC && !loop_pass_first && !accept_low_found;
+  wire accept_skip = loop_pass_kind != TV_KIND_FC && !loop_pass_w8 && !loop_pass_first && !accept_low_found;
+  wire accept_int4_dense = loop_pass_kind == TV_KIND_FC && !loop_pass_w8;
 
   wire [TV_CH_IDX_W-1:0] accept_first = accept_low_found ? accept_low : {TV_CH_IDX_W{1'b0}};
   wire [TV_CH_IDX_W-1:0] accept_last_elem = accept_high_found ? ~accept_high_reversed : {TV_CH_IDX_W{1'b0}};
@@ -159,6 +173,10 @@ module tv_wdec (
     if (!rst_n) begin
       next_valid       <= 1'b0;
       next_dense       <= 1'b0;
+      next_w8          <= 1'b0;
+      next_word        <= {TV_SLOT_ADDR_W{1'b0}};
+      next_h_ch        <= {TV_GRU_H_W{1'b0}};
+      next_dead_h      <= {TV_GRU_H_MAX{1'b0}};
       next_depthwise   <= 1'b0;
       next_start       <= {TV_WDEC_PTR_W{1'b0}};
       next_end_ptr     <= {TV_WDEC_PTR_W{1'b0}};
@@ -173,7 +191,11 @@ module tv_wdec (
       next_skip        <= 1'b0;
     end else if (accept) begin
       next_valid       <= 1'b1;
-      next_dense       <= loop_pass_kind == TV_KIND_FC;
+      next_dense       <= accept_int4_dense || loop_pass_w8;
+      next_w8          <= loop_pass_w8;
+      next_word        <= loop_pass_w_offset[TV_SLOT_ADDR_W+4:5];
+      next_h_ch        <= loop_pass_h_ch;
+      next_dead_h      <= loop_pass_dead_h;
       next_depthwise   <= loop_pass_kind == TV_KIND_DWCONV;
       next_start       <= loop_pass_w_offset[TV_WDEC_PTR_W-1:0];
       next_end_ptr     <= accept_last[TV_WDEC_PTR_W-1:0];
@@ -194,11 +216,13 @@ module tv_wdec (
   wire [TV_CH_W-1:0] next_out_ch_last = next_out_ch - 1'b1;
   wire [TV_WDEC_GROUP_W-1:0] next_group_last = next_out_ch_last[TV_CH_IDX_W-1-:TV_WDEC_GROUP_W];
   wire [TV_CH_MAX-1:0] next_live = ~next_dead & ~({TV_CH_MAX{1'b1}} << next_in_ch);
+  wire [TV_GRU_H_MAX-1:0] next_live_h = ~next_dead_h & ~({TV_GRU_H_MAX{1'b1}} << next_h_ch);
   wire unused_out_ch_last = ^{next_out_ch_last[TV_CH_W-1], next_out_ch_last[TV_CH_IDX_W-TV_WDEC_GROUP_W-1:0]};
 
   // Running pass
   reg cur_active;
   reg cur_dense;
+  reg cur_w8;
   reg [TV_CH_MAX-1:0] cur_dead;
   reg [TV_CH_IDX_W-1:0] cur_first;
   reg [TV_CH_IDX_W-1:0] cur_last;
@@ -207,11 +231,12 @@ module tv_wdec (
   wire sparse_end;
   wire sparse_idle;
   wire dense_done;
+  wire dense8_done;
   wire out_idle;
 
   // A dense pass hands over in the cycle its EOP is taken. The term port
   // still shows that EOP, and the dense path keeps nothing else of the pass.
-  wire cur_free = !cur_active || dense_done;
+  wire cur_free = !cur_active || dense_done || dense8_done;
   wire quiet = sparse_idle && out_idle && cur_free;
 
   // A sparse pass may restart in the cycle in which the previous pass's last
@@ -223,6 +248,7 @@ module tv_wdec (
     if (!rst_n) begin
       cur_active     <= 1'b0;
       cur_dense      <= 1'b0;
+      cur_w8         <= 1'b0;
       cur_dead       <= {TV_CH_MAX{1'b0}};
       cur_first      <= {TV_CH_IDX_W{1'b0}};
       cur_last       <= {TV_CH_IDX_W{1'b0}};
@@ -231,12 +257,13 @@ module tv_wdec (
     end else if (restart) begin
       cur_active     <= 1'b1;
       cur_dense      <= next_dense;
+      cur_w8         <= next_w8;
       cur_dead       <= next_dead;
       cur_first      <= next_first;
       cur_last       <= next_last;
       cur_in_ch      <= next_in_ch;
       cur_group_last <= next_group_last;
-    end else if (sparse_end || dense_done) begin
+    end else if (sparse_end || dense_done || dense8_done) begin
       cur_active <= 1'b0;
     end
   end
@@ -252,15 +279,17 @@ module tv_wdec (
   wire win_last1;
   wire sparse_pop;
   wire dense_pop;
+  wire fetch_req;
+  wire [TV_SLOT_ADDR_W-1:0] fetch_addr;
 
   tv_wdec_fetch u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .head_start     (accept),
       .head_word      (loop_pass_w_offset[TV_SLOT_ADDR_W+4:5]),
-      .head_count     (accept_skip ? 2'd0 : accept_head_count),
+      .head_count     ((accept_skip || loop_pass_w8) ? 2'd0 : accept_head_count),
       .head_span      (accept_span),
-      .head_dense     (loop_pass_kind == TV_KIND_FC),
+      .head_dense     (accept_int4_dense),
       .head_first     (accept_first),
       .head_ready     (head_ready),
       .next_live      (next_live),
@@ -282,8 +311,8 @@ module tv_wdec (
       .win_last0      (win_last0),
       .win_last1      (win_last1),
       .win_pop        (sparse_pop | dense_pop),
-      .wdec_slot_req  (wdec_slot_req),
-      .wdec_slot_addr (wdec_slot_addr),
+      .wdec_slot_req  (fetch_req),
+      .wdec_slot_addr (fetch_addr),
       .dma_slot_gnt   (dma_slot_gnt),
       .dma_slot_rvalid(dma_slot_rvalid),
       .dma_slot_rdata (dma_slot_rdata)
@@ -420,13 +449,13 @@ module tv_wdec (
   tv_wdec_dense u_dense (
       .clk            (clk),
       .rst_n          (rst_n),
-      .restart        (restart && next_dense),
+      .restart        (restart && next_dense && !next_w8),
       .next_in_ch     (next_in_ch),
       .next_out_ch    (next_out_ch),
       .next_first     (next_first),
       .next_last      (next_last),
       .live           (cur_live),
-      .active         (cur_active && cur_dense),
+      .active         (cur_active && cur_dense && !cur_w8),
       .win_word0      (win_word0),
       .win_valid0     (win_valid0),
       .win_pop        (dense_pop),
@@ -444,35 +473,93 @@ module tv_wdec (
       .term_lane_shift(dense_lane_shift)
   );
 
+  // INT8 dense path. It reads the slot only when the fetch leaves the port
+  // free, which is always the case while an INT8 pass runs.
+  wire dense8_req;
+  wire [TV_SLOT_ADDR_W-1:0] dense8_addr;
+  wire [TV_DROP_COUNT_W-1:0] dense8_dropped;
+  wire dense8_valid;
+  wire dense8_eop;
+  wire dense8_first;
+  wire dense8_last;
+  wire [TV_CH_IDX_W-1:0] dense8_oc;
+  wire [TV_CH_IDX_W-1:0] dense8_ic;
+  wire dense8_h;
+  wire [TV_LANES-1:0] dense8_lane_nz;
+  wire [TV_LANES-1:0] dense8_lane_neg;
+  wire [TV_LANES*TV_LANE_SHIFT_W-1:0] dense8_lane_shift;
+
+  tv_wdec_dense8 u_dense8 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queued         (next_valid && next_w8),
+      .queued_word    (next_word),
+      .queued_in_ch   (next_in_ch),
+      .queued_h_ch    (next_h_ch),
+      .queued_out_ch  (next_out_ch),
+      .queued_live_x  (next_live),
+      .queued_live_h  (next_live_h),
+      .restart        (restart && next_w8),
+      .active         (cur_active && cur_w8),
+      .slot_req       (dense8_req),
+      .slot_addr      (dense8_addr),
+      .slot_gnt       (dma_slot_gnt && !fetch_req),
+      .slot_rvalid    (dma_slot_rvalid),
+      .slot_rdata     (dma_slot_rdata),
+      .done           (dense8_done),
+      .dropped        (dense8_dropped),
+      .term_valid     (dense8_valid),
+      .term_ready     (loop_term_ready),
+      .term_eop       (dense8_eop),
+      .term_first     (dense8_first),
+      .term_last      (dense8_last),
+      .term_oc        (dense8_oc),
+      .term_ic        (dense8_ic),
+      .term_h         (dense8_h),
+      .term_lane_nz   (dense8_lane_nz),
+      .term_lane_neg  (dense8_lane_neg),
+      .term_lane_shift(dense8_lane_shift)
+  );
+
+  assign wdec_slot_req = fetch_req || dense8_req;
+  assign wdec_slot_addr = fetch_req ? fetch_addr : dense8_addr;
+
   // Term port
-  assign wdec_term_valid = cur_dense ? dense_valid : sparse_valid;
-  assign wdec_term_eop = cur_dense ? dense_eop : sparse_eop;
+  assign wdec_term_valid = cur_w8 ? dense8_valid : cur_dense ? dense_valid : sparse_valid;
+  assign wdec_term_eop = cur_w8 ? dense8_eop : cur_dense ? dense_eop : sparse_eop;
   assign wdec_term_err = !cur_dense && sparse_eop && entry[TV_WDEC_E_ERR];
   assign wdec_term_neg = !cur_dense && !sparse_eop && sparse_neg;
   assign wdec_term_shift = (cur_dense || sparse_eop) ? {TV_DIGIT_SHIFT_W{1'b0}} : sparse_shift;
-  assign wdec_term_first = cur_dense ? dense_first : sparse_first;
-  assign wdec_term_last = cur_dense ? dense_last : sparse_last;
-  assign wdec_term_oc = cur_dense ? dense_oc : sparse_eop ? {TV_CH_IDX_W{1'b0}} : entry[TV_WDEC_E_OC+:TV_CH_IDX_W];
-  assign wdec_term_ic = cur_dense ? dense_ic : sparse_eop ? {TV_CH_IDX_W{1'b0}} : entry[TV_WDEC_E_IC+:TV_CH_IDX_W];
+  assign wdec_term_first = cur_w8 ? dense8_first : cur_dense ? dense_first : sparse_first;
+  assign wdec_term_last = cur_w8 ? dense8_last : cur_dense ? dense_last : sparse_last;
+  assign wdec_term_oc = cur_w8 ? dense8_oc : cur_dense ? dense_oc : sparse_eop ? {TV_CH_IDX_W{1'b0}} :
+      entry[TV_WDEC_E_OC+:TV_CH_IDX_W];
+  assign wdec_term_ic = cur_w8 ? dense8_ic : cur_dense ? dense_ic : sparse_eop ? {TV_CH_IDX_W{1'b0}} :
+      entry[TV_WDEC_E_IC+:TV_CH_IDX_W];
   assign wdec_term_tap = (cur_dense || sparse_eop) ? {TV_TAPS_W{1'b0}} : entry[TV_WDEC_E_TAP+:TV_TAPS_W];
   assign wdec_term_empty = cur_dense ? {TV_EMPTY_W{1'b0}} : sparse_empty;
-  assign wdec_term_dense = cur_dense && !dense_eop;
-  assign wdec_term_lane_nz = cur_dense ? dense_lane_nz : {TV_LANES{1'b0}};
-  assign wdec_term_lane_neg = cur_dense ? dense_lane_neg : {TV_LANES{1'b0}};
-  assign wdec_term_lane_shift = cur_dense ? dense_lane_shift : {(TV_LANES * TV_LANE_SHIFT_W) {1'b0}};
+  assign wdec_term_dense = cur_w8 ? !dense8_eop : cur_dense && !dense_eop;
+  assign wdec_term_lane_nz = cur_w8 ? dense8_lane_nz : cur_dense ? dense_lane_nz : {TV_LANES{1'b0}};
+  assign wdec_term_lane_neg = cur_w8 ? dense8_lane_neg : cur_dense ? dense_lane_neg : {TV_LANES{1'b0}};
+  assign wdec_term_lane_shift = cur_w8 ? dense8_lane_shift : cur_dense ? dense_lane_shift :
+      {(TV_LANES * TV_LANE_SHIFT_W) {1'b0}};
+  assign wdec_term_h = cur_w8 && dense8_h;
 
   // Drop report, one per pass. A sparse pass reports as its end-of-pass token
-  // enters the weight FIFO, a dense pass right after its token is taken.
+  // enters the weight FIFO, a dense pass of either width right after its
+  // token is taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdec_drop_valid <= 1'b0;
       wdec_drop_count <= {TV_DROP_COUNT_W{1'b0}};
     end else begin
-      wdec_drop_valid <= sparse_report || dense_done;
+      wdec_drop_valid <= sparse_report || dense_done || dense8_done;
       if (sparse_report) begin
         wdec_drop_count <= sparse_dropped;
       end else if (dense_done) begin
         wdec_drop_count <= dense_dropped;
+      end else if (dense8_done) begin
+        wdec_drop_count <= dense8_dropped;
       end
     end
   end

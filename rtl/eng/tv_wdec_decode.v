@@ -331,93 +331,40 @@ module tv_wdec_decode (
   end
 
   // Tap level
-  reg [TV_TAPS_W-1:0] tap_digit;
   wire [TV_TAPS_W-1:0] tap_a1_digit;
   wire [TV_WDEC_SKIP_W-1:0] tap_a1_carry;
-  wire [TV_TAPS_W-1:0] unused_tap_b1_digit;
   wire tap_b1_inc;
+  wire [TV_WDEC_SKIP_W-1:0] tap_e1_carry;
   wire [TV_TAPS_W-1:0] tap_a2_digit;
   wire [TV_WDEC_SKIP_W-1:0] tap_a2_carry;
-  wire [TV_TAPS_W-1:0] tap_b2_digit;
   wire tap_b2_inc;
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_TAPS_W),
-      .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap1 (
-      .digit    (tap_digit),
-      .amount   (tap_skip1),
-      .step     (tap_step1),
-      .multiples(tap_mults),
-      .a_digit  (tap_a1_digit),
-      .a_carry  (tap_a1_carry),
-      .b_digit  (unused_tap_b1_digit),
-      .b_inc    (tap_b1_inc)
-  );
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_TAPS_W),
-      .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap2 (
-      .digit    (tap_digit),
-      .amount   (tap_skip2),
-      .step     (tap_step2),
-      .multiples(tap_mults),
-      .a_digit  (tap_a2_digit),
-      .a_carry  (tap_a2_carry),
-      .b_digit  (tap_b2_digit),
-      .b_inc    (tap_b2_inc)
-  );
-
-  // The position after the escape alone tells a weight past the last filter
-  // (an error) from an escape that already ended the pass, so each step gets
-  // its own carry chain for it beside the weight position.
-  wire [TV_WDEC_SKIP_W-1:0] tap_e1_carry;
   wire [TV_WDEC_SKIP_W-1:0] tap_e2_carry;
-  wire [TV_TAPS_W-1:0] unused_tap_e1_digit;
-  wire [TV_TAPS_W-1:0] unused_tap_e1_next;
-  wire unused_tap_e1_inc;
-  wire [TV_TAPS_W-1:0] unused_tap_e2_digit;
-  wire [TV_TAPS_W-1:0] unused_tap_e2_next;
-  wire unused_tap_e2_inc;
 
-  tv_wdec_radix #(
+  tv_wdec_digit #(
       .DIGIT_W(TV_TAPS_W),
       .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap_escape1 (
-      .digit    (tap_digit),
-      .amount   (tap_escape1),
-      .step     (1'b0),
+  ) u_tap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (restart),
+      .valid    (tap_valid),
+      .eof      (tap_eof),
+      .skip1    (tap_skip1),
+      .escape1  (tap_escape1),
+      .step1    (tap_step1),
+      .skip2    (tap_skip2),
+      .escape2  (tap_escape2),
+      .step2    (tap_step2),
       .multiples(tap_mults),
-      .a_digit  (unused_tap_e1_digit),
-      .a_carry  (tap_e1_carry),
-      .b_digit  (unused_tap_e1_next),
-      .b_inc    (unused_tap_e1_inc)
+      .a1_digit (tap_a1_digit),
+      .a1_carry (tap_a1_carry),
+      .b1_inc   (tap_b1_inc),
+      .e1_carry (tap_e1_carry),
+      .a2_digit (tap_a2_digit),
+      .a2_carry (tap_a2_carry),
+      .b2_inc   (tap_b2_inc),
+      .e2_carry (tap_e2_carry)
   );
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_TAPS_W),
-      .SUM_W  (TV_WDEC_TAP_SUM_W)
-  ) u_tap_escape2 (
-      .digit    (tap_digit),
-      .amount   (tap_escape2),
-      .step     (1'b0),
-      .multiples(tap_mults),
-      .a_digit  (unused_tap_e2_digit),
-      .a_carry  (tap_e2_carry),
-      .b_digit  (unused_tap_e2_next),
-      .b_inc    (unused_tap_e2_inc)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_digit <= {TV_TAPS_W{1'b0}};
-    end else if (restart) begin
-      tap_digit <= {TV_TAPS_W{1'b0}};
-    end else if (tap_valid) begin
-      tap_digit <= tap_eof ? {TV_TAPS_W{1'b0}} : tap_b2_digit;
-    end
-  end
 
   reg [TV_TAPS_W-1:0] ic_tap1;
   reg [TV_TAPS_W-1:0] ic_tap2;
@@ -476,90 +423,40 @@ module tv_wdec_decode (
   end
 
   // Input channel level
-  reg [TV_CH_IDX_W-1:0] ic_digit;
   wire [TV_CH_IDX_W-1:0] ic_a1_digit;
   wire [TV_WDEC_SKIP_W-1:0] ic_a1_carry;
-  wire [TV_CH_IDX_W-1:0] unused_ic_b1_digit;
   wire ic_b1_inc;
+  wire [TV_WDEC_SKIP_W-1:0] ic_e1_carry;
   wire [TV_CH_IDX_W-1:0] ic_a2_digit;
   wire [TV_WDEC_SKIP_W-1:0] ic_a2_carry;
-  wire [TV_CH_IDX_W-1:0] ic_b2_digit;
   wire ic_b2_inc;
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_CH_IDX_W),
-      .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic1 (
-      .digit    (ic_digit),
-      .amount   (ic_skip1),
-      .step     (ic_step1),
-      .multiples(ic_mults),
-      .a_digit  (ic_a1_digit),
-      .a_carry  (ic_a1_carry),
-      .b_digit  (unused_ic_b1_digit),
-      .b_inc    (ic_b1_inc)
-  );
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_CH_IDX_W),
-      .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic2 (
-      .digit    (ic_digit),
-      .amount   (ic_skip2),
-      .step     (ic_step2),
-      .multiples(ic_mults),
-      .a_digit  (ic_a2_digit),
-      .a_carry  (ic_a2_carry),
-      .b_digit  (ic_b2_digit),
-      .b_inc    (ic_b2_inc)
-  );
-
-  wire [TV_WDEC_SKIP_W-1:0] ic_e1_carry;
   wire [TV_WDEC_SKIP_W-1:0] ic_e2_carry;
-  wire [TV_CH_IDX_W-1:0] unused_ic_e1_digit;
-  wire [TV_CH_IDX_W-1:0] unused_ic_e1_next;
-  wire unused_ic_e1_inc;
-  wire [TV_CH_IDX_W-1:0] unused_ic_e2_digit;
-  wire [TV_CH_IDX_W-1:0] unused_ic_e2_next;
-  wire unused_ic_e2_inc;
 
-  tv_wdec_radix #(
+  tv_wdec_digit #(
       .DIGIT_W(TV_CH_IDX_W),
       .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic_escape1 (
-      .digit    (ic_digit),
-      .amount   (ic_escape1),
-      .step     (1'b0),
+  ) u_ic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (restart),
+      .valid    (ic_valid),
+      .eof      (ic_eof),
+      .skip1    (ic_skip1),
+      .escape1  (ic_escape1),
+      .step1    (ic_step1),
+      .skip2    (ic_skip2),
+      .escape2  (ic_escape2),
+      .step2    (ic_step2),
       .multiples(ic_mults),
-      .a_digit  (unused_ic_e1_digit),
-      .a_carry  (ic_e1_carry),
-      .b_digit  (unused_ic_e1_next),
-      .b_inc    (unused_ic_e1_inc)
+      .a1_digit (ic_a1_digit),
+      .a1_carry (ic_a1_carry),
+      .b1_inc   (ic_b1_inc),
+      .e1_carry (ic_e1_carry),
+      .a2_digit (ic_a2_digit),
+      .a2_carry (ic_a2_carry),
+      .b2_inc   (ic_b2_inc),
+      .e2_carry (ic_e2_carry)
   );
-
-  tv_wdec_radix #(
-      .DIGIT_W(TV_CH_IDX_W),
-      .SUM_W  (TV_WDEC_IC_SUM_W)
-  ) u_ic_escape2 (
-      .digit    (ic_digit),
-      .amount   (ic_escape2),
-      .step     (1'b0),
-      .multiples(ic_mults),
-      .a_digit  (unused_ic_e2_digit),
-      .a_carry  (ic_e2_carry),
-      .b_digit  (unused_ic_e2_next),
-      .b_inc    (unused_ic_e2_inc)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ic_digit <= {TV_CH_IDX_W{1'b0}};
-    end else if (restart) begin
-      ic_digit <= {TV_CH_IDX_W{1'b0}};
-    end else if (ic_valid) begin
-      ic_digit <= ic_eof ? {TV_CH_IDX_W{1'b0}} : ic_b2_digit;
-    end
-  end
 
   reg [TV_TAPS_W-1:0] oc_tap1;
   reg [TV_TAPS_W-1:0] oc_tap2;

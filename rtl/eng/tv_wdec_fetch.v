@@ -216,7 +216,8 @@ module tv_wdec_fetch (
   end
 
   wire return_head = dma_slot_rvalid && flight2_head;
-  wire return_main = dma_slot_rvalid && !flight2_head;
+  // Words of the INT8 path share the port, so only our own grants return here
+  wire return_main = dma_slot_rvalid && flight2_valid && !flight2_head;
 
   // Head buffer
   always @(posedge clk or negedge rst_n) begin

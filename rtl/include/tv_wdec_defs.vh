@@ -51,4 +51,23 @@ localparam integer TV_WDEC_E_WEIGHT = 46;
 localparam integer TV_WDEC_E_ERR = 47;
 localparam integer TV_WDEC_E_W = 48;
 
+// INT8 dense elements waiting for their four term cycles, and the fields of
+// one entry: up to 64 weight bytes, the element and its group
+localparam integer TV_WDEC_D8_DEPTH = 4;
+localparam integer TV_WDEC_D8_ADDR_W = 2;
+localparam integer TV_WDEC_D8_WEIGHTS_W = 512;
+localparam integer TV_WDEC_D8_E_IDX = 512;
+localparam integer TV_WDEC_D8_E_H = 520;
+localparam integer TV_WDEC_D8_E_FIRST = 521;
+localparam integer TV_WDEC_D8_E_LAST = 522;
+localparam integer TV_WDEC_D8_E_END = 523;
+localparam integer TV_WDEC_D8_E_GROUP = 524;
+localparam integer TV_WDEC_D8_E_W = 526;
+
+// Element sequence of an INT8 pass (x then h) and its walk states
+localparam integer TV_WDEC_SEQ_W = 10;
+localparam [1:0] TV_WDEC_WALK_IDLE = 2'd0;
+localparam [1:0] TV_WDEC_WALK_SEEK = 2'd1;
+localparam [1:0] TV_WDEC_WALK_FETCH = 2'd2;
+
 /* verilator lint_on UNUSEDPARAM */

@@ -9,8 +9,9 @@ abc pdr
 # assertion still holds, because passes start, end and report in order
 # whatever the stream's bytes, the mask and the slot timing say.
 [script]
-read_slang -I . tv_wdec.v tv_wdec_csd.v tv_wdec_decode.v tv_wdec_dense.v tv_wdec_drop.v \
-  tv_wdec_fetch.v tv_wdec_find.v tv_wdec_radix.v tv_wdec_walk.v tv_fifo.v tv_fifo_2w.v \
+read_slang -I . tv_wdec.v tv_wdec_csd.v tv_wdec_decode.v tv_wdec_dense.v tv_wdec_dense8.v \
+  tv_wdec_digit.v tv_wdec_drop.v tv_wdec_fetch.v tv_wdec_find.v tv_wdec_radix.v \
+  tv_wdec_recode8.v tv_wdec_walk.v tv_fifo.v tv_fifo_2w.v \
   tv_wdec_m45_env.v tv_wdec_drop_order.sv --top tv_wdec_m45_env
 prep -top tv_wdec_m45_env
 flatten
@@ -35,10 +36,13 @@ rtl/eng/tv_wdec.v
 rtl/eng/tv_wdec_csd.v
 rtl/eng/tv_wdec_decode.v
 rtl/eng/tv_wdec_dense.v
+rtl/eng/tv_wdec_dense8.v
+rtl/eng/tv_wdec_digit.v
 rtl/eng/tv_wdec_drop.v
 rtl/eng/tv_wdec_fetch.v
 rtl/eng/tv_wdec_find.v
 rtl/eng/tv_wdec_radix.v
+rtl/eng/tv_wdec_recode8.v
 rtl/eng/tv_wdec_walk.v
 rtl/common/tv_fifo.v
 rtl/common/tv_fifo_2w.v

@@ -12,6 +12,9 @@ module tv_wdec_m45_env (
     loop_pass_out_ch,
     loop_pass_dead,
     loop_pass_first,
+    loop_pass_w8,
+    loop_pass_h_ch,
+    loop_pass_dead_h,
     wdec_slot_req,
     wdec_slot_addr,
     dma_slot_gnt,
@@ -33,6 +36,7 @@ module tv_wdec_m45_env (
     wdec_term_lane_nz,
     wdec_term_lane_neg,
     wdec_term_lane_shift,
+    wdec_term_h,
     wdec_drop_valid,
     wdec_drop_count
 );
@@ -52,6 +56,9 @@ module tv_wdec_m45_env (
   input wire [TV_CH_W-1:0] loop_pass_out_ch;
   input wire [TV_CH_MAX-1:0] loop_pass_dead;
   input wire loop_pass_first;
+  input wire loop_pass_w8;
+  input wire [TV_GRU_H_W-1:0] loop_pass_h_ch;
+  input wire [TV_GRU_H_MAX-1:0] loop_pass_dead_h;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
   input wire dma_slot_gnt;
@@ -73,12 +80,13 @@ module tv_wdec_m45_env (
   output wire [TV_LANES-1:0] wdec_term_lane_nz;
   output wire [TV_LANES-1:0] wdec_term_lane_neg;
   output wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
+  output wire wdec_term_h;
   output wire wdec_drop_valid;
   output wire [TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
   // tv_loop sets loop_pass_first on the first request of every layer, and
   // an FC layer has a single pass. So a request after reset or after an FC
-  // request always opens a layer. We force the flag there and leave every
+  // or INT8 request always opens a layer. We force the flag there and leave every
   // other request free.
   reg  layer_open;
   wire pass_first = loop_pass_first || !layer_open;
@@ -87,7 +95,7 @@ module tv_wdec_m45_env (
     if (!rst_n) begin
       layer_open <= 1'b0;
     end else if (loop_pass_valid && wdec_pass_ready) begin
-      layer_open <= loop_pass_kind != TV_KIND_FC;
+      layer_open <= loop_pass_kind != TV_KIND_FC && !loop_pass_w8;
     end
   end
 
@@ -104,6 +112,9 @@ module tv_wdec_m45_env (
       .loop_pass_out_ch(loop_pass_out_ch),
       .loop_pass_dead(loop_pass_dead),
       .loop_pass_first(pass_first),
+      .loop_pass_w8(loop_pass_w8),
+      .loop_pass_h_ch(loop_pass_h_ch),
+      .loop_pass_dead_h(loop_pass_dead_h),
       .wdec_slot_req(wdec_slot_req),
       .wdec_slot_addr(wdec_slot_addr),
       .dma_slot_gnt(dma_slot_gnt),
@@ -125,6 +136,7 @@ module tv_wdec_m45_env (
       .wdec_term_lane_nz(wdec_term_lane_nz),
       .wdec_term_lane_neg(wdec_term_lane_neg),
       .wdec_term_lane_shift(wdec_term_lane_shift),
+      .wdec_term_h(wdec_term_h),
       .wdec_drop_valid(wdec_drop_valid),
       .wdec_drop_count(wdec_drop_count)
   );

@@ -14,13 +14,15 @@
 
 namespace {
 
-enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5 };
+enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5, GRU = 7 };
 
 // Dead input channels of a pass (depthwise: filters, FC: input elements)
 using Mask = std::bitset<256>;
+// Dead h elements of an INT8 gate pass
+using MaskH = std::bitset<64>;
 
 struct Term {
-  bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
+  bool eop = false, err = false, neg = false, first = false, last = false, dense = false, h = false;
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0;
   uint64_t lane_nz = 0, lane_neg = 0;
   uint64_t lane_shift[3] = {0, 0, 0};  // lane l in bits 3l+2:3l
@@ -62,13 +64,22 @@ struct Layer {
   std::string name;
   Kind kind;
   int taps, in_ch, out_ch;
+  bool w8 = false;            // INT8 dense: FC, or one GRU gate pass over x then h
+  int h_ch = 0;               // h elements of an INT8 pass
   int w_offset;               // byte offset in the slot
   int w_bytes = -1;           // W_BYTES of the request, the stream length when negative
   std::vector<int> weights;   // dense, [oc][ic][tap] or [oc][tap] or FC [o][i]
   std::vector<uint8_t> bytes;
   int filter_size() const { return kind == DWCONV ? taps : taps * in_ch; }
+  // INT8 blocks: group g, element e (x then h) at 64 n g + E_g e
+  int elements() const { return in_ch + h_ch; }
+  int groups() const { return (out_ch + 63) / 64; }
+  int block_bytes(int g) const { return g < groups() - 1 || out_ch - 64 * g > 32 ? 64 : 32; }
+  int block_offset(int g, int e) const { return 64 * elements() * g + block_bytes(g) * e; }
+  int area8() const { return 64 * elements() * (groups() - 1) + block_bytes(groups() - 1) * elements(); }
   int request_bytes() const {
     if (w_bytes >= 0) return w_bytes;
+    if (w8) return area8();
     return kind == FC ? (out_ch + 63) / 64 * in_ch * 32 : (int)bytes.size();
   }
 };
@@ -401,6 +412,87 @@ std::vector<Term> expect_dense(const Layer& L, const Mask& dead = Mask(), long* 
   return t;
 }
 
+// Non-adjacent form of an INT8 weight, digit k of 2^k in {-1, 0, +1},
+// by the textbook digit-by-digit recurrence
+void naf8(int w, int digit[8]) {
+  for (int k = 0; k < 8; k++) digit[k] = 0;
+  int n = w, k = 0;
+  while (n != 0) {
+    if (k >= 8) {
+      printf("naf of %d needs more than eight digits\n", w);
+      exit(2);
+    }
+    if (n & 1) {
+      int d = 2 - (((n % 4) + 4) % 4);
+      digit[k] = d;
+      n -= d;
+    }
+    n /= 2;
+    k++;
+  }
+  int sum = 0;
+  for (k = 0; k < 8; k++) {
+    sum += digit[k] * (1 << k);
+    if (k && digit[k] && digit[k - 1]) {
+      printf("naf of %d has adjacent digits\n", w);
+      exit(2);
+    }
+  }
+  if (sum != w) {
+    printf("naf of %d sums to %d\n", w, sum);
+    exit(2);
+  }
+}
+
+// Elements an INT8 pass runs in each group: live x, then live h, or the
+// pass's first element when none is live. Pairs of (is h, index).
+std::vector<std::pair<bool, int>> dense8_elements(const Layer& L, const Mask& dead, const MaskH& dead_h) {
+  std::vector<std::pair<bool, int>> run;
+  for (int i = 0; i < L.in_ch; i++)
+    if (!dead[i]) run.push_back({false, i});
+  for (int u = 0; u < L.h_ch; u++)
+    if (!dead_h[u]) run.push_back({true, u});
+  if (run.empty()) run.push_back({L.in_ch == 0, 0});
+  return run;
+}
+
+int weight8(const Layer& L, int o, int e) { return o < L.out_ch ? L.weights[(size_t)o * L.elements() + e] : 0; }
+
+std::vector<Term> expect_dense8(const Layer& L, const Mask& dead, const MaskH& dead_h, long* dropped = nullptr) {
+  std::vector<Term> t;
+  auto run = dense8_elements(L, dead, dead_h);
+  if (dropped) *dropped = (long)L.groups() * (L.elements() - (long)run.size());
+  for (int g = 0; g < L.groups(); g++) {
+    for (size_t n = 0; n < run.size(); n++) {
+      int e = run[n].first ? L.in_ch + run[n].second : run[n].second;
+      int digits[64][8];
+      for (int l = 0; l < 64; l++) naf8(weight8(L, 64 * g + l, e), digits[l]);
+      for (int k = 0; k < 4; k++) {
+        Term a;
+        a.dense = true;
+        a.oc = g;
+        a.ic = run[n].second;
+        a.h = run[n].first;
+        a.first = n == 0 && k == 0;
+        a.last = n + 1 == run.size() && k == 3;
+        for (int l = 0; l < 64; l++) {
+          int at = digits[l][2 * k] ? 2 * k : digits[l][2 * k + 1] ? 2 * k + 1 : -1;
+          if (at < 0) continue;
+          a.lane_nz |= 1ull << l;
+          if (digits[l][at] < 0) a.lane_neg |= 1ull << l;
+          a.lane_shift[3 * l / 64] |= (uint64_t)at << (3 * l % 64);
+          if (3 * l % 64 > 61) a.lane_shift[3 * l / 64 + 1] |= (uint64_t)at >> (64 - 3 * l % 64);
+        }
+        t.push_back(a);
+      }
+    }
+  }
+  Term e;
+  e.eop = true;
+  t.push_back(e);
+  return t;
+}
+
 void fill(Layer& L, double sparsity) {
   int n = L.kind == FC ? L.out_ch * L.in_ch : L.out_ch * L.filter_size();
   L.weights.assign(n, 0);
@@ -415,9 +507,11 @@ void prune_filter(Layer& L, int oc) {
 
 std::string show(const Term& x) {
   char b[200];
-  snprintf(b, sizeof b, "eop=%d err=%d neg=%d sh=%d first=%d last=%d oc=%d ic=%d tap=%d empty=%d dense=%d nz=%016llx",
-           x.eop, x.err, x.neg, x.shift, x.first, x.last, x.oc, x.ic, x.tap, x.empty, x.dense,
-           (unsigned long long)x.lane_nz);
+  snprintf(b, sizeof b,
+           "eop=%d err=%d neg=%d sh=%d first=%d last=%d oc=%d ic=%d h=%d tap=%d empty=%d dense=%d nz=%016llx "
+           "neg=%016llx",
+           x.eop, x.err, x.neg, x.shift, x.first, x.last, x.oc, x.ic, x.h, x.tap, x.empty, x.dense,
+           (unsigned long long)x.lane_nz, (unsigned long long)x.lane_neg);
   return b;
 }
 
@@ -426,6 +520,7 @@ bool same(const Term& a, const Term& b) {
   if (a.eop) return a.empty == b.empty && a.err == b.err;
   if (a.first != b.first || a.last != b.last || a.oc != b.oc || a.ic != b.ic || a.dense != b.dense)
     return false;
+  if (a.h != b.h) return false;
   if (a.dense)
     return a.lane_nz == b.lane_nz && a.lane_neg == b.lane_neg &&
            a.lane_shift[0] == b.lane_shift[0] && a.lane_shift[1] == b.lane_shift[1] &&
@@ -445,12 +540,14 @@ struct Pass {
   int layer;
   Mask dead;
   bool first;
+  MaskH dead_h;
 };
 
 // What an accepted pass must produce
 struct Expect {
   int layer;
   Mask dead;
+  MaskH dead_h;
   std::vector<Term> terms;
   long dropped;
   long decoded;  // nonzero weights the walk places, or dense words fetched
@@ -490,7 +587,7 @@ struct Bench {
   long last_eop_cycle = -1;
   int last_eop_layer = 0;
   std::vector<PassTiming> timings;
-  long row_over[4] = {0, 0, 0, 0}, row_margin[4] = {1000000, 1000000, 1000000, 1000000};
+  long row_over[5] = {0, 0, 0, 0, 0}, row_margin[5] = {1000000, 1000000, 1000000, 1000000, 1000000};
 
   // Long stretches of loop_term_ready low, to fill the weight FIFO
   bool stretches = false;
@@ -499,15 +596,20 @@ struct Bench {
   std::mt19937_64 stretch_rng{99};
 
   // A layer's run starts at its first pass, which tv_loop marks
-  void push(int layer, const Mask& dead = Mask(), bool first = false) {
-    pending.push_back({layer, dead, first || layer != last_queued});
+  void push(int layer, const Mask& dead = Mask(), bool first = false, const MaskH& dead_h = MaskH()) {
+    pending.push_back({layer, dead, first || layer != last_queued, dead_h});
     last_queued = layer;
   }
 
   Expect expect(const Pass& p) const {
     const Layer& L = layers[p.layer];
-    Expect e{p.layer, p.dead, {}, 0, 0};
+    Expect e{p.layer, p.dead, p.dead_h, {}, 0, 0};
     e.first = p.first;
+    if (L.w8) {
+      e.terms = expect_dense8(L, p.dead, p.dead_h, &e.dropped);
+      e.decoded = (long)L.groups() * L.elements() - e.dropped;
+      return e;
+    }
     if (L.kind == FC) {
       e.terms = expect_dense(L, p.dead, &e.dropped);
       e.decoded = (long)(L.out_ch + 63) / 64 * L.in_ch - e.dropped;
@@ -538,10 +640,19 @@ struct Bench {
 
   // A granted word must belong to the stream of the running or a queued
   // pass, and a dense pass reads only the words of the elements it runs
-  bool in_stream(int layer, const Mask& dead, int word) const {
+  bool in_stream(int layer, const Mask& dead, const MaskH& dead_h, int word) const {
     const Layer& L = layers[layer];
     int n = L.request_bytes();
     if (n <= 0 || word < L.w_offset / 32 || word > (L.w_offset + n - 1) / 32) return false;
+    if (L.w8) {
+      int rel = word - L.w_offset / 32, g = rel / (2 * L.elements());
+      if (g >= L.groups()) return false;
+      int e = rel % (2 * L.elements()) / (L.block_bytes(g) / 32);
+      if (e >= L.elements()) return false;
+      std::pair<bool, int> elem = {e >= L.in_ch, e >= L.in_ch ? e - L.in_ch : e};
+      auto run = dense8_elements(L, dead, dead_h);
+      return std::find(run.begin(), run.end(), elem) != run.end();
+    }
     if (L.kind != FC) return true;
     int rel = word - L.w_offset / 32, group = rel / L.in_ch, i = rel % L.in_ch;
     if (group >= (L.out_ch + 63) / 64) return false;
@@ -551,8 +662,8 @@ struct Bench {
 
   void check_grant(int word) {
     grants++;
-    bool ok = running && in_stream(cur.layer, cur.dead, word);
-    for (const Expect& e : open) ok = ok || in_stream(e.layer, e.dead, word);
+    bool ok = running && in_stream(cur.layer, cur.dead, cur.dead_h, word);
+    for (const Expect& e : open) ok = ok || in_stream(e.layer, e.dead, e.dead_h, word);
     if (!ok) {
       if (errors < 10) printf("cycle %ld: slot word %d read outside every open stream\n", cycle, word);
       errors++;
@@ -561,7 +672,13 @@ struct Bench {
 
   void place(Layer& L, int offset) {
     L.w_offset = offset;
-    if (L.kind == FC) {
+    if (L.w8) {
+      L.bytes.assign(L.area8(), 0);
+      for (int g = 0; g < L.groups(); g++)
+        for (int e = 0; e < L.elements(); e++)
+          for (int l = 0; l < L.block_bytes(g); l++)
+            L.bytes[L.block_offset(g, e) + l] = (uint8_t)weight8(L, 64 * g + l, e);
+    } else if (L.kind == FC) {
       int groups = (L.out_ch + 63) / 64;
       L.bytes.assign((size_t)groups * L.in_ch * 32, 0);
       for (int g = 0; g < groups; g++)
@@ -601,6 +718,9 @@ struct Bench {
     dut->clk = 0;
     dut->loop_pass_valid = 0;
     dut->loop_pass_first = 0;
+    dut->loop_pass_w8 = 0;
+    dut->loop_pass_h_ch = 0;
+    dut->loop_pass_dead_h = 0;
     set_dead(Mask());
     dut->loop_term_ready = 0;
     dut->dma_slot_gnt = 0;
@@ -636,6 +756,7 @@ struct Bench {
     x.tap = dut->wdec_term_tap;
     x.empty = dut->wdec_term_empty;
     x.dense = dut->wdec_term_dense;
+    x.h = dut->wdec_term_h;
     x.lane_nz = dut->wdec_term_lane_nz;
     x.lane_neg = dut->wdec_term_lane_neg;
     for (int k = 0; k < 3; k++)
@@ -686,7 +807,8 @@ struct Bench {
   void time_pass() {
     long from = std::max(last_eop_cycle, cur.accepted), cycles = cycle - from;
     long terms = (long)cur.terms.size(), ideal = std::max(terms, cur.rule_cycles);
-    bool queued = cur.accepted < last_eop_cycle, dense = layers[cur.layer].kind == FC;
+    bool queued = cur.accepted < last_eop_cycle, dense = layers[cur.layer].kind == FC,
+         w8 = layers[cur.layer].w8;
     const char* name = layers[cur.layer].name.c_str();
     timings.push_back({cur.layer, cur.all_dead, cur.undecoded, queued, terms, cur.rule_cycles, cycles});
 
@@ -701,12 +823,16 @@ struct Bench {
     // Pass time bounds. The count starts at the previous EOP, or later when
     // the request came too late to fetch its head words behind that pass.
     long start = std::max(last_eop_cycle, cur.accepted + (cur.undecoded ? 3 : 7)), spent = cycle - start;
-    bool after_dense = last_eop_cycle >= 0 && layers[last_eop_layer].kind == FC;
+    bool after_dense = last_eop_cycle >= 0 && (layers[last_eop_layer].kind == FC || layers[last_eop_layer].w8);
     long bound;
     int row;
     if (cur.undecoded) {
       row = 2;
       bound = 5;
+    } else if (w8) {
+      // Four cycles per element run, and the EOP
+      row = 4;
+      bound = terms + 2;
     } else if (dense) {
       row = 3;
       bound = terms + 2;
@@ -762,9 +888,12 @@ struct Bench {
       dut->loop_pass_kind = L.kind;
       dut->loop_pass_w_offset = L.w_offset;
       dut->loop_pass_w_bytes = L.request_bytes();
-      dut->loop_pass_taps = L.kind == FC ? 1 : L.taps;
+      dut->loop_pass_taps = L.kind == FC || L.kind == GRU ? 1 : L.taps;
       dut->loop_pass_in_ch = L.in_ch;
       dut->loop_pass_out_ch = L.out_ch;
+      dut->loop_pass_w8 = L.w8;
+      dut->loop_pass_h_ch = L.h_ch;
+      dut->loop_pass_dead_h = pending.front().dead_h.to_ullong();
       set_dead(pending.front().dead);
       dut->loop_pass_first = pending.front().first;
     } else {
@@ -1694,9 +1823,247 @@ int main(int argc, char** argv) {
       if (b.errors != errors_before) fails++;
     }
   }
+  // INT8 dense passes, fully connected and GRU gate passes. Every earlier
+  // section has finished, so the slot is written afresh from its start.
+  {
+    std::mt19937_64 w8_rng(8088);
+    auto draw = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(w8_rng); };
+    auto make8 = [&](const std::string& name, Kind kind, int in_ch, int h_ch, int out_ch, double zeros) {
+      Layer L;
+      L.name = name;
+      L.kind = kind;
+      L.taps = 1;
+      L.in_ch = in_ch;
+      L.h_ch = h_ch;
+      L.out_ch = out_ch;
+      L.w8 = true;
+      L.weights.assign((size_t)out_ch * L.elements(), 0);
+      for (auto& w : L.weights)
+        if (draw(0, 99) >= zeros * 100) w = draw(-128, 127);
+      return L;
+    };
+    int at = 0;
+    auto put = [&](Layer L) {
+      at = (at + 31) & ~31;
+      if (at + L.request_bytes() > (int)sizeof b.slot) {
+        printf("case %s does not fit in the slot\n", L.name.c_str());
+        exit(2);
+      }
+      b.place(L, at);
+      at += (int)L.bytes.size();
+      b.layers.push_back(L);
+      return (int)b.layers.size() - 1;
+    };
+    auto x_masks = [&](const Layer& L) {
+      std::vector<Mask> c;
+      c.push_back(Mask());
+      if (L.in_ch == 0) return c;
+      Mask all, half, one_live;
+      for (int i = 0; i < L.in_ch; i++) {
+        all.set(i);
+        if (draw(0, 1)) half.set(i);
+      }
+      one_live = all;
+      one_live.reset(draw(0, L.in_ch - 1));
+      c.push_back(all);
+      c.push_back(half);
+      c.push_back(one_live);
+      return c;
+    };
+    auto h_masks = [&](const Layer& L) {
+      std::vector<MaskH> c;
+      c.push_back(MaskH());
+      if (L.h_ch == 0) return c;
+      MaskH all, half, last;
+      for (int u = 0; u < L.h_ch; u++) {
+        all.set(u);
+        if (draw(0, 1)) half.set(u);
+      }
+      last.set(L.h_ch - 1);
+      c.push_back(all);
+      c.push_back(half);
+      c.push_back(last);
+      return c;
+    };
+    auto every_mask = [&](int li) {
+      const Layer& L = b.layers[li];
+      for (const Mask& dx : x_masks(L))
+        for (const MaskH& dh : h_masks(L)) b.push(li, dx, true, dh);
+    };
+    const Phase w8_phases[] = {{"INT8, random ready and grant", 0.7, 0.6},
+                               {"INT8, slow grant", 1.0, 0.25},
+                               {"INT8, full rate", 1.0, 1.0}};
+
+    // Every INT8 value in every lane, with blocks of two words and of one
+    {
+      Layer A = make8("w8 every value 256>64", FC, 256, 0, 64, 0.0);
+      for (int o = 0; o < 64; o++)
+        for (int i = 0; i < 256; i++) A.weights[(size_t)o * 256 + i] = (int8_t)(uint8_t)(i + 37 * o);
+      Layer B = make8("w8 every value 256>32", FC, 256, 0, 32, 0.0);
+      for (int o = 0; o < 32; o++)
+        for (int i = 0; i < 256; i++) B.weights[(size_t)o * 256 + i] = (int8_t)(uint8_t)(i * 3 + 101 * o);
+      int first = put(A), second = put(B);
+      for (int li : {first, second}) {
+        const Layer& L = b.layers[li];
+        std::vector<std::bitset<256>> seen(L.out_ch);
+        for (int o = 0; o < L.out_ch; o++)
+          for (int i = 0; i < 256; i++) seen[o].set((uint8_t)L.weights[(size_t)o * 256 + i]);
+        for (int o = 0; o < L.out_ch; o++)
+          if (!seen[o].all()) {
+            printf("case %s misses a value in lane %d\n", L.name.c_str(), o);
+            exit(2);
+          }
+      }
+      for (const Phase& ph : w8_phases) {
+        b.ready_p = ph.ready;
+        b.grant_p = ph.grant;
+        long errors_before = b.errors;
+        b.push(first);
+        b.push(second);
+        b.push(first);
+        b.run(400000);
+        printf("phase %-34s %s\n", (std::string("every value, ") + (ph.name + 6)).c_str(),
+               b.errors == errors_before ? "ok" : "errors");
+        if (b.errors != errors_before) fails++;
+      }
+    }
+
+    // Fully connected layers of one to four groups and GRU gate passes of
+    // both block sizes, beside INT4 and sparse passes
+    at = 0;
+    std::vector<int> w8_layers;
+    const struct {
+      const char* name;
+      int in_ch, out_ch;
+    } fc8[] = {{"w8 fc 40>12", 40, 12},   {"w8 fc 24>32", 24, 32},   {"w8 fc 20>33", 20, 33},
+               {"w8 fc 16>64", 16, 64},   {"w8 fc 12>130", 12, 130}, {"w8 fc 8>200", 8, 200},
+               {"w8 fc 3>256", 3, 256}};
+    for (const auto& f : fc8) w8_layers.push_back(put(make8(f.name, FC, f.in_ch, 0, f.out_ch, 0.1)));
+    const struct {
+      const char* name;
+      int in_ch, h_ch, out_ch;
+    } gru8[] = {{"gru R 16+40", 16, 40, 40}, {"gru NH 40", 0, 40, 40},
+                {"gru NX 16>40", 16, 0, 40}, {"gru R 10+24", 10, 24, 24}, {"gru NH 24", 0, 24, 24},
+                {"gru NX 10>24", 10, 0, 24}, {"gru R 5+1", 5, 1, 1},      {"gru NH 1", 0, 1, 1},
+                {"gru Z 3+64", 3, 64, 64}};
+    for (const auto& g : gru8) w8_layers.push_back(put(make8(g.name, GRU, g.in_ch, g.h_ch, g.out_ch, 0.1)));
+    std::vector<int> mixed_layers = w8_layers;
+    for (const char* name : {"fc 64>12", "pw 64>64 50%", "dw3x3 64 80%"}) {
+      int li = -1;
+      for (size_t k = 0; k < b.layers.size(); k++)
+        if (b.layers[k].name == name) li = (int)k;
+      if (li < 0) {
+        printf("no layer named %s\n", name);
+        exit(2);
+      }
+      Layer L = b.layers[li];
+      L.name = std::string(name) + " again";
+      mixed_layers.push_back(put(L));
+    }
+    printf("slot image uses %d bytes in the INT8 section\n", at);
+
+    table_head("INT8 layer (passes x3)", "");
+    for (const Phase& ph : w8_phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors;
+      for (int li : w8_layers) {
+        every_mask(li);
+        b.run(400000);
+        if (run_three(li, Mask(), 400000)) printf("\n");
+      }
+      for (int k = 0; k < 80; k++) {
+        int li = mixed_layers[draw(0, (int)mixed_layers.size() - 1)];
+        const Layer& L = b.layers[li];
+        if (!L.w8) {
+          b.push(li);
+          continue;
+        }
+        auto xs = x_masks(L);
+        auto hs = h_masks(L);
+        b.push(li, xs[draw(0, (int)xs.size() - 1)], true, hs[draw(0, (int)hs.size() - 1)]);
+      }
+      b.run(4000000);
+      printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // Backpressure on the term port, long stretches and short gaps
+    {
+      long errors_before = b.errors;
+      b.stretches = true;
+      b.ready_p = 1.0;
+      b.grant_p = 0.6;
+      for (int k = 0; k < 40; k++) {
+        int li = mixed_layers[draw(0, (int)mixed_layers.size() - 1)];
+        const Layer& L = b.layers[li];
+        auto xs = x_masks(L);
+        auto hs = h_masks(L);
+        b.push(li, L.w8 ? xs[draw(0, (int)xs.size() - 1)] : Mask(), true, hs[draw(0, (int)hs.size() - 1)]);
+      }
+      b.run(4000000);
+      b.stretches = false;
+      printf("phase %-34s %s\n", "INT8, long stalls", b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // Reset with INT8 passes in flight, then an INT8 request right after it
+    {
+      long errors_before = b.errors;
+      b.ready_p = 0.8;
+      b.grant_p = 0.7;
+      for (int cut : {2, 9, 33, 120}) {
+        for (int k = 0; k < 3; k++) b.push(w8_layers[draw(0, (int)w8_layers.size() - 1)]);
+        for (int k = 0; k < cut; k++) b.step();
+        b.forget();
+        b.reset();
+        b.push(w8_layers[draw(0, (int)w8_layers.size() - 1)]);
+        b.push(mixed_layers.back());
+        b.run(400000);
+      }
+      printf("phase %-34s %s\n", "INT8, reset in mid-pass", b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+
+    // A GRU step of the reference size, I = H = 64, its four gate passes
+    // back to back at full rate: cycles from the first term to the last EOP
+    at = 0;
+    {
+      int r = put(make8("gru R 64+64", GRU, 64, 64, 64, 0.0));
+      int z = put(make8("gru Z 64+64", GRU, 64, 64, 64, 0.0));
+      int nh = put(make8("gru NH 64", GRU, 0, 64, 64, 0.0));
+      int nx = put(make8("gru NX 64>64", GRU, 64, 0, 64, 0.0));
+      long errors_before = b.errors;
+      b.ready_p = 1.0;
+      b.grant_p = 1.0;
+      Mask half;
+      for (int i = 0; i < 64; i++)
+        if (draw(0, 1)) half.set(i);
+      for (int dead = 0; dead < 2; dead++) {
+        Mask dx = dead ? half : Mask();
+        long elements = 6 * 64 - (long)dx.count() * 3;
+        b.first_term_cycle = -1;
+        b.push(r, dx, true);
+        b.push(z, dx, true);
+        b.push(nh, Mask(), true);
+        b.push(nx, dx, true);
+        b.run(400000);
+        long cycles = b.last_term_cycle - b.first_term_cycle + 1, bound = 4 * elements + 4 * 3;
+        printf("GRU step 64+64, %2zu x dead: %ld elements, %ld cycles first term to last EOP, bound %ld\n",
+               dx.count(), elements, cycles, bound);
+        if (cycles > bound) {
+          printf("GRU step took %ld cycles, more than %ld\n", cycles, bound);
+          b.errors++;
+        }
+      }
+      printf("phase %-34s %s\n", "INT8, GRU step 64+64", b.errors == errors_before ? "ok" : "errors");
+      if (b.errors != errors_before) fails++;
+    }
+  }
   printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
-  const char* rows[4] = {"sparse, no dead channel", "sparse, channels dead", "undecoded dead", "dense"};
-  for (int r = 0; r < 4; r++)
+  const char* rows[5] = {"sparse, no dead channel", "sparse, channels dead", "undecoded dead", "dense",
+                         "INT8 dense"};
+  for (int r = 0; r < 5; r++)
     printf("pass time at full rate, %-24s %ld passes over their row, smallest margin %ld cycles\n", rows[r],
            b.row_over[r], b.row_margin[r]);
 
