@@ -44,6 +44,12 @@ agree with the counts.
    * - FC, TPOOL
      - group of 64 outputs
      - 64 (one lane each)
+   * - GRU
+     - state bank
+     - 1 (load of the gate stage, no requantizer job)
+   * - GRU
+     - gate bank (R, Z, NH or NX) of H units
+     - ceil(H / 4) (four units each)
    * - any
      - end of pass
      - 1 (marker)
@@ -96,6 +102,8 @@ Each job carries up to 32 accumulators and one parameter record (``BIAS``,
      - 0 to 127
    * - 2 (ReLU6)
      - 0 to RELU6_MAX
+   * - 3 (GATE)
+     - -2048 to 2047, a 12-bit gate value with 8 fraction bits
 
 The product is formed from four byte-wide partial products of ``MULT`` over
 three pipeline stages, and the rounding constant is added in the last of them.
@@ -107,6 +115,13 @@ that read as negative INT8.
 
 A job issued in cycle ``n`` is written in cycle ``n + 5``, except in a
 streaming plane layer (see `Streaming layers`_).
+
+The first four lanes of the requantizer load their bias, multiplier and
+shift from inputs of their own, with their own rounding constant. Outside a
+GRU these inputs carry the shared record, so the lanes behave as before. A
+GRU gate job gives each of them the record of a different unit, and they
+also deliver the result under the ``GATE`` clamp as 12 bits, which only the
+gate stage reads.
 
 Bias byte store
 ---------------
@@ -159,6 +174,9 @@ Output words
    * - FC, TPOOL
      - ``base + g`` for group ``g``
      - byte ``l`` = output ``64 g + l``, bytes past ``OUT_CH`` 0
+   * - GRU
+     - ``base`` in ``in_buf``
+     - byte ``u`` = h'_u, bytes from H up 0
 
 Plane words are written in tile-major, channel order, and the address is kept
 as a running sum, so no multiplier is needed. The last word of every
@@ -299,6 +317,135 @@ a channel into one bank and masks lanes R0 to 63, so the lane sum of full
 mode is the sum of the step. The last layer of a streaming model (GAPOOL,
 TPOOL or FC) sends its logits to tv_det as in full mode.
 
+GRU layers
+----------
+
+A GRU step arrives as five banks in a fixed order, each followed by its
+end-of-pass token: state, R, Z, NH and NX. Lane ``u`` of every bank is unit
+``u``, and the tile field of the bank's tag holds the pass number
+(``TV_GRU_PASS_*``). tv_post follows the order with a pass counter that
+advances at each marker, and the bound checker compares it with the tag. The
+layer config has kind GRU, clamp ``GATE``, ``out_ch`` = H, ``stream`` and
+``out_vector`` set and ``last`` clear. A GRU writes into the buffer it reads,
+so its word goes to ``in_buf``, not to ``!in_buf`` as for every other kind.
+
+.. list-table:: Work of one GRU step
+   :header-rows: 1
+
+   * - Bank
+     - Lane ``u`` holds
+     - tv_post
+   * - state
+     - h_u, 0 before the stream start
+     - copies the low byte of every lane into the gate stage's h, in one cycle
+   * - R, Z
+     - the unit's gate sum
+     - requantizes with the pass's records, stores r = sigmoid(tidx(g_r)) or z
+   * - NH
+     - (W_nh h)_u
+     - requantizes, stores b
+   * - NX
+     - (W_nx x)_u
+     - requantizes, then computes n and h' for four units per cycle
+
+The state bank bypasses the requantizer, because its lanes already hold the
+INT8 state. It also clears the h' word, so the bytes from H up are written
+as 0.
+
+Records of a GRU
+~~~~~~~~~~~~~~~~
+
+A unit has four records, the one of pass ``k`` (0 R, 1 Z, 2 NH, 3 NX) at
+``P_OFFSET + 8 (k H + u)``. The four blocks follow each other, so the
+prefetch treats the layer as a single pass of 4 H records and fetches each
+slot word once. A gate job takes the records of four consecutive units from
+a window over the head word and the next word of the FIFO. The window may
+start at any record, because ``P_OFFSET`` is only 8-byte aligned and H need
+not be a multiple of four, so a job needs the FIFO's next word only when its
+records run into it. When the layer's last job ends inside that next word,
+the word is dropped with the head, because the next layer fetches its own
+words.
+
+The pass counter, the cutting of gate banks into jobs and the job register
+are in ``tv_post_gate_job``. A gate job waits one cycle in that register
+before it enters the requantizer, and the unit lanes load their biases in
+that cycle from the window, the way the shared lanes take theirs from the
+bias lookahead. A marker never issues in the cycle after a gate job, so
+nothing else enters the requantizer then.
+
+A gate bank of 64 units is requantized in 16 jobs. The fetcher runs ahead,
+so the first four words are in the FIFO when the bank arrives, and with the
+slot port granted on every cycle it delivers about one word per cycle, which
+keeps the jobs back to back. A gate pass of the reference GRU network takes
+the column 256 or 512 cycles, so the drain of a bank is hidden behind the
+next pass. Only passes of fewer than four live elements can make the column
+wait.
+
+Gate stage
+~~~~~~~~~~
+
+The gate stage (``tv_post_gate``, with four ``tv_post_gate_unit``) keeps one
+entry per unit of h (8 bits), r and z (8 bits, unsigned fractions of 256) and
+b (12 bits). It computes exactly the arithmetic of the interface
+specification's section Gate arithmetic. Shifts are arithmetic.
+
+.. code-block:: text
+
+   tidx(v) = (v + 2) >> 2
+   r       = sigmoid(tidx(g_r))             TS[min(|i|, 511)], or 256 - it for i < 0
+   z       = sigmoid(tidx(g_z))
+   s       = 256 a + r b                    exact, 21 bits signed
+   n       = tanh((s + 512) >> 10)          TT[min(|i|, 511)], negated for i < 0
+   h'      = n + ((z (h - n) + 128) >> 8)
+
+The tables are the generated ROMs ``tv_gate_sigmoid_rom`` (TS) and
+``tv_gate_tanh_rom`` (TT) of 512 entries over the non-negative indices. Each
+unit pipeline has one of each. A sigmoid index lies in -512 to 512 and a tanh
+index in -1022 to 1022, so both saturate at entry 511. For example, g_r =
+2046 and 2047 give index 512 and r = TS[511] = 255, and g_r = -2048 gives r =
+1. 256 - TS fits in 8 bits, because TS is at least 128.
+
+.. list-table:: Gate stage pipeline, from the requantizer's result
+   :header-rows: 1
+
+   * - Stage
+     - R and Z
+     - NX
+   * - g0
+     - gate values registered (NH stores b here)
+     - a registered
+   * - g1
+     - table address and sign
+     - r, b, z and h of the four units, read in g0
+   * - g2
+     - r or z stored
+     - r b
+   * - g3
+     -
+     - s, tanh address and sign
+   * - g4
+     -
+     - n
+   * - g5
+     -
+     - h' merged into the word
+
+The stages keep the longest path to a 21-bit three-input add, or an 8 x 12
+multiply, or an 8 x 9 multiply with two adds, each well inside 2604 ps.
+
+The stores are written only by the passes that own them. The NX bank
+follows the NH marker, so its first job reads b two cycles after the last NH
+value is stored, and r and z even later. No bypass is needed.
+
+The word is written after the last NX job, one word per step, at
+``out_base`` (the new slot of the output ring) in ``in_buf``. When the last
+NX job issues in cycle ``n``, the word is written in cycle ``n + 13``. The
+marker of the NX pass waits until the word has left the gate stage, so the
+layer's ``post_tile_done`` and ``post_layer_done`` come after the write, as
+for any layer (in cycle ``n + 18`` at the earliest). The config is retired
+when that marker issues, so the next layer's jobs start only after the gate
+stage is empty.
+
 Parameter records
 -----------------
 
@@ -348,8 +495,9 @@ Reset
 
 ``rst_n`` clears the configs, both staging entries, the dispatcher, the
 prefetch FIFO and its in-flight count, the requantizer's valid bits, the
-combiner's fill count, the known bits of the bias byte store and the zero
-bits on ``post_step_zero``. Words
+combiner's fill count, the known bits of the bias byte store, the zero
+bits on ``post_step_zero``, the GRU pass counter, the waiting gate job and
+the gate stage's valid bits. Words
 already returned by the slot port before the reset are dropped. tv_dma is
 reset by the same ``rst_n``, so no slot data of an old request arrives after
 it. A bank or token offered by tv_col in the first cycle after reset is taken
@@ -389,7 +537,8 @@ Ports
    * - ``sched_lcfg_stream``, ``_out_base``
      - in
      - 1, 10
-     - Layer of a streaming model, first output word in ``!in_buf``
+     - Layer of a streaming model, first output word in ``!in_buf`` (in
+       ``in_buf`` for a GRU)
    * - ``sched_lcfg_out_bitmap``
      - in
      - 1
@@ -493,6 +642,42 @@ mode.
      - bitmap words after the step, zero and nonzero lines, channels zero in
        one segment only, drained lines, a step that ends on a word boundary
 
+The INT8 dense layers and the GRU steps run after a second reset, with an
+image of their own, because a GRU takes four records per unit. Their terms
+carry the non-adjacent form of INT8 weights, computed in the testbench from
+its definition, in four cycles per element with 3-bit lane shifts, and dead
+elements are skipped as tv_wdec skips them. The expected h' word of a GRU
+step comes from the C model's ``tvm_eng_gru_step`` on the same weights,
+inputs and records. In a directed step each unit takes a gate case, and its
+records (``MULT`` 1, ``SHIFT`` 0, the bias chosen against the sum) place the
+four gate values exactly. The testbench checks that the C model reached
+them, so the edge cases cannot silently move.
+
+.. list-table:: INT8 and GRU layers of the colpost test
+   :header-rows: 1
+
+   * - Layer
+     - What it covers
+   * - fc8 130 out, fc8 logits
+     - INT8 dense terms with shifts up to 7, -128 and 127, three groups,
+       skipped zero inputs
+   * - gru edges I64 H64, I10 H20, I3 H5, I7 H63
+     - gate values -2048 and 2047 from large sums, table indices 0, 511 and
+       the clamped 512 (and their negatives), symmetric units (v and -v, h
+       and -h), h = 127 with n = -127 and the reverse, record windows across
+       slot words and pass boundaries inside a word
+   * - gru pre-start I32 H16
+     - first step of a stream, state bank and every h element zero
+   * - gru I1 H1, I256 H64
+     - the smallest step, and 320 elements per pass at INT8 extremes
+   * - gru ref I64 H64
+     - the reference GRU, column busy at least 95% (measured 99.7%)
+   * - gru restart, x sparse
+     - passes of one or two live elements behind the gate stage
+   * - stream fc after gru, gru random (eight draws)
+     - a layer right after a GRU, random sizes, records, skipping and
+       pre-start steps
+
 Before the checked run the testbench starts other traffic and resets both
 units in the middle of it, with banks, staging entries, slot reads and known
 bias bytes in flight and the zero bits of a finished streaming step on
@@ -592,3 +777,11 @@ that the lanes of a requantized bias-only result are equal and that every
 drain writes the byte of the channel's first bias-only result in the layer
 under the tile's keep mask. The cover points ``c_post_bias_byte_drain`` and
 ``c_post_bitmap_write`` count drains and nonzero bitmap words.
+
+The GRU checker (``tv_post_gate_sva``) asserts that the tile field of each
+GRU bank holds the pass the counter expects, that the gate stage sees a
+state bank and then R, Z, NH and NX jobs, each pass whole before the next,
+that exactly one h' word is written per state bank and one step per GRU
+layer run, before the layer's end, and that the word goes to ``out_base`` in
+``in_buf`` with no byte of -128 and every byte from H up 0. It also asserts
+that a waiting gate job has the requantizer to itself.

@@ -4,7 +4,7 @@ module tv_col_sva (
     input logic          rst_n,
     input logic          act_out_valid,
     input logic [ 511:0] act_out_data,
-    input logic [ 289:0] act_out_tag,
+    input logic [ 353:0] act_out_tag,
     input logic          col_stall,
     input logic          col_retire,
     input logic          col_out_valid,
@@ -43,18 +43,22 @@ module tv_col_sva (
   wire  in_dense = act_out_tag[33];
   wire  take_term = take && !in_eop;
 
-  // Accumulator range, recomputed lane by lane in 32 bits
+  // Accumulator range, recomputed lane by lane in 32 bits. Dense lane shifts
+  // are 3 bits, so an INT8 digit reaches << 7.
   logic overflow;
+  logic shift_high;
   always_comb begin
-    overflow = 1'b0;
+    overflow   = 1'b0;
+    shift_high = 1'b0;
     for (int lane = 0; lane < 64; lane++) begin
       logic signed [31:0] a, term, old, sum;
       logic nz, neg;
-      logic [1:0] s;
+      logic [2:0] s;
       a = 32'(signed'(act_out_data[lane*8+:8]));
       nz = in_dense ? act_out_tag[34+lane] : 1'b1;
       neg = in_dense ? act_out_tag[98+lane] : act_out_tag[1];
-      s = in_dense ? act_out_tag[162+2*lane+:2] : act_out_tag[3:2];
+      s = in_dense ? act_out_tag[162+3*lane+:3] : {1'b0, act_out_tag[3:2]};
+      if (nz && s[2]) shift_high = 1'b1;
       term = nz ? (a <<< s) : 32'sd0;
       if (neg) term = -term;
       old = in_first ? 32'sd0 :
@@ -66,6 +70,25 @@ module tv_col_sva (
 
   a_no_overflow :
   assert property (take_term |-> !overflow);
+
+  // INT8 dense bound: an element adds at most 128 x 128 in every lane, and
+  // a pass has at most 320 elements (I + H of a GRU gate pass), so no lane
+  // passes 320 x 2^14 in magnitude
+  logic signed [31:0] lane_peak;
+  always_comb begin
+    lane_peak = 0;
+    for (int lane = 0; lane < 64; lane++) begin
+      logic signed [31:0] v;
+      v = 32'(signed'(bank_cur ? acc_bank1[lane*24+:24] : acc_bank0[lane*24+:24]));
+      if (v < 0) v = -v;
+      if (v > lane_peak) lane_peak = v;
+    end
+  end
+  a_dense8_bound :
+  assert property (take_term && in_dense && !in_first |-> lane_peak <= 32'sd5242880);
+
+  c_dense_shift_high :
+  cover property (take_term && in_dense && shift_high);
 
   // Term stream shape: filters do not interleave and a pass ends between them
   logic in_filter;

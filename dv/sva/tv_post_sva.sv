@@ -42,6 +42,7 @@ module tv_post_sva (
     input logic [   8:0] cur_out_ch,
     input logic          cur_gap,
     input logic          cur_group,
+    input logic          cur_gru,
     input logic [  23:0] tree_sum,
     input logic          use_hold,
     input logic [  23:0] hold_bias,
@@ -84,9 +85,10 @@ module tv_post_sva (
   a_bank_channel :
   assert property (issue && is_real && (sub == 6'd0) |-> chan == {1'b0, entry_oc[stage_head]});
   a_bank_tile :
-  assert property (issue && is_real && !cur_gap && !cur_group |-> tile == entry_tile[stage_head]);
+  assert property (issue && is_real && !cur_gap && !cur_group && !cur_gru |->
+      tile == entry_tile[stage_head]);
   a_pass_complete :
-  assert property (issue && is_mark |-> chan == (cur_group ? groups : cur_out_ch));
+  assert property (issue && is_mark |-> chan == (cur_gru ? 9'd1 : (cur_group ? groups : cur_out_ch)));
 
   // Lane sum of a pooled channel, and its range
   logic signed [31:0] lane_sum;
@@ -100,7 +102,7 @@ module tv_post_sva (
   // Every bias copy of the requantizer holds the bias of the job it takes
   wire [23:0] job_bias = use_hold ? hold_bias : rec_bias;
   a_bias_copies :
-  assert property (issue |-> bias_copies == {8{job_bias}});
+  assert property (issue && !cur_gru |-> bias_copies == {8{job_bias}});
 
   // A config is taken once. tv_sched drives one valid for tv_loop and tv_post,
   // so a config still on the bus in the cycle after tv_post took it would be
@@ -163,7 +165,7 @@ module tv_post_sva (
         next.tail = 0;
         next.line_bytes = int'(sched_lcfg_sub_rows);
         next.channels = int'(sched_lcfg_out_ch);
-        if (sched_lcfg_kind inside {4'd4, 4'd5, 4'd6}) begin
+        if (sched_lcfg_kind inside {4'd4, 4'd5, 4'd6, 4'd7}) begin
           next.words = (int'(sched_lcfg_out_ch) + 63) / 64;
         end else if (sched_lcfg_stream) begin
           bytes = int'(sched_lcfg_out_ch) * int'(sched_lcfg_out_plane_words) *
@@ -289,6 +291,7 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .cur_out_ch                (cur_out_ch),
     .cur_gap                   (cur_gap),
     .cur_group                 (cur_group),
+    .cur_gru                   (cur_gru),
     .tree_sum                  (tree_sum),
     .use_hold                  (use_hold),
     .hold_bias                 (hold_bias),
@@ -317,7 +320,15 @@ module tv_post_combine_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // A reset between two edges of the gated clock clears the zero bits, so
+  // the checks wait a few edges after any reset, as in tv_post_sva
+  logic [2:0] settle;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle <= 3'd0;
+    else if (settle != 3'd7) settle <= settle + 3'd1;
+  end
+  default disable iff (!rst_n || settle != 3'd7);
 
   a_line_length :
   assert property (line_valid |-> line_bytes inside {7'd5, 7'd10, 7'd20, 7'd40});
@@ -363,7 +374,7 @@ module tv_post_drain_sva (
     input logic         clk,
     input logic         rst_n,
     input logic         out_valid,
-    input logic [ 55:0] out_ctl,
+    input logic [ 63:0] out_ctl,
     input logic [255:0] out_bytes,
     input logic [511:0] out_kept,
     input logic         line_valid,

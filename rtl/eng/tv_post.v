@@ -9,6 +9,9 @@
 // and tv_post_pack packs the lines back to back into the output slot.
 // Once a channel's bias-only byte is known in a layer, its later bias-only
 // tile-channels are single drain jobs that reuse the stored byte.
+// A GRU step arrives as five banks. The state bank goes straight to the gate
+// stage, and each gate bank is requantized four units per job, every unit
+// with its own record, before the gate stage turns NX into the h' word.
 // REQUANT_LANES sets the requantizer width. The product uses 32. Layout runs
 // of tv_post alone may use 4, 8 or 16, and a plane tile-channel then takes
 // 64 / REQUANT_LANES jobs.
@@ -90,7 +93,6 @@ module tv_post (
   input wire col_out_eop;
 
   // Channel and tile follow from the order of the banks, so the tags are
-
   // only checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TV_CH_IDX_W-1:0] col_out_oc;
@@ -242,7 +244,8 @@ module tv_post (
   wire [TV_ACT_ADDR_W-1:0] cur_base = cfg0[TV_POST_CFG_BASE+:TV_ACT_ADDR_W];
   wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
   wire cur_group = (cur_kind == TV_KIND_FC) || (cur_kind == TV_KIND_TPOOL);
-  wire cur_plane = !cur_gap && !cur_group;
+  wire cur_gru = (cur_kind == TV_KIND_GRU);
+  wire cur_plane = !cur_gap && !cur_group && !cur_gru;
   wire cur_line = cur_stream && cur_plane;
   wire cur_bitmap = cur_line && cfg0[TV_POST_CFG_BITMAP];
   wire gap_active = cfg_valid[0] && cur_gap;
@@ -251,6 +254,11 @@ module tv_post (
   wire [TV_POST_CFG_RECORD_W-1:0] next_record_base = cfg1[TV_POST_CFG_RECORD+:TV_POST_CFG_RECORD_W];
   wire [TV_CH_W-1:0] next_out_ch = cfg1[TV_POST_CFG_OUTCH+:TV_CH_W];
   wire [TV_TILE_W-1:0] cur_passes = cur_vector ? 10'd1 : cur_plane_words;
+
+  // A GRU reads its four record blocks as one run of 4 H records
+  wire next_gru = (cfg1[TV_POST_CFG_KIND+:TV_KIND_W] == TV_KIND_GRU);
+  wire [TV_CH_W-1:0] cur_records = cur_gru ? {cur_out_ch[TV_CH_W-3:0], 2'b00} : cur_out_ch;
+  wire [TV_CH_W-1:0] next_records = next_gru ? {next_out_ch[TV_CH_W-3:0], 2'b00} : next_out_ch;
   wire [TV_TILE_W-1:0] next_passes = cfg1[TV_POST_CFG_VECTOR] ? 10'd1 :
       cfg1[TV_POST_CFG_OPW+:TV_ACT_ADDR_W];
 
@@ -261,17 +269,23 @@ module tv_post (
   wire [TV_SHIFT_W-1:0] rec_shift;
   wire [TV_BIAS_W-1:0] rec_bias_next;
   wire rec_pop;
+  wire [TV_POST_GATE_COUNT_W-1:0] gate_count;
+  wire gate_rec_ready;
+  wire [TV_POST_GATE_UNITS*TV_BIAS_W-1:0] gate_rec_bias;
+  wire [TV_POST_GATE_UNITS*TV_MULT_W-1:0] gate_rec_mult;
+  wire [TV_POST_GATE_UNITS*TV_SHIFT_W-1:0] gate_rec_shift;
+  wire gate_pop;
 
   tv_post_param u_param (
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_valid            (cfg_valid),
       .cfg0_record_base     (cur_record_base),
-      .cfg0_out_ch          (cur_out_ch),
+      .cfg0_out_ch          (cur_records),
       .cfg0_passes          (cur_passes),
       .cfg0_first_index_next(cfg0_next[TV_POST_CFG_RECORD+:2]),
       .cfg1_record_base     (next_record_base),
-      .cfg1_out_ch          (next_out_ch),
+      .cfg1_out_ch          (next_records),
       .cfg1_passes          (next_passes),
       .cfg_retire           (cfg_retire),
       .post_slot_req        (post_slot_req),
@@ -284,7 +298,13 @@ module tv_post (
       .rec_mult             (rec_mult),
       .rec_shift            (rec_shift),
       .rec_bias_next        (rec_bias_next),
-      .rec_pop              (rec_pop)
+      .rec_pop              (rec_pop),
+      .gate_count           (gate_count),
+      .gate_ready           (gate_rec_ready),
+      .gate_bias            (gate_rec_bias),
+      .gate_mult            (gate_rec_mult),
+      .gate_shift           (gate_rec_shift),
+      .gate_pop             (gate_pop)
   );
 
   // Staging entries
@@ -358,12 +378,28 @@ module tv_post (
   wire [TV_CH_W-1:0] fc_lane = {1'b0, chan[1:0], sub};
   wire fc_lane_used = (fc_lane < cur_out_ch);
   wire sub_first = (sub == 6'd0);
-  wire sub_last = cur_plane ? (sub == PART_LAST[TV_OFFSET_W-1:0]) :
-      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) : 1'b1);
-  wire need_record = !is_mark && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
+
+  // GRU passes and gate jobs
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TV_GRU_PASS_W-1:0] gru_pass;
+  wire gru_real;
+  wire gate_job_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire gru_state;
+  wire gru_gate;
+  wire gru_end;
+  wire gate_last;
+  wire gate_hold;
+  wire gate_wr_valid;
+
+  wire sub_last = cur_gru ? (gru_state || gate_last) : (cur_plane ? (sub == PART_LAST[TV_OFFSET_W-1:0]) :
+      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) : 1'b1));
+  wire need_record = !is_mark && !cur_gru && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
-  wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait;
-  wire layer_end = cur_vector || (tile == cur_plane_words - 1'b1);
+  wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait &&
+      !gate_hold && !(gru_gate && !gate_rec_ready);
+  wire layer_end = cur_gru ? gru_end : (cur_vector || (tile == cur_plane_words - 1'b1));
   wire part_last = sub_last || drain;
 
   // The last marker of a step with a bitmap word issues twice: the flush,
@@ -381,12 +417,14 @@ module tv_post (
   wire chan_done = issue && !is_mark && part_last;
 
   assign rec_pop = issue && need_record;
+  assign gate_pop = issue && gru_gate;
   assign item_done = mark_done || (issue && is_real && sub_last);
   assign cfg_retire = mark_done && layer_end;
 
   // The bias lookahead further down reads the next part index, so the
   // register loads from the same wire
-  wire [5:0] sub_next = (issue && !is_mark) ? (part_last ? 6'd0 : sub + 1'b1) : sub;
+  wire [5:0] sub_step = cur_gru ? TV_POST_GATE_UNITS[5:0] : 6'd1;
+  wire [5:0] sub_next = (issue && !is_mark) ? (part_last ? 6'd0 : sub + sub_step) : sub;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,7 +526,7 @@ module tv_post (
   // takes the bias of the job one cycle ahead of the job itself.
   wire [TV_KIND_W-1:0] kind_next = cfg0_next[TV_POST_CFG_KIND+:TV_KIND_W];
   wire plane_next = (kind_next != TV_KIND_GAPOOL) && (kind_next != TV_KIND_FC) &&
-      (kind_next != TV_KIND_TPOOL);
+      (kind_next != TV_KIND_TPOOL) && (kind_next != TV_KIND_GRU);
   wire use_hold_next = plane_next && (sub_next != 6'd0);
   wire [TV_BIAS_W-1:0] job_bias_next = use_hold_next ? hold_bias_next : rec_bias_next;
 
@@ -518,7 +556,7 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_LOGIT] = job_logit;
   assign job_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W] = logit_index[TV_CLASS_W-1:0];
   assign job_ctl[TV_POST_CTL_LOGIT_LAST] = (logit_index == cur_out_last);
-  assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark && !mark_first;
+  assign job_ctl[TV_POST_CTL_TILE_DONE] = is_mark && !mark_first && (!cur_gru || layer_end);
   assign job_ctl[TV_POST_CTL_LAYER_DONE] = mark_end && !mark_first;
   assign job_ctl[TV_POST_CTL_KEEP+:TV_POST_CTL_KEEP_W] = job_keep;
   assign job_ctl[TV_POST_CTL_LINE] = cur_line;
@@ -529,28 +567,101 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_FLUSH] = mark_end && !mark_split;
   assign job_ctl[TV_POST_CTL_BITMAP] = is_mark && mark_split;
   assign job_ctl[TV_POST_CTL_SEG_FIRST] = (tile == {TV_TILE_W{1'b0}});
+  assign job_ctl[TV_POST_CTL_W-1:TV_POST_CTL_GATE] = {(TV_POST_CTL_W - TV_POST_CTL_GATE) {1'b0}};
+
+  wire                                     requant_valid;
+  wire [                       PART_W-1:0] requant_acc;
+  wire [                TV_POST_CTL_W-1:0] requant_ctl;
+  wire [ TV_POST_GATE_UNITS*TV_BIAS_W-1:0] unit_bias_next;
+  wire [ TV_POST_GATE_UNITS*TV_MULT_W-1:0] unit_mult;
+  wire [TV_POST_GATE_UNITS*TV_SHIFT_W-1:0] unit_shift;
+
+  tv_post_gate_job #(
+      .LANES(REQUANT_LANES)
+  ) u_gate_job (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cur_gru       (cur_gru),
+      .cur_out_ch    (cur_out_ch),
+      .cur_base      (cur_base),
+      .cur_in_buf    (cur_in_buf),
+      .is_real       (is_real),
+      .is_mark       (is_mark),
+      .issue         (issue),
+      .mark_done     (mark_done),
+      .sub           (sub),
+      .head_acc      (head_acc),
+      .gate_rec_bias (gate_rec_bias),
+      .gate_rec_mult (gate_rec_mult),
+      .gate_rec_shift(gate_rec_shift),
+      .gate_wr_valid (gate_wr_valid),
+      .job_acc       (job_acc),
+      .job_bias_next (job_bias_next),
+      .job_mult      (job_mult),
+      .job_shift     (job_shift),
+      .job_ctl       (job_ctl),
+      .gru_pass      (gru_pass),
+      .gru_real      (gru_real),
+      .gru_state     (gru_state),
+      .gru_gate      (gru_gate),
+      .gru_end       (gru_end),
+      .gate_last     (gate_last),
+      .gate_count    (gate_count),
+      .gate_hold     (gate_hold),
+      .gate_job_s0   (gate_job_s0),
+      .requant_valid (requant_valid),
+      .requant_acc   (requant_acc),
+      .requant_ctl   (requant_ctl),
+      .unit_bias_next(unit_bias_next),
+      .unit_mult     (unit_mult),
+      .unit_shift    (unit_shift)
+  );
 
   // Requantizer
-  wire                     out_valid;
+  wire out_valid;
   wire [TV_POST_CTL_W-1:0] out_ctl;
-  wire [ PART_BYTES_W-1:0] out_bytes;
+  wire [PART_BYTES_W-1:0] out_bytes;
+  wire [TV_POST_GATE_UNITS*TV_GATE_W-1:0] out_gate;
 
   tv_post_requant #(
       .LANES(REQUANT_LANES)
   ) u_requant (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (issue),
-      .in_acc      (job_acc),
-      .in_bias_next(job_bias_next),
-      .in_mult     (job_mult),
-      .in_shift    (job_shift),
-      .in_clamp    (cur_clamp),
-      .in_relu6_max(cur_relu6_max),
-      .in_ctl      (job_ctl),
-      .out_valid   (out_valid),
-      .out_ctl     (out_ctl),
-      .out_bytes   (out_bytes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (requant_valid),
+      .in_acc           (requant_acc),
+      .in_bias_next     (job_bias_next),
+      .in_mult          (job_mult),
+      .in_shift         (job_shift),
+      .in_unit_bias_next(unit_bias_next),
+      .in_unit_mult     (unit_mult),
+      .in_unit_shift    (unit_shift),
+      .in_clamp         (cur_clamp),
+      .in_relu6_max     (cur_relu6_max),
+      .in_ctl           (requant_ctl),
+      .out_valid        (out_valid),
+      .out_ctl          (out_ctl),
+      .out_bytes        (out_bytes),
+      .out_gate         (out_gate)
+  );
+
+  // Gate stage
+  wire gate_wr_buf;
+  wire [TV_ACT_ADDR_W-1:0] gate_wr_word;
+  wire [TV_WORD_W-1:0] gate_wr_data;
+
+  tv_post_gate u_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state_load   (issue && gru_state),
+      .state_acc    (head_acc),
+      .out_valid    (out_valid),
+      .out_ctl      (out_ctl),
+      .out_gate     (out_gate),
+      .gate_wr_valid(gate_wr_valid),
+      .gate_wr_buf  (gate_wr_buf),
+      .gate_wr_word (gate_wr_word),
+      .gate_wr_data (gate_wr_data)
   );
 
   // Word assembly and writeback
@@ -562,6 +673,10 @@ module tv_post (
       .out_valid       (out_valid),
       .out_ctl         (out_ctl),
       .out_bytes       (out_bytes),
+      .gate_wr_valid   (gate_wr_valid),
+      .gate_wr_buf     (gate_wr_buf),
+      .gate_wr_word    (gate_wr_word),
+      .gate_wr_data    (gate_wr_data),
       .post_wr_valid   (post_wr_valid),
       .post_wr_buf     (post_wr_buf),
       .post_wr_word    (post_wr_word),

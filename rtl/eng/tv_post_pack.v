@@ -11,6 +11,10 @@ module tv_post_pack (
     out_valid,
     out_ctl,
     out_bytes,
+    gate_wr_valid,
+    gate_wr_buf,
+    gate_wr_word,
+    gate_wr_data,
     post_wr_valid,
     post_wr_buf,
     post_wr_word,
@@ -40,6 +44,12 @@ module tv_post_pack (
   input wire out_valid;
   input wire [TV_POST_CTL_W-1:0] out_ctl;
   input wire [PART_BYTES_W-1:0] out_bytes;
+
+  // h' word of a GRU step
+  input wire gate_wr_valid;
+  input wire gate_wr_buf;
+  input wire [TV_ACT_ADDR_W-1:0] gate_wr_word;
+  input wire [TV_WORD_W-1:0] gate_wr_data;
 
   // Writes to tv_act
   output reg post_wr_valid;
@@ -103,7 +113,7 @@ module tv_post_pack (
       post_layer_done  <= 1'b0;
       post_logit_valid <= 1'b0;
     end else begin
-      post_wr_valid <= direct_write || comb_wr_valid;
+      post_wr_valid <= direct_write || comb_wr_valid || gate_wr_valid;
       post_tile_done   <= (out_valid && !out_line && out_ctl[TV_POST_CTL_TILE_DONE]) ||
           comb_tile_done;
       post_layer_done  <= (out_valid && !out_line && out_ctl[TV_POST_CTL_LAYER_DONE]) ||
@@ -169,7 +179,8 @@ module tv_post_pack (
   // Writeback
   // A combiner write lags its line by one cycle. Only a streaming plane
   // layer uses the combiner, and the next layer's first direct write comes
-  // later than that lag, so the two never meet.
+  // later than that lag, so the two never meet. A GRU writes only its h'
+  // word, and its layer ends after that write.
   always @(posedge clk) begin
     if (direct_write) begin
       post_wr_buf  <= out_ctl[TV_POST_CTL_BUF];
@@ -179,6 +190,10 @@ module tv_post_pack (
       post_wr_buf  <= comb_wr_buf;
       post_wr_word <= comb_wr_word;
       post_wr_data <= comb_wr_data;
+    end else if (gate_wr_valid) begin
+      post_wr_buf  <= gate_wr_buf;
+      post_wr_word <= gate_wr_word;
+      post_wr_data <= gate_wr_data;
     end
     if (out_valid && out_ctl[TV_POST_CTL_LOGIT]) begin
       post_logit_class <= out_ctl[TV_POST_CTL_CLASS+:TV_CLASS_W];

@@ -2,7 +2,9 @@
 // The fetcher walks the slot words that hold a layer's records once per
 // tile pass, running up to one layer ahead of the drain, and pushes them into
 // a four-word FIFO. The extractor hands out one record per pop, in channel
-// order, and starts every pass at the layer's first record.
+// order, and starts every pass at the layer's first record. A GRU's four
+// record blocks are one pass of 4 H records, and its gate jobs take up to
+// four at a time from a window over the head word and the FIFO's next word.
 module tv_post_param (
     clk,
     rst_n,
@@ -25,7 +27,13 @@ module tv_post_param (
     rec_mult,
     rec_shift,
     rec_bias_next,
-    rec_pop
+    rec_pop,
+    gate_count,
+    gate_ready,
+    gate_bias,
+    gate_mult,
+    gate_shift,
+    gate_pop
 );
 
   `include "tv_defs.vh"
@@ -59,6 +67,14 @@ module tv_post_param (
   output wire [5:0] rec_shift;
   output wire [23:0] rec_bias_next;
   input wire rec_pop;
+
+  // Unit records of a gate job
+  input wire [TV_POST_GATE_COUNT_W-1:0] gate_count;
+  output wire gate_ready;
+  output wire [TV_POST_GATE_UNITS*TV_BIAS_W-1:0] gate_bias;
+  output wire [TV_POST_GATE_UNITS*TV_MULT_W-1:0] gate_mult;
+  output wire [TV_POST_GATE_UNITS*TV_SHIFT_W-1:0] gate_shift;
+  input wire gate_pop;
 
   localparam integer RECORD_INDEX_W = 12;
   localparam integer RECORD_USED_W = TV_PR_SHIFT_LSB + TV_SHIFT_W;
@@ -169,11 +185,15 @@ module tv_post_param (
       .level     (queue_level)
   );
 
+  // A gate job that ends the layer's records inside the FIFO's next word
+  // drops that word too, because the next layer fetches its own words.
+  wire word_drop;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
     end else if (head_take) begin
-      word_valid <= queue_valid || dma_slot_rvalid;
+      word_valid <= (queue_valid || dma_slot_rvalid) && !word_drop;
     end
   end
 
@@ -197,11 +217,34 @@ module tv_post_param (
   assign rec_bias  = record[TV_PR_BIAS_LSB+:TV_BIAS_W];
   assign rec_mult  = record[TV_PR_MULT_LSB+:TV_MULT_W];
   assign rec_shift = record[TV_PR_SHIFT_LSB+:TV_SHIFT_W];
-  assign word_pop  = rec_pop && (pass_end || (index_now == 2'd3));
+  // Gate window
+  wire [2*TV_SLOT_WORD_W-1:0] window = {queue_word, word};
+  wire [3:0] gate_reach = {2'b00, index_now} + {1'b0, gate_count};
+  wire gate_spans = (gate_reach > 4'd4);
+  wire gate_end = (left_now == {{(9 - TV_POST_GATE_COUNT_W) {1'b0}}, gate_count});
+
+  assign gate_ready = word_valid && cfg_valid[0] && (!gate_spans || queue_valid);
+  assign word_drop  = gate_pop && gate_spans && gate_end;
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < TV_POST_GATE_UNITS; unit = unit + 1) begin : g_unit
+      wire [2:0] position = {1'b0, index_now} + unit;
+      wire [RECORD_USED_W-1:0] unit_record = window[position*TV_POST_RECORD_W+:RECORD_USED_W];
+
+      assign gate_bias[unit*TV_BIAS_W+:TV_BIAS_W] = unit_record[TV_PR_BIAS_LSB+:TV_BIAS_W];
+      assign gate_mult[unit*TV_MULT_W+:TV_MULT_W] = unit_record[TV_PR_MULT_LSB+:TV_MULT_W];
+      assign gate_shift[unit*TV_SHIFT_W+:TV_SHIFT_W] = unit_record[TV_PR_SHIFT_LSB+:TV_SHIFT_W];
+    end
+  endgenerate
+
+  assign word_pop = (rec_pop && (pass_end || (index_now == 2'd3))) ||
+      (gate_pop && (gate_end || (gate_reach >= 4'd4)));
 
   // Bias of the next cycle
-  wire       pass_fresh_next = rec_pop ? pass_end : pass_fresh;
-  wire [1:0] record_index_next = rec_pop ? index_now + 1'b1 : record_index;
+  wire pass_fresh_next = rec_pop ? pass_end : (gate_pop ? gate_end : pass_fresh);
+  wire [1:0] record_index_next = rec_pop ? index_now + 1'b1 :
+      (gate_pop ? gate_reach[1:0] : record_index);
   wire [1:0] index_next = pass_fresh_next ? cfg0_first_index_next : record_index_next;
 
   assign rec_bias_next = word_next[index_next*TV_POST_RECORD_W+TV_PR_BIAS_LSB+:TV_BIAS_W];
@@ -216,6 +259,8 @@ module tv_post_param (
       record_index <= record_index_next;
       if (rec_pop) begin
         records_left <= left_now - 1'b1;
+      end else if (gate_pop) begin
+        records_left <= left_now - {{(9 - TV_POST_GATE_COUNT_W) {1'b0}}, gate_count};
       end
     end
   end

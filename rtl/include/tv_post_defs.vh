@@ -42,7 +42,24 @@ localparam integer TV_POST_CTL_STORE = 52;
 localparam integer TV_POST_CTL_FLUSH = 53;
 localparam integer TV_POST_CTL_BITMAP = 54;
 localparam integer TV_POST_CTL_SEG_FIRST = 55;
-localparam integer TV_POST_CTL_W = 56;
+localparam integer TV_POST_CTL_GATE = 56;
+localparam integer TV_POST_CTL_PASS = 57;
+localparam integer TV_POST_CTL_UNITS = 60;
+localparam integer TV_POST_CTL_GATE_LAST = 63;
+localparam integer TV_POST_CTL_W = 64;
+
+// GRU gate jobs: units per requantizer job and per gate stage cycle, each
+// with its own record. A job's count field holds 1 to 4.
+localparam integer TV_POST_GATE_UNITS = 4;
+localparam integer TV_POST_GATE_COUNT_W = 3;
+localparam integer TV_POST_GATE_SLOTS = TV_GRU_H_MAX / TV_POST_GATE_UNITS;
+
+// Gate arithmetic widths: the table sum s, its product r b, the tanh index
+// before saturation and the z (h - n) product
+localparam integer TV_POST_GATE_SUM_W = 21;
+localparam integer TV_POST_GATE_PROD_W = 21;
+localparam integer TV_POST_GATE_TIDX_W = 11;
+localparam integer TV_POST_GATE_MIX_W = 18;
 
 // Parameter prefetch: slot words in the FIFO, four records per word
 localparam integer TV_POST_PFIFO_DEPTH = 4;

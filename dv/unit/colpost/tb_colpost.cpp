@@ -2,6 +2,7 @@
 // against a reference computed here from dense weights and activations
 #include <array>
 #include <bitset>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -13,6 +14,7 @@
 #include <vector>
 
 #include "Vtb_colpost.h"
+#include "tvm_eng.h"
 #include "verilated.h"
 
 namespace {
@@ -21,8 +23,53 @@ constexpr int kLanes = 64;
 constexpr int kImageBytes = 32768;
 constexpr int kTagWords = 12;
 
-enum Kind { kConv = 0, kDwconv = 1, kPwconv = 2, kAvgpool = 3, kGapool = 4, kFc = 5, kTpool = 6 };
-enum Clamp { kNone = 0, kRelu = 1, kRelu6 = 2 };
+enum Kind {
+  kConv = 0,
+  kDwconv = 1,
+  kPwconv = 2,
+  kAvgpool = 3,
+  kGapool = 4,
+  kFc = 5,
+  kTpool = 6,
+  kGru = 7
+};
+enum Clamp { kNone = 0, kRelu = 1, kRelu6 = 2, kGate = 3 };
+
+// GRU passes in engine order, as carried in the tile field
+enum GruPass { kPassState = 0, kPassR = 1, kPassZ = 2, kPassNh = 3, kPassNx = 4 };
+
+// Gate values of a directed GRU unit: saturation, the table index edges,
+// symmetric pairs, the h - n extremes, or anything in range
+enum GateCase {
+  kGateRandom,
+  kGateSaturate,
+  kGateIndexZero,
+  kGateIndexTop,
+  kGateIndexClamp,
+  kGateSymmetric,
+  kGateMixHigh,
+  kGateMixLow,
+  kGateCases
+};
+
+// Non-adjacent form of an INT8 weight, written here from its definition:
+// digit k of bit k in {-1, 0, +1}, no two adjacent ones
+std::array<int, 8> naf8(int w) {
+  std::array<int, 8> d{};
+  int n = w;
+  for (int k = 0; k < 8; ++k) {
+    if (n & 1) {
+      d[k] = (n & 3) == 1 ? 1 : -1;
+      n -= d[k];
+    }
+    n /= 2;
+  }
+  if (n != 0) {
+    fprintf(stderr, "weight %d needs more than 8 digits\n", w);
+    std::abort();
+  }
+  return d;
+}
 
 struct Record {
   int32_t bias;
@@ -566,6 +613,327 @@ class Bench {
       for (int c = 0; c < l.out_ch; ++c) l.logits.push_back({c, out[c], c == l.out_ch - 1});
   }
 
+  // Four term cycles of one INT8 element: cycle k carries every lane's digit
+  // of bit pair k
+  void add_element8(std::vector<Item> &terms, int group, int tile, int8_t input,
+                    const std::vector<int> &weights, int lanes_live) {
+    for (int k = 0; k < 4; ++k) {
+      Item it;
+      it.dense = true;
+      it.oc = group;
+      it.tile = tile;
+      it.neg = rng_() & 1;
+      it.shift = rng_() & 3;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        it.act[lane] = lane < lanes_live ? input : 0;
+        it.lane_shift[lane] = rng_() & 7;
+        if (rng_() & 1) it.lane_neg |= 1ULL << lane;
+        if (lane >= static_cast<int>(weights.size())) continue;
+        const auto d = naf8(weights[lane]);
+        if (d[2 * k] != 0 && d[2 * k + 1] != 0) std::abort();
+        const int bit = d[2 * k] != 0 ? 2 * k : (d[2 * k + 1] != 0 ? 2 * k + 1 : -1);
+        it.lane_neg &= ~(1ULL << lane);
+        if (bit < 0) {
+          it.lane_shift[lane] = rng_() & 7;
+          continue;
+        }
+        it.lane_nz |= 1ULL << lane;
+        it.lane_shift[lane] = bit;
+        if (d[bit] < 0) it.lane_neg |= 1ULL << lane;
+      }
+      terms.push_back(it);
+    }
+  }
+
+  int8_t rand_weight8() {
+    int pick = rand_int(0, 99);
+    if (pick < 8) return -128;
+    if (pick < 16) return 127;
+    if (pick < 30) return 0;
+    return static_cast<int8_t>(rng_());
+  }
+
+  // Fully connected layer with INT8 dense weights: four cycles per element,
+  // dead (zero) elements skipped as tv_wdec does
+  void fc8_layer(const std::string &name, int out_ch, int in_ch, int clamp, bool last, bool skip) {
+    Layer l;
+    l.name = name;
+    l.kind = kFc;
+    l.clamp = clamp;
+    l.relu6 = rand_int(20, 127);
+    l.out_ch = out_ch;
+    l.plane_words = (out_ch + 63) / 64;
+    l.vector = true;
+    l.last = last;
+    l.in_buf = layers_.size() & 1;
+    take_settings(l);
+    l.p_offset = alloc_records(out_ch);
+    make_records(l, 26);
+
+    std::vector<int8_t> x(in_ch);
+    for (auto &v : x) v = chance(30) ? 0 : rand_act();
+    std::vector<std::vector<int>> w(out_ch, std::vector<int>(in_ch));
+    for (auto &row : w)
+      for (auto &v : row) v = rand_weight8();
+    std::vector<int8_t> out(out_ch);
+    for (int o = 0; o < out_ch; ++o) {
+      int64_t acc = 0;
+      for (int i = 0; i < in_ch; ++i) acc += w[o][i] * x[i];
+      out[o] = requant(acc, l.rec[o], l.clamp, l.relu6);
+    }
+    for (int g = 0; g < (out_ch + 63) / 64; ++g) {
+      std::vector<Item> terms;
+      std::vector<int> live;
+      for (int i = 0; i < in_ch; ++i)
+        if (!skip || x[i] != 0) live.push_back(i);
+      if (live.empty()) live.push_back(0);
+      for (int i : live) {
+        std::vector<int> lane_w;
+        for (int lane = 0; lane < kLanes && 64 * g + lane < out_ch; ++lane)
+          lane_w.push_back(w[64 * g + lane][i]);
+        add_element8(terms, g, 0, x[i], lane_w, kLanes);
+      }
+      terms.front().first = true;
+      terms.back().last = true;
+      for (auto &it : terms) add_item(l, it);
+    }
+    Item eop;
+    eop.eop = true;
+    add_item(l, eop);
+    pack_vector(l, out);
+    layers_.push_back(l);
+  }
+
+  // One GRU step of I inputs and H units. With live off the state slot lies
+  // before the stream start, so the state bank and every h element read
+  // zero. With directed set, each unit takes a gate case and its records
+  // place the gate values exactly (MULT 1, SHIFT 0), except the saturating
+  // case, which uses a large multiplier. The expected h' word comes from the
+  // C model's GRU step on the same weights, inputs and records.
+  void gru_layer(const std::string &name, int in_ch, int units, bool live, bool directed,
+                 bool skip, bool fast = false, int x_zero = 20) {
+    Layer l;
+    l.name = name;
+    l.kind = kGru;
+    l.clamp = kGate;
+    l.relu6 = rand_int(0, 127);
+    l.out_ch = units;
+    l.plane_words = 1;
+    l.vector = true;
+    l.in_buf = rand_int(0, 1);
+    l.fast = fast;
+    l.barrier = fast;
+    take_settings(l);
+    l.stream = true;
+    l.p_offset = alloc_records(4 * units);
+
+    const int span = in_ch + units;
+    std::vector<int8_t> x(in_ch), h(units, 0);
+    for (auto &v : x) v = chance(x_zero) ? 0 : rand_act();
+    if (live)
+      for (auto &v : h) v = chance(10) ? 0 : static_cast<int8_t>(rand_int(-127, 127));
+
+    // Weights in image order: R and Z over x then h, NH over h, NX over x
+    const int blocks = 2 * span + units + in_ch;
+    const int first[4] = {0, span, 2 * span, 2 * span + units};
+    std::vector<int8_t> w(static_cast<size_t>(blocks) * units);
+    for (auto &v : w) v = directed ? static_cast<int8_t>(rand_int(-20, 20)) : rand_weight8();
+
+    // Accumulators of each pass
+    auto input = [&](int pass, int k) -> int {
+      if (pass == 3) return in_ch > 0 && k < in_ch ? x[k] : 0;
+      if (pass == 2) return h[k];
+      return k < in_ch ? x[k] : h[k - in_ch];
+    };
+    const int elements[4] = {span, span, units, in_ch};
+    std::vector<std::array<int64_t, 4>> acc(units);
+    for (int u = 0; u < units; ++u) {
+      for (int pass = 0; pass < 4; ++pass) {
+        int64_t sum = 0;
+        for (int k = 0; k < elements[pass]; ++k)
+          sum += w[static_cast<size_t>(first[pass] + k) * units + u] * input(pass, k);
+        acc[u][pass] = sum;
+      }
+    }
+
+    // Records, and the gate values that directed units must reach
+    l.rec.resize(4 * units);
+    std::vector<std::array<int, 4>> target(units);
+    std::vector<bool> exact(units, directed);
+    bool pair_next = false;
+    for (int u = 0; u < units; ++u) {
+      // The unit after a symmetric one takes its negated values and state
+      if (pair_next) {
+        for (int pass = 0; pass < 4; ++pass) target[u][pass] = -target[u - 1][pass];
+        if (live) h[u] = static_cast<int8_t>(-h[u - 1]);
+        pair_next = false;
+        continue;
+      }
+      const int pick = directed ? u % kGateCases : kGateRandom;
+      std::array<int, 4> t{};
+      for (auto &v : t) v = rand_int(-2048, 2047);
+      switch (pick) {
+        case kGateSaturate:
+          for (int pass = 0; pass < 4; ++pass) t[pass] = (u + pass) & 1 ? 2047 : -2048;
+          break;
+        case kGateIndexZero:
+          t[0] = rand_int(-2, 1);
+          t[1] = rand_int(-2, 1);
+          t[2] = 0;
+          t[3] = rand_int(-2, 1);
+          break;
+        case kGateIndexTop:
+          t[0] = rand_int(2042, 2045);
+          t[1] = rand_int(-2046, -2043);
+          t[2] = 0;
+          t[3] = chance(50) ? 2042 : -2045;
+          break;
+        case kGateIndexClamp:
+          t[0] = chance(50) ? 2046 : 2047;
+          t[1] = chance(50) ? -2048 : -2047;
+          t[2] = chance(50) ? 0 : 2047;
+          t[3] = chance(50) ? 2047 : -2048;
+          break;
+        case kGateSymmetric:
+          for (auto &v : t) v = rand_int(-2047, 2047);
+          pair_next = true;
+          break;
+        case kGateMixHigh:
+          if (live) h[u] = 127;
+          t[2] = 0;
+          t[3] = -2048;
+          break;
+        case kGateMixLow:
+          if (live) h[u] = -127;
+          t[2] = 0;
+          t[3] = 2047;
+          break;
+        default:
+          break;
+      }
+      target[u] = t;
+    }
+    // h changed for the mix cases, so the accumulators are recomputed
+    for (int u = 0; u < units; ++u) {
+      for (int pass = 0; pass < 4; ++pass) {
+        int64_t sum = 0;
+        for (int k = 0; k < elements[pass]; ++k)
+          sum += w[static_cast<size_t>(first[pass] + k) * units + u] * input(pass, k);
+        acc[u][pass] = sum;
+      }
+    }
+    for (int u = 0; u < units; ++u) {
+      for (int pass = 0; pass < 4; ++pass) {
+        Record r;
+        const bool saturate = directed && u % kGateCases == kGateSaturate;
+        if (saturate) {
+          // Large sum of the right sign times a large multiplier
+          const int64_t v = target[u][pass] > 0 ? 1000000 : -1000000;
+          r = {static_cast<int32_t>(v - acc[u][pass]), 0xfffff000u - static_cast<uint32_t>(rand_int(0, 4095)),
+               rand_int(0, 12)};
+        } else if (directed) {
+          r = {static_cast<int32_t>(target[u][pass] - acc[u][pass]), 1, 0};
+        } else {
+          // Scaled so that the gate values spread over the whole range
+          const int64_t range = std::max<int64_t>(1, 40 * 128 * 8 * static_cast<int64_t>(std::sqrt(elements[pass] + 1.0)));
+          r.shift = rand_int(16, 24);
+          r.mult = static_cast<uint32_t>(std::min<int64_t>(0xffffffffLL, (3000LL << r.shift) / range * rand_int(50, 150) / 100));
+          r.bias = rand_int(-20000, 20000);
+        }
+        l.rec[pass * units + u] = r;
+      }
+    }
+    for (int c = 0; c < 4 * units; ++c) put_record(l, c);
+
+    // Reference: the C model's GRU step
+    std::vector<int32_t> bias(4 * units), gates(4 * units);
+    std::vector<uint32_t> mult(4 * units);
+    std::vector<int> shift(4 * units);
+    for (int c = 0; c < 4 * units; ++c) {
+      bias[c] = l.rec[c].bias;
+      mult[c] = l.rec[c].mult;
+      shift[c] = l.rec[c].shift;
+    }
+    std::vector<int8_t> h_next(units);
+    if (tvm_eng_gru_step(in_ch, units, x.data(), h.data(), w.data(), bias.data(), mult.data(),
+                         shift.data(), h_next.data(), gates.data()) != 0) {
+      fprintf(stderr, "%s: C model refused the step\n", name.c_str());
+      std::abort();
+    }
+    for (int u = 0; u < units; ++u) {
+      for (int pass = 0; pass < 4; ++pass) {
+        const int g = gates[pass * units + u];
+        gate_values_.push_back(g);
+        if (exact[u] && g != target[u][pass]) {
+          fprintf(stderr, "%s: unit %d pass %d reaches gate %d, not %d\n", name.c_str(), u, pass,
+                  g, target[u][pass]);
+          std::abort();
+        }
+      }
+      h_values_.push_back(h_next[u]);
+    }
+
+    // State pass: one +1 term, lane u holding h_u
+    Item state;
+    state.first = true;
+    state.last = true;
+    state.tile = kPassState;
+    for (int u = 0; u < units; ++u) state.act[u] = h[u];
+    add_item(l, state);
+    Item eop;
+    eop.eop = true;
+    eop.tile = kPassState;
+    add_item(l, eop);
+
+    // Gate passes, dead elements skipped, an all-dead pass running its first
+    for (int pass = 0; pass < 4; ++pass) {
+      std::vector<Item> terms;
+      std::vector<int> run;
+      for (int k = 0; k < elements[pass]; ++k)
+        if (!skip || input(pass, k) != 0) run.push_back(k);
+      if (run.empty()) run.push_back(0);
+      for (int k : run) {
+        std::vector<int> lane_w(units);
+        for (int u = 0; u < units; ++u)
+          lane_w[u] = w[static_cast<size_t>(first[pass] + k) * units + u];
+        add_element8(terms, 0, kPassR + pass, static_cast<int8_t>(input(pass, k)), lane_w,
+                     units);
+      }
+      terms.front().first = true;
+      terms.back().last = true;
+      for (auto &it : terms) add_item(l, it);
+      Item mark;
+      mark.eop = true;
+      mark.tile = kPassR + pass;
+      add_item(l, mark);
+    }
+
+    // One h' word into the GRU's own buffer
+    Write wr{l.in_buf, l.base, {}};
+    for (int u = 0; u < units; ++u) wr.data[u] = static_cast<uint8_t>(h_next[u]);
+    l.writes.push_back(wr);
+    l.pass_ends.push_back(1);
+    layers_.push_back(l);
+  }
+
+  // Gate values and h' of every GRU step built, for the coverage summary
+  void gru_summary() const {
+    auto count = [&](auto pred) {
+      long n = 0;
+      for (int g : gate_values_) n += pred(g);
+      return n;
+    };
+    long h_low = 0, h_high = 0;
+    for (int v : h_values_) {
+      h_low += v == -127;
+      h_high += v == 127;
+    }
+    printf("gate values %zu: -2048 %ld, 2047 %ld, index 0 %ld; h' %zu: -127 %ld, 127 %ld\n",
+           gate_values_.size(), count([](int g) { return g == -2048; }),
+           count([](int g) { return g == 2047; }), count([](int g) { return (g + 2) >> 2 == 0; }),
+           h_values_.size(), h_low, h_high);
+  }
+
   void late_configs(const std::vector<int> &which) {
     for (int i : which) layers_.at(i).late_config = true;
   }
@@ -591,6 +959,8 @@ class Bench {
   };
   ZeroLines zero_;
   std::vector<Layer> layers_;
+  std::vector<int> gate_values_;
+  std::vector<int> h_values_;
 };
 
 void Bench::drive_item(Vtb_colpost *top, const Item &it) {
@@ -1055,6 +1425,46 @@ int main(int argc, char **argv) {
   bench.plane_layer("stream dw half dead", kDwconv, 64, 2, 9, 80, kRelu, odd, true, 0);
   bench.late_configs({1, 5, 15, 17, 19, 21, 23, 26, 28, 31, 35, 38, 45, 47, 49, 51, 54});
   int status = bench.run(top.get());
+
+  // INT8 dense layers and GRU steps, from a reset and with an image of
+  // their own, because a GRU takes four records per unit
+  Bench gru(0x67727573746570ULL);
+  // INT8 dense fully connected layers: four digit cycles per element with
+  // 3-bit lane shifts, dead elements skipped in the second
+  gru.fc8_layer("fc8 130 out", 130, 40, kRelu, false, false);
+  gru.next_layer(9, true);
+  gru.fc8_layer("fc8 logits, skip", 12, 64, kNone, true, true);
+  // GRU steps: directed gate values at the table edges, the first step of a
+  // stream, sizes whose record blocks straddle slot words, and random steps
+  gru.next_layer(300, true);
+  gru.gru_layer("gru edges I64 H64", 64, 64, true, true, false);
+  gru.next_layer(12, true);
+  gru.gru_layer("gru edges I10 H20 skip", 10, 20, true, true, true);
+  gru.next_layer(767, true);
+  gru.gru_layer("gru pre-start I32 H16", 32, 16, false, true, true);
+  gru.next_layer(40, true);
+  gru.gru_layer("gru edges I3 H5", 3, 5, true, true, false);
+  gru.next_layer(41, true);
+  gru.gru_layer("gru edges I7 H63 skip", 7, 63, true, true, true);
+  gru.next_layer(0, true);
+  gru.gru_layer("gru I1 H1", 1, 1, true, false, false);
+  gru.next_layer(100, true);
+  gru.gru_layer("gru I256 H64 skip", 256, 64, true, false, true);
+  gru.next_layer(101, true);
+  gru.gru_layer("gru ref I64 H64", 64, 64, true, false, false, true);
+  gru.min_busy(gru.layer_count() - 1, 95.0);
+  gru.next_layer(102, true);
+  gru.gru_layer("gru restart, x sparse", 64, 64, false, false, true, true, 95);
+  gru.next_layer(103, true);
+  gru.fc_layer("stream fc after gru", 12, 64, 40, kNone, true);
+  for (int draw = 1; draw <= 8; ++draw) {
+    gru.next_layer(200 + draw, true);
+    gru.gru_layer("gru random, draw " + std::to_string(draw), gru.rand_int(1, 100),
+                    gru.rand_int(1, 64), draw % 3 != 0, draw % 2 == 0, draw % 4 != 1);
+  }
+  gru.late_configs({2, 6, 9});
+  status |= gru.run(top.get());
+  gru.gru_summary();
   top->final();
   return status;
 }
