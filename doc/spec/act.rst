@@ -73,6 +73,15 @@ writes the feature copy into buffer 0 through ``sched_copy_wr_*``. Writes are
 always accepted. The two write ports are never active in the same cycle, and a
 bound assertion checks it. If they were, the copy would win.
 
+tv_act does not know which layer owns a buffer, and it never orders a read
+against a write to the same word. That is the job of the layers. A layer
+reads one buffer and writes the other, with one exception. A GRU reads its
+input step and its state (the previous slot of its output ring) from the
+buffer that it writes, and its one write goes to the new slot of the output
+ring, a word it never reads. The engine buffer checker in ``tv_top`` asserts
+both rules, and it also fails a GRU state read of a slot written in the
+same hop or before the stream start.
+
 A write occupies one bank of its buffer, but a read needs both, so a write to
 buffer ``b`` forces ``act_rd_ready`` to 0 for a read of buffer ``b`` in that
 cycle. The read waits and is retried by tv_loop in a later cycle. A read of

@@ -45,7 +45,8 @@ layers that have a new input step (see `Streaming models`_). tv_sched runs on
      - The newest frame of the last streaming copy is all zero
    * - ``sched_lcfg_*``, ``loop_lcfg_ready``, ``post_lcfg_ready``
      - tv_loop, tv_post
-     - Layer configuration, with the ring fields of streaming layers
+     - Layer configuration, with the ring fields of streaming layers and the
+       state slot of a GRU
    * - ``loop_layer_next``, ``post_tile_done``, ``post_layer_done``,
        ``sched_rd_wm_*``
      - tv_loop, tv_post
@@ -71,7 +72,7 @@ Structure
 
 tv_sched itself holds the model sequencer and everything that works layer by
 layer: the slot reads, the stream reports of tv_loop, the layer hand-off and
-the multiplexing of the layer configuration. The rest sits in five
+the multiplexing of the layer configuration. The rest sits in six
 submodules, connected by name.
 
 .. list-table:: Submodules
@@ -88,13 +89,18 @@ submodules, connected by name.
    * - ``tv_sched_desc``
      - Header and layer descriptor checks and the derived layer fields
      - the ``sched_lcfg_*`` fields of the descriptor
+   * - ``tv_sched_gru``
+     - Inside ``tv_sched_desc``: the INT8 dense and GRU rules, and the
+       previous slot of every streaming input ring
+     - none
    * - ``tv_sched_copy``
      - Feature copy from a tv_mel ring into buffer 0, and the zero bit of
        a streaming copy
      - ``sched_ring_rd_*``, ``sched_copy_wr_*``, ``sched_copy_zero``
    * - ``tv_sched_stream``
-     - Stream state of every position and layer, the write slot and bitmap
-       flag of every ring, and the ring fields of a streaming layer
+     - Stream state of every position and layer, the write slot, previous
+       slot, step presence and bitmap flag of every ring, and the ring fields
+       of a streaming layer
      - none
    * - ``tv_sched_track``
      - Frame handshake, hop timing, engine clock enable, zero-skip enable,
@@ -257,15 +263,17 @@ The checks walk the layers with a running level (ly, lx), which starts at
 channel. Layer k is bad unless all of the following hold, where IN_CH and
 OUT_CH are the descriptor fields plus one and B = IMAGE_BYTES - 8:
 
-* KIND <= 5 in a full-recompute model and KIND <= 6 in a streaming model, KH
-  and KW are 1 to 5, PAD_Y and PAD_X are at most 4, CLAMP is not 3, RELU6_MAX
-  is at most 127 (whatever CLAMP is).
+* KIND <= 5 in a full-recompute model and KIND <= 7 in a streaming model, KH
+  and KW are 1 to 5, PAD_Y and PAD_X are at most 4, RELU6_MAX is at most 127
+  (whatever CLAMP is).
+* CLAMP is 3 (GATE) in a GRU and in no other layer. W8 (bit 28) is set only
+  in an FC or a GRU.
 * IN_CH equals the channel count of the running input shape.
 * PWCONV has KH = KW = 1 and both pads 0.
 * DWCONV, AVGPOOL, GAPOOL and TPOOL have IN_CH = OUT_CH.
-* CONV, DWCONV, PWCONV, AVGPOOL and GAPOOL take a plane. FC and TPOOL take a
-  vector and have KH = KW = 1.
-* GAPOOL, FC and TPOOL have SY2 = SX2 = 0. SY2 needs ly >= 1. SX2 needs
+* CONV, DWCONV, PWCONV, AVGPOOL and GAPOOL take a plane. FC, TPOOL and GRU
+  take a vector and have KH = KW = 1.
+* GAPOOL, FC, TPOOL and GRU have SY2 = SX2 = 0. SY2 needs ly >= 1. SX2 needs
   lx >= 1 in a full-recompute model only.
 * Full-recompute models only: the input fits in the model's footprint in its
   buffer, IN_CH * Wsp * 2^(ly+lx) words for a plane and ceil(IN_CH / 64) for
@@ -274,17 +282,53 @@ OUT_CH are the descriptor fields plus one and B = IMAGE_BYTES - 8:
   layer's strides.
 * Streaming models only: the ring rules of `Streaming checks`_.
 * P_OFFSET is a multiple of 8 and P_OFFSET + 8 OUT_CH <= B.
-* CONV, DWCONV and PWCONV have W_OFFSET + W_BYTES <= B. FC has W_OFFSET a
-  multiple of 32, W_OFFSET + W_BYTES <= B and
-  W_BYTES >= 32 ceil(OUT_CH / 64) IN_CH.
+* CONV, DWCONV, PWCONV, FC and GRU have W_OFFSET + W_BYTES <= B. FC has
+  W_OFFSET a multiple of 32 and W_BYTES >= 32 ceil(OUT_CH / 64) IN_CH, or
+  with W8 W_BYTES >= 32 ceil(OUT_CH / 32) IN_CH, the size of its INT8 dense
+  area.
 * The last layer (k = N_LAYERS - 1) is a GAPOOL or an FC with
   OUT_CH = N_CLASSES, or in a streaming model also a TPOOL.
+* A GRU meets the rules of `GRU checks`_.
 
 After the layer, the level becomes (ly', lx') and the input shape becomes
-OUT_CH channels, a vector after GAPOOL, FC and TPOOL and a plane otherwise.
+OUT_CH channels, a vector after GAPOOL, FC, TPOOL and GRU and a plane
+otherwise.
 In a streaming model SX2 leaves lx at 0. Note that the number of stride-2
 layers is limited only by the levels, so a fourth stride-2 layer is legal when
 LY0 + LX0 >= 4 and the planes fit.
+
+GRU checks
+~~~~~~~~~~
+
+A GRU (KIND 7) has I = IN_CH inputs and H = OUT_CH hidden units. It is bad
+unless all of the following hold:
+
+* The model streams, W8 is set and CLAMP is 3.
+* H is at most 64, and PAD_Y = PAD_X = 0. The common rules already give a
+  1 x 1 kernel, no stride and a vector input, so a GRU is never layer 0.
+* The GRU is not the last layer.
+* W_OFFSET is a multiple of 32, W_BYTES >= 3 (I + H) E with E = 32 for
+  H <= 32 and E = 64 otherwise, and the four records of every unit fit,
+  P_OFFSET + 32 H <= B.
+* The next layer's ring, the GRU's output ring, has R >= 2 and lies in the
+  GRU's own RING_BUF (see `Streaming checks`_).
+
+The rules of the GRU's output ring are checked with the next layer, because
+that ring is the next layer's input ring. The walk keeps a flag that the
+previous layer was a GRU, cleared with the other running state at the start
+of each pass.
+
+The dense area sizes are counted in 32-byte words, ceil(OUT_CH / 32) IN_CH
+for an FC and 3 (I + H) or 6 (I + H) for a GRU, and shifted to bytes for
+the compare with W_BYTES. For example, a GRU with I = H = 64 needs W_BYTES of
+at least 24,576, and one with I = 16 and H = 33 at least 9,408. An FC from 16
+inputs to 12 classes with W8 needs 512 bytes, exactly as without W8, and one
+with 33 outputs needs 1,024 where the INT4 dense area takes 512.
+
+These rules sit in ``tv_sched_gru`` beside the decoder. Its first stage
+registers the field rules and the sizes with the other decoder results, and
+its second stage makes the two compares, so a layer result still follows its
+slot word by three cycles.
 
 Geometry
 --------
@@ -718,22 +762,25 @@ the layers in order, and for each layer reads its descriptor and its state:
   is the old write pointer, the write pointer moves on by one (back to 0 after
   R - 1), the step count grows by one up to R, and the phase toggles if the
   layer has SX2.
-* A convolution, pooling, GAPOOL or TPOOL layer runs if it took a step and
-  either has no SX2 or had phase 0 before the step.
-* An FC layer runs if its ring holds at least one step after this, whether or
-  not a step came in this hop. Without a new step its newest slot is the slot
-  before the write pointer.
+* A convolution, pooling, GAPOOL, TPOOL or GRU layer, or an FC layer that
+  is not the model's last, runs if it took a step and either has no SX2 or
+  had phase 0 before the step. Only convolutions and pooling layers can have
+  SX2, so the others run exactly when they took a step.
+* The last layer, when it is an FC, runs if its ring holds at least one step
+  after this, whether or not a step came in this hop. Without a new step its
+  newest slot is the slot before the write pointer.
 * A layer that runs is presented, and the next layer's input ring gets a
   step. A layer that does not run is not presented, and the next layer gets
   no step.
 
-Every layer runs in hop 0 of a stream, so an FC layer runs in every hop, and
-whatever follows it gets a step in every hop. A TPOOL behind an FC therefore
-takes a step and runs in every hop. Behind an SX2 layer the FC reads the same
-newest slot in the hops without a new step, so consecutive slots of the
-TPOOL ring hold the same FC output, and its N terms cover the newest N hops
-(see Time pooling behind a fully connected layer in the interface
-specification). This follows from the rules above with no special case.
+An FC that is not the last layer therefore writes one step for each of its
+input steps. Behind an SX2 layer it runs only in the hops in which that
+layer produced, and so does a TPOOL or a GRU behind it, which never sees the
+same FC output twice (see Time pooling behind a fully connected layer in
+the interface specification). The last FC still runs in every hop, so the
+model gives logits in every hop. ``tv_sched_stream`` gets the one bit
+``every_hop`` (KIND = FC and the last layer) and applies the convolution rule
+to every other layer.
 
 A skipped layer costs its slot read and the four cycles of the ring pipeline.
 The decision follows the last layer if it runs, with ``sched_det_warm`` set
@@ -766,6 +813,10 @@ layers, GAPOOL, TPOOL and FC) runs as follows after a restart.
 
 Layer 0's ring has R = 3, so its pointer wraps after hop 2 while its step count
 stays at 3. From hop 84 (WARMUP) on, ``sched_det_warm`` is 0.
+
+The reference GRU network (layer 0 with SX2, GAPOOL, GRU and FC) presents
+all four layers in even hops and layer 0's copy and the FC in odd hops. With
+an FC between GAPOOL and the GRU, that FC runs in the even hops only.
 
 Region bases
 ~~~~~~~~~~~~
@@ -809,7 +860,8 @@ unless, besides the common rules above:
 * RING_BITMAP is set only in a CONV, DWCONV or PWCONV layer, and then Ws
   also holds the bitmap word behind the step, so Ws >= W_step + 1.
 * RING_BUF differs from the previous layer's RING_BUF. Layer 0's RING_BUF is
-  0, because the copy writes buffer 0 only.
+  0, because the copy writes buffer 0 only. Behind a GRU it is the other way
+  round: RING_BUF equals the GRU's RING_BUF, and R >= 2.
 * RING_BASE is at or above the running end of RING_BUF, and RING_BASE + R Ws
   is at most the model's FOOT of that buffer. The end then moves to
   RING_BASE + R Ws.
@@ -860,6 +912,47 @@ region base plus RING_BASE:
 
 n Ws is a 6 x 8 bit multiply from flops, and the products d Ws are shifts and
 one add. No ring field is computed from a RAM output in the same cycle.
+
+GRU state
+~~~~~~~~~
+
+A GRU reads its state h from word 0 of the previous slot of its output ring,
+which is the next layer's input ring. The check pass keeps, for every layer,
+the absolute word of its ring's previous slot, region base + RING_BASE +
+((p - 1) mod R) Ws with p the write pointer, and whether the ring holds a
+step of the current stream (step count not 0). The hand-off of a GRU takes
+both of the next layer from these caches, as ``out_base`` takes its write
+slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value in a GRU
+     - In every other layer
+   * - ``sched_lcfg_w8``
+     - W8 (1)
+     - W8 of the descriptor
+   * - ``sched_lcfg_h_base``
+     - Word of the previous slot of the output ring, region base included
+     - 0
+   * - ``sched_lcfg_h_live``
+     - 1 when the output ring holds a step of the current stream
+     - 0
+
+The values cannot change between the check pass and the hand-off, because
+the next layer takes its step only after the GRU has been presented and
+written. For a GRU whose output ring has R = 3, Ws = 1 and base word 15, the
+first hop of a stream gives ``h_base`` = 17 (slot 2, before the pointer 0)
+with ``h_live`` = 0, so tv_loop masks every h read. The GRU writes slot 0, the
+next layer takes that step, and the GRU's next run gives ``h_base`` = 15
+with ``h_live`` = 1.
+
+tv_post gets a GRU through the usual fields. ``kind`` is GRU, ``clamp`` 3,
+``out_ch`` H, ``in_buf`` the GRU's RING_BUF, which is also the buffer it
+writes, ``out_base`` the write slot of the output ring, ``out_vector`` 1,
+``last`` 0 and ``out_bitmap`` 0. The latter holds because the next layer
+takes a vector, so it is no convolution and its ring carries no bitmap.
 
 Streaming copy
 ~~~~~~~~~~~~~~
@@ -1010,6 +1103,33 @@ of one word with the flag. Of the depthwise rings only Ws = W_step with the
 flag is rejected. Each case also states the verdict it is meant to have, and
 the test fails when the reference function disagrees with it.
 
+INT8 dense and GRU layers have their own cases. A seven-layer network whose
+head is GAPOOL, an INT8 FC, a GRU and an INT8 FC runs for eight hops at
+position 0 beside a network whose head is GAPOOL, FC, TPOOL of 4 and FC,
+then through an overrun and five restarted hops, and then a GRU of 64 units
+runs at position 1 beside the FC and TPOOL network for seven hops, with a
+rebind of the same slot in the middle. The testbench expects an FC that is
+not the last layer, and everything behind it, to be presented only in the
+hops in which layer 0 produced, and a GRU's ``h_base`` and ``h_live`` from
+its own record of the output ring's pointer and count. It also checks
+``w8``, ``clamp``, ``out_ch``, ``p_offset`` and ``out_vector`` of every
+streaming hand-off. The test fails unless it has seen GRU hand-offs with
+``h_live`` 0 and 1, and a non-last FC that ran and one that rested.
+
+Thirty-two images, each at a rule's limit or one step past it, are run for
+three hops each against a reference function that applies the INT8 and GRU
+rules: the GRU network, a GRU in a full model, H of 64 and 65, W8 on a
+pointwise convolution, on GAPOOL and on a full-model convolution, a GRU
+without W8 or without CLAMP 3, CLAMP 3 on an FC, a GRU as layer 0, with a
+plane input or as the last layer, output rings of R = 1 and R = 2 and one in
+the other buffer, GRU and W8 FC dense areas that end at the image end and one
+word past it, a GRU W_BYTES one short, H = 33 with blocks of 32 and of 64
+bytes, GRU records that end at the image end and 8 bytes past it, an
+unaligned GRU W_OFFSET, a padded GRU, KIND 8 in a stream, a W8 FC of 40
+outputs with the INT4 and with the INT8 dense size, and W8 FCs in a full
+model with 12 and with 40 outputs. Each case states the verdict it is meant
+to have, and the test fails when the reference function disagrees.
+
 The bound checker also asserts that ``sched_zero_skip`` changes only in the
 ack cycle of a hop start and then equals ``reg_zero_skip`` of the cycle
 before, and, for the builder watermark, that ``sched_mb_wm_tiles`` is 0
@@ -1042,4 +1162,11 @@ streaming step write. The layer configuration checker holds ``in_bitmap``,
 while ``sched_lcfg_valid`` waits. It also asserts that ``in_bitmap``,
 ``out_bitmap`` and ``step_words`` are 0 in a full-recompute layer, that
 ``in_bitmap`` comes only with a convolution, that the last layer has no
-``out_bitmap``, and that ``step_words`` of a streaming layer is not 0.
+``out_bitmap``, and that ``step_words`` of a streaming layer is not 0. For
+INT8 and GRU layers it asserts that ``w8`` comes only with an FC or a GRU,
+that CLAMP 3 comes exactly with a GRU, that a GRU is presented only in a
+stream, with ``w8``, ``out_vector``, no ``last``, no ``out_bitmap`` and H of
+1 to 64, and that every other layer has ``h_base`` and ``h_live`` at 0. The
+stream checker asserts that the previous slot and the step presence handed
+to a layer are those kept at the check of the layer behind it, with the
+presence taken from its own step count.

@@ -7,7 +7,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang -I include tv_fifo.v tv_reg_dispatch.v tv_sched_desc.v tv_sched_copy.v tv_sched_bind.v tv_sched_stream.v tv_sched_track.v tv_sched.v tv_sched_slots_formal.sv --top tv_sched_slots_formal
+read_slang -I include tv_fifo.v tv_reg_dispatch.v tv_sched_desc.v tv_sched_gru.v tv_sched_copy.v tv_sched_bind.v tv_sched_stream.v tv_sched_track.v tv_sched.v tv_sched_slots_formal.sv --top tv_sched_slots_formal
 prep -top tv_sched_slots_formal
 
 [files]
@@ -15,6 +15,7 @@ prep -top tv_sched_slots_formal
 ../../rtl/common/tv_fifo.v
 ../../rtl/ctrl/tv_reg_dispatch.v
 ../../rtl/eng/tv_sched_desc.v
+../../rtl/eng/tv_sched_gru.v
 ../../rtl/eng/tv_sched_copy.v
 ../../rtl/eng/tv_sched_bind.v
 ../../rtl/eng/tv_sched_stream.v

@@ -11,6 +11,7 @@ module tv_sched_stream_formal #(
     input logic                  slot_write,
     input logic [           9:0] slot_word,
     input logic                  slot_bitmap,
+    input logic [           9:0] slot_prev,
     input logic                  start,
     input logic                  take,
     input logic [           7:0] words,
@@ -19,7 +20,7 @@ module tv_sched_stream_formal #(
     input logic [2*LAYERS*7-1:0] bind_depth,
     input logic [2*LAYERS*3-1:0] bind_kw,
     input logic [  2*LAYERS-1:0] bind_sx2,
-    input logic [  2*LAYERS-1:0] bind_fc
+    input logic [  2*LAYERS-1:0] bind_every_hop
 );
 
   `include "tv_defs.vh"
@@ -31,6 +32,8 @@ module tv_sched_stream_formal #(
   logic [TV_WARMUP_W-1:0] hop_count;
   logic [TV_ACT_ADDR_W-1:0] next_slot;
   logic next_bitmap;
+  logic [TV_ACT_ADDR_W-1:0] next_prev;
+  logic next_live;
   logic done;
   logic run;
   logic [TV_ACT_ADDR_W-1:0] in_base;
@@ -44,13 +47,13 @@ module tv_sched_stream_formal #(
   logic [TV_RING_DEPTH_W-1:0] depth_of[ENTRIES];
   logic [TV_K_W-1:0] kw_of[ENTRIES];
   logic [ENTRIES-1:0] sx2_of;
-  logic [ENTRIES-1:0] fc_of;
+  logic [ENTRIES-1:0] every_hop_of;
 
   wire [5:0] current = model ? 6'(LAYERS) + 6'(layer) : 6'(layer);
   wire [TV_RING_DEPTH_W-1:0] depth = depth_of[current];
   wire [TV_K_W-1:0] kw = kw_of[current];
   wire sx2 = sx2_of[current];
-  wire fc = fc_of[current];
+  wire every_hop = every_hop_of[current];
 
   tv_sched_stream dut (
       .clk        (clk),
@@ -66,9 +69,12 @@ module tv_sched_stream_formal #(
       .slot_bitmap(slot_bitmap),
       .next_slot  (next_slot),
       .next_bitmap(next_bitmap),
+      .slot_prev  (slot_prev),
+      .next_prev  (next_prev),
+      .next_live  (next_live),
       .start      (start),
       .take       (take),
-      .fc         (fc),
+      .every_hop  (every_hop),
       .sx2        (sx2),
       .kw         (kw),
       .depth      (depth),
@@ -98,7 +104,7 @@ module tv_sched_stream_formal #(
         depth_of[t] <= bind_depth[t*7+:7];
         kw_of[t] <= bind_kw[t*3+:3];
         sx2_of[t] <= bind_sx2[t];
-        fc_of[t] <= bind_fc[t];
+        every_hop_of[t] <= bind_every_hop[t];
       end
     end
   end
@@ -164,9 +170,9 @@ module tv_sched_stream_formal #(
     end else begin
       pipe_valid <= {pipe_valid[3:1], start};
       expect_run <= {
-        expect_run[3:1], fc ? (count_after != '0) : (take && !(sx2 && parity_ref[current]))
+        expect_run[3:1], every_hop ? (count_after != '0) : (take && !(sx2 && parity_ref[current]))
       };
-      expect_stride2 <= {expect_stride2[3:1], sx2 && !fc && take};
+      expect_stride2 <= {expect_stride2[3:1], sx2 && !every_hop && take};
       expect_before[1] <= start_before;
       expect_live[1] <= start_live;
       expect_count[1] <= count_after;
@@ -182,8 +188,9 @@ module tv_sched_stream_formal #(
     end
   end
 
-  // Caller rules, as tv_sched keeps them. A start follows a cycle on the same
-  // layer with no write or restart, because the state is read a cycle ahead.
+  // Caller rules, as tv_sched keeps them. A start or a slot write follows a
+  // cycle on the same layer with no write or restart, because the state is
+  // read a cycle ahead.
   // The layer stays put while it is in the ring pipeline, and a restart comes
   // at a hop start, when no layer is in it.
   logic [5:0] last_current;
@@ -208,6 +215,7 @@ module tv_sched_stream_formal #(
       assume (kw_of[t] >= 3'd1 && kw_of[t] <= 3'd5);
     end
     if (start) assume (current == last_current && !last_write && !in_pipe);
+    if (slot_write) assume (current == last_current && !last_write);
     if (in_pipe) assume (current == last_current);
     if (|restart) assume (!start && !in_pipe);
   end
@@ -225,27 +233,41 @@ module tv_sched_stream_formal #(
     end
   end
 
-  // Write slot and bitmap flag of each layer as the check pass wrote them,
-  // whichever model wrote them last. Layer LAYERS is never written, so the
-  // last tracked layer must see 0 behind it.
+  // Write slot, bitmap flag, previous slot and step presence of each layer
+  // as the check pass wrote them, whichever model wrote them last. Layer
+  // LAYERS is never written, so the last tracked layer must see 0 behind it.
   logic [TV_ACT_ADDR_W-1:0] slot_ref[LAYERS+1];
   logic [LAYERS:0] bitmap_ref;
+  logic [TV_ACT_ADDR_W-1:0] prev_ref[LAYERS+1];
+  logic [LAYERS:0] present_ref;
   logic [TV_ACT_ADDR_W-1:0] expect_slot;
   logic expect_bitmap;
+  logic [TV_ACT_ADDR_W-1:0] expect_prev;
+  logic expect_present;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int t = 0; t <= LAYERS; t++) slot_ref[t] <= '0;
+      for (int t = 0; t <= LAYERS; t++) begin
+        slot_ref[t] <= '0;
+        prev_ref[t] <= '0;
+      end
       bitmap_ref <= '0;
+      present_ref <= '0;
       expect_slot <= '0;
       expect_bitmap <= 1'b0;
+      expect_prev <= '0;
+      expect_present <= 1'b0;
     end else begin
       if (slot_write) begin
-        slot_ref[layer]   <= slot_word;
+        slot_ref[layer] <= slot_word;
         bitmap_ref[layer] <= slot_bitmap;
+        prev_ref[layer] <= slot_prev;
+        present_ref[layer] <= count_now != '0;
       end
-      expect_slot   <= slot_ref[layer+1];
+      expect_slot <= slot_ref[layer+1];
       expect_bitmap <= bitmap_ref[layer+1];
+      expect_prev <= prev_ref[layer+1];
+      expect_present <= present_ref[layer+1];
     end
   end
 
@@ -289,9 +311,15 @@ module tv_sched_stream_formal #(
       // Slot and bitmap flag of the layer after the one addressed a cycle
       // earlier, as written at its check
       assert (next_slot == expect_slot && next_bitmap == expect_bitmap);
+      assert (next_prev == expect_prev && next_live == expect_present);
       for (int t = 0; t <= LAYERS; t++) begin
         assert (dut.slot_cache[t] == slot_ref[t] && dut.bitmap_cache[t] == bitmap_ref[t]);
+        assert (dut.prev_cache[t] == prev_ref[t] && dut.live_cache[t] == present_ref[t]);
       end
+
+      // The state read a cycle ahead is that of the layer addressed, unless
+      // the layer or the state has just changed
+      if (current == last_current && !last_write) assert (dut.steps == steps_of[current]);
 
       // Run rule and tap mask of the handed layer
       assert (done == pipe_valid[4]);
@@ -313,6 +341,7 @@ module tv_sched_stream_formal #(
       cover (odd_restart && pipe_valid[4] && expect_stride2[4] && run && expect_entry[4] == 6'd0);
       cover (start && next_bitmap && next_slot != '0 && model);
       cover (slot_write && layer == 5'd1 && bitmap_ref[1] && !slot_bitmap);
+      cover (start && next_live && !model && layer == 5'd0);
     end
   end
 

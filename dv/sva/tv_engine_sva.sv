@@ -60,13 +60,16 @@ module tv_engine_sva (
     input logic [ 6:0] sched_lcfg_tpool_n,
     input logic        sched_lcfg_in_bitmap,
     input logic [ 7:0] sched_lcfg_step_words,
-    input logic        sched_lcfg_out_bitmap
+    input logic        sched_lcfg_out_bitmap,
+    input logic [ 9:0] sched_lcfg_h_base,
+    input logic        sched_lcfg_h_live
 );
 
   localparam int KindAvgPool = 3;
   localparam int KindGapool = 4;
   localparam int KindFc = 5;
   localparam int KindTpool = 6;
+  localparam int KindGru = 7;
 
   typedef struct {
     bit        stream;
@@ -94,6 +97,8 @@ module tv_engine_sva (
     bit        in_bitmap;
     int        step_words;
     bit        out_bitmap;
+    int        h_base;
+    bit        h_live;
     int        run;
     int        position;
   } layer_t;
@@ -194,7 +199,14 @@ module tv_engine_sva (
   endfunction
 
   function automatic bit vector_input(layer_t layer);
-    return layer.in_vector || layer.kind == KindFc || layer.kind == KindTpool;
+    return layer.in_vector || layer.kind == KindFc || layer.kind == KindTpool ||
+        layer.kind == KindGru;
+  endfunction
+
+  // A GRU writes its output ring in the buffer of its input ring, every
+  // other layer the other buffer
+  function automatic bit out_buffer(layer_t layer);
+    return (layer.kind == KindGru) ? layer.in_buf : !layer.in_buf;
   endfunction
 
   function automatic int in_step_words(layer_t layer);
@@ -203,7 +215,8 @@ module tv_engine_sva (
   endfunction
 
   function automatic int out_step_words(layer_t layer);
-    if (layer.kind == KindGapool || layer.kind == KindFc || layer.kind == KindTpool)
+    if (layer.kind == KindGapool || layer.kind == KindFc || layer.kind == KindTpool ||
+        layer.kind == KindGru)
       return ceil64(layer.out_ch);
     return ceil64(layer.out_plane_words * layer.out_ch * layer.sub_rows);
   endfunction
@@ -248,6 +261,8 @@ module tv_engine_sva (
     layer.in_bitmap = sched_lcfg_in_bitmap;
     layer.step_words = int'(sched_lcfg_step_words);
     layer.out_bitmap = sched_lcfg_out_bitmap;
+    layer.h_base = int'(sched_lcfg_h_base);
+    layer.h_live = sched_lcfg_h_live;
     layer.run = 0;
     layer.position = 0;
     return layer;
@@ -258,33 +273,81 @@ module tv_engine_sva (
     int base = ring_base(layer);
     if (layer.ring_depth < 1 || layer.ring_words < 1 || base < 0 ||
         layer.ring_top + layer.ring_words > 768 || layer.ring_slot >= layer.ring_depth) begin
-      report($sformatf("streaming layer ring out of range (top %0d, R %0d, Ws %0d, slot %0d)",
-                       layer.ring_top, layer.ring_depth, layer.ring_words, layer.ring_slot));
+      report($sformatf(
+             "streaming layer ring out of range (top %0d, R %0d, Ws %0d, slot %0d)",
+             layer.ring_top,
+             layer.ring_depth,
+             layer.ring_words,
+             layer.ring_slot
+             ));
       return;
     end
     if (layer.in_base != base + layer.ring_slot * layer.ring_words)
-      report($sformatf("streaming layer in_base %0d is not slot %0d of the ring at %0d",
-                       layer.in_base, layer.ring_slot, base));
+      report($sformatf(
+             "streaming layer in_base %0d is not slot %0d of the ring at %0d",
+             layer.in_base,
+             layer.ring_slot,
+             base
+             ));
     if (layer.ring_steps < 1 || layer.ring_steps > layer.ring_depth)
-      report($sformatf("streaming layer runs with %0d steps in a ring of %0d",
-                       layer.ring_steps, layer.ring_depth));
+      report(
+          $sformatf(
+          "streaming layer runs with %0d steps in a ring of %0d", layer.ring_steps, layer.ring_depth
+          ));
     if (layer.ring_words < in_step_words(layer) + int'(layer.in_bitmap))
-      report($sformatf("ring slots of %0d words hold no step of %0d words (bitmap %0d)",
-                       layer.ring_words, in_step_words(layer), layer.in_bitmap));
+      report($sformatf(
+             "ring slots of %0d words hold no step of %0d words (bitmap %0d)",
+             layer.ring_words,
+             in_step_words(
+                 layer
+             ),
+             layer.in_bitmap
+             ));
     if (layer.step_words != in_step_words(layer))
-      report($sformatf("streaming layer has step_words %0d for a step of %0d words",
-                       layer.step_words, in_step_words(layer)));
+      report($sformatf(
+             "streaming layer has step_words %0d for a step of %0d words",
+             layer.step_words,
+             in_step_words(
+                 layer
+             )
+             ));
     if (layer.kind <= KindAvgPool)
       for (int kx = 0; kx < layer.kw; kx++) begin
         automatic int age = layer.kw - 1 - kx;
         automatic int slot = (layer.ring_slot - age + layer.ring_depth) % layer.ring_depth;
         if (layer.tap_live[kx] != (age < layer.ring_steps))
-          report($sformatf("tap %0d has tap_live %0d with %0d steps held", kx, layer.tap_live[kx],
-                           layer.ring_steps));
+          report($sformatf(
+                 "tap %0d has tap_live %0d with %0d steps held",
+                 kx,
+                 layer.tap_live[kx],
+                 layer.ring_steps
+                 ));
         else if (layer.tap_live[kx] && tap_word(layer, kx) != base + slot * layer.ring_words)
-          report($sformatf("tap %0d reads word %0d, not slot %0d at word %0d", kx,
-                           tap_word(layer, kx), slot, base + slot * layer.ring_words));
+          report($sformatf(
+                 "tap %0d reads word %0d, not slot %0d at word %0d",
+                 kx,
+                 tap_word(
+                     layer, kx
+                 ),
+                 slot,
+                 base + slot * layer.ring_words
+                 ));
       end
+  endfunction
+
+  // A GRU's read of its state: word 0 of the previous slot of its output
+  // ring, in its own buffer, written by this stream in an earlier hop, and
+  // never the slot that the GRU writes in this hop
+  function automatic string state_read_fault(layer_t layer, bit buffer, int word);
+    if (!layer.h_live) return $sformatf("reads its state word %0d before the stream start", word);
+    if (!stamp_valid[buffer][word])
+      return $sformatf("reads its state word %0d before it was written", word);
+    if (stamp_position[buffer][word] != layer.position ||
+        stamp_epoch[buffer][word] != epoch[layer.position])
+      return $sformatf("reads its state word %0d, not written since the stream start", word);
+    if (stamp_hop[buffer][word] == seq_hop)
+      return $sformatf("reads its state word %0d, written in this hop", word);
+    return "";
   endfunction
 
   // One unmasked lane of a streaming read: the slot it falls in must hold a
@@ -297,19 +360,36 @@ module tv_engine_sva (
     int age;
     if (buffer != layer.in_buf)
       return $sformatf("reads buffer %0d, its ring is in buffer %0d", buffer, layer.in_buf);
+    if (layer.kind == KindGru) begin
+      if (word >= layer.out_base && word < layer.out_base + out_slot_words(layer))
+        return $sformatf("reads word %0d of the slot it writes", word);
+      if (word == layer.h_base) return state_read_fault(layer, buffer, word);
+    end
     if (word < base || word >= base + layer.ring_depth * layer.ring_words)
-      return $sformatf("reads word %0d outside its ring of %0d x %0d words at %0d", word,
-                       layer.ring_depth, layer.ring_words, base);
+      return $sformatf(
+          "reads word %0d outside its ring of %0d x %0d words at %0d",
+          word,
+          layer.ring_depth,
+          layer.ring_words,
+          base
+      );
     slot = (word - base) / layer.ring_words;
     slot_word = (word - base) % layer.ring_words;
     age = (layer.ring_slot - slot + layer.ring_depth) % layer.ring_depth;
     if (slot_word >= in_step_words(layer))
-      return $sformatf("reads word %0d of slot %0d, past its step of %0d words", slot_word, slot,
-                       in_step_words(layer));
+      return $sformatf(
+          "reads word %0d of slot %0d, past its step of %0d words",
+          slot_word,
+          slot,
+          in_step_words(
+              layer
+          )
+      );
     if (age >= layer.ring_steps)
-      return $sformatf("reads slot %0d, %0d steps back, which lies before the stream start",
-                       slot, age);
-    if (layer.kind == KindFc || layer.kind == KindGapool) begin
+      return $sformatf(
+          "reads slot %0d, %0d steps back, which lies before the stream start", slot, age
+      );
+    if (layer.kind == KindFc || layer.kind == KindGapool || layer.kind == KindGru) begin
       if (age != 0) return $sformatf("reads slot %0d, %0d steps back, not the newest", slot, age);
     end else if (layer.kind == KindTpool) begin
       if (age >= layer.tpool_n)
@@ -347,7 +427,7 @@ module tv_engine_sva (
 
   function automatic int selected_model();
     for (int m = 0; m < 2; m++)
-      if (sched_bound[m] && sched_model_slot[m*2+:2] == sched_slot_sel) return m;
+    if (sched_bound[m] && sched_model_slot[m*2+:2] == sched_slot_sel) return m;
     return -1;
   endfunction
 
@@ -391,11 +471,13 @@ module tv_engine_sva (
       if (stream_stop_hop[position] == seq_hop && handed_on) hit_stop_skip = 1'b1;
     end else begin
       foreach (steps_word[i])
-        foreach (ring_first[key])
-          if (key / 2048 == position && (key / 1024) % 2 == steps_buffer[i] &&
+      foreach (ring_first[key])
+      if (key / 2048 == position && (key / 1024) % 2 == steps_buffer[i] &&
               steps_word[i] >= ring_first[key] && steps_word[i] < ring_end[key] &&
-              ring_sx2[key] && !was_handed(key))
-            hit_stride2_skip = 1'b1;
+              ring_sx2[key] && !was_handed(
+              key
+          ))
+        hit_stride2_skip = 1'b1;
     end
     steps_buffer.delete();
     steps_word.delete();
@@ -433,8 +515,12 @@ module tv_engine_sva (
         automatic int m = selected_model();
         if (slot_shared()) m = sched_err_model ? hop_model_errors : position;
         if (m < 0 || m > 1) begin
-          report($sformatf("error pulse (MODEL_BAD %0d, STREAM_BAD %0d) with no bound model on slot %0d",
-                           sched_err_model, sched_err_stream, sched_slot_sel));
+          report($sformatf(
+                 "error pulse (MODEL_BAD %0d, STREAM_BAD %0d) with no bound model on slot %0d",
+                 sched_err_model,
+                 sched_err_stream,
+                 sched_slot_sel
+                 ));
         end else begin
           restart[m].push_back(hops + 1);
           stop_hop[m] = hops;
@@ -527,8 +613,12 @@ module tv_engine_sva (
             end
           end
           if (fault != "")
-            report($sformatf("streaming layer (kind %0d, model %0d) %s", loop_layer.kind,
-                             loop_layer.position, fault));
+            report($sformatf(
+                   "streaming layer (kind %0d, model %0d) %s",
+                   loop_layer.kind,
+                   loop_layer.position,
+                   fault
+                   ));
         end else begin
           automatic int bad_word = -1;
           if (loop_rd_bcast) begin
@@ -541,8 +631,8 @@ module tv_engine_sva (
             end
           end
           if (bad_word >= 0)
-            report($sformatf("read of buffer %0d word %0d before it is written", loop_rd_buf,
-                             bad_word));
+            report($sformatf(
+                   "read of buffer %0d word %0d before it is written", loop_rd_buf, bad_word));
         end
         pending_buf.push_back(loop_rd_buf);
         pending[loop_rd_buf]++;
@@ -587,12 +677,21 @@ module tv_engine_sva (
           automatic int first = post_layer.out_base;
           automatic int words = out_slot_words(post_layer);
           automatic int word = int'(post_wr_word);
-          if (post_wr_buf == post_layer.in_buf || word < first || word >= first + words)
-            report($sformatf("streaming layer writes buffer %0d word %0d outside its step of %0d words at buffer %0d word %0d",
-                             post_wr_buf, word, words, !post_layer.in_buf, first));
+          if (post_wr_buf != out_buffer(post_layer) || word < first || word >= first + words)
+            report($sformatf(
+                   "streaming layer writes buffer %0d word %0d outside its step of %0d words at buffer %0d word %0d",
+                   post_wr_buf,
+                   word,
+                   words,
+                   out_buffer(
+                       post_layer
+                   ),
+                   first
+                   ));
           else if (stamp_run[post_wr_buf][word] == post_layer.run)
-            report($sformatf("streaming layer writes buffer %0d word %0d twice in one step",
-                             post_wr_buf, word));
+            report($sformatf(
+                   "streaming layer writes buffer %0d word %0d twice in one step", post_wr_buf, word
+                   ));
           if (post_layer.kind <= KindAvgPool && ((word - first) * 64) % post_layer.sub_rows != 0)
             hit_line_straddle = 1'b1;
           stamp(post_wr_buf, word, post_layer.run);
@@ -605,13 +704,20 @@ module tv_engine_sva (
         post_fresh = 1'b1;
         if (post_known && post_layer.stream) begin
           automatic int missing = 0;
-          automatic bit buffer = !post_layer.in_buf;
-          for (int w = post_layer.out_base; w < post_layer.out_base + out_slot_words(post_layer) && w < 768;
-               w++)
-            if (stamp_run[buffer][w] != post_layer.run) missing++;
+          automatic bit buffer = out_buffer(post_layer);
+          for (
+              int w = post_layer.out_base;
+              w < post_layer.out_base + out_slot_words(post_layer) && w < 768;
+              w++
+          )
+          if (stamp_run[buffer][w] != post_layer.run) missing++;
           if (missing != 0)
-            report($sformatf("streaming layer ends with %0d words of its step at buffer %0d word %0d unwritten",
-                             missing, buffer, post_layer.out_base));
+            report($sformatf(
+                   "streaming layer ends with %0d words of its step at buffer %0d word %0d unwritten",
+                   missing,
+                   buffer,
+                   post_layer.out_base
+                   ));
         end
         post_known = 1'b0;
       end
@@ -622,15 +728,17 @@ module tv_engine_sva (
         automatic layer_t layer = config_now();
         layer.position = position;
         if (!slot_shared() && selected_model() != position)
-          report($sformatf("layer handed over on slot %0d after the copy of model %0d",
-                           sched_slot_sel, position));
+          report(
+              $sformatf(
+              "layer handed over on slot %0d after the copy of model %0d", sched_slot_sel, position
+              ));
         handed_on = layer.stream && !layer.last;
         if (layer.stream) begin
           automatic int key = ring_key(position, layer.in_buf, layer.ring_top);
           check_ring(layer);
           ring_first[key] = ring_base(layer);
-          ring_end[key] = layer.ring_top + layer.ring_words;
-          ring_sx2[key] = layer.sx2;
+          ring_end[key]   = layer.ring_top + layer.ring_words;
+          ring_sx2[key]   = layer.sx2;
           handed.push_back(key);
         end
         loop_queue.push_back(layer);
@@ -640,12 +748,12 @@ module tv_engine_sva (
         layer.position = position;
         layer.run = ++runs;
         if (layer.stream) begin
-          steps_buffer.push_back(int'(!layer.in_buf));
+          steps_buffer.push_back(int'(out_buffer(layer)));
           steps_word.push_back(layer.out_base);
         end
         if (layer.stream)
           for (int w = layer.out_base; w < layer.out_base + out_slot_words(layer) && w < 768; w++)
-            stamp_valid[!layer.in_buf][w] = 1'b0;
+          stamp_valid[out_buffer(layer)][w] = 1'b0;
         post_queue.push_back(layer);
       end
       if (loop_layer_next) begin
@@ -734,5 +842,7 @@ bind tv_top tv_engine_sva u_engine_sva (
     .sched_lcfg_tpool_n        (sched_lcfg_tpool_n),
     .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
     .sched_lcfg_step_words     (sched_lcfg_step_words),
-    .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap)
+    .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
+    .sched_lcfg_h_base         (sched_lcfg_h_base),
+    .sched_lcfg_h_live         (sched_lcfg_h_live)
 );

@@ -11,7 +11,7 @@ module tv_sched_stream_sva (
     input logic        take,
     input logic        commit,
     input logic        in_pipe,
-    input logic        fc,
+    input logic        every_hop,
     input logic        sx2,
     input logic [ 2:0] kw,
     input logic [ 6:0] depth,
@@ -34,7 +34,10 @@ module tv_sched_stream_sva (
     input logic [ 9:0] slot_cache  [32],
     input logic [31:0] bitmap_cache,
     input logic [ 9:0] next_slot,
-    input logic        next_bitmap
+    input logic        next_bitmap,
+    input logic [ 9:0] slot_prev,
+    input logic [ 9:0] next_prev,
+    input logic        next_live
 );
 
   default clocking cb @(posedge clk);
@@ -49,13 +52,13 @@ module tv_sched_stream_sva (
   logic [6:0] depth_seen[64];
   logic [2:0] kw_seen[64];
   logic [63:0] sx2_seen;
-  logic [63:0] fc_seen;
+  logic [63:0] every_hop_seen;
 
   wire [6:0] count_now = count[entry];
   wire [6:0] count_after = (take && count_now != 7'd64) ? count_now + 7'd1 : count_now;
   wire [6:0] held_after = (count_after < depth) ? count_after : depth;
-  wire expect_run = fc ? (count_after != 7'd0) : (take && !(sx2 && parity[entry]));
-  wire stride2 = sx2 && !fc && take;
+  wire expect_run = every_hop ? (count_after != 7'd0) : (take && !(sx2 && parity[entry]));
+  wire stride2 = sx2 && !every_hop && take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,7 +70,7 @@ module tv_sched_stream_sva (
       parity <= '0;
       known <= '0;
       sx2_seen <= '0;
-      fc_seen <= '0;
+      every_hop_seen <= '0;
     end else begin
       for (int e = 0; e < 64; e++) begin
         if (restart[e/32]) begin
@@ -81,7 +84,7 @@ module tv_sched_stream_sva (
         depth_seen[entry] <= depth;
         kw_seen[entry] <= kw;
         sx2_seen[entry] <= sx2;
-        fc_seen[entry] <= fc;
+        every_hop_seen[entry] <= every_hop;
       end
       if (commit) begin
         count[entry]  <= count_after;
@@ -133,12 +136,12 @@ module tv_sched_stream_sva (
   a_start_fresh :
   assert property (start |-> $stable(entry) && !$past(commit) && !$past(|restart));
   a_pipe_held :
-  assert property (in_pipe |-> $stable(entry) && $stable({fc, sx2, kw, depth}));
+  assert property (in_pipe |-> $stable(entry) && $stable({every_hop, sx2, kw, depth}));
   a_restart_idle :
   assert property (|restart |-> !start && !in_pipe);
   a_fields_kept :
   assert property (start && known[entry] |-> depth == depth_seen[entry] && kw == kw_seen[entry] &&
-      sx2 == sx2_seen[entry] && fc == fc_seen[entry]);
+      sx2 == sx2_seen[entry] && every_hop == every_hop_seen[entry]);
 
   // Write pointer below R
   a_wp_in_ring :
@@ -183,18 +186,27 @@ module tv_sched_stream_sva (
   a_taps_live :
   assert property (done |-> tap_live == $past(tap_expected, 4));
 
-  // Write slot and bitmap flag of each layer as last written, by either
-  // model, kept apart from the design's caches
+  // Write slot, bitmap flag, previous slot and step presence of each layer
+  // as last written, by either model, kept apart from the design's caches.
+  // A ring holds a step of the stream when the checker's count is not 0.
   logic [9:0] slot_ref[32];
   logic [31:0] bitmap_ref;
+  logic [9:0] prev_ref[32];
+  logic [31:0] live_ref;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < 32; k++) slot_ref[k] <= 10'd0;
+      for (int k = 0; k < 32; k++) begin
+        slot_ref[k] <= 10'd0;
+        prev_ref[k] <= 10'd0;
+      end
       bitmap_ref <= '0;
+      live_ref   <= '0;
     end else if (slot_write) begin
       slot_ref[layer]   <= slot_word;
       bitmap_ref[layer] <= slot_bitmap;
+      prev_ref[layer]   <= slot_prev;
+      live_ref[layer]   <= count_now != 7'd0;
     end
   end
 
@@ -204,6 +216,8 @@ module tv_sched_stream_sva (
   wire [4:0] layer_after = layer + 5'd1;
   wire [9:0] slot_ahead = slot_ref[layer_after];
   wire bitmap_ahead = bitmap_ref[layer_after];
+  wire [9:0] prev_ahead = prev_ref[layer_after];
+  wire live_ahead = live_ref[layer_after];
 
   logic caches_ok;
 
@@ -221,6 +235,15 @@ module tv_sched_stream_sva (
   assert property (followed |=> next_bitmap == $past(bitmap_ahead));
   a_slot_caches :
   assert property (caches_ok);
+
+  // A GRU's state: the previous slot of its output ring, and whether that
+  // ring holds a step of the current stream
+  a_next_prev :
+  assert property (followed |=> next_prev == $past(prev_ahead));
+  a_next_live :
+  assert property (followed |=> next_live == $past(live_ahead));
+  a_slot_write_held :
+  assert property (slot_write |-> $stable(entry) && !$past(commit) && !$past(|restart));
   a_next_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> next_slot == 10'd0 && !next_bitmap);
 
@@ -238,6 +261,8 @@ module tv_sched_stream_sva (
   cover property (start && expect_run && tap_before != 5'd0);
   c_next_bitmap :
   cover property (start && next_bitmap && next_slot != 10'd0);
+  c_next_live :
+  cover property (start && next_live && next_prev != 10'd0);
 
 endmodule
 
@@ -251,7 +276,7 @@ bind tv_sched_stream tv_sched_stream_sva u_stream_sva (
     .take        (take),
     .commit      (commit),
     .in_pipe     (a_valid || b_valid || c_valid),
-    .fc          (fc),
+    .every_hop   (every_hop),
     .sx2         (sx2),
     .kw          (kw),
     .depth       (depth),
@@ -274,5 +299,8 @@ bind tv_sched_stream tv_sched_stream_sva u_stream_sva (
     .slot_cache  (slot_cache),
     .bitmap_cache(bitmap_cache),
     .next_slot   (next_slot),
-    .next_bitmap (next_bitmap)
+    .next_bitmap (next_bitmap),
+    .slot_prev   (slot_prev),
+    .next_prev   (next_prev),
+    .next_live   (next_live)
 );

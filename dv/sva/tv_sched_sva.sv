@@ -43,6 +43,11 @@ module tv_sched_sva (
     input logic [ 7:0] sched_lcfg_step_words,
     input logic        sched_lcfg_first,
     input logic        sched_lcfg_out_bitmap,
+    input logic [ 1:0] sched_lcfg_clamp,
+    input logic        sched_lcfg_out_vector,
+    input logic        sched_lcfg_w8,
+    input logic [ 9:0] sched_lcfg_h_base,
+    input logic        sched_lcfg_h_live,
     input logic        loop_layer_next,
     input logic        loop_stream_done,
     input logic        loop_stream_err,
@@ -138,7 +143,9 @@ module tv_sched_sva (
   assert property (!loop_mb_layer_next && !model_select && sched_mb_wm_all |=> sched_mb_wm_all);
   a_mb_grows :
   assert property (!loop_mb_layer_next && !model_select |=> sched_mb_wm_all ||
-      sched_mb_wm_tiles >= $past(sched_mb_wm_tiles));
+      sched_mb_wm_tiles >= $past(
+      sched_mb_wm_tiles
+  ));
 
   // With the builder and tv_loop on the same layer both watermarks agree
   logic signed [6:0] mb_lead;
@@ -203,7 +210,11 @@ module tv_sched_sva (
         sched_lcfg_in_bitmap,
         sched_lcfg_step_words,
         sched_lcfg_first,
-        sched_lcfg_out_bitmap
+        sched_lcfg_out_bitmap,
+        sched_lcfg_clamp,
+        sched_lcfg_w8,
+        sched_lcfg_h_base,
+        sched_lcfg_h_live
       }
   ));
   a_lcfg_once :
@@ -222,6 +233,26 @@ module tv_sched_sva (
   assert property (sched_lcfg_valid && sched_lcfg_last |-> !sched_lcfg_out_bitmap);
   a_lcfg_step_words :
   assert property (sched_lcfg_valid && sched_lcfg_stream |-> sched_lcfg_step_words != 8'd0);
+
+  // INT8 dense and GRU layers: W8 only on FC and GRU, GATE only and always in
+  // a GRU, a GRU only in a stream and never last, and its state slot given
+  // to no other layer
+  wire lcfg_gru = sched_lcfg_kind == 4'd7;
+  a_lcfg_w8_kind :
+  assert property (sched_lcfg_valid && sched_lcfg_w8 |-> sched_lcfg_kind == 4'd5 || lcfg_gru);
+  a_lcfg_gate_gru :
+  assert property (sched_lcfg_valid |-> (sched_lcfg_clamp == 2'd3) == lcfg_gru);
+  a_lcfg_gru_post :
+  assert property (sched_lcfg_valid && lcfg_gru |-> sched_lcfg_stream && sched_lcfg_w8 &&
+      sched_lcfg_out_vector && !sched_lcfg_last && !sched_lcfg_out_bitmap &&
+      sched_lcfg_out_ch inside {[1 : 64]});
+  a_lcfg_state_gru :
+  assert property (sched_lcfg_valid && !lcfg_gru |-> sched_lcfg_h_base == 10'd0 &&
+      !sched_lcfg_h_live);
+  c_lcfg_gru_live :
+  cover property (sched_lcfg_valid && lcfg_gru && sched_lcfg_h_live);
+  c_lcfg_gru_start :
+  cover property (sched_lcfg_valid && lcfg_gru && !sched_lcfg_h_live);
 
   // One decision at a time
   logic det_outstanding;
@@ -366,6 +397,11 @@ bind tv_sched tv_sched_sva u_sched_sva (
     .sched_lcfg_step_words     (sched_lcfg_step_words),
     .sched_lcfg_first          (sched_lcfg_first),
     .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
+    .sched_lcfg_clamp          (sched_lcfg_clamp),
+    .sched_lcfg_out_vector     (sched_lcfg_out_vector),
+    .sched_lcfg_w8             (sched_lcfg_w8),
+    .sched_lcfg_h_base         (sched_lcfg_h_base),
+    .sched_lcfg_h_live         (sched_lcfg_h_live),
     .loop_layer_next           (loop_layer_next),
     .loop_stream_done          (loop_stream_done),
     .loop_stream_err           (loop_stream_err),
@@ -431,8 +467,8 @@ module tv_sched_bitmap_sva (
   int         step_writes;
   int         bitmap_writes;
 
-  wire step_write = in_stream && wr_valid && (wr_word == step_word);
-  wire bitmap_write = in_stream && wr_valid && (wr_word == step_word + 10'd1);
+  wire        step_write = in_stream && wr_valid && (wr_word == step_word);
+  wire        bitmap_write = in_stream && wr_valid && (wr_word == step_word + 10'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,8 +503,9 @@ module tv_sched_bitmap_sva (
   a_bitmap_value :
   assert property (bitmap_write |-> wr_data == {511'd0, !frame_live});
   a_copy_writes :
-  assert property (in_stream && $fell(busy) |-> step_writes == 1 &&
-      bitmap_writes == (want_bitmap ? 1 : 0));
+  assert property (in_stream && $fell(
+      busy
+  ) |-> step_writes == 1 && bitmap_writes == (want_bitmap ? 1 : 0));
 
   // sched_copy_zero moves only with a streaming step and shows its frame
   a_zero_with_step :

@@ -6,9 +6,9 @@
 // and tv_loop has found that layer's weight stream good. A stream error stops
 // the model after the failing layer. A streaming model copies only the newest
 // frame into its first ring and hands over only the layers whose input ring
-// got a step, from the stream state kept per position and layer. The read
-// watermark follows the layer tv_loop is issuing, and the engine clock stays
-// open for the whole hop.
+// got a step (a last FC in every hop), from the stream state kept per
+// position and layer. The read watermark follows the layer tv_loop is
+// issuing, and the engine clock stays open for the whole hop.
 module tv_sched (
     clk,
     rst_n,
@@ -97,6 +97,9 @@ module tv_sched (
     sched_lcfg_step_words,
     sched_lcfg_first,
     sched_lcfg_out_bitmap,
+    sched_lcfg_w8,
+    sched_lcfg_h_base,
+    sched_lcfg_h_live,
     sched_copy_zero,
     loop_layer_next,
     loop_stream_done,
@@ -219,6 +222,9 @@ module tv_sched (
   output wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
   output wire sched_lcfg_first;
   output wire sched_lcfg_out_bitmap;
+  output wire sched_lcfg_w8;
+  output wire [TV_ACT_ADDR_W-1:0] sched_lcfg_h_base;
+  output wire sched_lcfg_h_live;
   output wire sched_copy_zero;
 
   // Read watermark
@@ -359,6 +365,7 @@ module tv_sched (
   wire [TV_ACT_ADDR_W-1:0] out_word;
   wire ring_bitmap;
   wire [TV_RING_WORDS_W-1:0] step_words;
+  wire [TV_ACT_ADDR_W-1:0] prev_word;
   wire [TV_RING_SLOT_W-1:0] state_wp;
   wire desc_restart;
   wire last_layer = ({1'b0, layer} == n_layers - 1'b1);
@@ -423,7 +430,9 @@ module tv_sched (
       .slot_word      (slot_word),
       .out_word       (out_word),
       .ring_bitmap    (ring_bitmap),
-      .step_words     (step_words)
+      .step_words     (step_words),
+      .w8             (sched_lcfg_w8),
+      .h_word         (prev_word)
   );
 
   // Stream state
@@ -434,6 +443,8 @@ module tv_sched (
   wire [TV_WARMUP_W-1:0] hop_count;
   wire [TV_ACT_ADDR_W-1:0] next_slot;
   wire next_bitmap;
+  wire [TV_ACT_ADDR_W-1:0] next_prev;
+  wire next_live;
   wire ring_done;
   wire ring_run;
   wire [TV_ACT_ADDR_W-1:0] ring_in_base;
@@ -457,9 +468,12 @@ module tv_sched (
       .slot_bitmap(ring_bitmap),
       .next_slot  (next_slot),
       .next_bitmap(next_bitmap),
+      .slot_prev  (prev_word),
+      .next_prev  (next_prev),
+      .next_live  (next_live),
       .start      (stream_start),
       .take       (step_in),
-      .fc         (sched_lcfg_kind == TV_KIND_FC),
+      .every_hop  ((sched_lcfg_kind == TV_KIND_FC) && sched_lcfg_last),
       .sx2        (sched_lcfg_sx2),
       .kw         (sched_lcfg_kw),
       .depth      (ring_depth),
@@ -829,5 +843,11 @@ module tv_sched (
   assign sched_lcfg_in_bitmap = stream && ring_bitmap;
   assign sched_lcfg_step_words = stream ? step_words : {TV_RING_WORDS_W{1'b0}};
   assign sched_lcfg_out_bitmap = stream && !sched_lcfg_last && next_bitmap;
+
+  // State of a GRU, the previous slot of its output ring
+  wire gru = stream && (sched_lcfg_kind == TV_KIND_GRU);
+
+  assign sched_lcfg_h_base = gru ? next_prev : {TV_ACT_ADDR_W{1'b0}};
+  assign sched_lcfg_h_live = gru && next_live;
 
 endmodule

@@ -59,7 +59,9 @@ module tv_sched_desc (
     slot_word,
     out_word,
     ring_bitmap,
-    step_words
+    step_words,
+    w8,
+    h_word
 );
 
   `include "tv_defs.vh"
@@ -133,6 +135,8 @@ module tv_sched_desc (
   output reg [TV_ACT_ADDR_W-1:0] out_word;
   output reg ring_bitmap;
   output reg [TV_RING_WORDS_W-1:0] step_words;
+  output reg w8;
+  output wire [TV_ACT_ADDR_W-1:0] h_word;
 
   // Registered slot word
   reg                      valid_s1;
@@ -206,12 +210,15 @@ module tv_sched_desc (
   wire [TV_RING_WORDS_W-1:0] d_words = word_s1[TV_LD_RING_WORDS_LSB+:TV_RING_WORDS_W];
   wire [TV_TPOOL_N_W-1:0] d_tpool_n = word_s1[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
   wire d_out_buf = word_s1[TV_LD_OUT_BUF];
+  wire d_w8 = word_s1[TV_LD_W8];
 
   wire d_is_conv = (d_kind == TV_KIND_CONV) || (d_kind == TV_KIND_DWCONV) ||
       (d_kind == TV_KIND_PWCONV);
   wire d_is_fc = (d_kind == TV_KIND_FC);
   wire d_is_tpool = (d_kind == TV_KIND_TPOOL);
-  wire d_out_vector = (d_kind == TV_KIND_GAPOOL) || d_is_fc || d_is_tpool;
+  wire d_is_gru = (d_kind == TV_KIND_GRU);
+  wire d_vector_in = d_is_fc || d_is_tpool || d_is_gru;
+  wire d_out_vector = (d_kind == TV_KIND_GAPOOL) || d_vector_in;
   wire d_same_ch = (d_kind == TV_KIND_DWCONV) || (d_kind == TV_KIND_AVGPOOL) ||
       (d_kind == TV_KIND_GAPOOL) || d_is_tpool;
   wire [TV_LEVEL_W-1:0] d_out_ly = run_ly - {1'b0, d_sy2 && !d_out_vector};
@@ -233,7 +240,8 @@ module tv_sched_desc (
   wire d_tpool_ok = !d_is_tpool || (d_kernel_1x1 && d_pad_none &&
       (d_tpool_n != {TV_TPOOL_N_W{1'b0}}) &&
       (d_tpool_n <= TV_TPOOL_N_MAX[TV_TPOOL_N_W-1:0]) && (d_depth >= d_tpool_n));
-  wire d_ring_order = run_first ? !d_ring_buf : (d_ring_buf != run_ring_buf);
+  wire after_gru;
+  wire d_ring_order = run_first ? !d_ring_buf : (after_gru || (d_ring_buf != run_ring_buf));
   wire d_bitmap_ok = !d_bitmap || (d_is_conv && (d_words != {TV_RING_WORDS_W{1'b0}}));
   wire d_stream_ok = d_depth_ok && d_time_ok && d_tpool_ok && d_ring_order && d_bitmap_ok &&
       (!last_s1 || (d_out_buf != d_ring_buf));
@@ -342,13 +350,13 @@ module tv_sched_desc (
             ({1'b0, h_foot1} <= TV_SCHED_FOOT_MAX) && (!h_stream || (h_lx0 == 4'd0));
 
         // Layer rules that need no arithmetic
-        fields_ok_s2 <= (d_kind <= (stream ? TV_KIND_TPOOL : TV_KIND_FC)) && (d_kh >= KERNEL_ONE) &&
+        fields_ok_s2 <= (d_kind <= (stream ? TV_KIND_GRU : TV_KIND_FC)) && (d_kh >= KERNEL_ONE) &&
             (d_kh <= TV_K_MAX[TV_K_W-1:0]) && (d_kw >= KERNEL_ONE) && (d_kw <= TV_K_MAX[TV_K_W-1:0]) &&
             (d_pad_y <= PAD_MAX[TV_PAD_W-1:0]) && (d_pad_x <= PAD_MAX[TV_PAD_W-1:0]) &&
-            (d_clamp != 2'd3) && !d_relu6[TV_ACT_W-1] && (d_in_ch == run_ch) &&
+            !d_relu6[TV_ACT_W-1] && (d_in_ch == run_ch) &&
             ((d_kind != TV_KIND_PWCONV) || (d_kernel_1x1 && d_pad_none)) &&
             (!d_same_ch || (d_in_ch == d_out_ch)) &&
-            ((d_is_fc || d_is_tpool) ? (run_vector && d_kernel_1x1) : !run_vector) &&
+            (d_vector_in ? (run_vector && d_kernel_1x1) : !run_vector) &&
             (d_out_vector ? (!d_sy2 && !d_sx2) :
              ((!d_sy2 || (run_ly != {TV_LEVEL_W{1'b0}})) &&
               (!d_sx2 || stream || (run_lx != {TV_LEVEL_W{1'b0}})))) &&
@@ -373,7 +381,7 @@ module tv_sched_desc (
         step_room_s2 <= d_step_room;
         conv_s2 <= d_is_conv;
         out_vector_s2 <= d_out_vector;
-        weights_s2 <= d_is_conv || d_is_fc;
+        weights_s2 <= d_is_conv || d_is_fc || d_is_gru;
         out_ly_s2 <= d_out_ly;
         out_lx_s2 <= d_out_lx;
         w_end_s2 <= {1'b0, d_w_offset} + {1'b0, d_w_bytes};
@@ -398,7 +406,8 @@ module tv_sched_desc (
   wire out_fits = stream || ({{(TV_FOOT_W - TV_SCHED_CAP_W) {1'b0}}, out_need} <= out_foot);
   wire p_fits = (p_end_s2 <= limit_wide);
   wire w_fits = !weights_s2 || (w_end_s2 <= limit_wide);
-  wire dense_fits = (kind_s2 != TV_KIND_FC) || ({1'b0, w_bytes_s2} >= dense_bytes_s2);
+  wire dense8_s2;
+  wire dense_fits = (kind_s2 != TV_KIND_FC) || dense8_s2 || ({1'b0, w_bytes_s2} >= dense_bytes_s2);
 
   // Ring rules of a streaming layer
   wire [TV_ACT_ADDR_W-1:0] ring_base_s2 = raw_s2[TV_LD_RING_BASE_LSB+:TV_ACT_ADDR_W];
@@ -433,9 +442,43 @@ module tv_sched_desc (
   wire [TV_RING_WORDS_W-1:0] step_plane = step_wide[TV_RING_WORDS_W-1:0];
   wire [TV_RING_WORDS_W-1:0] step_vector = {{(TV_RING_WORDS_W - GROUPS_W) {1'b0}}, in_groups_s2};
   wire [TV_ACT_ADDR_W-1:0] ring_region = ring_buf_s2 ? region_base1 : region_base0;
+  wire [TV_ACT_ADDR_W-1:0] ring_start = ring_region + ring_base_s2;
   wire [TV_ACT_ADDR_W-1:0] out_region = out_buf_s2 ? region_base1 : region_base0;
   wire out_word_fits = !last_s2 || ((out_base_wide >= out_start_min) && (out_end <= out_word_foot));
   wire ring_ok = !stream || (stream_ok_s2 && ring_fits && step_fits && out_word_fits);
+
+  // INT8 dense and GRU rules
+  wire gru_rules_ok;
+
+  tv_sched_gru u_gru (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (restart),
+      .valid       (valid_s1),
+      .advance     (valid_s2 && !header_s2),
+      .stream      (stream),
+      .last        (last_s1),
+      .kind        (d_kind),
+      .clamp       (d_clamp),
+      .w8          (d_w8),
+      .pad_none    (d_pad_none),
+      .in_ch       (d_in_ch),
+      .out_ch      (d_out_ch),
+      .w_offset_low(d_w_offset[4:0]),
+      .p_offset    (d_p_offset),
+      .ring_buf    (d_ring_buf),
+      .run_ring_buf(run_ring_buf),
+      .depth       (d_depth),
+      .words       (d_words),
+      .wp          (wp),
+      .w_bytes_s2  (w_bytes_s2),
+      .image_limit (image_limit),
+      .ring_start  (ring_start),
+      .after_gru   (after_gru),
+      .dense8_s2   (dense8_s2),
+      .rules_ok    (gru_rules_ok),
+      .prev_word   (h_word)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,6 +498,7 @@ module tv_sched_desc (
       out_word <= {TV_ACT_ADDR_W{1'b0}};
       ring_bitmap <= 1'b0;
       step_words <= {TV_RING_WORDS_W{1'b0}};
+      w8 <= 1'b0;
       first <= 1'b0;
       run_ring_buf <= 1'b0;
       run_first <= 1'b1;
@@ -550,7 +594,8 @@ module tv_sched_desc (
 
       if (valid_s2 && !header_s2) begin
         result_ok <= fields_ok_s2 && in_fits && out_fits && p_fits && w_fits && dense_fits &&
-            ring_ok;
+            ring_ok && gru_rules_ok;
+        w8 <= raw_s2[TV_LD_W8];
         kind <= kind_s2;
         kh <= raw_s2[TV_LD_KH_LSB+:TV_K_W];
         kw <= raw_s2[TV_LD_KW_LSB+:TV_K_W];
@@ -579,9 +624,9 @@ module tv_sched_desc (
         ring_depth <= raw_s2[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
         ring_words <= words_s2;
         tpool_n <= raw_s2[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
-        ring_abs <= ring_region + ring_base_s2;
+        ring_abs <= ring_start;
         span <= span_s2;
-        slot_word <= ring_region + ring_base_s2 + slot_offset_s2;
+        slot_word <= ring_start + slot_offset_s2;
         out_word <= out_region + out_base_s2;
         ring_bitmap <= stream && conv_s2 && raw_s2[TV_LD_RING_BITMAP];
         if (!stream) begin

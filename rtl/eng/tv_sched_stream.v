@@ -4,6 +4,8 @@
 // layer being handed off we advance that state when its input ring got a step,
 // decide whether the layer runs, and derive the slot addresses of its taps in
 // a four-stage pipeline, with the slot products taken from registers only.
+// The check pass also leaves each ring's write slot, previous slot and
+// whether it holds a step, which the layer in front of it reads.
 module tv_sched_stream (
     clk,
     rst_n,
@@ -18,9 +20,12 @@ module tv_sched_stream (
     slot_bitmap,
     next_slot,
     next_bitmap,
+    slot_prev,
+    next_prev,
+    next_live,
     start,
     take,
-    fc,
+    every_hop,
     sx2,
     kw,
     depth,
@@ -55,11 +60,14 @@ module tv_sched_stream (
   input wire slot_bitmap;
   output reg [TV_ACT_ADDR_W-1:0] next_slot;
   output reg next_bitmap;
+  input wire [TV_ACT_ADDR_W-1:0] slot_prev;
+  output reg [TV_ACT_ADDR_W-1:0] next_prev;
+  output reg next_live;
 
   // Layer being handed off
   input wire start;
   input wire take;
-  input wire fc;
+  input wire every_hop;
   input wire sx2;
   input wire [TV_K_W-1:0] kw;
   input wire [TV_RING_DEPTH_W-1:0] depth;
@@ -86,6 +94,8 @@ module tv_sched_stream (
   reg [TV_WARMUP_W-1:0] hops[0:TV_MODELS-1];
   reg [TV_ACT_ADDR_W-1:0] slot_cache[0:TV_MAX_LAYERS-1];
   reg [TV_MAX_LAYERS-1:0] bitmap_cache;
+  reg [TV_ACT_ADDR_W-1:0] prev_cache[0:TV_MAX_LAYERS-1];
+  reg [TV_MAX_LAYERS-1:0] live_cache;
 
   wire [TV_SCHED_LAYER_W:0] entry = {model, layer};
   wire [TV_SCHED_LAYER_W-1:0] layer_after = layer + 1'b1;
@@ -154,17 +164,25 @@ module tv_sched_stream (
     if (!rst_n) begin
       for (k = 0; k < TV_MAX_LAYERS; k = k + 1) begin
         slot_cache[k] <= {TV_ACT_ADDR_W{1'b0}};
+        prev_cache[k] <= {TV_ACT_ADDR_W{1'b0}};
       end
       bitmap_cache <= {TV_MAX_LAYERS{1'b0}};
+      live_cache <= {TV_MAX_LAYERS{1'b0}};
       next_slot <= {TV_ACT_ADDR_W{1'b0}};
       next_bitmap <= 1'b0;
+      next_prev <= {TV_ACT_ADDR_W{1'b0}};
+      next_live <= 1'b0;
     end else begin
       if (slot_write) begin
         slot_cache[layer]   <= slot_word;
         bitmap_cache[layer] <= slot_bitmap;
+        prev_cache[layer]   <= slot_prev;
+        live_cache[layer]   <= (steps != {TV_RING_DEPTH_W{1'b0}});
       end
       next_slot   <= slot_cache[layer_after];
       next_bitmap <= bitmap_cache[layer_after];
+      next_prev   <= prev_cache[layer_after];
+      next_live   <= live_cache[layer_after];
     end
   end
 
@@ -185,7 +203,7 @@ module tv_sched_stream (
       if (start) begin
         a_newest <= take ? wp : newest_old;
         a_steps <= steps_now;
-        a_run <= fc ? (steps_now != {TV_RING_DEPTH_W{1'b0}}) : (take && !(sx2 && phase));
+        a_run <= every_hop ? (steps_now != {TV_RING_DEPTH_W{1'b0}}) : (take && !(sx2 && phase));
       end
     end
   end

@@ -20,6 +20,9 @@ localparam integer TV_SCHED_OFFSET_W = 16;
 // Image offsets and sums
 localparam integer TV_SCHED_SUM_W = 17;
 
+// Dense area in 32-byte words, up to 8 x 256 for an INT8 FC
+localparam integer TV_SCHED_DENSE_W = 12;
+
 // Feature copy staging: up to eight words of 64 bytes
 localparam integer TV_SCHED_STAGE_WORDS = 8;
 

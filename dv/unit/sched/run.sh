@@ -6,8 +6,8 @@ source dv/scripts/verilator_build.sh
 out=${TV_BUILD:-build}/sched
 mkdir -p "$out"
 verilator_build "$out/obj" "$out/build.log" --cc --exe --main --assert --timing -Wall -Wno-fatal \
-  -Irtl/include rtl/eng/tv_sched.v rtl/eng/tv_sched_bind.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_copy.v \
-  rtl/eng/tv_sched_stream.v rtl/eng/tv_sched_track.v \
+  -Irtl/include rtl/eng/tv_sched.v rtl/eng/tv_sched_bind.v rtl/eng/tv_sched_desc.v rtl/eng/tv_sched_gru.v \
+  rtl/eng/tv_sched_copy.v rtl/eng/tv_sched_stream.v rtl/eng/tv_sched_track.v \
   dv/sva/tv_sched_sva.sv dv/sva/tv_sched_stream_sva.sv dv/unit/sched/tb_sched.sv \
   --top-module tb_sched || {
   tail -n 30 "$out/build.log"

@@ -68,6 +68,8 @@ module tb_engine_sva;
   logic        sched_lcfg_in_bitmap = 1'b0;
   logic [ 7:0] sched_lcfg_step_words = '0;
   logic        sched_lcfg_out_bitmap = 1'b0;
+  logic [ 9:0] sched_lcfg_h_base = '0;
+  logic        sched_lcfg_h_live = 1'b0;
 
   always #1.302 eclk = ~eclk;
   assign clk = eclk;
@@ -136,9 +138,63 @@ module tb_engine_sva;
     sched_lcfg_in_bitmap = in_bitmap;
     sched_lcfg_step_words = step_words[7:0];
     step();
+    sched_lcfg_valid  = 1'b0;
+    loop_lcfg_ready   = 1'b0;
+    sched_lcfg_stream = 1'b0;
+    step();
+  endtask
+
+  // A GRU of 16 inputs and 16 units in buffer 1. Its input ring has one slot
+  // at word 300, its output ring three slots from word 310. It writes slot
+  // out_slot and reads its state from the slot before.
+  task automatic hand_gru(int out_slot, bit h_live);
+    sched_lcfg_valid = 1'b1;
+    loop_lcfg_ready = 1'b1;
+    post_lcfg_ready = 1'b1;
+    sched_lcfg_stream = 1'b1;
+    sched_lcfg_kind = 4'd7;
+    sched_lcfg_kw = 3'd1;
+    sched_lcfg_in_ch = 9'd16;
+    sched_lcfg_out_ch = 9'd16;
+    sched_lcfg_in_buf = 1'b1;
+    sched_lcfg_in_vector = 1'b1;
+    sched_lcfg_in_plane_words = 10'd1;
+    sched_lcfg_out_plane_words = 10'd1;
+    sched_lcfg_ring_depth = 7'd1;
+    sched_lcfg_ring_words = 8'd1;
+    sched_lcfg_ring_slot = 6'd0;
+    sched_lcfg_ring_steps = 7'd1;
+    sched_lcfg_ring_top = 10'd300;
+    sched_lcfg_in_base = 10'd300;
+    sched_lcfg_out_base = 10'(310 + out_slot);
+    sched_lcfg_h_base = 10'(310 + (out_slot + 2) % 3);
+    sched_lcfg_h_live = h_live;
+    sched_lcfg_step_words = 8'd1;
+    sched_lcfg_in_bitmap = 1'b0;
+    step();
     sched_lcfg_valid = 1'b0;
     loop_lcfg_ready = 1'b0;
+    post_lcfg_ready = 1'b0;
     sched_lcfg_stream = 1'b0;
+    sched_lcfg_in_vector = 1'b0;
+    step();
+
+    // Layers left queued by the cases above go first
+    while (u_check.loop_queue.size() != 0) begin
+      loop_layer_next = 1'b1;
+      step();
+    end
+    loop_layer_next = 1'b0;
+  endtask
+
+  // A new hop, and the copy that starts model 0 in it
+  task automatic next_hop();
+    sched_busy = 1'b1;
+    step();
+    sched_busy = 1'b0;
+    step();
+    sched_ring_rd_valid = 1'b1;
+    sched_ring_rd_band  = 6'd0;
     step();
   endtask
 
@@ -215,6 +271,56 @@ module tb_engine_sva;
     expect_count(8, "slot without room for the bitmap word");
     hand_stream(4, 5, 1'b1);
     expect_count(9, "step_words not the step's word count");
+
+    // GRU, first step of a stream: the producer writes the x step, the GRU
+    // reads it and its masked state and writes slot 0 of its output ring
+    next_hop();
+    post_write(1, 300);
+    post_layer_done = 1'b1;
+    step();
+    hand_gru(0, 1'b0);
+    read(1, 300, 0, '0);
+    read(1, 312, 0, '1);
+    post_write(1, 310);
+    post_layer_done = 1'b1;
+    step();
+    expect_count(9, "GRU reading x and a masked state, writing its own buffer");
+
+    // Second step: the state is slot 0, written in the hop before
+    next_hop();
+    post_write(1, 300);
+    post_layer_done = 1'b1;
+    step();
+    hand_gru(1, 1'b1);
+    read(1, 300, 0, '0);
+    read(1, 310, 0, {48'hffff_ffff_ffff, 16'h0});
+    expect_count(9, "GRU reading its state from the previous slot");
+    read(1, 311, 0, '0);
+    expect_count(10, "GRU reading the slot it writes");
+    read(1, 312, 0, '0);
+    expect_count(11, "GRU reading a slot that is neither its input nor its state");
+    post_write(0, 311);
+    expect_count(12, "GRU writing the other buffer");
+    post_write(1, 311);
+    post_layer_done = 1'b1;
+    step();
+    expect_count(12, "GRU writing its new slot");
+
+    // Third step with the state flagged as before the stream start, and a
+    // state read in the hop its slot was written
+    next_hop();
+    post_write(1, 300);
+    post_layer_done = 1'b1;
+    step();
+    hand_gru(2, 1'b0);
+    read(1, 311, 0, '0);
+    expect_count(13, "GRU reading an unmasked state before the stream start");
+    post_write(1, 312);
+    post_layer_done = 1'b1;
+    step();
+    hand_gru(0, 1'b1);
+    read(1, 312, 0, '0);
+    expect_count(14, "GRU reading a state written in this hop");
 
     if (errors == 0) $display("PASS engine_sva");
     else $display("FAIL engine_sva");

@@ -93,6 +93,9 @@ module tb_sched;
   logic [  7:0] sched_lcfg_step_words;
   logic         sched_lcfg_first;
   logic         sched_lcfg_out_bitmap;
+  logic         sched_lcfg_w8;
+  logic [  9:0] sched_lcfg_h_base;
+  logic         sched_lcfg_h_live;
   logic         sched_copy_zero;
   logic         loop_layer_next;
   logic         loop_stream_done;
@@ -143,9 +146,7 @@ module tb_sched;
   } layer_t;
 
   // Input ring of a streaming layer, and the output word of the last one
-  typedef struct {
-    int base, rbuf, bitmap, depth, words, tpool_n, out_base, out_buf;
-  } ring_t;
+  typedef struct {int base, rbuf, bitmap, depth, words, tpool_n, out_base, out_buf;} ring_t;
 
   // loaded is the BYTES of the load that made the slot valid
   typedef struct {
@@ -153,6 +154,7 @@ module tb_sched;
     int stream, warmup, foot0, foot1;
     layer_t layer[32];
     ring_t ring[32];
+    bit w8[32];
   } model_t;
 
   // Expected hand-off of one layer
@@ -161,13 +163,14 @@ module tb_sched;
     int sub_rows, pitch_log2, sub_words, in_words, out_words, in_vec, out_vec, last;
     int w_bytes, relu6;
     int first, in_bitmap, out_bitmap, step_words;
+    int w8;
   } config_t;
 
   logic [255:0] slot_mem[3][1024];
 
   function automatic logic [255:0] header_word(model_t md);
     logic [255:0] w = '0;
-    w[31:0]  = md.magic;
+    w[31:0] = md.magic;
     w[39:32] = md.n_layers;
     w[47:40] = md.n_classes;
     w[51:48] = md.ly0;
@@ -215,13 +218,26 @@ module tb_sched;
   task automatic load_slot(int slot, model_t md);
     for (int i = 0; i < 1024; i++) slot_mem[slot][i] = {8{$urandom()}};
     slot_mem[slot][0] = header_word(md);
-    for (int i = 0; i < md.n_layers && i < 32; i++)
+    for (int i = 0; i < md.n_layers && i < 32; i++) begin
       slot_mem[slot][i+1] = layer_word(md.layer[i]) | ring_word(md.ring[i]);
+      slot_mem[slot][i+1][28] = md.w8[i];
+    end
     reg_slot_bytes[16*slot+:16] = md.loaded;
   endtask
 
   function automatic int ceil_div(int a, int b);
     return (a + b - 1) / b;
+  endfunction
+
+  // Bytes of an INT8 dense area: for an FC, groups of 64 outputs with a block
+  // of 32 bytes per element for a group of up to 32 outputs and 64 otherwise;
+  // for a GRU, 3 (I + H) blocks of one group
+  function automatic int int8_area(layer_t d, bit fc);
+    int area = 0;
+    if (!fc) return 3 * (d.in_ch + d.out_ch) * ((d.out_ch > 32) ? 64 : 32);
+    for (int g = 0; g < ceil_div(d.out_ch, 64); g++)
+    area += d.in_ch * ((d.out_ch - 64 * g > 32) ? 64 : 32);
+    return area;
   endfunction
 
   // Reference checks and derived values, written from the specification
@@ -249,6 +265,7 @@ module tb_sched;
       last = (k == md.n_layers - 1);
       if (d.kind > 5 || d.kh < 1 || d.kh > 5 || d.kw < 1 || d.kw > 5) return 0;
       if (d.pad_y > 4 || d.pad_x > 4 || d.clamp == 3 || d.relu6 > 127) return 0;
+      if (md.w8[k] && d.kind != 5) return 0;
       if (d.in_ch != ch) return 0;
       if (d.kind == 2 && (d.kh != 1 || d.kw != 1 || d.pad_y != 0 || d.pad_x != 0)) return 0;
       if ((d.kind == 1 || d.kind == 3 || d.kind == 4) && d.in_ch != d.out_ch) return 0;
@@ -269,9 +286,11 @@ module tb_sched;
       if (d.p_offset % 8 != 0 || d.p_offset + 8 * d.out_ch > limit) return 0;
       weights = (d.kind <= 2 || d.kind == 5);
       if (weights && d.w_offset + d.w_bytes > limit) return 0;
-      if (d.kind == 5 && (d.w_offset % 32 != 0 || d.w_bytes < 32 * ceil_div(
+      if (d.kind == 5 && !md.w8[k] && (d.w_offset % 32 != 0 || d.w_bytes < 32 * ceil_div(
               d.out_ch, 64
           ) * d.in_ch))
+        return 0;
+      if (d.kind == 5 && md.w8[k] && (d.w_offset % 32 != 0 || d.w_bytes < int8_area(d, 1)))
         return 0;
       if (last && (!out_vec || d.out_ch != md.n_classes)) return 0;
       cfg[k].kind = d.kind;
@@ -296,6 +315,7 @@ module tb_sched;
       cfg[k].in_bitmap = 0;
       cfg[k].out_bitmap = 0;
       cfg[k].step_words = 0;
+      cfg[k].w8 = md.w8[k];
       ly = oly;
       lx = olx;
       ch = d.out_ch;
@@ -319,6 +339,7 @@ module tb_sched;
     md.warmup = 0;
     md.foot0 = 768;
     md.foot1 = 768;
+    md.w8 = '{default: 0};
     for (int k = 0; k < 32; k++) begin
       md.layer[k] = '{
           kind: 2,
@@ -474,7 +495,8 @@ module tb_sched;
     if (frame_mode != FrameRandom)
       for (int c = 0; c < 2; c++) begin
         for (int y = 0; y < 40; y++) ring[c][y][63] = 8'h0;
-        if (frame_mode == FrameOneBand) ring[c][$urandom_range(0, 39)][63] = 8'($urandom_range(1, 255));
+        if (frame_mode == FrameOneBand)
+          ring[c][$urandom_range(0, 39)][63] = 8'($urandom_range(1, 255));
       end
     @(negedge clk);
     mel_frame_valid = 1'b1;
@@ -540,6 +562,7 @@ module tb_sched;
     logic [4:0] tap_live;
     int slot, depth, words, steps, top, tpool_n, last;
     int first, in_bitmap, out_bitmap, step_words;
+    int w8, h_base, h_live, clamp, in_ch, out_ch, p_offset, out_vec;
   } ring_cfg_t;
   ring_cfg_t seen_ring[2][$];
   job_t loop_queue[$];
@@ -664,6 +687,7 @@ module tb_sched;
     c.in_bitmap = sched_lcfg_in_bitmap;
     c.out_bitmap = sched_lcfg_out_bitmap;
     c.step_words = sched_lcfg_step_words;
+    c.w8 = sched_lcfg_w8;
     loop_take = sched_lcfg_valid && loop_lcfg_ready;
     post_take = sched_lcfg_valid && post_lcfg_ready;
 
@@ -691,19 +715,25 @@ module tb_sched;
            ));
 
     if (loop_take) begin
-      stream_queue.push_back('{layer: hand_layer, model: dut.model, err: fail_plan[dut.model] == hand_layer
-                             });
+      stream_queue.push_back('{layer: hand_layer, model: dut.model,
+                             err: fail_plan[dut.model] == hand_layer});
       loop_took <= 1'b1;
-      loop_queue.push_back(
-          '{c: c, layer: hand_layer,
-          no_wait: (hand_layer > 0) && (c.kind <= 2) && ($urandom_range(1, 100) <= no_wait_percent),
-          stream: sched_lcfg_stream
-          });
+      loop_queue.push_back('{c: c, layer: hand_layer,
+                           no_wait:
+                           (
+                           hand_layer > 0
+                           ) && (
+                           c.kind <= 2
+                           ) && (
+                           $urandom_range(1, 100) <= no_wait_percent
+                           ),
+                           stream: sched_lcfg_stream});
       build_queue.push_back(loop_queue[$]);
     end
     if (post_take) begin
       post_took <= 1'b1;
-      post_queue.push_back('{c: c, layer: hand_layer, no_wait: 1'b0, stream: sched_lcfg_stream});
+      post_queue.push_back('{c: c, layer: hand_layer, no_wait: 1'b0, stream: sched_lcfg_stream
+                           });
     end
     if (!sched_lcfg_valid) begin
       loop_took <= 1'b0;
@@ -712,28 +742,18 @@ module tb_sched;
 
     if (sched_lcfg_valid && (loop_took || loop_take) && (post_took || post_take)) begin
       seen_cfg[dut.model].push_back(c);
-      seen_ring[dut.model].push_back('{
-          stream: sched_lcfg_stream,
-          kind: sched_lcfg_kind,
-          in_buf: sched_lcfg_in_buf,
-          in_words: sched_lcfg_in_plane_words,
-          out_words: sched_lcfg_out_plane_words,
-          in_base: sched_lcfg_in_base,
-          out_base: sched_lcfg_out_base,
-          tap_base: sched_lcfg_tap_base,
-          tap_live: sched_lcfg_tap_live,
-          slot: sched_lcfg_ring_slot,
-          depth: sched_lcfg_ring_depth,
-          words: sched_lcfg_ring_words,
-          steps: sched_lcfg_ring_steps,
-          top: sched_lcfg_ring_top,
-          tpool_n: sched_lcfg_tpool_n,
-          last: sched_lcfg_last,
-          first: sched_lcfg_first,
-          in_bitmap: sched_lcfg_in_bitmap,
-          out_bitmap: sched_lcfg_out_bitmap,
-          step_words: sched_lcfg_step_words
-      });
+      seen_ring[dut.model].push_back(
+          '{stream: sched_lcfg_stream, kind: sched_lcfg_kind, in_buf: sched_lcfg_in_buf,
+          in_words: sched_lcfg_in_plane_words, out_words: sched_lcfg_out_plane_words,
+          in_base: sched_lcfg_in_base, out_base: sched_lcfg_out_base,
+          tap_base: sched_lcfg_tap_base, tap_live: sched_lcfg_tap_live,
+          slot: sched_lcfg_ring_slot, depth: sched_lcfg_ring_depth, words: sched_lcfg_ring_words,
+          steps: sched_lcfg_ring_steps, top: sched_lcfg_ring_top, tpool_n: sched_lcfg_tpool_n,
+          last: sched_lcfg_last, first: sched_lcfg_first, in_bitmap: sched_lcfg_in_bitmap,
+          out_bitmap: sched_lcfg_out_bitmap, step_words: sched_lcfg_step_words,
+          w8: sched_lcfg_w8, h_base: sched_lcfg_h_base, h_live: sched_lcfg_h_live,
+          clamp: sched_lcfg_clamp, in_ch: sched_lcfg_in_ch, out_ch: sched_lcfg_out_ch,
+          p_offset: sched_lcfg_p_offset, out_vec: sched_lcfg_out_vector});
       if (!sched_eng_clk_en) fail("layer handed off with the engine clock off");
       if (hand_layer > 0 && !layer_written[hand_layer-1]) overlap_handoffs++;
       layers_pending++;
@@ -915,7 +935,7 @@ module tb_sched;
       stream_t st;
       int mode;
       while (stream_queue.size() == 0) @(posedge clk);
-      st = stream_queue[0];
+      st   = stream_queue[0];
       mode = (stream_mode >= 0) ? stream_mode : $urandom_range(0, 2);
       case (mode)
         0: repeat ($urandom_range(0, 3)) @(posedge clk);
@@ -1721,10 +1741,10 @@ module tb_sched;
     post_slow = 12;
     for (int round = 0; round < 8; round++) begin
       stream_mode = (round < 4) ? 0 : -1;
-      run_stream_hop($sformatf("stream error in layer %0d, round %0d", 3 + round % 5, round),
-                     deep, b, 0, 3 + round % 5, -1);
+      run_stream_hop($sformatf("stream error in layer %0d, round %0d", 3 + round % 5, round), deep,
+                     b, 0, 3 + round % 5, -1);
     end
-    post_slow = 0;
+    post_slow   = 0;
     stream_mode = -1;
     run_stream_hop("no stream error after failed hops", deep, b, 0, -1, -1);
 
@@ -1742,7 +1762,7 @@ module tb_sched;
                      2, -1);
     end
     stream_mode = -1;
-    post_slow = 12;
+    post_slow   = 12;
     run_stream_hop("stream error in deep model 0 while model 1 waits", deep, b, 1, 7, -1);
     post_slow = 0;
 
@@ -1758,9 +1778,10 @@ module tb_sched;
     end
     run_stream_hop("both models good after stream errors", a, b, 1, -1, -1);
 
-    $display("stream errors: %0d, %0d while the previous layer drained, %0d before and %0d after their own layer was written, %0d with model 1 waiting",
-             stream_errors_total, errors_in_drain, errors_before_own_drain,
-             errors_after_own_drain, errors_waiting_model);
+    $display(
+        "stream errors: %0d, %0d while the previous layer drained, %0d before and %0d after their own layer was written, %0d with model 1 waiting",
+        stream_errors_total, errors_in_drain, errors_before_own_drain, errors_after_own_drain,
+        errors_waiting_model);
     if (errors_in_drain == 0) fail("no stream error landed while the previous layer drained");
     if (errors_before_own_drain == 0 || errors_after_own_drain == 0)
       fail("stream errors did not land on both sides of their own layer's drain");
@@ -1782,7 +1803,7 @@ module tb_sched;
                      (round & 2) ? deep : b, 1, -1, -1);
     end
     build_mode = -1;
-    post_slow = 12;
+    post_slow  = 12;
     run_stream_hop("builder on a model that stops", deep, b, 1, 4, -1);
     run_stream_hop("builder on a model 1 that stops", a, deep, 1, -1, 6);
     post_slow = 0;
@@ -1819,12 +1840,66 @@ module tb_sched;
     md.layer[4] = md.layer[3];
     md.layer[4].kind = 6;
     md.layer[4].p_offset = 8704;
-    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 0, depth: 3, words: 1, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 0, depth: 3, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[2] = '{base: 3, rbuf: 0, bitmap: 0, depth: 1, words: 3, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[3] = '{base: 9, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[4] = '{base: 6, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
-    md.ring[5] = '{base: 14, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 10, out_buf: 0};
+    md.ring[0] = '{
+        base: 0,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 3,
+        words: 1,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[1] = '{
+        base: 0,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 3,
+        words: 3,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[2] = '{
+        base: 3,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 1,
+        words: 3,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[3] = '{
+        base: 9,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 5,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[4] = '{
+        base: 6,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 4,
+        words: 1,
+        tpool_n: 4,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[5] = '{
+        base: 14,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 10,
+        out_buf: 0
+    };
     md.foot0 = 11;
     md.foot1 = 15;
     return md;
@@ -1853,6 +1928,12 @@ module tb_sched;
   int st_phase[2][32];
   int st_hops[2];
   ring_cfg_t expect_ring[$];
+
+  // GRU hand-offs expected with h_live 0 and 1, and runs of an FC that is not
+  // the last layer
+  int gru_runs[2] = '{0, 0};
+  int inner_fc_runs = 0;
+  int inner_fc_rests = 0;
 
   task automatic stream_restart(int p);
     for (int k = 0; k < 32; k++) begin
@@ -1889,7 +1970,7 @@ module tb_sched;
       end else begin
         newest = (st_wp[p][k] + r.depth - 1) % r.depth;
       end
-      if (d.kind == 5) run = (st_steps[p][k] >= 1);
+      if (d.kind == 5 && k == md.n_layers - 1) run = (st_steps[p][k] >= 1);
       else run = step_in && !(d.sx2 && st_phase[p][k]);
       if (step_in && d.sx2) st_phase[p][k] ^= 1;
       out_vec = (d.kind >= 4);
@@ -1925,12 +2006,28 @@ module tb_sched;
         e.in_bitmap = r.bitmap;
         e.out_bitmap = e.last ? 0 : md.ring[k+1].bitmap;
         e.step_words = step_words_of(md, k);
+        e.w8 = md.w8[k];
+        e.clamp = d.clamp;
+        e.in_ch = d.in_ch;
+        e.out_ch = d.out_ch;
+        e.p_offset = d.p_offset;
+        e.out_vec = out_vec;
+        e.h_base = 0;
+        e.h_live = 0;
+        if (d.kind == 7) begin
+          ring_t o = md.ring[k+1];
+          e.h_base = region[o.rbuf] + o.base + ((st_wp[p][k+1] + o.depth - 1) % o.depth) * o.words;
+          e.h_live = (st_steps[p][k+1] >= 1);
+          gru_runs[e.h_live]++;
+        end
+        if (d.kind == 5 && k < md.n_layers - 1) inner_fc_runs++;
         expect_ring.push_back(e);
         if (e.last) begin
           decided = 1;
           warm = (st_hops[p] < md.warmup);
         end
       end
+      if (d.kind == 5 && k < md.n_layers - 1 && !run) inner_fc_rests++;
       step_in = run;
       ly = out_ly;
       vec = out_vec;
@@ -1945,19 +2042,54 @@ module tb_sched;
     int r0 = 40 >> md.ly0;
     stream_hop_expect(md, p, copy_word, decided, warm);
     if (seen_ring[p].size() != expect_ring.size()) begin
-      fail($sformatf("%s: %0d layers handed off, expected %0d", name, seen_ring[p].size(),
-                     expect_ring.size()));
+      fail($sformatf(
+           "%s: %0d layers handed off, expected %0d", name, seen_ring[p].size(), expect_ring.size()
+           ));
     end else begin
       for (int i = 0; i < expect_ring.size(); i++) begin
         ring_cfg_t s = seen_ring[p][i];
         ring_cfg_t e = expect_ring[i];
         if (s != e)
           fail($sformatf(
-               "%s: hand-off %0d kind %0d differs: in %0d/%0d out %0d/%0d slot %0d/%0d steps %0d/%0d taps %h/%h live %b/%b top %0d/%0d words %0d,%0d/%0d,%0d bitmaps %0d,%0d/%0d,%0d step %0d/%0d first %0d/%0d",
-               name, i, e.kind, s.in_base, e.in_base, s.out_base, e.out_base, s.slot, e.slot,
-               s.steps, e.steps, s.tap_base, e.tap_base, s.tap_live, e.tap_live, s.top, e.top,
-               s.in_words, s.out_words, e.in_words, e.out_words, s.in_bitmap, s.out_bitmap,
-               e.in_bitmap, e.out_bitmap, s.step_words, e.step_words, s.first, e.first));
+               "%s: hand-off %0d kind %0d differs: in %0d/%0d out %0d/%0d slot %0d/%0d steps %0d/%0d taps %h/%h live %b/%b top %0d/%0d words %0d,%0d/%0d,%0d bitmaps %0d,%0d/%0d,%0d step %0d/%0d first %0d/%0d w8 %0d/%0d h %0d,%0d/%0d,%0d clamp %0d/%0d",
+               name,
+               i,
+               e.kind,
+               s.in_base,
+               e.in_base,
+               s.out_base,
+               e.out_base,
+               s.slot,
+               e.slot,
+               s.steps,
+               e.steps,
+               s.tap_base,
+               e.tap_base,
+               s.tap_live,
+               e.tap_live,
+               s.top,
+               e.top,
+               s.in_words,
+               s.out_words,
+               e.in_words,
+               e.out_words,
+               s.in_bitmap,
+               s.out_bitmap,
+               e.in_bitmap,
+               e.out_bitmap,
+               s.step_words,
+               e.step_words,
+               s.first,
+               e.first,
+               s.w8,
+               e.w8,
+               s.h_base,
+               s.h_live,
+               e.h_base,
+               e.h_live,
+               s.clamp,
+               e.clamp
+               ));
       end
     end
 
@@ -1973,14 +2105,22 @@ module tb_sched;
     if (buffer0[slot][copy_word] !== line) fail($sformatf("%s: copy word differs", name));
     if (md.ring[0].bitmap) begin
       if (buffer0[slot][copy_word+1] !== {511'd0, line == '0})
-        fail($sformatf("%s: bitmap word %h for a frame %s zero", name,
-                       buffer0[slot][copy_word+1][15:0], (line == '0) ? "all" : "not all"));
+        fail($sformatf(
+             "%s: bitmap word %h for a frame %s zero",
+             name,
+             buffer0[slot][copy_word+1][15:0],
+             (line == '0) ? "all" : "not all"
+             ));
       else if (line == '0) bitmap_zero_copies++;
       else bitmap_live_copies++;
     end
     if (copy_zero_seen[slot] != int'(line == '0))
-      fail($sformatf("%s: sched_copy_zero %0d at the copy of a frame %s zero", name,
-                     copy_zero_seen[slot], (line == '0) ? "all" : "not all"));
+      fail($sformatf(
+           "%s: sched_copy_zero %0d at the copy of a frame %s zero",
+           name,
+           copy_zero_seen[slot],
+           (line == '0) ? "all" : "not all"
+           ));
 
     seen_decisions = 0;
     seen_warm = 0;
@@ -1991,8 +2131,14 @@ module tb_sched;
       end
     end
     if (seen_decisions != decided || (decided && seen_warm != warm))
-      fail($sformatf("%s: %0d decisions (warm %0d), expected %0d (warm %0d)", name,
-                     seen_decisions, seen_warm, decided, warm));
+      fail($sformatf(
+           "%s: %0d decisions (warm %0d), expected %0d (warm %0d)",
+           name,
+           seen_decisions,
+           seen_warm,
+           decided,
+           warm
+           ));
   endtask
 
   task automatic test_streaming();
@@ -2085,14 +2231,15 @@ module tb_sched;
           int out_base = r.in_buf ? a.foot0 : a.foot1;
           if (r.stream != 0 || r.in_base != in_base || r.out_base != out_base || r.tap_base != 0 ||
               r.tap_live != 0 || r.depth != 0 || r.steps != 0)
-            fail($sformatf("full model beside a stream: layer %0d bases %0d/%0d", i, r.in_base,
-                           r.out_base));
+            fail($sformatf(
+                 "full model beside a stream: layer %0d bases %0d/%0d", i, r.in_base, r.out_base));
         end
         for (int w = 0; w < 768; w++) begin
           bit in_plane = (w >= a.foot0) && (w < a.foot0 + 40);
           if (writes_per_word[0][w] != in_plane)
-            fail($sformatf("full copy beside a stream: word %0d written %0d times", w,
-                           writes_per_word[0][w]));
+            fail($sformatf(
+                 "full copy beside a stream: word %0d written %0d times", w, writes_per_word[0][w]
+                 ));
           else if (in_plane && buffer0[0][w] !== expected_word(0, 1, 1, w - a.foot0))
             fail($sformatf("full copy beside a stream: word %0d differs", w));
         end
@@ -2128,7 +2275,7 @@ module tb_sched;
     model_t md = stream_model(0);
     case (index)
       0: begin
-        name = "stream with LX0 = 1";
+        name   = "stream with LX0 = 1";
         md.lx0 = 1;
       end
       1: begin
@@ -2248,12 +2395,66 @@ module tb_sched;
   // each of their slots one word longer, laid out again from word 0
   function automatic model_t stream_bitmap_model(int warmup);
     model_t md = stream_model(warmup);
-    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 1, depth: 3, words: 2, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[2] = '{base: 6, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[3] = '{base: 12, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[4] = '{base: 10, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
-    md.ring[5] = '{base: 17, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 14, out_buf: 0};
+    md.ring[0] = '{
+        base: 0,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 3,
+        words: 2,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[1] = '{
+        base: 0,
+        rbuf: 1,
+        bitmap: 1,
+        depth: 3,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[2] = '{
+        base: 6,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 1,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[3] = '{
+        base: 12,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 5,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[4] = '{
+        base: 10,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 4,
+        words: 1,
+        tpool_n: 4,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[5] = '{
+        base: 17,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 14,
+        out_buf: 0
+    };
     md.foot0 = 15;
     md.foot1 = 18;
     return md;
@@ -2273,16 +2474,106 @@ module tb_sched;
     md.layer[7] = six.layer[3];
     md.layer[8] = six.layer[4];
     md.layer[9] = six.layer[5];
-    md.ring[0] = '{base: 0, rbuf: 0, bitmap: 1, depth: 3, words: 2, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[1] = '{base: 0, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[2] = '{base: 6, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[3] = '{base: 12, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[4] = '{base: 10, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[5] = '{base: 24, rbuf: 1, bitmap: 1, depth: 3, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[6] = '{base: 14, rbuf: 0, bitmap: 1, depth: 1, words: 4, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[7] = '{base: 36, rbuf: 1, bitmap: 0, depth: 1, words: 5, tpool_n: 0, out_base: 0, out_buf: 0};
-    md.ring[8] = '{base: 18, rbuf: 0, bitmap: 0, depth: 4, words: 1, tpool_n: 4, out_base: 0, out_buf: 0};
-    md.ring[9] = '{base: 41, rbuf: 1, bitmap: 0, depth: 1, words: 1, tpool_n: 0, out_base: 22, out_buf: 0};
+    md.ring[0] = '{
+        base: 0,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 3,
+        words: 2,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[1] = '{
+        base: 0,
+        rbuf: 1,
+        bitmap: 1,
+        depth: 3,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[2] = '{
+        base: 6,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 1,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[3] = '{
+        base: 12,
+        rbuf: 1,
+        bitmap: 1,
+        depth: 3,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[4] = '{
+        base: 10,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 1,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[5] = '{
+        base: 24,
+        rbuf: 1,
+        bitmap: 1,
+        depth: 3,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[6] = '{
+        base: 14,
+        rbuf: 0,
+        bitmap: 1,
+        depth: 1,
+        words: 4,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[7] = '{
+        base: 36,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 5,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[8] = '{
+        base: 18,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 4,
+        words: 1,
+        tpool_n: 4,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[9] = '{
+        base: 41,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 22,
+        out_buf: 0
+    };
     md.foot0 = 23;
     md.foot1 = 42;
     return md;
@@ -2322,7 +2613,7 @@ module tb_sched;
       end
       2: begin
         name = "RING_BITMAP on every layer of a full model";
-        md = base_model(1, 1, 12);
+        md   = base_model(1, 1, 12);
         for (int k = 0; k < md.n_layers; k++) md.ring[k].bitmap = 1;
         meant_ok = 1;
       end
@@ -2367,8 +2658,8 @@ module tb_sched;
       md = bitmap_case(index, name, meant_ok);
       expect_ok = bitmap_rules_ok(md);
       if (expect_ok != meant_ok)
-        fail($sformatf("%s: reference gives %0d, the case is meant to give %0d", name, expect_ok,
-                       meant_ok));
+        fail($sformatf(
+             "%s: reference gives %0d, the case is meant to give %0d", name, expect_ok, meant_ok));
       load_slot(2, md);
       send_bind(0, 2, 1, 0);
       stream_restart(0);
@@ -2388,8 +2679,12 @@ module tb_sched;
         end
       end
       if (model_errors != errs + (expect_ok ? 0 : 3))
-        fail($sformatf("%s: %0d MODEL_BAD in 3 hops, expected %0d", name, model_errors - errs,
-                       expect_ok ? 0 : 3));
+        fail($sformatf(
+             "%s: %0d MODEL_BAD in 3 hops, expected %0d",
+             name,
+             model_errors - errs,
+             expect_ok ? 0 : 3
+             ));
       send_bind(0, 3, 0, 0);
       send_frame();
       wait_hop_end();
@@ -2449,6 +2744,500 @@ module tb_sched;
       fail("bitmap copies not seen with both zero bits");
   endtask
 
+
+  // ------------------------------------------------------------------
+  // INT8 dense mode and GRU layers
+  // ------------------------------------------------------------------
+  // The small causal network with its head changed to GAPOOL, an INT8 FC to
+  // `mid` channels, a GRU of H units and an INT8 FC to 4 classes. The GRU's
+  // output ring shares buffer 1 with its input ring and has three slots.
+  // Weights and records are laid out from the specification's sizes, in a
+  // 32 KB image.
+  function automatic model_t gru_model(int warmup, int h = 16, int mid = 16);
+    model_t md = stream_model(warmup);
+    md.n_layers = 7;
+    md.image_bytes = 32768;
+    md.loaded = 32768;
+    md.layer[4] = '{
+        kind: 5,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 1,
+        relu6: 0,
+        in_ch: 16,
+        out_ch: mid,
+        w_offset: 4096,
+        w_bytes: 0,
+        p_offset: 29696
+    };
+    md.layer[5] = '{
+        kind: 7,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 3,
+        relu6: 0,
+        in_ch: mid,
+        out_ch: h,
+        w_offset: 9216,
+        w_bytes: 0,
+        p_offset: 30208
+    };
+    md.layer[6] = '{
+        kind: 5,
+        kh: 1,
+        kw: 1,
+        sy2: 0,
+        sx2: 0,
+        pad_y: 0,
+        pad_x: 0,
+        clamp: 0,
+        relu6: 0,
+        in_ch: h,
+        out_ch: 4,
+        w_offset: 5120,
+        w_bytes: 0,
+        p_offset: 32256
+    };
+    for (int k = 4; k < 7; k++) begin
+      md.w8[k] = 1;
+      md.layer[k].w_bytes = int8_area(md.layer[k], md.layer[k].kind == 5);
+    end
+    md.ring[4] = '{
+        base: 6,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[5] = '{
+        base: 14,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[6] = '{
+        base: 15,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 3,
+        words: 1,
+        tpool_n: 0,
+        out_base: 7,
+        out_buf: 0
+    };
+    md.foot0 = 8;
+    md.foot1 = 18;
+    return md;
+  endfunction
+
+  // The head of GAPOOL, an FC that is not the last layer, TPOOL of 4 and FC
+  function automatic model_t fc_tpool_model(int warmup);
+    model_t md = stream_model(warmup);
+    md.n_layers = 7;
+    md.layer[6] = md.layer[5];
+    md.layer[5] = md.layer[4];
+    md.layer[4] = md.layer[6];
+    md.layer[4].out_ch = 16;
+    md.layer[4].clamp = 1;
+    md.layer[4].p_offset = 8832;
+    md.ring[4] = '{
+        base: 6,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[5] = '{
+        base: 14,
+        rbuf: 1,
+        bitmap: 0,
+        depth: 4,
+        words: 1,
+        tpool_n: 4,
+        out_base: 0,
+        out_buf: 0
+    };
+    md.ring[6] = '{
+        base: 7,
+        rbuf: 0,
+        bitmap: 0,
+        depth: 1,
+        words: 1,
+        tpool_n: 0,
+        out_base: 18,
+        out_buf: 1
+    };
+    md.foot0 = 8;
+    md.foot1 = 19;
+    return md;
+  endfunction
+
+  // Image end of a 32,744-byte image, a multiple of 32 so that a dense area
+  // can end exactly there
+  localparam int GruLimit = 32736;
+
+  // INT8 and GRU rule cases, each at its limit or one step past it, with the
+  // verdict it is meant to have
+  function automatic model_t gru_case(int index, output string name, output bit meant_ok);
+    model_t md = gru_model(0);
+    meant_ok = 0;
+    case (index)
+      0: begin
+        name = "GRU network";
+        meant_ok = 1;
+      end
+      1: begin
+        model_t stream_gru = gru_model(0);
+        name = "GRU in a full model";
+        md = base_model(1, 1, 12);
+        md.n_layers = 6;
+        md.layer[5] = md.layer[4];
+        md.layer[4] = stream_gru.layer[5];
+        md.layer[4].in_ch = 16;
+        md.w8[4] = 1;
+        md.layer[4].w_bytes = int8_area(md.layer[4], 0);
+        md.layer[4].p_offset = 12288;
+      end
+      2: begin
+        name = "GRU of 64 units";
+        md = gru_model(0, 64);
+        meant_ok = 1;
+      end
+      3: begin
+        name = "GRU of 65 units";
+        md = gru_model(0, 65);
+        md.ring[6].words = 2;
+        md.foot1 = 21;
+      end
+      4: begin
+        name = "W8 on a pointwise convolution";
+        md.w8[2] = 1;
+      end
+      5: begin
+        name = "W8 on GAPOOL";
+        md.w8[3] = 1;
+      end
+      6: begin
+        name = "GRU without W8";
+        md.w8[5] = 0;
+      end
+      7: begin
+        name = "CLAMP 3 on an FC";
+        md.layer[4].clamp = 3;
+      end
+      8: begin
+        name = "GRU without CLAMP 3";
+        md.layer[5].clamp = 1;
+      end
+      9: begin
+        name = "GRU as layer 0";
+        md.layer[0] = md.layer[5];
+        md.layer[0].in_ch = 1;
+        md.layer[0].out_ch = 8;
+        md.layer[0].w_bytes = int8_area(md.layer[0], 0);
+      end
+      10: begin
+        name = "GRU with a plane input";
+        md.layer[3] = md.layer[5];
+        md.layer[3].out_ch = 16;
+      end
+      11: begin
+        name = "GRU as the last layer";
+        md.n_layers = 6;
+        md.layer[5].out_ch = 4;
+        md.layer[5].w_bytes = int8_area(md.layer[5], 0);
+        md.ring[5].out_base = 7;
+        md.foot1 = 15;
+      end
+      12: begin
+        name = "GRU output ring of one slot";
+        md.ring[6].depth = 1;
+      end
+      13: begin
+        name = "GRU output ring of two slots";
+        md.ring[6].depth = 2;
+        meant_ok = 1;
+      end
+      14: begin
+        name = "GRU output ring in the other buffer";
+        md.ring[6] = '{
+            base: 7,
+            rbuf: 0,
+            bitmap: 0,
+            depth: 3,
+            words: 1,
+            tpool_n: 0,
+            out_base: 15,
+            out_buf: 1
+        };
+        md.foot0 = 10;
+        md.foot1 = 16;
+      end
+      15: begin
+        name = "GRU dense area ending at the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[5].w_offset = GruLimit - md.layer[5].w_bytes;
+        meant_ok = 1;
+      end
+      16: begin
+        name = "GRU dense area past the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[5].w_offset = GruLimit - md.layer[5].w_bytes + 32;
+      end
+      17: begin
+        name = "GRU W_BYTES one short of its dense area";
+        md.layer[5].w_bytes--;
+      end
+      18: begin
+        name = "GRU of 33 units with blocks of 32 bytes";
+        md = gru_model(0, 33);
+        md.layer[5].w_bytes = 3 * (16 + 33) * 32;
+      end
+      19: begin
+        name = "GRU of 33 units with blocks of 64 bytes";
+        md = gru_model(0, 33);
+        meant_ok = 1;
+      end
+      20: begin
+        name = "GRU records ending at the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[5].p_offset = GruLimit - 32 * 16;
+        meant_ok = 1;
+      end
+      21: begin
+        name = "GRU records past the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[5].p_offset = GruLimit - 32 * 16 + 8;
+      end
+      22: begin
+        name = "GRU with W_OFFSET not a multiple of 32";
+        md.layer[5].w_offset += 8;
+      end
+      23: begin
+        name = "GRU with padding";
+        md.layer[5].pad_y = 1;
+      end
+      24: begin
+        name = "W8 FC dense area ending at the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[6].w_offset = GruLimit - md.layer[6].w_bytes;
+        meant_ok = 1;
+      end
+      25: begin
+        name = "W8 FC dense area past the image end";
+        md.image_bytes = GruLimit + 8;
+        md.loaded = GruLimit + 8;
+        md.layer[6].w_offset = GruLimit - md.layer[6].w_bytes + 32;
+      end
+      26: begin
+        name = "W8 FC of 40 outputs with the INT4 dense size";
+        md = gru_model(0, 16, 40);
+        md.layer[4].w_bytes = 32 * 16;
+      end
+      27: begin
+        name = "W8 FC of 40 outputs with its INT8 dense size";
+        md = gru_model(0, 16, 40);
+        meant_ok = 1;
+      end
+      28: begin
+        name = "KIND 8 in a streaming model";
+        md.layer[1].kind = 8;
+      end
+      29: begin
+        name = "W8 FC in a full model";
+        md = base_model(1, 1, 12);
+        md.w8[4] = 1;
+        meant_ok = 1;
+      end
+      30: begin
+        name = "W8 FC of 40 outputs in a full model with the INT4 dense size";
+        md = base_model(1, 1, 12);
+        md.n_layers = 6;
+        md.layer[5] = md.layer[4];
+        md.layer[5].in_ch = 40;
+        md.layer[5].w_offset = 4608;
+        md.layer[5].w_bytes = 32 * 40;
+        md.layer[5].p_offset = 8960;
+        md.layer[4].out_ch = 40;
+        md.w8[4] = 1;
+      end
+      default: begin
+        name = "W8 on a full-model convolution";
+        md = base_model(1, 1, 12);
+        md.w8[0] = 1;
+      end
+    endcase
+    return md;
+  endfunction
+
+  localparam int GruCases = 32;
+
+  // The stream rules as far as these cases reach them: the INT8 and GRU rules
+  // of the specification, and only those, on images otherwise legal
+  function automatic bit gru_rules_ok(model_t md);
+    config_t unused_cfg[32];
+    if (!md.stream) return reference(md, unused_cfg);
+    for (int k = 0; k < md.n_layers; k++) begin
+      layer_t d = md.layer[k];
+      bit gru = (d.kind == 7);
+      bit last = (k == md.n_layers - 1);
+      if (d.kind > 7) return 0;
+      if ((d.clamp == 3) != gru) return 0;
+      if (md.w8[k] && d.kind != 5 && !gru) return 0;
+      if (k == 0 && d.kind >= 5) return 0;
+      if (k > 0 && gru && md.layer[k-1].kind < 4) return 0;
+      if (gru) begin
+        if (!md.w8[k] || last || d.out_ch > 64 || d.pad_y != 0 || d.pad_x != 0) return 0;
+        if (d.w_offset % 32 != 0 || d.w_bytes < int8_area(d, 0)) return 0;
+        if (d.p_offset + 32 * d.out_ch > md.image_bytes - 8) return 0;
+        if (md.ring[k+1].depth < 2 || md.ring[k+1].rbuf != md.ring[k].rbuf) return 0;
+      end
+      if (d.kind == 5 && md.w8[k] && d.w_bytes < int8_area(d, 1)) return 0;
+      if ((d.kind == 5 || gru) && d.w_offset + d.w_bytes > md.image_bytes - 8) return 0;
+      if (last && gru) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic test_gru_checks();
+    int errs;
+    string name;
+    bit meant_ok;
+    model_t md;
+    send_bind(1, 3, 0, 0);
+    for (int index = 0; index < GruCases; index++) begin
+      bit expect_ok;
+      md = gru_case(index, name, meant_ok);
+      expect_ok = gru_rules_ok(md);
+      if (expect_ok != meant_ok)
+        fail($sformatf(
+             "%s: reference gives %0d, the case is meant to give %0d", name, expect_ok, meant_ok));
+      load_slot(2, md);
+      send_bind(0, 2, 1, 0);
+      stream_restart(0);
+      errs = model_errors;
+      for (int h = 0; h < 3; h++) begin
+        clear_capture();
+        send_frame();
+        wait_hop_end();
+        if (!expect_ok) begin
+          if (seen_cfg[0].size() != 0 || det_starts.size() != 0)
+            fail($sformatf("%s: rejected model ran", name));
+        end else if (md.stream) begin
+          check_stream_hop($sformatf("%s, hop %0d", name, h), 0, md, 2, 1);
+        end else begin
+          check_configs($sformatf("%s, hop %0d", name, h), 0, md);
+        end
+      end
+      if (model_errors != errs + (expect_ok ? 0 : 3))
+        fail($sformatf(
+             "%s: %0d MODEL_BAD in 3 hops, expected %0d",
+             name,
+             model_errors - errs,
+             expect_ok ? 0 : 3
+             ));
+      send_bind(0, 3, 0, 0);
+      send_frame();
+      wait_hop_end();
+    end
+  endtask
+
+  // The GRU network beside the FC and TPOOL head, then an overrun, then the
+  // GRU network of 64 units at position 1, growing down from the last word,
+  // and a rebind that restarts it
+  task automatic test_gru_streaming();
+    model_t g = gru_model(0);
+    model_t t = fc_tpool_model(0);
+    model_t wide = gru_model(0, 64);
+    int before_live = gru_runs[1];
+    int before_dead = gru_runs[0];
+    int before_runs = inner_fc_runs;
+    int before_rests = inner_fc_rests;
+    load_slot(1, g);
+    load_slot(0, t);
+    send_bind(0, 1, 1, 0);
+    send_bind(1, 0, 0, 0);
+    stream_restart(0);
+    stream_restart(1);
+    for (int h = 0; h < 8; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("GRU stream hop %0d, model 0", h), 0, g, 1, 1);
+      check_stream_hop($sformatf("FC and TPOOL head hop %0d, model 1", h), 1, t, 0, 0);
+    end
+
+    // An overrun restarts both streams from the next hop
+    clear_capture();
+    send_frame();
+    while (sched_copy_hold) @(posedge clk);
+    send_frame(1);
+    wait_hop_end();
+    check_stream_hop("GRU hop with an overrun, model 0", 0, g, 1, 1);
+    check_stream_hop("FC and TPOOL hop with an overrun, model 1", 1, t, 0, 0);
+    stream_restart(0);
+    stream_restart(1);
+    for (int h = 0; h < 5; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      check_stream_hop($sformatf("GRU restarted hop %0d, model 0", h), 0, g, 1, 1);
+      check_stream_hop($sformatf("FC and TPOOL restarted hop %0d, model 1", h), 1, t, 0, 0);
+    end
+
+    // The wide GRU at position 1
+    load_slot(2, wide);
+    send_bind(0, 0, 0, 0);
+    send_bind(1, 2, 1, 0);
+    for (int h = 0; h < 7; h++) begin
+      clear_capture();
+      send_frame();
+      wait_hop_end();
+      if (h == 0) begin
+        stream_restart(0);
+        stream_restart(1);
+      end
+      if (h == 5) stream_restart(1);
+      check_stream_hop($sformatf("FC and TPOOL at position 0, hop %0d", h), 0, t, 0, 0);
+      check_stream_hop($sformatf("GRU of 64 units at position 1, hop %0d", h), 1, wide, 2, 1);
+      if (h == 4) send_bind(1, 2, 1, 0);
+    end
+    send_bind(0, 3, 0, 0);
+    send_bind(1, 3, 0, 0);
+    send_frame();
+    wait_hop_end();
+    $display("GRU hand-offs: %0d with h_live 0, %0d with h_live 1; inner FC: %0d runs, %0d rests",
+             gru_runs[0] - before_dead, gru_runs[1] - before_live, inner_fc_runs - before_runs,
+             inner_fc_rests - before_rests);
+    if (gru_runs[0] == before_dead || gru_runs[1] == before_live)
+      fail("GRU hand-offs not seen with both values of h_live");
+    if (inner_fc_runs == before_runs || inner_fc_rests == before_rests)
+      fail("an FC that is not the last layer never ran or never rested");
+  endtask
+
   initial begin
     void'($urandom(32'd7411));
     if ($value$plusargs("latency=%d", ring_latency)) $display("ring latency %0d", ring_latency);
@@ -2490,6 +3279,8 @@ module tb_sched;
     test_stream_checks();
     test_bitmap_streaming();
     test_bitmap_checks();
+    test_gru_streaming();
+    test_gru_checks();
 
     $display("skipping enable: %0d hops started with it off, %0d on, %0d flips during hops",
              skip_starts[0], skip_starts[1], skip_flips_in_hop);
