@@ -22,9 +22,12 @@ rtl/eng/tv_det_fifo.v
 rtl/eng/tv_det_recip_rom.v
 rtl/eng/tv_det_smooth.v
 rtl/eng/tv_det_softmax.v
+rtl/eng/tv_gate_sigmoid_rom.v
+rtl/eng/tv_gate_tanh_rom.v
 rtl/eng/tv_loop.v
 rtl/eng/tv_loop_addr.v
 rtl/eng/tv_loop_mask.v
+rtl/eng/tv_loop_gru.v
 rtl/eng/tv_post.v
 rtl/eng/tv_post_stage.v
 rtl/eng/tv_post_pool.v
@@ -32,20 +35,27 @@ rtl/eng/tv_post_param.v
 rtl/eng/tv_post_requant.v
 rtl/eng/tv_post_pack.v
 rtl/eng/tv_post_combine.v
+rtl/eng/tv_post_gate.v
+rtl/eng/tv_post_gate_job.v
+rtl/eng/tv_post_gate_unit.v
 rtl/eng/tv_sched.v
 rtl/eng/tv_sched_bind.v
 rtl/eng/tv_sched_copy.v
 rtl/eng/tv_sched_desc.v
+rtl/eng/tv_sched_gru.v
 rtl/eng/tv_sched_stream.v
 rtl/eng/tv_sched_track.v
 rtl/eng/tv_wdec.v
 rtl/eng/tv_wdec_csd.v
 rtl/eng/tv_wdec_decode.v
 rtl/eng/tv_wdec_dense.v
+rtl/eng/tv_wdec_dense8.v
+rtl/eng/tv_wdec_digit.v
 rtl/eng/tv_wdec_drop.v
 rtl/eng/tv_wdec_fetch.v
 rtl/eng/tv_wdec_find.v
 rtl/eng/tv_wdec_radix.v
+rtl/eng/tv_wdec_recode8.v
 rtl/eng/tv_wdec_walk.v
 rtl/fe/tv_fft.v
 rtl/fe/tv_fft_butterfly.v

@@ -8,8 +8,10 @@ for each term the input word pair, funnel offset and lane mask that bring
 each lane its input pixel. For pooling it makes the +1 terms itself, and for a
 fully connected layer it broadcasts one input byte per term. In a streaming
 model the same machinery works on one time step: a tile is one segment line
-of one output channel, and every kernel column reads its own ring slot. The
-unit runs on the engine clock ``eclk``.
+of one output channel, and every kernel column reads its own ring slot. A GRU
+step is five passes with the lanes as hidden units: a state pass that tv_loop
+makes itself and four INT8 dense gate passes from tv_wdec. The unit runs on
+the engine clock ``eclk``.
 
 Layer configs
 -------------
@@ -30,7 +32,28 @@ output plane sizes in words and ``in_vector``. A streaming layer
 layer the ring fields ``ring_slot``, ``ring_depth``, ``ring_words``,
 ``ring_steps``, ``ring_top`` and ``tpool_n``. In a streaming layer R is the
 segment height R0 = 40 >> LY0, and the plane sizes count segment lines per
-channel (2^ly) or vector words.
+channel (2^ly) or vector words. A fully connected layer also uses ``w8``, and
+a GRU (KIND 7) uses ``h_base`` and ``h_live``. For a GRU, IN_CH is I, OUT_CH
+is H, and ``in_base`` is the first word of the newest input step, as for a
+streaming FC. Of the other fields a GRU uses only KIND, KH, KW, W_OFFSET,
+W_BYTES and ``in_buf``.
+
+.. list-table:: Config fields of INT8 and GRU layers
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``sched_lcfg_w8``
+     - 1
+     - The descriptor's W8, INT8 dense weights (FC and GRU)
+   * - ``sched_lcfg_h_base``
+     - 10
+     - Word 0 of the previous slot of the GRU's output ring, region base
+       included
+   * - ``sched_lcfg_h_live``
+     - 1
+     - That slot holds a step of the current stream
 
 Pass requests
 -------------
@@ -42,9 +65,13 @@ W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and the pass's
 dead-input mask (see `Dead-input masks`_), and stays stable until
 ``wdec_pass_ready``. ``loop_pass_first`` is set on the first request of
 each layer and on no other. That is tile 0 in full mode, output segment 0 in
-a streaming layer, and the only pass of an FC layer. Requests run ahead of the term stream by as much as
-tv_wdec takes, and may already belong to the next layer while the current one
-still streams.
+a streaming layer, the only pass of an FC layer and the R pass of a GRU.
+Requests run ahead of the term stream by as much as tv_wdec takes, and may
+already belong to the next layer while the current one still streams. A
+GRU gets four requests (see `GRU steps`_). An FC with W8 set gets one
+request with ``loop_pass_w8`` = 1 and is otherwise handled exactly as an INT4
+FC, and every request of another kind has ``loop_pass_w8``,
+``loop_pass_h_ch`` and ``loop_pass_dead_h`` at 0.
 
 Terms of a convolution pass belong to the tile given by the number of EOP
 tokens seen so far in the layer. Tiles follow storage order, so tile t is word
@@ -99,6 +126,21 @@ term. Word indices are taken modulo 1024.
      - 0
      - every lane when i >= ring_steps, else channels from IN_CH up
      - 0
+   * - GRU state term
+     - h_base
+     - 0
+     - every lane when h_live = 0, else lanes from H up
+     - 0
+   * - GRU element x_i
+     - in_base + (i >> 6)
+     - i & 63
+     - lanes from H up
+     - 1
+   * - GRU element h_u
+     - h_base
+     - u
+     - every lane when h_live = 0, else lanes from H up
+     - 1
    * - EOP token
      - 0
      - 0
@@ -210,6 +252,108 @@ For example, a ``TPOOL`` of N = 32 over 64 channels with its ring at word 100,
 stream, reads words 105, 104, ..., 100 for i = 0 to 5. Terms 6 to 31 read
 words 131 down to 106 with every lane masked, so they add zero.
 
+GRU steps
+---------
+
+A GRU step runs five passes in a fixed order, and each pass fills one bank
+with lane u holding unit u. The tag's tile field (``TV_TAG_TILE_LSB``)
+carries the pass number from ``TV_GRU_PASS_*``, which tv_col hands to
+tv_post with the bank. We count the EOP tokens of the layer, and in a GRU
+that count is the pass number.
+
+.. list-table:: Passes of a GRU step
+   :header-rows: 1
+
+   * - Pass
+     - Tile
+     - Source
+     - Elements
+   * - state
+     - 0
+     - tv_loop
+     - one +1 term
+   * - R
+     - 1
+     - tv_wdec
+     - x_0 to x_(I-1), then h_0 to h_(H-1)
+   * - Z
+     - 2
+     - tv_wdec
+     - as R
+   * - NH
+     - 3
+     - tv_wdec
+     - h_0 to h_(H-1)
+   * - NX
+     - 4
+     - tv_wdec
+     - x_0 to x_(I-1)
+
+The state pass is one synthetic term with ``neg`` = 0, ``shift`` = 0,
+``oc`` = 0 and ``first`` and ``last`` set, followed by an EOP with
+``empty`` = 0, as for ``TPOOL``. Its read takes word ``h_base`` with the
+lanes as units, so the bank holds the previous state h. The gate passes are
+not taken from tv_wdec before the state EOP has gone, so the state pass
+always comes first. The layer ends with the EOP of the NX pass.
+
+A gate pass term carries ``wdec_term_h``, which tells whether its element
+is h_(ic) or x_(ic), where ic is ``wdec_term_ic``. Every element read is
+broadcast (see `Read rules`_). While ``h_live`` is 0 the previous slot lies
+before the stream start, so the state read and every h element read have
+every lane masked and the column adds zero. Lanes from H up are masked in
+every read of a GRU. Like every read of a streaming layer, GRU reads wait
+for ``sched_rd_wm_all``.
+
+The four gate passes go to tv_wdec as INT8 dense passes of one group. With
+E = 32 when H is at most 32 and E = 64 otherwise, the blocks of each pass
+start at the following byte offsets.
+
+.. list-table:: Gate pass requests
+   :header-rows: 1
+
+   * - Pass
+     - ``loop_pass_w_offset``
+     - ``loop_pass_in_ch``
+     - ``loop_pass_h_ch``
+     - ``loop_pass_dead``
+     - ``loop_pass_dead_h``
+   * - R
+     - W_OFFSET
+     - I
+     - H
+     - x mask
+     - h mask
+   * - Z
+     - W_OFFSET + E (I + H)
+     - I
+     - H
+     - x mask
+     - h mask
+   * - NH
+     - W_OFFSET + 2 E (I + H)
+     - 0
+     - H
+     - 0
+     - h mask
+   * - NX
+     - W_OFFSET + E (2 (I + H) + H)
+     - I
+     - 0
+     - x mask
+     - 0
+
+Every gate request has KIND 7, ``loop_pass_w8`` = 1, ``loop_pass_out_ch`` =
+H, W_BYTES and KH * KW of the layer, and ``loop_pass_first`` on R only.
+Offsets are taken modulo 2^16. The masks are given in `Masks of GRU
+passes`_. We keep E (I + H) and E (2 (I + H) + H) in the layer config,
+computed when the config is taken, so a request only adds one of them to
+W_OFFSET.
+
+For example, a GRU with I = 100, H = 40 and W_OFFSET = 4096 has E = 64
+and E (I + H) = 8960, so its requests start at 4096, 13056, 22016 and 24576.
+With ``in_base`` = 300 and ``h_base`` = 320, element x_70 reads byte 6 of
+word 301 and h_5 reads byte 5 of word 320, both with lanes 40 to 63 masked.
+
 Watermark
 ---------
 
@@ -250,8 +394,8 @@ Dead-input masks
 ----------------
 
 With zero-skipping on (``sched_zero_skip`` = 1), every pass request of a
-full-mode convolution and of an FC layer carries ``loop_pass_dead``, one bit
-per input channel. A set bit tells tv_wdec that the channel's input is zero
+full-mode convolution, of an FC layer and of a GRU carries ``loop_pass_dead``,
+one bit per input channel or input element. A set bit tells tv_wdec that the channel's input is zero
 in every word the pass reads, so its weights can be dropped. A streaming
 convolution whose input ring carries bitmap words (``sched_lcfg_in_bitmap``)
 gets a mask too, built from those words (see `Streaming masks`_). Bits from
@@ -332,6 +476,26 @@ stream. Column 0 lies before the start and is left out. Column 1 costs one
 read of word 20, and column 2 takes ``post_step_zero``. If the word gives
 0x30 and tv_post gives 0x21, the mask is 0x20, so channel 5 is dead in every
 pass of the layer and channel 4, zero in the older step only, stays live.
+
+Masks of GRU passes
+~~~~~~~~~~~~~~~~~~~
+
+A GRU builds two masks once per step, and all four gate requests carry
+them as the table in `GRU steps`_ gives. Element x_i (i below I) is dead
+when byte i of the input step is 0, and h_u (u below H) is dead when byte u
+of word ``h_base`` is 0. The builder reads the byte-zero bits of words
+``in_base`` to ``in_base`` + ceil(I / 64) - 1, as for an FC, and then of
+word ``h_base``, all from ``in_buf`` and only once ``sched_mb_wm_all`` is
+high. When ``h_live`` is 0 it skips the read of ``h_base`` and marks every
+h_u below H dead, because the state reads as zero. Bits from I and from H
+up are 0, and with skipping off both masks are 0. The state pass has no
+request and never skips.
+
+The R request waits for these reads as an FC request does, so it rises
+ceil(I / 64) + ``h_live`` + 5 cycles after the first cycle after the pulse
+with ``sched_mb_wm_all`` high, while ``act_zb_ready`` stays high. Z, NH and
+NX are ready as soon as the request before is taken. For the example in
+`GRU steps`_ with ``h_live`` = 1 the builder reads words 300, 301 and 320.
 
 Waiting for the producer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,6 +641,22 @@ lanes of runs that start in the padding, but they lie in the plane and count.
      - out
      - 1
      - The request is the first of its layer
+   * - ``loop_pass_w8``
+     - out
+     - 1
+     - INT8 dense pass (FC with W8, and every GRU gate pass)
+   * - ``loop_pass_h_ch``
+     - out
+     - 7
+     - Number of h elements of the pass, 0 for an FC
+   * - ``loop_pass_dead_h``
+     - out
+     - 64
+     - Dead h elements of a GRU gate pass
+   * - ``wdec_term_h``
+     - in
+     - 1
+     - The dense term's element is h_(ic) rather than x_(ic)
 
 Stream reports
 --------------
@@ -485,7 +665,7 @@ tv_loop reports once for every config it accepts, in layer order, whether
 the layer's weight stream decoded cleanly. A convolution (CONV, DWCONV,
 PWCONV) reports in the cycle after tv_loop takes the EOP of the layer's first
 pass, with that token's ``wdec_term_err``. The later passes decode the same
-stream, and their flags are not looked at. AVGPOOL, GAPOOL, TPOOL and FC
+stream, and their flags are not looked at. AVGPOOL, GAPOOL, TPOOL, FC and GRU
 layers have no stream to check and report a clean stream in the cycle after
 their first term or token is taken. Streaming layers report in the same way.
 
@@ -557,13 +737,13 @@ builder are not affected by the stall.
      - Output channel (FC: group)
    * - ``TV_TAG_TILE_LSB``
      - 23:14
-     - Output tile (0 for GAPOOL and FC)
+     - Output tile (0 for GAPOOL and FC, the pass number for a GRU)
    * - ``TV_TAG_EMPTY_LSB``
      - 32:24
      - Empty filter count of a first term or an EOP
    * - ``TV_TAG_DENSE`` and lane digits
-     - 33, 289:34
-     - Dense mode term and its 64 lane digits
+     - 33, 353:34
+     - Dense mode term and its 64 lane digits (3-bit shifts from bit 162)
 
 Verification
 ------------
@@ -654,6 +834,29 @@ last run of 80 random layers hands each config only after the report of the
 layer before, as tv_sched may, and would hang if a report waited for a later
 layer.
 
+GRU layers and FC layers with W8 set come last, in four batches of 60
+among 60 layers of the other kinds: skipping off and on, each with random
+timing and at full rate. The other layers get random ``sched_lcfg_w8``,
+``sched_lcfg_h_base``, ``sched_lcfg_h_live`` and ``wdec_term_h``, which must
+change nothing. A GRU has I from 1 to 256 (1 and 256 often), H from 1 to 64
+(1, 32, 33 and 64 often), ``h_live`` set in 60% of the layers, and random
+``in_base`` and ``h_base``. The model of tv_wdec sends one to three
+elements per gate pass, four term cycles each, with random x and h
+elements. The testbench checks each GRU read against the table in `Read
+rules`_, the tag's tile field against the pass, every gate request's
+offset, counts and ``loop_pass_w8`` from the formulas in `GRU steps`_, and
+both masks against random zero bytes of the input step and of the state
+word. It checks the byte-zero reads of a GRU in order, at ``in_base`` + g and
+then at ``h_base``, with none of ``h_base`` while ``h_live`` is 0, and the
+rise of the R request after the barrier when no read was refused. At full
+rate the reads of every INT8 FC layer, and of every GRU layer from its
+first R term on, follow each other with no gap cycle, with skipping off and
+on. The runs give 173 requests of each gate pass and 67 INT8 FC requests,
+5,925 GRU reads (968 of them h reads before the stream start, and 65 state
+reads before the start), 352 masked requests (204 with a dead x element, 234
+with a dead h element, 120 with every h element dead), and 15 R requests
+timed against the barrier.
+
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
 stall freeze, EOP masks, one config per valid assertion, and that
 ``loop_layer_next`` comes only in a cycle where the port is free to move. It
@@ -679,6 +882,18 @@ column. From the bitmaps it sees come back and the newest bits at the first
 request it computes its own streaming mask, and checks that the first request
 carries it and that every later request of the layer carries the same mask.
 It checks that ``loop_pass_first`` is set on exactly the first request after
-each ``loop_mb_layer_next``. The cover ``c_bitmap_read`` counts bitmap reads
+each ``loop_mb_layer_next``.
+
+For GRU layers it checks that the reads at the port go through the passes
+state, R, Z, NH and NX in that order, by the tag's tile field and the EOP
+tokens, and that the layer ends on the NX token. It checks that the state
+read takes ``h_base`` without broadcast and that every element read is
+broadcast, that lanes from H up are masked in every GRU read, and that with
+``h_live`` at 0 the state read and every read of ``h_base`` are fully masked.
+On the request side it checks the four gate requests in order with their
+offsets and counts, that ``loop_pass_dead_h`` is 0 from ``loop_pass_h_ch``
+up and with skipping off, that every h element is dead while ``h_live`` is
+0, that byte-zero reads of a GRU wait for ``sched_mb_wm_all``, and that no
+request of another kind has h elements or an INT8 mark it should not. The cover ``c_bitmap_read`` counts bitmap reads
 for a streaming mask and ``c_stream_mask_dead`` streaming passes with at
 least one dead channel.

@@ -13,6 +13,11 @@ module tv_loop_sva (
     input logic [2:0] sched_lcfg_pad_y,
     input logic [2:0] sched_lcfg_pad_x,
     input logic [8:0] sched_lcfg_in_ch,
+    input logic [8:0] sched_lcfg_out_ch,
+    input logic [15:0] sched_lcfg_w_offset,
+    input logic sched_lcfg_w8,
+    input logic [9:0] sched_lcfg_h_base,
+    input logic sched_lcfg_h_live,
     input logic sched_lcfg_in_buf,
     input logic [1:0] sched_lcfg_in_ly,
     input logic [1:0] sched_lcfg_in_lx,
@@ -56,6 +61,9 @@ module tv_loop_sva (
     input logic [8:0] loop_pass_out_ch,
     input logic [255:0] loop_pass_dead,
     input logic loop_pass_first,
+    input logic loop_pass_w8,
+    input logic [6:0] loop_pass_h_ch,
+    input logic [63:0] loop_pass_dead_h,
     input logic wdec_term_valid,
     input logic loop_term_ready,
     input logic col_stall,
@@ -66,7 +74,7 @@ module tv_loop_sva (
     input logic [5:0] loop_rd_offset,
     input logic [63:0] loop_rd_mask,
     input logic loop_rd_bcast,
-    input logic [289:0] loop_rd_tag
+    input logic [353:0] loop_rd_tag
 );
 
   default clocking cb @(posedge clk);
@@ -103,7 +111,7 @@ module tv_loop_sva (
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
       {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch,
-       loop_pass_dead}
+       loop_pass_dead, loop_pass_first, loop_pass_w8, loop_pass_h_ch, loop_pass_dead_h}
   ));
 
   // Tokens read nothing
@@ -170,6 +178,9 @@ module tv_loop_sva (
     logic [5:0] rows;
     logic [4:0] live;
     logic [6:0] steps;
+    logic [6:0] units;
+    logic [9:0] h_base;
+    logic h_live;
   } layer_info_t;
   layer_info_t layer_info[8];
   logic [2:0] info_slot, port_slot;
@@ -194,7 +205,8 @@ module tv_loop_sva (
     end else begin
       if (lcfg_take) begin
         layer_info[info_slot] <= '{sched_lcfg_stream, sched_lcfg_kind, sched_lcfg_sub_rows,
-                                   sched_lcfg_tap_live & kw_taps, sched_lcfg_ring_steps};
+                                   sched_lcfg_tap_live & kw_taps, sched_lcfg_ring_steps, sched_lcfg_out_ch[6:0],
+                                   sched_lcfg_h_base, sched_lcfg_h_live};
         info_slot <= info_slot + 3'd1;
       end
       if (loop_layer_next) begin
@@ -225,6 +237,54 @@ module tv_loop_sva (
   a_stream_barrier :
   assert property (port_term && port_info.stream |-> sched_rd_wm_all);
 
+  // GRU layers at the port. The tag's tile field carries the pass number,
+  // so the reads of a GRU step must go through the state, R, Z, NH and NX
+  // passes in that order, each closed by its token, and the layer must end
+  // on the NX token.
+  localparam logic [3:0] KindGru = 4'd7;
+  logic [2:0] gru_pass;
+  wire port_gru = port_info.kind == KindGru;
+  wire port_take = loop_rd_valid && act_rd_ready;
+  wire [2:0] gru_seen = gru_pass + 3'(port_take && loop_rd_tag[0]);
+  wire [63:0] unit_lanes = (64'd1 << port_info.units) - 64'd1;
+  wire gru_state_read = port_term && port_gru && loop_rd_tag[23:14] == 10'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gru_pass <= '0;
+    end else if (loop_layer_next) begin
+      gru_pass <= '0;
+    end else if (port_take && loop_rd_tag[0] && port_gru) begin
+      gru_pass <= gru_seen;
+    end
+  end
+
+  a_gru_pass_order :
+  assert property (loop_rd_valid && port_gru |-> gru_pass <= 3'd4 && loop_rd_tag[23:14] == 10'(gru_pass));
+  a_gru_layer_end :
+  assert property (loop_layer_next && port_gru |-> gru_seen == 3'd5);
+  // Lanes are units, and the state word reads as zero before the start
+  a_gru_units :
+  assert property (port_term && port_gru |-> &(loop_rd_mask | unit_lanes));
+  a_gru_state_read :
+  assert property (gru_state_read |-> loop_rd_word == port_info.h_base && !loop_rd_bcast &&
+                   loop_rd_tag[4] && loop_rd_tag[5]);
+  a_gru_state_masked :
+  assert property (gru_state_read && !port_info.h_live |-> &loop_rd_mask);
+  a_gru_h_masked :
+  assert property (port_term && port_gru && !port_info.h_live && loop_rd_word == port_info.h_base |->
+                   &loop_rd_mask);
+  a_gru_element :
+  assert property (port_term && port_gru && !gru_state_read |-> loop_rd_bcast);
+
+  c_gru_state_masked :
+  cover property (port_take && gru_state_read && !port_info.h_live);
+  c_gru_h_masked :
+  cover property (port_take && port_term && port_gru && !gru_state_read && !port_info.h_live &&
+                  loop_rd_word == port_info.h_base);
+  c_gru_layer_end :
+  cover property (loop_layer_next && port_gru);
+
   // Dead-input masks. We follow the builder's layer through
   // loop_mb_layer_next, as tv_sched does for the builder watermark, and keep
   // the configs accepted but not yet begun in a small ring.
@@ -251,6 +311,11 @@ module tv_loop_sva (
     logic [7:0] step_words;
     logic [49:0] tap_base;
     logic [4:0] tap_live;
+    logic [8:0] out_ch;
+    logic [15:0] w_offset;
+    logic w8;
+    logic [9:0] h_base;
+    logic h_live;
   } mask_info_t;
   mask_info_t mask_info[4];
   mask_info_t mask_layer;
@@ -275,7 +340,8 @@ module tv_loop_sva (
                                      sched_lcfg_out_lx, sched_lcfg_pitch_log2, sched_lcfg_sub_words,
                                      sched_lcfg_in_plane_words, sched_lcfg_in_base, sched_lcfg_in_bitmap,
                                      sched_lcfg_first, sched_lcfg_step_words, sched_lcfg_tap_base,
-                                     sched_lcfg_tap_live};
+                                     sched_lcfg_tap_live, sched_lcfg_out_ch, sched_lcfg_w_offset, sched_lcfg_w8,
+                                     sched_lcfg_h_base, sched_lcfg_h_live};
         mask_in_slot <= mask_in_slot + 2'd1;
       end
       if (loop_mb_layer_next) begin
@@ -292,6 +358,7 @@ module tv_loop_sva (
   wire mask_plane = sched_zero_skip && mask_conv && !mask_now.stream;
   wire mask_vector = sched_zero_skip && mask_now.kind == 4'd5;
   wire mask_stream = sched_zero_skip && mask_conv && mask_now.stream && mask_now.in_bitmap;
+  wire mask_gru = sched_zero_skip && mask_now.kind == KindGru;
   wire [255:0] mask_all = (256'd1 << loop_pass_in_ch) - 256'd1;
 
   // Streaming masks. We list the older live columns of the builder's layer
@@ -420,9 +487,58 @@ module tv_loop_sva (
   a_zf_watermark :
   assert property (!zf_early);
   a_zb_vector :
-  assert property (loop_zb_valid |-> (mask_vector && sched_mb_wm_all) || mask_stream);
+  assert property (loop_zb_valid |-> ((mask_vector || mask_gru) && sched_mb_wm_all) || mask_stream);
   a_zb_hold :
   assert property (loop_zb_valid && !act_zb_ready |=> loop_zb_valid && $stable({loop_zb_buf, loop_zb_word}));
+
+  // GRU requests: R, Z, NH and NX in that order, each at its own block of
+  // the dense area, with x elements in R, Z and NX and h elements in R, Z
+  // and NH. Before the stream start every h element is dead.
+  wire [9:0] gru_index = loop_mb_layer_next ? 10'd0 : mask_taken;
+  wire [6:0] gru_units = mask_now.out_ch[6:0];
+  wire [15:0] gru_block = mask_now.out_ch > 9'd32 ? 16'd64 : 16'd32;
+  wire [15:0] gru_span = gru_block * 16'(mask_now.in_ch + mask_now.out_ch);
+  wire [15:0] gru_nx = gru_block * 16'(2 * (mask_now.in_ch + mask_now.out_ch) + mask_now.out_ch);
+  wire [63:0] gru_unit_mask = (64'd1 << gru_units) - 64'd1;
+  logic [15:0] gru_offset;
+  logic [8:0] gru_in_ch;
+  logic [6:0] gru_h_ch;
+
+  always_comb begin
+    gru_offset = mask_now.w_offset;
+    gru_in_ch = mask_now.in_ch;
+    gru_h_ch = gru_units;
+    case (gru_index)
+      10'd1: gru_offset = mask_now.w_offset + gru_span;
+      10'd2: begin
+        gru_offset = mask_now.w_offset + 16'(2 * gru_span);
+        gru_in_ch = '0;
+      end
+      10'd3: begin
+        gru_offset = mask_now.w_offset + gru_nx;
+        gru_h_ch = '0;
+      end
+      default: ;
+    endcase
+  end
+
+  a_gru_request :
+  assert property (loop_pass_valid && mask_now.kind == KindGru |-> gru_index < 10'd4 &&
+                   loop_pass_kind == KindGru && loop_pass_w8 && loop_pass_w_offset == gru_offset &&
+                   loop_pass_in_ch == gru_in_ch && loop_pass_h_ch == gru_h_ch && loop_pass_out_ch == mask_now.out_ch);
+  a_gru_dead_h :
+  assert property (loop_pass_valid |-> (loop_pass_dead_h & ~((64'd1 << loop_pass_h_ch) - 64'd1)) == '0);
+  a_gru_dead_h_start :
+  assert property (loop_pass_valid && mask_gru && !mask_now.h_live && loop_pass_h_ch != '0 |->
+                   loop_pass_dead_h == gru_unit_mask);
+  a_dead_h_skip_off :
+  assert property (loop_pass_valid && !sched_zero_skip |-> loop_pass_dead_h == '0);
+  a_pass_w8 :
+  assert property (loop_pass_valid && mask_now.kind != KindGru |->
+                   loop_pass_h_ch == '0 && loop_pass_w8 == (mask_now.kind == 4'd5 && mask_now.w8));
+
+  c_gru_request_nx :
+  cover property (pass_take && mask_now.kind == KindGru && gru_index == 10'd3);
 
   c_mask_live :
   cover property (pass_take && mask_plane && loop_pass_dead == '0);

@@ -5,7 +5,8 @@
 // the +1 terms itself, walking the ring slots for TPOOL, and every term or
 // end-of-pass token then goes through the address pipeline as one read. Each
 // layer reports once whether its weight stream decoded cleanly, at the end of
-// its first pass.
+// its first pass. A GRU layer runs its own state pass and then four gate
+// passes (tv_loop_gru).
 module tv_loop (
     clk,
     rst_n,
@@ -47,6 +48,9 @@ module tv_loop (
     sched_lcfg_in_bitmap,
     sched_lcfg_step_words,
     sched_lcfg_first,
+    sched_lcfg_w8,
+    sched_lcfg_h_base,
+    sched_lcfg_h_live,
     sched_rd_wm_tiles,
     sched_rd_wm_all,
     sched_zero_skip,
@@ -77,6 +81,9 @@ module tv_loop (
     loop_pass_out_ch,
     loop_pass_dead,
     loop_pass_first,
+    loop_pass_w8,
+    loop_pass_h_ch,
+    loop_pass_dead_h,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
@@ -93,6 +100,7 @@ module tv_loop (
     wdec_term_lane_nz,
     wdec_term_lane_neg,
     wdec_term_lane_shift,
+    wdec_term_h,
     col_stall,
     loop_rd_valid,
     act_rd_ready,
@@ -147,6 +155,9 @@ module tv_loop (
   input wire sched_lcfg_in_bitmap;
   input wire [TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
   input wire sched_lcfg_first;
+  input wire sched_lcfg_w8;
+  input wire [TV_ACT_ADDR_W-1:0] sched_lcfg_h_base;
+  input wire sched_lcfg_h_live;
   input wire [TV_TILE_W-1:0] sched_rd_wm_tiles;
   input wire sched_rd_wm_all;
   input wire sched_zero_skip;
@@ -177,6 +188,9 @@ module tv_loop (
   output wire [TV_CH_W-1:0] loop_pass_out_ch;
   output wire [TV_LOOP_DEAD_W-1:0] loop_pass_dead;
   output wire loop_pass_first;
+  output wire loop_pass_w8;
+  output wire [TV_GRU_H_W-1:0] loop_pass_h_ch;
+  output wire [TV_GRU_H_MAX-1:0] loop_pass_dead_h;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
@@ -193,6 +207,7 @@ module tv_loop (
   input wire [TV_LANES-1:0] wdec_term_lane_nz;
   input wire [TV_LANES-1:0] wdec_term_lane_neg;
   input wire [TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
+  input wire wdec_term_h;
   input wire col_stall;
   output wire loop_rd_valid;
   input wire act_rd_ready;
@@ -213,9 +228,11 @@ module tv_loop (
   wire [TV_TAPS_W-1:0] new_kw4 = new_kw << 2;
   wire unused_new = ^{new_tail_wide[11:TV_LOOP_TAIL_W], new_kw2[TV_TAPS_W-1], new_kw3[TV_TAPS_W-1]};
 
-  // TPOOL masks the channels past IN_CH in the last word of the vector
+  // TPOOL masks the channels past IN_CH in the last word of the vector, and
+  // a GRU the lanes from H up
   wire new_tpool = sched_lcfg_kind == TV_KIND_TPOOL;
-  wire [TV_CH_W-1:0] new_in_ch_last = sched_lcfg_in_ch - 1'b1;
+  wire new_gru = sched_lcfg_kind == TV_KIND_GRU;
+  wire [TV_CH_W-1:0] new_in_ch_last = (new_gru ? sched_lcfg_out_ch : sched_lcfg_in_ch) - 1'b1;
   wire [TV_LOOP_TAIL_W-1:0] new_vector_tail = {
     {(TV_LOOP_TAIL_W - TV_OFFSET_W) {1'b0}}, new_in_ch_last[TV_OFFSET_W-1:0]
   } + 1'b1;
@@ -240,6 +257,8 @@ module tv_loop (
   };
   wire [TV_LOOP_SEG_BYTES_W-1:0] new_seg_bytes = ((new_in_ch_wide << 2) + new_in_ch_wide) << new_row_shift;
 
+  wire [TV_LOOP_SPAN_W-1:0] new_span;
+  wire [TV_LOOP_NX_SPAN_W-1:0] new_nx_span;
   reg [TV_LC_W-1:0] new_cfg;
 
   always @(*) begin
@@ -265,7 +284,7 @@ module tv_loop (
     new_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W] = sched_lcfg_out_plane_words;
     new_cfg[TV_LC_INVEC] = sched_lcfg_in_vector;
     new_cfg[TV_LC_TAPS+:TV_TAPS_W] = new_taps;
-    new_cfg[TV_LC_TAIL+:TV_LOOP_TAIL_W] = new_tpool ? new_vector_tail : new_tail_wide[TV_LOOP_TAIL_W-1:0];
+    new_cfg[TV_LC_TAIL+:TV_LOOP_TAIL_W] = (new_tpool || new_gru) ? new_vector_tail : new_tail_wide[TV_LOOP_TAIL_W-1:0];
     new_cfg[TV_LC_KW2+:4] = new_kw2[3:0];
     new_cfg[TV_LC_KW3+:4] = new_kw3[3:0];
     new_cfg[TV_LC_KW4+:TV_TAPS_W] = new_kw4;
@@ -285,6 +304,11 @@ module tv_loop (
     new_cfg[TV_LC_INBITMAP] = sched_lcfg_in_bitmap;
     new_cfg[TV_LC_STEPWORDS+:TV_RING_WORDS_W] = sched_lcfg_step_words;
     new_cfg[TV_LC_FIRST] = sched_lcfg_first;
+    new_cfg[TV_LC_W8] = sched_lcfg_w8;
+    new_cfg[TV_LC_HBASE+:TV_ACT_ADDR_W] = sched_lcfg_h_base;
+    new_cfg[TV_LC_HLIVE] = sched_lcfg_h_live;
+    new_cfg[TV_LC_GRUSPAN+:TV_LOOP_SPAN_W] = new_span;
+    new_cfg[TV_LC_NXSPAN+:TV_LOOP_NX_SPAN_W] = new_nx_span;
   end
 
   // Layer queue, head is the layer the term stream is on
@@ -350,18 +374,18 @@ module tv_loop (
   wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
   wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL) ||
       (pass_kind == TV_KIND_TPOOL);
+  wire pass_gru;
   wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
-      (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
+      (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} :
+      pass_gru ? TV_LOOP_GRU_PASSES[TV_TILE_W-1:0] : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire pass_all_sent = pass_count == pass_total;
   wire pass_advance = pass_layer_valid && pass_all_sent && !pass_on_ahead;
   wire mask_ready;
 
   assign loop_pass_valid = pass_layer_valid && !pass_all_sent && mask_ready;
   assign loop_pass_kind = pass_kind;
-  assign loop_pass_w_offset = pass_cfg[TV_LC_WOFF+:TV_BYTES_W];
   assign loop_pass_w_bytes = pass_cfg[TV_LC_WBYTES+:TV_BYTES_W];
   assign loop_pass_taps = pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
-  assign loop_pass_in_ch = pass_cfg[TV_LC_INCH+:TV_CH_W];
   assign loop_pass_out_ch = pass_cfg[TV_LC_OUTCH+:TV_CH_W];
   assign loop_pass_first = pass_count == {TV_TILE_W{1'b0}};
 
@@ -387,6 +411,9 @@ module tv_loop (
   end
 
   // Dead-input masks of the pass requests
+  wire [TV_LOOP_DEAD_W-1:0] mask_dead;
+  wire [  TV_GRU_H_MAX-1:0] mask_dead_h;
+
   tv_loop_mask u_mask (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -398,7 +425,8 @@ module tv_loop (
       .layer_begin      (loop_mb_layer_next),
       .pass_take        (pass_take),
       .mask_ready       (mask_ready),
-      .mask_dead        (loop_pass_dead),
+      .mask_dead        (mask_dead),
+      .mask_dead_h      (mask_dead_h),
       .sched_mb_wm_tiles(sched_mb_wm_tiles),
       .sched_mb_wm_all  (sched_mb_wm_all),
       .loop_zf_buf      (loop_zf_buf),
@@ -436,6 +464,13 @@ module tv_loop (
   wire [TV_RING_DEPTH_W-1:0] head_ring_steps = head_cfg[TV_LC_STEPS+:TV_RING_DEPTH_W];
   wire [TV_ACT_ADDR_W-1:0] head_ring_top = head_cfg[TV_LC_TOP+:TV_ACT_ADDR_W];
   wire [TV_TPOOL_N_W-1:0] head_tpool_n = head_cfg[TV_LC_TPOOLN+:TV_TPOOL_N_W];
+
+  wire head_gru;
+  wire gru_state;
+  wire gru_last;
+  wire [TV_LOOP_MODE_W-1:0] gru_mode;
+  wire [TV_ACT_ADDR_W-1:0] gru_word;
+  wire gru_dead;
 
   wire item_ready;
   wire take = item_ready && head_valid;
@@ -480,17 +515,47 @@ module tv_loop (
   // A TPOOL channel loop runs over the 64-channel words of the vector
   wire [TV_CH_W-1:0] gen_ch_count = head_tpool ? head_in_pw[TV_CH_W-1:0] : head_out_ch;
   wire unused_head_in_pw = ^head_in_pw[TV_ACT_ADDR_W-1:TV_CH_W];
-  wire gen_inner_end = head_gapool ? gen_word_end : head_tpool ? gen_step_end : gen_tap_end;
-  wire gen_ch_end = {{(TV_CH_W - TV_CH_IDX_W) {1'b0}}, gen_ch} == gen_ch_count - 1'b1;
+  wire gen_inner_end = head_gru || (head_gapool ? gen_word_end : head_tpool ? gen_step_end : gen_tap_end);
+  wire gen_ch_end = head_gru || ({{(TV_CH_W - TV_CH_IDX_W) {1'b0}}, gen_ch} == gen_ch_count - 1'b1);
 
-  // Source select
-  wire src_valid = head_valid && (head_pool || wdec_term_valid);
-  wire src_eop = head_pool ? gen_eop : wdec_term_eop;
+  // GRU pass sequencing
+  tv_loop_gru u_gru (
+      .sched_lcfg_in_ch  (sched_lcfg_in_ch),
+      .sched_lcfg_out_ch (sched_lcfg_out_ch),
+      .new_span          (new_span),
+      .new_nx_span       (new_nx_span),
+      .pass_cfg          (pass_cfg),
+      .pass_count        (pass_count),
+      .mask_dead         (mask_dead),
+      .mask_dead_h       (mask_dead_h),
+      .pass_gru          (pass_gru),
+      .loop_pass_w8      (loop_pass_w8),
+      .loop_pass_in_ch   (loop_pass_in_ch),
+      .loop_pass_h_ch    (loop_pass_h_ch),
+      .loop_pass_w_offset(loop_pass_w_offset),
+      .loop_pass_dead    (loop_pass_dead),
+      .loop_pass_dead_h  (loop_pass_dead_h),
+      .head_cfg          (head_cfg),
+      .tile              (tile),
+      .wdec_term_h       (wdec_term_h),
+      .wdec_term_ic      (wdec_term_ic),
+      .head_gru          (head_gru),
+      .gru_state         (gru_state),
+      .gru_last          (gru_last),
+      .gru_mode          (gru_mode),
+      .gru_word          (gru_word),
+      .gru_dead          (gru_dead)
+  );
+
+  // Source select. Pooling terms and the GRU state term are made here.
+  wire head_gen = head_pool || gru_state;
+  wire src_valid = head_valid && (head_gen || wdec_term_valid);
+  wire src_eop = head_gen ? gen_eop : wdec_term_eop;
   wire src_fire = take && src_valid;
   wire eop_fire = src_fire && src_eop;
 
-  assign loop_term_ready = take && !head_pool;
-  assign layer_done = eop_fire && (head_fc || head_gapool || head_tpool || tile_last);
+  assign loop_term_ready = take && !head_gen;
+  assign layer_done = eop_fire && (head_gru ? gru_last : (head_fc || head_gapool || head_tpool || tile_last));
 
   // First item of the head layer
   reg head_started;
@@ -508,7 +573,7 @@ module tv_loop (
   // Stream result of the head layer. A convolution reports the error flag of
   // its first pass, and the other kinds report a clean stream with their
   // first item, so no report ever waits for a later layer.
-  wire head_weights = !head_pool && !head_fc;
+  wire head_weights = !head_pool && !head_fc && !head_gru;
   wire stream_first_eop = eop_fire && head_weights && (tile == {TV_TILE_W{1'b0}});
   wire plain_first = src_fire && !head_weights && !head_started;
 
@@ -562,7 +627,7 @@ module tv_loop (
       gen_word <= {TV_ACT_ADDR_W{1'b0}};
       gen_j    <= {TV_SUBWORDS_W{1'b0}};
       gen_eop  <= 1'b0;
-    end else if (src_fire && head_pool) begin
+    end else if (src_fire && head_gen) begin
       if (gen_eop) begin
         gen_eop <= 1'b0;
       end else begin
@@ -594,15 +659,15 @@ module tv_loop (
   // Item for the address pipeline
   reg [TV_TAG_W-1:0] item_tag;
   reg [TV_LOOP_MODE_W-1:0] item_mode;
-  wire gen_first = head_gapool ? (gen_word == {TV_ACT_ADDR_W{1'b0}}) :
-      head_tpool ? gen_step_start : (gen_tap == {TV_TAPS_W{1'b0}});
+  wire gen_first = head_gru || (head_gapool ? (gen_word == {TV_ACT_ADDR_W{1'b0}}) :
+      head_tpool ? gen_step_start : (gen_tap == {TV_TAPS_W{1'b0}}));
   wire tile_zero = head_fc || head_gapool || head_tpool;
 
   always @(*) begin
     item_tag = {TV_TAG_W{1'b0}};
     item_tag[TV_TAG_EOP] = src_eop;
     item_tag[TV_TAG_TILE_LSB+:TV_TILE_W] = tile_zero ? {TV_TILE_W{1'b0}} : tile;
-    if (head_pool) begin
+    if (head_gen) begin
       item_tag[TV_TAG_FIRST] = !gen_eop && gen_first;
       item_tag[TV_TAG_LAST] = !gen_eop && gen_inner_end;
       item_tag[TV_TAG_OC_LSB+:TV_CH_IDX_W] = gen_eop ? {TV_CH_IDX_W{1'b0}} : gen_ch;
@@ -624,6 +689,8 @@ module tv_loop (
       item_mode = TV_LOOP_MODE_VECTOR;
     end else if (head_tpool) begin
       item_mode = TV_LOOP_MODE_SLOT;
+    end else if (head_gru) begin
+      item_mode = gru_mode;
     end else if (head_streaming) begin
       item_mode = TV_LOOP_MODE_LINE;
     end else if (head_gapool) begin
@@ -647,14 +714,14 @@ module tv_loop (
       .item_mode        (item_mode),
       .item_cfg         (head_cfg),
       .item_tag         (item_tag),
-      .item_chan        (head_pool ? gen_ch : wdec_term_ic),
-      .item_tap         (head_pool ? gen_tap : wdec_term_tap),
-      .item_word        (head_tpool ? walk_read : gen_word),
+      .item_chan        (head_gen ? gen_ch : wdec_term_ic),
+      .item_tap         (head_gen ? gen_tap : wdec_term_tap),
+      .item_word        (head_tpool ? walk_read : head_gru ? gru_word : gen_word),
       .item_j           (head_gapool ? gen_j : tile_j),
       .item_py          (item_py),
       .item_px          (tile_px),
-      .item_dead        (head_tpool && walk_dead),
-      .item_edge        (head_tpool && gen_ch_end),
+      .item_dead        ((head_tpool && walk_dead) || (head_gru && gru_dead)),
+      .item_edge        ((head_tpool && gen_ch_end) || head_gru),
       .sched_rd_wm_tiles(sched_rd_wm_tiles),
       .sched_rd_wm_all  (sched_rd_wm_all),
       .col_stall        (col_stall),

@@ -377,6 +377,10 @@ module tv_loop_addr (
   reg signed [TV_LOOP_LANE_W-1:0] s4_lane_low;
   reg signed [TV_LOOP_LANE_W-1:0] s4_lane_high;
 
+  // TPOOL and GRU reads come with their word, and their edge flag marks
+  // the word whose tail lanes are masked
+  wire s3_given_word = (s3_mode == TV_LOOP_MODE_SLOT) || (s3_mode == TV_LOOP_MODE_ELEMENT);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid <= 1'b0;
@@ -399,7 +403,7 @@ module tv_loop_addr (
       s4_row_base    <= s3_row_base;
       s4_col_ok      <= s3_col_ok;
       s4_word        <= s3_word;
-      s4_last_word   <= (s3_mode == TV_LOOP_MODE_SLOT) ? s3_edge : (s3_j == s3_sub_words - 1'b1);
+      s4_last_word   <= s3_given_word ? s3_edge : (s3_j == s3_sub_words - 1'b1);
       s4_dead        <= s3_dead || ((s3_mode == TV_LOOP_MODE_LINE) && !s3_live);
       s4_line_offset <= s3_line_offset;
       s4_line_base   <= s3_line_base;
@@ -483,7 +487,7 @@ module tv_loop_addr (
       loop_rd_tag <= s4_tag;
       out_eop <= s4_mode == TV_LOOP_MODE_EOP;
       out_wait_all <= (s4_mode == TV_LOOP_MODE_VECTOR) || (s4_mode == TV_LOOP_MODE_LINE) ||
-          (s4_mode == TV_LOOP_MODE_SLOT);
+          (s4_mode == TV_LOOP_MODE_SLOT) || (s4_mode == TV_LOOP_MODE_ELEMENT);
       case (s4_mode)
         TV_LOOP_MODE_TAP: begin
           loop_rd_word   <= s4_tap_word[TV_ACT_ADDR_W-1:0];
@@ -518,6 +522,13 @@ module tv_loop_addr (
           loop_rd_offset <= {TV_OFFSET_W{1'b0}};
           loop_rd_mask   <= s4_dead ? {TV_LANES{1'b1}} : s4_tail_mask;
           loop_rd_bcast  <= 1'b0;
+          out_need       <= {TV_LOOP_REL_W{1'b0}};
+        end
+        TV_LOOP_MODE_ELEMENT: begin
+          loop_rd_word   <= s4_word;
+          loop_rd_offset <= s4_chan[TV_OFFSET_W-1:0];
+          loop_rd_mask   <= s4_dead ? {TV_LANES{1'b1}} : s4_tail_mask;
+          loop_rd_bcast  <= 1'b1;
           out_need       <= {TV_LOOP_REL_W{1'b0}};
         end
         default: begin

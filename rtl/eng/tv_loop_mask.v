@@ -3,9 +3,11 @@
 // input words they read (the word set S), wait until the producer has written
 // all of them, and then read the zero flags of S for one input channel per
 // cycle. An FC layer reads the byte-zero bits of its input vector instead,
-// and a streaming convolution ANDs the ring bitmaps of its live kernel
-// columns once for all of its passes. The next mask is built while the one
-// before is offered, and a pass request only goes out with a finished mask.
+// a GRU those of its input step and then of its state word, and a streaming
+// convolution ANDs the ring bitmaps of its live kernel columns. A GRU or a
+// streaming convolution builds its masks once for all of its passes. The
+// next mask is built while the one before is offered, and a pass request only
+// goes out with a finished mask.
 module tv_loop_mask (
     clk,
     rst_n,
@@ -18,6 +20,7 @@ module tv_loop_mask (
     pass_take,
     mask_ready,
     mask_dead,
+    mask_dead_h,
     sched_mb_wm_tiles,
     sched_mb_wm_all,
     loop_zf_buf,
@@ -48,6 +51,7 @@ module tv_loop_mask (
   input wire pass_take;
   output wire mask_ready;
   output wire [TV_LOOP_DEAD_W-1:0] mask_dead;
+  output wire [TV_GRU_H_MAX-1:0] mask_dead_h;
   input wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
   input wire sched_mb_wm_all;
   output reg loop_zf_buf;
@@ -86,30 +90,40 @@ module tv_loop_mask (
   wire in_bitmap = layer_cfg[TV_LC_INBITMAP];
   wire [TV_RING_WORDS_W-1:0] step_words = layer_cfg[TV_LC_STEPWORDS+:TV_RING_WORDS_W];
   wire first_layer = layer_cfg[TV_LC_FIRST];
+  wire [TV_CH_W-1:0] out_ch = layer_cfg[TV_LC_OUTCH+:TV_CH_W];
+  wire [TV_ACT_ADDR_W-1:0] h_base = layer_cfg[TV_LC_HBASE+:TV_ACT_ADDR_W];
+  wire h_live = layer_cfg[TV_LC_HLIVE];
   wire unused_cfg = ^{
     layer_cfg[TV_LC_INBITMAP-1:TV_LC_TAPLIVE+TV_STREAM_TAPS],
     layer_cfg[TV_LC_STREAM-1:TV_LC_TAPS+TV_TAPS_W],
     layer_cfg[TV_LC_TAPS-1:TV_LC_INPW+TV_ACT_ADDR_W],
     layer_cfg[TV_LC_PITCH-1:TV_LC_SUBROWS],
     layer_cfg[TV_LC_OUTLX-1:TV_LC_OUTLY],
-    layer_cfg[TV_LC_INBUF-1:TV_LC_OUTCH]
+    layer_cfg[TV_LC_INBUF-1:TV_LC_WOFF],
+    layer_cfg[TV_LC_W8],
+    layer_cfg[TV_LC_W-1:TV_LC_GRUSPAN]
   };
 
   wire conv = (kind == TV_KIND_CONV) || (kind == TV_KIND_DWCONV) || (kind == TV_KIND_PWCONV);
   wire vector = kind == TV_KIND_FC;
+  wire gru = kind == TV_KIND_GRU;
   wire stream_bitmap = conv && streaming && in_bitmap;
-  wire needed = sched_zero_skip && ((conv && !streaming) || vector || stream_bitmap);
+  wire needed = sched_zero_skip && ((conv && !streaming) || vector || stream_bitmap || gru);
   wire [TV_CH_W-1:0] in_ch_last = in_ch - 1'b1;
   wire [TV_LOOP_GROUP_W-1:0] group_last = in_ch_last[TV_CH_IDX_W-1:TV_OFFSET_W];
   wire unused_in_ch_last = ^{in_ch_last[TV_CH_W-1:TV_CH_IDX_W], in_ch_last[TV_OFFSET_W-1:0]};
 
-  // Channels that exist in the layer
+  // Channels that exist in the layer, and hidden units of a GRU
   reg [TV_LOOP_DEAD_W-1:0] chan_below;
+  reg [TV_GRU_H_MAX-1:0] unit_below;
   integer i;
 
   always @(*) begin
     for (i = 0; i < TV_LOOP_DEAD_W; i = i + 1) begin
       chan_below[i] = i[TV_CH_W-1:0] < in_ch;
+    end
+    for (i = 0; i < TV_GRU_H_MAX; i = i + 1) begin
+      unit_below[i] = i[TV_CH_W-1:0] < out_ch;
     end
   end
 
@@ -119,8 +133,10 @@ module tv_loop_mask (
   reg [TV_LOOP_BUILD_W-1:0] state;
   reg [TV_TILE_W-1:0] built;
   reg [TV_LOOP_DEAD_W-1:0] build_mask;
+  reg [TV_GRU_H_MAX-1:0] build_mask_h;
   reg offer_ready;
   reg [TV_LOOP_DEAD_W-1:0] offer_mask;
+  reg [TV_GRU_H_MAX-1:0] offer_mask_h;
 
   assign layer_begin = layer_valid && !begun;
 
@@ -138,8 +154,9 @@ module tv_loop_mask (
   wire more_passes = built + 1'b1 != layer_passes;
   wire pass_start = (layer_begin && needed && (layer_passes != {TV_TILE_W{1'b0}})) || (hand_off && more_passes);
 
-  assign mask_ready = !needed || offer_ready;
-  assign mask_dead  = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
+  assign mask_ready  = !needed || offer_ready;
+  assign mask_dead   = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
+  assign mask_dead_h = needed ? offer_mask_h : {TV_GRU_H_MAX{1'b0}};
 
   // Output tile of the pass being built
   reg [TV_SUBWORDS_W-1:0] tile_j;
@@ -385,15 +402,20 @@ module tv_loop_mask (
     r2_chan <= r1_chan;
   end
 
-  // Byte-zero reads of the FC input vector, once its producer is done
+  // Byte-zero reads of the FC or GRU input vector, once its producer is
+  // done. A GRU then reads its state word, unless that slot lies before the
+  // stream start.
   reg vector_asked;
-  reg [TV_LOOP_GROUP_W-1:0] vector_group;
+  reg [TV_LOOP_GROUP_W:0] vector_group;
   reg [TV_LOOP_GROUP_W:0] vector_taken;
   reg [TV_LOOP_GROUP_W:0] vector_answers;
+  wire [TV_LOOP_GROUP_W:0] x_last = {1'b0, group_last};
+  wire [TV_LOOP_GROUP_W:0] vector_last = x_last + {{TV_LOOP_GROUP_W{1'b0}}, gru && h_live};
   wire vector_start = (state == TV_LOOP_BUILD_VECTOR) && !vector_asked && sched_mb_wm_all;
   wire zb_take = loop_zb_valid && act_zb_ready;
   wire vector_answer = (state == TV_LOOP_BUILD_VECTOR) && act_zb_valid && (vector_answers != vector_taken);
-  wire vector_done = vector_answer && (vector_answers[TV_LOOP_GROUP_W-1:0] == group_last);
+  wire vector_done = vector_answer && (vector_answers == vector_last);
+  wire h_answer = vector_done && gru && h_live;
 
   // Bitmap reads of the older live columns of a streaming layer, lowest
   // column first. Those slots were written in earlier hops, so the reads
@@ -454,7 +476,7 @@ module tv_loop_mask (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vector_asked   <= 1'b0;
-      vector_group   <= {TV_LOOP_GROUP_W{1'b0}};
+      vector_group   <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
       vector_taken   <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
       vector_answers <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
       loop_zb_valid  <= 1'b0;
@@ -467,7 +489,7 @@ module tv_loop_mask (
     end else begin
       if (vector_start) begin
         vector_asked  <= 1'b1;
-        vector_group  <= {TV_LOOP_GROUP_W{1'b0}};
+        vector_group  <= {(TV_LOOP_GROUP_W + 1) {1'b0}};
         loop_zb_valid <= 1'b1;
         loop_zb_buf   <= in_buf;
         loop_zb_word  <= in_base;
@@ -479,8 +501,8 @@ module tv_loop_mask (
         loop_zb_valid <= 1'b0;
       end else if (zb_take) begin
         vector_group  <= vector_group + 1'b1;
-        loop_zb_valid <= vector_group != group_last;
-        loop_zb_word  <= loop_zb_word + 1'b1;
+        loop_zb_valid <= vector_group != vector_last;
+        loop_zb_word  <= (vector_group == x_last) ? h_base : loop_zb_word + 1'b1;
       end
       if (zb_take && !bitmap_state) begin
         vector_taken <= vector_taken + 1'b1;
@@ -494,11 +516,12 @@ module tv_loop_mask (
   // Mask of the pass being built
   integer g;
 
-  // A streaming layer keeps its mask for every pass after the first
+  // A streaming convolution or a GRU keeps its mask for every pass after
+  // the first
   always @(posedge clk) begin
-    if (pass_start && stream_bitmap) begin
+    if (pass_start && (stream_bitmap || gru)) begin
       if (layer_begin) begin
-        build_mask <= chan_below;
+        build_mask <= stream_bitmap ? chan_below : {TV_LOOP_DEAD_W{1'b0}};
       end
     end else if (pass_start) begin
       build_mask <= {TV_LOOP_DEAD_W{1'b0}};
@@ -512,10 +535,20 @@ module tv_loop_mask (
       build_mask[r2_chan] <= !chan_live;
     end else if (vector_answer) begin
       for (g = 0; g < TV_LOOP_DEAD_W / TV_LANES; g = g + 1) begin
-        if (vector_answers[TV_LOOP_GROUP_W-1:0] == g[TV_LOOP_GROUP_W-1:0]) begin
+        if (vector_answers == g[TV_LOOP_GROUP_W:0]) begin
           build_mask[g*TV_LANES+:TV_LANES] <= act_zb_zero & chan_below[g*TV_LANES+:TV_LANES];
         end
       end
+    end
+  end
+
+  // Dead h elements. Before the stream start the state reads as zero, so
+  // every unit is dead.
+  always @(posedge clk) begin
+    if (pass_start && layer_begin) begin
+      build_mask_h <= h_live ? {TV_GRU_H_MAX{1'b0}} : unit_below;
+    end else if (h_answer) begin
+      build_mask_h <= act_zb_zero & unit_below;
     end
   end
 
@@ -526,6 +559,8 @@ module tv_loop_mask (
     end else if (pass_start) begin
       if (vector) begin
         state <= TV_LOOP_BUILD_VECTOR;
+      end else if (gru) begin
+        state <= layer_begin ? TV_LOOP_BUILD_VECTOR : TV_LOOP_BUILD_DONE;
       end else if (stream_bitmap) begin
         state <= layer_begin ? TV_LOOP_BUILD_BITMAP : TV_LOOP_BUILD_DONE;
       end else begin
@@ -583,7 +618,8 @@ module tv_loop_mask (
 
   always @(posedge clk) begin
     if (hand_off) begin
-      offer_mask <= build_mask;
+      offer_mask   <= build_mask;
+      offer_mask_h <= build_mask_h;
     end
   end
 

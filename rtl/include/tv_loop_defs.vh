@@ -49,7 +49,9 @@ localparam integer TV_LC_FIRST = 271;
 localparam integer TV_LC_W8 = 272;
 localparam integer TV_LC_HBASE = 273;
 localparam integer TV_LC_HLIVE = 283;
-localparam integer TV_LC_W = 284;
+localparam integer TV_LC_GRUSPAN = 284;
+localparam integer TV_LC_NXSPAN = 299;
+localparam integer TV_LC_W = 315;
 
 // Lanes valid in the last word of a sub-plane, 1..64
 localparam integer TV_LOOP_TAIL_W = 7;
@@ -62,6 +64,7 @@ localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_VECTOR = 3'd2;
 localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_EOP = 3'd3;
 localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_LINE = 3'd4;
 localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_SLOT = 3'd5;
+localparam [TV_LOOP_MODE_W-1:0] TV_LOOP_MODE_ELEMENT = 3'd6;
 
 // Streaming segment lines: bytes of one segment (IN_CH x R0), log2 of R0 / 5
 // and the byte address, kept modulo 2^16 because only its word bits 15:6 and
@@ -95,6 +98,13 @@ localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_FLUSH = 3'd3;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_VECTOR = 3'd4;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_DONE = 3'd5;
 localparam [TV_LOOP_BUILD_W-1:0] TV_LOOP_BUILD_BITMAP = 3'd6;
+
+// GRU layers: gate passes sent to tv_wdec (R, Z, NH, NX), the byte span
+// of one gate's blocks, E (I + H), and the offset of the NX blocks,
+// E (2 (I + H) + H)
+localparam integer TV_LOOP_GRU_PASSES = 4;
+localparam integer TV_LOOP_SPAN_W = 15;
+localparam integer TV_LOOP_NX_SPAN_W = 16;
 
 // Bitmap reads of a streaming mask in flight, at most TV_STREAM_TAPS - 1
 localparam integer TV_LOOP_BITMAP_N_W = 3;

@@ -183,6 +183,9 @@ module tv_top (
   wire                                    sched_lcfg_in_bitmap;
   wire [             TV_RING_WORDS_W-1:0] sched_lcfg_step_words;
   wire                                    sched_lcfg_first;
+  wire                                    sched_lcfg_w8;
+  wire [               TV_ACT_ADDR_W-1:0] sched_lcfg_h_base;
+  wire                                    sched_lcfg_h_live;
   wire                                    sched_lcfg_out_bitmap;
   wire                                    sched_copy_zero;
   wire                                    sched_det_warm;
@@ -219,6 +222,9 @@ module tv_top (
   wire [                    TV_TAG_W-1:0] loop_rd_tag;
   wire [          (1 << TV_CH_IDX_W)-1:0] loop_pass_dead;
   wire                                    loop_pass_first;
+  wire                                    loop_pass_w8;
+  wire [                  TV_GRU_H_W-1:0] loop_pass_h_ch;
+  wire [                TV_GRU_H_MAX-1:0] loop_pass_dead_h;
   wire                                    loop_mb_layer_next;
   wire                                    loop_zf_buf;
   wire [               TV_ACT_ADDR_W-1:0] loop_zf_word;
@@ -245,6 +251,7 @@ module tv_top (
   wire [                    TV_LANES-1:0] wdec_term_lane_neg;
   wire [    TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
   wire                                    wdec_term_err;
+  wire                                    wdec_term_h;
   wire                                    wdec_drop_valid;
   wire [             TV_DROP_COUNT_W-1:0] wdec_drop_count;
 
@@ -576,6 +583,9 @@ module tv_top (
       .sched_lcfg_step_words     (sched_lcfg_step_words),
       .sched_lcfg_first          (sched_lcfg_first),
       .sched_lcfg_out_bitmap     (sched_lcfg_out_bitmap),
+      .sched_lcfg_w8             (sched_lcfg_w8),
+      .sched_lcfg_h_base         (sched_lcfg_h_base),
+      .sched_lcfg_h_live         (sched_lcfg_h_live),
       .sched_copy_zero           (sched_copy_zero),
       .loop_layer_next           (loop_layer_next),
       .loop_stream_done          (loop_stream_done),
@@ -646,6 +656,9 @@ module tv_top (
       .sched_lcfg_in_bitmap      (sched_lcfg_in_bitmap),
       .sched_lcfg_step_words     (sched_lcfg_step_words),
       .sched_lcfg_first          (sched_lcfg_first),
+      .sched_lcfg_w8             (sched_lcfg_w8),
+      .sched_lcfg_h_base         (sched_lcfg_h_base),
+      .sched_lcfg_h_live         (sched_lcfg_h_live),
       .sched_copy_zero           (sched_copy_zero),
       .post_step_zero            (post_step_zero),
       .sched_rd_wm_tiles         (sched_rd_wm_tiles),
@@ -674,6 +687,9 @@ module tv_top (
       .loop_pass_out_ch          (loop_pass_out_ch),
       .loop_pass_dead            (loop_pass_dead),
       .loop_pass_first           (loop_pass_first),
+      .loop_pass_w8              (loop_pass_w8),
+      .loop_pass_h_ch            (loop_pass_h_ch),
+      .loop_pass_dead_h          (loop_pass_dead_h),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
@@ -689,6 +705,7 @@ module tv_top (
       .wdec_term_lane_nz         (wdec_term_lane_nz),
       .wdec_term_lane_neg        (wdec_term_lane_neg),
       .wdec_term_lane_shift      (wdec_term_lane_shift),
+      .wdec_term_h               (wdec_term_h),
       .wdec_term_err             (wdec_term_err),
       .col_stall                 (col_stall),
       .loop_rd_valid             (loop_rd_valid),
@@ -714,6 +731,9 @@ module tv_top (
       .loop_pass_out_ch    (loop_pass_out_ch),
       .loop_pass_dead      (loop_pass_dead),
       .loop_pass_first     (loop_pass_first),
+      .loop_pass_w8        (loop_pass_w8),
+      .loop_pass_h_ch      (loop_pass_h_ch),
+      .loop_pass_dead_h    (loop_pass_dead_h),
       .wdec_slot_req       (wdec_slot_req),
       .wdec_slot_addr      (wdec_slot_addr),
       .dma_slot_gnt        (dma_rd_gnt[TV_SLOT_RD_WDEC]),
@@ -734,6 +754,7 @@ module tv_top (
       .wdec_term_lane_nz   (wdec_term_lane_nz),
       .wdec_term_lane_neg  (wdec_term_lane_neg),
       .wdec_term_lane_shift(wdec_term_lane_shift),
+      .wdec_term_h         (wdec_term_h),
       .wdec_term_err       (wdec_term_err),
       .wdec_drop_valid     (wdec_drop_valid),
       .wdec_drop_count     (wdec_drop_count)

@@ -14,9 +14,12 @@
 
 namespace {
 
-enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, AVGPOOL = 3, GAPOOL = 4, FC = 5, TPOOL = 6 };
-const int KINDS = 7;
-const char* kind_name[] = {"conv", "dw", "pw", "avgpool", "gapool", "fc", "tpool"};
+enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, AVGPOOL = 3, GAPOOL = 4, FC = 5, TPOOL = 6, GRU = 7 };
+const int KINDS = 8;
+const char* kind_name[] = {"conv", "dw", "pw", "avgpool", "gapool", "fc", "tpool", "gru"};
+
+// GRU passes as the tag's tile field numbers them
+enum GruPass { STATE = 0, PASS_R = 1, PASS_Z = 2, PASS_NH = 3, PASS_NX = 4 };
 
 std::mt19937_64 rng(2026);
 int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
@@ -36,6 +39,12 @@ bool ring_chance(double p) { return std::uniform_real_distribution<double>(0, 1)
 std::mt19937_64 bitmap_rng(8086);
 int bitmap_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(bitmap_rng); }
 bool bitmap_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(bitmap_rng) < p; }
+
+// GRU and INT8 dense layers, and the noise on their config and term fields
+// in every other layer, draw from a fifth one
+std::mt19937_64 gru_rng(1999);
+int gru_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(gru_rng); }
+bool gru_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(gru_rng) < p; }
 
 struct Layer {
   Kind kind;
@@ -64,13 +73,18 @@ struct Layer {
   // zero byte per element of a vector, and how it was drawn
   int zero_mode = 0;
   std::vector<uint8_t> zero;
-  int passes() const { return conv() ? out_pw : kind == FC ? 1 : 0; }
+  // INT8 dense weights, and a GRU's state word with its zero bytes
+  bool w8 = false, h_live = false;
+  int h_base = 0;
+  std::vector<uint8_t> h_zero;
+  int passes() const { return conv() ? out_pw : kind == FC ? 1 : kind == GRU ? 4 : 0; }
 };
 
 struct Item {
   // What the reference expects for one read
   int layer;
   bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
+  bool state = false, h = false;  // GRU state term, and an h element
   int shift = 0, oc = 0, ic = 0, tap = 0, empty = 0, tile = 0, word = 0;
   uint64_t lane_nz = 0, lane_neg = 0, lane_shift[3] = {0, 0, 0};
 };
@@ -213,6 +227,74 @@ Layer random_stream_layer() {
   return L;
 }
 
+// A GRU layer of a streaming model: I inputs from the newest vector step, H
+// units, and its state in word h_base, which holds a step of the current
+// stream when h_live is set. Its ring and kernel fields carry noise, which
+// tv_loop must ignore.
+Layer random_gru_layer() {
+  Layer L{};
+  L.stream = true;
+  L.kind = GRU;
+  L.ly0 = gru_rnd(0, 3);
+  L.rows = 40 >> L.ly0;
+  L.pitch_log2 = 6;
+  L.pitch = 64;
+  L.sub_bytes = L.rows * 64;
+  L.sub_words = L.rows;
+  L.kh = L.kw = 1;
+  L.in_vector = true;
+  L.in_ch = gru_chance(0.2) ? (gru_chance(0.5) ? 1 : 256) : gru_rnd(1, 256);
+  L.out_ch = gru_chance(0.3) ? (gru_chance(0.5) ? 32 : 64) : gru_rnd(1, 64);
+  if (gru_chance(0.1)) L.out_ch = gru_chance(0.5) ? 1 : 33;
+  L.in_pw = (L.in_ch + 63) / 64;
+  L.out_pw = 1;
+  L.w_offset = 32 * gru_rnd(1, 1000);
+  L.w_bytes = gru_rnd(0, 65535);
+  L.in_buf = gru_rnd(0, 1);
+  L.in_base = gru_rnd(0, 767);
+  L.h_base = gru_rnd(0, 767);
+  L.h_live = gru_chance(0.6);
+  L.w8 = true;
+  for (int k = 0; k < 5; k++) L.tap_base[k] = gru_rnd(0, 767);
+  L.tap_live = gru_rnd(0, 31);
+  L.ring_depth = gru_rnd(2, 64);
+  L.ring_words = gru_rnd(1, 255);
+  L.ring_slot = gru_rnd(0, L.ring_depth - 1);
+  L.ring_steps = gru_rnd(0, L.ring_depth);
+  L.ring_top = gru_rnd(0, 767);
+  L.tpool_n = gru_rnd(1, 64);
+  L.in_bitmap = gru_chance(0.5);
+  L.step_words = gru_rnd(0, 255);
+  return L;
+}
+
+// A fully connected layer with INT8 dense weights, in a full-recompute or a
+// streaming model
+Layer random_w8_fc() {
+  Layer L{};
+  L.kind = FC;
+  L.stream = gru_chance(0.5);
+  L.ly0 = gru_rnd(0, 3);
+  L.lx0 = L.stream ? 0 : gru_rnd(0, 3 - L.ly0);
+  L.rows = 40 >> L.ly0;
+  L.pitch_log2 = 6 - L.lx0;
+  L.pitch = 1 << L.pitch_log2;
+  L.sub_bytes = L.rows * L.pitch;
+  L.sub_words = (L.sub_bytes + 63) / 64;
+  L.kh = L.kw = 1;
+  L.in_vector = true;
+  L.in_ch = gru_rnd(1, 256);
+  L.out_ch = gru_rnd(1, 256);
+  L.in_pw = (L.in_ch + 63) / 64;
+  L.out_pw = (L.out_ch + 63) / 64;
+  L.w_offset = 32 * gru_rnd(1, 1000);
+  L.w_bytes = gru_rnd(0, 65535);
+  L.in_buf = gru_rnd(0, 1);
+  L.in_base = gru_rnd(0, 767);
+  L.w8 = true;
+  return L;
+}
+
 int floor_div(int a, int b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
 int mod_pos(int a, int b) { return ((a % b) + b) % b; }
 
@@ -314,6 +396,7 @@ struct Bench {
     // Skipping: the pass's word set and its expected mask
     std::vector<uint8_t> words;
     std::bitset<256> dead;
+    std::bitset<64> dead_h;
   };
   std::deque<Pass> pass_plan;
   std::deque<Pass> pass_open;
@@ -358,6 +441,9 @@ struct Bench {
        stream_late_reads = 0, plain_stream = 0;
   long masks = 0, masks_live = 0, masks_all_dead = 0, masks_empty_set = 0, masks_top_word = 0, vector_all_dead = 0;
   long flag_reads = 0, flag_waits = 0, zb_reads = 0;
+  bool zb_refused = false;
+  long gru_rise_checks = 0;
+  long gru_masks = 0, gru_masks_x_dead = 0, gru_masks_h_dead = 0, gru_masks_h_all = 0, gru_zb_reads = 0;
   // Builder time of the masks whose request was taken as soon as it rose
   long mask_gaps = 0, mask_gap_over = 0, rise_cycle = -1, prev_rise = -1;
   double mask_gap_sum = 0, mask_bound_sum = 0;
@@ -369,7 +455,7 @@ struct Bench {
 
   bool mask_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(mask_rng) < p; }
   bool masked(const Layer& L) const {
-    return skip && ((L.conv() && (!L.stream || L.in_bitmap)) || L.kind == FC);
+    return skip && ((L.conv() && (!L.stream || L.in_bitmap)) || L.kind == FC || L.kind == GRU);
   }
   bool stream_masked(const Layer& L) const { return masked(L) && L.stream && L.conv(); }
 
@@ -406,7 +492,7 @@ struct Bench {
   // bytes past IN_CH at zero as tv_post writes them
   void draw_zero_map(Layer& L) {
     if (nothing_dead) L.zero_mode = 0;
-    bool vector = L.kind == FC;
+    bool vector = L.kind == FC || L.kind == GRU;
     int n = vector ? (L.in_ch + 63) / 64 * 64 : L.in_ch * L.in_pw;
     L.zero.assign(n, 0);
     double word_p = L.zero_mode == 2 ? 0.5 : 0.85;
@@ -418,6 +504,11 @@ struct Bench {
     if (L.zero_mode == 2 && !vector)
       for (int c = 0; c < L.in_ch; c++)
         if (mask_chance(0.4)) std::fill(L.zero.begin() + c * L.in_pw, L.zero.begin() + (c + 1) * L.in_pw, 1);
+    // The state word holds H bytes, and tv_post zeroes the bytes past H
+    L.h_zero.assign(64, 0);
+    if (L.kind != GRU) return;
+    for (int u = 0; u < 64; u++)
+      L.h_zero[u] = u >= L.out_ch || L.zero_mode == 1 || (L.zero_mode >= 2 && mask_chance(word_p));
   }
 
   void plan_mask(const Layer& L, Pass& p) {
@@ -437,6 +528,15 @@ struct Bench {
     }
     if (L.kind == FC) {
       for (int i = 0; i < L.in_ch; i++) p.dead[i] = L.zero[i];
+      return;
+    }
+    if (L.kind == GRU) {
+      // x elements in R, Z and NX, h elements in R, Z and NH, and every h
+      // element dead before the stream start
+      if (p.tile != PASS_NH)
+        for (int i = 0; i < L.in_ch; i++) p.dead[i] = L.zero[i];
+      if (p.tile != PASS_NX)
+        for (int u = 0; u < L.out_ch; u++) p.dead_h[u] = !L.h_live || L.h_zero[u];
       return;
     }
     p.words = word_set(L, p.tile);
@@ -507,7 +607,7 @@ struct Bench {
     int layer = mb_pulses - 1;
     if (layer < 0 || word > 767) return false;
     const Layer& L = layers[layer];
-    if (!masked(L) || L.kind == FC || stream_masked(L) || buf != L.in_buf) return false;
+    if (!masked(L) || L.kind == FC || L.kind == GRU || stream_masked(L) || buf != L.in_buf) return false;
     int rel = (word - L.in_base + 1024) % 1024;
     if (rel >= L.in_ch * L.in_pw) return false;
     c = rel / L.in_pw;
@@ -589,8 +689,31 @@ struct Bench {
       zb_group++;
     } else if (dut->loop_zb_valid && dut->act_zb_ready) {
       zb_reads++;
-      if (!L || !masked(*L) || L->kind != FC) {
-        fail("byte-zero read outside a masked FC layer");
+      if (!L || !masked(*L) || (L->kind != FC && L->kind != GRU)) {
+        fail("byte-zero read outside a masked FC or GRU layer");
+      } else if (L->kind == GRU) {
+        // The x words of the input step, then the state word when it holds
+        // a step of the stream
+        int n = L->in_pw + L->h_live;
+        bool h = zb_group == L->in_pw;
+        int want = h ? L->h_base : (L->in_base + zb_group) % 1024;
+        if (!mb_all) fail("GRU byte-zero read before the producer finished");
+        if (zb_group >= n) {
+          snprintf(msg, sizeof msg, "GRU layer %d: byte-zero read %d of %d", layer, zb_group, n);
+          fail(msg);
+        } else if ((int)dut->loop_zb_word != want || dut->loop_zb_buf != L->in_buf) {
+          snprintf(msg, sizeof msg, "GRU layer %d: byte-zero read %d at buffer %d word %d, expected %d word %d",
+                   layer, zb_group, dut->loop_zb_buf, dut->loop_zb_word, L->in_buf, want);
+          fail(msg);
+        }
+        uint64_t zero = 0;
+        for (int j = 0; j < 64; j++) {
+          int k = 64 * zb_group + j;
+          if (h ? L->h_zero[j] : (k < (int)L->zero.size() && L->zero[k])) zero |= 1ull << j;
+        }
+        zb_due.push_back({cycle + 3, zero, std::bitset<256>(mask_rng())});
+        gru_zb_reads++;
+        zb_group++;
       } else {
         int want = (L->in_base + zb_group) % 1024;
         if (!mb_all) fail("byte-zero read before the producer finished");
@@ -606,10 +729,12 @@ struct Bench {
         zb_group++;
       }
     }
+    if (dut->loop_zb_valid && !dut->act_zb_ready) zb_refused = true;
     if (dut->loop_mb_layer_next) {
       int k = mb_pulses++;
       mb_taken = 0;
       zb_group = 0;
+      zb_refused = false;
       if (k >= (int)next_cfg) {
         snprintf(msg, sizeof msg, "loop_mb_layer_next %d with %zu layers accepted", k, next_cfg);
         fail(msg);
@@ -631,7 +756,7 @@ struct Bench {
       fail(msg);
     }
     mb_taken++;
-    if (dut->loop_pass_first != (p.tile == 0)) {
+    if (dut->loop_pass_first != (p.tile == (L.kind == GRU ? PASS_R : 0))) {
       snprintf(msg, sizeof msg, "layer %d (%s) tile %d: loop_pass_first %d", p.layer, kind_name[L.kind], p.tile,
                dut->loop_pass_first);
       fail(msg);
@@ -645,8 +770,39 @@ struct Bench {
                kind_name[L.kind], p.tile, k, (int)got[k], (int)want[k], want.count(), L.in_ch);
       fail(msg);
     }
+    std::bitset<64> got_h, want_h = masked(L) ? p.dead_h : std::bitset<64>();
+    for (int k = 0; k < 64; k++) got_h[k] = (dut->loop_pass_dead_h >> k) & 1;
+    if (got_h != want_h) {
+      snprintf(msg, sizeof msg, "layer %d (%s) pass %d: dead h elements %016llx, expected %016llx", p.layer,
+               kind_name[L.kind], p.tile, (unsigned long long)got_h.to_ullong(),
+               (unsigned long long)want_h.to_ullong());
+      fail(msg);
+    }
     if (skip && L.stream && L.conv() && !L.in_bitmap) plain_stream++;
     if (!masked(L)) return;
+    if (L.kind == GRU) {
+      gru_masks++;
+      if (want.any()) gru_masks_x_dead++;
+      if (want_h.any()) gru_masks_h_dead++;
+      if (p.tile != PASS_NX && (int)want_h.count() == L.out_ch) gru_masks_h_all++;
+      if (p.tile == PASS_R && zb_group != L.in_pw + L.h_live) {
+        snprintf(msg, sizeof msg, "GRU layer %d: %d byte-zero reads before its first request, expected %d", p.layer,
+                 zb_group, L.in_pw + L.h_live);
+        fail(msg);
+      }
+      // With every byte-zero read taken at once, R rises ceil(I / 64) +
+      // h_live + 5 cycles after the barrier opens
+      if (p.tile == PASS_R && !zb_refused) {
+        long due = mb_open + L.in_pw + L.h_live + 5;
+        if (mb_open < 0 || rise_cycle != due) {
+          snprintf(msg, sizeof msg, "GRU layer %d: R request rose at cycle %ld, expected %ld", p.layer, rise_cycle,
+                   due);
+          fail(msg);
+        }
+        gru_rise_checks++;
+      }
+      return;
+    }
     if (stream_masked(L)) {
       check_stream_mask(L, p, want);
       return;
@@ -700,6 +856,38 @@ struct Bench {
     stream_wait_sum += rise_cycle - mb_open;
   }
 
+  // Request fields. A GRU gate pass starts at its own block of the dense
+  // area and counts x elements and h elements apart.
+  void check_pass_fields(const Layer& L, const Pass& p) {
+    int in_ch = L.in_ch, h_ch = 0;
+    long offset = L.w_offset;
+    bool w8 = L.kind == FC && L.w8;
+    if (L.kind == GRU) {
+      int e = L.out_ch > 32 ? 64 : 32, n = L.in_ch + L.out_ch;
+      w8 = true;
+      h_ch = p.tile == PASS_NX ? 0 : L.out_ch;
+      if (p.tile == PASS_NH) in_ch = 0;
+      if (p.tile == PASS_Z) offset += e * n;
+      if (p.tile == PASS_NH) offset += 2 * e * n;
+      if (p.tile == PASS_NX) offset += e * (2 * n + L.out_ch);
+      gru_requests[p.tile - PASS_R]++;
+    }
+    offset &= 0xffff;
+    if (dut->loop_pass_kind != L.kind || dut->loop_pass_w_offset != offset || dut->loop_pass_w_bytes != L.w_bytes ||
+        dut->loop_pass_taps != L.taps() || dut->loop_pass_in_ch != in_ch || dut->loop_pass_out_ch != L.out_ch ||
+        dut->loop_pass_w8 != w8 || dut->loop_pass_h_ch != h_ch) {
+      char msg[300];
+      snprintf(msg, sizeof msg,
+               "layer %d (%s) pass %d request: kind %d offset %d in %d out %d h %d w8 %d, expected %d %ld %d %d %d %d",
+               p.layer, kind_name[L.kind], p.tile, dut->loop_pass_kind, dut->loop_pass_w_offset,
+               dut->loop_pass_in_ch, dut->loop_pass_out_ch, dut->loop_pass_h_ch, dut->loop_pass_w8, L.kind, offset,
+               in_ch, L.out_ch, h_ch, w8);
+      fail(msg);
+    }
+    if (L.kind == FC && L.w8) w8_requests++;
+  }
+  long gru_requests[4] = {0, 0, 0, 0}, w8_requests = 0;
+
   void fail(const char* what) {
     if (errors < 12) printf("cycle %ld: %s\n", cycle, what);
     errors++;
@@ -745,10 +933,65 @@ struct Bench {
   void build() {
     first_eop_cycle.assign(layers.size(), -1);
     tokens_taken.assign(layers.size(), 0);
+    first_read.assign(layers.size(), -1);
+    gate_read.assign(layers.size(), -1);
+    last_read.assign(layers.size(), -1);
+    read_count.assign(layers.size(), 0);
     for (size_t li = 0; li < layers.size(); li++) {
       Layer& L = layers[li];
       L.stream_err = L.conv() && stream_chance();
       if (masked(L) && !stream_masked(L)) draw_zero_map(L);
+      if (L.kind == GRU) {
+        // The state term and its end token come from tv_loop itself, then
+        // the four gate passes from tv_wdec, four term cycles per element
+        Item st;
+        st.layer = (int)li;
+        st.state = st.first = st.last = true;
+        st.tile = STATE;
+        expect.push_back(st);
+        Item se;
+        se.layer = (int)li;
+        se.eop = true;
+        se.tile = STATE;
+        expect.push_back(se);
+        for (int k = PASS_R; k <= PASS_NX; k++) {
+          Pass p{(int)li, k, {}};
+          int n = rnd(1, 3);
+          for (int e = 0; e < n; e++) {
+            bool h = k == PASS_NH || (k != PASS_NX && chance(0.4));
+            int ic = h ? rnd(0, L.out_ch - 1) : rnd(0, L.in_ch - 1);
+            for (int c = 0; c < 4; c++) {
+              Item it;
+              it.layer = (int)li;
+              it.tile = k;
+              it.dense = true;
+              it.h = h;
+              it.ic = ic;
+              it.first = e == 0 && c == 0;
+              it.last = e == n - 1 && c == 3;
+              it.empty = rnd(0, 300);
+              it.err = stream_chance();
+              it.lane_nz = rng();
+              it.lane_neg = rng();
+              uint64_t low = rng();
+              uint64_t high = rng();
+              set_lane_shifts(it, low, high);
+              p.terms.push_back(it);
+            }
+          }
+          Item e;
+          e.layer = (int)li;
+          e.eop = true;
+          e.tile = k;
+          e.empty = rnd(0, 256);
+          e.err = stream_chance();
+          p.terms.push_back(e);
+          for (auto& it : p.terms) expect.push_back(it);
+          if (masked(L)) plan_mask(L, p);
+          pass_plan.push_back(p);
+        }
+        continue;
+      }
       if (L.conv() || L.kind == FC) {
         for (int t = 0; t < L.passes(); t++) {
           Pass p{(int)li, t, {}};
@@ -847,6 +1090,11 @@ struct Bench {
     }
   }
 
+  // Read cycles of each layer, for the gap checks of GRU and INT8 layers
+  std::vector<long> first_read, gate_read, last_read;
+  std::vector<int> read_count;
+  long gru_reads = 0, gru_h_reads = 0, gru_h_masked = 0, gru_state_masked = 0;
+
   int lcfg_gap = 0;
 
   // The config bus drops for a cycle or more after every transfer
@@ -899,6 +1147,11 @@ struct Bench {
     dut->sched_lcfg_in_bitmap = L.in_bitmap;
     dut->sched_lcfg_step_words = L.step_words;
     dut->sched_lcfg_first = L.first;
+    // Layers other than GRU and INT8 FC get noise on the new fields
+    bool own = L.kind == GRU || L.kind == FC;
+    dut->sched_lcfg_w8 = own ? L.w8 : gru_chance(0.5);
+    dut->sched_lcfg_h_base = L.kind == GRU ? L.h_base : gru_rnd(0, 1023);
+    dut->sched_lcfg_h_live = L.kind == GRU ? L.h_live : gru_chance(0.5);
   }
 
   void drive_term() {
@@ -917,6 +1170,7 @@ struct Bench {
     dut->wdec_term_tap = it.tap;
     dut->wdec_term_empty = it.empty;
     dut->wdec_term_dense = it.dense;
+    dut->wdec_term_h = layers[pass_open.front().layer].kind == GRU ? it.h : gru_chance(0.5);
     dut->wdec_term_lane_nz = it.lane_nz;
     dut->wdec_term_lane_neg = it.lane_neg;
     for (int k = 0; k < 6; k++) dut->wdec_term_lane_shift[k] = (uint32_t)(it.lane_shift[k / 2] >> (32 * (k % 2)));
@@ -962,6 +1216,10 @@ struct Bench {
     Item it = expect.front();
     expect.pop_front();
     const Layer& L = layers[it.layer];
+    if (first_read[it.layer] < 0) first_read[it.layer] = cycle;
+    if (L.kind == GRU && it.tile == PASS_R && gate_read[it.layer] < 0) gate_read[it.layer] = cycle;
+    last_read[it.layer] = cycle;
+    read_count[it.layer]++;
     const uint32_t* tag = dut->loop_rd_tag.data();
     char msg[300];
     auto bad = [&](const char* field, long got, long want) {
@@ -998,6 +1256,25 @@ struct Bench {
     // Words count modulo 1024, so byte addresses compare modulo 2^16
     long word = dut->loop_rd_word;
     long byte = word * 64 + dut->loop_rd_offset;
+    if (L.kind == GRU) {
+      // Lanes are units, so lanes from H up are masked, and the state word
+      // reads as zero before the stream start
+      uint64_t above = L.out_ch == 64 ? 0 : ~0ull << L.out_ch;
+      bool h = it.state || it.h;
+      long want_word = h ? L.h_base : (L.in_base + it.ic / 64) % 1024;
+      long want_offset = it.state ? 0 : h ? it.ic : it.ic % 64;
+      uint64_t want_mask = h && !L.h_live ? ~0ull : above;
+      if (word != want_word) bad("gru word", word, want_word);
+      if (dut->loop_rd_offset != want_offset) bad("gru offset", dut->loop_rd_offset, want_offset);
+      if (dut->loop_rd_bcast != !it.state) bad("gru bcast", dut->loop_rd_bcast, !it.state);
+      if (dut->loop_rd_mask != want_mask) bad("gru mask", 0, 1);
+      if (!wm_all) bad("gru read before the producer finished", 0, 1);
+      gru_reads++;
+      if (it.h) gru_h_reads++;
+      if (it.h && !L.h_live) gru_h_masked++;
+      if (it.state && !L.h_live) gru_state_masked++;
+      return;
+    }
     if (L.kind == FC) {
       long want = ((long)L.in_base * 64 + it.ic) & 0xffff;
       if (!dut->loop_rd_bcast || dut->loop_rd_mask != 0) bad("fc bcast/mask", dut->loop_rd_bcast, 1);
@@ -1056,8 +1333,8 @@ struct Bench {
                kind_name[L.kind], cycle, first_eop_cycle[k]);
       fail(msg);
     }
-    if (L.kind == FC && first_eop_cycle[k] >= 0 && first_eop_cycle[k] < cycle - 1) {
-      snprintf(msg, sizeof msg, "layer %d (fc) stream report after its end token", k);
+    if ((L.kind == FC || L.kind == GRU) && first_eop_cycle[k] >= 0 && first_eop_cycle[k] < cycle - 1) {
+      snprintf(msg, sizeof msg, "layer %d (%s) stream report after its end token", k, kind_name[L.kind]);
       fail(msg);
     }
   }
@@ -1134,11 +1411,7 @@ struct Bench {
         pass_plan.pop_front();
         const Layer& L = layers[p.layer];
         check_mask(p);
-        if (dut->loop_pass_kind != L.kind || dut->loop_pass_w_offset != L.w_offset ||
-            dut->loop_pass_w_bytes != L.w_bytes ||
-            dut->loop_pass_taps != L.taps() || dut->loop_pass_in_ch != L.in_ch ||
-            dut->loop_pass_out_ch != L.out_ch)
-          fail("pass request fields");
+        check_pass_fields(L, p);
         pass_open.push_back(p);
       }
     }
@@ -1500,7 +1773,7 @@ int main(int argc, char** argv) {
   b.term_p = 0.9;
   auto mask_layer = [&](Layer L) {
     static const int modes[] = {0, 1, 2, 2, 3, 3};
-    if (L.kind == FC) {
+    if (L.kind == FC || L.kind == GRU) {
       L.in_base = b.mask_rng() % (769 - (L.in_ch + 63) / 64);
     } else if (!L.stream) {
       L.in_base = b.mask_rng() % (769 - L.in_ch * L.in_pw);
@@ -1655,6 +1928,76 @@ int main(int argc, char** argv) {
            b.mask_gap_sum / std::max(1L, b.mask_gaps), b.mask_bound_sum / std::max(1L, b.mask_gaps));
     if (!b.mask_gaps || b.mask_gap_over) {
       printf("%ld masks took longer than KH * KW + IN_CH + 8 cycles\n", b.mask_gap_over);
+      b.errors++;
+    }
+  }
+
+  // GRU and INT8 dense layers among random layers of every other kind,
+  // with skipping off and on, at random and at full rate
+  {
+    auto gru_batch = [&](bool masks) {
+      std::vector<Layer> batch;
+      for (int k = 0; k < 40; k++) batch.push_back(random_layer());
+      add_streaming(batch, 20);
+      for (int k = 0; k < 60; k++) {
+        Layer L = gru_chance(0.7) ? random_gru_layer() : random_w8_fc();
+        batch.insert(batch.begin() + gru_rnd(0, (int)batch.size()), L);
+      }
+      if (masks)
+        for (auto& L : batch) L = mask_layer(L);
+      return batch;
+    };
+    auto timing = [&](bool full) {
+      b.full_rate = full;
+      b.stall_p = full ? 0.0 : 0.1;
+      b.ready_p = full ? 1.0 : 0.85;
+      b.term_p = full ? 1.0 : 0.9;
+    };
+    // At full rate the reads of an INT8 FC layer, and those of a GRU layer
+    // from its first R term on, follow each other with no gap
+    auto gaps = [&](const char* run, bool from_gate) {
+      int layers = 0, gapped = 0;
+      long worst = 0;
+      for (size_t k = 0; k < b.layers.size(); k++) {
+        const Layer& L = b.layers[k];
+        if (L.kind != GRU && !(L.kind == FC && L.w8)) continue;
+        long start = L.kind == GRU && from_gate ? b.gate_read[k] : b.first_read[k];
+        long reads = b.read_count[k] - (L.kind == GRU && from_gate ? 2 : 0);
+        long extra = b.last_read[k] - start + 1 - reads;
+        layers++;
+        worst = std::max(worst, extra);
+        if (extra != 0) gapped++;
+      }
+      printf("%s: %d GRU and INT8 FC layers, %d with a gap in their reads (worst %ld cycles)\n", run, layers, gapped,
+             worst);
+      if (gapped || !layers) b.errors++;
+    };
+    b.nothing_dead = false;
+    b.replay_gaps = false;
+    b.skip = false;
+    timing(false);
+    run_batch(gru_batch(false), "gru, skipping off");
+    timing(true);
+    run_batch(gru_batch(false), "gru full rate, skipping off");
+    gaps("gru full rate, skipping off", false);
+    b.skip = true;
+    timing(false);
+    run_batch(gru_batch(true), "gru, skipping on");
+    timing(true);
+    run_batch(gru_batch(true), "gru full rate, skipping on");
+    gaps("gru full rate, skipping on", true);
+    printf("gru: %ld/%ld/%ld/%ld requests R/Z/NH/NX, %ld INT8 FC requests, %ld GRU reads, %ld h reads, %ld of them "
+           "before the stream start, %ld state reads before the start\n",
+           b.gru_requests[0], b.gru_requests[1], b.gru_requests[2], b.gru_requests[3], b.w8_requests, b.gru_reads,
+           b.gru_h_reads, b.gru_h_masked, b.gru_state_masked);
+    printf("gru: %ld masked requests, %ld with a dead x element, %ld with a dead h element, %ld with every h "
+           "element dead, %ld byte-zero reads\n",
+           b.gru_masks, b.gru_masks_x_dead, b.gru_masks_h_dead, b.gru_masks_h_all, b.gru_zb_reads);
+    printf("gru: %ld R requests timed against the barrier\n", b.gru_rise_checks);
+    if (!b.gru_requests[0] || b.gru_requests[0] != b.gru_requests[3] || !b.w8_requests || !b.gru_h_masked ||
+        !b.gru_state_masked || !b.gru_masks_x_dead || !b.gru_masks_h_dead || !b.gru_masks_h_all ||
+        !b.gru_zb_reads || !b.gru_rise_checks) {
+      printf("gru runs missed a corner\n");
       b.errors++;
     }
   }
