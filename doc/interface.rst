@@ -1812,7 +1812,10 @@ A GRU layer must also meet the following rules, and a violation raises
 * The input is a vector step, so the GRU is not layer 0.
 * The GRU is not the last layer.
 * Its output ring, the input ring of the next layer, has R of at least 2
-  and lies in the buffer of the GRU's own input ring.
+  and lies in the buffer of the GRU's own input ring. These fields belong
+  to the next layer's descriptor, so this rule is checked with that layer,
+  like the buffer rule of `Streaming layer rules`_, and the GRU itself has
+  run when it fails.
 * ``W_OFFSET`` is a multiple of 32 and ``W_BYTES`` is at least 3 (I + H) E.
   The dense area and the 4 H parameter records lie inside the image, before
   the trailer.
