@@ -354,7 +354,7 @@ Each error sets its bit in ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``.
    * - 10
      - ``STREAM_BAD``
      - A convolution's weight stream ends before its pass does, or places a
-       weight past the last filter (see `Stream errors`_). The model stops
+       weight past the last filter (see `Stream errors <stream error rule_>`_). The model stops
        after that layer for this hop and the other model still runs.
 
 Descriptors
@@ -492,7 +492,7 @@ due, then runs model 0 and then model 1, each if it is bound. Each model starts
 with a copy of its channel's feature map into the activation buffer, then runs
 its layers in order, and ends with a detection decision. A model that breaks
 a header or layer rule runs no layer, and a model with a stream error stops after the
-failing layer (see `Stream errors`_). Neither makes a decision in that hop.
+failing layer (see `Stream errors <stream error rule_>`_). Neither makes a decision in that hop.
 The hop ends when every bound model has finished or stopped.
 
 A frame-ready that arrives while a hop runs is an overrun. It is counted in
@@ -527,7 +527,7 @@ Header
    * - 6
      - [3:0] ``LY0``, [7:4] ``LX0``: the input level of the model, each 0 to 3.
    * - 7
-     - [0] ``STREAM``: 1 for a streaming model (see `Streaming models`_),
+     - [0] ``STREAM``: 1 for a streaming model (see `Streaming models <streaming model rule_>`_),
        0 for a full-recompute model.
    * - 8 to 9
      - ``IMAGE_BYTES``, the image size including the trailer (0x8000 for
@@ -644,6 +644,8 @@ outputs) and input *i*, the 32-byte word at ``W_OFFSET + 32 * (g * IN_CH + i)``
 holds in nibble *l* the weight of output 64 *g* + *l*. Outputs past ``OUT_CH``
 have weight 0. With ``W8`` set the dense area holds INT8 weights instead (see
 `INT8 dense weights`_).
+
+.. _stream error rule:
 
 Stream errors
 ~~~~~~~~~~~~~
@@ -793,6 +795,8 @@ layers on each axis.
 A streaming model follows these rules with the changes given in `Streaming
 layer rules`_.
 
+.. _streaming model rule:
+
 Streaming models
 ================
 
@@ -842,6 +846,8 @@ layer, when it is an FC, on the newest step of its input in every hop. A
 network with a GRU is computed in full mode up to the GRU's input and then
 by a sequential GRU scan over the vector steps from the stream start, with
 h = 0 before the first step.
+
+.. _run rule:
 
 Which layers run
 ----------------
@@ -1076,6 +1082,8 @@ decision after warm-up mixes in posteriors from before the restart. A
 full-recompute model keeps no stream, so ``MODEL_BAD``, ``STREAM_BAD`` and
 overruns clear nothing for it, as before.
 
+.. _warm-up rule:
+
 Warm-up
 -------
 
@@ -1213,6 +1221,8 @@ most 6,400 x 1,024 = 6,553,600 < 2^23. A global pooling sum covers at most 2,560
 pixels of magnitude 128, and a fully connected output at most 256 inputs.
 An INT8 dense pass (see `INT8 dense weights`_) sums at most 320 products of
 magnitude at most 128 x 128 = 2^14, which is 5,242,880 < 2^23.
+
+.. _requantization rule:
 
 Requantization
 --------------
@@ -1687,7 +1697,7 @@ vector layout, at the scale of the layer that wrote it. The state h and the
 output h' are INT8 with 7 fraction bits (code / 128). h' is the layer's
 output step and the state of its next step.
 
-A GRU runs only in streaming models, by the rule of `Which layers run`_, so
+A GRU runs only in streaming models, by the rule of `Which layers run <run rule_>`_, so
 it takes one step each time its input ring receives one. Its state is the
 previous slot of its output ring, which is the input ring of the next layer,
 and it writes h' into the new slot of that ring. The ring therefore carries
@@ -1739,7 +1749,7 @@ start every h element reads zero.
 Each unit has four parameter records, one in each of four blocks of H
 records: the record of pass *k* (0 R, 1 Z, 2 NH, 3 NX) and unit *u* lies at
 ``P_OFFSET`` + 8 (*k* H + *u*). Each gate pass's bank is requantized with
-its pass's record and the ``GATE`` clamp (see `Requantization`_), which
+its pass's record and the ``GATE`` clamp (see `Requantization <requantization rule_>`_), which
 gives the 12-bit gate values g_r, g_z, b (from NH) and a (from NX) with 8
 fraction bits. The packer puts b_r, b_z, b_nh and b_nx into the ``BIAS``
 fields. The state bank skips the requantizer, because its lanes already

@@ -128,7 +128,7 @@ checks that s(c) equals floor(sum(c) / k) for every k from 1 to 16 and every
 sum up to 255k, so the smoothed score is the exact floor of the mean.
 
 Note that only posteriors written since the last clear take part (a warm-up
-decision writes none, see `Warm-up`_), and that a change of N takes effect at
+decision writes none, see `Warm-up <warm-up rule_>`_), and that a change of N takes effect at
 the next decision without losing history. The count belongs to the model, so
 the number of classes of a model must stay the same between clears. This holds in the block, because a model's image changes
 only with a bind, and a bind clears the model.
@@ -260,7 +260,7 @@ above, written in the testbench from the definitions (the tables are computed
 from their formulas, not read from the ROMs). It runs the refractory example,
 FIFO overflow with a push and a pop in one cycle, clears, a warm-up case and
 3,000 random decisions on both models, of which about one in ten is a warm-up
-decision. The warm-up case follows the example in `Warm-up`_, then mixes warm
+decision. The warm-up case follows the example in `Warm-up <warm-up rule_>`_, then mixes warm
 decisions into a refractory period and restarts the stream with a clear. The
 bound checker asserts that a warm-up decision writes no history row, pushes
 no event and leaves the counts, ``on`` flags and refractory counters as they

@@ -317,8 +317,8 @@ a channel into one bank and masks lanes R0 to 63, so the lane sum of full
 mode is the sum of the step. The last layer of a streaming model (GAPOOL,
 TPOOL or FC) sends its logits to tv_det as in full mode.
 
-GRU layers
-----------
+GRU steps in tv_post
+--------------------
 
 A GRU step arrives as five banks in a fixed order, each followed by its
 end-of-pass token: state, R, Z, NH and NX. Lane ``u`` of every bank is unit

@@ -13,7 +13,7 @@ the previous layer's writes, the builder watermark that does the same for the
 zero flags read by tv_loop's mask builder, and the zero-skip enable of the
 hop. For streaming models it keeps the stream state of
 every layer between hops, copies only the newest frame and hands over only the
-layers that have a new input step (see `Streaming models`_). tv_sched runs on
+layers that have a new input step (see `Streaming models <streaming model rule_>`_). tv_sched runs on
 ``clk``.
 
 .. list-table:: Interfaces
@@ -230,7 +230,7 @@ A model is processed in four steps.
    layer without a new input step is skipped instead.
 
 A model is finished after the ``post_layer_done`` of the last layer handed
-over, or of the layer whose weight stream failed (see `Stream errors`_), and
+over, or of the layer whose weight stream failed (see `Stream errors <stream error rule_>`_), and
 after its copy. In a full-recompute model that is always its last layer.
 
 ``sched_slot_sel`` holds the slot of the model being processed and changes
