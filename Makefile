@@ -86,7 +86,9 @@ SLOW_TESTS := test-colpost test-top-onnx-stream test-top-stream-ref30 test-top-s
 	test-top-net-random-106 test-top-net-random-107 test-top-net-random-108 \
 	test-top-net-random-109-110 test-sched test-reg test-top-net-conv5-a test-act test-top-model \
 	test-top-net-conv5-b test-det test-common test-mel test-fft test-top-net-pool test-top-onnx \
-	test-dma test-wdec test-top-two-models test-pcm test-top-perf-ref30 test-top-overrun
+	test-dma test-wdec test-top-two-models test-pcm test-top-perf-ref30 test-top-overrun \
+	test-top-gru-beside-full test-top-gru-g2 test-top-gru-ref test-top-model-bad-gru \
+	test-top-fc8-full-extreme
 TEST_ORDER := $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
 
 # Synthesis, static timing and layout on ASAP7, outside CI

@@ -730,8 +730,8 @@ run in which no event followed the warm-up.
    * - ``stream_fc_tpool_s2``
      - as above with ``SX2`` in the CONV and the DW layer and an FC 32 to
        72, 50%
-     - the hidden FC gets a new step every fourth hop and repeats it in
-       between, TPOOL over two vector words, warm-up of 12 hops
+     - the hidden FC gets a new step every fourth hop and runs only then,
+       TPOOL over two vector words, warm-up of 24 hops
    * - ``stream_fc_tpool_random_224``
      - convolutions drawn as for ``stream_random`` (here ``LY0`` = 3 and two
        ``SX2`` layers), GAPOOL, FC to 8 to 100 channels, TPOOL of 2 to 12, FC
@@ -855,9 +855,9 @@ run in which no event followed the warm-up.
        both streams, and the logits of every hop of both streams against
        the packer's NumPy pass (below)
    * - ``test-top-stream-fc-tpool-s2``
-     - ``stream_fc_tpool_s2`` for 23 hops, rebound, then 48 hops
-     - As above with a ``WARMUP`` of 12. The odd hops hand over the copy,
-       both FC layers and the TPOOL only
+     - ``stream_fc_tpool_s2`` for 31 hops, rebound, then 48 hops
+     - As above with a ``WARMUP`` of 24. The hidden FC and the TPOOL run
+       only in the hops in which the GAPOOL writes a step
    * - ``test-top-stream-fc-tpool-random-224``
      - ``stream_fc_tpool_random_224`` for 41 hops, rebound, then 60 hops
      - As above, with the ``WARMUP`` the packer computes
@@ -878,10 +878,10 @@ the C model's logits, so the check holds the block to the NumPy pass
 (``stream_logits`` in the packer) in every hop, warm-up hops included. A
 line with stream hop 0 starts a new stream, a gap fails the check, and so
 does a dump with fewer than two streams or a stream with no hop past its
-warm-up. Note that the NumPy pass writes the FC output once per hop and runs
-the TPOOL behind it over hops, so a block that fed the TPOOL only with new
-FC input steps would differ from it in almost every hop of
-``stream_fc_tpool_s2``.
+warm-up. Note that the NumPy pass runs an FC that is not the last layer only
+on a new input step, and the TPOOL behind it averages those steps, so a
+block that ran the hidden FC in every hop would differ from it in almost
+every hop of ``stream_fc_tpool_s2``.
 
 Streaming event tests
 ---------------------
@@ -992,6 +992,11 @@ For a streaming layer it checks the following.
 * When tv_loop takes the layer, ``in_base`` is the newest slot of the ring
   given by ``ring_top``, ``ring_depth`` and ``ring_words``, ``tap_live``
   matches ``ring_steps``, and each live ``tap_base`` points at its slot.
+* A GRU writes the slot at ``out_base`` in its own buffer instead of the
+  other one. Besides the newest slot of its input ring it may read only
+  word ``h_base``, and only with ``h_live`` set, where that word must have
+  been written since the stream start and in an earlier hop. A read of the
+  slot it writes in this hop is a violation.
 
 The model position of a copy, a layer and a MODEL_BAD or STREAM_BAD pulse
 is the bound model whose slot in ``sched_model_slot`` is the one that
@@ -1008,7 +1013,10 @@ checker fire in ``test-top-mixed``, and one in tv_act that sends word 3 of
 every copy to buffer 1 makes it fire in ``test-top-minimal``.
 ``dv/unit/sched/tb_engine_sva.sv`` runs it on a legal sequence, on one of
 each full-mode fault, on a copy into buffer 1 and on a copy while no bound
-model has the selected slot.
+model has the selected slot. Its GRU steps read the input step and the state
+legally, and then read the slot being written, read a word that is neither,
+write the other buffer, read an unmasked state before the stream start and
+read a state written in the same hop, each one violation.
 
 Zero-skipping tests
 -------------------
@@ -1363,6 +1371,242 @@ and hold only the figures that ``perf`` is given.
      - at least 70%
      - ``test-top-zero-dw-half``
 
+INT8 dense mode and GRU tests
+-----------------------------
+
+The GRU and INT8 fully connected layers go through the same scoreboard as
+every other layer. The C model decodes each W8 dense area into INT8
+weights, checks every INT8 term cycle (the 64 lane digits of each element
+and pass), every gate pass, the h' word of each GRU step and the logits,
+and predicts ``PERF_COL_BUSY`` and ``PERF_DROPPED`` of each hop. The runs of
+up to 24 hops add ``+causal``, so the C model also compares every streamed
+GRU network with its full-mode computation up to the GRU followed by a
+sequential GRU scan from the stream start. The 206-hop runs leave it out,
+because that comparison stops early in a long stream (after 37 of the 206
+hops of ``gru_ref_0``). Two references do not come from the C model.
+``dv/scripts/onnx_check.py`` runs the float network with the ONNX GRU
+(``linear_before_reset`` = 1, ``initial_h`` = 0) over the whole stream, and
+``dv/scripts/gru_step_check.py`` compares single GRU steps of the C model
+with a float64 step on the same INT8 inputs and dequantized weights.
+
+Most GRU tests run with ``+on=0``. Every class then turns on at the first
+decision of a stream and stays on, so a stream gives exactly one event per
+class, and ``+first_decision`` requires the first one in hop ``stream start
++ WARMUP``. The event itself is compared with the C model, so the block
+must decide in exactly the hop the C model gives. With two models model 1
+gets other thresholds (``+on1=N``), because two sets of 12 events in one
+hop would overflow the 16-entry event FIFO.
+
+Plusargs and scripts
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Plusarg
+     - Effect
+   * - ``+cycles=FILE``
+     - Writes the cycle of every hop start and end, layer handover, run of
+       retired terms, output word and decision, and prints the C model's
+       busy table at the end of every hop.
+   * - ``+pace_min=N``, ``+pace_max=N``
+     - Sample gaps of paced PCM, 8 to 24 cycles by default. The GRU tests
+       use 2 to 6, below the minimum spacing, so ``tready`` may fall.
+   * - ``+run_gap_min=N``, ``+run_gap_max=N``
+     - Sample gaps of the one-hop stretches of the MODEL_BAD tests, 64 to
+       160 by default.
+   * - ``+measured``
+     - Every hop of ``stream_run`` is a measured hop: PCM at the minimum
+       spacing while the engine runs, ``tready`` required high, and at most
+       450,000 cycles from frame-ready to the last decision.
+   * - ``+first_decision``
+     - With ``+on=0``, the first event of each stream of model 0 must come
+       at the end of its warm-up.
+   * - ``+on1=N``
+     - Thresholds of model 1 in ``stream_run``, the value of ``+on`` by
+       default.
+
+``dv/top/gru_check.py`` reads a log and its cycle trace. It splits each
+hop's retired terms over the layers in run order, by the counts of the C
+model's busy table, and takes each layer's last write before the first term
+of the layer after it. A GRU layer's cycles run from its first term to its
+h' write, and exactly one write must lie in that span. Its busy figure is
+its terms over the span from its first to its last term. An INT8 FC layer
+runs from its first term to its last write. Every GRU and INT8 FC layer
+must retire exactly the live terms of the C model. The script prints each
+figure with its target and the verdict. ``dv/top/gru_perf.sh`` runs a test
+with the trace and then the script, and ``dv/top/gru_onnx_test.sh`` runs a
+stream with the dump and then ``onnx_check.py``.
+
+Images
+~~~~~~
+
+.. list-table:: Images for INT8 and GRU layers
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Image
+     - Network
+   * - ``gru_ref_0``, ``gru_ref_1``
+     - Reference GRU network (layer 0 at 50%, GAPOOL, GRU I = H = 64,
+       INT8 FC to 12), seeds 10 and 11, ``WARMUP`` 2
+   * - ``gru_ref_dead90``
+     - The same with 58 of the 64 layer 0 outputs dead, so 58 of the 64 x
+       elements are 0 in every step
+   * - ``gru_g2``
+     - Layer 0 with time stride 2, GAPOOL, INT8 FC 64 to 64, GRU 64 to 48,
+       INT8 FC to 12
+   * - ``gru_h1``, ``gru_h63``
+     - GRU with H = 1 and H = 63 behind the reference front. ``gru_h63``
+       carries weights -128, 127 and four-digit values (``--fc8-extreme``)
+   * - ``gru_i1``, ``gru_imax``
+     - GRU with I = 1 (``--fc8-extreme``), and I = 168 with H = 8, the
+       largest I that fits a slot, behind an INT8 FC of three groups
+   * - ``fc8_full``, ``fc8_full_extreme``
+     - Reference full model with its FC in W8, the second with the extreme
+       weights
+   * - ``fc8_stream_12`` to ``fc8_stream_64``
+     - Reference streaming front, INT8 FC to 12, 32, 33 or 64 outputs and,
+       except for 12, an INT8 FC to 12 classes behind it, extreme weights
+   * - ``bad_gru_full`` to ``bad_fc8_area``
+     - One layer rule of the INT8 mode or the GRU broken (``--bad``), see
+       the targets
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``test-top-gru-ref``
+     - ``gru_ref_0`` for 206 hops, ``+on=0``
+     - Every term, write, logit, event and ``PERF_DROPPED`` against the C
+       model, ``WARMUP`` equal to 2, first decision at hop 2 of the stream,
+       top class against onnxruntime on at least 97% of at least 200
+       decisions from hop ``WARMUP`` on
+   * - ``test-top-gru-step``
+     - ``gru_step_check.py`` on random GRUs of eight shapes from 1 x 1 to
+       256 x 64
+     - At least 99% of h' within 2 LSB of float64, and the packer's integer
+       step equal to the C model's
+   * - ``test-top-gru-g2``
+     - ``gru_g2`` for 206 hops
+     - As ``test-top-gru-ref``. The FC before the GRU must write only in
+       even hops, or the writes and the onnxruntime check both fail
+   * - ``test-top-gru-shape-h1-h63``, ``-shape-i1-imax``
+     - Two GRU networks side by side, 12 hops
+     - C model and first decision
+   * - ``test-top-fc8-full``
+     - One measured hop of ``fc8_full``
+     - C model, the full model's busy targets, the INT8 FC figure
+   * - ``test-top-fc8-full-extreme``
+     - ``fc8_full_extreme``, one hop
+     - C model, events
+   * - ``test-top-fc8-stream-12-32``, ``-33-64``
+     - Two ``fc8_stream`` networks side by side, 12 hops
+     - C model, first decision
+   * - ``test-top-gru-restart``
+     - ``gru_ref_0``: a bind completed inside a GRU layer, a frame that
+       lands inside a GRU layer (overrun), and a reset inside a GRU layer,
+       each followed by a new stream
+     - Each restart lands inside the GRU layer, the new stream starts from
+       h = 0 as in the C model and gives one event per class at the end of
+       its warm-up
+   * - ``test-top-gru-beside-full``
+     - ``reference_0`` beside ``gru_ref_0``, three measured hops, then in
+       swapped positions three more
+     - C model, at most 450,000 cycles per hop, ``tready`` high at the
+       minimum spacing
+   * - ``test-top-gru-two``
+     - ``gru_ref_0`` beside ``gru_ref_1``, twelve measured hops in each
+       position order
+     - As above
+   * - ``test-top-zero-onoff-gru-ref``, ``-onoff-gru-g2``
+     - ``gru_ref_0`` and ``gru_g2`` for 12 hops with skipping on and off
+     - ``zero_compare``, weights dropped with skipping on, and
+       ``PERF_DROPPED`` of every hop against the C model
+   * - ``test-top-gru-sparse-x``
+     - ``gru_ref_dead90``, restarted by a bind after 5 hops, then 8 hops
+     - C model, a GRU step of at most 200 live terms, and every GRU step
+       within 1.10 x its live terms + 100 cycles
+   * - ``test-top-model-bad-gru``
+     - ``bad_gru_full``, ``-h65``, ``-no-w8``, ``-clamp``, ``-plane`` and
+       ``-last`` as model 1, ``bad_gru_ring_r1``, ``-ring-buf`` and
+       ``-area`` as model 0, beside ``minimal``, then ``gru_ref_0`` as a
+       control
+     - ``MODEL_BAD`` from the block and the C model for each bad image,
+       and the other model's layers, logits and events unchanged
+   * - ``test-top-model-bad-w8``
+     - ``bad_w8_conv``, ``bad_gate_conv`` and ``bad_fc8_area`` as model 1,
+       ``bad_w8_conv`` as model 0, then ``fc8_stream_12`` as a control
+     - As above
+   * - ``test-top-gru-perf-ref50``
+     - ``gru_ref_0`` for 6 paced hops, then a measured hop of every layer
+       and one of copy and FC
+     - The GRU and hop figures below in every hop
+   * - ``test-top-fc8-perf-stream``
+     - ``gru_imax`` (INT8 FC of 64 to 168, then of 8 to 12) beside
+       ``fc8_stream_64`` (64 to 64, then 64 to 12), 12 hops
+     - The INT8 FC figure in every hop, at least 36 FC passes
+
+In ``test-top-gru-restart`` the testbench places a GRU layer from its
+first dense term to the next write, its h' word, because tv_sched hands
+layers over ahead of their turn. The overrun frame's samples come with gaps
+of 1 to 3 cycles, and its last one is held until 300 cycles past the GRU
+layer's start in the last GRU hop, counted from the last sample of the
+frame that started the hop, so the front end's latency cancels out.
+
+The broken rules are a GRU in a full-recompute model, H = 65, ``W8`` on a
+convolution, a GRU without ``W8``, the ``GATE`` clamp on a convolution, a
+GRU without it, a GRU with a plane input, a GRU as the last layer, a GRU
+output ring of one slot, a GRU output ring in the other buffer, and a GRU
+or INT8 FC dense area past the image end.
+
+.. list-table:: INT8 and GRU figures
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Figure
+     - Target
+     - Test
+   * - GRU layer of the reference GRU network, first term to h' write
+     - at most 1.10 x 4 x 3 (I + H) + 100 cycles (1,790)
+     - ``test-top-gru-perf-ref50``
+   * - Column busy in that layer, first to last term
+     - at least 92%
+     - ``test-top-gru-perf-ref50``
+   * - INT8 FC layer, first term to last write
+     - at most 4 x ``IN_CH`` x groups + 60 cycles
+     - ``test-top-fc8-full``, ``test-top-fc8-perf-stream``
+   * - Reference GRU network at 50%, frame-ready to decision in a hop that
+       runs every layer
+     - at most 3,200 cycles
+     - ``test-top-gru-perf-ref50``
+   * - GRU step with few live elements, first term to h' write
+     - at most 1.10 x live terms + 100 cycles
+     - ``test-top-gru-sparse-x``
+   * - One GRU step against float64
+     - at least 99% of h' within 2 LSB
+     - ``test-top-gru-step``
+   * - Top class against onnxruntime after warm-up
+     - at least 97% of at least 200 decisions
+     - ``test-top-gru-ref``, ``test-top-gru-g2``
+   * - Two models with a GRU network, frame-ready to last decision
+     - at most 450,000 cycles, PCM never stalled
+     - ``test-top-gru-beside-full``, ``test-top-gru-two``
+
+The live terms of a GRU step are the C model's: one for the state pass and
+four per live element of each gate pass, with four for an all-dead pass.
+Without dead elements they are 1 + 12 (I + H), so the live budget is then
+1.1 cycles above the element budget. The figures of
+``test-top-gru-perf-ref50`` are held in every hop of the run, paced or
+measured.
+
 Performance figures
 ===================
 
@@ -1547,6 +1791,41 @@ Design-review cases
    * - D5
      - A streaming layer 0 took its newest bits from tv_post
      - ``test-top-zero-stream-bands`` and ``test-top-zero-stream-silence``
+   * - G1
+     - Booth digits of an INT8 weight differ from its CSD expansion
+     - ``test-top-fc8-full-extreme``, ``test-top-fc8-stream-12-32`` and
+       ``-33-64`` (weights -128, 127 and four-digit values, each INT8 term
+       cycle against the C model's CSD digits), ``gru_h63`` and ``gru_i1``
+       in the shape tests, and the tv_wdec unit test
+   * - G2
+     - An FC in front of a GRU repeats its step in the odd hops of a
+       stride-2 stream, so the GRU advances twice per step
+     - ``test-top-gru-g2`` (C model and onnxruntime over 206 hops), the
+       hidden INT8 FC of ``fc8_stream_32`` to ``-64`` and of ``gru_imax``,
+       and ``test-top-stream-fc-tpool``, ``-fc-tpool-s2`` and
+       ``-fc-tpool-random-224`` under the new rule
+   * - G3
+     - ``WARMUP`` of a GRU network has no finite value
+     - ``test-top-gru-ref`` (``WARMUP`` 2 and the first decision in hop 2
+       of the stream), ``+first_decision`` in the other GRU tests and in
+       each stream of ``test-top-gru-restart``
+   * - G4
+     - H = 128 cannot be loaded
+     - ``test-top-model-bad-gru`` (``bad_gru_h65``, ``bad_gru_area``),
+       ``test-top-model-bad-w8`` (``bad_fc8_area``),
+       ``test-top-gru-shape-h1-h63`` and ``test-top-gru-ref`` (H = 64)
+   * - G5
+     - A gate stage of one unit per cycle stalls the column behind short
+       passes
+     - ``test-top-gru-sparse-x`` (x mostly zero right after a restart)
+   * - G6
+     - The streaming self-check has nothing to compare for a GRU network
+     - ``+causal`` in the shape, FC, two-model and sparse tests, which
+       needs the C model's GRU scan to agree with the stream in every hop,
+       and the GRU streams of the C model's self-test in ``test-top-model``.
+       The 206-hop runs of ``test-top-gru-ref`` and ``-gru-g2`` do not use
+       ``+causal``. They compare every hop with the C model's stream and the
+       decisions with onnxruntime
 
 Cover points
 ============
@@ -1640,6 +1919,27 @@ run and fails if any of them is zero or missing.
      - ``c_dead_pass`` (tv_wdec checker)
    * - A bias-only tile-channel drained from the byte store
      - ``c_post_bias_byte_drain`` (tv_post checker)
+   * - The GRU state pass, each gate pass and an INT8 FC pass
+     - ``m_gru_state_pass``, ``m_gru_r_pass``, ``m_gru_z_pass``,
+       ``m_gru_nh_pass``, ``m_gru_nx_pass``, ``m_fc8_pass`` (C model), hit by
+       ``test-top-gru-ref`` and every other GRU test
+   * - A gate value saturated by ``GATE`` at -8 and at 8 - 1/256
+     - ``m_gate_sat_low`` (C model), hit by ``test-top-gru-ref`` and most
+       GRU tests, and ``m_gate_sat_high``, hit by
+       ``test-top-gru-shape-h1-h63``, ``-shape-i1-imax`` and
+       ``test-top-gru-sparse-x``
+   * - Table index 0 and 511 (after the cap)
+     - ``m_gate_index_0``, ``m_gate_index_511`` (C model), hit by
+       ``test-top-gru-ref`` and most GRU tests
+   * - A GRU step with every h element dead
+     - ``m_gru_h_all_dead`` (C model), hit by the first step of every stream
+       in every GRU test
+   * - h' at -127 and at 127
+     - ``m_gru_out_min``, ``m_gru_out_max`` (C model), hit by
+       ``test-top-gru-ref`` and most GRU tests
+
+The points marked C model are counted by the C model from the data of each
+run, and each test prints them as ``model cover:`` lines at its end.
 
 Line and branch coverage
 ========================
@@ -1735,12 +2035,15 @@ tracked item, and runs in the unit and top-level tests.
        stride-2 layer exactly on phase 0; a restart clears the position,
        hop count included, for the next cycle; no tap of a step before the
        restart is live, and ``tap_live`` is d < ``ring_steps``;
-       ``next_slot`` and ``next_bitmap`` are the slot word and bitmap flag
+       ``next_slot``, ``next_bitmap``, ``next_prev`` and ``next_live`` are
+       the slot word, bitmap flag, previous slot word and step presence
        last written for the layer after the one addressed a cycle earlier,
        and 0 until it is written after reset
      - layer and ring fields held from the cycle before the start to the
-       result, with no write or restart in that cycle; no restart while a
-       layer is in the ring pipeline; ring fields change only with a restart
+       result, with no write or restart in that cycle; a slot write also
+       follows a cycle on its layer with no write or restart; no restart
+       while a layer is in the ring pipeline; ring fields change only with
+       a restart
    * - ``formal_act_zero``
      - prove, k = 6
      - tv_act, 10 words per buffer, banks that keep one row
@@ -1793,7 +2096,7 @@ checked in simulation.
 tv_sched_stream has no parameter for the number of layers, so the stream
 harness tracks layers 0 to 2 of each position and keeps ``layer`` below 3 by
 an assumption. The entries of the other layers are never addressed. R, KW,
-``SX2`` and the FC flag of each tracked layer are free, legal values that
+``SX2`` and the every-hop flag (a last FC) of each tracked layer are free, legal values that
 change only with a restart of their position. The harness counts the steps of
 every layer since its restart (saturating at 64) with their parity, and
 checks the flops and the four-cycle ring pipeline against that count. A run

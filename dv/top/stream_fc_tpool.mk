@@ -8,7 +8,7 @@ test-top-stream-fc-tpool:
 		+warmup=8 +rebind_at=21 +hops=40 +causal
 test-top-stream-fc-tpool-s2:
 	@$(RUN_TEST) top_stream_fc_tpool_s2 bash dv/top/stream_numpy_test.sh stream_fc_tpool_s2 \
-		+warmup=12 +rebind_at=23 +hops=48 +causal
+		+warmup=24 +rebind_at=31 +hops=48 +causal
 test-top-stream-fc-tpool-random-224:
 	@$(RUN_TEST) top_stream_fc_tpool_random_224 bash dv/top/stream_numpy_test.sh \
 		stream_fc_tpool_random_224 +rebind_at=41 +hops=60 +causal

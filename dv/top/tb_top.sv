@@ -26,7 +26,8 @@ module tb_top;
   import "DPI-C" function void tvm_dpi_term(
       input int eop, input int neg, input int shift, input int first, input int last,
       input int oc, input int ic, input int tap, input int empty, input int dense,
-      input bit [63:0] lane_nz, input bit [63:0] lane_neg, input bit [191:0] lane_shift);
+      input bit [63:0] lane_nz, input bit [63:0] lane_neg, input bit [191:0] lane_shift,
+      input int h);
   import "DPI-C" function void tvm_dpi_retire(input longint cycle);
   import "DPI-C" function void tvm_dpi_logit(input int cls, input int value, input int last);
   import "DPI-C" function void tvm_dpi_det_start(input int model, input int nclass, input int hop);
@@ -421,6 +422,7 @@ module tb_top;
   bit pcm_pace = 1'b0;
   bit pcm_steady = 1'b0;
   int pcm_noise_seed = 1;
+  longint frame_end_cycle = 0;
 
   // Noise drawn from the sample index alone, so that a second run of a test hears the same
   // samples whatever its bus traffic draws from $urandom
@@ -478,6 +480,7 @@ module tb_top;
       pcm_expect_ready <= 1'b0;
     end else if (tvalid && tready) begin
       tvm_dpi_pcm(int'($signed(tdata[15:0])), int'($signed(tdata[31:16])));
+      if (pcm_sent % 256 == 255) frame_end_cycle <= cycle;
       pcm_sent <= pcm_sent + 1;
       tvalid <= 1'b0;
     end
@@ -488,6 +491,7 @@ module tb_top;
   int model_warmup[2] = '{0, 0};
   int stream_start[2] = '{0, 0};
   int event_floor[2] = '{0, 0};
+  int first_event_hop[2] = '{-1, -1};
   bit restart_after_overrun = 1'b0;
 
   function automatic void restart_streams(input int hop);
@@ -495,6 +499,7 @@ module tb_top;
       if (model_streams[m]) begin
         stream_start[m] = hop;
         event_floor[m] = hop + model_warmup[m];
+        first_event_hop[m] = -1;
       end
   endfunction
 
@@ -522,6 +527,20 @@ module tb_top;
   int perf_checks = 0;
   int trace = 0;
 
+  // Cycle trace for the layer figures (+cycles=FILE): hop starts and ends, layer handovers,
+  // runs of retired terms, writes and decisions, each with its cycle
+  int cycle_trace = 0;
+  longint retire_start = 0, retire_length = 0;
+
+  // Whether a GRU layer holds the engine: from its first dense term to its h' write, which is
+  // the next write, with its retires. Layers are handed over ahead of their turn, so the
+  // handover alone does not place the layer.
+  bit gru_pending = 1'b0, gru_layer = 1'b0;
+  int gru_retires = 0;
+  longint gru_start_offset = -1;
+  bit overrun_in_gru = 1'b0;
+  longint overrun_offset = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_mel.mel_feat_wr_valid)
@@ -533,6 +552,9 @@ module tb_top;
         if (u_dut.sched_err_overrun) begin
           overruns_seen++;
           restart_after_overrun = 1'b1;
+          overrun_in_gru = gru_layer && gru_retires > 0;
+          overrun_offset = cycle - hop_start_cycle;
+          if (cycle_trace) $fdisplay(cycle_trace, "o %0d %0d", cycle, overrun_in_gru);
           if (!hop_running) fail("overrun flagged with no hop running");
         end else begin
           if (hop_running) fail("hop started while the previous one runs");
@@ -546,6 +568,7 @@ module tb_top;
           if (trace) $fdisplay(trace, "hop %0d start skip %0d", hop_number, hop_zero_skip);
           check_bound_at = 2;
           hops_started++;
+          if (cycle_trace) $fdisplay(cycle_trace, "h %0d %0d", cycle, hop_number);
           if (restart_after_overrun) restart_streams(int'(u_dut.mel_frame_hop));
           restart_after_overrun = 1'b0;
         end
@@ -564,6 +587,8 @@ module tb_top;
       if (u_dut.sched_lcfg_valid && u_dut.loop_lcfg_ready) begin
         layers_taken++;
         hop_kinds |= 1 << u_dut.sched_lcfg_kind;
+        if (u_dut.sched_lcfg_kind == 4'd7) gru_pending = 1'b1;
+        if (cycle_trace) $fdisplay(cycle_trace, "l %0d %0d", cycle, u_dut.sched_lcfg_kind);
       end
 
       if (u_dut.u_sched.sched_err_stream) begin
@@ -606,6 +631,7 @@ module tb_top;
       if (u_dut.det_done) begin
         tvm_dpi_det_done(det_pushes, det_drops, cycle);
         hop_last_done = cycle;
+        if (cycle_trace) $fdisplay(cycle_trace, "d %0d", cycle);
       end
 
       if (u_dut.sched_hop_done) begin
@@ -621,6 +647,14 @@ module tb_top;
         if (perf_due) fail("a hop ended before the registers of the one before it were read");
         perf_due = 1'b1;
         hops_ended++;
+        gru_pending = 1'b0;
+        gru_layer = 1'b0;
+        if (cycle_trace) begin
+          if (retire_length > 0) $fdisplay(cycle_trace, "r %0d %0d", retire_start, retire_length);
+          retire_length = 0;
+          $fdisplay(cycle_trace, "e %0d %0d", cycle, hop_number);
+          void'(tvm_dpi_busy_report(0));
+        end
         if (trace) begin
           $fwrite(trace, "hop %0d end cycles %0d kinds %h", hop_number,
                   hop_last_done > hop_start_cycle ? last_hop_cycles : -1, hop_kinds);
@@ -632,6 +666,8 @@ module tb_top;
       hop_running = 1'b0;
       hop_stream_errors = 0;
       check_bound_at = -1;
+      gru_pending = 1'b0;
+      gru_layer = 1'b0;
       frames_seen = 0;
       restart_after_overrun = 1'b0;
       perf_due = 1'b0;
@@ -691,8 +727,27 @@ module tb_top;
                      int'(u_dut.wdec_term_ic), int'(u_dut.wdec_term_tap),
                      int'(u_dut.wdec_term_empty), int'(u_dut.wdec_term_dense),
                      u_dut.wdec_term_lane_nz, u_dut.wdec_term_lane_neg,
-                     u_dut.wdec_term_lane_shift);
+                     u_dut.wdec_term_lane_shift, int'(u_dut.wdec_term_h));
       if (u_dut.col_retire) tvm_dpi_retire(cycle);
+      if (gru_pending && u_dut.wdec_term_valid && u_dut.loop_term_ready && u_dut.wdec_term_dense &&
+          !u_dut.wdec_term_eop) begin
+        gru_pending = 1'b0;
+        gru_layer = 1'b1;
+        gru_retires = 0;
+        gru_start_offset = cycle - hop_start_cycle;
+      end
+      if (u_dut.col_retire && gru_layer) gru_retires++;
+      if (u_dut.post_wr_valid && gru_layer) gru_layer = 1'b0;
+      if (cycle_trace && u_dut.col_retire) begin
+        if (retire_length > 0 && cycle != retire_start + retire_length) begin
+          $fdisplay(cycle_trace, "r %0d %0d", retire_start, retire_length);
+          retire_length = 0;
+        end
+        if (retire_length == 0) retire_start = cycle;
+        retire_length++;
+      end
+      if (cycle_trace && u_dut.post_wr_valid)
+        $fdisplay(cycle_trace, "w %0d %0d %0d", cycle, u_dut.post_wr_buf, u_dut.post_wr_word);
       if (u_dut.post_wr_valid) begin
         tvm_dpi_post_write(int'(u_dut.post_wr_buf), int'(u_dut.post_wr_word), u_dut.post_wr_data,
                            cycle);
@@ -766,6 +821,7 @@ module tb_top;
                      index, info[12], hop, event_floor[info[12]]));
     popped_hop.push_back(int'(hop));
     popped_info.push_back(int'(info));
+    if (first_event_hop[info[12]] < 0) first_event_hop[info[12]] = int'(hop);
     if (trace) $fdisplay(trace, "event %0d %h", hop, info);
     apb_write(12'(TV_REG_EVENT_POP), 32'h0);
 
@@ -992,9 +1048,12 @@ module tb_top;
     end
   endtask
 
-  // One stretch of PCM that starts `count` hops, then a quiet engine
+  // One stretch of PCM that starts `count` hops, then a quiet engine. The sample gaps are 64 to
+  // 160 cycles unless +run_gap_min=N and +run_gap_max=N say otherwise.
+  int run_gap_min = 64, run_gap_max = 160;
+
   task automatic run_hops(input int count);
-    start_stream(64, 160);
+    start_stream(run_gap_min, run_gap_max);
     wait_hops(count, 600_000 * longint'(count));
     pcm_on = 1'b0;
     wait_idle(400_000);
@@ -1859,7 +1918,10 @@ module tb_top;
   // Paced PCM holds back the last sample of a frame until the hop of the frame before it has
   // ended. A hop then lasts as long as its engine work, and no frame lands on a running hop.
   // The frame numbered overrun_frame ends instead while the hop of the frame before it runs.
+  // With overrun_delay set, that frame's last sample waits instead until overrun_delay cycles
+  // after the last sample of the frame before it, so that the frame lands at a chosen point.
   longint overrun_frame = -1;
+  longint overrun_delay = 0;
 
   task automatic pace_frame();
     longint start;
@@ -1867,7 +1929,8 @@ module tb_top;
     if (pcm_sent % 256 != 255) return;
     land = pcm_sent / 256 == overrun_frame;
     start = cycle;
-    while (rst_n && pcm_on && (frames_seen < pcm_sent / 256 || hop_running != land)) begin
+    while (rst_n && pcm_on && (land && overrun_delay > 0 ? cycle < frame_end_cycle + overrun_delay :
+                               frames_seen < pcm_sent / 256 || hop_running != land)) begin
       if (cycle - start > 1_000_000) begin
         fail($sformatf("frame %0d did not end its hop", pcm_sent / 256 - 1));
         return;
@@ -1907,6 +1970,19 @@ module tb_top;
     model_warmup[model] = model_streams[model] ? image_warmup(slot_image[slot]) : 0;
     stream_start[model] = int'(hop) + 1;
     event_floor[model] = stream_start[model] + model_warmup[model];
+    first_event_hop[model] = -1;
+  endtask
+
+  // With ON = 0 every class turns on at the first decision of a stream, so the first event of
+  // the stream must come exactly at the end of its warm-up, in the hop the C model decides
+  task automatic check_first_decision(input int model, input string what);
+    if (first_event_hop[model] != event_floor[model])
+      fail($sformatf("%s: first event of model %0d at hop %0d, want %0d (start %0d, WARMUP %0d)",
+                     what, model, first_event_hop[model], event_floor[model], stream_start[model],
+                     model_warmup[model]));
+    else
+      $display("%s: first decision of model %0d at hop %0d, %0d hops after its stream start",
+               what, model, first_event_hop[model], first_event_hop[model] - stream_start[model]);
   endtask
 
   task automatic stream_thresholds(input int model, input int on, input int off,
@@ -1914,13 +1990,16 @@ module tb_top;
     for (int c = 0; c < 16; c++) thresh(model, c, on, off, refractory);
   endtask
 
-  // Paced PCM until `count` more hops have started, then a quiet engine
+  // Paced PCM until `count` more hops have started, then a quiet engine. +pace_min=N and
+  // +pace_max=N set the sample gaps, 8 to 24 cycles by default.
+  int pace_min = 8, pace_max = 24;
+
   task automatic run_paced(input int count);
     int stall_pct;
     stall_pct = pcm_stall_pct;
     pcm_stall_pct = 0;
     pcm_pace = 1'b1;
-    start_stream(8, 24);
+    start_stream(pace_min, pace_max);
     wait_hops(count, 400_000 * longint'(count));
     pcm_on = 1'b0;
     wait_idle(1_000_000);
@@ -1931,10 +2010,26 @@ module tb_top;
   // Hops in stretches of stretch_hops, with the events popped after each stretch
   int stretch_hops = 16;
 
+  // With measure_every, every hop runs as a measured hop and is held to 450,000 cycles
+  bit measure_every = 1'b0;
+  longint measured_max = 0;
+  int measured_hops = 0;
+
   task automatic run_stream_hops(input int count, inout int events);
     int popped;
     for (int done = 0; done < count; done += stretch_hops) begin
-      run_paced(count - done < stretch_hops ? count - done : stretch_hops);
+      if (!measure_every) begin
+        run_paced(count - done < stretch_hops ? count - done : stretch_hops);
+      end else begin
+        for (int k = 0; k < stretch_hops && done + k < count; k++) begin
+          measured_hop();
+          measured_hops++;
+          if (last_hop_cycles > measured_max) measured_max = last_hop_cycles;
+          if (last_hop_cycles > 450000)
+            fail($sformatf("hop %0d took %0d cycles from frame-ready, over 450,000", hop_number,
+                           last_hop_cycles));
+        end
+      end
       check_events(popped);
       events += popped;
     end
@@ -1963,11 +2058,13 @@ module tb_top;
   // needs the model's comparison of the stream with its full-mode run of the causal network
   // at every hop.
   // +perf ends with a hop that runs every layer and a copy and FC hop, measured alone, and
-  // +ratio holds them to 1.15 times the terms and to 2,000 cycles.
+  // +ratio holds them to 1.15 times the terms and to 2,000 cycles. +on1=N gives model 1 its
+  // own thresholds, +measured measures every hop and +first_decision checks model 0's first
+  // event of each stream.
   task automatic test_stream_run();
     string names[2];
-    int models, hops, on, rebind_at, want_warmup, warmup_max, events, runs_before, hops_before;
-    bit perf, swap;
+    int models, hops, on, on1, rebind_at, want_warmup, warmup_max, events, runs_before, hops_before;
+    bit perf, swap, first_decision;
     logic [31:0] data;
     models = 0;
     hops = -1;
@@ -1982,10 +2079,15 @@ module tb_top;
     end
     void'($value$plusargs("hops=%d", hops));
     void'($value$plusargs("on=%d", on));
+    on1 = on;
+    void'($value$plusargs("on1=%d", on1));
     void'($value$plusargs("rebind_at=%d", rebind_at));
     void'($value$plusargs("warmup=%d", want_warmup));
     perf = $test$plusargs("perf");
     swap = models == 2 && $test$plusargs("swap");
+    measure_every = $test$plusargs("measured");
+    first_decision = $test$plusargs("first_decision");
+    if (first_decision && on != 0) fail("+first_decision needs +on=0");
 
     warmup_max = 0;
     for (int m = 0; m < models; m++) begin
@@ -2006,8 +2108,10 @@ module tb_top;
     apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_EVENT_MASK | TV_IRQ_ERROR_MASK);
     configure_front_end();
     for (int m = 0; m < models; m++) begin
+      int level;
+      level = m == 1 ? on1 : on;
       load(m, m, 0);
-      if (on >= 0) stream_thresholds(m, on, on > 10 ? on - 10 : 0, 250);
+      if (level >= 0) stream_thresholds(m, level, level > 10 ? level - 10 : 0, 250);
     end
     for (int m = 0; m < models; m++) bind_at_next_frame(m, m, m, 1'b1);
     events = 0;
@@ -2017,9 +2121,11 @@ module tb_top;
     // an odd rebind_at restarts model 0 on an odd hop of its stream
     if (rebind_at > 0) begin
       run_stream_hops(rebind_at, events);
+      if (first_decision) check_first_decision(0, "first stream");
       bind_at_next_frame(0, 0, 0, 1'b1);
     end
     run_stream_hops(hops, events);
+    if (first_decision) check_first_decision(0, rebind_at > 0 ? "second stream" : "stream");
     if (swap) begin
       bind_at_next_frame(0, 1, 0, 1'b1);
       bind_at_next_frame(1, 0, 1, 1'b1);
@@ -2063,6 +2169,9 @@ module tb_top;
     $display("hops %0d, model runs checked %0d, events %0d, warm-up decisions %0d, causal checks %0d",
              hops_started - hops_before, tvm_dpi_runs_checked() - runs_before, events,
              tvm_dpi_warm_decisions(), tvm_dpi_stream_checks());
+    if (measure_every)
+      $display("measured hops %0d, longest %0d cycles from frame-ready, target 450000, %s",
+               measured_hops, measured_max, measured_max <= 450000 ? "pass" : "fail");
   endtask
 
   // STATUS bindings of both models after a refused bind, then BIND_INVALID alone
@@ -2492,6 +2601,118 @@ module tb_top;
              tvm_dpi_refractory_holds());
   endtask
 
+  // GRU restarts
+
+  // Waits, inside a paced hop, until the GRU layer has retired terms and then `delay` cycles more
+  task automatic wait_inside_gru(input int delay, input string what);
+    longint start;
+    start = cycle;
+    while (!(gru_layer && gru_retires > 0) && cycle - start < 1_000_000) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    if (!gru_layer) fail({what, ": the GRU layer ended before it"});
+  endtask
+
+  // A bind, an overrun and a reset of +model0, each inside a GRU layer of an even hop, each
+  // followed by a new stream from h = 0. Every class is on at once, so each stream gives one
+  // event per class, exactly at the end of its warm-up.
+  task automatic test_gru_restart();
+    string name;
+    int classes, overruns_before;
+    logic [31:0] hop;
+    if (!$value$plusargs("model0=%s", name)) begin
+      fail("GRU restart test without +model0");
+      return;
+    end
+    if (load_image(0, name) <= 0) return;
+    if (!image_streams(0) || tvm_dpi_image_status(0) != 0)
+      fail($sformatf("%s is not a legal streaming image", name));
+    classes = image_classes(0);
+    watchdog_limit = 6_000_000;
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    load(0, 0, 0);
+    stream_thresholds(0, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "first stream");
+    check_first_decision(0, "first stream");
+
+    // bind pushed inside the GRU layer, due at the next frame
+    apb_read(12'(TV_REG_HOP), hop);
+    if ((int'(hop) + 1 - stream_start[0]) % 2 != 0) run_paced(1);
+    fork
+      run_paced(1);
+      begin
+        wait_inside_gru(100, "bind");
+        bind_model(0, 0, 0, 0);
+        if (!gru_layer) fail("the bind completed after the GRU layer");
+        stream_start[0] = hop_number + 1;
+        event_floor[0] = stream_start[0] + model_warmup[0];
+        first_event_hop[0] = -1;
+        $display("bind inside the GRU layer of hop %0d, %0d GRU terms retired", hop_number,
+                 gru_retires);
+      end
+    join
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "after the bind");
+    check_first_decision(0, "after the bind");
+
+    // The overrun frame's samples come as fast as the block takes them, and its last one is
+    // held until the GRU layer of the hop before it has run 300 cycles, measured from the last
+    // sample of the frame that started that hop. The front end's latency then cancels out.
+    apb_read(12'(TV_REG_HOP), hop);
+    if ((int'(hop) + 1 - stream_start[0]) % 2 != 0) run_paced(1);
+    if (gru_start_offset < 0) fail("no GRU layer was seen before the overrun");
+    $display("GRU layer %0d cycles into its hop", gru_start_offset);
+    overruns_before = overruns_seen;
+    overrun_frame = pcm_sent / 256 + 1;
+    overrun_delay = gru_start_offset + 300;
+    pace_min = 1;
+    pace_max = 3;
+    run_paced(2);
+    pace_min = 8;
+    pace_max = 24;
+    overrun_frame = -1;
+    overrun_delay = 0;
+    if (overruns_seen != overruns_before + 1)
+      fail($sformatf("%0d overruns, want one", overruns_seen - overruns_before));
+    else if (!overrun_in_gru)
+      fail($sformatf("the overrun frame landed %0d cycles into its hop, outside the GRU from %0d",
+                     overrun_offset, gru_start_offset));
+    else
+      $display("overrun %0d cycles into the hop, inside the GRU from %0d, new stream at hop %0d",
+               overrun_offset, gru_start_offset, stream_start[0]);
+    expect_error_then_clear(TV_ERR_OVERRUN, "OVERRUN", "overrun in the GRU layer");
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "after the overrun");
+    check_first_decision(0, "after the overrun");
+
+    // reset inside the GRU layer, then the image again from the first cycle after reset
+    apb_read(12'(TV_REG_HOP), hop);
+    if ((int'(hop) + 1 - stream_start[0]) % 2 != 0) run_paced(1);
+    pcm_pace = 1'b1;
+    pcm_stall_pct = 0;
+    start_stream(pace_min, pace_max);
+    wait_hops(1, 400_000);
+    wait_inside_gru(200, "reset");
+    $display("reset inside the GRU layer of hop %0d, %0d GRU terms retired", hop_number,
+             gru_retires);
+    pcm_on = 1'b0;
+    pcm_pace = 1'b0;
+    reset_block(2);
+    model_streams = '{1'b0, 1'b0};
+    event_floor = '{0, 0};
+    load(0, 0, 0);
+    apb_write(12'(TV_REG_IRQ_ENABLE), TV_IRQ_ERROR_MASK);
+    configure_front_end();
+    stream_thresholds(0, 0, 0, 0);
+    bind_at_next_frame(0, 0, 0, 1'b1);
+    run_paced(model_warmup[0] + 3);
+    expect_stream_events(classes, "after the reset");
+    check_first_decision(0, "after the reset");
+    expect_reg(12'(TV_REG_ERR_STATUS), 32'hFFFF_FFFF, 0, "no error at the end");
+  endtask
+
   // Zero-skipping
 
   // One paced hop with CTRL.ZERO_SKIP written `delay` cycles after it started
@@ -2612,6 +2833,14 @@ module tb_top;
       trace = $fopen(dump_path, "w");
       if (trace == 0) fail({"cannot write ", dump_path});
     end
+    if ($value$plusargs("cycles=%s", dump_path)) begin
+      cycle_trace = $fopen(dump_path, "w");
+      if (cycle_trace == 0) fail({"cannot write ", dump_path});
+    end
+    if ($value$plusargs("pace_min=%d", pace_min)) ;
+    if ($value$plusargs("run_gap_min=%d", run_gap_min)) ;
+    if ($value$plusargs("run_gap_max=%d", run_gap_max)) ;
+    if ($value$plusargs("pace_max=%d", pace_max)) ;
     begin
       int on;
       if ($value$plusargs("zero_skip=%d", on)) zero_skip = on != 0;
@@ -2675,6 +2904,7 @@ module tb_top;
       "stream_events": test_stream_events();
       "zero_toggle": test_zero_toggle();
       "zero_reset": test_zero_reset();
+      "gru_restart": test_gru_restart();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -2690,6 +2920,7 @@ module tb_top;
     tvm_dpi_dump_close();
     tvm_dpi_scores_close();
     if (trace) $fclose(trace);
+    if (cycle_trace) $fclose(cycle_trace);
     if (thresh_expected.size() != 0)
       fail($sformatf("%0d threshold writes never reached tv_det", thresh_expected.size()));
     tvm_dpi_cover_report();
