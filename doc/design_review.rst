@@ -376,3 +376,89 @@ bias-only outputs, was reviewed in the same way before its design work.
      - ``top_zero_stream_bands`` (a dead channel in the last layer before
        a layer 0 whose frame is never zero) and ``top_zero_stream_silence``
        (every frame zero), dropped count against the C model
+
+INT8 dense mode and GRU layers
+==============================
+
+The plan for INT8 dense weights and GRU layers was reviewed before its
+design work by a reviewer who had only the requirements and the whole plan.
+The reviewer also judged the one-step accuracy target at risk with 6 fraction
+bits at the table inputs, because three roundings before a tanh of slope 1
+can add up to 3 LSB. The requantizer therefore gives the gates 8 fraction
+bits, a + r b is kept exact and rounded once to the table step, and the
+one-step test against float64 measures the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The plan recoded INT8 weights into radix-4 Booth digits. For w = 9
+       Booth gives +x, -x << 3 and +x << 4, while the CSD expansion is +x
+       << 3 and +x, so the term stream no longer equals the CSD expansion
+       of the dense weights and the invariant checker fails on the first
+       lane holding 9.
+     - high
+     - Weights are recoded to CSD. An INT8 value's digits lie in bits 0 to
+       7 and are never adjacent, so each bit pair holds at most one and an
+       element still takes four term cycles.
+     - ``test-top-fc8-full-extreme``, ``test-top-fc8-stream-12-32`` and
+       ``-33-64`` (weights -128, 127 and four-digit values, every term
+       against the C model's digits), the INT8 section of the tv_wdec unit
+       test (every INT8 value in every lane) and the INT8 checker bound to
+       tv_wdec
+   * - G2
+     - In layer 0 (stride 2), ``GAPOOL``, FC, GRU and FC, the FC ran in
+       every hop on the newest vector, so in odd hops it wrote the same step
+       again and the GRU advanced twice for each real step.
+     - high
+     - A fully connected layer that is not the model's last runs by the
+       convolution rule, only when its input ring received a new step. The
+       last layer still runs in every hop.
+     - ``test-top-gru-g2`` (C model and onnxruntime over 206 hops) and
+       ``test-top-stream-fc-tpool``, ``-fc-tpool-s2`` and
+       ``-fc-tpool-random-224`` under the new rule
+   * - G3
+     - ``WARMUP`` counts hops until no output depends on a step before the
+       stream start. A GRU's state reaches back to the start for ever, so
+       no finite value exists and the 16-bit field would saturate.
+     - high
+     - The zero initial state is the GRU's defined start, as ``initial_h``
+       = 0 is in the float network, and ``WARMUP`` counts only the
+       receptive field of the layers that are not recurrent.
+     - ``test-top-gru-ref`` (``WARMUP`` 2 from the packer, first decision
+       in hop 2 of the stream) and the first decision of every stream of
+       ``test-top-gru-restart``
+   * - G4
+     - H up to 128 cannot be loaded. H = 128 with I = 1 needs 2 x 3 x 129 x
+       64 = 49,536 bytes, past a 32 KB image.
+     - low
+     - H is 1 to 64, one lane group, and the dense area's size inside the
+       image bounds I further.
+     - ``test-top-model-bad-gru`` (H = 65 and a dense area past the image
+       end), ``test-top-model-bad-w8`` and the GRUs of H = 1, 63 and 64 in
+       ``test-top-gru-shape-h1-h63`` and ``test-top-gru-ref``
+   * - G5
+     - With skipping on, passes can be a few elements long (the first hop
+       after a restart has h all dead). A gate stage of one unit per cycle
+       needs 64 cycles per bank, so the column stops behind it.
+     - low
+     - The gate stage takes at least four units per cycle, a bank in at
+       most 16 cycles, so only passes of fewer than four live elements can
+       wait on it.
+     - ``test-top-gru-sparse-x`` (x mostly zero right after a restart,
+       layer cycles against the budget on live terms)
+   * - G6
+     - The C model's streaming self-check compares with its own full-mode
+       computation, but a GRU in a full-recompute model is ``MODEL_BAD``,
+       so there is nothing to compare with.
+     - low
+     - For a GRU network the self-check runs full mode up to the GRU's
+       input, then a sequential GRU scan over the vector steps.
+     - The GRU streams of the C model's self-test in ``test-top-model``
+       and ``+causal`` in the shorter GRU tests
