@@ -30,6 +30,16 @@ Failing tests
   words, because a layer's writes finish before the next layer's begin.
   Outputs and dropped counts match the C model.
 
+- ``top_fc8_full``: the INT8 fully connected layer of ``fc8_full`` (64
+  inputs, 12 outputs) takes 326 cycles from its first term to its write,
+  against 4 x 64 x 1 + 60 = 316. The column retires a term in every one of
+  its 256 term cycles, but tv_post writes the output vector 70 cycles after
+  the last term, as it does for an INT4 fully connected layer. Outputs match
+  the C model.
+- ``top_fc8_perf_stream``: the same tail makes the INT8 FC from 8 to 12 of
+  ``gru_imax`` take 102 cycles against 92. The FCs of that run with dead
+  input elements meet the figure. Outputs match the C model.
+
 Missed targets and open figures
 ===============================
 
@@ -77,6 +87,16 @@ Missed targets and open figures
   ``gate-hop-stream`` (with skipping off) passed, and
   ``gate-hop-stream-decide`` has not been run on any netlist. The netlist of
   the present RTL passes ``gate-hop`` with both seeds and ``gate-hop-zero``.
+
+- ``gru_closure``: INT8 dense mode and GRU layers have no mutant rows, no
+  proof of the INT8 recode or of the gate stage's pass order, and no
+  gate-level test yet. Their RTL has not been through ``make synth`` or
+  ``make pnr``. tv_wdec and tv_post were synthesized alone at 2604 ps
+  (``make pnr-synth-timing-tv_wdec`` and ``-tv_post``) and meet setup at
+  both corners, but the glue of tv_wdec grows from about 29,000 to about
+  49,000 cells with the INT8 walk, past the 40,000-cell limit of one
+  layout run, so ``make pnr-tv_wdec_glue`` is not expected to pass until
+  the walk gets a run of its own.
 
 Weaknesses
 ==========
