@@ -19,17 +19,32 @@ when many weights are dropped. Every figure measured stands beside its
 target and the make target that measured it under measured results, and
 every miss is in the known-issues list (`doc/known_issues.rst`).
 
+INT8 dense mode and GRU layers come on top of release 1.2. A fully
+connected layer may hold INT8 weights, in full-recompute and streaming
+models, and a streaming model may carry a GRU layer (the ONNX GRU with
+`linear_before_reset` = 1) whose state lives in its output ring. Every INT8
+weight is sent as four CSD term cycles, and tv_post applies the gates'
+sigmoid and tanh from generated tables. These run in simulation against the
+C model, the packer's NumPy model, onnxruntime and float64, and meet their
+cycle targets there except the INT8 fully connected figure, which misses by
+10 cycles (`top_fc8_full` in the known-issues list). Their closure is not
+done: they have no mutant rows, proofs or gate-level test yet, and the RTL
+that changed for them (tv_wdec, tv_post, tv_col, tv_loop and tv_sched) has
+not been through `make synth` or `make pnr` (`gru_closure`). Release 1.3 is
+therefore not stated.
+
 Streaming and zero-skipping run in simulation and meet their cycle targets
 there, except for the two column-busy figures of zero-skipping listed as
-missed under measured results. `make synth` meets setup at 2604 ps at both
-corners, and the netlist passes the full-recompute hop with both seeds and
-the hop of two networks with dead channels, with zero-skipping on and the
-dropped weights counted as in the C model. Every run of `make pnr` passes,
-each made on the present RTL or, for a unit that zero-skipping did not
-change, on the earlier RTL it still has. The reset, register and streaming
-gate-level tests have not been run on the present netlist (`gate_netlist` in
-the known-issues list). tv_act and the requantizer of tv_post are laid out
-only at reduced size, so 384 MHz is not signed off for the block as a whole.
+missed under measured results. The synthesis, layout and gate-level figures
+below come from the RTL before INT8 dense mode and GRU layers. On that RTL
+`make synth` met setup at 2604 ps at both corners, the netlist passed the
+full-recompute hop with both seeds and the hop of two networks with dead
+channels, and every run of `make pnr` passed, each made on that RTL or, for
+a unit that zero-skipping did not change, on the earlier RTL it still has.
+The reset, register and streaming gate-level tests have not been run on a
+netlist of the zero-skipping RTL (`gate_netlist` in the known-issues list).
+tv_act and the requantizer of tv_post are laid out only at reduced size, so
+384 MHz is not signed off for the block as a whole.
 
 ```
              AXI4-Stream PCM                 APB4                  AXI4 read
@@ -96,6 +111,16 @@ only at reduced size, so 384 MHz is not signed off for the block as a whole.
   are all dead. tv_post writes a channel's later bias-only outputs from a
   stored byte in one cycle. `CTRL.ZERO_SKIP` (on after reset) turns skipping
   off, and `PERF_DROPPED` gives the weights dropped in the last hop.
+- INT8 dense weights (`W8`) for fully connected layers, one or two slot
+  words per input element, each weight recoded into its CSD digits by bit
+  pairs and sent as four term cycles, with dead input elements skipped.
+- GRU layers in streaming models, with up to 256 inputs and 64 hidden
+  units. The state is the previous slot of the layer's output ring, so it
+  survives between hops and a stream restart starts it from zero. tv_post
+  requantizes each gate with its own record into 12-bit gate values, and a
+  gate stage of four units per cycle applies 512-entry sigmoid and tanh
+  tables. A fully connected layer that is not a model's last now runs only
+  in hops in which its input received a new step.
 
 ## Layout
 
@@ -161,8 +186,9 @@ the mel table walk and the glue, which come from their own runs.
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
 `make pnr` holds 33 runs, and each has passed layout at both corners. The
-last column says on which RTL each was made: the present RTL, or earlier RTL
-of a unit that has not changed since.
+last column says on which RTL each was made: the present RTL, earlier RTL of
+a unit that has not changed since, or RTL that INT8 dense mode and GRU
+layers have changed since.
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -189,18 +215,18 @@ parameters.
 | `tv_mel_glue` | glue | 767 | 81 | 914 | 34 | 0 | 0 | 2.8 | earlier, unchanged since |
 | `tv_sched` | whole | not passed (`pnr_sched_whole`) | | | | | | |  |
 | `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
-| `tv_sched_desc` | split | 1088 | 79 | 1422 | 32 | 0 | 0 | 3.2 | present |
-| `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | present |
-| `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | present |
-| `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | present |
-| `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | present |
-| `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | present |
+| `tv_sched_desc` | split | 1088 | 79 | 1422 | 32 | 0 | 0 | 3.2 | before INT8 and GRU, changed since |
+| `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
+| `tv_loop` | whole | 420 | 67 | 772 | 32 | 0 | 0 | 7.6 | before INT8 and GRU, changed since |
+| `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | before INT8 and GRU, changed since |
+| `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | before INT8 and GRU, changed since |
+| `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | before INT8 and GRU, changed since |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | present |
-| `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | earlier, unchanged since |
-| `tv_post_requant4` | reduced | 369 | 58 | 1118 | 28 | 0 | 0 | 9.8 | present |
-| `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 | earlier, unchanged since |
-| `tv_post_glue` | glue | 237 | 66 | 635 | 28 | 0 | 0 | 21.8 | present |
+| `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | earlier, changed since |
+| `tv_post_requant4` | reduced | 369 | 58 | 1118 | 28 | 0 | 0 | 9.8 | before INT8 and GRU, changed since |
+| `tv_post_param` | split | 275 | 83 | 662 | 39 | 0 | 0 | 3.3 | earlier, changed since |
+| `tv_post_glue` | glue | 237 | 66 | 635 | 28 | 0 | 0 | 21.8 | before INT8 and GRU, changed since |
 | `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 | earlier, unchanged since |
 | `tv_det_smooth` | split | 347 | 57 | 1286 | 24 | 0 | 0 | 7.9 | earlier, unchanged since |
 | `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 | earlier, unchanged since |
@@ -235,6 +261,15 @@ cycles of the 384 MHz clock.
 | Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 28,295 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
 | Words of the reference streaming network in each buffer, bitmap words included | 144 and 336 | 144 and 336 (`WARMUP` 84) | `test-top-model` |
+| GRU layer of the reference GRU network at 50% sparsity, first term to h' write | at most 1.10 x 4 x elements + 100 cycles (1,790) | 1,361 cycles | `test-top-gru-perf-ref50` |
+| Column busy in that GRU layer | at least 92% | 95.6% | `test-top-gru-perf-ref50` |
+| Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,514 cycles | `test-top-gru-perf-ref50` |
+| INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | missed: 326 cycles against 316 for 64 to 12 outputs, 102 against 92 for 8 to 12; the FCs with dead inputs of the stream test meet it (`top_fc8_full`) | `test-top-fc8-full`, `test-top-fc8-perf-stream` |
+| One GRU step of the C model against float64 on the same INT8 inputs and dequantized weights | at least 99% of h' within 2 LSB | 100% (98.2% within 1 LSB) | `test-top-gru-step` |
+| Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 99.0% (202 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
+| Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 159,215 and 5,041 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
+| GRU networks: layer outputs, logits and events with skipping on and off | identical | identical, `PERF_DROPPED` equal to the C model in every hop | `test-top-zero-onoff-gru-ref`, `-gru-g2` |
+| GRU layer with x mostly zero right after a restart | within its budget on live terms | 131 cycles for 65 live terms against 172 | `test-top-gru-sparse-x` |
 | Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels, and on a stream error whose later passes are wholly dead | `test-top-zero-onoff`, `test-top-zero-stream-bad-bands` |
 | Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off, streaming images with and without bitmap words and two streaming models with dead channels side by side included | `test` |
 | Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +1.08% in streaming mode (19,422 against 19,215), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
@@ -244,10 +279,11 @@ cycles of the 384 MHz clock.
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
-| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 532 ps and 1209 ps (50,351 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
+| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 645 ps and 1261 ps (69,753 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
+| tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). The eleven runs of units that zero-skipping changed were made on the present RTL, the others on earlier RTL of units unchanged since. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | on the RTL before INT8 dense mode and GRU layers: 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean on the RTL before INT8 dense mode and GRU layers, and none has been made on the present RTL of tv_wdec, tv_post, tv_col, tv_loop and tv_sched (`gru_closure`): worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). The eleven runs of units that zero-skipping changed were made on the zero-skipping RTL, the others on earlier RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | not run on the present netlist (`gate_netlist`); on the netlist of the RTL before zero-skipping all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | not run on the present netlist (`gate_netlist`); pass on the netlist of the RTL before zero-skipping | `gate-top` |
@@ -263,11 +299,14 @@ cycles of the 384 MHz clock.
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis figures and
-the gate-level results of `gate-hop` and `gate-hop-zero` come from the
-present RTL. The other gate-level results come from the netlist of the RTL
-before zero-skipping (`gate_netlist`), and the layout runs not marked as made
-on the present RTL from earlier RTL of units that have not changed. tv_act and
+`make fe-accuracy` measures the RTL directly. The synthesis figures of
+the whole block and the gate-level results of `gate-hop` and `gate-hop-zero`
+come from the RTL before INT8 dense mode and GRU layers. The other
+gate-level results come from the netlist of the RTL before zero-skipping
+(`gate_netlist`). The layout runs marked as made on the present RTL were
+made on the RTL before INT8 dense mode and GRU layers, which is still the
+present RTL of tv_reg, tv_act and tv_sched_copy, and the others on earlier
+RTL of units that have not changed since. tv_act and
 the requantizer of tv_post are laid out at reduced size, so the block as a
 whole is not signed off at 384 MHz.
 
