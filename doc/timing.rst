@@ -176,18 +176,24 @@ and the synthesis SDC (``make pnr-synth-timing-tv_wdec``).
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "532 ps", "67 ps", "none"
-   "``bc``", "1209 ps", "23 ps", "none"
+   "``wc``", "645 ps", "67 ps", "none"
+   "``bc``", "1261 ps", "23 ps", "none"
 
-The netlist has 50,351 cells. The worst setup path at ``wc`` runs from the
-``loop_pass_valid`` port (781 ps of input delay) through 22 cells to the
-main fetch address of ``u_fetch``, which is not new logic. The new loops keep
-more: the input channel digit of ``u_decode`` closes with 1170 ps to spare.
-The cell count is past the 40,000 up to which a unit is laid out whole, so
-``make pnr`` lays tv_wdec out as its run-length decoder ``tv_wdec_decode``,
-with the digit stages and the drop stage inside (24,771 cells in its own
-synthesis), and its glue (29,375 cells), which holds the fetch window, the
-weight FIFO, the digit recoder and the dense path.
+The netlist has 69,753 cells, 19,533 of them the INT8 dense walk
+(``tv_wdec_dense8``). The worst setup path at ``wc`` runs from the
+``loop_term_ready`` port into the main fetch of ``u_fetch``, and the worst
+path of the INT8 walk keeps 913 ps. The cell count is past the 40,000 up to
+which a unit is laid out whole, so ``make pnr`` lays tv_wdec out as its
+run-length decoder ``tv_wdec_decode`` and its glue. The glue, which holds the
+fetch window, the weight FIFO, the digit recoder and both dense paths, grows
+from 29,375 cells to about 49,000 with the INT8 walk, past that limit, and
+has not been laid out since.
+
+tv_post alone (``make pnr-synth-tv_post`` and
+``pnr-synth-timing-tv_post``) has 332,427 cells with its requantizer at full
+width and the GRU gate stage. Its worst setup slack is 639 ps at ``wc`` and
+1576 ps at ``bc``, on the requantizer's multiplier, and the gate stage keeps
+694 ps.
 
 Layout
 ======
