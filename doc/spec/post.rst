@@ -41,8 +41,11 @@ agree with the counts.
    * - GAPOOL
      - channel
      - 1
-   * - FC, TPOOL
+   * - FC
      - group of 64 outputs
+     - one per output of the group (one lane each)
+   * - TPOOL
+     - group of 64 channels
      - 64 (one lane each)
    * - GRU
      - state bank
@@ -74,9 +77,13 @@ For GAPOOL the 64 lanes of the head entry are summed over three pipelined
 stages of four-input adders, so the job of a pooled channel issues three
 cycles after its entry reaches the head. The sum fits in 24 bits for every
 legal layer. For FC each lane of a group is its own output channel with its
-own record, so the group is requantized one lane per cycle. A TPOOL bank
-with tag ``oc = g`` holds channel ``64 g + l`` in lane ``l`` and is drained
-exactly like an FC group.
+own record, so the group is requantized one lane per cycle. The last group
+of a layer stops at its last output, so an FC with 12 outputs takes 12 jobs
+per bank. Its first job issues two cycles after the last term (column queue
+and staging), the last job 11 cycles later, and the word is written five
+cycles after that, 18 cycles after the last term in all. A TPOOL bank with
+tag ``oc = g`` holds channel ``64 g + l`` in lane ``l`` and is drained like a
+full FC group, one job per lane for all 64 lanes.
 
 Requantization
 --------------
@@ -185,7 +192,9 @@ writes the rest as 0. Those lanes read zero input, but requantization would
 otherwise give them the channel's bias. A counter of the word within the
 sub-plane follows the tiles, so no modulo is needed. A GAPOOL word is written once
 its 64th channel or the layer's last channel is done. An FC word is written
-after its 64th lane.
+with its 64th lane or the layer's last output, whichever comes first, and
+its keep count is the number of lanes up to that one, so the bytes past
+``OUT_CH`` are written as 0. A TPOOL word is written with its 64th lane.
 
 ``post_tile_done`` pulses once per tile pass, at least one cycle after the
 last word of that pass was written (a streaming pass differs, see `Streaming

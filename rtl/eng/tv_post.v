@@ -2,11 +2,12 @@
 // A finished bank from tv_col is copied into one of two staging entries, then
 // a dispatcher turns each entry into requantizer jobs: bias-only tile-channels
 // for the pruned filters ahead of it, then the bank itself (two 32-lane parts
-// for planes, one reduced sum per channel for global pooling, 64 single lanes
-// per group for fully connected and time pooling layers). Results are packed
-// into whole words and written from the layer's output base in tile-major,
-// channel order. In a streaming layer a tile-channel is one line of R0 bytes,
-// and tv_post_pack packs the lines back to back into the output slot.
+// for planes, one reduced sum per channel for global pooling, one lane per
+// job for fully connected and time pooling groups, an FC group stopping at its
+// last output). Results are packed into whole words and written from the
+// layer's output base in tile-major, channel order. In a streaming layer a
+// tile-channel is one line of R0 bytes, and tv_post_pack packs the lines back
+// to back into the output slot.
 // Once a channel's bias-only byte is known in a layer, its later bias-only
 // tile-channels are single drain jobs that reuse the stored byte.
 // A GRU step arrives as five banks. The state bank goes straight to the gate
@@ -243,7 +244,8 @@ module tv_post (
   wire cur_stream = cfg0[TV_POST_CFG_STREAM];
   wire [TV_ACT_ADDR_W-1:0] cur_base = cfg0[TV_POST_CFG_BASE+:TV_ACT_ADDR_W];
   wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
-  wire cur_group = (cur_kind == TV_KIND_FC) || (cur_kind == TV_KIND_TPOOL);
+  wire cur_fc = (cur_kind == TV_KIND_FC);
+  wire cur_group = cur_fc || (cur_kind == TV_KIND_TPOOL);
   wire cur_gru = (cur_kind == TV_KIND_GRU);
   wire cur_plane = !cur_gap && !cur_group && !cur_gru;
   wire cur_line = cur_stream && cur_plane;
@@ -379,6 +381,10 @@ module tv_post (
   wire fc_lane_used = (fc_lane < cur_out_ch);
   wire sub_first = (sub == 6'd0);
 
+  // An FC group ends at its last output lane. The word is written there, and
+  // the keep count clears the unused bytes above it.
+  wire group_end = (sub == {TV_OFFSET_W{1'b1}}) || (cur_fc && (fc_lane == cur_out_last));
+
   // GRU passes and gate jobs
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -394,7 +400,7 @@ module tv_post (
   wire gate_wr_valid;
 
   wire sub_last = cur_gru ? (gru_state || gate_last) : (cur_plane ? (sub == PART_LAST[TV_OFFSET_W-1:0]) :
-      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) : 1'b1));
+      (cur_group ? group_end : 1'b1));
   wire need_record = !is_mark && !cur_gru && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
   wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
   wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait &&
@@ -413,7 +419,7 @@ module tv_post (
   // A streaming line keeps its first R0 bytes for the same reason.
   wire sub_last_word = (sub_word == cur_sub_words - 1'b1);
   wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_line || (cur_plane && sub_last_word)) ?
-      cur_tail_bytes : TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0];
+      cur_tail_bytes : (cur_fc ? {1'b0, sub} + 1'b1 : TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0]);
   wire chan_done = issue && !is_mark && part_last;
 
   assign rec_pop = issue && need_record;
@@ -538,7 +544,7 @@ module tv_post (
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
   wire job_zero = cur_group && !fc_lane_used;
   wire job_write = !is_mark && (cur_plane ? (part_last && !cur_line) :
-      (cur_group ? (sub == {TV_OFFSET_W{1'b1}}) :
+      (cur_group ? group_end :
       ((chan[TV_OFFSET_W-1:0] == {TV_OFFSET_W{1'b1}}) || (chan == cur_out_last))));
   wire [TV_ACT_ADDR_W-1:0] job_offset = cur_line ?
       line_byte[TV_POST_SLOT_BYTE_W-1:TV_POST_SLOT_BYTE_W-TV_ACT_ADDR_W] :
