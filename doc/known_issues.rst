@@ -30,16 +30,6 @@ Failing tests
   words, because a layer's writes finish before the next layer's begin.
   Outputs and dropped counts match the C model.
 
-- ``top_fc8_full``: the INT8 fully connected layer of ``fc8_full`` (64
-  inputs, 12 outputs) takes 326 cycles from its first term to its write,
-  against 4 x 64 x 1 + 60 = 316. The column retires a term in every one of
-  its 256 term cycles, but tv_post writes the output vector 70 cycles after
-  the last term, as it does for an INT4 fully connected layer. Outputs match
-  the C model.
-- ``top_fc8_perf_stream``: the same tail makes the INT8 FC from 8 to 12 of
-  ``gru_imax`` take 102 cycles against 92. The FCs of that run with dead
-  input elements meet the figure. Outputs match the C model.
-
 Missed targets and open figures
 ===============================
 
@@ -88,6 +78,15 @@ Missed targets and open figures
   ``gate-hop-stream-decide`` has not been run on any netlist. The netlist of
   the present RTL passes ``gate-hop`` with both seeds and ``gate-hop-zero``.
 
+- ``fc_full_group_tail``: an INT8 fully connected layer whose last group
+  is full (64, 128 or 192 outputs) misses 4 x elements x groups + 60 cycles
+  by about 10. tv_post drains a group one lane per cycle, so the output word
+  of a full group is written 70 cycles after the last term. A group that
+  ends earlier stops at its last output, and the layers that
+  ``test-top-fc8-full`` and ``test-top-fc8-perf-stream`` measure (12 outputs)
+  take 274 of 316 and 50 of 92 cycles. No test measures a full last group.
+  Draining four lanes per cycle through the gate stage's own record lanes
+  would close it.
 - ``gru_closure``: INT8 dense mode and GRU layers have no mutant rows, no
   proof of the INT8 recode or of the gate stage's pass order, and no
   gate-level test yet. Their RTL has not been through ``make synth`` or

@@ -26,8 +26,9 @@ models, and a streaming model may carry a GRU layer (the ONNX GRU with
 weight is sent as four CSD term cycles, and tv_post applies the gates'
 sigmoid and tanh from generated tables. These run in simulation against the
 C model, the packer's NumPy model, onnxruntime and float64, and meet their
-cycle targets there except the INT8 fully connected figure, which misses by
-10 cycles (`top_fc8_full` in the known-issues list). Their closure is not
+cycle targets there, except the INT8 fully connected figure for a layer
+whose last group of 64 outputs is full (`fc_full_group_tail` in the
+known-issues list). Their closure is not
 done: they have no mutant rows, proofs or gate-level test yet, and the RTL
 that changed for them (tv_wdec, tv_post, tv_col, tv_loop and tv_sched) has
 not been through `make synth` or `make pnr` (`gru_closure`). Release 1.3 is
@@ -264,7 +265,7 @@ cycles of the 384 MHz clock.
 | GRU layer of the reference GRU network at 50% sparsity, first term to h' write | at most 1.10 x 4 x elements + 100 cycles (1,790) | 1,361 cycles | `test-top-gru-perf-ref50` |
 | Column busy in that GRU layer | at least 92% | 95.6% | `test-top-gru-perf-ref50` |
 | Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,514 cycles | `test-top-gru-perf-ref50` |
-| INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | missed: 326 cycles against 316 for 64 to 12 outputs, 102 against 92 for 8 to 12; the FCs with dead inputs of the stream test meet it (`top_fc8_full`) | `test-top-fc8-full`, `test-top-fc8-perf-stream` |
+| INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | 274 cycles against 316 for 64 to 12 outputs, 50 against 92 for 8 to 12; missed by about 10 cycles when the last group is full, which no test measures (`fc_full_group_tail`) | `test-top-fc8-full`, `test-top-fc8-perf-stream` |
 | One GRU step of the C model against float64 on the same INT8 inputs and dequantized weights | at least 99% of h' within 2 LSB | 100% (98.2% within 1 LSB) | `test-top-gru-step` |
 | Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 99.0% (202 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
 | Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 159,215 and 5,041 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
