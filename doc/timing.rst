@@ -193,7 +193,9 @@ tv_post alone (``make pnr-synth-tv_post`` and
 ``pnr-synth-timing-tv_post``) has 332,427 cells with its requantizer at full
 width and the GRU gate stage. Its worst setup slack is 639 ps at ``wc`` and
 1576 ps at ``bc``, on the requantizer's multiplier, and the gate stage keeps
-694 ps.
+694 ps. That run was made before a fully connected group learned to stop at
+its last output, a change of one 9-bit compare and one 7-bit increment in the
+dispatcher, which has not been synthesized.
 
 Layout
 ======
