@@ -281,7 +281,7 @@ cycles of the 384 MHz clock.
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 645 ps and 1261 ps (69,753 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
-| tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
+| tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | on the RTL before INT8 dense mode and GRU layers: 405 ps and 764 ps (727,020 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | each of the 33 runs of `make pnr` is clean on the RTL before INT8 dense mode and GRU layers, and none has been made on the present RTL of tv_wdec, tv_post, tv_col, tv_loop and tv_sched (`gru_closure`): worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). The eleven runs of units that zero-skipping changed were made on the zero-skipping RTL, the others on earlier RTL. Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_glue` |
