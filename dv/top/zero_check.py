@@ -124,12 +124,12 @@ def ring_bitmaps(path):
 
 def stream_runs(model, step):
     """Layers that run in hop `step` of a stream. A stride-2 layer runs on its even input
-    steps, and a fully connected layer and everything behind it run in every hop."""
+    steps, every other layer when its input receives a step, and a last fully connected
+    layer in every hop."""
     runs, period = [], 1
-    for layer in model.layers:
-        if layer.kind == tp.FC:
+    for index, layer in enumerate(model.layers):
+        if layer.kind == tp.FC and index == len(model.layers) - 1:
             runs.append(True)
-            period = 1
             continue
         stride = 2 if layer.sx2 else 1
         runs.append(step % (period * stride) == 0)
