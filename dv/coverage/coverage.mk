@@ -5,7 +5,7 @@ COVERAGE ?= 1
 export TV_COVERAGE := $(COVERAGE)
 
 # Tests that run no simulation and so leave no coverage data
-COVERAGE_NO_SIM := top_model,fe_fft,fe_model_accuracy
+COVERAGE_NO_SIM := top_model,fe_fft,fe_model_accuracy,top_gru_step
 
 .PHONY: coverage
 coverage:

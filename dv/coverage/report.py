@@ -24,7 +24,7 @@ UNITS = [
     ("tv_wdec", r"rtl/eng/tv_wdec"),
     ("tv_act", r"rtl/eng/tv_act"),
     ("tv_col", r"rtl/eng/tv_col"),
-    ("tv_post", r"rtl/eng/tv_post"),
+    ("tv_post", r"rtl/eng/(tv_post|tv_gate_)"),
     ("tv_det", r"rtl/eng/tv_det"),
     ("common", r"rtl/common/"),
     ("tv_top", r"rtl/top/"),
