@@ -624,7 +624,7 @@ module tv_sched_desc (
         ring_depth <= raw_s2[TV_LD_RING_DEPTH_LSB+:TV_RING_DEPTH_W];
         ring_words <= words_s2;
         tpool_n <= raw_s2[TV_LD_TPOOL_N_LSB+:TV_TPOOL_N_W];
-        ring_abs <= ring_start;
+        ring_abs <= ring_region + ring_base_s2;
         span <= span_s2;
         slot_word <= ring_start + slot_offset_s2;
         out_word <= out_region + out_base_s2;
