@@ -64,11 +64,6 @@ Missed targets and open figures
   of hold slack from free to gated flops and 21 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
-- ``ci_time``: ``.ci/run`` on a clean clone took 31.8 minutes on 8 cores
-  (``make check`` 1,899 s), alone on the machine, against 30 minutes. The tree
-  before the two zero-skipping proofs and the ten mutant rows drawn on
-  zero-skipping lines took 20.6 minutes. How the time splits between tests,
-  coverage, proofs and mutants has not been measured.
 - ``gate_netlist``: ``gate-reset``, ``gate-top``, ``gate-hop-stream`` and
   ``gate-hop-stream-decide`` have not been run on the netlist of the present
   RTL. The same tests on the present RTL (``gate-rtl``,

@@ -291,12 +291,12 @@ cycles of the 384 MHz clock.
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,158 cycles each, 42 weights dropped) | `gate-hop` |
 | Synthesized netlist: one hop of two networks with dead channels with skipping on, events, registers and dropped weights against the C models | pass | pass with seed 1 (11,516 cycles, 1,880 weights dropped) | `gate-hop-zero` |
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | not run on the present netlist (`gate_netlist`; 20,996 cycles and 3,700 weights dropped on the RTL); on the netlist of the RTL before zero-skipping, with skipping off, pass with seed 1 (26,430 cycles) | `gate-hop-stream` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (5,238 of 5,250), 99.7% of branches (2,678 of 2,687), every unit at least 98.4% | `coverage` |
-| Cover points of the test plan | each reached | all 37 reached | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,623 of 6,635), 99.8% of branches (3,909 of 3,918), every unit at least 98.4% | `coverage` |
+| Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 15 of 15 (nine proofs, six covers), the tv_dma proof bounded at depth 18, the drop-stage and zero-flag proofs by induction at depth 6 | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 46 of 50 killed, m36 and m45 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | missed: 31.8 minutes (`make check` 1,899 s, 160 tests, 3 of them failing as listed known issues), alone on the machine (`ci_time`) | `check` |
-| `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes (`make check` 4,787 s, 160 tests, 3 of them failing as listed known issues), with layout runs sharing the machine and free to run on the same two cores | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 25.9 minutes (`make check` 1,550 s, 179 tests, 3 of them failing as listed known issues), alone on the machine | `check` |
+| `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes on the tree before INT8 dense mode and GRU layers (`make check` 4,787 s, 160 tests), with layout runs sharing the machine; not run on the present tree | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
