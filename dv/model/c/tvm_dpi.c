@@ -114,7 +114,7 @@ static int fe_check;
 static struct {
   long lone_eop, empty_first, empty_eop, minus8, dense_two_digit, passes, terms, writes, copies;
   long dead_passes, all_dead_passes, dense_all_dead, undecoded_passes;
-  long gru_passes[TVM_ENG_GRU_PASSES], fc8_passes, h_unobserved;
+  long gru_passes[TVM_ENG_GRU_PASSES], fc8_passes;
   tvm_eng_gru_cover gru;
 } cover;
 static int reported;
@@ -802,8 +802,7 @@ static int lane_shift_of(const svBitVecVal *shifts, int lane)
   return (int)((pair >> (bit % 32)) & 7);
 }
 
-/* h flags a dense element of h rather than x, or is -1 from a testbench that cannot see it.
-   Only the passes of a GRU need it, and there a term without it fails. */
+/* h flags a dense element of h rather than x */
 void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int ic, int tap,
                   int empty, int dense, const svBitVecVal *lane_nz, const svBitVecVal *lane_neg,
                   const svBitVecVal *lane_shift, int h)
@@ -822,14 +821,8 @@ void tvm_dpi_term(int eop, int neg, int shift, int first, int last, int oc, int 
   if (!bad && !eop) {
     bad |= first != t->first || last != t->last || oc != t->oc || dense != t->dense;
     bad |= ic != t->ic;
-    if (h >= 0 && dense) {
+    if (dense)
       bad |= h != t->h;
-    } else if (h < 0 && run->eng->layer[run->term_layer].kind == TVM_ENG_KIND_GRU) {
-      if (cover.h_unobserved++ == 0)
-        error("hop %u model %d layer %d: GRU term without its h flag, so x and h elements "
-              "cannot be told apart",
-              run->hop, run->model, run->term_layer);
-    }
     if (t->first)
       bad |= empty != t->empty;
     if (dense) {
