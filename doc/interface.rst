@@ -105,8 +105,8 @@ Ports
    * - ``rvalid``, ``rready``
      - in, out
      - 1 each
-     - AXI4 read data handshake. ``rready`` is high whenever the block is out
-       of reset.
+     - AXI4 read data handshake. ``rready`` is low in reset, high from the
+       first rising edge of ``clk`` after ``rst_n`` rises.
    * - ``rid``
      - in
      - 4
@@ -1824,8 +1824,8 @@ A GRU layer must also meet the following rules, and a violation raises
 * Its output ring, the input ring of the next layer, has R of at least 2
   and lies in the buffer of the GRU's own input ring. These fields belong
   to the next layer's descriptor, so this rule is checked with that layer,
-  like the buffer rule of `Streaming layer rules`_, and the GRU itself has
-  run when it fails.
+  like the buffer rule of `Streaming layer rules`_, and the model then runs
+  no layer.
 * ``W_OFFSET`` is a multiple of 32 and ``W_BYTES`` is at least 3 (I + H) E.
   The dense area and the 4 H parameter records lie inside the image, before
   the trailer.

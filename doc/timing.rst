@@ -68,8 +68,9 @@ multicycle path, or maximum or minimum delay, and layout adds none.
 
 The scripts that time the synthesized netlist (``syn/timing.tcl`` and
 ``syn/pnr/gated_skew.tcl``) add ``set_false_path -from [get_ports rst_n]``.
-Before placement the reset net has no buffer tree and drives 11,376 flop reset
-pins directly, so its slew means nothing. The exception stays out of the SDC,
+Before placement the reset net has no buffer tree and drives the reset pins of
+the 18,429 flops with asynchronous reset of the present netlist (`Synthesis
+results`_) directly, so its slew means nothing. The exception stays out of the SDC,
 so every layout run times the reset like any other input once it is buffered.
 
 Synthesis
@@ -260,7 +261,7 @@ clock arrives about 50 ps after that of the flops driving them, ended up to
 15.5 ps short at ``bc`` with 10 ps (``make pnr-tv_dma``).
 
 The default core use is 45%. Runs with many ports take less, so that IO
-placement finds slots for them (40%, 4% and 20% for the glue of tv_post,
+placement finds slots for them (32%, 4% and 20% for the glue of tv_post,
 tv_mel and tv_fft, and 6% for that of tv_sched).
 ``tv_mel_walk_glue`` uses 20% because its two 46 um tall table macros do not
 fit the core at 45%. A run uses at most 4 threads by default (``NUM_CORES``),

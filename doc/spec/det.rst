@@ -106,7 +106,8 @@ from it.
    The product needs 32 bits and the sum 33 bits.
 
 Y1 approximates 2^(16+b) / S with a relative error below 7.4e-5, so q(c) is
-256 e(c) / S rounded to nearest and clipped to 255. For example, two equal
+256 e(c) / S rounded to nearest and clipped to 255, except that a quotient
+within 7.4e-5 q(c) of a half may round either way. For example, two equal
 logits give S = 65536, b = 16, M = 2^19, i = 0, Y0 = 65028, T = 65028,
 E = 66044, Y1 = 65532, and q = (32768 * 65532 + 2^23) >> 24 = 128 for both
 classes. A single class always gives q = 255.
