@@ -64,15 +64,6 @@ Missed targets and open figures
   of hold slack from free to gated flops and 21 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
-- ``fc_full_group_tail``: an INT8 fully connected layer whose last group
-  is full (64, 128 or 192 outputs) misses 4 x elements x groups + 60 cycles
-  by about 10. tv_post drains a group one lane per cycle, so the output word
-  of a full group is written 70 cycles after the last term. A group that
-  ends earlier stops at its last output, and the layers that
-  ``test-top-fc8-full`` and ``test-top-fc8-perf-stream`` measure (12 outputs)
-  take 274 of 316 and 50 of 92 cycles. No test measures a full last group.
-  Draining four lanes per cycle through the gate stage's own record lanes
-  would close it.
 - ``gru_layout``: eight runs of units that INT8 dense mode and GRU layers
   changed have not been laid out on the present RTL. They are
   ``tv_post_gate``, which is new and has no layout yet, ``tv_post_glue``,
@@ -121,10 +112,13 @@ Weaknesses
   room for one weight but not two. The second happens mostly while the
   column sets the pace, so it costs no term cycle, but the hardware's decode
   cycles can exceed the count of the two-step rule that the C model gives.
-- ``post_record_supply``: a run of byte-store drains in tv_post takes one
-  parameter record per cycle, that is one slot word every four cycles, so
-  it waits whenever the slot arbiter falls behind. The unit test grants the
-  slot port at once.
+- ``post_record_supply``: a run of byte-store drains, one-job streaming
+  lines or pooled GAPOOL channels in tv_post takes one parameter record per
+  cycle, that is one slot word every four cycles, and four-lane FC and TPOOL
+  jobs take a slot word each. Such runs wait whenever the slot arbiter falls
+  behind, and four-lane jobs whose records start off a slot word wait one
+  cycle in four even when it does not. The unit test grants the slot port at
+  once.
 - ``stream_mask_reads``: the bitmap reads of a streaming mask use the
   byte-zero read port of tv_act, where term reads and writes of the same
   buffer come first. They are normally issued before the layer's barrier,

@@ -34,19 +34,21 @@ agree with the counts.
    * - Plane (CONV, DWCONV, PWCONV, AVGPOOL)
      - tile-channel from a bank, or the first bias-only tile-channel of its
        channel in the layer
-     - 2 (lanes 0 to 31, then 32 to 63)
+     - 2 (lanes 0 to 31, then 32 to 63), or 1 for a streaming line of at
+       most 32 bytes
    * - Plane
      - later bias-only tile-channel of a channel
      - 1 (drain from the bias byte store)
    * - GAPOOL
      - channel
-     - 1
+     - 1, from the sum queue
    * - FC
      - group of 64 outputs
-     - one per output of the group (one lane each)
+     - one per four outputs of the group, or one per output in the last
+       layer of a model
    * - TPOOL
      - group of 64 channels
-     - 64 (one lane each)
+     - 16 (four lanes each), or 64 (one lane each) in the last layer
    * - GRU
      - state bank
      - 1 (load of the gate stage, no requantizer job)
@@ -58,32 +60,57 @@ agree with the counts.
      - 1 (marker)
    * - streaming plane layer with ``sched_lcfg_out_bitmap``
      - end of the last pass
-     - 2 (flush, then bitmap word)
+     - 1 (bitmap word), or 2 (flush, then bitmap word) when the step's last
+       line ran into a new word
 
 A plane layer therefore takes one tile-channel from a bank every two cycles.
 The copy into staging overlaps the previous entry's jobs, so two banks and two
 staging entries keep a stream of two-term filters going without a column
 stall. Bias-only tile-channels cost the same two cycles the first time their
 channel comes up in a layer and one cycle after that (see `Bias byte
-store`_). A job waits only for its entry, its parameter record and, for
-GAPOOL, the lane sum.
+store`_). A job waits only for its entry (or, for GAPOOL, its lane sum)
+and its parameter record.
 
 For example, a depthwise layer with 64 channels and ten tiles in which every
 odd channel is dead takes 32 x 2 + 32 x 2 + 1 = 129 issue cycles in tile 0 and
 32 x 2 + 32 x 1 + 1 = 97 in each later tile. Without the store every tile
 would take 129.
 
-For GAPOOL the 64 lanes of the head entry are summed over three pipelined
-stages of four-input adders, so the job of a pooled channel issues three
-cycles after its entry reaches the head. The sum fits in 24 bits for every
-legal layer. For FC each lane of a group is its own output channel with its
-own record, so the group is requantized one lane per cycle. The last group
-of a layer stops at its last output, so an FC with 12 outputs takes 12 jobs
-per bank. Its first job issues two cycles after the last term (column queue
-and staging), the last job 11 cycles later, and the word is written five
-cycles after that, 18 cycles after the last term in all. A TPOOL bank with
-tag ``oc = g`` holds channel ``64 g + l`` in lane ``l`` and is drained like a
-full FC group, one job per lane for all 64 lanes.
+For GAPOOL a bank leaves its staging entry for the lane-sum tree
+(``tv_post_pool``) in the cycle it reaches the head, which frees the entry at
+once. The tree sums the 64 lanes in two registered stages of four-input adds
+and a final four-input add, which writes into a queue of four sums. The job
+of a pooled channel issues from the head of that queue, three cycles after
+its bank reached the head of staging at the earliest. A bank enters only
+while the tree and the queue together hold fewer than four sums, so a sum
+always finds room. The sum fits in 24 bits for every legal layer. Bias-only
+channels and the marker of a GAPOOL layer wait at the head of staging until
+every sum ahead of them has issued, so the jobs stay in channel order.
+Pooled channels of one term each therefore leave the column one per cycle.
+The layer's records are then needed one per cycle (see `Parameter
+records`_).
+
+For FC and TPOOL each lane of a group is its own output channel with its
+own record. A TPOOL bank with tag ``oc = g`` holds channel ``64 g + l`` in
+lane ``l``. Outside the last layer of a model, a job takes four lanes
+through the requantizer's unit lanes with four records from the gate window
+(see `Records of a GRU`_). Like a GRU gate job, it waits one cycle in the
+job register of ``tv_post_gate_job`` while the unit lanes load their
+biases, and only the next four-lane job may issue in that cycle. A group of
+64 lanes is then 16 jobs, and a lane without a record (past ``OUT_CH``) is
+written as 0. A full group takes 16 issue cycles, so its
+``post_layer_done`` comes 24 cycles after the last term (2 to reach the
+head, 16 jobs, the marker's wait behind the last job and its 5 cycles of
+latency). When the layer's records do not start on a slot word, every
+fourth job waits a cycle for the next slot word (see `Parameter records`_),
+which makes it 29.
+
+The last layer of a model drains one lane per job, because tv_det takes one
+logit per cycle. Its last group stops at its last output, so an FC with 12
+outputs takes 12 jobs per bank. Its first job issues two cycles after the
+last term (column queue and staging), the last job 11 cycles later, and the
+word is written five cycles after that, 18 cycles after the last term in
+all.
 
 Requantization
 --------------
@@ -120,15 +147,17 @@ clamp for ReLU6 compares ``r`` with ``RELU6_MAX`` as an unsigned byte, so a
 ``RELU6_MAX`` above 127 (outside the descriptor's range) would produce codes
 that read as negative INT8.
 
-A job issued in cycle ``n`` is written in cycle ``n + 5``, except in a
-streaming plane layer (see `Streaming layers`_).
+A job issued in cycle ``n`` is written in cycle ``n + 5``, except for a unit
+job, which waits a cycle first, and in a streaming plane layer (see
+`Streaming layers`_).
 
 The first four lanes of the requantizer load their bias, multiplier and
-shift from inputs of their own, with their own rounding constant. Outside a
-GRU these inputs carry the shared record, so the lanes behave as before. A
-GRU gate job gives each of them the record of a different unit, and they
-also deliver the result under the ``GATE`` clamp as 12 bits, which only the
-gate stage reads.
+shift from inputs of their own, with their own rounding constant. Normally
+these inputs carry the shared record, so the lanes behave like the others.
+A unit job (a GRU gate job, or a four-lane job of an FC or TPOOL group)
+gives each of them the record of a different unit. For a gate job they also
+deliver the result under the ``GATE`` clamp as 12 bits, which only the gate
+stage reads.
 
 Bias byte store
 ---------------
@@ -140,8 +169,8 @@ output channel (256 bytes in flops) and a known bit for each. The known bits
 are cleared by reset and when the marker of a layer's last pass issues, so
 every layer starts with an empty store.
 
-The first bias-only tile-channel of channel ``c`` in a layer takes the normal
-two jobs through the requantizer, and known bit ``c`` is set when its first
+The first bias-only tile-channel of channel ``c`` in a layer takes its normal
+jobs through the requantizer, and known bit ``c`` is set when its first
 job issues. When that job leaves the requantizer, byte 0 of its result is
 written into the store. Every later bias-only tile-channel of ``c`` in the
 layer is a single drain job. It pops the channel's record like any other
@@ -195,6 +224,8 @@ its 64th channel or the layer's last channel is done. An FC word is written
 with its 64th lane or the layer's last output, whichever comes first, and
 its keep count is the number of lanes up to that one, so the bytes past
 ``OUT_CH`` are written as 0. A TPOOL word is written with its 64th lane.
+With four-lane jobs the word is written with the job that holds its last
+lane, and every lane without a record is written as 0.
 
 ``post_tile_done`` pulses once per tile pass, at least one cycle after the
 last word of that pass was written (a streaming pass differs, see `Streaming
@@ -210,10 +241,11 @@ Streaming layers
 A streaming convolution or average pooling layer (``sched_lcfg_stream`` = 1)
 produces one step of its output. Each pass is one output segment, each
 tile-channel is one line of R0 = ``sched_lcfg_sub_rows`` bytes (40, 20, 10 or
-5), and lane ``l`` of the line is row ``l``. The drain issues the same two
-jobs per tile-channel as in full mode, so it keeps its rate of one
-tile-channel every two cycles, and bias-only tile-channels of empty filters
-are lines like any other. Lanes R0 to 63 are dropped after requantization.
+5), and lane ``l`` of the line is row ``l``. A line of 20 bytes or fewer
+fits in lanes 0 to 31, so the drain issues a single job for it and takes one
+line per cycle. A line of 40 bytes takes the two jobs of full mode. Lanes R0
+to 63 are dropped after requantization, and bias-only tile-channels of empty
+filters are lines like any other.
 
 The lines arrive in slot order, segment (slowest) and then channel, so line
 ``k`` of the layer belongs at byte ``k * R0`` of the slot. The dispatcher
@@ -221,10 +253,13 @@ keeps that byte offset as a running sum. A write combiner in
 ``tv_post_combine`` holds the open word, merges each line in at its offset
 and writes the word as soon as its last byte is filled. Because R0 is at most
 40, a line completes at most one word, and the bytes that spill over start
-the next one. The marker of the layer's last pass writes the open word, if
-it holds any bytes, with its tail bytes 0. Every slot word is therefore
-written exactly once. A line at byte 0 of a word starts it afresh, so
-nothing from an earlier layer or from before a reset can leak into a slot.
+the next one. The step's last line (the last channel of the last pass)
+writes its word at once, whether it is full or not, with its tail bytes 0.
+Only when that line ran past the end of a word are bytes left open, and
+then the marker of the layer's last pass writes them, with the tail bytes
+0. Every slot word is therefore written exactly once. A line at byte 0 of a
+word starts it afresh, so nothing from an earlier layer or from before a
+reset can leak into a slot.
 
 For example, take R0 = 20, three output channels and two segments (output
 level 1). The step has six lines and 120 bytes in two words at ``base`` and
@@ -267,20 +302,24 @@ level 1). The step has six lines and 120 bytes in two words at ``base`` and
      - 1, 2
      - 100 to 119
      - word 1, bytes 36 to 55
-     -
-   * - marker
-     -
-     -
-     -
      - word 1, bytes 56 to 63 as 0
 
+With R0 = 40 and five lines instead, the last line covers slot bytes 160 to
+199. It completes word 2 and leaves bytes 0 to 7 of word 3 open, which the
+marker writes with bytes 8 to 63 as 0.
+
 The combiner adds a register stage in front of its byte shifter, so a line
-whose job issues in cycle ``n`` is written in cycle ``n + 6``. The final
-word of a marker issued in cycle ``m`` is written in cycle ``m + 6``, and
-its ``post_tile_done`` and ``post_layer_done`` follow in cycle ``m + 7``
-instead of ``m + 5``. A word shared by two passes is written with the
-second, so ``post_tile_done`` of a streaming pass does not mean that the
-pass's last bytes are in the buffer. Only ``post_layer_done`` does, which
+whose job issues in cycle ``n`` is written in cycle ``n + 6``. A marker
+issued in cycle ``m`` that writes a word (open bytes or a bitmap word)
+writes it in cycle ``m + 6`` and pulses ``post_tile_done`` and
+``post_layer_done`` in cycle ``m + 7``. A marker that writes nothing pulses
+in cycle ``m + 6``, which is still at least one cycle after the pass's last
+write. After the marker of a streaming plane layer's last pass, the
+dispatcher issues nothing for one cycle. The next layer's first line then
+reaches the combiner after the done pulse, so the zero bits hold until
+that pulse (see `Zero bits and bitmap words`_). A word shared by two passes
+is written with the second, so ``post_tile_done`` of a streaming pass does
+not mean that the pass's last bytes are in the buffer. Only ``post_layer_done`` does, which
 suits the full barrier that tv_sched keeps between streaming layers.
 
 Zero bits and bitmap words
@@ -304,17 +343,20 @@ built for every streaming plane layer, whether its ring carries bitmaps or
 not, and full-mode and vector layers leave them alone.
 
 When ``sched_lcfg_out_bitmap`` is set, the marker of the layer's last pass
-issues as two jobs. The first flushes the open word as before. The second
 writes the bitmap word at ``base + W_step``, the word right after the step's
 last word, where W_step = ceil(passes x ``OUT_CH`` x R0 / 64). Bit ``c`` of
 that word (bit ``c & 7`` of byte ``c >> 3``) is bit ``c`` of
 ``post_step_zero``, and bytes 32 to 63 are 0. The bitmap word is written
-once per step, in the cycle after the flush, and a step that ends on a word
-boundary writes no flush word and just the bitmap. With the bitmap, a marker
-whose first job issues in cycle ``m`` writes the bitmap word in cycle ``m +
-7`` and pulses ``post_tile_done`` and ``post_layer_done`` in cycle ``m + 8``.
-The next layer's first job issues no earlier than ``m + 2``, so its first
-write comes after the bitmap word.
+once per step, after every word of the step. The marker is normally one
+job, so with the last line issued in cycle ``n`` and the marker in ``n +
+1``, the last step word is written in ``n + 6``, the bitmap word in ``n +
+7`` and the done pulses come in ``n + 8``. When the last line has left bytes
+open, the marker issues twice, first to write those bytes and then for the
+bitmap word, which with the pulses is one cycle later. The dispatcher tells
+the two cases apart by the step's byte count: bytes are open when the count
+modulo 64 is nonzero and smaller than R0. In either case the next layer's
+first job issues at least two cycles after the marker's last job, so its
+first write comes after the bitmap word.
 
 In the example of the packing table above, suppose channel 1 is zero in both
 segments and channel 2 only in segment 1. The bitmap word is then written at
@@ -467,9 +509,15 @@ hands out one record per cycle and starts each pass at record
 ``P_OFFSET >> 3``, which need not be the first record of a slot word. The
 fetcher runs up to one layer ahead of the dispatcher, so a plane layer, which
 uses one record every two cycles, never waits on the slot arbiter unless that
-arbiter is busy for several cycles in a row. A run of drains uses one record
-per cycle, one slot word every four cycles, and it waits whenever the
-arbiter falls behind that rate.
+arbiter is busy for several cycles in a row. A run of drains, of one-job
+streaming lines or of pooled GAPOOL channels uses one record per cycle, one
+slot word every four cycles. The four words in the FIFO cover 16 such jobs,
+and a run waits only when the arbiter falls behind that rate for longer.
+Four-lane group jobs and GRU gate jobs use a slot word per job. A freed
+FIFO place is requested in the next cycle and its word arrives two cycles
+after the grant, so with the port granted at once the fetcher keeps up
+except when a job's records span two slot words. Such a job needs the
+FIFO's next word as well, and it then waits one cycle in four.
 
 Note that the fetcher reads whatever slot ``sched_slot_sel`` selects at the
 time of the request. tv_sched must therefore hand over the first layer of a
@@ -493,8 +541,10 @@ Reduced size
 The parameter ``REQUANT_LANES`` of tv_post sets the requantizer width. The
 product uses 32, and the requantizer is then most of tv_post's area. Layout can
 run tv_post alone with 4, 8 or 16 lanes. A plane tile-channel then takes
-``64 / REQUANT_LANES`` jobs, each later job reusing the record of the first,
-and the word is written with the last one. A drain from the bias byte store
+``64 / REQUANT_LANES`` jobs and a streaming line ``ceil(R0 /
+REQUANT_LANES)``, each later job reusing the record of the first, and the
+word or line is written with the last one. The config keeps the index of
+that last job, so no division is needed. A drain from the bias byte store
 is still one job. The ports and the GAPOOL and FC
 jobs do not change, but the drain no longer keeps up with the column, so only
 the product width meets the column-busy targets.
@@ -503,9 +553,10 @@ Reset
 -----
 
 ``rst_n`` clears the configs, both staging entries, the dispatcher, the
-prefetch FIFO and its in-flight count, the requantizer's valid bits, the
+valid bits of the lane-sum tree and its sum queue, the prefetch FIFO and its
+in-flight count, the requantizer's valid bits, the
 combiner's fill count, the known bits of the bias byte store, the zero
-bits on ``post_step_zero``, the GRU pass counter, the waiting gate job and
+bits on ``post_step_zero``, the GRU pass counter, the waiting unit job and
 the gate stage's valid bits. Words
 already returned by the slot port before the reset are dropped. tv_dma is
 reset by the same ``rst_n``, so no slot data of an old request arrives after
@@ -649,7 +700,18 @@ mode.
        ``post_tile_done`` pulses checked, drained tail words
    * - stream bitmap R0 40, 20, 10 and 5, stream bitmap exact
      - bitmap words after the step, zero and nonzero lines, channels zero in
-       one segment only, drained lines, a step that ends on a word boundary
+       one segment only, drained lines, a step that ends on a word boundary,
+       last lines that leave bytes open (R0 40 and 20) and that do not
+   * - gapool one-term, stream gapool one-term
+     - one bank per cycle into the lane-sum tree, 64 and 200 channels
+       (column busy at least 95%)
+   * - gapool one-term, slow port
+     - the slot port granted one cycle in ten, so the records fall behind
+       and the sum queue fills
+   * - tpool 64 ch fast, fc 64 out fast
+     - full groups in four-lane jobs, records off and on a slot word
+       boundary, ``post_layer_done`` at most 29 cycles after the last term
+       (checked)
 
 The INT8 dense layers and the GRU steps run after a second reset, with an
 image of their own, because a GRU takes four records per unit. Their terms
@@ -670,6 +732,10 @@ them, so the edge cases cannot silently move.
    * - fc8 130 out, fc8 logits
      - INT8 dense terms with shifts up to 7, -128 and 127, three groups,
        skipped zero inputs
+   * - fc8 192 out fast
+     - three full groups in four-lane jobs, the last write at most 4 x
+       elements x groups + 60 cycles after the first term (252 for 16
+       elements, measured 219)
    * - gru edges I64 H64, I10 H20, I3 H5, I7 H63
      - gate values -2048 and 2047 from large sums, table indices 0, 511 and
        the clamped 512 (and their negatives), symmetric units (v and -v, h
@@ -743,11 +809,38 @@ bias bytes in flight and the zero bits of a finished streaming step on
      - 850
      - 141
      - 84.9%
+   * - GAPOOL, one term per channel (64 channels)
+     - 64
+     - 0
+     - 98.5%
+   * - streaming GAPOOL, one term per channel (200 channels, R0 = 20)
+     - 200
+     - 0
+     - 99.5%
 
 Busy counts the cycles in which a term retired over the cycles from the
 layer's first term to its last end-of-pass token. In the two-term layers the
 only idle cycles are the one cycle per pass that the end-of-pass token takes.
-The testbench fails a depthwise layer with half its channels dead below 70%.
+The testbench fails a depthwise layer with half its channels dead below 70%,
+and a GAPOOL layer of one-term channels below 95%.
+
+The testbench also prints, for these layers, the cycles from the last term
+to ``post_layer_done``. They follow from the latencies above.
+
+.. list-table:: Cycles from the last term to ``post_layer_done``, slot port always granted
+   :header-rows: 1
+
+   * - Layer
+     - Cycles
+   * - two-term stream, two-term wide (full mode)
+     - 9
+   * - stream two-term (R0 = 20, no bitmap, step ends on a word boundary)
+     - 9
+   * - GAPOOL, one term per channel
+     - 11
+   * - TPOOL of 64 channels, FC of 64 outputs, INT8 FC of 192 outputs (not
+       the last layer)
+     - 29 (records off a slot word boundary, 24 on one)
 
 The drain cycles are measured between consecutive ``post_tile_done``
 pulses, with the slot port always granted, so pass 0 has no figure.
@@ -773,12 +866,17 @@ In the depthwise layers about four of the even channels are also empty at
 the column sets the pace wherever its terms need more.
 
 The bound checker asserts that
-staging entries are never overrun, the channel and tile order, the GAPOOL lane
-sum, the prefetch FIFO room, and that every output word of a layer is written
+staging entries are never overrun, the channel and tile order, the lane sum
+and channel of every pooled GAPOOL job, that nothing else of a GAPOOL layer
+issues while a sum is pending and that the sum queue always has room, the
+prefetch FIFO room, and that every output word of a layer is written
 exactly once, inside the layer's area from its output base, and all of them
 before ``post_layer_done``. For streaming plane layers it also asserts that
 the last slot word ends in zero bytes, that each line starts where the
-previous one ended, and that a combined write never meets a direct one.
+previous one ended, that a combined write never meets a direct one, that
+the step's last line writes its word and leaves no bytes open unless it
+crossed into a new word, and that a marker never flushes and writes a bitmap
+word in the same cycle.
 It rebuilds the zero bit of every channel from the step's written words, and
 checks the bitmap word and ``post_step_zero`` against them, and that the
 bitmap word comes after every word of the step. For the byte store it asserts

@@ -175,8 +175,8 @@ module tv_post_gate_sva (
   a_word_tail :
   assert property (gate_wr_valid |-> tail_clear && range_ok);
 
-  // A gate job waits one cycle for the requantizer, and nothing else may
-  // enter it then
+  // A unit job (a gate job or a four-lane group job) waits one cycle for the
+  // requantizer, and nothing else may enter it then
   a_gate_job_alone :
   assert property (gate_job_s0 |-> !normal_job);
   a_requant_valid :
@@ -216,7 +216,7 @@ bind tv_post tv_post_gate_sva u_tv_post_gate_sva (
     .gate_issue   (issue && gru_gate),
     .gate_job_s0  (gate_job_s0),
     .requant_valid(requant_valid),
-    .normal_job   (issue && !gru_real),
+    .normal_job   (issue && !gru_real && !quad_real),
     .state_load   (u_gate.state_load),
     .gate_valid   (u_gate.valid_g[0]),
     .gate_pass    (u_gate.pass_g[0]),

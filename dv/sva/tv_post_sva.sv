@@ -43,11 +43,18 @@ module tv_post_sva (
     input logic          cur_gap,
     input logic          cur_group,
     input logic          cur_gru,
-    input logic [  23:0] tree_sum,
+    input logic          pool_enter,
+    input logic [  23:0] pool_sum,
+    input logic          pool_push,
+    input logic          pool_push_ready,
     input logic          use_hold,
     input logic [  23:0] hold_bias,
     input logic [  23:0] rec_bias,
-    input logic [ 191:0] bias_copies
+    input logic [ 191:0] bias_copies,
+    input logic          cur_last,
+    input logic          quad_real,
+    input logic [   2:0] quad_count,
+    input logic          gate_job_s0
 );
 
   default clocking cb @(posedge clk);
@@ -83,26 +90,75 @@ module tv_post_sva (
 
   wire [8:0] groups = (cur_out_ch + 9'd63) >> 6;
   a_bank_channel :
-  assert property (issue && is_real && (sub == 6'd0) |-> chan == {1'b0, entry_oc[stage_head]});
+  assert property (issue && is_real && !cur_gap && (sub == 6'd0) |->
+      chan == {1'b0, entry_oc[stage_head]});
   a_bank_tile :
   assert property (issue && is_real && !cur_gap && !cur_group && !cur_gru |->
       tile == entry_tile[stage_head]);
   a_pass_complete :
   assert property (issue && is_mark |-> chan == (cur_gru ? 9'd1 : (cur_group ? groups : cur_out_ch)));
 
-  // Lane sum of a pooled channel, and its range
+  // Pooled channels: each bank leaves the head for the adder tree, and its
+  // job issues later with the lane sum of that bank and the bank's channel.
+  // Nothing else of the layer issues while a sum is pending, and the sum
+  // queue is never full when a sum arrives.
   logic signed [31:0] lane_sum;
   always_comb begin
     lane_sum = 0;
     for (int lane = 0; lane < 64; lane++) lane_sum += 32'(signed'(head_acc[lane*24+:24]));
   end
+
+  typedef struct {
+    logic [7:0] oc;
+    logic signed [31:0] sum;
+  } pooled_t;
+  pooled_t pooled[$];
+  pooled_t pooled_head;
+  wire pooled_issue = issue && is_real && cur_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pooled.delete();
+    end else begin
+      if (pooled_issue && pooled.size() != 0) void'(pooled.pop_front());
+      if (pool_enter) pooled.push_back('{entry_oc[stage_head], lane_sum});
+    end
+  end
+
+  always_comb pooled_head = (pooled.size() != 0) ? pooled[0] : '{8'd0, 32'sd0};
+
+  a_pool_pending :
+  assert property (pooled_issue |-> pooled.size() != 0);
   a_pool_sum :
-  assert property (issue && is_real && cur_gap |-> lane_sum == 32'(signed'(tree_sum)));
+  assert property (pooled_issue |-> pooled_head.sum == 32'(signed'(pool_sum)));
+  a_pool_channel :
+  assert property (pooled_issue |-> chan == {1'b0, pooled_head.oc});
+  a_pool_in_order :
+  assert property (issue && cur_gap && !is_real |-> pooled.size() == 0);
+  a_pool_entry_real :
+  assert property (pool_enter |-> stage_valid[stage_head] && is_real && cur_gap);
+  a_pool_queue_room :
+  assert property (pool_push |-> pool_push_ready);
+
+  c_pool_back_to_back :
+  cover property (pooled_issue ##1 pooled_issue ##1 pooled_issue ##1 pooled_issue);
 
   // Every bias copy of the requantizer holds the bias of the job it takes
   wire [23:0] job_bias = use_hold ? hold_bias : rec_bias;
   a_bias_copies :
-  assert property (issue && !cur_gru |-> bias_copies == {8{job_bias}});
+  assert property (issue && !cur_gru && !quad_real |-> bias_copies == {8{job_bias}});
+
+  // Four-lane group jobs: only in a group layer that sends no logits, four
+  // lanes apart from lane 0, and each group whole before the next. A unit
+  // job waits a cycle, so every other job of the layer waits behind it.
+  a_quad_layer :
+  assert property (quad_real |-> cur_group && !cur_last);
+  a_quad_lanes :
+  assert property (issue && quad_real |-> sub[1:0] == 2'b00 && quad_count <= 3'd4);
+  a_quad_alone :
+  assert property (gate_job_s0 && !cur_gru |-> !(issue && !quad_real));
+  c_quad_back_to_back :
+  cover property (issue && quad_real ##1 issue && quad_real);
 
   // A config is taken once. tv_sched drives one valid for tv_loop and tv_post,
   // so a config still on the bus in the cycle after tv_post took it would be
@@ -292,11 +348,18 @@ bind tv_post tv_post_sva u_tv_post_sva (
     .cur_gap                   (cur_gap),
     .cur_group                 (cur_group),
     .cur_gru                   (cur_gru),
-    .tree_sum                  (tree_sum),
+    .pool_enter                (pool_enter),
+    .pool_sum                  (pool_sum),
+    .pool_push                 (u_pool.part_valid),
+    .pool_push_ready           (u_pool.queue_push_ready),
     .use_hold                  (use_hold),
     .hold_bias                 (hold_bias),
     .rec_bias                  (rec_bias),
-    .bias_copies               (u_requant.group_bias_s0)
+    .bias_copies               (u_requant.group_bias_s0),
+    .cur_last                  (cur_last),
+    .quad_real                 (quad_real),
+    .quad_count                (quad_count),
+    .gate_job_s0               (gate_job_s0)
 );
 
 // Write combiner: lines arrive in slot order, and a combined write never
@@ -313,6 +376,11 @@ module tv_post_combine_sva (
     input logic [5:0] open_fill,
     input logic [9:0] open_word,
     input logic       a_flush,
+    input logic       a_line_flush,
+    input logic       a_bitmap,
+    input logic       a_tile_done,
+    input logic       mark_write,
+    input logic       tile_done_late,
     input logic       comb_wr_valid,
     input logic       direct_write,
     input logic [255:0] step_zero
@@ -341,6 +409,17 @@ module tv_post_combine_sva (
   a_step_zero_held :
   assert property (!a_line |=> $stable(step_zero));
 
+  // The step's last line leaves the open word empty unless it crossed into
+  // a new one, and a marker's late pulse never meets the next marker's own
+  a_last_line_written :
+  assert property (a_line && a_line_flush |-> comb_wr_valid);
+  a_last_line_empty :
+  assert property (a_line && a_line_flush && (7'(a_start) + a_bytes <= 7'd64) |=> open_fill == 6'd0);
+  a_flush_or_bitmap :
+  assert property (!(a_flush && open_fill != 6'd0 && a_bitmap));
+  a_pulses_apart :
+  assert property (!(tile_done_late && a_tile_done && !mark_write));
+
   c_straddle :
   cover property (a_line && (7'(a_start) + a_bytes > 7'd64));
   c_word_exact :
@@ -362,6 +441,11 @@ bind tv_post_pack tv_post_combine_sva u_tv_post_combine_sva (
     .open_fill    (u_combine.open_fill),
     .open_word    (u_combine.open_word),
     .a_flush      (u_combine.a_flush),
+    .a_line_flush (u_combine.a_line_flush),
+    .a_bitmap     (u_combine.a_bitmap),
+    .a_tile_done  (u_combine.a_tile_done),
+    .mark_write   (u_combine.mark_write),
+    .tile_done_late(u_combine.tile_done_late),
     .comb_wr_valid(comb_wr_valid),
     .direct_write (direct_write),
     .step_zero    (u_combine.step_zero)
@@ -374,7 +458,7 @@ module tv_post_drain_sva (
     input logic         clk,
     input logic         rst_n,
     input logic         out_valid,
-    input logic [ 63:0] out_ctl,
+    input logic [ 64:0] out_ctl,
     input logic [255:0] out_bytes,
     input logic [511:0] out_kept,
     input logic         line_valid,

@@ -2,9 +2,10 @@
 // A finished bank from tv_col is copied into one of two staging entries, then
 // a dispatcher turns each entry into requantizer jobs: bias-only tile-channels
 // for the pruned filters ahead of it, then the bank itself (two 32-lane parts
-// for planes, one reduced sum per channel for global pooling, one lane per
-// job for fully connected and time pooling groups, an FC group stopping at its
-// last output). Results are packed into whole words and written from the
+// for planes or one for a short streaming line, one reduced sum per channel
+// for global pooling, four lanes per job for fully connected and time pooling
+// groups, or one in the model's last layer, an FC group stopping at its last
+// output). Results are packed into whole words and written from the
 // layer's output base in tile-major, channel order. In a streaming layer a
 // tile-channel is one line of R0 bytes, and tv_post_pack packs the lines back
 // to back into the output slot.
@@ -134,6 +135,10 @@ module tv_post (
   localparam integer PARTS = TV_LANES / REQUANT_LANES;
   localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
   localparam integer PART_LAST = PARTS - 1;
+  localparam integer LANES_LOG2 = $clog2(REQUANT_LANES);
+
+  // First lane of a group's last four-lane job
+  localparam integer QUAD_TOP = TV_LANES - TV_POST_GATE_UNITS;
 
   // Words of 64 channels in a vector
   localparam integer GROUP_W = TV_CH_IDX_W - TV_OFFSET_W;
@@ -161,7 +166,13 @@ module tv_post (
       {{(TV_POST_CTL_KEEP_W - TV_SUBROWS_W) {1'b0}}, sched_lcfg_sub_rows} : lcfg_tail_bytes[TV_POST_CTL_KEEP_W-1:0];
   wire lcfg_vector = sched_lcfg_out_vector || (sched_lcfg_kind == TV_KIND_TPOOL);
 
+  // A streaming line needs only the parts that hold its R0 bytes
+  wire [TV_OFFSET_W-1:0] lcfg_line_end = sched_lcfg_sub_rows - 1'b1;
+  wire [TV_OFFSET_W-1:0] lcfg_part_last = sched_lcfg_stream ? (lcfg_line_end >> LANES_LOG2) :
+      PART_LAST[TV_OFFSET_W-1:0];
+
   wire [TV_POST_CFG_W-1:0] cfg_in = {
+    lcfg_part_last,
     sched_lcfg_out_bitmap,
     sched_lcfg_out_base,
     sched_lcfg_stream,
@@ -243,6 +254,7 @@ module tv_post (
   wire [TV_SUBWORDS_W-1:0] cur_sub_words = cfg0[TV_POST_CFG_SUBW+:TV_SUBWORDS_W];
   wire cur_stream = cfg0[TV_POST_CFG_STREAM];
   wire [TV_ACT_ADDR_W-1:0] cur_base = cfg0[TV_POST_CFG_BASE+:TV_ACT_ADDR_W];
+  wire [TV_OFFSET_W-1:0] cur_part_last = cfg0[TV_POST_CFG_PART_LAST+:TV_OFFSET_W];
   wire cur_gap = (cur_kind == TV_KIND_GAPOOL);
   wire cur_fc = (cur_kind == TV_KIND_FC);
   wire cur_group = cur_fc || (cur_kind == TV_KIND_TPOOL);
@@ -250,7 +262,6 @@ module tv_post (
   wire cur_plane = !cur_gap && !cur_group && !cur_gru;
   wire cur_line = cur_stream && cur_plane;
   wire cur_bitmap = cur_line && cfg0[TV_POST_CFG_BITMAP];
-  wire gap_active = cfg_valid[0] && cur_gap;
   wire [TV_CH_W-1:0] cur_out_last = cur_out_ch - 1'b1;
 
   wire [TV_POST_CFG_RECORD_W-1:0] next_record_base = cfg1[TV_POST_CFG_RECORD+:TV_POST_CFG_RECORD_W];
@@ -339,16 +350,24 @@ module tv_post (
       .head_acc     (head_acc)
   );
 
-  // Lane sum for global pooling
-  // A pooled channel issues three cycles after its entry reaches the head,
-  // once the sum has passed the three stages of the tree.
-  wire [TV_ACC_W-1:0] tree_sum;
+  // Lane sums for global pooling
+  wire pool_enter;
+  wire pool_pop;
+  wire pool_room;
+  wire pool_valid;
+  wire pool_busy;
+  wire [TV_ACC_W-1:0] pool_sum;
 
   tv_post_pool u_pool (
       .clk       (clk),
-      .gap_active(gap_active),
+      .rst_n     (rst_n),
+      .pool_enter(pool_enter),
       .head_acc  (head_acc),
-      .tree_sum  (tree_sum)
+      .pool_pop  (pool_pop),
+      .pool_room (pool_room),
+      .pool_valid(pool_valid),
+      .pool_busy (pool_busy),
+      .pool_sum  (pool_sum)
   );
 
   // Dispatcher state
@@ -363,14 +382,22 @@ module tv_post (
   reg [TV_BIAS_W-1:0] hold_bias;
   reg [TV_MULT_W-1:0] hold_mult;
   reg [TV_SHIFT_W-1:0] hold_shift;
-  reg [1:0] head_age;
   reg mark_split;
+  reg step_settle;
   reg [TV_CH_MAX-1:0] bias_known;
 
   wire [TV_EMPTY_W-1:0] bias_now = item_started ? bias_left : head_empty;
-  wire bias_phase = (bias_now != {TV_EMPTY_W{1'b0}});
-  wire is_mark = !bias_phase && head_eop;
-  wire is_real = !bias_phase && !head_eop;
+  wire head_bias = (bias_now != {TV_EMPTY_W{1'b0}});
+  wire head_real = !head_bias && !head_eop;
+
+  // In a GAPOOL layer a bank leaves its entry for the adder tree at once,
+  // and its job issues later from the sum queue. Bias-only channels and
+  // markers at the head wait until every sum ahead of them has issued.
+  wire pool_job = cur_gap && pool_valid;
+  wire head_job = head_valid && !(cur_gap && (head_real || pool_busy));
+  wire bias_phase = !pool_job && head_bias;
+  wire is_mark = !pool_job && !head_bias && head_eop;
+  wire is_real = !bias_phase && !is_mark;
 
   // A bias-only tile-channel whose byte is already stored is one drain job
   wire chan_known = bias_known[chan[TV_CH_IDX_W-1:0]];
@@ -381,9 +408,22 @@ module tv_post (
   wire fc_lane_used = (fc_lane < cur_out_ch);
   wire sub_first = (sub == 6'd0);
 
+  // A group layer that is not the model's last takes four lanes per job
+  // through the unit lanes, each with its own record. The last layer keeps
+  // one lane per job, because tv_det takes one logit per cycle.
+  wire cur_quad = cur_group && !cur_last;
+  wire quad_real = cur_quad && is_real;
+  wire [TV_CH_W-1:0] quad_left = cur_out_ch - fc_lane;
+  wire quad_tail = fc_lane_used && (quad_left <= TV_POST_GATE_UNITS[TV_CH_W-1:0]);
+  wire [TV_POST_GATE_COUNT_W-1:0] quad_count = !fc_lane_used ? {TV_POST_GATE_COUNT_W{1'b0}} :
+      (quad_tail ? quad_left[TV_POST_GATE_COUNT_W-1:0] : TV_POST_GATE_UNITS[TV_POST_GATE_COUNT_W-1:0]);
+  wire quad_records = quad_real && (quad_count != {TV_POST_GATE_COUNT_W{1'b0}});
+
   // An FC group ends at its last output lane. The word is written there, and
   // the keep count clears the unused bytes above it.
-  wire group_end = (sub == {TV_OFFSET_W{1'b1}}) || (cur_fc && (fc_lane == cur_out_last));
+  wire [TV_OFFSET_W-1:0] group_top = cur_quad ? QUAD_TOP[TV_OFFSET_W-1:0] : {TV_OFFSET_W{1'b1}};
+  wire group_end = (sub == group_top) ||
+      (cur_fc && (cur_quad ? quad_tail : (fc_lane == cur_out_last)));
 
   // GRU passes and gate jobs
   // Read only by the bound checker
@@ -399,37 +439,48 @@ module tv_post (
   wire gate_hold;
   wire gate_wr_valid;
 
-  wire sub_last = cur_gru ? (gru_state || gate_last) : (cur_plane ? (sub == PART_LAST[TV_OFFSET_W-1:0]) :
+  wire sub_last = cur_gru ? (gru_state || gate_last) : (cur_plane ? (sub == cur_part_last) :
       (cur_group ? group_end : 1'b1));
-  wire need_record = !is_mark && !cur_gru && (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
-  wire gap_wait = cur_gap && is_real && (head_age != 2'd3);
-  wire issue = head_valid && cfg_valid[0] && !(need_record && !rec_valid) && !gap_wait &&
-      !gate_hold && !(gru_gate && !gate_rec_ready);
+  wire need_record = !is_mark && !cur_gru && !cur_quad &&
+      (cur_plane ? sub_first : (cur_group ? fc_lane_used : 1'b1));
+  // A streaming plane layer's zero bits must hold until its done pulse, which
+  // comes a cycle after the marker's last write, so the next layer's first
+  // job waits one cycle after that marker.
+  wire issue = (pool_job || head_job) && cfg_valid[0] && !step_settle && !(need_record && !rec_valid) &&
+      !gate_hold && !((gru_gate || quad_records) && !gate_rec_ready);
   wire layer_end = cur_gru ? gru_end : (cur_vector || (tile == cur_plane_words - 1'b1));
   wire part_last = sub_last || drain;
 
-  // The last marker of a step with a bitmap word issues twice: the flush,
-  // then the bitmap word with the done pulses
+  // The last line of a step writes its word even when the word is not
+  // full. Only a last line that crossed into a new word leaves bytes in the
+  // combiner, and then a marker with a bitmap word issues twice, first to
+  // flush them and then for the bitmap word and the done pulses.
+  wire [TV_OFFSET_W-1:0] step_fill = line_byte[TV_OFFSET_W-1:0];
+  wire mark_spill = (step_fill != {TV_OFFSET_W{1'b0}}) && ({1'b0, step_fill} < cur_tail_bytes);
   wire mark_end = is_mark && layer_end;
-  wire mark_first = mark_end && cur_bitmap && !mark_split;
+  wire mark_first = mark_end && cur_bitmap && mark_spill && !mark_split;
   wire mark_done = issue && is_mark && !mark_first;
+  wire line_last = cur_line && layer_end && (chan == cur_out_last);
 
   // The last word of a sub-plane keeps only its used bytes, so the tail
   // lanes, which see zero input but still get the bias, are written as 0.
   // A streaming line keeps its first R0 bytes for the same reason.
   wire sub_last_word = (sub_word == cur_sub_words - 1'b1);
   wire [TV_POST_CTL_KEEP_W-1:0] job_keep = (cur_line || (cur_plane && sub_last_word)) ?
-      cur_tail_bytes : (cur_fc ? {1'b0, sub} + 1'b1 : TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0]);
+      cur_tail_bytes : ((cur_fc && !cur_quad) ? {1'b0, sub} + 1'b1 :
+      TV_WORD_BYTES[TV_POST_CTL_KEEP_W-1:0]);
   wire chan_done = issue && !is_mark && part_last;
 
   assign rec_pop = issue && need_record;
-  assign gate_pop = issue && gru_gate;
-  assign item_done = mark_done || (issue && is_real && sub_last);
+  assign gate_pop = issue && (gru_gate || quad_records);
+  assign item_done = mark_done || (issue && is_real && sub_last && !cur_gap) || pool_enter;
+  assign pool_enter = cur_gap && cfg_valid[0] && head_valid && head_real && pool_room;
+  assign pool_pop = issue && pool_job;
   assign cfg_retire = mark_done && layer_end;
 
   // The bias lookahead further down reads the next part index, so the
   // register loads from the same wire
-  wire [5:0] sub_step = cur_gru ? TV_POST_GATE_UNITS[5:0] : 6'd1;
+  wire [5:0] sub_step = (cur_gru || cur_quad) ? TV_POST_GATE_UNITS[5:0] : 6'd1;
   wire [5:0] sub_next = (issue && !is_mark) ? (part_last ? 6'd0 : sub + sub_step) : sub;
 
   always @(posedge clk or negedge rst_n) begin
@@ -442,16 +493,17 @@ module tv_post (
       sub_word     <= {TV_SUBWORDS_W{1'b0}};
       plane_addr   <= {TV_ACT_ADDR_W{1'b0}};
       line_byte    <= {TV_POST_SLOT_BYTE_W{1'b0}};
-      head_age     <= 2'd0;
       mark_split   <= 1'b0;
+      step_settle  <= 1'b0;
     end else begin
-      if (issue && !is_mark) begin
+      if (issue && !is_mark && !pool_job) begin
         item_started <= 1'b1;
         bias_left    <= (bias_phase && part_last) ? bias_now - 1'b1 : bias_now;
       end
       if (issue && is_mark) begin
         mark_split <= mark_first;
       end
+      step_settle <= cfg_retire && cur_line;
       sub <= sub_next;
       if (chan_done) begin
         chan       <= chan + 1'b1;
@@ -476,9 +528,6 @@ module tv_post (
       end
       if (item_done) begin
         item_started <= 1'b0;
-        head_age     <= 2'd0;
-      end else if (head_valid && gap_active && (head_age != 2'd3)) begin
-        head_age <= head_age + 1'b1;
       end
     end
   end
@@ -519,7 +568,7 @@ module tv_post (
       end else if (cur_group) begin
         job_acc[0+:TV_ACC_W] = head_acc[sub*TV_ACC_W+:TV_ACC_W];
       end else begin
-        job_acc[0+:TV_ACC_W] = tree_sum;
+        job_acc[0+:TV_ACC_W] = pool_sum;
       end
     end
   end
@@ -542,7 +591,7 @@ module tv_post (
   wire [1:0] job_kind = is_mark ? TV_POST_JOB_MARK :
       (cur_plane ? (part_last ? TV_POST_JOB_HI : TV_POST_JOB_LO) : TV_POST_JOB_BYTE);
   wire [5:0] job_pos = cur_gap ? chan[5:0] : sub;
-  wire job_zero = cur_group && !fc_lane_used;
+  wire job_zero = cur_group && !cur_quad && !fc_lane_used;
   wire job_write = !is_mark && (cur_plane ? (part_last && !cur_line) :
       (cur_group ? group_end :
       ((chan[TV_OFFSET_W-1:0] == {TV_OFFSET_W{1'b1}}) || (chan == cur_out_last))));
@@ -570,10 +619,14 @@ module tv_post (
   assign job_ctl[TV_POST_CTL_CHAN+:TV_CH_IDX_W] = chan[TV_CH_IDX_W-1:0];
   assign job_ctl[TV_POST_CTL_DRAIN] = drain;
   assign job_ctl[TV_POST_CTL_STORE] = store && sub_first;
-  assign job_ctl[TV_POST_CTL_FLUSH] = mark_end && !mark_split;
-  assign job_ctl[TV_POST_CTL_BITMAP] = is_mark && mark_split;
+  assign job_ctl[TV_POST_CTL_FLUSH] = is_mark ? (mark_end && !mark_split) : line_last;
+  assign job_ctl[TV_POST_CTL_BITMAP] = mark_end && cur_bitmap && !mark_first;
   assign job_ctl[TV_POST_CTL_SEG_FIRST] = (tile == {TV_TILE_W{1'b0}});
-  assign job_ctl[TV_POST_CTL_W-1:TV_POST_CTL_GATE] = {(TV_POST_CTL_W - TV_POST_CTL_GATE) {1'b0}};
+  assign job_ctl[TV_POST_CTL_GATE] = 1'b0;
+  assign job_ctl[TV_POST_CTL_PASS+:TV_GRU_PASS_W] = {TV_GRU_PASS_W{1'b0}};
+  assign job_ctl[TV_POST_CTL_UNITS+:TV_POST_GATE_COUNT_W] = quad_count;
+  assign job_ctl[TV_POST_CTL_GATE_LAST] = 1'b0;
+  assign job_ctl[TV_POST_CTL_QUAD] = quad_real;
 
   wire                                     requant_valid;
   wire [                       PART_W-1:0] requant_acc;
@@ -593,6 +646,8 @@ module tv_post (
       .cur_in_buf    (cur_in_buf),
       .is_real       (is_real),
       .is_mark       (is_mark),
+      .quad_real     (quad_real),
+      .quad_count    (quad_count),
       .issue         (issue),
       .mark_done     (mark_done),
       .sub           (sub),

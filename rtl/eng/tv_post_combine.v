@@ -2,10 +2,12 @@
 // Lines of R0 bytes arrive in slot order, each with its byte offset in the
 // slot and the word that offset falls in. We merge a line into the open word
 // and write the word once it is full, keeping the bytes that spill over as
-// the start of the next one. The marker of the layer's last pass writes the
-// open word with its tail bytes 0, and every marker leaves one cycle later
-// than that write. Each line also updates its channel's zero bit, and a
-// bitmap marker writes those bits into the word after the step.
+// the start of the next one. The step's last line writes its word at once,
+// with the tail bytes 0, and the marker of the layer's last pass writes
+// whatever spilled past it. Each line also updates its channel's zero bit,
+// and a bitmap marker writes those bits into the word after the step. A
+// marker's pulses leave one cycle after its own write, or at once when it
+// writes nothing.
 module tv_post_combine (
     clk,
     rst_n,
@@ -17,6 +19,7 @@ module tv_post_combine (
     line_buf,
     line_chan,
     line_seg_first,
+    line_flush,
     mark_valid,
     mark_flush,
     mark_bitmap,
@@ -48,6 +51,7 @@ module tv_post_combine (
   input wire line_buf;
   input wire [TV_CH_IDX_W-1:0] line_chan;
   input wire line_seg_first;
+  input wire line_flush;
   input wire mark_valid;
   input wire mark_flush;
   input wire mark_bitmap;
@@ -59,8 +63,8 @@ module tv_post_combine (
   output wire comb_wr_buf;
   output wire [TV_ACT_ADDR_W-1:0] comb_wr_word;
   output wire [TV_WORD_W-1:0] comb_wr_data;
-  output reg comb_tile_done;
-  output reg comb_layer_done;
+  output wire comb_tile_done;
+  output wire comb_layer_done;
 
   // Zero bit per channel of the step
   output reg [TV_CH_MAX-1:0] step_zero;
@@ -78,6 +82,7 @@ module tv_post_combine (
   reg a_buf;
   reg [TV_CH_IDX_W-1:0] a_chan;
   reg a_seg_first;
+  reg a_line_flush;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +108,7 @@ module tv_post_combine (
       a_bytes <= line_bytes;
       a_chan <= line_chan;
       a_seg_first <= line_seg_first;
+      a_line_flush <= line_flush;
     end
     if (line_valid || mark_valid) begin
       a_buf <= line_buf;
@@ -123,7 +129,7 @@ module tv_post_combine (
   wire [TV_WORD_W-1:0] spill = {{(TV_WORD_W - TV_POST_LINE_W) {1'b0}}, shifted[SPAN_W-1:TV_WORD_W]};
   wire [TV_OFFSET_W:0] line_end = {1'b0, a_start} + a_bytes;
   wire word_full = line_end[TV_OFFSET_W];
-  wire line_write = a_line && word_full;
+  wire line_write = a_line && (word_full || a_line_flush);
   wire flush_write = a_flush && (open_fill != {TV_OFFSET_W{1'b0}});
   wire line_zero = (a_data == {TV_POST_LINE_W{1'b0}});
 
@@ -131,7 +137,7 @@ module tv_post_combine (
     if (!rst_n) begin
       open_fill <= {TV_OFFSET_W{1'b0}};
     end else if (a_line) begin
-      open_fill <= line_end[TV_OFFSET_W-1:0];
+      open_fill <= (a_line_flush && !word_full) ? {TV_OFFSET_W{1'b0}} : line_end[TV_OFFSET_W-1:0];
     end else if (a_flush) begin
       open_fill <= {TV_OFFSET_W{1'b0}};
     end
@@ -142,7 +148,7 @@ module tv_post_combine (
   always @(posedge clk) begin
     if (a_line) begin
       open_data <= word_full ? spill : merged;
-      open_word <= a_word + {{(TV_ACT_ADDR_W - 1) {1'b0}}, word_full};
+      open_word <= a_word + {{(TV_ACT_ADDR_W - 1) {1'b0}}, line_write};
     end else if (flush_write) begin
       open_word <= open_word + 1'b1;
     end
@@ -173,15 +179,22 @@ module tv_post_combine (
   assign comb_wr_word  = line_write ? a_word : open_word;
   assign comb_wr_data  = line_write ? merged : (a_bitmap ? bitmap_word : open_data);
 
-  // Pulses one cycle after the flush
+  // Pulses
+  wire mark_write = flush_write || a_bitmap;
+  reg  tile_done_late;
+  reg  layer_done_late;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      comb_tile_done  <= 1'b0;
-      comb_layer_done <= 1'b0;
+      tile_done_late  <= 1'b0;
+      layer_done_late <= 1'b0;
     end else begin
-      comb_tile_done  <= a_tile_done;
-      comb_layer_done <= a_layer_done;
+      tile_done_late  <= a_tile_done && mark_write;
+      layer_done_late <= a_layer_done && mark_write;
     end
   end
+
+  assign comb_tile_done  = (a_tile_done && !mark_write) || tile_done_late;
+  assign comb_layer_done = (a_layer_done && !mark_write) || layer_done_late;
 
 endmodule

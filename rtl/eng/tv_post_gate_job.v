@@ -1,9 +1,10 @@
-// GRU pass order and gate jobs of tv_post.
-// We count the five banks of a GRU step by their markers, cut each gate bank
-// into jobs of four units and hold a job for one cycle before the
-// requantizer, because its unit lanes load their biases from the records a
-// cycle ahead, as the shared lanes do from the bias lookahead. The last
-// marker of a step waits until the gate stage has written the h' word.
+// GRU pass order and unit jobs of tv_post.
+// We count the five banks of a GRU step by their markers and cut each gate
+// bank into jobs of four units. Those jobs, and the four-lane jobs of FC and
+// TPOOL groups, wait one cycle before the requantizer, because its unit lanes
+// load their biases from the records a cycle ahead, as the shared lanes do
+// from the bias lookahead. The last marker of a step waits until the gate
+// stage has written the h' word.
 module tv_post_gate_job (
     clk,
     rst_n,
@@ -13,6 +14,8 @@ module tv_post_gate_job (
     cur_in_buf,
     is_real,
     is_mark,
+    quad_real,
+    quad_count,
     issue,
     mark_done,
     sub,
@@ -63,6 +66,8 @@ module tv_post_gate_job (
   input wire cur_in_buf;
   input wire is_real;
   input wire is_mark;
+  input wire quad_real;
+  input wire [TV_POST_GATE_COUNT_W-1:0] quad_count;
   input wire issue;
   input wire mark_done;
   input wire [5:0] sub;
@@ -102,18 +107,24 @@ module tv_post_gate_job (
 
   reg gate_word_pending;
   wire [TV_CH_W-1:0] gate_left = cur_out_ch - {{(TV_CH_W - 6) {1'b0}}, sub};
+  wire [TV_POST_GATE_COUNT_W-1:0] gru_count = gate_last ? gate_left[TV_POST_GATE_COUNT_W-1:0] :
+      UNITS[TV_POST_GATE_COUNT_W-1:0];
+  wire unit_real = gru_real || quad_real;
 
   assign gru_real = cur_gru && is_real;
   assign gru_state = gru_real && (gru_pass == TV_GRU_PASS_STATE);
   assign gru_gate = gru_real && (gru_pass != TV_GRU_PASS_STATE);
   assign gru_end = (gru_pass == TV_GRU_PASS_NX);
   assign gate_last = (gate_left <= UNITS[TV_CH_W-1:0]);
-  assign gate_count = gate_last ? gate_left[TV_POST_GATE_COUNT_W-1:0] :
-      UNITS[TV_POST_GATE_COUNT_W-1:0];
-  assign gate_hold = cur_gru && is_mark && (gate_job_s0 || (gru_end && gate_word_pending));
+  assign gate_count = cur_gru ? gru_count : quad_count;
 
-  wire gate_issue = issue && gru_gate;
-  wire gate_write = gate_issue && gate_last && gru_end;
+  // Nothing but the next unit job may issue while one waits, and the last
+  // marker of a GRU step also waits for the h' word
+  assign gate_hold = (cur_gru && is_mark && (gate_job_s0 || (gru_end && gate_word_pending))) ||
+      (!cur_gru && gate_job_s0 && !quad_real);
+
+  wire gate_issue = issue && (gru_gate || quad_real);
+  wire gate_write = issue && gru_gate && gate_last && gru_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +157,7 @@ module tv_post_gate_job (
   assign gate_ctl[TV_POST_CTL_PASS+:TV_GRU_PASS_W] = gru_pass;
   assign gate_ctl[TV_POST_CTL_UNITS+:TV_POST_GATE_COUNT_W] = gate_count;
   assign gate_ctl[TV_POST_CTL_GATE_LAST] = gate_last;
+  assign gate_ctl[TV_POST_CTL_QUAD] = 1'b0;
 
   // Waiting job
   reg [GATE_ACC_W-1:0] gate_acc_s0;
@@ -158,13 +170,13 @@ module tv_post_gate_job (
       gate_acc_s0   <= head_acc[sub[5:2]*GATE_ACC_W+:GATE_ACC_W];
       gate_mult_s0  <= gate_rec_mult;
       gate_shift_s0 <= gate_rec_shift;
-      gate_ctl_s0   <= gate_ctl;
+      gate_ctl_s0   <= quad_real ? job_ctl : gate_ctl;
     end
   end
 
-  // Requantizer operands. The unit lanes take the gate records in a GRU
-  // bank and the shared record otherwise. No other job can meet a waiting
-  // gate job, since markers hold off while one waits.
+  // Requantizer operands. The unit lanes take the unit records for a unit
+  // job and the shared record otherwise. No other job can meet a waiting
+  // unit job, since every other job holds off while one waits.
   always @(*) begin
     requant_acc = job_acc;
     if (gate_job_s0) begin
@@ -173,9 +185,9 @@ module tv_post_gate_job (
     end
   end
 
-  assign requant_valid = (issue && !gru_real) || gate_job_s0;
+  assign requant_valid = (issue && !unit_real) || gate_job_s0;
   assign requant_ctl = gate_job_s0 ? gate_ctl_s0 : job_ctl;
-  assign unit_bias_next = gru_real ? gate_rec_bias : {UNITS{job_bias_next}};
+  assign unit_bias_next = unit_real ? gate_rec_bias : {UNITS{job_bias_next}};
   assign unit_mult = gate_job_s0 ? gate_mult_s0 : {UNITS{job_mult}};
   assign unit_shift = gate_job_s0 ? gate_shift_s0 : {UNITS{job_shift}};
 

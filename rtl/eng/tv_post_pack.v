@@ -1,10 +1,10 @@
 // Word assembly and writeback.
 // Requantizer results are merged into one 64-byte word, a part of LANES bytes
-// at a time for planes or one byte at a time for vector outputs, and the
-// word is written with the bytes past its keep count cleared. A drain job
-// takes its channel's stored bias byte for every lane instead. Lines of a
-// streaming layer go to the write combiner. Logits of the last layer leave
-// from the same results.
+// at a time for planes, or one byte or four unit bytes at a time for vector
+// outputs, and the word is written with the bytes past its keep count
+// cleared. A drain job takes its channel's stored bias byte for every lane
+// instead. Lines of a streaming layer go to the write combiner. Logits of the
+// last layer leave from the same results.
 module tv_post_pack (
     clk,
     rst_n,
@@ -36,6 +36,7 @@ module tv_post_pack (
   localparam integer PART_BYTES_W = LANES * 8;
   localparam integer PARTS = TV_LANES / LANES;
   localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam integer QUAD_W = TV_POST_GATE_UNITS * 8;
 
   input wire clk;
   input wire rst_n;
@@ -81,13 +82,29 @@ module tv_post_pack (
   reg  [ TV_WORD_W-1:0] part_merged;
 
   always @(*) begin
-    word_merged = word_acc;
-    word_merged[out_pos*8+:8] = out_byte;
+    part_merged = word_acc;
+    part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
+  end
+
+  // A four-lane group job keeps only the bytes of lanes that have a record
+  wire out_quad = out_ctl[TV_POST_CTL_QUAD];
+  wire [TV_POST_GATE_COUNT_W-1:0] out_units = out_ctl[TV_POST_CTL_UNITS+:TV_POST_GATE_COUNT_W];
+  reg [QUAD_W-1:0] quad_bytes;
+  integer unit;
+
+  always @(*) begin
+    for (unit = 0; unit < TV_POST_GATE_UNITS; unit = unit + 1) begin
+      quad_bytes[unit*8+:8] = (unit < out_units) ? out_bytes[unit*8+:8] : 8'd0;
+    end
   end
 
   always @(*) begin
-    part_merged = word_acc;
-    part_merged[out_part*PART_BYTES_W+:PART_BYTES_W] = out_bytes;
+    word_merged = word_acc;
+    if (out_quad) begin
+      word_merged[out_pos[5:2]*QUAD_W+:QUAD_W] = quad_bytes;
+    end else begin
+      word_merged[out_pos*8+:8] = out_byte;
+    end
   end
 
   // Bias byte store
@@ -162,6 +179,7 @@ module tv_post_pack (
       .line_buf       (out_ctl[TV_POST_CTL_BUF]),
       .line_chan      (out_chan),
       .line_seg_first (out_ctl[TV_POST_CTL_SEG_FIRST]),
+      .line_flush     (out_ctl[TV_POST_CTL_FLUSH]),
       .mark_valid     (out_line && (out_kind == TV_POST_JOB_MARK)),
       .mark_flush     (out_ctl[TV_POST_CTL_FLUSH]),
       .mark_bitmap    (out_ctl[TV_POST_CTL_BITMAP]),

@@ -46,10 +46,12 @@ localparam integer TV_POST_CTL_GATE = 56;
 localparam integer TV_POST_CTL_PASS = 57;
 localparam integer TV_POST_CTL_UNITS = 60;
 localparam integer TV_POST_CTL_GATE_LAST = 63;
-localparam integer TV_POST_CTL_W = 64;
+localparam integer TV_POST_CTL_QUAD = 64;
+localparam integer TV_POST_CTL_W = 65;
 
-// GRU gate jobs: units per requantizer job and per gate stage cycle, each
-// with its own record. A job's count field holds 1 to 4.
+// Unit jobs: GRU gate jobs and four-lane group jobs take up to four units
+// per requantizer job, each with its own record. A gate job's count field
+// holds 1 to 4, and a group job's 0 to 4.
 localparam integer TV_POST_GATE_UNITS = 4;
 localparam integer TV_POST_GATE_COUNT_W = 3;
 localparam integer TV_POST_GATE_SLOTS = TV_GRU_H_MAX / TV_POST_GATE_UNITS;
@@ -65,6 +67,10 @@ localparam integer TV_POST_GATE_MIX_W = 18;
 localparam integer TV_POST_PFIFO_DEPTH = 4;
 localparam integer TV_POST_PFIFO_ADDR_W = 2;
 localparam integer TV_POST_RECORD_W = 64;
+
+// Global pooling: sums in the adder tree and its queue
+localparam integer TV_POST_POOL_DEPTH = 4;
+localparam integer TV_POST_POOL_ADDR_W = 2;
 
 // Layer config record held for the current and the next layer
 localparam integer TV_POST_CFG_KIND = 0;
@@ -82,7 +88,8 @@ localparam integer TV_POST_CFG_SUBW = 55;
 localparam integer TV_POST_CFG_STREAM = 61;
 localparam integer TV_POST_CFG_BASE = 62;
 localparam integer TV_POST_CFG_BITMAP = 72;
-localparam integer TV_POST_CFG_W = 73;
+localparam integer TV_POST_CFG_PART_LAST = 73;
+localparam integer TV_POST_CFG_W = 79;
 
 // Streaming lines: at most 40 bytes (R0 = 40 >> LY0), packed from byte 0 of
 // the output slot, and a byte offset in the slot of 16 bits

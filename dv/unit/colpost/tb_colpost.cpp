@@ -135,6 +135,9 @@ struct Layer {
   bool lines = false;  // streaming plane layer, which sets the step's zero bits
   bool check_passes = false;  // every pass after the first takes out_ch + 1 cycles
   double min_busy = 0;  // column-busy target of a fast layer, in percent
+  long max_tail = 0;  // cycles allowed from a fast layer's last term to its layer_done
+  long max_span = 0;  // cycles allowed from a fast layer's first term to its last write
+  bool slow_port = false;  // slot port granted rarely while the layer drains
   std::bitset<256> step_zero;
   std::vector<Record> rec;
   std::vector<Item> items;
@@ -263,7 +266,14 @@ class Bench {
   }
 
   void check_passes(int layer) { layers_.at(layer).check_passes = true; }
+  void make_fast(int layer) {
+    layers_.at(layer).fast = true;
+    layers_.at(layer).barrier = true;
+  }
   void min_busy(int layer, double percent) { layers_.at(layer).min_busy = percent; }
+  void max_tail(int layer, long cycles) { layers_.at(layer).max_tail = cycles; }
+  void max_span(int layer, long cycles) { layers_.at(layer).max_span = cycles; }
+  void slow_port(int layer) { layers_.at(layer).slow_port = true; }
   int layer_count() const { return static_cast<int>(layers_.size()); }
 
   // Takes the settings of next_layer for a new layer
@@ -1008,7 +1018,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
   }
 
   size_t next_item = 0, next_cfg = 0, seen_writes = 0, seen_tiles = 0, seen_layers = 0,
-         seen_logits = 0;
+         seen_logits = 0, write_layer = 0;
   std::bitset<256> step_zero;
   bool presenting = false;
   long errors = 0;
@@ -1022,7 +1032,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
 
   // Utilization of the fast layers
   struct Window {
-    long first = -1, last = -1, retire = 0, stall = 0;
+    long first = -1, last = -1, retire = 0, stall = 0, last_term = -1, done = -1, last_write = -1;
     std::vector<long> tile_done;
   };
   std::vector<Window> window(layers_.size());
@@ -1117,7 +1127,12 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
     }
     top->dma_slot_gnt = 0;
     top->eval();
-    const bool grant = top->post_slot_req && (fast || chance(60));
+    // The slot port is also granted at once while a fast layer drains, so
+    // that the cycles after its last term are measured without waits
+    const bool draining_fast = seen_layers < layers_.size() && layers_[seen_layers].fast;
+    const bool draining_slow = seen_layers < layers_.size() && layers_[seen_layers].slow_port;
+    const bool grant =
+        top->post_slot_req && (fast || draining_fast || chance(draining_slow ? 10 : 60));
     top->dma_slot_gnt = grant;
     top->eval();
 
@@ -1132,6 +1147,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
         if (stall) ++win.stall;
         if (top->col_retire) ++win.retire;
       }
+      if (top->col_retire) win.last_term = cycle;
       if (!stall) {
         if (top->col_retire != !it->eop) report(cycle, "col_retire wrong");
         presenting = false;
@@ -1175,6 +1191,10 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
           report(cycle, msg);
         }
       }
+      while (write_layer + 1 < layer_first_write.size() &&
+             seen_writes >= static_cast<size_t>(layer_first_write[write_layer + 1]))
+        ++write_layer;
+      window[write_layer].last_write = cycle;
       ++seen_writes;
     }
     if (top->post_tile_done) {
@@ -1187,6 +1207,7 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
     if (top->post_layer_done) {
       if (seen_layers >= layer_done_at.size() || layer_done_at[seen_layers] != static_cast<int>(seen_writes))
         report(cycle, "post_layer_done out of place");
+      if (seen_layers < layers_.size()) window[seen_layers].done = cycle;
       // Zero bits of the newest streaming step, held through later layers
       if (seen_layers < layers_.size() && layers_[seen_layers].lines)
         step_zero = layers_[seen_layers].step_zero;
@@ -1230,7 +1251,8 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
   }
 
   // Summary
-  printf("%-22s %6s %6s %7s %7s %7s\n", "layer", "out_ch", "terms", "writes", "stalls", "busy");
+  printf("%-22s %6s %6s %7s %7s %7s %5s\n", "layer", "out_ch", "terms", "writes", "stalls", "busy",
+         "tail");
   for (size_t i = 0; i < layers_.size(); ++i) {
     const Layer &l = layers_[i];
     char busy[32] = "-";
@@ -1238,8 +1260,12 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
       long cycles = window[i].last - window[i].first + 1;
       snprintf(busy, sizeof busy, "%.1f%%", 100.0 * window[i].retire / cycles);
     }
-    printf("%-22s %6d %6ld %7zu %7ld %7s\n", l.name.c_str(), l.out_ch, l.terms, l.writes.size(),
-           l.fast ? window[i].stall : -1L, busy);
+    // Tail: cycles from the layer's last term to its post_layer_done
+    char tail[16] = "-";
+    if (l.fast && window[i].last_term >= 0 && window[i].done >= 0)
+      snprintf(tail, sizeof tail, "%ld", window[i].done - window[i].last_term);
+    printf("%-22s %6d %6ld %7zu %7ld %7s %5s\n", l.name.c_str(), l.out_ch, l.terms,
+           l.writes.size(), l.fast ? window[i].stall : -1L, busy, tail);
     const auto &done = window[i].tile_done;
     if (l.check_passes || (l.fast && l.kind == kDwconv)) {
       std::string passes;
@@ -1262,6 +1288,16 @@ int Bench::run(Vtb_colpost *top, long stop_after) {
       if (100.0 * window[i].retire < l.min_busy * cycles)
         report(cycle, l.name + ": column busy below " + std::to_string(l.min_busy) + "%");
     }
+    if (l.max_span > 0) {
+      long span = window[i].last_write - window[i].first;
+      printf("%-22s first term to last write: %ld cycles\n", l.name.c_str(), span);
+      if (window[i].first < 0 || window[i].last_write < 0 || span > l.max_span)
+        report(cycle, l.name + ": last write more than " + std::to_string(l.max_span) +
+                          " cycles after the first term");
+    }
+    if (l.max_tail > 0 && (window[i].done < 0 || window[i].done - window[i].last_term > l.max_tail))
+      report(cycle, l.name + ": layer_done more than " + std::to_string(l.max_tail) +
+                        " cycles after the last term");
     if (l.no_stall) {
       if (window[i].stall != 0) report(cycle, l.name + ": column stalled in a two-term stream");
       long eops = l.plane_words;
@@ -1423,6 +1459,30 @@ int main(int argc, char **argv) {
   bench.next_layer(0, true, 20);
   bench.zero_lines(true, {}, {}, {});
   bench.plane_layer("stream dw half dead", kDwconv, 64, 2, 9, 80, kRelu, odd, true, 0);
+  // Global pooling of one-term channels, one bank per cycle from the column
+  bench.gap_layer("gapool one-term", 64, 1, 64, false);
+  bench.make_fast(bench.layer_count() - 1);
+  bench.min_busy(bench.layer_count() - 1, 95.0);
+  bench.next_layer(300, true, 20);
+  bench.gap_layer("stream gapool one-term", 200, 1, 20, false);
+  bench.make_fast(bench.layer_count() - 1);
+  bench.min_busy(bench.layer_count() - 1, 95.0);
+  // The same with the slot port granted rarely, so that the records fall
+  // behind and the sum queue fills
+  bench.gap_layer("gapool one-term, slow port", 130, 1, 64, false);
+  bench.slow_port(bench.layer_count() - 1);
+  // Full groups drained four lanes per job: the bank reaches the head two
+  // cycles after the last term, then 16 jobs with a wait for the next slot
+  // word in every fourth (the records start off a word boundary), one cycle
+  // of the marker behind the last job's wait, and the marker's 5-cycle
+  // latency (2 + 16 + 5 + 1 + 5 = 29)
+  bench.next_layer(310, true);
+  bench.tpool_layer("tpool 64 ch, N 32, fast", 64, 32, kRelu, false);
+  bench.make_fast(bench.layer_count() - 1);
+  bench.max_tail(bench.layer_count() - 1, 29);
+  bench.fc_layer("fc 64 out, fast", 64, 40, 50, kNone, false);
+  bench.make_fast(bench.layer_count() - 1);
+  bench.max_tail(bench.layer_count() - 1, 29);
   bench.late_configs({1, 5, 15, 17, 19, 21, 23, 26, 28, 31, 35, 38, 45, 47, 49, 51, 54});
   int status = bench.run(top.get());
 
@@ -1462,6 +1522,11 @@ int main(int argc, char **argv) {
     gru.gru_layer("gru random, draw " + std::to_string(draw), gru.rand_int(1, 100),
                     gru.rand_int(1, 64), draw % 3 != 0, draw % 2 == 0, draw % 4 != 1);
   }
+  // INT8 fully connected layer with a full last group, against the
+  // interface's 4 x elements x groups + 60 cycles
+  gru.fc8_layer("fc8 192 out, fast", 192, 16, kRelu, false, false);
+  gru.make_fast(gru.layer_count() - 1);
+  gru.max_span(gru.layer_count() - 1, 4 * 16 * 3 + 60);
   gru.late_configs({2, 6, 9});
   status |= gru.run(top.get());
   gru.gru_summary();

@@ -26,9 +26,7 @@ models, and a streaming model may carry a GRU layer (the ONNX GRU with
 weight is sent as four CSD term cycles, and tv_post applies the gates'
 sigmoid and tanh from generated tables. These run in simulation against the
 C model, the packer's NumPy model, onnxruntime and float64, and meet their
-cycle targets there, except the INT8 fully connected figure for a layer
-whose last group of 64 outputs is full (`fc_full_group_tail` in the
-known-issues list). Their mutant rows are killed or proved equivalent, the
+cycle targets there. Their mutant rows are killed or proved equivalent, the
 CSD recode and the gate stage's pass order have proofs, and the netlist of
 the present RTL passes every gate-level test, a hop of the reference GRU
 network among them. Of the layout runs that the feature changed,
@@ -149,7 +147,7 @@ beside `make test` and its report is printed after coverage:
 | `make test` | every unit and top-level test, closing with a line of the form `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged from the runs of `make test` (the suite is not run twice), per unit and for the design, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
-| `make mutants` | the 58 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
+| `make mutants` | the 57 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit and
@@ -269,7 +267,7 @@ cycles of the 384 MHz clock.
 | GRU layer of the reference GRU network at 50% sparsity, first term to h' write | at most 1.10 x 4 x elements + 100 cycles (1,790) | 1,361 cycles | `test-top-gru-perf-ref50` |
 | Column busy in that GRU layer | at least 92% | 95.6% | `test-top-gru-perf-ref50` |
 | Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,514 cycles | `test-top-gru-perf-ref50` |
-| INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | 274 cycles against 316 for 64 to 12 outputs, 50 against 92 for 8 to 12; missed by about 10 cycles when the last group is full, which no test measures (`fc_full_group_tail`) | `test-top-fc8-full`, `test-top-fc8-perf-stream` |
+| INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | 274 cycles against 316 for 64 to 12 outputs, 50 against 92 for 8 to 12, 219 against 252 for 16 to 192 outputs (a full last group) | `test-top-fc8-full`, `test-top-fc8-perf-stream`, `test-colpost` |
 | One GRU step of the C model against float64 on the same INT8 inputs and dequantized weights | at least 99% of h' within 2 LSB | 100% (98.2% within 1 LSB) | `test-top-gru-step` |
 | Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 99.0% (202 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
 | Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 159,215 and 5,041 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
@@ -300,7 +298,7 @@ cycles of the 384 MHz clock.
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,623 of 6,635), 99.8% of branches (3,909 of 3,918), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
+| One-line RTL faults caught by their own test | all, at most two waived | 50 of 57 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 27.5 minutes on a clean clone, alone on the machine (`make check` 1,647 s, 179 tests, 3 of them failing as listed known issues): Python packages and lint 12 s, elaboration about 10 s, tests 1,030 s with the proofs beside them (about 150 s), coverage 5 s, mutants 592 s | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes on the tree before INT8 dense mode and GRU layers (`make check` 4,787 s, 160 tests), with layout runs sharing the machine; not run on the present tree | `check` |
 
