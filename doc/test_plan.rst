@@ -368,6 +368,11 @@ needs its last entry, which the kinds below rely on.
    * - ``stream_random_124``
      - ``random``, seed 124
      - ``mid`` in layer 1 (CONV 1x4), by the fallback escape
+   * - ``stream_pruned_past``
+     - ``stream_pruned``, seed 70, ``--no-bitmaps``
+     - ``past`` in layer 0, a fully pruned CONV 2x2 of one filter (T = 4),
+       whose stream becomes one weight entry at *p* + ``RUN`` = 4 and the
+       entry behind it, so the layer fails at its first entry
 
 Tests
 =====
@@ -965,10 +970,14 @@ For full-recompute layers the checks are those of release 1.0. Every word is
 written at most once per producer (one layer, or one feature copy), a read
 of a lane that is not masked must find its word written by the current
 producer of that buffer, and a producer may not write a buffer while reads
-of it are still in flight. The copy has no buffer field of its own, so the
-checker takes the buffer from the write select inside tv_act
-(``u_act.wr_valid`` and ``u_act.wr_buf``) and fails every copy write that
-does not reach buffer 0 there.
+of it are still in flight. Only a read that returns data to at least one
+lane counts as in flight. An EOP token (a read of word 0 of the layer's
+input buffer) and a tap that lies wholly in the padding have every lane
+masked, and tv_loop sends them without waiting for the watermark. Their
+data is never used, so the checker leaves them out. The copy has no buffer
+field of its own, so the checker takes the buffer from the write select
+inside tv_act (``u_act.wr_valid`` and ``u_act.wr_buf``) and fails every copy
+write that does not reach buffer 0 there.
 
 For a streaming layer it checks the following.
 
@@ -1010,13 +1019,65 @@ slot than that of the last copy is a violation.
 
 A planted fault that ties the watermark input of tv_loop high makes the
 checker fire in ``test-top-mixed``, and one in tv_act that sends word 3 of
-every copy to buffer 1 makes it fire in ``test-top-minimal``.
+every copy to buffer 1 makes it fire in ``test-top-minimal``. With the first
+fault, ``pruned_pool`` with its AVGPOOL made 1x1 without padding makes it
+report that the CONV starts writing buffer 0 while an unmasked read of the
+AVGPOOL is in flight.
 ``dv/unit/sched/tb_engine_sva.sv`` runs it on a legal sequence, on one of
 each full-mode fault, on a copy into buffer 1 and on a copy while no bound
-model has the selected slot. Its GRU steps read the input step and the state
-legally, and then read the slot being written, read a word that is neither,
-write the other buffer, read an unmasked state before the stream start and
-read a state written in the same hop, each one violation.
+model has the selected slot. A layer and a copy that start while reads with
+every lane masked are in flight pass. A layer that starts while a read with
+one unmasked lane is in flight, and a copy that starts while an unmasked
+read is in flight, are one violation each. Its GRU steps read the input step
+and the state legally, and then read the slot being written, read a word
+that is neither, write the other buffer, read an unmasked state before the
+stream start and read a state written in the same hop, each one violation.
+
+Layers that retire no term
+--------------------------
+
+A layer whose passes retire no term sends nothing but EOP tokens, and the
+layer behind it may start with taps that lie wholly in the padding. tv_loop
+sends both kinds of read without waiting for the watermark, so they can reach
+tv_act before the producer of the buffer they name has made its first write.
+The networks below do that in every hop. Each test fails if the buffer
+checker counts such a read as one in flight.
+
+.. list-table:: Tests of layers that retire no term
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Image and stimulus
+     - Checks
+   * - ``test-top-pruned-stream``
+     - ``stream_pruned`` (seed 70, ``--no-bitmaps``): streaming at ``LY0`` =
+       1, a fully pruned CONV 2x2 from 1 to 1 channel with ``SY2`` and
+       ``PAD_Y`` 2, a CONV 2x5 from 1 to 9, GAPOOL and an FC to 7.
+       ``stream_run`` with every class on (``+on=0``) for the warm-up plus 8
+       hops, then the two measured hops of ``+perf`` without the busy
+       targets (``+busy=0``)
+     - As ``stream_run``, with ``PERF_COL_BUSY``, ``PERF_DROPPED`` and
+       ``PERF_HOP_CYCLES`` in the measured hops. Layer 0's ring has no
+       bitmap word, so its pass does not wait for the copy, and its lone
+       EOP token is still in tv_act when the copy writes its first word
+   * - ``test-top-pruned-stream-bad``
+     - ``stream_pruned_past`` as model 0 and ``minimal_b`` as model 1, two
+       hops
+     - As described under `Stream error tests`_. Layer 0 fails at its first
+       entry and still runs to its end, with its token in flight at the
+       copy in both hops
+   * - ``test-top-pruned-pool``
+     - ``pruned_pool`` (seed 71): full recompute at level (3, 1), a fully
+       pruned CONV 3x3 stride 2 from 1 to 4 channels and two DW 3x3 with
+       ``SY2``, all three held at 0 by their bias, then a CONV 3x3 from 4 to
+       4 at level (0, 0), an AVGPOOL 5x5 with padding 4, GAPOOL and an FC
+       to 5. ``stream_run`` with every class on for 2 hops, then the two
+       measured hops
+     - As ``test-top-pruned-stream``. With skipping on, the CONV retires no
+       term and its three passes are lone EOP tokens. The AVGPOOL's first
+       tap (buffer 0, word 1021, offset 60) has every lane masked and
+       leaves tv_loop one cycle before the CONV's first bias-only write
 
 Zero-skipping tests
 -------------------

@@ -1624,6 +1624,42 @@ def stream_decimate_model(seed=1, sparsity=0.5, classes=None, **options):
 BUILDERS["stream_decimate"] = stream_decimate_model
 
 
+# Layers that retire no term
+
+def stream_pruned_model(seed=1, sparsity=0.5, classes=None, **options):
+    """A fully pruned first layer, so its pass is a lone EOP token, ahead of a convolution."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 7
+    first = stream_layer(rng, CONV, 1, 1, (2, 2), (2, 1), pad_y=2, sparsity=sparsity)
+    first.weights[:] = 0
+    layers = [first, stream_layer(rng, CONV, 1, 9, (2, 5), sparsity=sparsity),
+              Layer(kind=GAPOOL, in_ch=9, out_ch=9),
+              make_layer(rng, FC, 9, classes, clamp=CLAMP_NONE, sparsity=sparsity)]
+    return stream_model(layers, rng, classes, 1, **options)
+
+
+def pruned_pool_model(seed=1, sparsity=0.5, classes=None, **options):
+    """A fully pruned first layer and two depthwise layers, all held at 0 by their bias, take
+    level (3, 1) to (0, 0). With skipping on, the convolution behind them retires no term in
+    its three passes, and the AVGPOOL after it starts with taps wholly in the padding."""
+    rng = np.random.default_rng(seed)
+    classes = classes or 5
+    layers = [make_layer(rng, CONV, 1, 4, (3, 3), (2, 2), (1, 1), sparsity=sparsity),
+              make_layer(rng, DWCONV, 4, 4, (3, 3), (2, 1), (1, 1), sparsity=sparsity),
+              make_layer(rng, DWCONV, 4, 4, (3, 3), (2, 1), (1, 1), sparsity=sparsity),
+              make_layer(rng, CONV, 4, 4, (3, 3), (1, 1), (1, 1), sparsity=sparsity),
+              make_layer(rng, AVGPOOL, 4, 4, (5, 5), (1, 1), (4, 4)),
+              make_layer(rng, GAPOOL, 4, 4),
+              make_layer(rng, FC, 4, classes, clamp=CLAMP_NONE, sparsity=sparsity)]
+    layers[0].weights[:] = 0
+    for layer in layers[:3]:
+        layer.dead = np.arange(layer.out_ch)
+    return finish(layers, rng, classes, 3, 1, **options)
+
+
+BUILDERS.update({"stream_pruned": stream_pruned_model, "pruned_pool": pruned_pool_model})
+
+
 # INT8 dense layers and GRU networks
 
 EXTREME_WEIGHTS = (-128, 127, 85, -86, 107, -107)
@@ -2401,7 +2437,10 @@ def selftest():
                       and np.array_equal(a.shift, b.shift), f"{name} parameters")
             outputs = forward(back, calibration_maps(np.random.default_rng(11), 1)[0])
             spread = [int(np.abs(y).max()) for y, _ in outputs]
-            check(min(spread[:-1]) >= 16, f"{name} activations use the INT8 range {spread}")
+            held = [layer.dead is not None and len(layer.dead) == layer.out_ch
+                    for layer in model.layers]
+            check(all(s == 0 if h else s >= 16 for s, h in zip(spread[:-1], held)),
+                  f"{name} activations use the INT8 range {spread}")
     # new networks: round trip and the layer rules
     originals = ("minimal", "reference", "mixed", "tail")
     for name in sorted(set(BUILDERS) - set(originals)):

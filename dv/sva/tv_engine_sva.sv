@@ -113,8 +113,12 @@ module tv_engine_sva (
 
   // Reads issued to each buffer and not yet returned by tv_act. A return is
   // counted when tv_act presents a result and the column is not stalled.
+  // EOP tokens and taps wholly in the padding leave tv_loop without waiting
+  // for the watermark, so a producer may start while they are in flight.
+  // They have every lane masked and return no data, so a read like that is
+  // queued as -1 and not counted.
   int pending[2];
-  bit pending_buf[$];
+  int pending_buf[$];
 
   // Stamp of the last write of every word: the model position and its stream
   // epoch, the hop and the layer run. A word is invalid from the moment its
@@ -596,8 +600,10 @@ module tv_engine_sva (
         stream_copies[position]++;
       end
 
-      if (act_out_valid && !col_stall && pending_buf.size() != 0)
-        pending[pending_buf.pop_front()]--;
+      if (act_out_valid && !col_stall && pending_buf.size() != 0) begin
+        automatic int buffer = pending_buf.pop_front();
+        if (buffer >= 0) pending[buffer]--;
+      end
 
       // No read of a word before its producer wrote it
       if (loop_rd_valid && act_rd_ready) begin
@@ -634,8 +640,12 @@ module tv_engine_sva (
             report($sformatf(
                    "read of buffer %0d word %0d before it is written", loop_rd_buf, bad_word));
         end
-        pending_buf.push_back(loop_rd_buf);
-        pending[loop_rd_buf]++;
+        if (loop_rd_mask == '1) begin
+          pending_buf.push_back(-1);
+        end else begin
+          pending_buf.push_back(int'(loop_rd_buf));
+          pending[loop_rd_buf]++;
+        end
       end
 
       // Every word written once per producer, and only after the old

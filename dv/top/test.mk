@@ -198,3 +198,18 @@ TESTS += test-top-stream-bad-header
 test-top-stream-bad-header:
 	@$(RUN_TEST) top_stream_bad_header bash dv/top/run.sh stream_bad_header \
 		+model0=stream_decimate +model1=bad_magic
+
+# Layers that retire no term, whose EOP tokens and padding taps go out without waiting for the
+# watermark: a streaming layer 0 whose token is still in tv_act at the copy's first write, the
+# same layer failing at its first entry, and a convolution ahead of an AVGPOOL
+TESTS += test-top-pruned-stream test-top-pruned-stream-bad test-top-pruned-pool
+
+test-top-pruned-stream:
+	@$(RUN_TEST) top_pruned_stream bash dv/top/run.sh stream_run +model0=stream_pruned +on=0 \
+		+perf +busy=0
+test-top-pruned-stream-bad:
+	@$(RUN_TEST) top_pruned_stream_bad bash dv/top/run.sh stream_bad +model0=stream_pruned_past \
+		+model1=minimal_b +hops=2
+test-top-pruned-pool:
+	@$(RUN_TEST) top_pruned_pool bash dv/top/run.sh stream_run +model0=pruned_pool +hops=2 +on=0 \
+		+perf +busy=0

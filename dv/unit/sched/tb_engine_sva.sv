@@ -236,28 +236,68 @@ module tb_engine_sva;
     expect_count(3, "word written twice");
     post_layer_done = 1'b1;
     step();
+
+    // An EOP token and a tap wholly in the padding return no lane, so a new
+    // producer may start while they are in flight
     loop_rd_valid = 1'b1;
     loop_rd_buf   = 1'b0;
     loop_rd_word  = 10'd0;
     loop_rd_mask  = '1;
     step();
+    loop_rd_valid  = 1'b1;
+    loop_rd_word   = 10'd1021;
+    loop_rd_offset = 6'd60;
+    step();
     post_write(0, 0);
+    expect_count(3, "write while reads with every lane masked are in flight");
+    act_out_valid = 1'b1;
+    step();
+    act_out_valid = 1'b1;
+    step();
+    post_layer_done = 1'b1;
+    step();
+
+    // A read that returns one lane still holds the next producer off
+    loop_rd_valid  = 1'b1;
+    loop_rd_word   = 10'd0;
+    loop_rd_offset = 6'd0;
+    loop_rd_mask   = {1'b0, 63'h7fff_ffff_ffff_ffff};
+    step();
+    post_write(0, 1);
     expect_count(4, "write while the old reads are in flight");
     act_out_valid = 1'b1;
     step();
+
+    // The same two rules for the copy
     sched_ring_rd_valid = 1'b1;
     step();
+    loop_rd_valid = 1'b1;
+    loop_rd_mask  = '1;
+    step();
     copy_write(5);
+    act_out_valid = 1'b1;
+    step();
+    expect_count(4, "copy while a read with every lane masked is in flight");
     copy_write(5);
     expect_count(5, "copy word written twice");
     copy_to_buffer1 = 1'b1;
     copy_write(6);
     copy_to_buffer1 = 1'b0;
     expect_count(6, "copy into buffer 1");
+    sched_ring_rd_valid = 1'b1;
+    step();
+    loop_rd_valid = 1'b1;
+    loop_rd_word  = 10'd5;
+    loop_rd_mask  = '0;
+    step();
+    copy_write(7);
+    expect_count(7, "copy while a read of buffer 0 is in flight");
+    act_out_valid = 1'b1;
+    step();
     sched_slot_sel = 2'd1;
     sched_ring_rd_valid = 1'b1;
     step();
-    expect_count(7, "copy with no model bound to the selected slot");
+    expect_count(8, "copy with no model bound to the selected slot");
 
     // Ring bitmaps: the slot must hold the step and its bitmap word, and
     // step_words must be the step's own word count
@@ -266,11 +306,11 @@ module tb_engine_sva;
     step();
     hand_stream(3, 4, 1'b1);
     hand_stream(3, 3, 1'b0);
-    expect_count(7, "streaming layers with legal bitmap fields");
+    expect_count(8, "streaming layers with legal bitmap fields");
     hand_stream(3, 3, 1'b1);
-    expect_count(8, "slot without room for the bitmap word");
+    expect_count(9, "slot without room for the bitmap word");
     hand_stream(4, 5, 1'b1);
-    expect_count(9, "step_words not the step's word count");
+    expect_count(10, "step_words not the step's word count");
 
     // GRU, first step of a stream: the producer writes the x step, the GRU
     // reads it and its masked state and writes slot 0 of its output ring
@@ -284,7 +324,7 @@ module tb_engine_sva;
     post_write(1, 310);
     post_layer_done = 1'b1;
     step();
-    expect_count(9, "GRU reading x and a masked state, writing its own buffer");
+    expect_count(10, "GRU reading x and a masked state, writing its own buffer");
 
     // Second step: the state is slot 0, written in the hop before
     next_hop();
@@ -294,17 +334,17 @@ module tb_engine_sva;
     hand_gru(1, 1'b1);
     read(1, 300, 0, '0);
     read(1, 310, 0, {48'hffff_ffff_ffff, 16'h0});
-    expect_count(9, "GRU reading its state from the previous slot");
+    expect_count(10, "GRU reading its state from the previous slot");
     read(1, 311, 0, '0);
-    expect_count(10, "GRU reading the slot it writes");
+    expect_count(11, "GRU reading the slot it writes");
     read(1, 312, 0, '0);
-    expect_count(11, "GRU reading a slot that is neither its input nor its state");
+    expect_count(12, "GRU reading a slot that is neither its input nor its state");
     post_write(0, 311);
-    expect_count(12, "GRU writing the other buffer");
+    expect_count(13, "GRU writing the other buffer");
     post_write(1, 311);
     post_layer_done = 1'b1;
     step();
-    expect_count(12, "GRU writing its new slot");
+    expect_count(13, "GRU writing its new slot");
 
     // Third step with the state flagged as before the stream start, and a
     // state read in the hop its slot was written
@@ -314,13 +354,13 @@ module tb_engine_sva;
     step();
     hand_gru(2, 1'b0);
     read(1, 311, 0, '0);
-    expect_count(13, "GRU reading an unmasked state before the stream start");
+    expect_count(14, "GRU reading an unmasked state before the stream start");
     post_write(1, 312);
     post_layer_done = 1'b1;
     step();
     hand_gru(0, 1'b1);
     read(1, 312, 0, '0);
-    expect_count(14, "GRU reading a state written in this hop");
+    expect_count(15, "GRU reading a state written in this hop");
 
     if (errors == 0) $display("PASS engine_sva");
     else $display("FAIL engine_sva");
