@@ -92,7 +92,8 @@ SLOW_TESTS := test-top-zero-cost test-top-stream-events-ref test-top-model test-
 	test-top-stream-events-random test-top-stream-ref30 test-top-stream-perf-ref50-off \
 	test-top-zero-onoff-ref test-wdec test-top-gru-beside-full test-top-stream-ref50 \
 	test-top-stream-perf-ref50 test-sched test-top-stream-long test-top-zero-stream-perf-ref25 \
-	test-top-stream-refused test-top-zero-stream-perf-ref50 test-top-model-bad-stream \
+	test-top-stream-refused test-top-zero-stream-perf-ref50 \
+	$(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) test-top-model-bad-stream \
 	test-top-stream-fc-tpool-random-224 test-top-onnx test-top-gru-g2 test-reg test-top-gru-ref \
 	test-top-stream-ref80 test-top-model-bad-header test-act test-colpost test-top-zero-reset \
 	test-det test-top-two-models test-top-stream-restart test-top-perf-ref30-off \

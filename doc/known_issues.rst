@@ -29,6 +29,30 @@ Failing tests
   and layer 1's banks wait until tv_post has written layer 0's 448 bias-only
   words, because a layer's writes finish before the next layer's begin.
   Outputs and dropped counts match the C model.
+- ``top_zero_stream_dead50_61``: the reference streaming network at 50%
+  sparsity with 32 outputs of every convolution layer held at 0 by ``MULT``
+  = 0 takes 7,776 cycles from frame-ready to decision in stream hops 20, 22
+  and 24. That is 1.281 x max(5,662 live terms, 6,070 decode cycles), where
+  the target allows 1.15 x (6,980 cycles). The layers' busy windows add up
+  to 7,032 cycles, 243 of them in GAPOOL for its 64 terms, and the other
+  744 cycles lie outside the windows (hop start, handovers and decision).
+  Every pointwise layer waits on its decode (about 1,032 cycles for 685 to
+  888 live terms), so the larger of live terms and decode cycles, taken
+  layer by layer, already adds up to 6,815 cycles. Outputs and dropped
+  counts match the C model.
+- ``top_zero_stream_dead50_62``: as ``top_zero_stream_dead50_61`` with the
+  draw of ``stream_dead50_62``, 8,244 cycles, 1.257 x max(6,559 live terms,
+  6,078 decode cycles).
+- ``top_zero_stream_dead50_63``: as ``top_zero_stream_dead50_61``, 7,881
+  cycles, 1.209 x max(6,517 live terms, 6,070 decode cycles).
+- ``top_zero_stream_dead50_64``: as ``top_zero_stream_dead50_61``, 7,807
+  cycles in stream hop 22, 1.246 x max(6,268 live terms, 6,071 decode
+  cycles).
+- ``top_zero_stream_dead50_65``: as ``top_zero_stream_dead50_61``, 7,776
+  cycles, 1.253 x max(6,208 live terms, 6,085 decode cycles).
+- ``top_zero_stream_dead50_66``: as ``top_zero_stream_dead50_61``, 7,801
+  cycles, 1.285 x max(5,833 live terms, 6,073 decode cycles), the worst of
+  the six draws.
 
 Missed targets and open figures
 ===============================

@@ -1146,7 +1146,12 @@ Images
 The packer's ``--dead-fraction F --dead-seed S`` picks round(F x ``OUT_CH``)
 output channels of every hidden ReLU or ReLU6 layer and gives them a bias
 below any accumulator the weights can reach, so they are 0 whatever the
-input. ``dv/top/zero_images.py`` builds the images whose dead channels are
+input. With ``--dead-mult`` it picks them in every convolution layer that is
+not the last, pointwise layers included, and sets their ``MULT`` to 0 once
+the network has been calibrated without them. Every other channel keeps the
+parameters of the live network, so a depthwise channel behind a dead input
+gives its bias alone, and where that bias is negative it is dead as well.
+``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
 ``build.sh`` runs it beside the image list. It also sets ``RING_BITMAP`` and
 Ws in packed images where the packer's own ``--bad`` rules do not reach,
@@ -1165,6 +1170,10 @@ and raises the biases of the cost images.
    * - ``stream_ref_dead25``, ``stream_ref_dead50``
      - reference streaming network, seed 10, 50%
      - as above
+   * - ``stream_dead50_61`` to ``stream_dead50_66``
+     - reference streaming network, seeds 61 to 66, 50%, ``WARMUP`` 0
+     - 32 outputs of every CONV, DW and PW layer by ``MULT`` = 0 (dead seeds
+       161 to 166), and 2 to 11 more per DW layer through their bias
    * - ``random_dead_141`` to ``random_dead_144``
      - random networks
      - 15%, 40%, 65% and 90% of each hidden ReLU layer
@@ -1264,6 +1273,15 @@ For example, ``zero_fc_silence`` on silence must drop exactly 2,943 weights
 in each hop: the 288 nonzero weights of layer 0 in each of its 10 tiles, and
 63 of the 64 dense words of the FC, whose pass still runs element 0.
 
+``hops``, which ``dv/top/zero_hops.sh`` runs, takes every hop of model 0's
+stream that runs all layers from a given stream hop on (counted from the
+bind, so 0 is the first hop). The cycles come from the trace, where the testbench counts them from frame-ready
+to decision, the same count that ``PERF_HOP_CYCLES`` is read against in the
+hops of ``+perf``. The live terms and decode cycles come from the C model's
+table, which ``+cycles`` prints after every hop, and the register reads from
+the trace. By stream hop 20 every ring of the reference streaming network
+holds only steps of the stream.
+
 Targets
 ~~~~~~~
 
@@ -1343,6 +1361,12 @@ Targets
      - ``stream_ref_dead25`` and ``stream_ref_dead50`` as in
        ``test-top-stream-perf-ref50``
      - See the figures below
+   * - ``test-top-zero-stream-dead50-61`` to ``-66``
+     - ``stream_dead50_61`` to ``stream_dead50_66``, 26 measured hops each
+       (``+measured +perf``, ``+hops=23``)
+     - ``hops``: stream hops 20, 22 and 24, which run every layer, each held
+       to the hop figure below, with ``PERF_COL_BUSY`` equal to its live
+       terms and ``PERF_DROPPED`` to the model's count
    * - ``test-top-zero-stream-two``
      - ``stream_ref_dead25`` as model 0 and ``stream_ref_dead50`` as model
        1, six hops
@@ -1416,7 +1440,7 @@ and hold only the figures that ``perf`` is given.
    * - Frame-ready to decision, 25% and 50% dead
      - at most 1.15 x max(live terms, decode cycles)
      - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
-       ``-stream-perf-ref50``
+       ``-stream-perf-ref50``, ``-stream-dead50-61`` to ``-66``
    * - Column busy on live terms, CONV and PWCONV, 25% dead
      - at least 92%
      - ``test-top-zero-perf-ref25``, ``-stream-perf-ref25``

@@ -69,6 +69,7 @@ class Layer:
     stream: bytes = None  # packed in place of the encoded weights
     stream_error: bool = False
     dead: np.ndarray = None  # output channels held at 0 by their bias
+    dead_mult: bool = False  # by MULT = 0 instead, set after calibration
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
@@ -875,7 +876,7 @@ def dead_bias(layer):
 
 
 def hold_dead(layer):
-    if layer.dead is not None and len(layer.dead):
+    if layer.dead is not None and len(layer.dead) and not layer.dead_mult:
         layer.bias = np.array(layer.bias, dtype=np.int64)
         layer.bias[layer.dead] = dead_bias(layer)[layer.dead]
 
@@ -935,6 +936,12 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         hold_dead(layer)
         xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
               for a in accs]
+
+    # MULT = 0 goes in after the whole network is calibrated, so that every other channel
+    # keeps the bias, MULT and SHIFT of the network without dead channels
+    for layer in model.layers:
+        if layer.dead_mult:
+            layer.mult[layer.dead] = 0
     return model
 
 
@@ -1006,15 +1013,17 @@ def gate_saturation(layer, x):
 
 
 def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False,
-                  dead_fraction=0.0, dead_seed=1):
+                  dead_fraction=0.0, dead_seed=1, dead_mult=False):
     # The dead channels come from their own generator, so that the weights stay those of the
     # network without them.
     if dead_fraction:
         pick = np.random.default_rng(dead_seed)
         for layer in layers[:-1]:
-            if layer.clamp in (CLAMP_RELU, CLAMP_RELU6):
+            if (layer.kind in (CONV, DWCONV, PWCONV) if dead_mult else
+                    layer.clamp in (CLAMP_RELU, CLAMP_RELU6)):
                 count = int(round(dead_fraction * layer.out_ch))
                 layer.dead = np.sort(pick.choice(layer.out_ch, count, replace=False))
+                layer.dead_mult = dead_mult
     for layer in layers:
         if not layer.weighted:
             continue
@@ -2798,6 +2807,10 @@ def build_image(args):
         if not 0 <= args.dead_fraction <= 1:
             raise ValueError("--dead-fraction lies between 0 and 1")
         options.update(dead_fraction=args.dead_fraction, dead_seed=args.dead_seed)
+        if args.dead_mult:
+            options["dead_mult"] = True
+    elif args.dead_mult:
+        raise ValueError("--dead-mult needs --dead-fraction")
     if args.classes is not None:
         options["classes"] = args.classes
     if args.bad == "capacity":
@@ -2916,6 +2929,10 @@ def main():
                        help="streaming rings without bitmap words, so no streaming layer skips")
     build.add_argument("--dead-seed", type=int, default=1, metavar="S",
                        help="seed of the choice of dead channels")
+    build.add_argument("--dead-mult", action="store_true",
+                       help="with --dead-fraction, take the dead channels from every convolution"
+                       " layer that is not the network's last, whatever its clamp, and give them"
+                       " MULT = 0 in the network calibrated without them")
     build.add_argument("--gru-i", type=gru_inputs, metavar="N",
                        help="GRU inputs of gru_shape, 1 to 256, or max for the most that fit")
     build.add_argument("--gru-h", type=int, metavar="N", help="GRU hidden units of gru_shape")

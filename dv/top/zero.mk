@@ -4,6 +4,7 @@
 ZERO_ONOFF := ref stream-ref random-142 stream-random-241
 ZERO_RANDOM := 141 142 143 144
 ZERO_STREAM_RANDOM := 241 242 243
+ZERO_STREAM_DEAD50 := 61 62 63 64 65 66
 
 TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top-zero-fc-stream \
 	test-top-zero-fc-first test-top-zero-fc-last test-top-zero-dw-pw test-top-zero-silence \
@@ -11,7 +12,8 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	test-top-zero-stream-bad $(ZERO_RANDOM:%=test-top-zero-random-%) \
 	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%) test-top-zero-cost \
 	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
-	test-top-zero-stream-perf-ref50 test-top-zero-stream-two test-top-zero-stream-plain \
+	test-top-zero-stream-perf-ref50 $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) \
+	test-top-zero-stream-two test-top-zero-stream-plain \
 	test-top-zero-bands-ref50 test-top-zero-bands-ref80 test-top-zero-dw-half \
 	test-top-zero-stream-bands test-top-zero-stream-silence test-top-zero-stream-bad-bands
 
@@ -95,6 +97,12 @@ test-top-zero-stream-perf-ref25:
 test-top-zero-stream-perf-ref50:
 	@$(RUN_TEST) top_zero_stream_perf_ref50 bash dv/top/zero_perf.sh stream_ref_dead50 \
 		"--second-max 2000" stream_run +perf +busy=0 +on=0
+
+# The same figure with half of every hidden convolution layer dead, in each draw of weights
+# and dead channels, in the hops that run all layers once the rings hold only stream steps
+$(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%): test-top-zero-stream-dead50-%:
+	@$(RUN_TEST) top_zero_stream_dead50_$* bash dv/top/zero_hops.sh stream_dead50_$* \
+		"--first 20 --hops 3" +hops=23 +on=0
 
 # Streaming masks: two dead-channel networks side by side, and the same network without
 # bitmaps, whose convolutions must run every weight

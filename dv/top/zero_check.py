@@ -406,6 +406,98 @@ def check_dead_tiles(args, model):
     return []
 
 
+def read_hop_figures(path):
+    """The C model's figures of every hop that a log with the cycle trace prints, by hop. A
+    hop measured again by +perf prints them twice, and the two must agree."""
+    figures = {}
+    with open(path) as log:
+        for line in log:
+            found = re.match(r"hop (\d+) model 0: (\d+) terms, (\d+) live, (\d+) without "
+                             r"skipping, (\d+) weights dropped, (\d+) decode cycles", line)
+            if not found:
+                continue
+            values = dict(zip(("terms", "live", "all", "dropped", "decode"),
+                              map(int, found.groups()[1:])))
+            if figures.setdefault(int(found[1]), values) != values:
+                raise SystemExit(f"FAIL zero_check: two sets of figures for hop {found[1]}")
+    return figures
+
+
+def read_registers(path):
+    """PERF_COL_BUSY and PERF_DROPPED as the testbench read them after each hop."""
+    registers = {}
+    with open(path) as trace:
+        for line in trace:
+            fields = line.split()
+            if len(fields) == 6 and fields[0] == "perf":
+                registers[int(fields[1])] = (int(fields[3]), int(fields[5]))
+    return registers
+
+
+def check_hops(args):
+    """Frame-ready to decision against max(live terms, decode cycles) in every hop of model
+    0's stream that runs all its layers, from stream hop `first` on."""
+    model = load(args.image)
+    if not model.stream:
+        return ["the hop check needs a streaming image"]
+    hops, binds = read_trace(args.trace)
+    figures = read_hop_figures(args.log)
+    registers = read_registers(args.trace)
+    layers = dead_channel_counts(model, False)
+    full = sum(entry["terms"] for entry in layers)
+    kept = sum(entry["terms"] - entry["dropped_terms"] for entry in layers)
+    failures, measured = [], []
+    for hop in hops:
+        starts = [at for position, at in binds if position == 0 and at <= hop["hop"]]
+        if not starts or "cycles" not in hop:
+            continue
+        step = hop["hop"] - max(starts)
+        if step < args.first or not all(stream_runs(model, step)):
+            continue
+        number = hop["hop"]
+        if number not in figures or number not in registers:
+            failures.append(f"hop {number}: no model figures or register reads")
+            continue
+        figure = figures[number]
+        col_busy, dropped = registers[number]
+        live, decode = figure["live"], figure["decode"]
+
+        # registers, and the model's own counts against the image
+        if figure["terms"] != hop["terms"] or figure["dropped"] != hop["dropped"]:
+            failures.append(f"hop {number}: the log and the trace give different figures")
+        if col_busy != live:
+            failures.append(f"hop {number}: PERF_COL_BUSY {col_busy}, want {live} live terms")
+        if dropped != figure["dropped"]:
+            failures.append(f"hop {number}: PERF_DROPPED {dropped}, want {figure['dropped']}")
+        if full > figure["all"]:
+            failures.append(f"hop {number}: the model counts {figure['all']} terms, the image "
+                            f"{full}")
+        ceiling = kept + figure["all"] - full
+        if live > ceiling:
+            failures.append(f"hop {number}: {live} live terms, more than the {ceiling} that "
+                            "the dead channels leave")
+
+        if hop["cycles"] < 0:
+            failures.append(f"hop {number}: no decision")
+            continue
+        ratio = hop["cycles"] / max(live, decode)
+        verdict = "met" if ratio <= args.ratio else "MISSED"
+        print(f"stream hop {step} (hop {number}): {hop['cycles']} cycles, {ratio:.3f} x "
+              f"max({live} live terms, {decode} decode cycles), target {args.ratio} x: {verdict}")
+        if verdict != "met":
+            failures.append(f"stream hop {step}: {hop['cycles']} cycles, over "
+                            f"{args.ratio * max(live, decode):.0f}")
+        measured.append((ratio, step, hop["cycles"], live, decode))
+    if measured:
+        ratio, step, cycles, live, decode = max(measured)
+        print(f"worst: stream hop {step}, {cycles} cycles for max({live} live terms, {decode} "
+              f"decode cycles), {ratio:.3f} x against {args.ratio} x")
+    if len(measured) < args.hops:
+        failures.append(f"{len(measured)} hops measured from stream hop {args.first} on, "
+                        f"want {args.hops}")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -438,8 +530,16 @@ def main():
     perf.add_argument("--dead-tiles", type=int,
                       help="layer 0 must have at least this many tiles on zero words before a "
                       "live tile")
+    hops = sub.add_parser("hops", help="hop cycles of every measured hop that runs all layers")
+    hops.add_argument("log")
+    hops.add_argument("trace")
+    hops.add_argument("image")
+    hops.add_argument("--first", type=int, default=20, help="first stream hop to measure")
+    hops.add_argument("--ratio", type=float, default=1.15)
+    hops.add_argument("--hops", type=int, default=1, help="hops that must be measured")
     args = parser.parse_args()
-    failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf}[args.command](args)
+    failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf,
+                "hops": check_hops}[args.command](args)
     for failure in failures:
         print(f"FAIL zero_check {args.command}: {failure}")
     if not failures:
