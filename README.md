@@ -147,7 +147,7 @@ beside `make test` and its report is printed after coverage:
 | `make test` | every unit and top-level test, closing with a line of the form `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged from the runs of `make test` (the suite is not run twice), per unit and for the design, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
-| `make mutants` | the 57 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
+| `make mutants` | the 58 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its own test or, for a row proved equivalent, its eqy proof |
 
 Synthesis, layout and the gate-level tests run outside CI. `make synth`
 synthesizes and times the whole block, `make pnr` lays it out unit by unit and
@@ -298,7 +298,7 @@ cycles of the 384 MHz clock.
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,623 of 6,635), 99.8% of branches (3,909 of 3,918), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 50 of 57 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
+| One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | 27.5 minutes on a clean clone, alone on the machine (`make check` 1,647 s, 179 tests, 3 of them failing as listed known issues): Python packages and lint 12 s, elaboration about 10 s, tests 1,030 s with the proofs beside them (about 150 s), coverage 5 s, mutants 592 s | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes on the tree before INT8 dense mode and GRU layers (`make check` 4,787 s, 160 tests), with layout runs sharing the machine; not run on the present tree | `check` |
 
