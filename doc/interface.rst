@@ -1416,10 +1416,14 @@ tags and empty-filter counts then follow the live weights:
 Mask timing
 -----------
 
-A pass request goes to tv_wdec only together with its mask, so a pass waits
-for its mask. tv_loop builds the mask of the next pass while earlier passes
-run, and the builder's timing is given in `Loop sequencer (tv_loop)`_. Its
-cost shows in the cost figure of `Performance figures`_.
+A pass request goes to tv_wdec together with its mask, so a pass waits for
+its mask. tv_loop builds the mask of the next pass while earlier passes
+run. The one exception is the first pass of a streaming convolution whose
+input ring carries bitmap words. It goes to tv_wdec before its mask is
+final, and tv_wdec holds back every weight whose channel may still be dead
+until the final mask follows. The builder's timing is given in `Loop
+sequencer (tv_loop)`_. Its cost shows in the cost figure of `Performance
+figures`_.
 
 The mask never depends on timing. Before it reads any flag of a full-mode
 pass, the builder waits until the producing layer, or the feature copy for
@@ -1472,9 +1476,12 @@ older live columns are read from the ring, at most KW - 1 reads. When the
 layer's ring has ``RING_BITMAP`` at 0, or skipping is off, every bit is 0.
 
 The bits are the same as the words would give, so the mask depends only on
-the data. It is built once the layer's barrier has opened (the producer, or
-the copy for layer 0, has finished) and before the layer's first pass
-request. Its cost shows in the cost figure of `Performance figures`_.
+the data. It is final once the layer's barrier has opened (the producer, or
+the copy for layer 0, has finished). The layer's first pass is decoded
+before that. A weight goes on early only when an older live column already
+shows its channel live, and every other weight waits for the final mask, so
+no weight is dropped or kept on bits that are not final. Its cost shows in
+the cost figure of `Performance figures`_.
 
 Examples
 --------

@@ -63,7 +63,8 @@ A convolution (CONV, DWCONV, PWCONV) gets one pass request per output tile,
 layers (AVGPOOL, GAPOOL, TPOOL) send none. The request carries KIND,
 W_OFFSET, W_BYTES, KH * KW, IN_CH and OUT_CH of its layer and the pass's
 dead-input mask (see `Dead-input masks`_), and stays stable until
-``wdec_pass_ready``. ``loop_pass_first`` is set on the first request of
+``wdec_pass_ready``. The first request of a streaming convolution with
+bitmap words goes out before its mask is final (see `Late masks`_). ``loop_pass_first`` is set on the first request of
 each layer and on no other. That is tile 0 in full mode, output segment 0 in
 a streaming layer, the only pass of an FC layer and the R pass of a GRU.
 Requests run ahead of the term stream by as much as tv_wdec takes, and may
@@ -467,8 +468,8 @@ for the barrier. The first one is on the port two cycles after
 kx. The newest bits are only exact once the
 producer has finished, so they are taken in the first cycle with
 ``sched_mb_wm_all`` high, counted from the cycle after the pulse. They hold
-from then until the layer's first request is taken, because tv_post writes
-the next step only after the layer's passes run.
+from then until the layer's mask is final, because tv_post writes the next
+step only after the layer's terms, which need that mask.
 
 For example, take a 3 x 3 depthwise layer on 64 channels with W_step = 20,
 ``tap_base`` = (42, 0, 21) and ``tap_live`` = 0b110 in the second hop of a
@@ -508,7 +509,8 @@ the rules of the read watermark, with ``loop_mb_layer_next`` in place of
 accepted layer, in order, in the cycle it begins the layer, and looks at the
 watermark from the next cycle on. A pooling layer pulses and is passed over.
 The builder begins layer L + 1 only after tv_wdec has taken the last request
-of layer L.
+of layer L and, for a streaming convolution, after the final late mask of
+layer L has gone.
 
 A full-mode pass reads no flag before the highest word of S lies below
 ``sched_mb_wm_tiles`` or ``sched_mb_wm_all`` is high, and an FC pass makes
@@ -530,16 +532,54 @@ KH * KW + IN_CH + 7 cycles after the layer's ``loop_mb_layer_next``. An FC
 request rises ceil(IN_CH / 64) + 5 cycles after the first cycle after the
 pulse with ``sched_mb_wm_all`` high, while ``act_zb_ready`` stays high.
 
-A streaming layer waits for its mask only at its first request. That request
-rises two cycles after the later of two cycles: the first cycle after the
-pulse with ``sched_mb_wm_all`` high, and the cycle after the last
-``act_zb_valid`` of its bitmap reads. The k older live columns take k
-cycles of reads and three of latency, so with ``act_zb_ready`` high the
-reads are back by the fifth cycle after the pulse for k = 1 and by the
-(k + 4)-th in general. The producer's reads and writes take the port first,
-but the producer still has its whole pass drain ahead when the builder
-begins, so in practice the wait is the two cycles after the barrier. Every
-later request of the layer is ready as soon as the one before is taken.
+A streaming layer's first request does not wait for its mask. It rises in
+the cycle after ``loop_mb_layer_next`` and is late, as described below. Its
+final mask goes out on the late port in the later of two cycles: the cycle
+in which the mask is complete, which is the later of the first cycle after
+the pulse with ``sched_mb_wm_all`` high and the cycle after the last
+``act_zb_valid`` of its bitmap reads, and the cycle after the request was
+taken. The k older live columns take k cycles of reads and three of
+latency, so with ``act_zb_ready`` high the reads are back by the fifth
+cycle after the pulse for k = 1 and by the (k + 4)-th in general. The
+producer still has its whole drain ahead when the builder begins, so in
+practice the final mask goes out in the first cycle of the barrier. Every
+later request of the layer carries the final mask and is ready as soon as
+the one before is taken.
+
+Late masks
+~~~~~~~~~~
+
+The newest step of a streaming layer's input is written just before the
+layer runs, so its mask is final only at the barrier. We do not hold the
+first request until then. It goes out with ``loop_pass_late`` set and every
+channel below IN_CH marked as possibly dead, and tv_wdec fetches and decodes
+it while the producer drains. The mask follows on the late port, one
+``loop_mask_valid`` cycle at a time, never in the cycle of the request's
+take:
+
+* When the layer has an older live column and its bitmaps are back before
+  the barrier opens, the AND of the older bitmaps goes out with
+  ``loop_mask_final`` at 0, in the cycle after the last answer or the cycle
+  after the take, whichever is later. A channel that is zero in no older
+  step is live whatever the newest step holds, so tv_wdec can send its
+  terms at once.
+* The final mask goes out with ``loop_mask_final`` at 1, at the time given
+  under `Timing`_.
+
+The builder stays on the layer until the final mask has gone, so it sends
+no request or read of the next layer before then. tv_wdec holds the late
+pass's EOP until three cycles after the final mask at the earliest, and the
+pass side leaves the layer in the cycle after that mask, so the term stream
+never finishes a layer that the pass side still holds. With skipping off,
+for a streaming convolution without bitmap words and for every other kind,
+no request is late.
+
+For the depthwise example above, the request goes out in the cycle after
+the pulse with all 64 channels in doubt. Once word 20 is back, the partial
+mask 0x30 clears every other channel, so filters 0 to 3 and 6 to 63 decode
+on. At the barrier the final mask 0x20 follows, and filter 4 goes on while
+filter 5 is dropped.
+
 
 The first pass of a layer usually waits for its producer. The later passes
 find their words written, because the producer keeps ahead of them, except in
@@ -636,7 +676,20 @@ lanes of runs that start in the padding, but they lie in the plane and count.
    * - ``loop_pass_dead``
      - out
      - 256
-     - Dead input channels of the pass request
+     - Dead input channels of the pass request, or those in doubt for a
+       late request
+   * - ``loop_pass_late``
+     - out
+     - 1
+     - The request's mask is not final
+   * - ``loop_mask_valid``, ``loop_mask_final``
+     - out
+     - 1, 1
+     - A late mask for the owed request, and whether it is final
+   * - ``loop_mask_dead``
+     - out
+     - 256
+     - The late mask
    * - ``loop_pass_first``
      - out
      - 1
@@ -798,7 +851,7 @@ the last request of the layer before.
 
 The full-rate batch then runs again with skipping on and no zero in any
 plane or vector, with the same terms and config gaps. Its streaming
-convolutions keep their random bitmaps. It takes 45,717 reads in 50,355
+convolutions keep their random bitmaps. It takes 45,717 reads in 50,359
 cycles. The difference is the builder, because the testbench's passes carry
 at most six terms while a full-mode mask takes KH * KW + IN_CH + 6 cycles. The run checks that
 time for every mask whose request before was taken at once (290 masks, 19.1
@@ -812,16 +865,23 @@ answers a byte-zero read of a live older column's bitmap word with that
 column's bitmap on ``act_zb_bits`` and random bits on ``act_zb_zero``, and
 fails any other address. It drives random ``post_step_zero`` and
 ``sched_copy_zero`` until the builder watermark opens and again once the
-layer's first request is taken. Its reference is the AND of the live columns'
-bits below IN_CH, and it checks every request of the layer against it, the
-number of reads, and the rise of the first request two cycles after the
-later of the barrier and the cycle after the last answer. Streaming
-convolutions without bitmap words, and the skipping-off runs, must carry a
-zero mask and make no bitmap read. ``loop_pass_first`` is checked on every
-request in every run. The skipping batch holds 160 streaming layers, 91 of
-them convolutions with bitmap words, and gives 184 streaming masks (145 with
-a dead channel, 51 with every channel dead) and 75 bitmap reads, 68 of them
-before the barrier opened.
+layer's final mask has gone. Its reference is the AND of the live columns'
+bits below IN_CH. It checks that the first request is late, rises in the
+cycle after the builder's pulse and marks every channel below IN_CH, that a
+partial mask comes exactly when `Late masks`_ says and equals the AND of
+the older columns, and that the final mask equals the reference and comes
+in the cycle given under `Timing`_. Every later request must carry the
+final mask. Its model of tv_wdec holds a late pass's EOP until three cycles
+after the final mask, as tv_wdec does. Streaming convolutions without
+bitmap words, and the skipping-off runs, must carry a zero mask, make no
+bitmap read and send no late request or mask. ``loop_pass_first`` is
+checked on every request in every run. The skipping batch holds 160
+streaming layers, 91 of them convolutions with bitmap words, and gives 184
+streaming masks (145 with a dead channel, 51 with every channel dead), 75
+bitmap reads, 62 of them before the barrier opened, and 91 late requests,
+73 of them taken before the barrier, 11 taken a cycle or more after it, and
+33 with a partial mask. Now and then the testbench holds
+``wdec_pass_ready`` low for 10 to 40 cycles, which makes the late takes.
 
 The model of tv_wdec gives the EOP of each convolution's first pass a random
 error flag, and every other EOP and term a random one, so a report taken from
@@ -878,9 +938,15 @@ builder watermark, that every plane the builder serves has at most 64 words,
 that flag reads come only for full-mode convolutions with skipping on, and
 that byte-zero reads come only for FC layers with ``sched_mb_wm_all`` or
 for streaming layers with bitmap words, at the bitmap word of a live older
-column. From the bitmaps it sees come back and the newest bits at the first
-request it computes its own streaming mask, and checks that the first request
-carries it and that every later request of the layer carries the same mask.
+column. From the bitmaps it sees come back and the newest bits at the final
+late mask it computes its own streaming mask, and checks that the final
+mask equals it, that a partial mask equals the AND of the older bitmaps and
+comes before the barrier, that a late request is the first of a streaming
+layer with every channel below IN_CH in doubt, that late masks come only
+for a late request that owes one and never in the cycle of a take, that
+the builder begins no layer while one is owed, that every later request of
+the layer carries the final mask, and that the pass side has left a layer
+when its last token is taken.
 It checks that ``loop_pass_first`` is set on exactly the first request after
 each ``loop_mb_layer_next``.
 
@@ -895,5 +961,5 @@ offsets and counts, that ``loop_pass_dead_h`` is 0 from ``loop_pass_h_ch``
 up and with skipping off, that every h element is dead while ``h_live`` is
 0, that byte-zero reads of a GRU wait for ``sched_mb_wm_all``, and that no
 request of another kind has h elements or an INT8 mark it should not. The cover ``c_bitmap_read`` counts bitmap reads
-for a streaming mask and ``c_stream_mask_dead`` streaming passes with at
-least one dead channel.
+for a streaming mask, ``c_stream_mask_dead`` streaming passes with at
+least one dead channel and ``c_late_partial`` partial late masks.

@@ -67,6 +67,28 @@ counts, not counts minus one.
      - 64
      - Dead bits of the h elements, bit u for h_u. Bits at or above
        ``loop_pass_h_ch`` are 0.
+   * - ``loop_pass_late``
+     - 1
+     - The mask is not final. ``loop_pass_dead`` then marks every channel
+       that may still be dead, and the final mask follows on the late port.
+       Only a sparse first pass is late.
+
+.. list-table:: Late mask port
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``loop_mask_valid``
+     - 1
+     - One cycle, a new mask for the oldest pass whose final mask is owed
+   * - ``loop_mask_final``
+     - 1
+     - The mask is final
+   * - ``loop_mask_dead``
+     - 256
+     - The mask, with every bit set that the pass's mask before it did not
+       have cleared
 
 Every pass starts again at the stream's first entry with the position at 0,
 so the tile passes of one layer produce identical term streams. A request
@@ -440,6 +462,36 @@ costs no cycle. For example, an FC layer from 48 inputs to 130 outputs with
 elements 0 and 47 dead sends elements 1 to 46 in each of its three groups,
 with ``first`` on element 1 and ``last`` on element 46.
 
+Late masks
+~~~~~~~~~~
+
+A streaming convolution's mask depends on the step that the layer before
+writes last, so tv_loop sends the layer's first request before the mask is
+known, with ``loop_pass_late`` set, and we fetch and decode it while the
+producer drains. Its ``loop_pass_dead`` marks every channel that may still
+be dead. Masks then come on the late port, in pass order and never in the
+cycle of their request's take: possibly one that clears the channels found
+live so far, and then the final mask. Each one replaces the pass's mask, and
+a mask only ever clears bits.
+
+A weight whose bit is clear is live in the final mask too, so it goes on at
+once. A weight whose bit is still set could be dropped or not, and the
+decoder stands still from the moment such a weight reaches the drop stage
+until the final mask comes. The pass's last step waits there in the same
+way, so neither its EOP nor its drop report leaves before the final mask,
+and the EOP reaches the term port three cycles after that mask at the
+earliest. The test of each weight is made in the stage before the drop
+stage and kept in a flop, so the stall is a few gates deep. A waiting pass
+never restarts away, so a queued pass behind it waits as well. The terms,
+tags, empty counts and drop report are those of a request that carried the
+final mask from the start.
+
+For example, the first pass of a 3 x 3 depthwise layer of the reference
+streaming network is taken two cycles after the layer's config. By the time
+the producer writes its last word, the pass sits in the drop stage, and
+filters of channels that the older bitmaps show live have already gone to
+the weight FIFO.
+
 Every pass, failed passes included, reports how much it dropped.
 
 .. list-table:: Drop report
@@ -548,6 +600,8 @@ cycles:
   pass of two or more elements sends its first term in the cycle after the
   other's EOP. Behind a pass of one element it may wait one cycle.
 * A dropped weight takes its place in a decode step but no term cycle.
+* A late pass stands still while a weight of a channel in doubt, or its
+  last step, waits in the drop stage for the final mask.
 
 From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
@@ -630,6 +684,16 @@ filter boundaries, and compares every term against the CSD expansion of the
 dense weights. Each layer runs as three back-to-back passes, under random
 ``loop_term_ready`` and grant delays and at full rate.
 
+Late masks run in a section of their own after the dead masks. The first
+pass of every sparse layer goes out late, with every channel in doubt or
+with the dead channels and half of the others, and a random mask from the
+set below follows 1 to 201 cycles after the take. Half of the late passes
+first get a mask that clears some of the live channels, and then their
+final mask up to 200 cycles later. Layers run with one
+or two passes, under random ready and grant, slow grants and at full rate,
+and every term, tag and drop report is checked against the final mask. Pass
+times are not checked for a late pass and the pass behind it.
+
 Every layer then runs with dead masks: none dead, all dead, one dead, 25%,
 exactly 50% and 90% dead at random, only the last channel live, only the
 first and the last live, only the first dead and only the last dead. On
@@ -668,7 +732,11 @@ dead output channel), that a dense term names a live element or element 0 of
 a group with none live, that dense ``first`` and ``last`` sit on the lowest
 and highest live element, that every term between ``first`` and ``last``
 keeps its output channel, and that each pass gets one drop report in time,
-with the right count for a dense pass.
+with the right count for a dense pass. For a late pass it replaces the
+kept mask with every late mask, and checks that a late mask only clears
+bits, comes only for a late pass owed one, that no weight is dropped and no
+drop report or EOP leaves while the final mask is owed, and that the EOP is
+taken three cycles after the final mask at the earliest.
 
 The checker also follows the weight FIFO's two write ports and checks that
 the second port writes only with the first and that pushed weights keep
@@ -679,7 +747,8 @@ never the first of its layer and has every input channel dead. Its cover
 properties are ``c_pair`` (a pair places two weights), ``c_pair_cut`` (a
 step that ends its filter goes alone although the window holds the next
 step), ``c_pair_discard`` (a second step discarded behind a first step that
-ends the pass) and ``c_dead_pass`` (an undecoded dead pass).
+ends the pass), ``c_dead_pass`` (an undecoded dead pass) and
+``c_late_stall`` (the decoder waiting for a final late mask).
 
 The FIFO's own checker ``tv_fifo_2w_sva`` compares every entry read with a
 reference queue fed by both write ports, and checks the level and that

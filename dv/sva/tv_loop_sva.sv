@@ -64,6 +64,13 @@ module tv_loop_sva (
     input logic loop_pass_w8,
     input logic [6:0] loop_pass_h_ch,
     input logic [63:0] loop_pass_dead_h,
+    input logic loop_pass_late,
+    input logic loop_mask_valid,
+    input logic loop_mask_final,
+    input logic [255:0] loop_mask_dead,
+    input logic layer_done,
+    input logic pass_on_ahead,
+    input logic pass_advance,
     input logic wdec_term_valid,
     input logic loop_term_ready,
     input logic col_stall,
@@ -369,6 +376,7 @@ module tv_loop_sva (
   logic [4:0] bitmap_left;
   logic [255:0] bitmap_and;
   logic first_pending;
+  logic late_owed;
   logic [255:0] layer_mask;
   logic [2:0] bitmap_kx;
   assign mask_next = mask_info[mask_out_slot];
@@ -389,6 +397,7 @@ module tv_loop_sva (
       bitmap_left   <= '0;
       bitmap_and    <= '0;
       first_pending <= 1'b0;
+      late_owed     <= 1'b0;
     end else begin
       if (loop_mb_layer_next) begin
         bitmap_left <= next_older;
@@ -398,7 +407,10 @@ module tv_loop_sva (
         if (act_zb_valid && mask_stream) bitmap_and <= bitmap_and & act_zb_bits;
       end
       first_pending <= request_first && !pass_take;
-      if (pass_take && request_first) layer_mask <= loop_pass_dead;
+      if (pass_take && request_first && !loop_pass_late) layer_mask <= loop_pass_dead;
+      if (loop_mask_valid && loop_mask_final) layer_mask <= loop_mask_dead;
+      if (pass_take && loop_pass_late) late_owed <= 1'b1;
+      else if (loop_mask_valid && loop_mask_final) late_owed <= 1'b0;
     end
   end
 
@@ -463,8 +475,33 @@ module tv_loop_sva (
   a_pass_first :
   assert property (loop_pass_valid |-> loop_pass_first == request_first);
   a_stream_mask :
-  assert property (loop_pass_valid && request_first && mask_stream |->
+  assert property (loop_pass_valid && request_first && mask_stream && !loop_pass_late |->
                    bitmap_left == '0 && loop_pass_dead == (bitmap_and & newest_bits & mask_all));
+
+  // A late request offers every channel as possibly dead. After the take,
+  // the AND of the older columns may follow before the barrier, and the final
+  // mask follows once, from the finished bitmaps and the newest bits behind
+  // an open barrier. The builder stays on the layer until then.
+  a_late_first :
+  assert property (loop_pass_valid && loop_pass_late |-> request_first && mask_stream && loop_pass_dead == mask_all);
+  a_late_owed :
+  assert property (loop_mask_valid |-> late_owed && !pass_take);
+  a_late_mask :
+  assert property (loop_mask_valid && loop_mask_final |-> sched_mb_wm_all && bitmap_left == '0 &&
+                   loop_mask_dead == (bitmap_and & newest_bits & ((256'd1 << mask_now.in_ch) - 256'd1)));
+  a_late_partial :
+  assert property (loop_mask_valid && !loop_mask_final |-> !sched_mb_wm_all && bitmap_left == '0 &&
+                   loop_mask_dead == (bitmap_and & ((256'd1 << mask_now.in_ch) - 256'd1)));
+  // The pass side leaves a layer before its last token is taken, so a late
+  // mask never holds it past the layer's end
+  c_late_partial :
+  cover property (loop_mask_valid && !loop_mask_final);
+  a_pass_side_ahead :
+  assert property (layer_done |-> pass_on_ahead || pass_advance);
+  a_late_leave :
+  assert property (pass_advance |-> !late_owed);
+  a_late_layer :
+  assert property (loop_mb_layer_next |-> !late_owed);
   a_stream_mask_same :
   assert property (loop_pass_valid && !request_first && mask_now.stream && mask_conv |-> loop_pass_dead == layer_mask);
   a_bitmap_word :
@@ -555,4 +592,9 @@ module tv_loop_sva (
 
 endmodule
 
-bind tv_loop tv_loop_sva u_tv_loop_sva (.*);
+bind tv_loop tv_loop_sva u_tv_loop_sva (
+    .*,
+    .layer_done(layer_done),
+    .pass_on_ahead(pass_on_ahead),
+    .pass_advance(pass_advance)
+);

@@ -11,9 +11,14 @@ module tv_wdec_sva (
     input logic [8:0] loop_pass_in_ch,
     input logic [8:0] loop_pass_out_ch,
     input logic [255:0] loop_pass_dead,
+    input logic loop_pass_first,
     input logic loop_pass_w8,
     input logic [6:0] loop_pass_h_ch,
     input logic [63:0] loop_pass_dead_h,
+    input logic loop_pass_late,
+    input logic loop_mask_valid,
+    input logic loop_mask_final,
+    input logic [255:0] loop_mask_dead,
     input logic wdec_slot_req,
     input logic [9:0] wdec_slot_addr,
     input logic dma_slot_gnt,
@@ -70,7 +75,8 @@ module tv_wdec_sva (
     input logic [4:0] held_tap,
     input logic issue,
     input logic issue_alone_eof,
-    input logic oc_pair_discard
+    input logic oc_pair_discard,
+    input logic late_stall
 );
 
   default clocking cb @(posedge clk);
@@ -107,7 +113,7 @@ module tv_wdec_sva (
   a_pass_hold :
   assert property (loop_pass_valid && !wdec_pass_ready |=> loop_pass_valid && $stable(
       {loop_pass_kind, loop_pass_w_offset, loop_pass_w_bytes, loop_pass_taps, loop_pass_in_ch, loop_pass_out_ch,
-       loop_pass_dead, loop_pass_w8, loop_pass_h_ch, loop_pass_dead_h}
+       loop_pass_dead, loop_pass_w8, loop_pass_h_ch, loop_pass_dead_h, loop_pass_late}
   ));
 
   // Slot port
@@ -165,7 +171,19 @@ module tv_wdec_sva (
   logic [  8:0] ring_in_ch [PASS_RING];
   logic [  8:0] ring_out_ch[PASS_RING];
   logic         ring_w8    [PASS_RING];
+  logic         ring_late  [PASS_RING];
+  logic         ring_was_late[PASS_RING];
+  logic [31:0]  ring_final_at[PASS_RING];
+  logic [31:0]  cycles;
   logic [31:0] passes_taken, passes_ended, passes_reported;
+
+  // Passes whose final late mask is still owed, oldest first. Each late mask
+  // replaces the pass's mask, which marks every channel that may be dead,
+  // and only the final one ends the wait.
+  localparam int unsigned LATE_QUEUE = 4;
+  logic [31:0] late_pass[LATE_QUEUE];
+  logic [2:0] late_count;
+  wire [31:0] late_oldest = late_pass[0];
 
   function automatic logic [255:0] live_of(logic [255:0] dead, logic [8:0] in_ch);
     logic [255:0] live;
@@ -195,7 +213,19 @@ module tv_wdec_sva (
       passes_taken    <= '0;
       passes_ended    <= '0;
       passes_reported <= '0;
+      late_count      <= '0;
+      cycles          <= '0;
     end else begin
+      cycles <= cycles + 32'd1;
+      if (loop_mask_valid) begin
+        ring_dead[late_oldest%PASS_RING] <= loop_mask_dead;
+        ring_live[late_oldest%PASS_RING] <= live_of(loop_mask_dead, ring_in_ch[late_oldest%PASS_RING]);
+        ring_late[late_oldest%PASS_RING] <= !loop_mask_final;
+        ring_final_at[late_oldest%PASS_RING] <= cycles;
+        if (loop_mask_final) for (int i = 0; i < LATE_QUEUE - 1; i++) late_pass[i] <= late_pass[i+1];
+      end
+      if (pass_take && loop_pass_late) late_pass[late_count-3'(loop_mask_valid && loop_mask_final)] <= passes_taken;
+      late_count <= late_count + 3'(pass_take && loop_pass_late) - 3'(loop_mask_valid && loop_mask_final);
       if (pass_take) begin
         ring_dead[passes_taken%PASS_RING]   <= loop_pass_dead;
         ring_live[passes_taken%PASS_RING]   <= live_of(loop_pass_dead, loop_pass_in_ch);
@@ -203,6 +233,8 @@ module tv_wdec_sva (
         ring_in_ch[passes_taken%PASS_RING]  <= loop_pass_in_ch;
         ring_out_ch[passes_taken%PASS_RING] <= loop_pass_out_ch;
         ring_w8[passes_taken%PASS_RING]     <= loop_pass_w8;
+        ring_late[passes_taken%PASS_RING]   <= loop_pass_late;
+        ring_was_late[passes_taken%PASS_RING] <= loop_pass_late;
       end
       passes_taken    <= passes_taken + pass_take;
       passes_ended    <= passes_ended + (term_take && wdec_term_eop);
@@ -221,6 +253,18 @@ module tv_wdec_sva (
 
   a_ring_room :
   assert property (passes_taken - passes_ended < PASS_RING && passes_taken - passes_reported < PASS_RING);
+
+  // Late masks: only on a sparse first pass, one per late request and after
+  // its take, only ever clearing bits of the request's mask
+  a_late_request :
+  assert property (pass_take && loop_pass_late |->
+                   loop_pass_first && loop_pass_kind != KIND_FC && !loop_pass_w8);
+  a_late_owed :
+  assert property (loop_mask_valid |-> late_count != '0);
+  a_late_room :
+  assert property (late_count < 3'(LATE_QUEUE));
+  a_late_subset :
+  assert property (loop_mask_valid |-> (loop_mask_dead & ~ring_dead[late_oldest%PASS_RING]) == '0);
 
   // No sparse term for a dead channel
   a_sparse_live :
@@ -421,6 +465,15 @@ module tv_wdec_sva (
   assert property (held |-> !drop_dead[held_ic] || $past(drop_end));
   a_pushed_live :
   assert property (push1_weight |-> !drop_dead[push1_data[E_IC+:8]]);
+  c_late_stall :
+  cover property (late_stall);
+  a_late_no_drop :
+  assert property (ring_late[passes_reported%PASS_RING] |-> !dropped1 && !dropped2 && !wdec_drop_valid);
+  // tv_loop counts on the token of a late pass coming three cycles after
+  // the final mask at the earliest
+  a_late_no_eop :
+  assert property (term_take && wdec_term_eop |-> !ring_late[passes_ended%PASS_RING] &&
+                   (!ring_was_late[passes_ended%PASS_RING] || cycles - ring_final_at[passes_ended%PASS_RING] >= 32'd3));
 
   // An undecoded dead pass is never its layer's first and has no live channel
   a_skip_not_first :
@@ -475,5 +528,6 @@ bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .held_tap(u_decode.u_drop.held_tap),
     .issue(u_decode.issue),
     .issue_alone_eof(u_decode.step_eof && !u_decode.step_missing && u_decode.pair_fits),
-    .oc_pair_discard(u_decode.oc_valid && u_decode.oc_pair && u_decode.first_stop)
+    .oc_pair_discard(u_decode.oc_valid && u_decode.oc_pair && u_decode.first_stop),
+    .late_stall(u_decode.stall)
 );

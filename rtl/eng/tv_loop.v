@@ -84,6 +84,10 @@ module tv_loop (
     loop_pass_w8,
     loop_pass_h_ch,
     loop_pass_dead_h,
+    loop_pass_late,
+    loop_mask_valid,
+    loop_mask_final,
+    loop_mask_dead,
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
@@ -191,6 +195,10 @@ module tv_loop (
   output wire loop_pass_w8;
   output wire [TV_GRU_H_W-1:0] loop_pass_h_ch;
   output wire [TV_GRU_H_MAX-1:0] loop_pass_dead_h;
+  output wire loop_pass_late;
+  output wire loop_mask_valid;
+  output wire loop_mask_final;
+  output wire [TV_LOOP_DEAD_W-1:0] loop_mask_dead;
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
@@ -379,8 +387,9 @@ module tv_loop (
       (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} :
       pass_gru ? TV_LOOP_GRU_PASSES[TV_TILE_W-1:0] : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire pass_all_sent = pass_count == pass_total;
-  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_on_ahead;
   wire mask_ready;
+  wire mask_owed;
+  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_on_ahead && !mask_owed;
 
   assign loop_pass_valid = pass_layer_valid && !pass_all_sent && mask_ready;
   assign loop_pass_kind = pass_kind;
@@ -427,6 +436,11 @@ module tv_loop (
       .mask_ready       (mask_ready),
       .mask_dead        (mask_dead),
       .mask_dead_h      (mask_dead_h),
+      .mask_late        (loop_pass_late),
+      .mask_owed        (mask_owed),
+      .late_valid       (loop_mask_valid),
+      .late_final       (loop_mask_final),
+      .late_dead        (loop_mask_dead),
       .sched_mb_wm_tiles(sched_mb_wm_tiles),
       .sched_mb_wm_all  (sched_mb_wm_all),
       .loop_zf_buf      (loop_zf_buf),

@@ -7,7 +7,12 @@
 // convolution ANDs the ring bitmaps of its live kernel columns. A GRU or a
 // streaming convolution builds its masks once for all of its passes. The
 // next mask is built while the one before is offered, and a pass request only
-// goes out with a finished mask.
+// goes out with a finished mask, except the first pass of a streaming
+// convolution. That one goes out as soon as the layer begins, marked late,
+// so tv_wdec decodes it while the producer drains. Its mask follows on the
+// late port, first from the older columns' bitmaps alone, which already
+// shows the channels that are live, and then final once the barrier has
+// opened.
 module tv_loop_mask (
     clk,
     rst_n,
@@ -21,6 +26,11 @@ module tv_loop_mask (
     mask_ready,
     mask_dead,
     mask_dead_h,
+    mask_late,
+    mask_owed,
+    late_valid,
+    late_final,
+    late_dead,
     sched_mb_wm_tiles,
     sched_mb_wm_all,
     loop_zf_buf,
@@ -52,6 +62,11 @@ module tv_loop_mask (
   output wire mask_ready;
   output wire [TV_LOOP_DEAD_W-1:0] mask_dead;
   output wire [TV_GRU_H_MAX-1:0] mask_dead_h;
+  output wire mask_late;
+  output wire mask_owed;
+  output wire late_valid;
+  output wire late_final;
+  output wire [TV_LOOP_DEAD_W-1:0] late_dead;
   input wire [TV_TILE_W-1:0] sched_mb_wm_tiles;
   input wire sched_mb_wm_all;
   output reg loop_zf_buf;
@@ -135,8 +150,17 @@ module tv_loop_mask (
   reg [TV_LOOP_DEAD_W-1:0] build_mask;
   reg [TV_GRU_H_MAX-1:0] build_mask_h;
   reg offer_ready;
+  reg offer_late;
   reg [TV_LOOP_DEAD_W-1:0] offer_mask;
   reg [TV_GRU_H_MAX-1:0] offer_mask_h;
+
+  // Late mask state of a streaming layer's first pass
+  reg early;
+  reg late_owed;
+  reg late_sent;
+  reg final_ready;
+  reg older_any;
+  reg partial_sent;
 
   assign layer_begin = layer_valid && !begun;
 
@@ -150,13 +174,17 @@ module tv_loop_mask (
     end
   end
 
-  wire hand_off = (state == TV_LOOP_BUILD_DONE) && (!offer_ready || pass_take);
+  wire late_send;
+  wire hand_off = (state == TV_LOOP_BUILD_DONE) && (early ? (late_send || late_sent) : (!offer_ready || pass_take));
   wire more_passes = built + 1'b1 != layer_passes;
   wire pass_start = (layer_begin && needed && (layer_passes != {TV_TILE_W{1'b0}})) || (hand_off && more_passes);
+  wire early_offer = layer_begin && needed && stream_bitmap && (layer_passes != {TV_TILE_W{1'b0}});
 
   assign mask_ready  = !needed || offer_ready;
   assign mask_dead   = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
   assign mask_dead_h = needed ? offer_mask_h : {TV_GRU_H_MAX{1'b0}};
+  assign mask_late   = needed && offer_late;
+  assign mask_owed   = early && !late_sent;
 
   // Output tile of the pass being built
   reg [TV_SUBWORDS_W-1:0] tile_j;
@@ -513,6 +541,56 @@ module tv_loop_mask (
     end
   end
 
+  // Late masks. The AND of the older columns goes out once, while the
+  // barrier is still shut, and the final mask at the barrier, with the
+  // newest bits taken straight from their writer.
+  wire reads_back = bitmap_state && (bitmap_left == {TV_STREAM_TAPS{1'b0}}) && !loop_zb_valid &&
+      (bitmap_answers == bitmap_taken);
+  wire partial_send = late_owed && older_any && !partial_sent && reads_back && !sched_mb_wm_all;
+
+  assign late_send  = late_owed && (bitmap_finish || final_ready);
+  assign late_valid = late_send || partial_send;
+  assign late_final = late_send;
+  assign late_dead  = (final_ready || !late_send) ? build_mask : (build_mask & newest_bits);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early        <= 1'b0;
+      late_owed    <= 1'b0;
+      late_sent    <= 1'b0;
+      final_ready  <= 1'b0;
+      older_any    <= 1'b0;
+      partial_sent <= 1'b0;
+    end else begin
+      if (early_offer) begin
+        older_any    <= (tap_live & older_columns) != {TV_STREAM_TAPS{1'b0}};
+        partial_sent <= 1'b0;
+      end else if (partial_send) begin
+        partial_sent <= 1'b1;
+      end
+      if (early_offer) begin
+        early <= 1'b1;
+      end else if (hand_off) begin
+        early <= 1'b0;
+      end
+      if (pass_take && offer_late) begin
+        late_owed <= 1'b1;
+      end else if (late_send) begin
+        late_owed <= 1'b0;
+      end
+      if (hand_off) begin
+        late_sent <= 1'b0;
+      end else if (late_send) begin
+        late_sent <= 1'b1;
+      end
+      if (early && bitmap_finish) begin
+        final_ready <= 1'b1;
+      end else if (hand_off) begin
+        final_ready <= 1'b0;
+      end
+    end
+  end
+
   // Mask of the pass being built
   integer g;
 
@@ -605,20 +683,26 @@ module tv_loop_mask (
     end
   end
 
-  // Offered mask, held until its request is taken
+  // Offered mask, held until its request is taken. An early request offers
+  // every channel as possibly dead.
+  wire offer = (hand_off && !early) || early_offer;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_ready <= 1'b0;
-    end else if (hand_off) begin
+      offer_late  <= 1'b0;
+    end else if (offer) begin
       offer_ready <= 1'b1;
+      offer_late  <= early_offer;
     end else if (pass_take) begin
       offer_ready <= 1'b0;
+      offer_late  <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (hand_off) begin
-      offer_mask   <= build_mask;
+    if (offer) begin
+      offer_mask   <= early_offer ? chan_below : build_mask;
       offer_mask_h <= build_mask_h;
     end
   end

@@ -23,6 +23,10 @@ module tv_wdec (
     loop_pass_w8,
     loop_pass_h_ch,
     loop_pass_dead_h,
+    loop_pass_late,
+    loop_mask_valid,
+    loop_mask_final,
+    loop_mask_dead,
     wdec_slot_req,
     wdec_slot_addr,
     dma_slot_gnt,
@@ -67,6 +71,10 @@ module tv_wdec (
   input wire loop_pass_w8;
   input wire [TV_GRU_H_W-1:0] loop_pass_h_ch;
   input wire [TV_GRU_H_MAX-1:0] loop_pass_dead_h;
+  input wire loop_pass_late;
+  input wire loop_mask_valid;
+  input wire loop_mask_final;
+  input wire [TV_CH_MAX-1:0] loop_mask_dead;
   output wire wdec_slot_req;
   output wire [TV_SLOT_ADDR_W-1:0] wdec_slot_addr;
   input wire dma_slot_gnt;
@@ -111,6 +119,7 @@ module tv_wdec (
   reg [TV_CH_IDX_W-1:0] next_last;
   reg next_layer_first;
   reg next_skip;
+  reg next_late;
 
   wire accept = loop_pass_valid && !next_valid;
   wire unused_offset_top = loop_pass_w_offset[TV_BYTES_W-1];
@@ -155,7 +164,8 @@ module tv_wdec (
 
   // A sparse pass with no live input channel is not decoded, except the
   // first pass of its layer
-  wire accept_skip = loop_pass_kind != TV_KIND_FC && !loop_pass_w8 && !loop_pass_first && !accept_low_found;
+  wire accept_skip = loop_pass_kind != TV_KIND_FC && !loop_pass_w8 && !loop_pass_first && !loop_pass_late &&
+      !accept_low_found;
   wire accept_int4_dense = loop_pass_kind == TV_KIND_FC && !loop_pass_w8;
 
   wire [TV_CH_IDX_W-1:0] accept_first = accept_low_found ? accept_low : {TV_CH_IDX_W{1'b0}};
@@ -168,6 +178,14 @@ module tv_wdec (
   wire restart;
 
   assign wdec_pass_ready = !next_valid;
+
+  // A late mask belongs to the running pass while that one waits for its
+  // final mask, and otherwise to the queued pass. A waiting pass never
+  // restarts away, so the masks arrive in pass order. A mask that is not
+  // final only clears bits of channels found live.
+  reg  cur_late;
+  wire mask_to_cur = loop_mask_valid && cur_late;
+  wire mask_to_next = loop_mask_valid && !cur_late;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,6 +207,7 @@ module tv_wdec (
       next_last        <= {TV_CH_IDX_W{1'b0}};
       next_layer_first <= 1'b0;
       next_skip        <= 1'b0;
+      next_late        <= 1'b0;
     end else if (accept) begin
       next_valid       <= 1'b1;
       next_dense       <= accept_int4_dense || loop_pass_w8;
@@ -208,8 +227,15 @@ module tv_wdec (
       next_last        <= accept_last_elem;
       next_layer_first <= loop_pass_first;
       next_skip        <= accept_skip;
-    end else if (restart) begin
-      next_valid <= 1'b0;
+      next_late        <= loop_pass_late;
+    end else begin
+      if (restart) begin
+        next_valid <= 1'b0;
+      end
+      if (mask_to_next) begin
+        next_dead <= loop_mask_dead;
+        next_late <= !loop_mask_final;
+      end
     end
   end
 
@@ -242,7 +268,8 @@ module tv_wdec (
   // A sparse pass may restart in the cycle in which the previous pass's last
   // step sits in the drop stage. That step still sees the old mask, because
   // cur_dead only takes the new one at the end of the cycle.
-  assign restart = next_valid && head_ready && cur_free && (!(next_dense || cur_dense) || quiet);
+  assign restart = next_valid && head_ready && cur_free && !cur_late &&
+      (!(next_dense || cur_dense) || quiet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,17 +281,25 @@ module tv_wdec (
       cur_last       <= {TV_CH_IDX_W{1'b0}};
       cur_in_ch      <= {TV_CH_W{1'b0}};
       cur_group_last <= {TV_WDEC_GROUP_W{1'b0}};
+      cur_late       <= 1'b0;
     end else if (restart) begin
       cur_active     <= 1'b1;
       cur_dense      <= next_dense;
       cur_w8         <= next_w8;
-      cur_dead       <= next_dead;
+      cur_dead       <= mask_to_next ? loop_mask_dead : next_dead;
+      cur_late       <= mask_to_next ? !loop_mask_final : next_late;
       cur_first      <= next_first;
       cur_last       <= next_last;
       cur_in_ch      <= next_in_ch;
       cur_group_last <= next_group_last;
-    end else if (sparse_end || dense_done || dense8_done) begin
-      cur_active <= 1'b0;
+    end else begin
+      if (sparse_end || dense_done || dense8_done) begin
+        cur_active <= 1'b0;
+      end
+      if (mask_to_cur) begin
+        cur_dead <= loop_mask_dead;
+        cur_late <= !loop_mask_final;
+      end
     end
   end
 
@@ -341,6 +376,7 @@ module tv_wdec (
       .next_first    (next_layer_first),
       .next_skip     (next_skip),
       .dead          (cur_dead),
+      .late          (cur_late),
       .active        (cur_active && !cur_dense),
       .pass_end      (sparse_end),
       .idle          (sparse_idle),

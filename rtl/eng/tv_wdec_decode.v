@@ -4,7 +4,10 @@
 // digits, each stage carrying the positions of both steps, and the output
 // channel stage discards a second step behind a first one that ends the pass.
 // A last stage drops the weights of dead input channels and holds one live
-// weight back until the next one shows whether it closes its filter.
+// weight back until the next one shows whether it closes its filter. While a
+// pass waits for its late mask, the whole decoder stands still as soon as a
+// weight of a channel that may still turn out dead, or the pass's end,
+// reaches that stage.
 module tv_wdec_decode (
     clk,
     rst_n,
@@ -19,6 +22,7 @@ module tv_wdec_decode (
     next_first,
     next_skip,
     dead,
+    late,
     active,
     pass_end,
     idle,
@@ -54,6 +58,7 @@ module tv_wdec_decode (
   input wire next_first;
   input wire next_skip;
   input wire [TV_CH_MAX-1:0] dead;
+  input wire late;
   input wire active;
   output wire pass_end;
   output wire idle;
@@ -220,6 +225,15 @@ module tv_wdec_decode (
   reg hold_valid_step;
   reg hold_pair;
 
+  // Stall on a weight whose mask bit may still fall. The test is made one
+  // stage ahead and kept in a flop, so the stall is a few gates from flops.
+  // The pass's end waits too, so that no token or report leaves before the
+  // final mask and tv_loop keeps the layer until it has sent that mask.
+  reg hold_unsure;
+  reg hold_end;
+  wire stall = hold_valid_step && late && (hold_unsure || hold_end);
+  wire advance = !stall;
+
   // Every step in flight may still push one entry, and the margin of one
   // covers the held weight or a lone end-of-pass.
   wire [3:0] steps_in_flight =
@@ -233,7 +247,7 @@ module tv_wdec_decode (
   wire credit_pair_ok = credit_base <= ROOM_PAIR[TV_WDEC_TFIFO_ADDR_W+1:0];
   wire entries_ok = exhausted || (win_valid0 && ((ptr < 5'd30) || win_valid1 || win_last0));
   wire pair_fits = win_valid1 || win_last0 || (ptr < 5'd28);
-  wire issue = active && !starved && entries_ok && credit_ok;
+  wire issue = active && !starved && entries_ok && credit_ok && advance;
   wire pair = pair_fits && credit_pair_ok && !step_missing && !step_eof;
   wire group_missing = pair ? second_missing : step_missing;
   wire [2:0] group_used = {1'b0, step_used} + (pair ? {1'b0, second_used} : 3'd0);
@@ -311,7 +325,7 @@ module tv_wdec_decode (
       tap_eof      <= 1'b0;
       tap_missing1 <= 1'b0;
       tap_missing2 <= 1'b0;
-    end else begin
+    end else if (advance) begin
       tap_valid    <= issue && !pass_end;
       tap_pair     <= pair;
       tap_skip1    <= step_skip;
@@ -347,7 +361,7 @@ module tv_wdec_decode (
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (restart),
-      .valid    (tap_valid),
+      .valid    (tap_valid && advance),
       .eof      (tap_eof),
       .skip1    (tap_skip1),
       .escape1  (tap_escape1),
@@ -401,7 +415,7 @@ module tv_wdec_decode (
       ic_eof      <= 1'b0;
       ic_missing1 <= 1'b0;
       ic_missing2 <= 1'b0;
-    end else begin
+    end else if (advance) begin
       ic_valid    <= tap_valid && !pass_end;
       ic_pair     <= tap_pair;
       ic_tap1     <= tap_a1_digit;
@@ -439,7 +453,7 @@ module tv_wdec_decode (
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (restart),
-      .valid    (ic_valid),
+      .valid    (ic_valid && advance),
       .eof      (ic_eof),
       .skip1    (ic_skip1),
       .escape1  (ic_escape1),
@@ -498,7 +512,7 @@ module tv_wdec_decode (
       oc_eof      <= 1'b0;
       oc_missing1 <= 1'b0;
       oc_missing2 <= 1'b0;
-    end else begin
+    end else if (advance) begin
       oc_valid    <= ic_valid && !pass_end;
       oc_pair     <= ic_pair;
       oc_tap1     <= ic_tap1;
@@ -543,7 +557,7 @@ module tv_wdec_decode (
       (oc_weight2 && (oc_a2 >= oc_limit) && (oc_e2 < oc_limit));
   wire second_taken = oc_pair && !first_stop;
 
-  assign pass_end = oc_valid && (first_stop || (second_taken && second_stop));
+  assign pass_end = oc_valid && advance && (first_stop || (second_taken && second_stop));
   wire pass_err = oc_valid && (first_err || (second_taken && second_err));
 
   always @(posedge clk or negedge rst_n) begin
@@ -551,15 +565,22 @@ module tv_wdec_decode (
       oc_digit <= {TV_WDEC_OC_W{1'b0}};
     end else if (restart) begin
       oc_digit <= {TV_WDEC_OC_W{1'b0}};
-    end else if (oc_valid) begin
+    end else if (oc_valid && advance) begin
       oc_digit <= oc_next;
     end
   end
 
+  // Weights whose channel the mask may still drop
+  wire [TV_CH_IDX_W-1:0] oc_channel1 = depthwise ? oc_a1[TV_CH_IDX_W-1:0] : oc_ic1;
+  wire [TV_CH_IDX_W-1:0] oc_channel2 = depthwise ? oc_a2[TV_CH_IDX_W-1:0] : oc_ic2;
+  wire oc_place1 = oc_weight && (oc_a1 < oc_limit);
+  wire oc_place2 = second_taken && oc_weight2 && (oc_a2 < oc_limit);
+  wire oc_unsure1 = oc_place1 && dead[oc_channel1];
+  wire oc_unsure2 = oc_place2 && dead[oc_channel2];
+
   // Decoded weights
   reg hold_weight1;
   reg hold_weight2;
-  reg hold_end;
   reg hold_err;
   reg [3:0] hold_value1;
   reg [3:0] hold_value2;
@@ -588,7 +609,8 @@ module tv_wdec_decode (
       hold_tap1       <= {TV_TAPS_W{1'b0}};
       hold_tap2       <= {TV_TAPS_W{1'b0}};
       hold_out_ch     <= {TV_CH_W{1'b0}};
-    end else begin
+      hold_unsure     <= 1'b0;
+    end else if (advance) begin
       hold_valid_step <= oc_valid;
       hold_pair       <= oc_valid && oc_pair;
       hold_weight1    <= oc_valid && oc_weight && (oc_a1 < oc_limit);
@@ -599,11 +621,12 @@ module tv_wdec_decode (
       hold_value2     <= oc_value2;
       hold_oc1        <= oc_a1[TV_CH_IDX_W-1:0];
       hold_oc2        <= oc_a2[TV_CH_IDX_W-1:0];
-      hold_ic1        <= depthwise ? oc_a1[TV_CH_IDX_W-1:0] : oc_ic1;
-      hold_ic2        <= depthwise ? oc_a2[TV_CH_IDX_W-1:0] : oc_ic2;
+      hold_ic1        <= oc_channel1;
+      hold_ic2        <= oc_channel2;
       hold_tap1       <= oc_tap1;
       hold_tap2       <= oc_tap2;
       hold_out_ch     <= out_ch;
+      hold_unsure     <= oc_valid && late && (oc_unsure1 || oc_unsure2);
     end
   end
 
@@ -616,7 +639,7 @@ module tv_wdec_decode (
       .dead           (dead),
       .pass_first     (pass_first),
       .pass_skip      (pass_skip),
-      .hold_valid_step(hold_valid_step),
+      .hold_valid_step(hold_valid_step && advance),
       .hold_weight1   (hold_weight1),
       .hold_weight2   (hold_weight2),
       .hold_end       (hold_end),

@@ -225,6 +225,10 @@ module tv_top (
   wire                                    loop_pass_w8;
   wire [                  TV_GRU_H_W-1:0] loop_pass_h_ch;
   wire [                TV_GRU_H_MAX-1:0] loop_pass_dead_h;
+  wire                                    loop_pass_late;
+  wire                                    loop_mask_valid;
+  wire                                    loop_mask_final;
+  wire [                   TV_CH_MAX-1:0] loop_mask_dead;
   wire                                    loop_mb_layer_next;
   wire                                    loop_zf_buf;
   wire [               TV_ACT_ADDR_W-1:0] loop_zf_word;
@@ -690,6 +694,10 @@ module tv_top (
       .loop_pass_w8              (loop_pass_w8),
       .loop_pass_h_ch            (loop_pass_h_ch),
       .loop_pass_dead_h          (loop_pass_dead_h),
+      .loop_pass_late            (loop_pass_late),
+      .loop_mask_valid           (loop_mask_valid),
+      .loop_mask_final           (loop_mask_final),
+      .loop_mask_dead            (loop_mask_dead),
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
@@ -734,6 +742,10 @@ module tv_top (
       .loop_pass_w8        (loop_pass_w8),
       .loop_pass_h_ch      (loop_pass_h_ch),
       .loop_pass_dead_h    (loop_pass_dead_h),
+      .loop_pass_late      (loop_pass_late),
+      .loop_mask_valid     (loop_mask_valid),
+      .loop_mask_final     (loop_mask_final),
+      .loop_mask_dead      (loop_mask_dead),
       .wdec_slot_req       (wdec_slot_req),
       .wdec_slot_addr      (wdec_slot_addr),
       .dma_slot_gnt        (dma_rd_gnt[TV_SLOT_RD_WDEC]),

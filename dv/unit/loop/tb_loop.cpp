@@ -397,6 +397,10 @@ struct Bench {
     std::vector<uint8_t> words;
     std::bitset<256> dead;
     std::bitset<64> dead_h;
+    // A late pass keeps its end-of-pass token until three cycles after its
+    // final mask, the least that tv_wdec takes
+    bool mask_owed = false;
+    long eop_from = 0;
   };
   std::deque<Pass> pass_plan;
   std::deque<Pass> pass_open;
@@ -436,6 +440,13 @@ struct Bench {
   // last bitmap answer, and whether the layer's first request was taken
   long mb_open = -1, bitmap_last = -1;
   bool stream_first_taken = false;
+  // The first request of a streaming mask goes out late, in the cycle after
+  // the builder's pulse, and owes its mask on the late port
+  long mb_pulse_cycle = -1, late_take = -1, late_requests = 0, late_before_barrier = 0, late_partials = 0;
+  bool late_owed = false, partial_seen = false;
+  int pass_hold = 0;
+  long late_after_barrier = 0;
+  Pass late_pass;
   long stream_masks = 0, stream_masks_dead = 0, stream_masks_live = 0, stream_masks_all = 0, stream_first = 0,
        stream_no_live = 0, stream_newest_off = 0, bitmap_reads = 0, stream_waits = 0, stream_wait_sum = 0,
        stream_late_reads = 0, plain_stream = 0;
@@ -486,6 +497,7 @@ struct Bench {
     zb_due.clear();
     mb_open = bitmap_last = -1;
     stream_first_taken = false;
+    late_owed = false;
   }
 
   // Zero flags of a plane input, or zero bytes of a vector with its tail
@@ -732,6 +744,8 @@ struct Bench {
     if (dut->loop_zb_valid && !dut->act_zb_ready) zb_refused = true;
     if (dut->loop_mb_layer_next) {
       int k = mb_pulses++;
+      mb_pulse_cycle = cycle;
+      if (late_owed) fail("builder began a layer with a late mask owed");
       mb_taken = 0;
       zb_group = 0;
       zb_refused = false;
@@ -762,6 +776,17 @@ struct Bench {
       fail(msg);
     }
     std::bitset<256> got, want = masked(L) ? p.dead : std::bitset<256>();
+    bool late = stream_masked(L) && p.tile == 0;
+    if (dut->loop_pass_late != late) {
+      snprintf(msg, sizeof msg, "layer %d (%s) tile %d: loop_pass_late %d", p.layer, kind_name[L.kind], p.tile,
+               dut->loop_pass_late);
+      fail(msg);
+    }
+    if (late) {
+      // Every channel may be dead until the late mask comes
+      want.reset();
+      for (int c = 0; c < L.in_ch; c++) want[c] = true;
+    }
     for (int k = 0; k < 256; k++) got[k] = (dut->loop_pass_dead[k / 32] >> (k % 32)) & 1;
     if (got != want) {
       int k = 0;
@@ -803,6 +828,21 @@ struct Bench {
       }
       return;
     }
+    if (late) {
+      if (rise_cycle != mb_pulse_cycle + 1) {
+        snprintf(msg, sizeof msg, "layer %d: late request rose at cycle %ld, %ld cycles after the builder pulse",
+                 p.layer, rise_cycle, rise_cycle - mb_pulse_cycle);
+        fail(msg);
+      }
+      late_requests++;
+      if (!mb_all) late_before_barrier++;
+      if (mb_all && mb_open >= 0 && mb_open + 1 < cycle) late_after_barrier++;
+      late_owed = true;
+      partial_seen = false;
+      late_pass = p;
+      late_take = cycle;
+      return;
+    }
     if (stream_masked(L)) {
       check_stream_mask(L, p, want);
       return;
@@ -827,9 +867,69 @@ struct Bench {
     prev_rise = rise_cycle;
   }
 
-  // A streaming mask is built once, on the first request, which rises two
-  // cycles after the barrier opens or after the cycle following the last
-  // bitmap answer, whichever is later
+  // The late mask of a streaming layer comes in the cycle the barrier opens
+  // or the cycle after the last bitmap answer, whichever is later, and never
+  // before the cycle after its request was taken
+  void check_late_mask() {
+    char msg[200];
+    if (!late_owed) {
+      fail("late mask with none owed");
+      return;
+    }
+    const Layer& L = layers[late_pass.layer];
+    std::bitset<256> got;
+    for (int k = 0; k < 256; k++) got[k] = (dut->loop_mask_dead[k / 32] >> (k % 32)) & 1;
+    std::vector<int> older = bitmap_columns(L);
+    long reads_back = std::max(bitmap_last + 1, late_take + 1);
+    bool partial_due = !older.empty() && (mb_open < 0 || reads_back < mb_open);
+    if (!dut->loop_mask_final) {
+      // The AND of the older live columns, once, as soon as their bitmaps are
+      // back and the request was taken, while the barrier is still shut
+      std::bitset<256> want;
+      for (int c = 0; c < L.in_ch; c++) {
+        want[c] = true;
+        for (int kx : older) want[c] = want[c] && L.bitmap[kx][c];
+      }
+      if (got != want || !partial_due || partial_seen || cycle != reads_back) {
+        snprintf(msg, sizeof msg, "layer %d: partial late mask at cycle %ld (reads back %ld, barrier %ld, %s), "
+                 "%zu channels in doubt, expected %zu", late_pass.layer, cycle, reads_back, mb_open,
+                 partial_seen ? "again" : "first", got.count(), want.count());
+        fail(msg);
+      }
+      partial_seen = true;
+      late_partials++;
+      return;
+    }
+    if (partial_due && !partial_seen) {
+      snprintf(msg, sizeof msg, "layer %d: final late mask with no partial one before it", late_pass.layer);
+      fail(msg);
+    }
+    if (got != late_pass.dead) {
+      int k = 0;
+      while (got[k] == late_pass.dead[k]) k++;
+      snprintf(msg, sizeof msg, "layer %d (%s): late mask has channel %d dead %d, expected %d (%zu of %d dead)",
+               late_pass.layer, kind_name[L.kind], k, (int)got[k], (int)late_pass.dead[k], late_pass.dead.count(),
+               L.in_ch);
+      fail(msg);
+    }
+    long due = std::max(std::max(mb_open, bitmap_last + 1), late_take + 1);
+    if (mb_open < 0 || cycle != due) {
+      snprintf(msg, sizeof msg, "layer %d: late mask at cycle %ld, expected %ld (barrier %ld, last answer %ld, "
+               "request taken %ld)", late_pass.layer, cycle, due, mb_open, bitmap_last, late_take);
+      fail(msg);
+    }
+    late_owed = false;
+    for (Pass& q : pass_open)
+      if (q.mask_owed) {
+        q.mask_owed = false;
+        q.eop_from = cycle + 3;
+        break;
+      }
+    check_stream_mask(L, late_pass, late_pass.dead);
+  }
+
+  // A streaming mask is built once, and the first pass takes it on the late
+  // port
   void check_stream_mask(const Layer& L, const Pass& p, const std::bitset<256>& want) {
     char msg[200];
     stream_masks++;
@@ -846,14 +946,8 @@ struct Bench {
       snprintf(msg, sizeof msg, "layer %d: %d bitmap reads for %d older live columns", p.layer, zb_group, reads_want);
       fail(msg);
     }
-    long due = std::max(mb_open, bitmap_last + 1) + 2;
-    if (mb_open < 0 || rise_cycle != due) {
-      snprintf(msg, sizeof msg, "layer %d: first streaming request rose at cycle %ld, expected %ld (barrier %ld, "
-               "last answer %ld)", p.layer, rise_cycle, due, mb_open, bitmap_last);
-      fail(msg);
-    }
     stream_waits++;
-    stream_wait_sum += rise_cycle - mb_open;
+    stream_wait_sum += cycle - mb_open;
   }
 
   // Request fields. A GRU gate pass starts at its own block of the dense
@@ -1158,6 +1252,7 @@ struct Bench {
     dut->wdec_term_valid = 0;
     if (pass_open.empty() || !chance(term_p)) return;
     const Item& it = pass_open.front().terms[term_pos];
+    if (it.eop && (pass_open.front().mask_owed || cycle < pass_open.front().eop_from)) return;
     dut->wdec_term_valid = 1;
     dut->wdec_term_eop = it.eop;
     dut->wdec_term_err = it.err;
@@ -1368,7 +1463,11 @@ struct Bench {
     bool stall = chance(stall_p);
     dut->col_stall = stall;
     dut->act_rd_ready = !stall && chance(ready_p);
-    dut->wdec_pass_ready = pass_open.size() < 2 && (full_rate || chance(0.8));
+    // Now and then tv_wdec holds its queue slot for a while, so that late
+    // requests are also taken after the barrier has opened
+    if (skip && !full_rate && pass_hold == 0 && mask_chance(0.01)) pass_hold = rnd(10, 40);
+    if (pass_hold > 0) pass_hold--;
+    dut->wdec_pass_ready = pass_open.size() < 2 && (full_rate || chance(0.8)) && pass_hold == 0;
     dut->eval();
     if (skip) {
       // A term read or a write to the vector's buffer takes the bank cycle
@@ -1377,6 +1476,7 @@ struct Bench {
       dut->eval();
     }
     check_builder();
+    if (dut->loop_mask_valid) check_late_mask();
 
     if (stall) {
       stall_cycles++;
@@ -1412,6 +1512,7 @@ struct Bench {
         const Layer& L = layers[p.layer];
         check_mask(p);
         check_pass_fields(L, p);
+        p.mask_owed = dut->loop_pass_late;
         pass_open.push_back(p);
       }
     }
@@ -1896,13 +1997,16 @@ int main(int argc, char** argv) {
            "%ld with no live column, %ld with the newest column not live, %ld passes of streaming convolutions without bitmaps\n",
            b.stream_masks, b.stream_masks_dead, b.stream_masks_live, b.stream_masks_all, b.stream_first,
            b.stream_no_live, b.stream_newest_off, b.plain_stream);
-    printf("skipping: %ld bitmap reads, %ld before the barrier, first streaming request %.1f cycles after the "
-           "barrier on average\n",
-           b.bitmap_reads, b.stream_late_reads, (double)b.stream_wait_sum / std::max(1L, b.stream_waits));
+    printf("skipping: %ld bitmap reads, %ld before the barrier, %ld late requests, %ld taken before the barrier "
+           "and %ld after it, %ld partial late masks, final late mask %.1f cycles after the barrier on average\n",
+           b.bitmap_reads, b.stream_late_reads, b.late_requests, b.late_before_barrier, b.late_after_barrier,
+           b.late_partials,
+           (double)b.stream_wait_sum / std::max(1L, b.stream_waits));
     if (!b.masks_live || !b.masks_all_dead || !partial || !b.vector_all_dead || !b.masks_empty_set ||
         !b.masks_top_word || !b.flag_waits || !b.zb_reads || !b.stream_masks_dead || !b.stream_masks_live ||
         !b.stream_masks_all || !b.stream_first || !b.stream_no_live || !b.stream_newest_off || !b.plain_stream ||
-        !b.bitmap_reads || !b.stream_late_reads) {
+        !b.bitmap_reads || !b.stream_late_reads || !b.late_before_barrier || !b.late_after_barrier ||
+        !b.late_partials) {
       printf("skipping run missed a corner\n");
       b.errors++;
     }

@@ -541,6 +541,8 @@ struct Pass {
   Mask dead;
   bool first;
   MaskH dead_h;
+  bool late = false;
+  Mask maybe;  // the request's mask of a late pass, every bit of dead and more
 };
 
 // What an accepted pass must produce
@@ -554,6 +556,7 @@ struct Expect {
   bool first = false;
   bool all_dead = false;   // every input channel of a sparse pass dead
   bool undecoded = false;  // all dead and not the first pass of its layer
+  bool late = false;       // its mask came after the request
   long rule_cycles = 0;    // decode cycles of the two-step rule, 0 for dense
   long accepted = 0;
 };
@@ -573,6 +576,18 @@ struct Bench {
   std::deque<Pass> pending;       // not yet offered
   std::deque<Expect> open;        // accepted, awaiting their terms
   std::deque<Expect> unreported;  // accepted, awaiting their drop report
+  // Late masks still owed, oldest first, with the cycle they are due and
+  // whether the mask is final
+  struct LateMask {
+    long due;
+    Mask dead;
+    bool final;
+  };
+  std::deque<LateMask> late_owed;
+  double late_p = 0.0;
+  int late_delay = 40;
+  long late_sent = 0;
+  bool after_late = false;
   Expect cur;
   size_t expect_pos = 0;
   bool running = false;
@@ -597,7 +612,15 @@ struct Bench {
 
   // A layer's run starts at its first pass, which tv_loop marks
   void push(int layer, const Mask& dead = Mask(), bool first = false, const MaskH& dead_h = MaskH()) {
-    pending.push_back({layer, dead, first || layer != last_queued, dead_h});
+    Pass p{layer, dead, first || layer != last_queued, dead_h};
+    const Layer& L = layers[layer];
+    if (p.first && L.kind != FC && !L.w8 && chance(late_p)) {
+      // As tv_loop sends it, or with only some of the live channels in doubt
+      p.late = true;
+      bool every = chance(0.5);
+      for (int c = 0; c < L.in_ch; c++) p.maybe[c] = dead[c] || every || chance(0.5);
+    }
+    pending.push_back(p);
     last_queued = layer;
   }
 
@@ -605,6 +628,7 @@ struct Bench {
     const Layer& L = layers[p.layer];
     Expect e{p.layer, p.dead, p.dead_h, {}, 0, 0};
     e.first = p.first;
+    e.late = p.late;
     if (L.w8) {
       e.terms = expect_dense8(L, p.dead, p.dead_h, &e.dropped);
       e.decoded = (long)L.groups() * L.elements() - e.dropped;
@@ -704,6 +728,15 @@ struct Bench {
     cycle++;
   }
 
+  void set_mask(const Mask& dead) {
+    for (int k = 0; k < 8; k++) {
+      uint32_t v = 0;
+      for (int b = 0; b < 32; b++)
+        if (dead[32 * k + b]) v |= 1u << b;
+      dut->loop_mask_dead[k] = v;
+    }
+  }
+
   void set_dead(const Mask& dead) {
     for (int k = 0; k < 8; k++) {
       uint32_t v = 0;
@@ -721,6 +754,10 @@ struct Bench {
     dut->loop_pass_w8 = 0;
     dut->loop_pass_h_ch = 0;
     dut->loop_pass_dead_h = 0;
+    dut->loop_pass_late = 0;
+    dut->loop_mask_valid = 0;
+    dut->loop_mask_final = 0;
+    set_mask(Mask());
     set_dead(Mask());
     dut->loop_term_ready = 0;
     dut->dma_slot_gnt = 0;
@@ -736,6 +773,8 @@ struct Bench {
     pending.clear();
     open.clear();
     unreported.clear();
+    late_owed.clear();
+    after_late = false;
     running = false;
     last_queued = -1;
     last_eop_cycle = -1;
@@ -786,7 +825,9 @@ struct Bench {
     }
     expect_pos++;
     if (got.eop) {
-      if (full_rate()) time_pass();
+      // A late mask may hold a pass and the restart of the one behind it
+      if (full_rate() && !cur.late && !after_late) time_pass();
+      after_late = cur.late;
       last_eop_cycle = cycle;
       last_eop_layer = cur.layer;
     }
@@ -894,11 +935,25 @@ struct Bench {
       dut->loop_pass_w8 = L.w8;
       dut->loop_pass_h_ch = L.h_ch;
       dut->loop_pass_dead_h = pending.front().dead_h.to_ullong();
-      set_dead(pending.front().dead);
+      set_dead(pending.front().late ? pending.front().maybe : pending.front().dead);
       dut->loop_pass_first = pending.front().first;
+      dut->loop_pass_late = pending.front().late;
     } else {
       dut->loop_pass_valid = 0;
+      dut->loop_pass_late = 0;
     }
+    // Late masks in order, never in the cycle of their own request
+    dut->loop_mask_valid = !late_owed.empty() && late_owed.front().due <= cycle;
+    dut->loop_mask_final = chance(0.5);
+    if (dut->loop_mask_valid) {
+      set_mask(late_owed.front().dead);
+      dut->loop_mask_final = late_owed.front().final;
+      late_sent += late_owed.front().final;
+      late_owed.pop_front();
+    } else {
+      set_mask(Mask().set());
+    }
+
     if (stretches) {
       if (stretch_left == 0) {
         stretch_ready = !stretch_ready;
@@ -928,6 +983,20 @@ struct Bench {
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
       Expect e = expect(pending.front());
       e.accepted = cycle;
+      if (pending.front().late) {
+        // Sometimes a mask that clears only some of the live channels first
+        const Pass& p = pending.front();
+        long due = cycle + 1 + rnd(0, late_delay);
+        if (!late_owed.empty()) due = std::max(due, late_owed.back().due);
+        if (chance(0.5)) {
+          Mask partial = p.maybe;
+          for (int c = 0; c < 256; c++)
+            if (partial[c] && !p.dead[c] && chance(0.5)) partial[c] = false;
+          late_owed.push_back({due, partial, false});
+          due += rnd(0, late_delay);
+        }
+        late_owed.push_back({due, p.dead, true});
+      }
       open.push_back(e);
       unreported.push_back(e);
       pending.pop_front();
@@ -1602,6 +1671,34 @@ int main(int argc, char** argv) {
       printf("phase %-34s %s\n", ph.name, b.errors == errors_before ? "ok" : "errors");
       if (b.errors != errors_before) fails++;
     }
+
+    // Late masks: the first pass of a layer goes out with every channel, or
+    // some of them, marked as possibly dead, and its mask follows 1 to 200
+    // cycles after the take. Terms, tags and drop counts must be those of the
+    // final mask.
+    const Phase late_phases[] = {{"late masks, random ready and grant", 0.7, 0.6},
+                                 {"late masks, slow grant", 1.0, 0.25},
+                                 {"late masks, full rate", 1.0, 1.0}};
+    b.late_p = 1.0;
+    for (const Phase& ph : late_phases) {
+      b.ready_p = ph.ready;
+      b.grant_p = ph.grant;
+      long errors_before = b.errors, sent_before = b.late_sent;
+      for (int delay : {0, 8, 40, 200}) {
+        b.late_delay = delay;
+        for (size_t li = 0; li < b.layers.size(); li++) {
+          if (b.layers[li].kind == FC) continue;
+          const Mask& dead = cases[li][mask_rnd(0, (int)cases[li].size() - 1)];
+          b.push((int)li, dead, true);
+          if (mask_rnd(0, 1)) b.push((int)li, dead);
+        }
+        b.run(4000000);
+      }
+      printf("phase %-34s %s, %ld late masks\n", ph.name, b.errors == errors_before ? "ok" : "errors",
+             b.late_sent - sent_before);
+      if (b.errors != errors_before || b.late_sent == sent_before) fails++;
+    }
+    b.late_p = 0.0;
 
     // Wholly dead passes: the first pass of a layer is decoded whatever its
     // mask, a later one is answered at once with the token of a full decode
