@@ -31,27 +31,25 @@ Failing tests
   Outputs and dropped counts match the C model.
 - ``top_zero_stream_dead50_61``: the reference streaming network at 50%
   sparsity with 32 outputs of every convolution layer held at 0 by ``MULT``
-  = 0 takes 7,776 cycles from frame-ready to decision in stream hops 20, 22
-  and 24. That is 1.281 x max(5,662 live terms, 6,070 decode cycles), where
-  the target allows 1.15 x (6,980 cycles). The layers' busy windows add up
-  to 7,032 cycles, 243 of them in GAPOOL for its 64 terms, and the other
-  744 cycles lie outside the windows (hop start, handovers and decision).
-  Every pointwise layer waits on its decode (about 1,032 cycles for 685 to
-  888 live terms), so the larger of live terms and decode cycles, taken
-  layer by layer, already adds up to 6,815 cycles. Outputs and dropped
-  counts match the C model.
+  = 0 takes 7,354 cycles from frame-ready to decision in stream hops 20, 22
+  and 24. That is 1.212 x max(5,662 live terms, 6,070 decode cycles), where
+  the target allows 1.15 x (6,980 cycles). Every pointwise layer waits on
+  its decode (about 1,032 cycles for 685 to 888 live terms), while the
+  depthwise layers leave the decoder idle, and a layer's weights can only be
+  dropped once the layer before it has written its step. So the larger of
+  live terms and decode cycles, taken layer by layer, already adds up to
+  6,815 cycles, and the copy, the hand-overs, the pooling layers, the FC and
+  the decision take the rest. Outputs and dropped counts match the C model.
 - ``top_zero_stream_dead50_62``: as ``top_zero_stream_dead50_61`` with the
-  draw of ``stream_dead50_62``, 8,244 cycles, 1.257 x max(6,559 live terms,
-  6,078 decode cycles).
-- ``top_zero_stream_dead50_63``: as ``top_zero_stream_dead50_61``, 7,881
-  cycles, 1.209 x max(6,517 live terms, 6,070 decode cycles).
-- ``top_zero_stream_dead50_64``: as ``top_zero_stream_dead50_61``, 7,807
-  cycles in stream hop 22, 1.246 x max(6,268 live terms, 6,071 decode
+  draw of ``stream_dead50_62``, 7,895 cycles in stream hops 20 and 22,
+  1.195 x max(6,559 live terms, 6,078 decode cycles) in the worst hop.
+- ``top_zero_stream_dead50_64``: as ``top_zero_stream_dead50_61``, 7,411
+  cycles in stream hop 22, 1.181 x max(6,277 live terms, 6,071 decode
   cycles).
-- ``top_zero_stream_dead50_65``: as ``top_zero_stream_dead50_61``, 7,776
-  cycles, 1.253 x max(6,208 live terms, 6,085 decode cycles).
-- ``top_zero_stream_dead50_66``: as ``top_zero_stream_dead50_61``, 7,801
-  cycles, 1.285 x max(5,833 live terms, 6,073 decode cycles), the worst of
+- ``top_zero_stream_dead50_65``: as ``top_zero_stream_dead50_61``, 7,377
+  cycles, 1.181 x max(6,248 live terms, 6,085 decode cycles).
+- ``top_zero_stream_dead50_66``: as ``top_zero_stream_dead50_61``, 7,403
+  cycles, 1.219 x max(5,833 live terms, 6,073 decode cycles), the worst of
   the six draws.
 
 Missed targets and open figures
@@ -95,8 +93,9 @@ Missed targets and open figures
   ``tv_loop_gated`` and ``tv_sched_glue``. ``tv_act128`` is a ninth,
   because the term tag that tv_act carries grew from 290 to 354 bits. The
   layout table gives their figures on the RTL before the feature. The
-  first eight passed synthesis, placement and global routing on the present
-  RTL (``make pnr-grt-<run>``), and only their detailed routing is missing.
+  first eight passed synthesis, placement and global routing on the RTL
+  with INT8 dense mode and GRU layers (``make pnr-grt-<run>``), and only
+  their detailed routing was missing there.
   Each of those must route with no gate-level simulation or synthesis
   beside it, and together they take about four hours, with another three
   for ``tv_act128``. The first detailed routing of ``tv_post_gate`` was
@@ -106,6 +105,23 @@ Missed targets and open figures
   7,090 ports with the gate stage's pins, and IO placement at 40% core use
   asked for a die perimeter of 681 um against 625 um, so the run now takes
   32%, at which global routing passed.
+
+- ``handover_layout``: the shorter streaming hand-over and the one-cycle
+  GAPOOL channel changed tv_post's glue, tv_loop and both runs of tv_wdec's
+  decoder and glue, and none of ``tv_post_glue``, ``tv_loop``,
+  ``tv_loop_gated``, ``tv_wdec_decode`` and ``tv_wdec_glue`` has been laid
+  out on the present RTL. The one detailed routing of ``tv_post_glue`` on
+  it (75,275 cells after synthesis, six threads) reached 24.3 GB in its
+  first iteration, at 50% with 5,050 violations, and was killed for lack of
+  memory. RTL tests and a unit synthesis shared the machine, but the router
+  alone held more than the machine's 24 GB, so the glue needs a smaller
+  run, for example with the staging entries or the lane-sum tree as a run
+  of their own. After synthesis alone the changed runs meet 2604 ps at both
+  corners: ``tv_post_glue`` 280 ps and 744 ps, ``tv_wdec_decode`` 94 ps and
+  591 ps, and ``tv_loop`` 398 ps and 742 ps (``make pnr-synth-<run>`` and
+  ``pnr-synth-timing-<run>``). ``make synth`` and the gate-level tests were
+  not run again on the present RTL, and their figures come from the RTL
+  before this change.
 
 Weaknesses
 ==========

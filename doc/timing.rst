@@ -108,7 +108,8 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` gives 784,721 cells, of which 43 are memory macros and one is
+On the RTL before the shorter streaming hand-over and the one-cycle GAPOOL
+channel, ``make synth`` gives 784,721 cells, of which 43 are memory macros and one is
 the clock gate. There are 85,307 flops (18,429 with asynchronous reset), and
 the area is 192,924 um2, of which 82,600 um2 is the thirty
 ``fakeram7_256x256`` macros. Its Yosys step took 71 minutes at a peak of 3.5
@@ -347,7 +348,7 @@ figures).
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "38,200", "none", 482, 82, 882, 35, 0, 0, 15.1, "present", "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "7,024", "none", 835, 80, 1350, 35, 0, 0, 3.4, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
-   "``tv_loop``", "whole", "``tv_loop``", "24,242", "none", 448, 68, 748, 31, 0, 0, 8.2, "present", "``pnr-tv_loop``"
+   "``tv_loop``", "whole", "``tv_loop``", "24,242", "none", 448, 68, 748, 31, 0, 0, 8.2, "before the streaming hand-over change, changed since", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "before INT8 and GRU, changed since", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", 31, 55, 560, 26, 0, 0, 9.7, "before INT8 and GRU, changed since", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
@@ -475,6 +476,25 @@ functions of its ``depth`` input. Its smoothing sum and average multiply
 therefore start from flops, and it keeps 403 ps of setup slack at ``wc``. With
 ``depth`` feeding the mask and the sum tree in the same cycle, the sum missed
 setup against the 781 ps input budget.
+
+Runs changed since their layout
+-------------------------------
+
+The shorter streaming hand-over and the one-cycle GAPOOL channel changed
+``tv_post_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode`` and
+``tv_wdec_glue``, which have no layout on the present RTL. After synthesis
+alone these runs of the present RTL give:
+
+.. csv-table::
+   :header: "Run", "Cells", "Setup wc", "Setup bc", "Make target"
+
+   "``tv_post_glue``", "75,275", "280 ps", "744 ps", "``pnr-synth-timing-tv_post_glue``"
+   "``tv_wdec_decode``", "26,247", "94 ps", "591 ps", "``pnr-synth-timing-tv_wdec_decode``"
+   "``tv_loop``", "25,040", "398 ps", "742 ps", "``pnr-synth-timing-tv_loop``"
+
+The detailed routing of ``tv_post_glue`` on the present RTL, with six
+threads, held more than the machine's 24 GB in its first iteration and was
+killed (``handover_layout`` in the known-issues list).
 
 Gated clock tree
 ================

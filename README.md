@@ -35,9 +35,12 @@ pass on the present RTL, and the other nine have not yet been made on it
 (`gru_layout`), so release 1.3 is not stated yet.
 
 Streaming and zero-skipping run in simulation and meet their cycle targets
-there, except for the two column-busy figures of zero-skipping listed as
-missed under measured results. `make synth` of the present RTL meets setup
-at 2604 ps at both corners (351 ps at the slow corner). tv_act and the requantizer of tv_post are laid out
+there, except for the two column-busy figures of zero-skipping and the
+dead-channel streaming network with its pointwise channels dead, listed as
+missed under measured results. `make synth` of the RTL before the shorter
+streaming hand-over meets setup at 2604 ps at both corners (351 ps at the
+slow corner), and the units that change touched meet it in their own
+synthesis. tv_act and the requantizer of tv_post are laid out
 only at reduced size, so 384 MHz is not signed off for the block as a whole.
 
 ```
@@ -218,7 +221,7 @@ parameters.
 | `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
 | `tv_sched_desc` | split | 835 | 80 | 1350 | 35 | 0 | 0 | 3.4 | present |
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
-| `tv_loop` | whole | 448 | 68 | 748 | 31 | 0 | 0 | 8.2 | present |
+| `tv_loop` | whole | 448 | 68 | 748 | 31 | 0 | 0 | 8.2 | before the streaming hand-over change, changed since (`handover_layout`) |
 | `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | before INT8 and GRU, changed since |
 | `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | before INT8 and GRU, changed since |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
@@ -257,7 +260,7 @@ cycles of the 384 MHz clock.
 | Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 281,458 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.5% (191 of 192 decisions) | `test-top-onnx` |
-| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 15,475 cycles for 14,630 terms with skipping on (1.058 x), 19,250 cycles for 18,615 terms with it off (1.034 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
+| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 14,939 cycles for 14,498 terms with skipping on (1.030 x), 18,992 cycles for 18,615 terms with it off (1.020 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 440 cycles with skipping on, 433 with it off | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
 | Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 89.9% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
@@ -278,7 +281,8 @@ cycles of the 384 MHz clock.
 | Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +1.08% in streaming mode (19,422 against 19,215), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
 | Zero-skipping cost where nothing is dropped, hop of copy and FC only | at most 16 cycles over skipping off | at most +7 cycles (441 against 434) | `test-top-zero-cost` |
 | Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.004 x (120,490 cycles) and 1.007 x (87,934 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
-| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.068 x (13,274 cycles) and 1.096 x (10,014 cycles) | `test-top-zero-stream-perf-ref25`, `-ref50` |
+| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.036 x (12,828 cycles) and 1.050 x (9,697 cycles), with dead channels in layer 0 and the depthwise layers only | `test-top-zero-stream-perf-ref25`, `-ref50` |
+| The same at 50% with 32 outputs of every convolution layer, pointwise layers included, held at 0 by `MULT` = 0, six draws, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | missed in five draws: 1.149 x to 1.219 x, worst 7,403 cycles for max(5,833 live terms, 6,073 decode cycles) against 6,984 | `test-top-zero-stream-dead50-61` to `-66` |
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
@@ -305,7 +309,9 @@ cycles of the 384 MHz clock.
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
 `make fe-accuracy` measures the RTL directly. The synthesis and gate-level
-figures come from the present RTL. The layout runs marked as made on the
+figures come from the RTL before the shorter streaming hand-over and the
+one-cycle GAPOOL channel, which changed tv_post, tv_loop and tv_wdec
+(`handover_layout`). The layout runs marked as made on the
 present RTL were made on it, those of units that have not changed since
 on earlier RTL, and the nine runs of `gru_layout` on the RTL before INT8
 dense mode and GRU layers. tv_act and the requantizer of tv_post are laid
