@@ -106,6 +106,14 @@ Missed targets and open figures
   asked for a die perimeter of 681 um against 625 um, so the run now takes
   32%, at which global routing passed.
 
+- ``ci_time``: ``.ci/run`` on a clean clone of the present tree took 57.8
+  minutes on eight cores (``make check`` 3,453 s), against the 30 minutes
+  the README aims at. Other RTL tests and unit synthesis runs shared the
+  machine for about its first 35 minutes, so the figure is not one of the
+  tree alone, and it was not measured again alone. The six dead-channel
+  draws and three tests of layers that retire no term were added since the
+  last measurement alone (27.5 minutes), and the run on two cores was not
+  measured.
 - ``handover_layout``: the shorter streaming hand-over and the one-cycle
   GAPOOL channel changed tv_post's glue, tv_loop and both runs of tv_wdec's
   decoder and glue, and none of ``tv_post_glue``, ``tv_loop``,

@@ -299,11 +299,11 @@ cycles of the 384 MHz clock.
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | pass with seed 1 (20,996 cycles, 3,700 weights dropped) | `gate-hop-stream` |
 | Synthesized netlist: the same network with a `WARMUP` of 0, whose hop decides, with the twelve events of every class | pass | pass with seed 1 (21,102 cycles) | `gate-hop-stream-decide` |
 | Synthesized netlist: the reference GRU network from its bind over three hops to its first decision, whose GRU step reads the state word the first step wrote, every hop's registers, term count and dropped weights and the twelve events against the C models | pass | pass with seed 1 (17,106 cycles, 3,528 terms and 333 weights dropped over the three hops) | `gate-hop-gru` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,623 of 6,635), 99.8% of branches (3,909 of 3,918), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,693 of 6,705), 99.8% of branches (3,967 of 3,976), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 27.5 minutes on a clean clone, alone on the machine (`make check` 1,647 s, 179 tests, 3 of them failing as listed known issues): Python packages and lint 12 s, elaboration about 10 s, tests 1,030 s with the proofs beside them (about 150 s), coverage 5 s, mutants 592 s | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | 57.8 minutes on a clean clone (`make check` 3,453 s, 188 tests, 8 of them failing as listed known issues), with RTL tests and unit synthesis runs sharing the machine for about its first 35 minutes, so it was not measured alone (`ci_time`) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes on the tree before INT8 dense mode and GRU layers (`make check` 4,787 s, 160 tests), with layout runs sharing the machine; not run on the present tree | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
