@@ -2040,12 +2040,16 @@ Formal proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, four at a time
-with a limit of 300 seconds each. It prints one line per proof with its mode,
-depth and verdict. Only a PASS from sby counts, so a failed, undecided
-(UNKNOWN) or timed-out proof fails the target unless it is listed as a known
-issue. With four jobs on an eight-core machine the whole set takes 141
-seconds alone. In ``make check`` it runs beside ``make test`` and ends well
-before the tests do.
+(or as many as the machine has cores, if fewer) with a wall-clock limit of
+1,800 seconds each (``FORMAL_JOBS``, ``FORMAL_TIMEOUT``). It prints one line
+per proof with its mode, depth, seconds and verdict. Only a PASS from sby
+counts, so a failed, undecided (UNKNOWN) or timed-out proof fails the target
+unless it is listed as a known issue. With four jobs on an eight-core machine
+the whole set took 279 seconds beside two synthesis runs and a layout run,
+and the longest proofs took 183 seconds (``post_gate_cover``) and 88 seconds
+(``dma``). In ``make check`` it runs beside ``make test``, which can slow a
+proof several times over, so the limit guards against a hung proof rather
+than a slow one. A timed-out proof still fails.
 
 Each harness instantiates the unit and leaves its inputs free, apart from the
 interface rules in the table. It reads internal state only for the invariants

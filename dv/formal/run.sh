@@ -8,6 +8,7 @@ jobs=${FORMAL_JOBS:-4}
 limit=${FORMAL_TIMEOUT:-300}
 known=doc/known_issues.rst
 root=$(pwd)
+case $out in /*) ;; *) out=$root/$out ;; esac
 
 # Tools, including the solver of every engine named in the proofs
 needed="sby yosys yosys-smtbmc timeout"
@@ -29,9 +30,11 @@ done
 
 mkdir -p "$out"
 run_one() {
-  rm -rf "$root/$out/$1"
-  (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$root/$out/$1" "$1.sby") \
-    >"$root/$out/$1.log" 2>&1
+  rm -rf "$out/$1" "$out/$1.time"
+  start=$(date +%s)
+  (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$out/$1" "$1.sby") \
+    >"$out/$1.log" 2>&1
+  echo $(($(date +%s) - start)) >"$out/$1.time"
 }
 export -f run_one
 export root out limit
@@ -63,7 +66,8 @@ for proof in "$@"; do
       fail=$((fail + 1))
     fi
   fi
-  printf '%-26s %-6s depth %-3s %s%s\n' "formal_$proof" "$mode" "$depth" "$verdict" "$note"
+  seconds=$(cat "$out/$proof.time" 2>/dev/null || echo "?")
+  printf '%-28s %-6s depth %-3s %5s s  %s%s\n' "formal_$proof" "$mode" "$depth" "$seconds" "$verdict" "$note"
 done
 
 echo "known issues failing: $known_fail"
