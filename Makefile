@@ -86,22 +86,23 @@ fe-testbench:
 $(filter-out test-top-model,$(filter test-top-%,$(TESTS))): top-testbench
 $(FE_CASE_TESTS): fe-testbench
 
-# Longest tests first, by their run time in make check, so that the short ones
-# fill the last minutes
-SLOW_TESTS := test-top-zero-cost test-top-stream-events-ref test-top-model test-top-onnx-stream \
-	test-top-stream-events-random test-top-stream-ref30 test-top-stream-perf-ref50-off \
-	test-top-zero-onoff-ref test-wdec test-top-gru-beside-full test-top-stream-ref50 \
-	test-top-stream-perf-ref50 test-sched test-top-stream-long test-top-zero-stream-perf-ref25 \
-	test-top-stream-refused test-top-zero-stream-perf-ref50 \
-	$(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) test-top-model-bad-stream \
-	test-top-stream-fc-tpool-random-224 test-top-onnx test-top-gru-g2 test-reg test-top-gru-ref \
-	test-top-stream-ref80 test-top-model-bad-header test-act test-colpost test-top-zero-reset \
-	test-det test-top-two-models test-top-stream-restart test-top-perf-ref30-off \
-	test-top-zero-silence test-top-model-bad-bitmap test-top-zero-onoff-random-142 \
-	test-top-model-bad-gru test-top-stream-two test-top-stream-sx2 test-top-net-random-106 \
-	test-top-net-random-107 test-top-net-random-108 test-top-net-random-109-110 \
-	test-top-net-conv5-a test-top-net-conv5-b test-common test-mel test-fft test-top-net-pool \
-	test-dma test-pcm test-top-perf-ref30 test-top-overrun test-top-fc8-full-extreme
+# Longest tests first, by their run time in make check on two cores, so that
+# the short ones fill the last minutes
+SLOW_TESTS := test-top-model test-top-zero-cost test-top-stream-events-ref test-top-onnx-stream \
+	test-top-stream-events-random test-wdec test-top-stream-ref30 test-top-stream-perf-ref50-off \
+	test-top-zero-onoff-ref test-top-gru-beside-full test-top-stream-ref50 \
+	test-top-stream-perf-ref50 test-top-zero-stream-perf-ref25 test-sched test-top-stream-long \
+	test-top-stream-fc-tpool-random-224 test-top-onnx test-top-stream-refused \
+	test-top-zero-stream-perf-ref50 test-top-model-bad-stream test-top-gru-g2 \
+	test-top-stream-ref80 test-top-gru-ref test-top-model-bad-header test-top-zero-reset \
+	test-top-two-models test-top-stream-restart test-top-zero-silence \
+	test-top-zero-onoff-random-142 test-top-model-bad-bitmap test-top-zero-onoff-stream-ref \
+	test-reg test-top-perf-ref30-off $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) \
+	test-colpost test-top-model-bad-gru test-top-perf-ref50-off test-top-stream-two \
+	test-top-perf-ref30 test-top-gru-two test-top-model-bad test-top-stream-beside-full \
+	test-top-overrun test-top-net-acc test-top-zero-bands-ref50 test-top-corner \
+	test-top-zero-perf-ref25 test-top-fc8-full-extreme test-top-model-bad-relu6 \
+	test-top-stream-sx2 test-top-perf-ref50
 TEST_ORDER := $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
 
 # Synthesis, static timing and layout on ASAP7, outside CI
@@ -111,8 +112,12 @@ include $(wildcard syn/pnr/pnr.mk dv/gate/gate.mk)
 test-clean:
 	@rm -rf $(BUILD)/results $(BUILD)/coverage/data
 
+# The shared testbenches are built before any test starts. A test that waits
+# on a build still in progress is put back behind every later test in the
+# list, so with both in one make the longest tests would run last.
 test: test-clean
-	@$(MAKE) --no-print-directory -k top-testbench fe-testbench $(TEST_ORDER) || true
+	@$(MAKE) --no-print-directory -k top-testbench fe-testbench || true
+	@$(MAKE) --no-print-directory -k $(TEST_ORDER) || true
 	@dv/scripts/summary.sh $(TESTS)
 
 clean:
