@@ -26,10 +26,37 @@ delete $top/o:*_clk
 # The glue alone, before the port buffers below
 tee -o $::env(REPORTS_DIR)/glue_stat.txt stat {*}$lib_args
 
+# With TV_GLUE_THROUGH=drop, a connection that the glue would only buffer
+# from one port to another (from one child to another, or between a child and
+# a port of the unit) is left out of the run with its output port. It is a
+# wire of the unit with no logic, and the runs on either side of it time
+# their own ports. An input port that then drives nothing is left out too.
+set tv_drop [expr {[info exists ::env(TV_GLUE_THROUGH)] && $::env(TV_GLUE_THROUGH) eq "drop"}]
+if {$tv_drop} {
+  # One buffer per connection, not one per wire on its way
+  opt_clean -purge
+}
+
 # Ports that now meet another port or a constant directly
 hilomap -singleton -hicell {*}$::env(TIEHI_CELL_AND_PORT) -locell {*}$::env(TIELO_CELL_AND_PORT)
 insbuf -buf {*}$::env(MIN_BUF_CELL_AND_PORTS)
 opt_clean -purge
+
+if {$tv_drop} {
+  lassign $::env(MIN_BUF_CELL_AND_PORTS) buf_cell buf_in buf_out
+  select -set tv_bufs $top/t:$buf_cell
+  select -set tv_through $top/i:* %co:+\[$buf_in\] @tv_bufs %i \
+    $top/o:* %ci:+\[$buf_out\] @tv_bufs %i %i
+  select -set tv_through_out @tv_through %co:+\[$buf_out\] $top/o:* %i
+  tee -o $::env(REPORTS_DIR)/glue_through.txt select -count @tv_through
+  delete @tv_through
+  delete -port @tv_through_out
+  opt_clean -purge
+  select -set tv_idle $top/i:* $top/t:* %ci $top/i:* %i %d
+  tee -a $::env(REPORTS_DIR)/glue_through.txt select -count @tv_idle
+  delete -port @tv_idle
+  opt_clean -purge
+}
 
 tee -o $::env(REPORTS_DIR)/synth_check.txt check
 tee -o $::env(REPORTS_DIR)/synth_stat.txt stat {*}$lib_args

@@ -16,7 +16,7 @@ PNR_HARNESS := tv_loop_gated
 PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_fft_stage1 tv_fft_twiddle1 tv_fft_stage2 tv_fft_twiddle2 tv_fft_stage3 tv_fft_split \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
-	tv_post_requant4 tv_post_param tv_post_gate \
+	tv_post_requant4 tv_post_param tv_post_gate tv_post_pack \
 	tv_sched_copy tv_sched_desc \
 	tv_wdec_decode tv_wdec_dense8
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
@@ -161,13 +161,19 @@ PNR_GLUE_tv_fft := tv_fft_stage tv_fft_twiddle tv_fft_split
 PNR_GLUE_tv_det := tv_det_softmax tv_det_smooth tv_det_fifo
 PNR_GLUE_tv_mel := tv_mel_power tv_mel_band tv_mel_ring tv_mel_walk
 PNR_GLUE_tv_mel_walk := tv_mel_acc tv_mel_weigh
-# The glue of tv_post keeps its staging entries, lane-sum tree and word
-# assembly, so the 1,536-bit banks between them stay inside the run. With
-# those three as black boxes too, their pins made 9,536 ports, and the die
-# that IO placement needed for them did not route in 24 GB. The gate stage of
-# GRU layers, with its eight table ROMs, has a run of its own, because the
-# glue already routed at 21.8 GB before that stage was added.
-PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_gate
+# The glue of tv_post keeps its staging entries, lane-sum tree and job
+# selection, so the 1,536-bit banks between them stay inside the run. With
+# those as black boxes too, their pins made 9,536 ports, and the die that IO
+# placement needed for them did not route in 24 GB. The gate stage of GRU
+# layers, with its eight table ROMs, and the word assembly with its write
+# combiner (47% of the glue's cells) have runs of their own: with both inside,
+# the glue had 75,275 cells, and its detailed routing held more than 24 GB in
+# its first iteration. The glue leaves out each connection that it would
+# only buffer from one port to another (TV_GLUE_THROUGH=drop), such as the
+# requantizer's results to the word assembly and the word assembly's writes
+# to the unit's ports, because each would be two ports and a buffer with no
+# logic between them.
+PNR_GLUE_tv_post := tv_post_requant tv_post_param tv_post_gate tv_post_pack
 # tv_sched_bind, tv_sched_stream and tv_sched_track are small and stay in the glue
 PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 # The run-length decoder with its digit stages is half of tv_wdec, which is
@@ -177,10 +183,9 @@ PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 PNR_GLUE_tv_wdec := tv_wdec_decode tv_wdec_dense8
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
-# The glue of tv_post has 7,090 ports with the pins of the gate stage, for
-# which IO placement at 40% use asked for a die perimeter of 681 um against
-# 625 um, so it takes 32%.
-PNR_VARS_tv_post_glue := CORE_UTILIZATION=32
+# The glue of tv_post has 4,731 ports, for which IO placement needs a die
+# perimeter of about 455 um, so it takes 36%.
+PNR_VARS_tv_post_glue := TV_GLUE_THROUGH=drop CORE_UTILIZATION=36
 PNR_VARS_tv_mel_glue := CORE_UTILIZATION=4
 PNR_VARS_tv_fft_glue := CORE_UTILIZATION=20
 PNR_VARS_tv_sched_glue := CORE_UTILIZATION=6
