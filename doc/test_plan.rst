@@ -2513,8 +2513,12 @@ the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,
 replaces the old text (it must appear exactly once on its line, or once in
 the file if the line has moved), lints ``tv_top`` with Verilator and runs
 the row's make target in the copy with its own build folder. The unmutated
-targets run first and must pass. ``MUTANT_JOBS`` tests run at a time, each
-on its own share of the cores.
+targets run first and must pass. ``MUTANT_JOBS`` tests run at a time (four,
+or as many as the machine has cores, if fewer), each on its own share of the
+cores. The wall-clock limits (1,800 s for a unit test or an eqy proof, 3,600
+s for a top-level or front-end test, which builds its own testbench) guard
+against a hung run rather than a slow one, because on a loaded machine a
+test can take several times its time alone.
 
 .. list-table:: Verdicts
    :header-rows: 1
@@ -2529,7 +2533,7 @@ on its own share of the cores.
    * - no build
      - lint or the test build reported an error
    * - timeout
-     - the test ran past the wall-clock limit (600 s for a unit test)
+     - the test ran past the wall-clock limit (1,800 s for a unit test)
    * - line gone
      - the old text is no longer in the file
    * - equivalent

@@ -1,5 +1,7 @@
 # One-line RTL faults, each planted in its own copy of the tree
-MUTANT_JOBS ?= 4
+# Four tests at a time at most, and no more than the machine has cores, so
+# that each test has a core of its own
+MUTANT_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
 
 .PHONY: mutants
 mutants:

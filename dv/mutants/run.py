@@ -112,9 +112,16 @@ def drop_objects(folder):
             shutil.rmtree(directory, ignore_errors=True)
 
 
+# Wall-clock limits in seconds, against a hung run rather than a slow one: a
+# test's own cycle watchdog is what stops a mutant that hangs the design. On a
+# loaded machine a unit test can take several times its time alone
+# (test-wdec about 450 s with two cores of an eight-core machine).
+EQUIVALENCE_LIMIT = 1800
+
+
 def time_limit(target):
-    """Wall-clock limit in seconds. Top-level testbenches take about 9 minutes to build."""
-    return 1800 if target.startswith(("test-top", "test-fe")) else 600
+    """Wall-clock limit of one test. Top-level testbenches take about 9 minutes to build."""
+    return 3600 if target.startswith(("test-top", "test-fe")) else 1800
 
 
 def equivalence_config(tree, row):
@@ -129,8 +136,8 @@ def prove(folder, tree, config, cpus, start):
     """Run eqy on the planted copy against the unmutated RTL under gold/."""
     shutil.copytree(os.path.join(tree, "rtl"), os.path.join(folder, "gold"))
     jobs = str(len(cpus.split(",")))
-    command = ["taskset", "-c", cpus, "timeout", "600", "eqy", "-f", "-j", jobs, "-d", "eqy",
-               os.path.relpath(config, tree)]
+    command = ["taskset", "-c", cpus, "timeout", str(EQUIVALENCE_LIMIT), "eqy", "-f", "-j", jobs,
+               "-d", "eqy", os.path.relpath(config, tree)]
     status = subprocess.run(command, cwd=folder, capture_output=True, text=True)
     with open(os.path.join(folder, "eqy.log"), "w") as handle:
         handle.write(status.stdout + status.stderr)
