@@ -60,7 +60,8 @@ Missed targets and open figures
   and no run holds the paths between units or the whole gated clock tree.
   ``make synth`` meets 2604 ps for setup at both corners, and the runs of
   ``make pnr`` keep at least 7 ps of hold slack (``tv_mel_ring``, fast
-  corner), each on the RTL the layout table gives for it (``gru_layout``).
+  corner), each on the RTL the layout table gives for it (``gru_layout``,
+  ``handover_layout``).
 - ``pnr_act``: tv_act at its full size (768 words per buffer, sixteen
   ``fakeram7_256x256``) has no layout, so ``make pnr-tv_act`` does not pass
   and is not part of ``make pnr``. Its detailed routing peaked at 21.3 GB in
@@ -78,58 +79,62 @@ Missed targets and open figures
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
   (``tv_sched_copy`` routed with eight threads at a peak of 15.1 GB).
-- ``gated_clock_skew``: the block's gated tree (38,489 flops and macros) has
+- ``gated_clock_skew``: the block's gated tree (47,243 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
-  most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
-  harness run shows clock tree synthesis balancing the two trees, with 36 ps
-  of hold slack from free to gated flops and 21 ps back at the fast corner
+  most 46 ps and lead by at most 41 ps (``make pnr-gated-skew``). Only the
+  harness run shows clock tree synthesis balancing the two trees, with 25 ps
+  of hold slack from free to gated flops and 22 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
-- ``gru_layout``: eight runs of units that INT8 dense mode and GRU layers
-  changed have not been laid out on the present RTL. They are
-  ``tv_post_gate``, which is new and has no layout yet, ``tv_post_glue``,
-  ``tv_post_requant4``, ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_col``,
-  ``tv_loop_gated`` and ``tv_sched_glue``. ``tv_act128`` is a ninth,
-  because the term tag that tv_act carries grew from 290 to 354 bits. The
-  layout table gives their figures on the RTL before the feature. The
-  first eight passed synthesis, placement and global routing on the RTL
-  with INT8 dense mode and GRU layers (``make pnr-grt-<run>``), and only
-  their detailed routing was missing there.
-  Each of those must route with no gate-level simulation or synthesis
-  beside it, and together they take about four hours, with another three
-  for ``tv_act128``. The first detailed routing of ``tv_post_gate`` was
-  stopped at 8.2 GB because gate-level simulations shared the machine, so
-  it does not count as an attempt. ``tv_col`` now has 40,627 cells, 627
-  past the size up to which a unit runs whole. The glue of tv_post has
-  7,090 ports with the gate stage's pins, and IO placement at 40% core use
-  asked for a die perimeter of 681 um against 625 um, so the run now takes
-  32%, at which global routing passed.
+- ``gru_layout``: five runs of units that INT8 dense mode and GRU layers
+  changed have not been laid out on the present RTL: ``tv_post_gate``,
+  which has no layout yet, ``tv_post_requant4``, ``tv_col``,
+  ``tv_sched_glue`` and ``tv_act128`` (because the term tag that tv_act
+  carries grew from 290 to 354 bits). ``tv_wdec_glue`` is a sixth, listed
+  under ``handover_layout``. The layout table gives their figures on the RTL
+  before the feature. The first four passed synthesis, placement and global
+  routing on the RTL with INT8 dense mode and GRU layers (``make
+  pnr-grt-<run>``), and only their detailed routing was missing there. Each
+  must route with no gate-level simulation or synthesis beside it, and
+  together they take about two hours, with another three for
+  ``tv_act128``. The first detailed routing of ``tv_post_gate`` was stopped
+  at 8.2 GB because gate-level simulations shared the machine, so it does
+  not count as an attempt. ``tv_col`` now has 40,627 cells, 627 past the
+  size up to which a unit runs whole.
 
-- ``ci_time``: ``.ci/run`` on a clean clone of the present tree took 57.8
-  minutes on eight cores (``make check`` 3,453 s), against the 30 minutes
-  the README aims at. Other RTL tests and unit synthesis runs shared the
-  machine for about its first 35 minutes, so the figure is not one of the
-  tree alone, and it was not measured again alone. The six dead-channel
-  draws and three tests of layers that retire no term were added since the
-  last measurement alone (27.5 minutes), and the run on two cores was not
-  measured.
+- ``ci_time``: ``.ci/run`` misses the 120 minutes of CI on two cores, and
+  it has not been shown within the README's 30 minutes on eight cores (57.8
+  minutes on the tree before the mends below, with other jobs sharing the
+  machine). On a clean clone pinned to two cores
+  (``taskset -c 6,7``), with layout runs and ``make synth`` on the other six
+  cores, it took 178 minutes: lint, elaboration and the 188 tests 140, and
+  the mutants 37. The top-level tests alone take 13,637 s of simulation,
+  about 114 minutes on two cores, and no test may be dropped to save time.
+  That run also failed, because the unmutated ``test-wdec`` ran past the
+  mutant run's old 600 s limit with two tests to a core. Since then the
+  shared testbenches are built before any test starts (a test waiting on
+  that build was put behind every later test, so the longest ran last), each
+  mutant test has a core of its own, and the limits of the proofs and the
+  mutant tests guard only against a hang. The present tree passed on four
+  cores (``taskset -c 4-7``) in 87.3 minutes, with layout runs on the other
+  four, and was not measured on two or on eight. Simulation speed is the
+  limit: about 6 to 13 us of simulated time per second, with about 15% of
+  the time in Verilator's wide part-select writes and 13% in its check of
+  whether assertions are on (``perf`` over 40 seconds of one top-level test).
 - ``handover_layout``: the shorter streaming hand-over and the one-cycle
-  GAPOOL channel changed tv_post's glue, tv_loop and both runs of tv_wdec's
-  decoder and glue, and none of ``tv_post_glue``, ``tv_loop``,
-  ``tv_loop_gated``, ``tv_wdec_decode`` and ``tv_wdec_glue`` has been laid
-  out on the present RTL. The one detailed routing of ``tv_post_glue`` on
-  it (75,275 cells after synthesis, six threads) reached 24.3 GB in its
-  first iteration, at 50% with 5,050 violations, and was killed for lack of
-  memory. RTL tests and a unit synthesis shared the machine, but the router
-  alone held more than the machine's 24 GB, so the glue needs a smaller
-  run, for example with the staging entries or the lane-sum tree as a run
-  of their own. After synthesis alone the changed runs meet 2604 ps at both
-  corners: ``tv_post_glue`` 280 ps and 744 ps, ``tv_wdec_decode`` 94 ps and
-  591 ps, and ``tv_loop`` 398 ps and 742 ps (``make pnr-synth-<run>`` and
-  ``pnr-synth-timing-<run>``). ``make synth`` and the gate-level tests were
-  not run again on the present RTL, and their figures come from the RTL
-  before this change.
+  GAPOOL channel changed tv_post, tv_loop and tv_wdec. ``tv_loop``,
+  ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_post_pack`` and
+  ``tv_post_glue`` are laid out on the present RTL and pass (``tv_post_pack``
+  is the word assembly, which left the glue of tv_post after that glue's
+  detailed routing held more than 24 GB in its first iteration).
+  ``tv_wdec_glue`` has not been laid out or synthesized alone on the present
+  RTL, and its figures come from the RTL of release 1.2. ``make synth`` was
+  run on the present RTL and meets 2604 ps for setup at both corners, but
+  the gate-level tests (``make gate``) were not run on its netlist: their
+  figures come from the netlist of the RTL before this change. Each
+  gate-level hop takes one to two hours at about 3.4 GB and may not run
+  beside a detailed routing past 8 GB.
 
 Weaknesses
 ==========

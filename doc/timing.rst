@@ -11,11 +11,8 @@ With ``TV_ASAP7_MACROS`` defined, the RAM wrappers map every array above
 4,096 bits to the platform's fakeram and fakeregfile macros, and the clock
 gate becomes one ``ICGx1_ASAP7_75t_R`` cell.
 
-Every synthesis figure below was measured on the present RTL, with INT8
-dense mode and GRU layers. That feature changed tv_wdec, tv_post, tv_col,
-tv_loop, tv_sched and the wiring of tv_top, and it widened the term tag that
-tv_act carries from 290 to 354 bits. The layout table gives for each run the
-RTL it was made on.
+Every synthesis figure below was measured on the present RTL. The layout
+table gives for each run the RTL it was made on.
 
 Clock and port constraints
 ==========================
@@ -69,7 +66,7 @@ multicycle path, or maximum or minimum delay, and layout adds none.
 The scripts that time the synthesized netlist (``syn/timing.tcl`` and
 ``syn/pnr/gated_skew.tcl``) add ``set_false_path -from [get_ports rst_n]``.
 Before placement the reset net has no buffer tree and drives the reset pins of
-the 18,429 flops with asynchronous reset of the present netlist (`Synthesis
+the 18,453 flops with asynchronous reset of the present netlist (`Synthesis
 results`_) directly, so its slew means nothing. The exception stays out of the SDC,
 so every layout run times the reset like any other input once it is buffered.
 
@@ -77,7 +74,7 @@ Synthesis
 =========
 
 ``make synth`` synthesizes ``rtl/tv_top_syn.f`` with ``syn/config.mk`` on one
-core in 22 to 71 minutes at a peak of up to 3.5 GB, then times the netlist at
+core in 22 to 78 minutes at a peak of up to 3.5 GB, then times the netlist at
 each corner in about two minutes and 3 GB. It fails when the worst setup slack
 is negative at either corner. Hold is reported but not checked, because it is
 repaired after clock tree synthesis. The Hann window and the 512th-root twiddle
@@ -108,19 +105,17 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-On the RTL before the shorter streaming hand-over and the one-cycle GAPOOL
-channel, ``make synth`` gives 784,721 cells, of which 43 are memory macros and one is
-the clock gate. There are 85,307 flops (18,429 with asynchronous reset), and
-the area is 192,924 um2, of which 82,600 um2 is the thirty
-``fakeram7_256x256`` macros. Its Yosys step took 71 minutes at a peak of 3.5
-GB, beside layout runs and RTL tests that kept the machine's load near 16
-on its eight cores.
+``make synth`` gives 782,521 cells, of which 43 are memory macros and one is
+the clock gate. There are 85,449 flops (18,453 with asynchronous reset), and
+the area is 192,893 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. Its Yosys step took 78 minutes at a peak of 3.5
+GB, beside layout runs and a 2-core RTL test run.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "351 ps", "48 ps", "none"
-   "``bc``", "769 ps", "-2 ps", "46 (hold)"
+   "``wc``", "318 ps", "48 ps", "none"
+   "``bc``", "791 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -143,28 +138,26 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "``u_post``", 351, 43, 3, "``u_requant.unit_round_s3[0][0]``", "``u_requant.g_lane[0].q_s4[56]``"
-   "``u_mel``", 364, 42, 5, "``u_walk.u_entries.rd_ptr[1]``", "``u_walk.u_weigh1.low_m1[37]``"
-   "ports", 472, 10, 2, "``paddr[1]``", "``prdata[12]``"
-   "``u_sched``", 544, 43, 3, "``u_bind.pend_foot0[16]``", "``u_bind.bound_slot[0]``"
-   "``u_det``", 582, 43, 2, "``u_softmax.newton_e_r4[4]``", "``u_softmax.recip_r5[13]``"
-   "``u_fft``", 615, 41, 3, "``u_stage2.u_third.out_im[2]``", "``u_twiddle2.yc_s1[35]``"
-   "``u_pcm``", 709, 42, 1, "``u_reg.preemph[1]``", "``u_preemph1.product_s1[31]``"
-   "``u_wdec``", 716, 29, 11, "``u_sched.u_bind.busy``", "``u_fetch.head_walk_addr[9]``"
-   "``u_reg``", 841, 31, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
+   "``u_mel``", 318, 44, 3, "``u_reg.mel_scale[5]``", "``u_band.low_s8[35]``"
+   "``u_post``", 339, 44, 2, "``u_requant.round_s3[6]``", "``u_requant.g_lane[5].q_s4[56]``"
+   "``u_det``", 481, 42, 2, "``u_softmax.seed_r2[1]``", "``u_softmax.newton_t_r3[15]``"
+   "``u_sched``", 510, 42, 3, "``u_bind.bound_foot0[0]``", "``u_bind.bound_foot0[12]``"
+   "ports", 521, 8, 2, "``paddr[9]``", "``prdata[23]``"
+   "``u_fft``", 561, 44, 2, "``u_stage1.u_rotator.by_s1[2]``", "``u_stage1.u_rotator.out_im[17]``"
+   "``u_wdec``", 715, 33, 8, "``u_sched.u_bind.busy``", "``u_fetch.head_walk_addr[8]``"
+   "``u_pcm``", 746, 42, 1, "``u_reg.preemph[3]``", "``u_preemph0.product_s1[31]``"
+   "``u_reg``", 800, 32, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
-budgets. The mel weight products, the requantizer, the smoothing sum, the
+budgets. The mel band scaling, the requantizer, the smoothing sum, the
 softmax, the rotators and the window are multiplier and adder stages of about
-40 cells. In ``u_sched`` the worst path is the footprint check of a due bind,
-which adds the pending and the bound footprints and selects the new binding
-in one cycle from flops. In ``u_wdec`` it now starts at the bind unit's ``busy`` flop,
+40 cells. In ``u_sched`` the worst path is the footprint update of a bind,
+which adds footprints and selects the new binding in one cycle from flops. In ``u_wdec`` it now starts at the bind unit's ``busy`` flop,
 which lets a new layer's fetch begin, and runs through the start of the
 walk to the walk address of the fetch window. Every other unit keeps at least
-860 ps (``u_col``, where the bank select drives the enables of a whole
-accumulator bank through 28 buffers), and ``u_loop``, ``u_dma`` and
-``u_act`` keep more than 1,210 ps. The worst path into ``u_reg`` starts at
+858 ps (``u_col``, from the term tag of tv_act into an accumulator of a
+bank), and ``u_dma``, ``u_loop`` and ``u_act`` keep more than 1,140 ps. The worst path into ``u_reg`` starts at
 the read pointer of tv_col's hand-off queue, which drives ``col_stall``.
 
 Weight decoder after synthesis
@@ -200,12 +193,12 @@ width and the GRU gate stage. Its worst setup slack is 639 ps at ``wc`` and
 694 ps. That run was made before a fully connected group learned to stop at
 its last output, a change of one 9-bit compare and one 7-bit increment in the
 dispatcher. ``make synth`` of the whole block includes that change, and its
-worst path into ``u_post`` keeps 351 ps.
+worst path into ``u_post`` keeps 339 ps.
 
 Layout
 ======
 
-At 784,721 cells the block is far past what one layout run can take on a 24 GB
+At 782,521 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -225,7 +218,12 @@ at its full size detailed routing peaked at 21.3 GB in its first iteration
 What a split unit holds beside its children is laid out as its glue
 (``<unit>_glue``). Glue synthesis (``syn/pnr/glue_synth.tcl``) takes the
 children as black boxes and makes each of their pins except the clocks a port
-named ``<instance>_<pin>``. tv_top needs no glue, because with its units as
+named ``<instance>_<pin>``. A connection that the glue would only buffer
+from one such port to another, from child to child or between a child and a
+port of the unit, is a wire of the unit with no logic. The glue of tv_post
+leaves those out with their output ports (``TV_GLUE_THROUGH=drop``), because
+each would be two ports and a buffer on its die; the runs on either side
+time their own ports. tv_top needs no glue, because with its units as
 black boxes it is wires and one tie cell. The harness ``tv_loop_gated``
 places tv_loop behind the clock gate with free-clock flops on the tv_sched
 side, and it is the only run that holds both clock trees.
@@ -262,7 +260,7 @@ clock arrives about 50 ps after that of the flops driving them, ended up to
 15.5 ps short at ``bc`` with 10 ps (``make pnr-tv_dma``).
 
 The default core use is 45%. Runs with many ports take less, so that IO
-placement finds slots for them (32%, 4% and 20% for the glue of tv_post,
+placement finds slots for them (36%, 4% and 20% for the glue of tv_post,
 tv_mel and tv_fft, and 6% for that of tv_sched).
 ``tv_mel_walk_glue`` uses 20% because its two 46 um tall table macros do not
 fit the core at 45%. A run uses at most 4 threads by default (``NUM_CORES``),
@@ -348,9 +346,9 @@ figures).
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "38,200", "none", 482, 82, 882, 35, 0, 0, 15.1, "present", "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "7,024", "none", 835, 80, 1350, 35, 0, 0, 3.4, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
-   "``tv_loop``", "whole", "``tv_loop``", "24,242", "none", 448, 68, 748, 31, 0, 0, 8.2, "before the streaming hand-over change, changed since", "``pnr-tv_loop``"
-   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "22,324", "none", 697, 50, 882, 21, 0, 0, 7.9, "before INT8 and GRU, changed since", "``pnr-tv_loop_gated``"
-   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "24,771", "none", 31, 55, 560, 26, 0, 0, 9.7, "before INT8 and GRU, changed since", "``pnr-tv_wdec_decode``"
+   "``tv_loop``", "whole", "``tv_loop``", "25,040", "none", 392, 64, 658, 27, 0, 0, 9.6, "present", "``pnr-tv_loop``"
+   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,049", "none", 673, 59, 900, 22, 0, 0, 8.5, "present", "``pnr-tv_loop_gated``"
+   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "25,936", "none", 26, 75, 560, 34, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", 260, 63, 882, 27, 0, 0, 10.9, "before INT8 and GRU, changed since", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
@@ -359,83 +357,102 @@ figures).
    "``tv_post_requant4``", "reduced", "``tv_post_requant`` ``LANES=4``", "30,408", "none", 369, 58, 1118, 28, 0, 0, 9.8, "before INT8 and GRU, changed since", "``pnr-tv_post_requant4``"
    "``tv_post_param``", "split", "``tv_post_param``", "8,585", "none", 228, 82, 654, 38, 0, 0, 4.0, "present", "``pnr-tv_post_param``"
    "``tv_post_gate``", "split", "``tv_post_gate``", "", "none", "not made", "not made", "not made", "not made", "not made", "not made", "not made", "", "``pnr-tv_post_gate``"
-   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant`` and ``tv_post_param`` as black boxes, core use 40%", "69,349", "none", 237, 66, 635, 28, 0, 0, 21.8, "before INT8 and GRU, changed since", "``pnr-tv_post_glue``"
+   "``tv_post_pack``", "split", "``tv_post_pack``", "33,246", "none", 459, 82, 1107, 36, 0, 0, 12.0, "present", "``pnr-tv_post_pack``"
+   "``tv_post_glue``", "glue", "``tv_post`` with ``tv_post_requant``, ``tv_post_param``, ``tv_post_gate`` and ``tv_post_pack`` as black boxes, port-to-port connections left out, core use 36%", "40,175", "none", 45, 93, 517, 40, 0, 0, 15.0, "present", "``pnr-tv_post_glue``"
    "``tv_det_softmax``", "split", "``tv_det_softmax``", "8,187", "none", 950, 58, 1574, 25, 0, 0, 3.4, "earlier, unchanged since", "``pnr-tv_det_softmax``"
    "``tv_det_smooth``", "split", "``tv_det_smooth``", "24,727", "none", 347, 57, 1286, 24, 0, 0, 7.9, "earlier, unchanged since", "``pnr-tv_det_smooth``"
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "earlier, unchanged since", "``pnr-tv_det_glue``"
 
-Thirty-five runs make up ``make pnr``. Every run that has been made has
-passed, and the last column gives the RTL it was made on. INT8 dense mode
-and GRU layers changed tv_wdec, tv_post, tv_col, tv_loop, tv_sched and the
-term tag that tv_act carries. Of their runs, ``tv_sched_desc``,
-``tv_post_param``, ``tv_loop`` and the new ``tv_wdec_dense8`` were made on
-the present RTL. The new ``tv_post_gate`` has not been made, and the other
-eight stand on the RTL of release 1.2 (``gru_layout`` in the known-issues
-list). ``tv_reg`` and ``tv_sched_copy`` were made on the RTL of release 1.2,
-which is still their present RTL, and the others on earlier RTL of units
-that have not changed since. The worst setup slack among the runs
-in the table is 31 ps (``tv_wdec_decode`` at ``wc``, described below), the next
-214 ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
-``rd_band`` to ``rd_data``, which uses both port budgets), and the worst hold
-slack 7 ps (``tv_mel_ring`` at ``bc``, between two flop stages of the row
-pipeline), which is below the 10 ps that repair aims at but not negative. The
-figures of ``tv_pcm``, ``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from
-runs that repaired hold with no margin. ``tv_fft_twiddle1`` was laid out with
-port delays counted from the clock port, and its slack is that of the routed
-design timed against the present SDC.
+Thirty-six runs make up ``make pnr``. Every run that has been made has
+passed, and the last column gives the RTL it was made on. ``tv_loop``,
+``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_dense8``,
+``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack`` and ``tv_post_glue``
+were made on the present RTL. ``tv_wdec_glue`` stands on RTL that the
+shorter streaming hand-over has changed since (``handover_layout`` in the
+known-issues list). ``tv_post_gate`` has not been made, and
+``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and ``tv_act128``
+stand on the RTL of release 1.2, which INT8 dense mode and GRU layers have
+changed since (``gru_layout``). ``tv_reg`` and ``tv_sched_copy`` were made
+on the RTL of release 1.2, which is still their present RTL, and the others
+on earlier RTL of units that have not changed since. The worst setup slack
+among the runs in the table is 26 ps (``tv_wdec_decode`` at ``wc``), the
+next 45 ps (``tv_post_glue`` at ``wc``), both described below, and then 214
+ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
+``rd_band`` to ``rd_data``, which uses both port budgets). The worst hold
+slack is 7 ps (``tv_mel_ring`` at ``bc``, between two flop stages of the row
+pipeline), which is below the 10 ps that repair aims at but not negative. The figures of ``tv_pcm``,
+``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from runs that repaired
+hold with no margin. ``tv_fft_twiddle1`` was laid out with port delays
+counted from the clock port, and its slack is that of the routed design
+timed against the present SDC.
 
 On the present RTL, ``tv_sched_desc`` and ``tv_post_param`` routed with
 four threads in 13 and 21 minutes at 3.4 and 4.0 GB, and
 ``tv_wdec_dense8`` in 32 minutes at 6.6 GB, beside ``make synth`` and the
-global routing of other runs. ``tv_loop`` (24,242 cells) routed with four
-threads in 25 minutes at 8.2 GB, beside the last minutes of two gate-level
-hops while it was below 6.5 GB. Its worst setup path runs from the
-``sched_rd_wm_tiles`` input to the tag of the address stage (448 ps at
-``wc``). ``tv_wdec_dense8`` holds the INT8 walk with its element FIFO and 64
+global routing of other runs. ``tv_loop`` (25,040 cells) took 72 minutes
+with six threads on four cores, of which detailed routing took 54, at 9.6
+GB, beside a 4-core RTL test run. Its worst setup path runs from the
+``sched_rd_wm_tiles`` input to the tag of the address stage (392 ps at
+``wc``), and its worst hold path between two valid flops of the mask
+builder (27 ps at ``bc``). ``tv_wdec_dense8`` holds the INT8 walk with its element FIFO and 64
 CSD recoders, and its worst setup path runs from the element FIFO's read
 pointer to the ``term_lane_shift`` outputs (574 ps at ``wc``). In
 ``tv_post_param``, the worst path now runs from the ``cfg0_out_ch`` input to
 the ``rec_bias_next`` outputs (228 ps at ``wc``), through both port budgets.
 
 On the RTL of release 1.2, ``tv_reg`` took 11 minutes and routed beside
-``make synth``. The harness ``tv_loop_gated`` now connects every
-port of tv_loop, so the mask builder and the streaming ports are laid out
-with it, at 22,324 cells against 12,751 before. It routed with four threads
-in 44 minutes at 7.9 GB, beside the global routing of other runs and a
-2-core RTL test run. ``make synth`` ran beside it too, paused whenever the
-detailed router was past 7.5 GB.
+``make synth``. The harness ``tv_loop_gated`` connects every port of
+tv_loop, so the mask builder and the streaming ports are laid out with it.
+On the present RTL it has 23,049 cells and took 65 minutes with six threads,
+of which detailed routing took 40, at 8.5 GB, beside ``make synth`` and a
+2-core RTL test run.
 
-On that RTL ``tv_wdec_decode`` routed with six threads in 31 minutes at 9.7 GB, beside
-a 2-core RTL test run and, in its first minutes, the global routing of other
-runs. ``make synth`` was paused while its detailed router was past 7.5 GB,
-and then stopped. Its worst setup path (31 ps at ``wc``) runs from the
+On the present RTL ``tv_wdec_decode`` (25,936 cells) took 92 minutes with six
+threads, of which detailed routing took 70, at 9.7 GB, beside a 2-core RTL
+test run. Its worst setup path (26 ps at ``wc``) runs from the
 ``dead`` input, the dead-input mask of the pass, through the drop stage's
 count of dropped weights to the ``drop_count`` output. In the run it is
 combinational from port to port and so takes both 781 ps port budgets, while
 in tv_wdec the mask comes from a register of the glue (``cur_dead``) and the
 count goes into one (``wdec_drop_count``).
 
-``tv_wdec_glue`` routed with eight threads in 19 minutes at 10.9 GB, beside
-the global routing of ``tv_act128`` with two threads. Its worst setup path
+On the RTL of release 1.2, ``tv_wdec_glue`` routed with eight threads in
+19 minutes at 10.9 GB, beside the global routing of ``tv_act128`` with two
+threads. Its worst setup path
 (260 ps at ``wc``) runs from the ``dma_slot_gnt`` input to the walk address
 of the fetch window.
 
-tv_post is laid out as its requantizer at four lanes, its parameter reader
-and its glue, which keeps the staging entries, the lane-sum tree and the word
-assembly with the write combiner inside. Those three had runs of their own
-before, and their pins then made the glue's 9,536 ports, for which IO
-placement needed a die that did not route in 24 GB. With them inside, the
-banks between the staging entries, the tree and the job mux stay inside the
-run, and the core took 40% use. Before zero-skipping the glue had 51,817
-cells and routed at a peak of 16.6 GB. On the RTL of release 1.2, with the bias
-byte store of the one-cycle bias-only drain, the bitmap words of streaming
-outputs and a control word of 56 bits against 43 through the staging, it
-has 69,349 cells. It routed alone on the machine with six threads, and
-detailed routing took 40 minutes at a peak of 21.8 GB. Its worst
-setup path runs from the ``u_param_rec_valid`` input to the
-``u_requant_in_bias_next`` outputs (237 ps at ``wc``), through both port
-budgets.
+tv_post is laid out as its requantizer at four lanes, its parameter reader,
+its GRU gate stage, its word assembly with the write combiner
+(``tv_post_pack``) and its glue. The glue keeps the staging entries, the
+lane-sum tree, the job selection and the dispatcher, so the 1,536-bit banks
+between them stay inside the run: with the staging entries and the tree as
+black boxes, their pins made 9,536 ports, for which IO placement needed a die
+that did not route in 24 GB. With the word assembly inside as well, the glue
+had 75,275 cells on the present RTL, and its detailed routing held more than
+24 GB in its first iteration. Now the glue has 40,175 cells after synthesis
+(37,417 before its port buffers) and 4,731 ports, of which 1,536 carry the
+bank from tv_col and 1,536 the state bank to the gate stage, after 2,029
+connections that it would only buffer from port to port were left out. It
+lies on a core at 36% use. It took 86 minutes alone on the machine, with
+two threads up to global routing (19 minutes) and eight for detailed
+routing (42 minutes, 10,916 violations after the first iteration and none
+after the seventh), at a peak of 15.0 GB. Its worst setup path runs from
+the ``u_param_gate_ready`` input to the ``u_requant_in_unit_bias_next``
+outputs (45 ps at ``wc``), combinational from port to port through both
+port budgets: in tv_post the gate records' ready comes from a register of
+tv_post_param and the unit biases go into registers of the requantizer.
+Its worst hold path runs from the layer configuration to the
+``u_param_cfg0_record_base`` outputs (40 ps at ``bc``).
+
+``tv_post_pack`` (33,246 cells) holds the 64-byte word, the byte merge of a
+part, the bias byte store and the write combiner of streaming lines. It took
+96 minutes with six threads, of which detailed routing took 68, at 12.0 GB,
+beside a 4-core RTL test run for about its first 40 minutes. Its worst setup path runs
+from the ``out_ctl`` input to the combiner's data register (459 ps at
+``wc``), and its worst hold path is the ``post_tile_done`` output (36 ps at
+``bc``).
 
 tv_sched is now laid out as its feature copy, its descriptor unit and its
 glue (with the other two as black boxes), and neither tv_sched whole nor
@@ -477,25 +494,6 @@ therefore start from flops, and it keeps 403 ps of setup slack at ``wc``. With
 ``depth`` feeding the mask and the sum tree in the same cycle, the sum missed
 setup against the 781 ps input budget.
 
-Runs changed since their layout
--------------------------------
-
-The shorter streaming hand-over and the one-cycle GAPOOL channel changed
-``tv_post_glue``, ``tv_loop``, ``tv_loop_gated``, ``tv_wdec_decode`` and
-``tv_wdec_glue``, which have no layout on the present RTL. After synthesis
-alone these runs of the present RTL give:
-
-.. csv-table::
-   :header: "Run", "Cells", "Setup wc", "Setup bc", "Make target"
-
-   "``tv_post_glue``", "75,275", "280 ps", "744 ps", "``pnr-synth-timing-tv_post_glue``"
-   "``tv_wdec_decode``", "26,247", "94 ps", "591 ps", "``pnr-synth-timing-tv_wdec_decode``"
-   "``tv_loop``", "25,040", "398 ps", "742 ps", "``pnr-synth-timing-tv_loop``"
-
-The detailed routing of ``tv_post_glue`` on the present RTL, with six
-threads, held more than the machine's 24 GB in its first iteration and was
-killed (``handover_layout`` in the known-issues list).
-
 Gated clock tree
 ================
 
@@ -506,24 +504,24 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the 727,020-cell netlist 38,489 flops and macros sit behind the gate. The
-gated tree may lag by at most 46 ps, set by the hold at ``bc`` from
-``u_sched.u_stream.next_bitmap`` into the layer configuration of tv_post
-(``u_post.cfg0``), and lead by at most 49 ps, set by the hold at ``bc`` from
-``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup leaves
-762 ps or more in both directions.
+the present netlist 47,243 flops and macros sit behind the gate. The gated
+tree may lag by at most 46 ps, set by the hold at ``bc`` from
+``u_sched.u_stream.next_prev`` into the layer configuration of tv_loop
+(``u_loop.ahead_cfg``), and lead by at most 41 ps, set by the hold at ``bc``
+from ``u_post.u_param.fetch_addr`` into a weight-slot macro of tv_dma. Setup
+leaves 714 ps or more in both directions.
 
-In the harness run (3,612 gated and 261 free flops and macros, with every port
+In the harness run (3,664 gated and 261 free flops and macros, with every port
 of tv_loop connected), clock tree synthesis balances the two trees. After
 routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1279 ps", "79 ps", "1812 ps", "50 ps"
-   "``bc``", "1907 ps", "36 ps", "2226 ps", "21 ps"
+   "``wc``", "1176 ps", "58 ps", "1842 ps", "61 ps"
+   "``bc``", "1904 ps", "25 ps", "2241 ps", "22 ps"
 
-In tv_top the gated tree is ten times larger, and no run holds it
+In tv_top the gated tree is thirteen times larger, and no run holds it
 together with tv_sched.
 
 Paths between units
@@ -556,7 +554,10 @@ quarter period before the edge, because the netlist's flops have no delay.
 
 Every test runs with ``CTRL.ZERO_SKIP`` on, as firmware finds it after reset.
 The netlist column gives the result on the netlist of ``make synth`` of the
-present RTL.
+RTL before the shorter streaming hand-over and the one-cycle GAPOOL channel
+(784,721 cells), which changed tv_post, tv_loop and tv_wdec. The netlist of
+the present RTL (`Synthesis results`_) has not been simulated
+(``handover_layout`` in the known-issues list).
 
 .. csv-table::
    :header: "Target", "Test", "Netlist (784,721 cells)", "RTL (``gate-rtl``)", "Cycles"

@@ -28,19 +28,18 @@ sigmoid and tanh from generated tables. These run in simulation against the
 C model, the packer's NumPy model, onnxruntime and float64, and meet their
 cycle targets there. Their mutant rows are killed or proved equivalent, the
 CSD recode and the gate stage's pass order have proofs, and the netlist of
-the present RTL passes every gate-level test, a hop of the reference GRU
-network among them. Of the layout runs that the feature changed,
-`tv_sched_desc`, `tv_post_param`, `tv_loop` and the new `tv_wdec_dense8`
-pass on the present RTL, and the other nine have not yet been made on it
-(`gru_layout`), so release 1.3 is not stated yet.
+the RTL before the shorter streaming hand-over passes every gate-level
+test, a hop of the reference GRU network among them. Of the layout runs
+that the feature changed, `tv_sched_desc`, `tv_post_param`, `tv_loop`,
+`tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8` and the glue of
+tv_post pass on the present RTL, and six have not yet been made on it
+(`gru_layout`, `handover_layout`), so release 1.3 is not stated yet.
 
 Streaming and zero-skipping run in simulation and meet their cycle targets
 there, except for the two column-busy figures of zero-skipping and the
 dead-channel streaming network with its pointwise channels dead, listed as
-missed under measured results. `make synth` of the RTL before the shorter
-streaming hand-over meets setup at 2604 ps at both corners (351 ps at the
-slow corner), and the units that change touched meet it in their own
-synthesis. tv_act and the requantizer of tv_post are laid out
+missed under measured results. `make synth` meets setup at 2604 ps at both
+corners (318 ps at the slow corner). tv_act and the requantizer of tv_post are laid out
 only at reduced size, so 384 MHz is not signed off for the block as a whole.
 
 ```
@@ -165,11 +164,11 @@ with `rst_n` low from time zero, once for each of `GATE_SEEDS` (1 and 2 by
 default), the hop with dead channels once for each of `GATE_ZERO_SEEDS` (1),
 the streaming hops once for each of `GATE_STREAM_SEEDS` (1) and the GRU hops
 once for each of `GATE_GRU_SEEDS` (1). They need the OpenROAD flow scripts
-(`FLOW_HOME`). `make synth` takes 25 to 75 minutes on one core, and each
+(`FLOW_HOME`). `make synth` takes 25 to 80 minutes on one core, and each
 seed of `make gate-hop` 36 to 85 minutes (`make -j2 gate-hop` runs both side
 by side).
 
-At 785,000 cells after synthesis the block is far past what one layout run
+At 783,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
 flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
 and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
@@ -181,18 +180,18 @@ runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 24,242 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585) and GRU gate stage (26,776); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit and drop stages (24,840 in its own run) and its INT8 dense walk (19,533) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit and drop stages (24,840 in its own run) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (74,555 in its own run, with its staging entries, lane-sum tree and word assembly inside), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (31,115, with its fetch window, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (31,115, with its fetch window, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
-`make pnr` holds 35 runs. The last column says on which RTL each was made:
+`make pnr` holds 36 runs. The last column says on which RTL each was made:
 the present RTL, earlier RTL of a unit that has not changed since, or RTL
-that INT8 dense mode and GRU layers have changed since. Every run made has
-passed layout at both corners. `tv_post_gate`, the new run of the gate
-stage, has not been made, and eight runs of changed units still stand on
-the RTL before INT8 dense mode and GRU layers (`gru_layout` in the
-known-issues list).
+that has changed since. Every run made has passed layout at both corners.
+`tv_post_gate`, the run of the GRU gate stage, has not been made, four runs
+stand on the RTL before INT8 dense mode and GRU layers (`gru_layout` in the
+known-issues list), and `tv_wdec_glue` stands on that RTL too, which the
+shorter streaming hand-over has also changed since (`handover_layout`).
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -221,9 +220,9 @@ parameters.
 | `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
 | `tv_sched_desc` | split | 835 | 80 | 1350 | 35 | 0 | 0 | 3.4 | present |
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
-| `tv_loop` | whole | 448 | 68 | 748 | 31 | 0 | 0 | 8.2 | before the streaming hand-over change, changed since (`handover_layout`) |
-| `tv_loop_gated` | harness | 697 | 50 | 882 | 21 | 0 | 0 | 7.9 | before INT8 and GRU, changed since |
-| `tv_wdec_decode` | split | 31 | 55 | 560 | 26 | 0 | 0 | 9.7 | before INT8 and GRU, changed since |
+| `tv_loop` | whole | 392 | 64 | 658 | 27 | 0 | 0 | 9.6 | present |
+| `tv_loop_gated` | harness | 673 | 59 | 900 | 22 | 0 | 0 | 8.5 | present |
+| `tv_wdec_decode` | split | 26 | 75 | 560 | 34 | 0 | 0 | 9.7 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
 | `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | before INT8 and GRU, changed since |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
@@ -232,7 +231,8 @@ parameters.
 | `tv_post_requant4` | reduced | 369 | 58 | 1118 | 28 | 0 | 0 | 9.8 | before INT8 and GRU, changed since |
 | `tv_post_param` | split | 228 | 82 | 654 | 38 | 0 | 0 | 4.0 | present |
 | `tv_post_gate` | split | not made | | | | | | | |
-| `tv_post_glue` | glue | 237 | 66 | 635 | 28 | 0 | 0 | 21.8 | before INT8 and GRU, changed since |
+| `tv_post_pack` | split | 459 | 82 | 1107 | 36 | 0 | 0 | 12.0 | present |
+| `tv_post_glue` | glue | 45 | 93 | 517 | 40 | 0 | 0 | 15.0 | present |
 | `tv_det_softmax` | split | 950 | 58 | 1574 | 25 | 0 | 0 | 3.4 | earlier, unchanged since |
 | `tv_det_smooth` | split | 347 | 57 | 1286 | 24 | 0 | 0 | 7.9 | earlier, unchanged since |
 | `tv_det_fifo` | split | 942 | 103 | 1392 | 36 | 0 | 0 | 1.9 | earlier, unchanged since |
@@ -248,7 +248,7 @@ known-issues list gives the reason for each miss.
 Every figure below comes from the make target named beside it. The
 simulation, synthesis, formal and mutant figures were measured on the design
 as it is in this repository, and the layout and gate-level figures on the
-RTL that each row names. The cycle figures are simulation
+RTL that each row or the paragraph below the table names. The cycle figures are simulation
 cycles of the 384 MHz clock.
 
 | Figure | Target | Measured | Make target |
@@ -289,9 +289,9 @@ cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 645 ps and 1261 ps (69,753 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 351 ps and 769 ps (784,721 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 31 ps (tv_wdec_decode, slow corner, a path from input to output through both port budgets), worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_sched_desc`, `tv_post_param`, `tv_loop` and the new `tv_wdec_dense8` were laid out again, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (new), `tv_post_glue`, `tv_post_requant4`, `tv_wdec_decode`, `tv_wdec_glue`, `tv_col`, `tv_loop_gated`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_glue` |
-| Free and gated clock trees after layout (harness run) | no negative slack | hold 36 ps from free to gated flops and 21 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 318 ps and 791 ps (782,521 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 26 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`), and `tv_wdec_glue` (`handover_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_glue` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 25 ps from free to gated flops and 22 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,090 cycles each, 42 weights dropped) | `gate-hop` |
@@ -303,18 +303,19 @@ cycles of the 384 MHz clock.
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | 57.8 minutes on a clean clone (`make check` 3,453 s, 188 tests, 8 of them failing as listed known issues), with RTL tests and unit synthesis runs sharing the machine for about its first 35 minutes, so it was not measured alone (`ci_time`) | `check` |
-| `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | 79 minutes on the tree before INT8 dense mode and GRU layers (`make check` 4,787 s, 160 tests), with layout runs sharing the machine; not run on the present tree | `check` |
+| `.ci/run` on 8 cores | at most 30 minutes | not measured on the present tree; 87.3 minutes on 4 cores (`taskset -c 4-7`, `make check` 5,233 s, 188 tests, 8 of them failing as listed known issues), with layout runs on the other four cores (`ci_time`) | `check` |
+| `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | missed: 178 minutes (`make check` 10,678 s, of which lint, elaboration and the tests took 140 minutes), with layout runs and `make synth` on the other six cores, on the tree before the testbench builds came ahead of the tests and the mutant limits were raised; that run failed on a mutant time-out that those limits now avoid (`ci_time`) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
 model, which every front-end test (`test-fe-*`) matches bit for bit on the RTL.
-`make fe-accuracy` measures the RTL directly. The synthesis and gate-level
-figures come from the RTL before the shorter streaming hand-over and the
-one-cycle GAPOOL channel, which changed tv_post, tv_loop and tv_wdec
-(`handover_layout`). The layout runs marked as made on the
-present RTL were made on it, those of units that have not changed since
-on earlier RTL, and the nine runs of `gru_layout` on the RTL before INT8
-dense mode and GRU layers. tv_act and the requantizer of tv_post are laid
+`make fe-accuracy` measures the RTL directly. The synthesis figures come
+from the present RTL. The gate-level figures come from the netlist of the
+RTL before the shorter streaming hand-over and the one-cycle GAPOOL channel,
+which changed tv_post, tv_loop and tv_wdec, and the present netlist has not
+been simulated (`handover_layout`). The layout runs marked as made on the
+present RTL were made on it, those of units that have not changed since on
+earlier RTL, and the runs of `gru_layout` and `tv_wdec_glue` on the RTL
+before INT8 dense mode and GRU layers. tv_act and the requantizer of tv_post are laid
 out at reduced size, so the block as a whole is not signed off at 384 MHz.
 
 ## Known issues
