@@ -350,7 +350,7 @@ figures).
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,049", "none", 673, 59, 900, 22, 0, 0, 8.5, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "25,936", "none", 26, 75, 560, 34, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
-   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` as a black box", "29,375", "none", 260, 63, 882, 27, 0, 0, 10.9, "before INT8 and GRU, changed since", "``pnr-tv_wdec_glue``"
+   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` and ``tv_wdec_dense8`` as black boxes", "31,118", "none", 136, 62, 706, 28, 0, 0, 11.3, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "before INT8 and GRU, changed since", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "before INT8 and GRU, changed since", "``pnr-tv_col``"

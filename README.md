@@ -224,7 +224,7 @@ parameters.
 | `tv_loop_gated` | harness | 673 | 59 | 900 | 22 | 0 | 0 | 8.5 | present |
 | `tv_wdec_decode` | split | 26 | 75 | 560 | 34 | 0 | 0 | 9.7 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
-| `tv_wdec_glue` | glue | 260 | 63 | 882 | 27 | 0 | 0 | 10.9 | before INT8 and GRU, changed since |
+| `tv_wdec_glue` | glue | 136 | 62 | 706 | 28 | 0 | 0 | 11.3 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | before INT8 and GRU, changed since |
 | `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | before INT8 and GRU, changed since |
@@ -290,7 +290,7 @@ cycles of the 384 MHz clock.
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 318 ps and 791 ps (782,521 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 26 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`), and `tv_wdec_glue` (`handover_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 26 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. `tv_wdec_glue` was laid out on the present RTL too (31,118 cells). Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 25 ps from free to gated flops and 22 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
