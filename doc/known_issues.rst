@@ -91,8 +91,7 @@ Missed targets and open figures
   changed have not been laid out on the present RTL: ``tv_post_gate``,
   which has no layout yet, ``tv_post_requant4``, ``tv_col``,
   ``tv_sched_glue`` and ``tv_act128`` (because the term tag that tv_act
-  carries grew from 290 to 354 bits). ``tv_wdec_glue`` is a sixth, listed
-  under ``handover_layout``. The layout table gives their figures on the RTL
+  carries grew from 290 to 354 bits). The layout table gives their figures on the RTL
   before the feature. The first four passed synthesis, placement and global
   routing on the RTL with INT8 dense mode and GRU layers (``make
   pnr-grt-<run>``), and only their detailed routing was missing there. Each

@@ -367,10 +367,8 @@ figures).
 Thirty-six runs make up ``make pnr``. Every run that has been made has
 passed, and the last column gives the RTL it was made on. ``tv_loop``,
 ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_dense8``,
-``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack`` and ``tv_post_glue``
-were made on the present RTL. ``tv_wdec_glue`` stands on RTL that the
-shorter streaming hand-over has changed since (``handover_layout`` in the
-known-issues list). ``tv_post_gate`` has not been made, and
+``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack``, ``tv_post_glue``
+and ``tv_wdec_glue`` were made on the present RTL. ``tv_post_gate`` has not been made, and
 ``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and ``tv_act128``
 stand on the RTL of release 1.2, which INT8 dense mode and GRU layers have
 changed since (``gru_layout``). ``tv_reg`` and ``tv_sched_copy`` were made

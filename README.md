@@ -31,9 +31,9 @@ CSD recode and the gate stage's pass order have proofs, and the netlist of
 the RTL before the shorter streaming hand-over passes every gate-level
 test, a hop of the reference GRU network among them. Of the layout runs
 that the feature changed, `tv_sched_desc`, `tv_post_param`, `tv_loop`,
-`tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8` and the glue of
-tv_post pass on the present RTL, and six have not yet been made on it
-(`gru_layout`, `handover_layout`), so release 1.3 is not stated yet.
+`tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8` and the glues of
+tv_post and tv_wdec pass on the present RTL, and five have not yet been
+made on it (`gru_layout`), so release 1.3 is not stated yet.
 
 Streaming and zero-skipping run in simulation and meet their cycle targets
 there, except for the two column-busy figures of zero-skipping and the
@@ -188,10 +188,9 @@ runs.
 `make pnr` holds 36 runs. The last column says on which RTL each was made:
 the present RTL, earlier RTL of a unit that has not changed since, or RTL
 that has changed since. Every run made has passed layout at both corners.
-`tv_post_gate`, the run of the GRU gate stage, has not been made, four runs
-stand on the RTL before INT8 dense mode and GRU layers (`gru_layout` in the
-known-issues list), and `tv_wdec_glue` stands on that RTL too, which the
-shorter streaming hand-over has also changed since (`handover_layout`).
+`tv_post_gate`, the run of the GRU gate stage, has not been made, and four
+runs stand on the RTL before INT8 dense mode and GRU layers (`gru_layout` in
+the known-issues list).
 
 Each run is `make pnr-<run>`. Slack is in ps after routing, at the slow
 (`wc`) and the fast (`bc`) corner; `doc/timing.rst` gives cells, macros and
@@ -314,7 +313,7 @@ RTL before the shorter streaming hand-over and the one-cycle GAPOOL channel,
 which changed tv_post, tv_loop and tv_wdec, and the present netlist has not
 been simulated (`handover_layout`). The layout runs marked as made on the
 present RTL were made on it, those of units that have not changed since on
-earlier RTL, and the runs of `gru_layout` and `tv_wdec_glue` on the RTL
+earlier RTL, and the runs of `gru_layout` on the RTL
 before INT8 dense mode and GRU layers. tv_act and the requantizer of tv_post are laid
 out at reduced size, so the block as a whole is not signed off at 384 MHz.
 
