@@ -88,51 +88,47 @@ Missed targets and open figures
   after routing (``make pnr-gated-run``).
 
 - ``gru_layout``: five runs of units that INT8 dense mode and GRU layers
-  changed have not been laid out on the present RTL: ``tv_post_gate``,
-  which has no layout yet, ``tv_post_requant4``, ``tv_col``,
-  ``tv_sched_glue`` and ``tv_act128`` (because the term tag that tv_act
-  carries grew from 290 to 354 bits). The layout table gives their figures on the RTL
-  before the feature. The first four passed synthesis, placement and global
-  routing on the RTL with INT8 dense mode and GRU layers (``make
-  pnr-grt-<run>``), and only their detailed routing was missing there. Each
-  must route with no gate-level simulation or synthesis beside it, and
-  together they take about two hours, with another three for
-  ``tv_act128``. The first detailed routing of ``tv_post_gate`` was stopped
-  at 8.2 GB because gate-level simulations shared the machine, so it does
-  not count as an attempt. ``tv_col`` now has 40,627 cells, 627 past the
-  size up to which a unit runs whole.
+  changed have not been laid out on the present RTL: ``tv_post_gate``, which
+  has no layout yet, ``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and
+  ``tv_act128`` (because the term tag that tv_act carries grew from 290 to 354
+  bits). The layout table gives their figures on the RTL before the feature.
+  The first four passed synthesis, placement and global routing on the RTL
+  with INT8 dense mode and GRU layers (``make pnr-grt-<run>``), and only their
+  detailed routing was missing there. Each must route with no gate-level
+  simulation or synthesis beside it, and together they take about two hours,
+  with another three for ``tv_act128``. The first detailed routing of
+  ``tv_post_gate`` was stopped at 8.2 GB because gate-level simulations shared
+  the machine, so it does not count as an attempt. ``tv_col`` now has 40,627
+  cells, 627 past the size up to which a unit runs whole.
 
-- ``ci_time``: ``.ci/run`` misses the 120 minutes of CI on two cores, and
-  it has not been shown within the README's 30 minutes on eight cores (57.8
+- ``ci_time``: ``.ci/run`` misses the 120 minutes of CI on two cores, and it
+  has not been shown within the README's 30 minutes on eight cores (57.8
   minutes on the tree before the mends below, with other jobs sharing the
-  machine). On a clean clone pinned to two cores
-  (``taskset -c 6,7``), with layout runs and ``make synth`` on the other six
-  cores, it took 178 minutes: lint, elaboration and the 188 tests 140, and
-  the mutants 37. The top-level tests alone take 13,637 s of simulation,
-  about 114 minutes on two cores, and no test may be dropped to save time.
-  That run also failed, because the unmutated ``test-wdec`` ran past the
-  mutant run's old 600 s limit with two tests to a core. Since then the
-  shared testbenches are built before any test starts (a test waiting on
-  that build was put behind every later test, so the longest ran last), each
-  mutant test has a core of its own, and the limits of the proofs and the
-  mutant tests guard only against a hang. The present tree passed on four
-  cores (``taskset -c 4-7``) in 87.3 minutes, with layout runs on the other
-  four, and was not measured on two or on eight. Simulation speed is the
-  limit: about 6 to 13 us of simulated time per second, with about 15% of
-  the time in Verilator's wide part-select writes and 13% in its check of
+  machine). On a clean clone pinned to two cores (``taskset -c 6,7``), with
+  layout runs and ``make synth`` on the other six cores, it took 178 minutes:
+  lint, elaboration and the 188 tests 140, and the mutants 37. The top-level
+  tests alone take 13,637 s of simulation, about 114 minutes on two cores, and
+  no test may be dropped to save time. That run also failed, because the
+  unmutated ``test-wdec`` ran past the mutant run's old 600 s limit with two
+  tests to a core. Since then the shared testbenches are built before any test
+  starts (a test waiting on that build was put behind every later test, so the
+  longest ran last), each mutant test has a core of its own, and the limits of
+  the proofs and the mutant tests guard only against a hang. The present tree
+  passed on four cores (``taskset -c 4-7``) in 87.3 minutes, with layout runs
+  on the other four, and was not measured on two or on eight. Simulation speed
+  is the limit: about 6 to 13 us of simulated time per second, with about 15%
+  of the time in Verilator's wide part-select writes and 13% in its check of
   whether assertions are on (``perf`` over 40 seconds of one top-level test).
 - ``handover_layout``: the shorter streaming hand-over and the one-cycle
   GAPOOL channel changed tv_post, tv_loop and tv_wdec. ``tv_loop``,
-  ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_post_pack`` and
-  ``tv_post_glue`` are laid out on the present RTL and pass (``tv_post_pack``
-  is the word assembly, which left the glue of tv_post after that glue's
-  detailed routing held more than 24 GB in its first iteration).
-  ``tv_wdec_glue`` passes on the present RTL too (31,118 cells, 136 ps of
-  setup slack at the slow corner, 52 minutes alone at 11.3 GB). ``make synth`` was
-  run on the present RTL and meets 2604 ps for setup at both corners, but
-  the gate-level tests (``make gate``) were not run on its netlist: their
-  figures come from the netlist of the RTL before this change. Each
-  gate-level hop takes one to two hours at about 3.4 GB and may not run
+  ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_pack``
+  and ``tv_post_glue`` are laid out on the present RTL and pass
+  (``tv_post_pack`` is the word assembly, which left the glue of tv_post after
+  that glue's detailed routing held more than 24 GB in its first iteration).
+  ``make synth`` was run on the present RTL and meets 2604 ps for setup at
+  both corners, but the gate-level tests (``make gate``) were not run on its
+  netlist: their figures come from the netlist of the RTL before this change.
+  Each gate-level hop takes one to two hours at about 3.4 GB and may not run
   beside a detailed routing past 8 GB.
 
 Weaknesses

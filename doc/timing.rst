@@ -153,12 +153,14 @@ combinational through ``u_reg`` in the access phase, so it uses both port
 budgets. The mel band scaling, the requantizer, the smoothing sum, the
 softmax, the rotators and the window are multiplier and adder stages of about
 40 cells. In ``u_sched`` the worst path is the footprint update of a bind,
-which adds footprints and selects the new binding in one cycle from flops. In ``u_wdec`` it now starts at the bind unit's ``busy`` flop,
-which lets a new layer's fetch begin, and runs through the start of the
-walk to the walk address of the fetch window. Every other unit keeps at least
+which adds footprints and selects the new binding in one cycle from flops.
+In ``u_wdec`` it starts at the bind unit's ``busy`` flop, which lets a new
+layer's fetch begin, and runs through the start of the walk to the walk
+address of the fetch window. Every other unit keeps at least
 858 ps (``u_col``, from the term tag of tv_act into an accumulator of a
-bank), and ``u_dma``, ``u_loop`` and ``u_act`` keep more than 1,140 ps. The worst path into ``u_reg`` starts at
-the read pointer of tv_col's hand-off queue, which drives ``col_stall``.
+bank), and ``u_dma``, ``u_loop`` and ``u_act`` keep more than 1,140 ps.
+The worst path into ``u_reg`` starts at the read pointer of tv_col's
+hand-off queue, which drives ``col_stall``.
 
 Weight decoder after synthesis
 ------------------------------
@@ -368,18 +370,19 @@ Thirty-six runs make up ``make pnr``. Every run that has been made has
 passed, and the last column gives the RTL it was made on. ``tv_loop``,
 ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_dense8``,
 ``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack``, ``tv_post_glue``
-and ``tv_wdec_glue`` were made on the present RTL. ``tv_post_gate`` has not been made, and
-``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and ``tv_act128``
+and ``tv_wdec_glue`` were made on the present RTL. ``tv_post_gate`` has not
+been made, and ``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and ``tv_act128``
 stand on the RTL of release 1.2, which INT8 dense mode and GRU layers have
 changed since (``gru_layout``). ``tv_reg`` and ``tv_sched_copy`` were made
 on the RTL of release 1.2, which is still their present RTL, and the others
 on earlier RTL of units that have not changed since. The worst setup slack
 among the runs in the table is 26 ps (``tv_wdec_decode`` at ``wc``), the
-next 45 ps (``tv_post_glue`` at ``wc``), both described below, and then 214
-ps (``tv_mel_acc`` at ``wc``, on the combinational read path from
-``rd_band`` to ``rd_data``, which uses both port budgets). The worst hold
-slack is 7 ps (``tv_mel_ring`` at ``bc``, between two flop stages of the row
-pipeline), which is below the 10 ps that repair aims at but not negative. The figures of ``tv_pcm``,
+next 45 ps (``tv_post_glue`` at ``wc``) and 136 ps (``tv_wdec_glue`` at
+``wc``), all described below, and then 214 ps (``tv_mel_acc`` at ``wc``, on
+the combinational read path from ``rd_band`` to ``rd_data``, which uses both
+port budgets). The worst hold slack is 7 ps (``tv_mel_ring`` at ``bc``,
+between two flop stages of the row pipeline), which is below the 10 ps that
+repair aims at but not negative. The figures of ``tv_pcm``,
 ``tv_fft_twiddle1`` and ``tv_fft_twiddle2`` come from runs that repaired
 hold with no margin. ``tv_fft_twiddle1`` was laid out with port delays
 counted from the clock port, and its slack is that of the routed design
@@ -393,7 +396,8 @@ with six threads on four cores, of which detailed routing took 54, at 9.6
 GB, beside a 4-core RTL test run. Its worst setup path runs from the
 ``sched_rd_wm_tiles`` input to the tag of the address stage (392 ps at
 ``wc``), and its worst hold path between two valid flops of the mask
-builder (27 ps at ``bc``). ``tv_wdec_dense8`` holds the INT8 walk with its element FIFO and 64
+builder (27 ps at ``bc``). ``tv_wdec_dense8`` holds the INT8 walk with its
+element FIFO and 64
 CSD recoders, and its worst setup path runs from the element FIFO's read
 pointer to the ``term_lane_shift`` outputs (574 ps at ``wc``). In
 ``tv_post_param``, the worst path now runs from the ``cfg0_out_ch`` input to
@@ -415,11 +419,12 @@ combinational from port to port and so takes both 781 ps port budgets, while
 in tv_wdec the mask comes from a register of the glue (``cur_dead``) and the
 count goes into one (``wdec_drop_count``).
 
-On the RTL of release 1.2, ``tv_wdec_glue`` routed with eight threads in
-19 minutes at 10.9 GB, beside the global routing of ``tv_act128`` with two
-threads. Its worst setup path
-(260 ps at ``wc``) runs from the ``dma_slot_gnt`` input to the walk address
-of the fetch window.
+On the present RTL ``tv_wdec_glue`` (31,118 cells, with the decoder and the
+INT8 walk as black boxes) took 52 minutes alone on the machine with eight
+threads, of which detailed routing took 34, at 11.3 GB. Its worst setup path
+(136 ps at ``wc``) runs from the ``u_dense8_done`` input to the walk address
+of the fetch window, and its worst hold path between two epoch flops of the
+fetch (28 ps at ``bc``).
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader,
 its GRU gate stage, its word assembly with the write combiner
@@ -433,10 +438,11 @@ had 75,275 cells on the present RTL, and its detailed routing held more than
 (37,417 before its port buffers) and 4,731 ports, of which 1,536 carry the
 bank from tv_col and 1,536 the state bank to the gate stage, after 2,029
 connections that it would only buffer from port to port were left out. It
-lies on a core at 36% use. It took 86 minutes alone on the machine, with
-two threads up to global routing (19 minutes) and eight for detailed
-routing (42 minutes, 10,916 violations after the first iteration and none
-after the seventh), at a peak of 15.0 GB. Its worst setup path runs from
+lies on a core at 36% use. It took 86 minutes. Up to global routing (19
+minutes for that step) it ran with two threads beside the detailed routing
+of ``tv_post_pack``, and its detailed routing ran alone on the machine with
+eight threads (42 minutes, 10,916 violations after the first iteration and
+none after the seventh), at a peak of 15.0 GB. Its worst setup path runs from
 the ``u_param_gate_ready`` input to the ``u_requant_in_unit_bias_next``
 outputs (45 ps at ``wc``), combinational from port to port through both
 port budgets: in tv_post the gate records' ready comes from a register of
@@ -447,8 +453,8 @@ Its worst hold path runs from the layer configuration to the
 ``tv_post_pack`` (33,246 cells) holds the 64-byte word, the byte merge of a
 part, the bias byte store and the write combiner of streaming lines. It took
 96 minutes with six threads, of which detailed routing took 68, at 12.0 GB,
-beside a 4-core RTL test run for about its first 40 minutes. Its worst setup path runs
-from the ``out_ctl`` input to the combiner's data register (459 ps at
+beside a 4-core RTL test run for about its first 40 minutes. Its worst
+setup path runs from the ``out_ctl`` input to the combiner's data register (459 ps at
 ``wc``), and its worst hold path is the ``post_tile_done`` output (36 ps at
 ``bc``).
 
