@@ -27,6 +27,7 @@ rtl/eng/tv_gate_tanh_rom.v
 rtl/eng/tv_loop.v
 rtl/eng/tv_loop_addr.v
 rtl/eng/tv_loop_mask.v
+rtl/eng/tv_loop_report.v
 rtl/eng/tv_loop_gru.v
 rtl/eng/tv_post.v
 rtl/eng/tv_post_stage.v
@@ -56,6 +57,7 @@ rtl/eng/tv_wdec_fetch.v
 rtl/eng/tv_wdec_find.v
 rtl/eng/tv_wdec_radix.v
 rtl/eng/tv_wdec_recode8.v
+rtl/eng/tv_wdec_steps.v
 rtl/eng/tv_wdec_walk.v
 rtl/fe/tv_fft.v
 rtl/fe/tv_fft_butterfly.v

@@ -56,17 +56,10 @@ module tv_wdec_sva (
     input logic skip_start,
     input logic skip_first,
     input logic [255:0] skip_live,
-    input logic drop_step,
-    input logic drop_weight1,
-    input logic drop_weight2,
-    input logic [3:0] drop_value1,
-    input logic [3:0] drop_value2,
-    input logic [7:0] drop_oc1,
-    input logic [7:0] drop_oc2,
-    input logic [7:0] drop_ic1,
-    input logic [7:0] drop_ic2,
-    input logic [4:0] drop_tap1,
-    input logic [4:0] drop_tap2,
+    input logic drop_take0,
+    input logic drop_take1,
+    input logic [53:0] drop_step0,
+    input logic [53:0] drop_step1,
     input logic drop_end,
     input logic held,
     input logic [3:0] held_value,
@@ -76,7 +69,8 @@ module tv_wdec_sva (
     input logic issue,
     input logic issue_alone_eof,
     input logic oc_pair_discard,
-    input logic late_stall
+    input logic late_stall,
+    input logic queue_skip
 );
 
   default clocking cb @(posedge clk);
@@ -413,34 +407,43 @@ module tv_wdec_sva (
   // Drop stage invariant. Every weight the walk places either leaves in a
   // FIFO entry or is dropped, with its position and value, and a weight is
   // dropped exactly when the mask of its pass marks its channel dead. The
-  // weights at the drop stage belong to the oldest pass without a report.
+  // drop stage takes up to two queued steps per cycle, and they belong to
+  // the oldest pass without a report.
+  localparam int S_WEIGHT1 = 0;
+  localparam int S_WEIGHT2 = 1;
+  localparam int S_VALUE1 = 4;
+  localparam int S_VALUE2 = 8;
+  localparam int S_OC1 = 12;
+  localparam int S_OC2 = 20;
+  localparam int S_IC1 = 28;
+  localparam int S_IC2 = 36;
+  localparam int S_TAP1 = 44;
+  localparam int S_TAP2 = 49;
   wire [255:0] drop_dead = ring_dead[passes_reported%PASS_RING];
-  wire in1 = drop_step && drop_weight1;
-  wire in2 = drop_step && drop_weight2;
-  wire dropped1 = in1 && drop_dead[drop_ic1];
-  wire dropped2 = in2 && drop_dead[drop_ic2];
+  function automatic logic [24:0] step_sign(logic [53:0] step, int second);
+    return second ? weight_sign(step[S_OC2+:8], step[S_IC2+:8], step[S_TAP2+:5], step[S_VALUE2+:4]) :
+        weight_sign(step[S_OC1+:8], step[S_IC1+:8], step[S_TAP1+:5], step[S_VALUE1+:4]);
+  endfunction
+  wire in1 = drop_take0 && drop_step0[S_WEIGHT1];
+  wire in2 = drop_take0 && drop_step0[S_WEIGHT2];
+  wire in3 = drop_take1 && drop_step1[S_WEIGHT1];
+  wire in4 = drop_take1 && drop_step1[S_WEIGHT2];
+  wire dropped1 = in1 && drop_dead[drop_step0[S_IC1+:8]];
+  wire dropped2 = in2 && drop_dead[drop_step0[S_IC2+:8]];
+  wire dropped3 = in3 && drop_dead[drop_step1[S_IC1+:8]];
+  wire dropped4 = in4 && drop_dead[drop_step1[S_IC2+:8]];
   logic [24:0] sign_in, sign_out;
   logic [31:0] count_in, count_out;
-
   function automatic logic [24:0] entry_sign(logic [47:0] entry);
     return weight_sign(entry[E_OC+:8], entry[E_IC+:8], entry[E_TAP+:5], entry[E_VALUE+:4]);
   endfunction
-
-  wire [24:0] sign_in_next = sign_in ^ (in1 ? weight_sign(
-      drop_oc1, drop_ic1, drop_tap1, drop_value1
-  ) : '0) ^ (in2 ? weight_sign(
-      drop_oc2, drop_ic2, drop_tap2, drop_value2
-  ) : '0);
-  wire [24:0] sign_out_next = sign_out ^ (push0_weight ? entry_sign(
-      push0_data
-  ) : '0) ^ (push1_weight ? entry_sign(
-      push1_data
-  ) : '0) ^ (dropped1 ? weight_sign(
-      drop_oc1, drop_ic1, drop_tap1, drop_value1
-  ) : '0) ^ (dropped2 ? weight_sign(
-      drop_oc2, drop_ic2, drop_tap2, drop_value2
-  ) : '0);
-
+  wire [24:0] sign_in_next = sign_in ^ (in1 ? step_sign(drop_step0, 0) : '0) ^
+      (in2 ? step_sign(drop_step0, 1) : '0) ^ (in3 ? step_sign(drop_step1, 0) : '0) ^
+      (in4 ? step_sign(drop_step1, 1) : '0);
+  wire [24:0] sign_out_next = sign_out ^ (push0_weight ? entry_sign(push0_data) : '0) ^
+      (push1_weight ? entry_sign(push1_data) : '0) ^ (dropped1 ? step_sign(drop_step0, 0) : '0) ^
+      (dropped2 ? step_sign(drop_step0, 1) : '0) ^ (dropped3 ? step_sign(drop_step1, 0) : '0) ^
+      (dropped4 ? step_sign(drop_step1, 1) : '0);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sign_in   <= '0;
@@ -450,11 +453,15 @@ module tv_wdec_sva (
     end else begin
       sign_in   <= sign_in_next;
       sign_out  <= sign_out_next;
-      count_in  <= count_in + in1 + in2;
-      count_out <= count_out + push0_weight + push1_weight + dropped1 + dropped2;
+      count_in  <= count_in + in1 + in2 + in3 + in4;
+      count_out <= count_out + push0_weight + push1_weight + dropped1 + dropped2 + dropped3 +
+          dropped4;
     end
   end
-
+  // A second step goes only behind a first one whose weights are all dropped
+  a_take_behind_dead :
+  assert property (drop_take1 |-> drop_take0 && !drop_step0[2] && (!drop_step0[S_WEIGHT1] || dropped1) &&
+                   (!drop_step0[S_WEIGHT2] || dropped2));
   a_drop_count_kept :
   assert property (count_in == count_out + held);
   a_drop_sign_kept :
@@ -468,7 +475,8 @@ module tv_wdec_sva (
   c_late_stall :
   cover property (late_stall);
   a_late_no_drop :
-  assert property (ring_late[passes_reported%PASS_RING] |-> !dropped1 && !dropped2 && !wdec_drop_valid);
+  assert property (ring_late[passes_reported%PASS_RING] |-> !dropped1 && !dropped2 && !dropped3 &&
+                   !dropped4 && !wdec_drop_valid);
   // tv_loop counts on the token of a late pass coming three cycles after
   // the final mask at the earliest
   a_late_no_eop :
@@ -483,7 +491,9 @@ module tv_wdec_sva (
 
   // Pairs
   c_pair :
-  cover property (drop_step && drop_weight1 && drop_weight2);
+  cover property (in1 && in2);
+  c_queue_skip :
+  cover property (queue_skip);
   c_pair_cut :
   cover property (issue && issue_alone_eof);
   c_pair_discard :
@@ -509,25 +519,19 @@ bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .skip_start(restart && next_skip),
     .skip_first(next_layer_first),
     .skip_live(next_live),
-    .drop_step(u_decode.u_drop.hold_valid_step),
-    .drop_weight1(u_decode.u_drop.hold_weight1),
-    .drop_weight2(u_decode.u_drop.hold_weight2),
-    .drop_value1(u_decode.u_drop.hold_value1),
-    .drop_value2(u_decode.u_drop.hold_value2),
-    .drop_oc1(u_decode.u_drop.hold_oc1),
-    .drop_oc2(u_decode.u_drop.hold_oc2),
-    .drop_ic1(u_decode.u_drop.hold_ic1),
-    .drop_ic2(u_decode.u_drop.hold_ic2),
-    .drop_tap1(u_decode.u_drop.hold_tap1),
-    .drop_tap2(u_decode.u_drop.hold_tap2),
-    .drop_end(u_decode.u_drop.hold_end),
-    .held(u_decode.u_drop.held),
-    .held_value(u_decode.u_drop.held_value),
-    .held_oc(u_decode.u_drop.held_oc),
-    .held_ic(u_decode.u_drop.held_ic),
-    .held_tap(u_decode.u_drop.held_tap),
+    .drop_take0(u_drop.take0),
+    .drop_take1(u_drop.take1),
+    .drop_step0(head0_data),
+    .drop_step1(head1_data),
+    .drop_end(u_drop.step_end),
+    .held(u_drop.held),
+    .held_value(u_drop.held_value),
+    .held_oc(u_drop.held_oc),
+    .held_ic(u_drop.held_ic),
+    .held_tap(u_drop.held_tap),
     .issue(u_decode.issue),
     .issue_alone_eof(u_decode.step_eof && !u_decode.step_missing && u_decode.pair_fits),
     .oc_pair_discard(u_decode.oc_valid && u_decode.oc_pair && u_decode.first_stop),
-    .late_stall(u_decode.stall)
+    .late_stall(head0_valid && u_drop.unsure_0),
+    .queue_skip(u_drop.take1)
 );

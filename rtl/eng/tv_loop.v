@@ -4,8 +4,8 @@
 // models) and tracks which tile the term stream is on, for pooling it makes
 // the +1 terms itself, walking the ring slots for TPOOL, and every term or
 // end-of-pass token then goes through the address pipeline as one read. Each
-// layer reports once whether its weight stream decoded cleanly, at the end of
-// its first pass. A GRU layer runs its own state pass and then four gate
+// layer reports once whether its weight stream decoded cleanly, as soon as
+// tv_wdec has decoded its first pass and the layers before it have reported. A GRU layer runs its own state pass and then four gate
 // passes (tv_loop_gru).
 module tv_loop (
     clk,
@@ -91,7 +91,8 @@ module tv_loop (
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
-    wdec_term_err,
+    wdec_check_valid,
+    wdec_check_err,
     wdec_term_neg,
     wdec_term_shift,
     wdec_term_first,
@@ -180,8 +181,8 @@ module tv_loop (
   input wire [TV_CH_MAX-1:0] act_zb_bits;
   input wire [TV_CH_MAX-1:0] post_step_zero;
   input wire sched_copy_zero;
-  output reg loop_stream_done;
-  output reg loop_stream_err;
+  output wire loop_stream_done;
+  output wire loop_stream_err;
   output wire loop_pass_valid;
   input wire wdec_pass_ready;
   output wire [TV_KIND_W-1:0] loop_pass_kind;
@@ -202,7 +203,8 @@ module tv_loop (
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
-  input wire wdec_term_err;
+  input wire wdec_check_valid;
+  input wire wdec_check_err;
   input wire wdec_term_neg;
   input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
   input wire wdec_term_first;
@@ -584,22 +586,26 @@ module tv_loop (
     end
   end
 
-  // Stream result of the head layer. A convolution reports the error flag of
-  // its first pass, and the other kinds report a clean stream with their
-  // first item, so no report ever waits for a later layer.
+  // Stream reports
+  wire [TV_KIND_W-1:0] ahead_kind = ahead_cfg[TV_LC_KIND+:TV_KIND_W];
+  wire ahead_weights = (ahead_kind == TV_KIND_CONV) || (ahead_kind == TV_KIND_DWCONV) ||
+      (ahead_kind == TV_KIND_PWCONV);
   wire head_weights = !head_pool && !head_fc && !head_gru;
-  wire stream_first_eop = eop_fire && head_weights && (tile == {TV_TILE_W{1'b0}});
-  wire plain_first = src_fire && !head_weights && !head_started;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      loop_stream_done <= 1'b0;
-      loop_stream_err  <= 1'b0;
-    end else begin
-      loop_stream_done <= stream_first_eop || plain_first;
-      loop_stream_err  <= stream_first_eop && wdec_term_err;
-    end
-  end
+  tv_loop_report u_report (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .head_valid      (head_valid),
+      .ahead_valid     (ahead_valid),
+      .head_weights    (head_weights),
+      .ahead_weights   (ahead_weights),
+      .head_first_item (src_fire && !head_started),
+      .layer_done      (layer_done),
+      .check_valid     (wdec_check_valid),
+      .check_err       (wdec_check_err),
+      .loop_stream_done(loop_stream_done),
+      .loop_stream_err (loop_stream_err)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

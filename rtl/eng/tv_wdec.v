@@ -2,10 +2,11 @@
 // tv_loop queues one pass request ahead of the running one. Each pass streams
 // the layer's sparse weights from the bound slot, decodes up to two steps of
 // it per cycle into weight positions and sends one CSD term per cycle, closed
-// by an end-of-pass token. Weights of the input channels that the request's
-// mask marks dead are dropped before they become terms, and a later pass of a
-// layer with every channel dead is answered from the layer's first pass
-// without decoding. Fully connected layers take the INT4 dense path, and INT8
+// by an end-of-pass token. Decoded steps wait in a step queue, so the decoder
+// runs ahead of a pass whose mask is still late. Weights of the input channels
+// that the request's mask marks dead are dropped before they become terms, and
+// a later pass of a layer with every channel dead is answered from the layer's
+// first pass without decoding. Fully connected layers take the INT4 dense path, and INT8
 // fully connected and GRU gate passes the INT8 dense path.
 module tv_wdec (
     clk,
@@ -50,7 +51,9 @@ module tv_wdec (
     wdec_term_lane_shift,
     wdec_term_h,
     wdec_drop_valid,
-    wdec_drop_count
+    wdec_drop_count,
+    wdec_check_valid,
+    wdec_check_err
 );
 
   `include "tv_defs.vh"
@@ -99,6 +102,8 @@ module tv_wdec (
   output wire wdec_term_h;
   output reg wdec_drop_valid;
   output reg [TV_DROP_COUNT_W-1:0] wdec_drop_count;
+  output reg wdec_check_valid;
+  output reg wdec_check_err;
 
   // Queued pass
   reg next_valid;
@@ -179,13 +184,12 @@ module tv_wdec (
 
   assign wdec_pass_ready = !next_valid;
 
-  // A late mask belongs to the running pass while that one waits for its
-  // final mask, and otherwise to the queued pass. A waiting pass never
-  // restarts away, so the masks arrive in pass order. A mask that is not
+  // A late mask belongs to the oldest pass that owes one. Once decoding has
+  // started, that pass has its record in the drop stage. A mask that is not
   // final only clears bits of channels found live.
-  reg  cur_late;
-  wire mask_to_cur = loop_mask_valid && cur_late;
-  wire mask_to_next = loop_mask_valid && !cur_late;
+  wire record_late_any;
+  wire mask_to_records = loop_mask_valid && record_late_any;
+  wire mask_to_next = loop_mask_valid && !record_late_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,6 +251,7 @@ module tv_wdec (
 
   // Running pass
   reg cur_active;
+  reg cur_layer_first;
   reg cur_dense;
   reg cur_w8;
   reg [TV_CH_MAX-1:0] cur_dead;
@@ -255,7 +260,13 @@ module tv_wdec (
   reg [TV_CH_W-1:0] cur_in_ch;
   reg [TV_WDEC_GROUP_W-1:0] cur_group_last;
   wire sparse_end;
-  wire sparse_idle;
+  wire sparse_err;
+  wire decode_idle;
+  wire record_room;
+  wire record_empty;
+  wire queue_empty;
+  wire drop_busy;
+  wire sparse_idle = decode_idle && queue_empty && !drop_busy && record_empty;
   wire dense_done;
   wire dense8_done;
   wire out_idle;
@@ -265,41 +276,34 @@ module tv_wdec (
   wire cur_free = !cur_active || dense_done || dense8_done;
   wire quiet = sparse_idle && out_idle && cur_free;
 
-  // A sparse pass may restart in the cycle in which the previous pass's last
-  // step sits in the drop stage. That step still sees the old mask, because
-  // cur_dead only takes the new one at the end of the cycle.
-  assign restart = next_valid && head_ready && cur_free && !cur_late &&
+  // A sparse pass restarts once the previous pass has left the digit stages
+  // and the drop stage has a record free for it
+  assign restart = next_valid && head_ready && cur_free && (next_dense || record_room) &&
       (!(next_dense || cur_dense) || quiet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_active     <= 1'b0;
-      cur_dense      <= 1'b0;
-      cur_w8         <= 1'b0;
-      cur_dead       <= {TV_CH_MAX{1'b0}};
-      cur_first      <= {TV_CH_IDX_W{1'b0}};
-      cur_last       <= {TV_CH_IDX_W{1'b0}};
-      cur_in_ch      <= {TV_CH_W{1'b0}};
-      cur_group_last <= {TV_WDEC_GROUP_W{1'b0}};
-      cur_late       <= 1'b0;
+      cur_active      <= 1'b0;
+      cur_layer_first <= 1'b0;
+      cur_dense       <= 1'b0;
+      cur_w8          <= 1'b0;
+      cur_dead        <= {TV_CH_MAX{1'b0}};
+      cur_first       <= {TV_CH_IDX_W{1'b0}};
+      cur_last        <= {TV_CH_IDX_W{1'b0}};
+      cur_in_ch       <= {TV_CH_W{1'b0}};
+      cur_group_last  <= {TV_WDEC_GROUP_W{1'b0}};
     end else if (restart) begin
-      cur_active     <= 1'b1;
-      cur_dense      <= next_dense;
-      cur_w8         <= next_w8;
-      cur_dead       <= mask_to_next ? loop_mask_dead : next_dead;
-      cur_late       <= mask_to_next ? !loop_mask_final : next_late;
-      cur_first      <= next_first;
-      cur_last       <= next_last;
-      cur_in_ch      <= next_in_ch;
-      cur_group_last <= next_group_last;
-    end else begin
-      if (sparse_end || dense_done || dense8_done) begin
-        cur_active <= 1'b0;
-      end
-      if (mask_to_cur) begin
-        cur_dead <= loop_mask_dead;
-        cur_late <= !loop_mask_final;
-      end
+      cur_active      <= 1'b1;
+      cur_layer_first <= next_layer_first;
+      cur_dense       <= next_dense;
+      cur_w8          <= next_w8;
+      cur_dead        <= mask_to_next ? loop_mask_dead : next_dead;
+      cur_first       <= next_first;
+      cur_last        <= next_last;
+      cur_in_ch       <= next_in_ch;
+      cur_group_last  <= next_group_last;
+    end else if (sparse_end || dense_done || dense8_done) begin
+      cur_active <= 1'b0;
     end
   end
 
@@ -353,8 +357,16 @@ module tv_wdec (
       .dma_slot_rdata (dma_slot_rdata)
   );
 
-  // Sparse decoder
+  // Sparse decoder, step queue and drop stage
   wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
+  wire [TV_WDEC_SQ_LEVEL_W-1:0] queue_level;
+  wire step_valid;
+  wire [TV_WDEC_S_W-1:0] step_data;
+  wire head0_valid;
+  wire [TV_WDEC_S_W-1:0] head0_data;
+  wire head1_valid;
+  wire [TV_WDEC_S_W-1:0] head1_data;
+  wire [1:0] take;
   wire push0_valid;
   wire [TV_WDEC_E_W-1:0] push0_data;
   wire push1_valid;
@@ -373,13 +385,10 @@ module tv_wdec (
       .next_in_ch    (next_in_ch),
       .next_out_ch   (next_out_ch),
       .next_depthwise(next_depthwise),
-      .next_first    (next_layer_first),
-      .next_skip     (next_skip),
-      .dead          (cur_dead),
-      .late          (cur_late),
       .active        (cur_active && !cur_dense),
       .pass_end      (sparse_end),
-      .idle          (sparse_idle),
+      .pass_err      (sparse_err),
+      .idle          (decode_idle),
       .win_word0     (win_word0),
       .win_word1     (win_word1),
       .win_valid0    (win_valid0),
@@ -387,13 +396,54 @@ module tv_wdec (
       .win_last0     (win_last0),
       .win_last1     (win_last1),
       .win_pop       (sparse_pop),
-      .fifo_level    (fifo_level),
-      .push0_valid   (push0_valid),
-      .push0_data    (push0_data),
-      .push1_valid   (push1_valid),
-      .push1_data    (push1_data),
-      .drop_report   (sparse_report),
-      .drop_count    (sparse_dropped)
+      .queue_level   (queue_level),
+      .step_valid    (step_valid),
+      .step_data     (step_data)
+  );
+
+  tv_wdec_steps u_steps (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (step_valid),
+      .push_data  (step_data),
+      .take       (take),
+      .head0_valid(head0_valid),
+      .head0_data (head0_data),
+      .head1_valid(head1_valid),
+      .head1_data (head1_data),
+      .level      (queue_level)
+  );
+
+  assign queue_empty = queue_level == {TV_WDEC_SQ_LEVEL_W{1'b0}};
+
+  tv_wdec_drop u_drop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .record_push    (restart && !next_dense),
+      .record_dead    (mask_to_next ? loop_mask_dead : next_dead),
+      .record_late    (mask_to_next ? !loop_mask_final : next_late),
+      .record_out_ch  (next_out_ch),
+      .record_first   (next_layer_first),
+      .record_skip    (next_skip),
+      .record_room    (record_room),
+      .record_late_any(record_late_any),
+      .record_empty   (record_empty),
+      .mask_valid     (mask_to_records),
+      .mask_final     (loop_mask_final),
+      .mask_dead      (loop_mask_dead),
+      .head0_valid    (head0_valid),
+      .head0_data     (head0_data),
+      .head1_valid    (head1_valid),
+      .head1_data     (head1_data),
+      .take           (take),
+      .fifo_level     (fifo_level),
+      .push0_valid    (push0_valid),
+      .push0_data     (push0_data),
+      .push1_valid    (push1_valid),
+      .push1_data     (push1_data),
+      .busy           (drop_busy),
+      .report         (sparse_report),
+      .report_count   (sparse_dropped)
   );
 
   // Weight FIFO and digit sequencing
@@ -597,6 +647,18 @@ module tv_wdec (
       end else if (dense8_done) begin
         wdec_drop_count <= dense8_dropped;
       end
+    end
+  end
+
+  // Stream check of a layer, as soon as its first pass has left the digit
+  // stages. Every later pass fails at the same entry.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdec_check_valid <= 1'b0;
+      wdec_check_err   <= 1'b0;
+    end else begin
+      wdec_check_valid <= sparse_end && cur_layer_first;
+      wdec_check_err   <= sparse_end && cur_layer_first && sparse_err;
     end
   end
 

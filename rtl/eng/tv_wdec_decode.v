@@ -3,11 +3,9 @@
 // window. The position is kept as tap, input channel and output channel
 // digits, each stage carrying the positions of both steps, and the output
 // channel stage discards a second step behind a first one that ends the pass.
-// A last stage drops the weights of dead input channels and holds one live
-// weight back until the next one shows whether it closes its filter. While a
-// pass waits for its late mask, the whole decoder stands still as soon as a
-// weight of a channel that may still turn out dead, or the pass's end,
-// reaches that stage.
+// Each group that places a weight or ends the pass leaves the last stage as
+// one step for the step queue. The decoder never looks at the pass mask, and
+// it issues only while the queue has room for every group in flight.
 module tv_wdec_decode (
     clk,
     rst_n,
@@ -19,12 +17,9 @@ module tv_wdec_decode (
     next_in_ch,
     next_out_ch,
     next_depthwise,
-    next_first,
-    next_skip,
-    dead,
-    late,
     active,
     pass_end,
+    pass_err,
     idle,
     win_word0,
     win_word1,
@@ -33,13 +28,9 @@ module tv_wdec_decode (
     win_last0,
     win_last1,
     win_pop,
-    fifo_level,
-    push0_valid,
-    push0_data,
-    push1_valid,
-    push1_data,
-    drop_report,
-    drop_count
+    queue_level,
+    step_valid,
+    step_data
 );
 
   `include "tv_defs.vh"
@@ -55,12 +46,9 @@ module tv_wdec_decode (
   input wire [TV_CH_W-1:0] next_in_ch;
   input wire [TV_CH_W-1:0] next_out_ch;
   input wire next_depthwise;
-  input wire next_first;
-  input wire next_skip;
-  input wire [TV_CH_MAX-1:0] dead;
-  input wire late;
   input wire active;
   output wire pass_end;
+  output wire pass_err;
   output wire idle;
   input wire [TV_SLOT_WORD_W-1:0] win_word0;
   input wire [TV_SLOT_WORD_W-1:0] win_word1;
@@ -69,24 +57,17 @@ module tv_wdec_decode (
   input wire win_last0;
   input wire win_last1;
   output wire win_pop;
-  input wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
-  output wire push0_valid;
-  output wire [TV_WDEC_E_W-1:0] push0_data;
-  output wire push1_valid;
-  output wire [TV_WDEC_E_W-1:0] push1_data;
-  output wire drop_report;
-  output wire [TV_DROP_COUNT_W-1:0] drop_count;
+  input wire [TV_WDEC_SQ_LEVEL_W-1:0] queue_level;
+  output wire step_valid;
+  output wire [TV_WDEC_S_W-1:0] step_data;
 
   localparam integer TAP_MULT_W = TV_WDEC_MULTS * TV_WDEC_TAP_SUM_W;
   localparam integer IC_MULT_W = TV_WDEC_MULTS * TV_WDEC_IC_SUM_W;
-  localparam integer ROOM_ONE = TV_WDEC_TFIFO_DEPTH - 2;
-  localparam integer ROOM_PAIR = TV_WDEC_TFIFO_DEPTH - 3;
+  localparam integer QUEUE_ISSUE = TV_WDEC_SQ_SPACE - 5;
 
   // Pass geometry and multiple tables
   reg [TV_CH_W-1:0] out_ch;
   reg depthwise;
-  reg pass_first;
-  reg pass_skip;
   reg [TAP_MULT_W-1:0] tap_mults;
   reg [IC_MULT_W-1:0] ic_mults;
 
@@ -113,19 +94,15 @@ module tv_wdec_decode (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_ch     <= {TV_CH_W{1'b0}};
-      depthwise  <= 1'b0;
-      pass_first <= 1'b0;
-      pass_skip  <= 1'b0;
-      tap_mults  <= {TAP_MULT_W{1'b1}};
-      ic_mults   <= {IC_MULT_W{1'b1}};
+      out_ch    <= {TV_CH_W{1'b0}};
+      depthwise <= 1'b0;
+      tap_mults <= {TAP_MULT_W{1'b1}};
+      ic_mults  <= {IC_MULT_W{1'b1}};
     end else if (restart) begin
-      out_ch     <= next_out_ch;
-      depthwise  <= next_depthwise;
-      pass_first <= next_first;
-      pass_skip  <= next_skip;
-      tap_mults  <= next_tap_mults;
-      ic_mults   <= next_ic_mults;
+      out_ch    <= next_out_ch;
+      depthwise <= next_depthwise;
+      tap_mults <= next_tap_mults;
+      ic_mults  <= next_ic_mults;
     end
   end
 
@@ -215,7 +192,7 @@ module tv_wdec_decode (
   wire second_move = second_main_have && !second_main_eof;
   wire [1:0] second_used = 2'd1 + {1'b0, second_escape} + {1'b0, !second_main_eof & second_next_eof};
 
-  // Stage valids and credit count against the weight FIFO
+  // Stage valids
   reg tap_valid;
   reg tap_pair;
   reg ic_valid;
@@ -223,32 +200,15 @@ module tv_wdec_decode (
   reg oc_valid;
   reg oc_pair;
   reg hold_valid_step;
-  reg hold_pair;
-
-  // Stall on a weight whose mask bit may still fall. The test is made one
-  // stage ahead and kept in a flop, so the stall is a few gates from flops.
-  // The pass's end waits too, so that no token or report leaves before the
-  // final mask and tv_loop keeps the layer until it has sent that mask.
-  reg hold_unsure;
   reg hold_end;
-  wire stall = hold_valid_step && late && (hold_unsure || hold_end);
-  wire advance = !stall;
 
-  // Every step in flight may still push one entry, and the margin of one
-  // covers the held weight or a lone end-of-pass.
-  wire [3:0] steps_in_flight =
-      {3'b000, tap_valid} + {3'b000, tap_valid & tap_pair} +
-      {3'b000, ic_valid} + {3'b000, ic_valid & ic_pair} +
-      {3'b000, oc_valid} + {3'b000, oc_valid & oc_pair} +
-      {3'b000, hold_valid_step} + {3'b000, hold_valid_step & hold_pair};
-  wire [TV_WDEC_TFIFO_ADDR_W+1:0] credit_base =
-      {1'b0, fifo_level} + {{(TV_WDEC_TFIFO_ADDR_W - 2) {1'b0}}, steps_in_flight};
-  wire credit_ok = credit_base <= ROOM_ONE[TV_WDEC_TFIFO_ADDR_W+1:0];
-  wire credit_pair_ok = credit_base <= ROOM_PAIR[TV_WDEC_TFIFO_ADDR_W+1:0];
+  // Credit against the step queue. Each of the four stages holds at most one
+  // group, and each group becomes at most one queue entry.
+  wire credit_ok = queue_level <= QUEUE_ISSUE[TV_WDEC_SQ_LEVEL_W-1:0];
   wire entries_ok = exhausted || (win_valid0 && ((ptr < 5'd30) || win_valid1 || win_last0));
   wire pair_fits = win_valid1 || win_last0 || (ptr < 5'd28);
-  wire issue = active && !starved && entries_ok && credit_ok && advance;
-  wire pair = pair_fits && credit_pair_ok && !step_missing && !step_eof;
+  wire issue = active && !starved && entries_ok && credit_ok;
+  wire pair = pair_fits && !step_missing && !step_eof;
   wire group_missing = pair ? second_missing : step_missing;
   wire [2:0] group_used = {1'b0, step_used} + (pair ? {1'b0, second_used} : 3'd0);
   wire [TV_WDEC_PTR_W:0] ptr_sum = ptr0 + {3'd0, group_used};
@@ -325,7 +285,7 @@ module tv_wdec_decode (
       tap_eof      <= 1'b0;
       tap_missing1 <= 1'b0;
       tap_missing2 <= 1'b0;
-    end else if (advance) begin
+    end else begin
       tap_valid    <= issue && !pass_end;
       tap_pair     <= pair;
       tap_skip1    <= step_skip;
@@ -361,7 +321,7 @@ module tv_wdec_decode (
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (restart),
-      .valid    (tap_valid && advance),
+      .valid    (tap_valid),
       .eof      (tap_eof),
       .skip1    (tap_skip1),
       .escape1  (tap_escape1),
@@ -415,7 +375,7 @@ module tv_wdec_decode (
       ic_eof      <= 1'b0;
       ic_missing1 <= 1'b0;
       ic_missing2 <= 1'b0;
-    end else if (advance) begin
+    end else begin
       ic_valid    <= tap_valid && !pass_end;
       ic_pair     <= tap_pair;
       ic_tap1     <= tap_a1_digit;
@@ -453,7 +413,7 @@ module tv_wdec_decode (
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (restart),
-      .valid    (ic_valid && advance),
+      .valid    (ic_valid),
       .eof      (ic_eof),
       .skip1    (ic_skip1),
       .escape1  (ic_escape1),
@@ -512,7 +472,7 @@ module tv_wdec_decode (
       oc_eof      <= 1'b0;
       oc_missing1 <= 1'b0;
       oc_missing2 <= 1'b0;
-    end else if (advance) begin
+    end else begin
       oc_valid    <= ic_valid && !pass_end;
       oc_pair     <= ic_pair;
       oc_tap1     <= ic_tap1;
@@ -557,26 +517,22 @@ module tv_wdec_decode (
       (oc_weight2 && (oc_a2 >= oc_limit) && (oc_e2 < oc_limit));
   wire second_taken = oc_pair && !first_stop;
 
-  assign pass_end = oc_valid && advance && (first_stop || (second_taken && second_stop));
-  wire pass_err = oc_valid && (first_err || (second_taken && second_err));
+  assign pass_end = oc_valid && (first_stop || (second_taken && second_stop));
+  assign pass_err = oc_valid && (first_err || (second_taken && second_err));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oc_digit <= {TV_WDEC_OC_W{1'b0}};
     end else if (restart) begin
       oc_digit <= {TV_WDEC_OC_W{1'b0}};
-    end else if (oc_valid && advance) begin
+    end else if (oc_valid) begin
       oc_digit <= oc_next;
     end
   end
 
-  // Weights whose channel the mask may still drop
+  // Channel of the drop test, the filter's own for depthwise
   wire [TV_CH_IDX_W-1:0] oc_channel1 = depthwise ? oc_a1[TV_CH_IDX_W-1:0] : oc_ic1;
   wire [TV_CH_IDX_W-1:0] oc_channel2 = depthwise ? oc_a2[TV_CH_IDX_W-1:0] : oc_ic2;
-  wire oc_place1 = oc_weight && (oc_a1 < oc_limit);
-  wire oc_place2 = second_taken && oc_weight2 && (oc_a2 < oc_limit);
-  wire oc_unsure1 = oc_place1 && dead[oc_channel1];
-  wire oc_unsure2 = oc_place2 && dead[oc_channel2];
 
   // Decoded weights
   reg hold_weight1;
@@ -590,12 +546,10 @@ module tv_wdec_decode (
   reg [TV_CH_IDX_W-1:0] hold_ic2;
   reg [TV_TAPS_W-1:0] hold_tap1;
   reg [TV_TAPS_W-1:0] hold_tap2;
-  reg [TV_CH_W-1:0] hold_out_ch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_step <= 1'b0;
-      hold_pair       <= 1'b0;
       hold_weight1    <= 1'b0;
       hold_weight2    <= 1'b0;
       hold_end        <= 1'b0;
@@ -608,11 +562,8 @@ module tv_wdec_decode (
       hold_ic2        <= {TV_CH_IDX_W{1'b0}};
       hold_tap1       <= {TV_TAPS_W{1'b0}};
       hold_tap2       <= {TV_TAPS_W{1'b0}};
-      hold_out_ch     <= {TV_CH_W{1'b0}};
-      hold_unsure     <= 1'b0;
-    end else if (advance) begin
+    end else begin
       hold_valid_step <= oc_valid;
-      hold_pair       <= oc_valid && oc_pair;
       hold_weight1    <= oc_valid && oc_weight && (oc_a1 < oc_limit);
       hold_weight2    <= oc_valid && second_taken && oc_weight2 && (oc_a2 < oc_limit);
       hold_end        <= pass_end;
@@ -625,43 +576,27 @@ module tv_wdec_decode (
       hold_ic2        <= oc_channel2;
       hold_tap1       <= oc_tap1;
       hold_tap2       <= oc_tap2;
-      hold_out_ch     <= out_ch;
-      hold_unsure     <= oc_valid && late && (oc_unsure1 || oc_unsure2);
     end
   end
 
-  // Drop stage and held weight
-  wire drop_busy;
+  // Step for the queue. A group that neither places a weight nor ends the
+  // pass leaves nothing.
+  assign step_valid = hold_valid_step && (hold_weight1 || hold_weight2 || hold_end);
+  assign step_data = {
+    hold_tap2,
+    hold_tap1,
+    hold_ic2,
+    hold_ic1,
+    hold_oc2,
+    hold_oc1,
+    hold_value2,
+    hold_value1,
+    hold_err,
+    hold_end,
+    hold_weight2,
+    hold_weight1
+  };
 
-  tv_wdec_drop u_drop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dead           (dead),
-      .pass_first     (pass_first),
-      .pass_skip      (pass_skip),
-      .hold_valid_step(hold_valid_step && advance),
-      .hold_weight1   (hold_weight1),
-      .hold_weight2   (hold_weight2),
-      .hold_end       (hold_end),
-      .hold_err       (hold_err),
-      .hold_value1    (hold_value1),
-      .hold_value2    (hold_value2),
-      .hold_oc1       (hold_oc1),
-      .hold_oc2       (hold_oc2),
-      .hold_ic1       (hold_ic1),
-      .hold_ic2       (hold_ic2),
-      .hold_tap1      (hold_tap1),
-      .hold_tap2      (hold_tap2),
-      .hold_out_ch    (hold_out_ch),
-      .push0_valid    (push0_valid),
-      .push0_data     (push0_data),
-      .push1_valid    (push1_valid),
-      .push1_data     (push1_data),
-      .busy           (drop_busy),
-      .report         (drop_report),
-      .report_count   (drop_count)
-  );
-
-  assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step && !drop_busy;
+  assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step;
 
 endmodule

@@ -13,6 +13,36 @@ localparam integer TV_WDEC_EPOCH_W = 2;
 localparam integer TV_WDEC_TFIFO_DEPTH = 16;
 localparam integer TV_WDEC_TFIFO_ADDR_W = 4;
 
+// Step queue between the digit stages and the drop stage: a window of
+// flops in front of two RAM banks, which hold the even and the odd entries.
+// The decoder counts its credit against the banks alone, so they can never
+// overflow however the steps split between them and the window.
+localparam integer TV_WDEC_SQ_WINDOW = 8;
+localparam integer TV_WDEC_SQ_WINDOW_W = 3;
+localparam integer TV_WDEC_SQ_BANK_DEPTH = 128;
+localparam integer TV_WDEC_SQ_BANK_ADDR_W = 7;
+localparam integer TV_WDEC_SQ_LEVEL_W = 9;
+localparam integer TV_WDEC_SQ_SPACE = 2 * TV_WDEC_SQ_BANK_DEPTH;
+
+// Step queue entry fields: the one or two weights that a step or a pair
+// places, and the pass end
+localparam integer TV_WDEC_S_WEIGHT1 = 0;
+localparam integer TV_WDEC_S_WEIGHT2 = 1;
+localparam integer TV_WDEC_S_END = 2;
+localparam integer TV_WDEC_S_ERR = 3;
+localparam integer TV_WDEC_S_VALUE1 = 4;
+localparam integer TV_WDEC_S_VALUE2 = 8;
+localparam integer TV_WDEC_S_OC1 = 12;
+localparam integer TV_WDEC_S_OC2 = 20;
+localparam integer TV_WDEC_S_IC1 = 28;
+localparam integer TV_WDEC_S_IC2 = 36;
+localparam integer TV_WDEC_S_TAP1 = 44;
+localparam integer TV_WDEC_S_TAP2 = 49;
+localparam integer TV_WDEC_S_W = 54;
+
+// Pass records of the drop stage
+localparam integer TV_WDEC_RECORDS = 2;
+
 // Stream entries
 localparam integer TV_WDEC_ENTRY_W = 8;
 localparam integer TV_WDEC_ENTRIES = 32;

@@ -254,7 +254,11 @@ module tv_top (
   wire [                    TV_LANES-1:0] wdec_term_lane_nz;
   wire [                    TV_LANES-1:0] wdec_term_lane_neg;
   wire [    TV_LANES*TV_LANE_SHIFT_W-1:0] wdec_term_lane_shift;
-  wire                                    wdec_term_err;
+  // The stream check reaches tv_loop on a port of its own, ahead of the
+  // end-of-pass token that carries the same flag
+  wire                                    unused_wdec_term_err;
+  wire                                    wdec_check_valid;
+  wire                                    wdec_check_err;
   wire                                    wdec_term_h;
   wire                                    wdec_drop_valid;
   wire [             TV_DROP_COUNT_W-1:0] wdec_drop_count;
@@ -714,7 +718,8 @@ module tv_top (
       .wdec_term_lane_neg        (wdec_term_lane_neg),
       .wdec_term_lane_shift      (wdec_term_lane_shift),
       .wdec_term_h               (wdec_term_h),
-      .wdec_term_err             (wdec_term_err),
+      .wdec_check_valid          (wdec_check_valid),
+      .wdec_check_err            (wdec_check_err),
       .col_stall                 (col_stall),
       .loop_rd_valid             (loop_rd_valid),
       .act_rd_ready              (act_rd_ready),
@@ -767,7 +772,9 @@ module tv_top (
       .wdec_term_lane_neg  (wdec_term_lane_neg),
       .wdec_term_lane_shift(wdec_term_lane_shift),
       .wdec_term_h         (wdec_term_h),
-      .wdec_term_err       (wdec_term_err),
+      .wdec_term_err       (unused_wdec_term_err),
+      .wdec_check_valid    (wdec_check_valid),
+      .wdec_check_err      (wdec_check_err),
       .wdec_drop_valid     (wdec_drop_valid),
       .wdec_drop_count     (wdec_drop_count)
   );

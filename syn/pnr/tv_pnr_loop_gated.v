@@ -78,7 +78,8 @@ module tv_pnr_loop_gated (
     wdec_term_valid,
     loop_term_ready,
     wdec_term_eop,
-    wdec_term_err,
+    wdec_check_valid,
+    wdec_check_err,
     wdec_term_neg,
     wdec_term_shift,
     wdec_term_first,
@@ -179,7 +180,8 @@ module tv_pnr_loop_gated (
   input wire wdec_term_valid;
   output wire loop_term_ready;
   input wire wdec_term_eop;
-  input wire wdec_term_err;
+  input wire wdec_check_valid;
+  input wire wdec_check_err;
   input wire wdec_term_neg;
   input wire [TV_DIGIT_SHIFT_W-1:0] wdec_term_shift;
   input wire wdec_term_first;
@@ -407,7 +409,8 @@ module tv_pnr_loop_gated (
       .wdec_term_valid           (wdec_term_valid),
       .loop_term_ready           (loop_term_ready),
       .wdec_term_eop             (wdec_term_eop),
-      .wdec_term_err             (wdec_term_err),
+      .wdec_check_valid          (wdec_check_valid),
+      .wdec_check_err            (wdec_check_err),
       .wdec_term_neg             (wdec_term_neg),
       .wdec_term_shift           (wdec_term_shift),
       .wdec_term_first           (wdec_term_first),
