@@ -18,7 +18,7 @@ PNR_SPLIT := tv_det_softmax tv_det_smooth tv_det_fifo \
 	tv_mel_power tv_mel_acc tv_mel_weigh tv_mel_band tv_mel_ring \
 	tv_post_requant4 tv_post_param tv_post_gate tv_post_pack \
 	tv_sched_copy tv_sched_desc \
-	tv_wdec_decode tv_wdec_dense8
+	tv_wdec_decode tv_wdec_dense8 tv_wdec_steps
 TV_UNITS ?= $(PNR_WHOLE) $(PNR_SPLIT) $(PNR_HARNESS) $(PNR_GLUE)
 
 # Instance parameters of the split tv_fft, as set in tv_fft
@@ -76,6 +76,9 @@ PNR_VARS_tv_dma += HOLD_SLACK_MARGIN=40
 # the 512-bit read port
 PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
 # The two split buffers face each other across one channel
+# The two 8.36 x 33.6 um banks of the weight decoder's step queue face each
+# other across one channel
+PNR_VARS_tv_wdec_steps := $(call pnr_macro_vars,1,80,80)
 PNR_VARS_tv_fft_split := $(call pnr_macro_vars,1,111,128)
 # Sixteen activation macros in four pairs of columns of two, which leaves
 # long top and bottom edges for about 1,650 IO pins
@@ -179,8 +182,8 @@ PNR_GLUE_tv_sched := tv_sched_copy tv_sched_desc
 # The run-length decoder with its digit stages is half of tv_wdec, which is
 # past the whole-unit limit with two decode steps per cycle. The INT8 dense
 # walk with its CSD recoders has a run of its own too, which keeps the glue
-# under that limit.
-PNR_GLUE_tv_wdec := tv_wdec_decode tv_wdec_dense8
+# under that limit, and so has the step queue with its two RAM banks.
+PNR_GLUE_tv_wdec := tv_wdec_decode tv_wdec_dense8 tv_wdec_steps
 # The children's pins are far more than the glue's cells need room for, and
 # these runs set a core use at which IO placement finds slots for them.
 # The glue of tv_post has 4,731 ports, for which IO placement needs a die
