@@ -1151,6 +1151,25 @@ not the last, pointwise layers included, and sets their ``MULT`` to 0 once
 the network has been calibrated without them. Every other channel keeps the
 parameters of the live network, so a depthwise channel behind a dead input
 gives its bias alone, and where that bias is negative it is dead as well.
+The ``stream_exact50`` images need a network in which exactly half of every
+hidden layer is dead in the run. With ``--dead-follow`` the packer draws the
+dead channels of layer 0 and of each pointwise layer, and gives each
+depthwise layer exactly the dead channels of its input. All of them get
+``MULT`` = 0 as soon as their layer is calibrated, so every later layer is
+calibrated on its input with the dead channels at 0. A live ReLU or ReLU6
+channel that would be above 0 on fewer than 25% of its calibration sums gets
+the bias that puts it above 0 on the largest 25%. ``--depthwise-top P`` sets
+the bias of every live depthwise channel so that acc + ``BIAS`` is above 0
+only on the largest P% of its calibration sums. A channel whose largest sum
+is shared by more sums than that keeps all of them, because it would be dead
+otherwise. The synthetic maps look nothing like the features of the
+testbench's PCM, which sit near -80 except in the band of the 440 Hz tone, so
+on them a calibrated channel often stays 0 in the run.
+``--noise-calibration N`` therefore calibrates on the first N frames of the
+default PCM with ``+steady``, computed by the float front end with the
+testbench's settings. The run uses ``+steady`` as well, so it hears the same
+samples, and the block's features come within 1 LSB of those frames.
+
 ``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
 ``build.sh`` runs it beside the image list. It also sets ``RING_BITMAP`` and
@@ -1174,6 +1193,13 @@ and raises the biases of the cost images.
      - reference streaming network, seeds 61 to 66, 50%, ``WARMUP`` 0
      - 32 outputs of every CONV, DW and PW layer by ``MULT`` = 0 (dead seeds
        161 to 166), and 2 to 11 more per DW layer through their bias
+   * - ``stream_exact50_71`` to ``stream_exact50_76``
+     - reference streaming network, seeds 71 to 76, 50%, ``WARMUP`` 0,
+       calibrated on the first 26 frames of the default PCM
+     - exactly 32 outputs of every CONV, DW and PW layer by ``MULT`` = 0 (dead
+       seeds 171 to 176), the DW ones where their input is dead. Live DW
+       outputs are above 0 on the top 3% of their sums in 71 to 73, on the
+       top 10% in 74 and 75, and as calibrated in 76
    * - ``random_dead_141`` to ``random_dead_144``
      - random networks
      - 15%, 40%, 65% and 90% of each hidden ReLU layer
@@ -1280,7 +1306,13 @@ to decision, the same count that ``PERF_HOP_CYCLES`` is read against in the
 hops of ``+perf``. The live terms and decode cycles come from the C model's
 table, which ``+cycles`` prints after every hop, and the register reads from
 the trace. By stream hop 20 every ring of the reference streaming network
-holds only steps of the stream.
+holds only steps of the stream. With ``--dead-fraction F``, ``hops`` also
+reads from the trace the step that each convolution layer writes into the
+ring of the next layer, in every hop of the run. Exactly round(F x
+``OUT_CH``) outputs of each layer from layer 0 to the last pointwise layer
+must be 0 in every step, no other output may be, and each depthwise layer
+must be 0 on exactly the channels of its input. A layer that writes no step
+fails the check.
 
 Targets
 ~~~~~~~
@@ -1367,6 +1399,11 @@ Targets
      - ``hops``: stream hops 20, 22 and 24, which run every layer, each held
        to the hop figure below, with ``PERF_COL_BUSY`` equal to its live
        terms and ``PERF_DROPPED`` to the model's count
+   * - ``test-top-zero-stream-exact50-71`` to ``-76``
+     - ``stream_exact50_71`` to ``stream_exact50_76``, 26 measured hops each
+       with ``+steady``
+     - ``hops --dead-fraction 0.5``: the hop figure as for the ``dead50``
+       tests, and exactly half of every hidden layer 0 over the run
    * - ``test-top-zero-stream-two``
      - ``stream_ref_dead25`` as model 0 and ``stream_ref_dead50`` as model
        1, six hops
@@ -1440,7 +1477,8 @@ and hold only the figures that ``perf`` is given.
    * - Frame-ready to decision, 25% and 50% dead
      - at most 1.15 x max(live terms, decode cycles)
      - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
-       ``-stream-perf-ref50``, ``-stream-dead50-61`` to ``-66``
+       ``-stream-perf-ref50``, ``-stream-dead50-61`` to ``-66``,
+       ``-stream-exact50-71`` to ``-76``
    * - Column busy on live terms, CONV and PWCONV, 25% dead
      - at least 92%
      - ``test-top-zero-perf-ref25``, ``-stream-perf-ref25``

@@ -13,6 +13,8 @@ from decimal import Decimal, localcontext
 
 import numpy as np
 
+import fe_reference
+
 MAGIC = 0x4B575654
 MAX_CLASSES = 16
 BANDS, FRAMES = 40, 64
@@ -70,6 +72,8 @@ class Layer:
     stream_error: bool = False
     dead: np.ndarray = None  # output channels held at 0 by their bias
     dead_mult: bool = False  # by MULT = 0 instead, set after calibration
+    dead_early: bool = False  # MULT = 0 set before the next layer is calibrated
+    top_percent: float = None  # live DWCONV outputs positive on the top sums only
     w_offset: int = 0
     w_bytes: int = 0
     p_offset: int = 0
@@ -688,13 +692,42 @@ def stream_warmup(model, limit=65535):
     return limit
 
 
-def stream_finish(model, rng):
+def stream_finish(model, rng, noise_frames=0):
     """Rings, footprint and warm-up of a streaming network, then its scales."""
     model.stream, model.lx0 = 1, 0
     allocate_rings(model)
     model.warmup = stream_warmup(model)
+    if noise_frames:
+        return calibrate(model, rng, [noise_features(noise_frames).T])
     # one long stream, so that decimated layers and TPOOL see enough steps
     return calibrate(model, rng, [np.concatenate(calibration_maps(rng), axis=1)])
+
+
+def steady_noise(n, seed=1):
+    """The testbench's noise of +steady for sample n, 0 to 4,000."""
+    mask = 0xFFFFFFFF
+    x = (n * 0x9E3779B1 & mask) ^ (seed * 0x85EBCA6B & mask)
+    x ^= x >> 16
+    x = x * 0x7FEB352D & mask
+    x ^= x >> 15
+    return x % 4001
+
+
+def noise_features(frames):
+    """Channel 0 features of the first frames after reset of the testbench's default PCM with
+    +steady (a 440 Hz tone of amplitude 8,000 and noise of +-2,000), through the float front end
+    with the testbench's settings: six bins per band, floor 2^20, LOG_OFFSET 30, 8 codes per
+    log2 unit and pre-emphasis 31,785."""
+    n = np.arange(frames * fe_reference.HOP, dtype=np.uint64)
+    noise = steady_noise(n).astype(np.float64) - 2000
+    tone = np.round(8000 * np.sin(2 * np.pi * 440 * n.astype(np.float64) / 16000) + noise)
+    pcm = np.stack([tone, np.zeros(n.size)]).astype(np.int64)
+    table = np.array([0x8000 << 16 | band << 9 | (6 * band + k + 1)
+                      for band in range(BANDS) for k in range(6)])
+    settings = dict(mel_ctrl=30 << 24 | 240, mel_scale=15 << 16 | 1, mel_floor=1 << 20,
+                    preemph_en=1, preemph_coef=31785)
+    features = fe_reference.features(pcm, settings, table)[:, 0]
+    return np.clip(np.round(features), -128, 127).astype(np.int64)
 
 
 def buffer_use(model):
@@ -911,6 +944,12 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         bias[empty] = rng.integers(50, 400, int(empty.sum())) * rng.choice([-1, 1], int(empty.sum()))
         if not signed:
             bias[empty] = np.abs(bias[empty])
+        kept = empty | np.isin(np.arange(layer.out_ch), chosen)
+        if layer.top_percent is not None:
+            bias = top_bias(stacked, bias, kept, layer.top_percent)
+        elif layer.dead_early and not signed:
+            share = 100 * np.mean(stacked + bias[:, None] > 0, axis=1)
+            bias = top_bias(stacked, bias, kept | (share >= LIVE_SHARE), LIVE_SHARE)
         # A pooling layer passes a dead channel on as 0, not as a bias-only constant, so that
         # an FC behind it sees zero inputs.
         if not layer.weighted:
@@ -934,6 +973,8 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         for c in range(layer.out_ch):
             layer.mult[c], layer.shift[c] = split_multiplier(goal / peak[c])
         hold_dead(layer)
+        if layer.dead_early:
+            layer.mult[chosen] = 0
         xs = [requant(a, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
               for a in accs]
 
@@ -943,6 +984,24 @@ def calibrate(model, rng, maps, target=110, logit_target=60):
         if layer.dead_mult:
             layer.mult[layer.dead] = 0
     return model
+
+
+# Share of its calibration sums on which a live channel of a --dead-follow network is above 0
+LIVE_SHARE = 25.0
+
+
+def top_bias(stacked, bias, kept, percent):
+    """Bias that leaves acc + BIAS above 0 only on the largest `percent` % of each channel's
+    calibration sums, leaving the channels in `kept` alone. Sums tied with the largest one
+    left out stay at 0 or below, so the share is at most `percent`, except that the largest
+    sum always stays above 0 to keep the channel alive."""
+    bias = bias.copy()
+    count = stacked.shape[1]
+    top = min(count - 1, max(1, int(round(percent / 100 * count))))
+    for c in np.flatnonzero(~kept):
+        ordered = np.sort(stacked[c])
+        bias[c] = -min(ordered[count - top - 1], ordered[-1] - 1)
+    return bias
 
 
 GATE_PEAK = 3.0
@@ -1013,10 +1072,13 @@ def gate_saturation(layer, x):
 
 
 def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False,
-                  dead_fraction=0.0, dead_seed=1, dead_mult=False):
+                  dead_fraction=0.0, dead_seed=1, dead_mult=False, dead_follow=False,
+                  depthwise_top=None):
     # The dead channels come from their own generator, so that the weights stay those of the
     # network without them.
-    if dead_fraction:
+    if dead_fraction and dead_follow:
+        follow_dead(layers, dead_fraction, dead_seed)
+    elif dead_fraction:
         pick = np.random.default_rng(dead_seed)
         for layer in layers[:-1]:
             if (layer.kind in (CONV, DWCONV, PWCONV) if dead_mult else
@@ -1024,6 +1086,10 @@ def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False
                 count = int(round(dead_fraction * layer.out_ch))
                 layer.dead = np.sort(pick.choice(layer.out_ch, count, replace=False))
                 layer.dead_mult = dead_mult
+    if depthwise_top is not None:
+        for layer in layers:
+            if layer.kind == DWCONV:
+                layer.top_percent = depthwise_top
     for layer in layers:
         if not layer.weighted:
             continue
@@ -1043,6 +1109,25 @@ def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False
             if not layer.weights[-1].any():
                 layer.weights[-1, 0] = 1
             layer.tail_escape = True
+
+
+def follow_dead(layers, fraction, seed):
+    """Dead channels by MULT = 0 in every hidden convolution layer. CONV and PWCONV layers
+    draw theirs, and a DWCONV layer takes exactly the dead channels of its input, since a
+    filter that reads a dead channel can only give its bias."""
+    pick = np.random.default_rng(seed)
+    dead = np.zeros(0, dtype=np.int64)
+    last = max(i for i, layer in enumerate(layers) if layer.kind in SKIPPING_KINDS)
+    for layer in layers[:last + 1]:
+        if layer.kind == DWCONV:
+            dead = np.array(dead, dtype=np.int64)
+        elif layer.kind in (CONV, PWCONV):
+            count = int(round(fraction * layer.out_ch))
+            dead = np.sort(pick.choice(layer.out_ch, count, replace=False))
+        else:
+            raise ValueError("--dead-follow needs a network of convolutions up to its last "
+                             "pointwise layer")
+        layer.dead, layer.dead_mult, layer.dead_early = dead, True, True
 
 
 def conv_layer(kind, rng, sparsity, in_ch, out_ch, k=3, stride=0, clamp=CLAMP_RELU, relu6_max=0):
@@ -1364,10 +1449,10 @@ def stream_head(rng, sparsity, channels, classes, n, hidden=None):
     return layers
 
 
-def stream_model(layers, rng, classes, ly0, **options):
+def stream_model(layers, rng, classes, ly0, noise_frames=0, **options):
     apply_options(layers, rng, **options)
     model = Model(layers=layers, n_classes=classes, ly0=ly0, lx0=0, stream=1)
-    return stream_finish(model, rng)
+    return stream_finish(model, rng, noise_frames)
 
 
 def stream_ref_model(seed=1, sparsity=0.5, classes=None, tpool_n=32, **options):
@@ -2592,6 +2677,32 @@ def selftest():
     check(plain == pack(reference_model(seed=3, dead_fraction=0.0, dead_seed=9)),
           "a dead fraction of 0 changes the image")
 
+    # Dead channels that follow their input: exactly half of every hidden layer is 0 on the
+    # calibration frames, each depthwise layer where its input is, and nowhere else
+    frames = noise_features(26)
+    for top in (3.0, None):
+        model = parse(pack(stream_ref_model(seed=3, dead_fraction=0.5, dead_seed=9,
+                                            dead_follow=True, depthwise_top=top,
+                                            noise_frames=26)))
+        x, previous = frames.T.reshape(1, BANDS, -1), None
+        for index, layer in enumerate(model.layers[:11]):
+            acc = stream_layer_acc(layer, x)
+            x = requant(acc, layer.bias, layer.mult, layer.shift, layer.clamp, layer.relu6_max)
+            zero = {c for c in range(layer.out_ch) if not x[c].any()}
+            label = f"--dead-follow, top {top}, layer {index}"
+            check(len(zero) == 32, f"{label}: {len(zero)} channels 0 everywhere")
+            if layer.kind == DWCONV:
+                check(zero == previous, f"{label}: dead channels differ from the input")
+            if layer.kind == DWCONV and top:
+                # only a largest sum shared by more than the share may exceed it
+                sums = acc.reshape(layer.out_ch, -1)
+                most = max(1, int(round(top / 100 * sums.shape[1])))
+                for c in set(range(layer.out_ch)) - zero:
+                    above = int(np.count_nonzero(sums[c] + layer.bias[c] > 0))
+                    ties = int(np.count_nonzero(sums[c] == sums[c].max()))
+                    check(above <= max(most, ties), f"{label} channel {c}: {above} sums above 0")
+            previous = zero
+
     # gate tables against double precision, and the worked example of the gate stage
     ts, tt = gate_tables()
     check(list(ts[[0, 64, 328, 329]]) == [128, 187, 254, 255] and list(ts).index(255) == 329,
@@ -2809,8 +2920,20 @@ def build_image(args):
         options.update(dead_fraction=args.dead_fraction, dead_seed=args.dead_seed)
         if args.dead_mult:
             options["dead_mult"] = True
-    elif args.dead_mult:
-        raise ValueError("--dead-mult needs --dead-fraction")
+        if args.dead_follow:
+            if args.dead_mult:
+                raise ValueError("--dead-follow and --dead-mult exclude each other")
+            options["dead_follow"] = True
+    elif args.dead_mult or args.dead_follow:
+        raise ValueError("--dead-mult and --dead-follow need --dead-fraction")
+    if args.depthwise_top is not None:
+        if not 0 < args.depthwise_top < 100:
+            raise ValueError("--depthwise-top lies between 0 and 100")
+        options["depthwise_top"] = args.depthwise_top
+    if args.noise_calibration is not None:
+        if not args.model.startswith("stream_") or args.noise_calibration < 1:
+            raise ValueError("--noise-calibration needs a streaming network and one frame")
+        options["noise_frames"] = args.noise_calibration
     if args.classes is not None:
         options["classes"] = args.classes
     if args.bad == "capacity":
@@ -2933,6 +3056,17 @@ def main():
                        help="with --dead-fraction, take the dead channels from every convolution"
                        " layer that is not the network's last, whatever its clamp, and give them"
                        " MULT = 0 in the network calibrated without them")
+    build.add_argument("--dead-follow", action="store_true",
+                       help="with --dead-fraction, give MULT = 0 to the chosen channels of every"
+                       " CONV and PWCONV layer up to the last pointwise layer and to exactly the"
+                       " channels of each DWCONV layer whose input is dead, calibrating each"
+                       " layer on its input with those channels at 0")
+    build.add_argument("--depthwise-top", type=float, metavar="P",
+                       help="bias of each live DWCONV channel such that acc + BIAS is above 0"
+                       " only on the largest P%% of its calibration sums")
+    build.add_argument("--noise-calibration", type=int, metavar="N",
+                       help="calibrate a streaming network on the first N frames of the"
+                       " testbench's default PCM with +steady instead of the synthetic maps")
     build.add_argument("--gru-i", type=gru_inputs, metavar="N",
                        help="GRU inputs of gru_shape, 1 to 256, or max for the most that fit")
     build.add_argument("--gru-h", type=int, metavar="N", help="GRU hidden units of gru_shape")

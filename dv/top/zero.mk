@@ -5,6 +5,7 @@ ZERO_ONOFF := ref stream-ref random-142 stream-random-241
 ZERO_RANDOM := 141 142 143 144
 ZERO_STREAM_RANDOM := 241 242 243
 ZERO_STREAM_DEAD50 := 61 62 63 64 65 66
+ZERO_STREAM_EXACT50 := 71 72 73 74 75 76
 
 TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top-zero-fc-stream \
 	test-top-zero-fc-first test-top-zero-fc-last test-top-zero-dw-pw test-top-zero-silence \
@@ -13,6 +14,7 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	$(ZERO_STREAM_RANDOM:%=test-top-zero-stream-random-%) test-top-zero-cost \
 	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
 	test-top-zero-stream-perf-ref50 $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) \
+	$(ZERO_STREAM_EXACT50:%=test-top-zero-stream-exact50-%) \
 	test-top-zero-stream-two test-top-zero-stream-plain \
 	test-top-zero-bands-ref50 test-top-zero-bands-ref80 test-top-zero-dw-half \
 	test-top-zero-stream-bands test-top-zero-stream-silence test-top-zero-stream-bad-bands
@@ -103,6 +105,12 @@ test-top-zero-stream-perf-ref50:
 $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%): test-top-zero-stream-dead50-%:
 	@$(RUN_TEST) top_zero_stream_dead50_$* bash dv/top/zero_hops.sh stream_dead50_$* \
 		"--first 20 --hops 3" +hops=23 +on=0
+
+# The same with exactly half of every hidden layer dead in the run, each depthwise layer dead
+# where its input is, and the live depthwise outputs 0 in most steps
+$(ZERO_STREAM_EXACT50:%=test-top-zero-stream-exact50-%): test-top-zero-stream-exact50-%:
+	@$(RUN_TEST) top_zero_stream_exact50_$* bash dv/top/zero_hops.sh stream_exact50_$* \
+		"--first 20 --hops 3 --dead-fraction 0.5" +hops=23 +on=0 +steady
 
 # Streaming masks: two dead-channel networks side by side, and the same network without
 # bitmaps, whose convolutions must run every weight

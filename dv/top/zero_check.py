@@ -26,7 +26,7 @@ def read_trace(path):
                 continue
             if fields[0] == "hop" and fields[2] == "start":
                 hops.append({"hop": int(fields[1]), "skip": int(fields[4]), "copy": [],
-                             "copy_at": {}, "writes": []})
+                             "copy_at": {}, "writes": [], "write_at": []})
             elif fields[0] == "hop" and fields[2] == "end":
                 values = dict(zip(fields[3::2], fields[4::2]))
                 hops[-1].update({key: int(values[key]) for key in
@@ -37,7 +37,9 @@ def read_trace(path):
                 hops[-1]["copy"].append(word)
                 hops[-1]["copy_at"].setdefault(int(fields[1]), word)
             elif fields[0] == "write":
-                hops[-1]["writes"].append(bytes.fromhex(fields[3])[::-1])
+                word = bytes.fromhex(fields[3])[::-1]
+                hops[-1]["writes"].append(word)
+                hops[-1]["write_at"].append((int(fields[1]), int(fields[2]), word))
             elif fields[0] == "bind":
                 binds.append((int(fields[1]), int(fields[3])))
     return hops, binds
@@ -434,6 +436,67 @@ def read_registers(path):
     return registers
 
 
+def output_steps(model, hop):
+    """Output steps that the hidden convolution layers of model 0 wrote in one hop, by layer,
+    as arrays [channel, line, row]. Layer i writes into the input ring of layer i + 1."""
+    rows = tp.BANDS >> model.ly0
+    steps, ly = {}, model.ly0
+    for index, layer in enumerate(model.layers[:-1]):
+        if layer.kind in tp.VECTOR_KINDS:
+            break
+        ly -= layer.sy2
+        ring = model.layers[index + 1]
+        words = tp.step_words(model, ly, layer.out_ch, False)
+        data = {}
+        for buf, word, value in hop["write_at"]:
+            offset = word - ring.ring_base
+            if buf == ring.ring_buf and 0 <= offset < ring.ring_depth * ring.ring_words and \
+                    offset % ring.ring_words < words:
+                data[offset % ring.ring_words] = value
+        if not data:
+            continue
+        if len(data) != words:
+            raise SystemExit(f"FAIL zero_check: hop {hop['hop']} layer {index} wrote {len(data)} "
+                             f"of the {words} words of its step")
+        flat = np.frombuffer(b"".join(data[k] for k in range(words)), dtype=np.int8)
+        lines = flat[:(1 << ly) * layer.out_ch * rows].reshape(1 << ly, layer.out_ch, rows)
+        steps[index] = lines.transpose(1, 0, 2)
+    return steps
+
+
+def check_dead_channels(model, hops, fraction):
+    """Exactly round(fraction x OUT_CH) outputs of every hidden layer, from layer 0 to the last
+    pointwise layer, are 0 in every step that the layer wrote in the run, and no other output
+    is. Each depthwise layer must be 0 on exactly the channels of its input."""
+    hidden = max(i for i, layer in enumerate(model.layers) if layer.kind in SPARSE) + 1
+    written = {index: [] for index in range(hidden)}
+    for hop in hops:
+        for index, step in output_steps(model, hop).items():
+            if index < hidden:
+                written[index].append(step)
+    failures, previous = [], None
+    for index in range(hidden):
+        layer = model.layers[index]
+        name = f"layer {index} {tp.KIND_NAMES[layer.kind]}"
+        if not written[index]:
+            failures.append(f"{name} wrote no step")
+            previous = None
+            continue
+        steps = np.stack(written[index])
+        zero = {c for c in range(layer.out_ch) if not steps[:, c].any()}
+        per_step = np.mean([(~step.reshape(layer.out_ch, -1).any(axis=1)).sum() for step in steps])
+        want = int(round(fraction * layer.out_ch))
+        print(f"{name}: {len(zero)} of {layer.out_ch} outputs 0 in all {len(steps)} steps, "
+              f"{per_step:.1f} 0 on average in a step")
+        if len(zero) != want:
+            failures.append(f"{name}: {len(zero)} outputs 0 in every step, want {want}")
+        if layer.kind == tp.DWCONV and previous is not None and zero != previous:
+            failures.append(f"{name}: outputs {sorted(zero ^ previous)} differ in deadness from "
+                            "the input")
+        previous = zero
+    return failures
+
+
 def check_hops(args):
     """Frame-ready to decision against max(live terms, decode cycles) in every hop of model
     0's stream that runs all its layers, from stream hop `first` on."""
@@ -495,6 +558,10 @@ def check_hops(args):
     if len(measured) < args.hops:
         failures.append(f"{len(measured)} hops measured from stream hop {args.first} on, "
                         f"want {args.hops}")
+    if args.dead_fraction is not None:
+        bound = [hop for hop in hops if any(position == 0 and at <= hop["hop"]
+                                            for position, at in binds)]
+        failures += check_dead_channels(model, bound, args.dead_fraction)
     return failures
 
 
@@ -537,6 +604,9 @@ def main():
     hops.add_argument("--first", type=int, default=20, help="first stream hop to measure")
     hops.add_argument("--ratio", type=float, default=1.15)
     hops.add_argument("--hops", type=int, default=1, help="hops that must be measured")
+    hops.add_argument("--dead-fraction", type=float, metavar="F",
+                      help="every hidden layer has exactly round(F x OUT_CH) outputs that are 0 "
+                      "in every step of the run, and each depthwise layer those of its input")
     args = parser.parse_args()
     failures = {"bound": check_bound, "fc": check_fc, "perf": check_perf,
                 "hops": check_hops}[args.command](args)
