@@ -73,6 +73,8 @@ module tv_loop_sva (
     input logic pass_advance,
     input logic wdec_term_valid,
     input logic loop_term_ready,
+    input logic wdec_check_valid,
+    input logic wdec_check_err,
     input logic col_stall,
     input logic loop_rd_valid,
     input logic act_rd_ready,
@@ -133,33 +135,67 @@ module tv_loop_sva (
   a_layer_next_moves :
   assert property (loop_layer_next |-> !col_stall && (!loop_rd_valid || act_rd_ready));
 
-  // One stream report per accepted layer, in layer order. We keep the kinds
-  // of the layers not yet reported, at most the running one and the one
-  // ahead, in a small ring.
+  // One stream report per accepted layer, in layer order. We keep the layers
+  // not yet reported, at most the running one and the one ahead, in a small
+  // ring, with the check result of each convolution once it has come.
   logic [3:0] unreported_kind[4];
+  logic unreported_checked[4];
+  logic unreported_aged[4];
+  logic unreported_err[4];
   logic [1:0] accept_slot, report_slot;
   logic [2:0] unreported;
   logic signed [3:0] port_lead;  // layers seen at the port minus reports
+  logic [7:0] report_index, head_index;
   wire lcfg_take = sched_lcfg_valid && loop_lcfg_ready;
   wire [3:0] report_kind = unreported_kind[report_slot];
   wire report_has_stream = report_kind <= 4'd2;
+  wire report_checked = unreported_checked[report_slot];
+  wire signed [7:0] report_lead = report_index - head_index;
+
+  // Checks come in pass order, so each one belongs to the oldest
+  // convolution in the ring that has none yet
+  logic check_found;
+  logic [1:0] check_slot;
+
+  always_comb begin
+    check_found = 1'b0;
+    check_slot  = report_slot;
+    for (int k = 0; k < 4; k++) begin
+      if (!check_found && 3'(k) < unreported && unreported_kind[report_slot+2'(k)] <= 4'd2 &&
+          !unreported_checked[report_slot+2'(k)]) begin
+        check_found = 1'b1;
+        check_slot  = report_slot + 2'(k);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_slot <= '0;
-      report_slot <= '0;
-      unreported  <= '0;
-      port_lead   <= '0;
+      accept_slot  <= '0;
+      report_slot  <= '0;
+      unreported   <= '0;
+      port_lead    <= '0;
+      report_index <= '0;
+      head_index   <= '0;
     end else begin
+      for (int k = 0; k < 4; k++) unreported_aged[k] <= unreported_checked[k];
       if (lcfg_take) begin
         unreported_kind[accept_slot] <= sched_lcfg_kind;
+        unreported_checked[accept_slot] <= 1'b0;
+        unreported_aged[accept_slot] <= 1'b0;
         accept_slot <= accept_slot + 2'd1;
+      end
+      if (wdec_check_valid && check_found) begin
+        unreported_checked[check_slot] <= 1'b1;
+        unreported_err[check_slot] <= wdec_check_err;
       end
       if (loop_stream_done) begin
         report_slot <= report_slot + 2'd1;
       end
-      unreported <= unreported + lcfg_take - loop_stream_done;
-      port_lead  <= port_lead + 4'(loop_layer_next) - 4'(loop_stream_done);
+      unreported   <= unreported + lcfg_take - loop_stream_done;
+      port_lead    <= port_lead + 4'(loop_layer_next) - 4'(loop_stream_done);
+      report_index <= report_index + 8'(loop_stream_done);
+      head_index   <= head_index + 8'(layer_done);
     end
   end
 
@@ -175,6 +211,31 @@ module tv_loop_sva (
   // has reported
   a_stream_before_next :
   assert property (loop_layer_next |-> port_lead <= 0);
+
+  // A check pulse belongs to an accepted convolution still to report
+  a_check_owed :
+  assert property (wdec_check_valid |-> check_found);
+
+  // The oldest unreported layer is a convolution whose check came in an
+  // earlier cycle exactly when it reports now, with the check's flag. A
+  // second layer due in the same cycle would be lost, and the next cycle
+  // would then miss its report.
+  a_report_checked :
+  assert property (loop_stream_done && report_has_stream |-> report_checked);
+  a_report_due :
+  assert property (unreported != 0 && report_has_stream && report_checked |-> loop_stream_done);
+  a_report_err :
+  assert property (loop_stream_done && report_has_stream |-> loop_stream_err == unreported_err[report_slot]);
+  // The other kinds report as the head layer of the term stream
+  a_report_plain_head :
+  assert property (loop_stream_done && !report_has_stream |-> $past(head_index) == report_index);
+
+  // A convolution that reports while an earlier layer still streams, and
+  // one whose check came before the layer ahead of it had reported
+  c_report_ahead :
+  cover property (loop_stream_done && report_has_stream && report_lead > 0);
+  c_report_held :
+  cover property (loop_stream_done && report_has_stream && unreported_aged[report_slot]);
 
   // Streaming layers at the port. A read can trail the newest accepted
   // layer by the two queued layers and four pipeline stages, so we keep the

@@ -68,7 +68,7 @@ struct Layer {
   std::bitset<256> bitmap[5];
   int taps() const { return kh * kw; }
   bool conv() const { return kind == CONV || kind == DWCONV || kind == PWCONV; }
-  bool stream_err = false;  // error flag of the first pass's end token
+  bool stream_err = false;  // flag of the check pulse of a convolution
   // Input of a skipping test: a zero flag per channel word of a plane, or a
   // zero byte per element of a vector, and how it was drawn
   int zero_mode = 0;
@@ -81,7 +81,8 @@ struct Layer {
 };
 
 struct Item {
-  // What the reference expects for one read
+  // What the reference expects for one read, and the noise that the model
+  // of tv_wdec puts on the check flag while the item is on offer
   int layer;
   bool eop = false, err = false, neg = false, first = false, last = false, dense = false;
   bool state = false, h = false;  // GRU state term, and an h element
@@ -412,12 +413,25 @@ struct Bench {
   bool wm_all = false;
   int producer_layer = -1;
   int pulses = 0;
-  // Stream reports: layers reported so far, and when each layer's first end
-  // token was taken
+  // Stream reports: layers reported so far, the cycle of the last one, and
+  // for each layer its check pulse, its first end token, its first item and
+  // its last token taken from the model of tv_wdec
   int stream_reports = 0;
+  long last_report = -1;
   bool sched_order = false;
-  std::vector<long> first_eop_cycle;
+  std::vector<long> first_eop_cycle, check_cycle, first_take_cycle, last_take_cycle;
   std::vector<int> tokens_taken;
+  long reports_ahead = 0, reports_held = 0;
+
+  // Check pulses of the first passes of convolutions, in pass order, from a
+  // generator of their own so that the other draws stay as they were
+  std::mt19937_64 check_rng{6502};
+  struct Check {
+    int layer;
+    long due;
+  };
+  std::deque<Check> checks;
+  long check_last = -1, checks_sent = 0, checks_earliest = 0, checks_long = 0;
   bool held_valid = false;
   uint64_t held_mask = 0;
   int held_word = 0, held_offset = 0;
@@ -922,7 +936,7 @@ struct Bench {
     for (Pass& q : pass_open)
       if (q.mask_owed) {
         q.mask_owed = false;
-        q.eop_from = cycle + 3;
+        q.eop_from = std::max(q.eop_from, cycle + 3);
         break;
       }
     check_stream_mask(L, late_pass, late_pass.dead);
@@ -995,8 +1009,7 @@ struct Bench {
   void trace_ports() {
     mix(cycle);
     mix(dut->loop_lcfg_ready | dut->loop_term_ready << 1 | dut->loop_layer_next << 2 |
-        dut->loop_stream_done << 3 | dut->loop_stream_err << 4 | dut->loop_pass_valid << 5 |
-        dut->loop_rd_valid << 6);
+        dut->loop_pass_valid << 5 | dut->loop_rd_valid << 6);
     if (dut->loop_pass_valid)
       mix((uint64_t)dut->loop_pass_kind | (uint64_t)dut->loop_pass_w_offset << 4 |
           (uint64_t)dut->loop_pass_w_bytes << 20 | (uint64_t)dut->loop_pass_taps << 36 |
@@ -1026,7 +1039,11 @@ struct Bench {
 
   void build() {
     first_eop_cycle.assign(layers.size(), -1);
+    check_cycle.assign(layers.size(), -1);
+    first_take_cycle.assign(layers.size(), -1);
+    last_take_cycle.assign(layers.size(), -1);
     tokens_taken.assign(layers.size(), 0);
+    last_report = -1;
     first_read.assign(layers.size(), -1);
     gate_read.assign(layers.size(), -1);
     last_read.assign(layers.size(), -1);
@@ -1099,7 +1116,7 @@ struct Bench {
             it.first = chance(0.3);
             it.last = chance(0.3);
             it.empty = rnd(0, 300);
-            it.err = stream_chance();  // meaningless on a term, must be ignored
+            it.err = stream_chance();
             if (L.kind == FC) {
               it.dense = true;
               it.oc = rnd(0, (L.out_ch - 1) / 64);
@@ -1123,8 +1140,8 @@ struct Bench {
           e.eop = true;
           e.tile = L.kind == FC ? 0 : t;
           e.empty = rnd(0, 256);
-          // Every pass of a stream fails alike in tv_wdec, but only the first
-          // one may count, so later passes carry a random flag here
+          // Only noise on the check flag, drawn as before so that the later
+          // draws of stream_rng stay the same
           e.err = t == 0 ? L.stream_err : L.kind != FC && stream_chance();
           p.terms.push_back(e);
           for (auto& it : p.terms) expect.push_back(it);
@@ -1255,7 +1272,7 @@ struct Bench {
     if (it.eop && (pass_open.front().mask_owed || cycle < pass_open.front().eop_from)) return;
     dut->wdec_term_valid = 1;
     dut->wdec_term_eop = it.eop;
-    dut->wdec_term_err = it.err;
+    dut->wdec_check_err = it.err;
     dut->wdec_term_neg = it.neg;
     dut->wdec_term_shift = it.shift;
     dut->wdec_term_first = it.first;
@@ -1269,6 +1286,33 @@ struct Bench {
     dut->wdec_term_lane_nz = it.lane_nz;
     dut->wdec_term_lane_neg = it.lane_neg;
     for (int k = 0; k < 6; k++) dut->wdec_term_lane_shift[k] = (uint32_t)(it.lane_shift[k / 2] >> (32 * (k % 2)));
+  }
+
+  // The check of a convolution's first pass comes in the cycle after the
+  // request is taken or a few cycles later, now and then much later, and
+  // never two in one cycle. The pass's end token then waits until three
+  // cycles after the check.
+  void plan_check(Pass& p) {
+    int r = check_rng() % 10;
+    long delay = r < 3 ? 1 : r < 9 ? 2 + (long)(check_rng() % 8) : 20 + (long)(check_rng() % 60);
+    long due = std::max(cycle + delay, check_last + 1);
+    if (due == cycle + 1) checks_earliest++;
+    if (due >= cycle + 20) checks_long++;
+    check_last = due;
+    checks.push_back({p.layer, due});
+    p.eop_from = std::max(p.eop_from, due + 3);
+  }
+
+  // Outside a pulse the flag keeps the noise of the item on offer
+  void drive_check() {
+    dut->wdec_check_valid = 0;
+    if (checks.empty() || checks.front().due != cycle) return;
+    int layer = checks.front().layer;
+    checks.pop_front();
+    dut->wdec_check_valid = 1;
+    dut->wdec_check_err = layers[layer].stream_err;
+    check_cycle[layer] = cycle;
+    checks_sent++;
   }
 
   // Producer progress seen by the read side
@@ -1404,9 +1448,12 @@ struct Bench {
     if (any && !wm_all && need_rel >= wm_tiles) bad("read above the watermark", need_rel, wm_tiles);
   }
 
-  // One report per layer in layer order. A convolution reports in the cycle
-  // after its first end token is taken, with that token's flag. The other
-  // kinds report a clean stream, an FC layer no later than that cycle.
+  // One report per layer in layer order, and none in the cycle of the one
+  // before. A convolution reports with its check's flag in the cycle after
+  // the check or in the cycle after the report before, whichever is later,
+  // and so never later than the cycle after its first end token. The other
+  // kinds report a clean stream once they lead the term stream, an FC layer
+  // in the cycle after its first term or token is taken.
   void check_stream_report() {
     if (!dut->loop_stream_done) return;
     char msg[200];
@@ -1423,15 +1470,38 @@ struct Bench {
                dut->loop_stream_err, want);
       fail(msg);
     }
-    if (L.conv() && first_eop_cycle[k] != cycle - 1) {
-      snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, first end token taken at %ld", k,
-               kind_name[L.kind], cycle, first_eop_cycle[k]);
+    if (L.conv()) {
+      long due = std::max(check_cycle[k], last_report) + 1;
+      if (check_cycle[k] < 0 || cycle != due) {
+        snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, expected %ld (check at %ld, report "
+                 "before at %ld)", k, kind_name[L.kind], cycle, due, check_cycle[k], last_report);
+        fail(msg);
+      }
+      if (first_eop_cycle[k] >= 0 && first_eop_cycle[k] < cycle - 1) {
+        snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, first end token taken at %ld", k,
+                 kind_name[L.kind], cycle, first_eop_cycle[k]);
+        fail(msg);
+      }
+      if (check_cycle[k] >= 0 && cycle > check_cycle[k] + 1) reports_held++;
+      // An earlier layer still has a term or token to take
+      if ((!pass_open.empty() && pass_open.front().layer < k) || (!pass_plan.empty() && pass_plan.front().layer < k))
+        reports_ahead++;
+    } else if (k > 0 && layers[k - 1].passes() > 0 &&
+               (last_take_cycle[k - 1] < 0 || cycle < last_take_cycle[k - 1] + 2)) {
+      snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, last token of layer %d taken at %ld", k,
+               kind_name[L.kind], cycle, k - 1, last_take_cycle[k - 1]);
+      fail(msg);
+    }
+    if (L.kind == FC && first_take_cycle[k] != cycle - 1) {
+      snprintf(msg, sizeof msg, "layer %d (fc) stream report at cycle %ld, first item taken at %ld", k, cycle,
+               first_take_cycle[k]);
       fail(msg);
     }
     if ((L.kind == FC || L.kind == GRU) && first_eop_cycle[k] >= 0 && first_eop_cycle[k] < cycle - 1) {
       snprintf(msg, sizeof msg, "layer %d (%s) stream report after its end token", k, kind_name[L.kind]);
       fail(msg);
     }
+    last_report = cycle;
   }
 
   // Skipping off: the builder must ignore whatever its inputs carry
@@ -1459,6 +1529,7 @@ struct Bench {
     }
     drive_lcfg();
     drive_term();
+    drive_check();
     drive_watermark();
     bool stall = chance(stall_p);
     dut->col_stall = stall;
@@ -1513,6 +1584,7 @@ struct Bench {
         check_mask(p);
         check_pass_fields(L, p);
         p.mask_owed = dut->loop_pass_late;
+        if (L.conv() && p.tile == 0) plan_check(p);
         pass_open.push_back(p);
       }
     }
@@ -1520,7 +1592,10 @@ struct Bench {
     trace_ports();
     if (dut->wdec_term_valid && dut->loop_term_ready) {
       const Pass& p = pass_open.front();
-      if (p.terms[term_pos].eop && tokens_taken[p.layer]++ == 0) first_eop_cycle[p.layer] = cycle;
+      const Item& it = p.terms[term_pos];
+      if (first_take_cycle[p.layer] < 0) first_take_cycle[p.layer] = cycle;
+      if (it.eop && tokens_taken[p.layer]++ == 0) first_eop_cycle[p.layer] = cycle;
+      if (it.eop && tokens_taken[p.layer] == layers[p.layer].passes()) last_take_cycle[p.layer] = cycle;
       if (++term_pos == pass_open.front().terms.size()) {
         pass_open.pop_front();
         term_pos = 0;
@@ -1623,9 +1698,11 @@ int main(int argc, char** argv) {
     b.producer_layer = -1;
     b.pulses = 0;
     b.stream_reports = 0;
+    b.checks.clear();
     b.dut->rst_n = 0;
     b.dut->sched_lcfg_valid = 0;
     b.dut->wdec_term_valid = 0;
+    b.dut->wdec_check_valid = 0;
     b.dut->eval();
     for (int k = 0; k < 3; k++) b.tick();
     b.dut->rst_n = 1;
@@ -1813,6 +1890,16 @@ int main(int argc, char** argv) {
     }
     b.layers = all;
   }
+  // With skipping off, every transfer on the pass, term and read ports falls
+  // in the same cycle as in release 1.1. The RTL of commit 870a70b, which
+  // matched release 1.1 under the earlier model of tv_wdec, gave this
+  // signature for the runs above. The scheduler-order run is left out,
+  // because its configs wait for the stream reports, which now come sooner.
+  printf("port trace %016llx\n", (unsigned long long)b.trace);
+  if (b.trace != 0x0c032e45d71e841aull) {
+    printf("port trace differs from the release 1.1 ports with skipping off\n");
+    b.errors++;
+  }
   // Scheduler order: the next config only after the stream report of the one
   // before, so a report that waited for a later layer would hang here
   {
@@ -1849,13 +1936,6 @@ int main(int argc, char** argv) {
     b.sched_order = false;
     all.insert(all.end(), batch.begin(), batch.end());
     b.layers = all;
-  }
-  // With skipping off, every transfer on the pass, term and read ports falls
-  // in the same cycle as in release 1.1, whose runs above gave this signature
-  printf("port trace %016llx\n", (unsigned long long)b.trace);
-  if (b.trace != 0x606299a008025b56ull) {
-    printf("port trace differs from release 1.1 with skipping off\n");
-    b.errors++;
   }
   int by_kind[2][KINDS] = {{0}};
   for (auto& L : b.layers) by_kind[L.stream][L.kind]++;
@@ -2104,6 +2184,13 @@ int main(int argc, char** argv) {
       printf("gru runs missed a corner\n");
       b.errors++;
     }
+  }
+  printf("stream reports: %ld checks, %ld in the cycle after the take, %ld 20 cycles or more after it, %ld reports "
+         "of the layer ahead, %ld held back behind the layer before\n",
+         b.checks_sent, b.checks_earliest, b.checks_long, b.reports_ahead, b.reports_held);
+  if (!b.checks_earliest || !b.checks_long || !b.reports_ahead || !b.reports_held) {
+    printf("stream reports missed a corner\n");
+    b.errors++;
   }
   b.dut->final();
   delete b.dut;
