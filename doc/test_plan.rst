@@ -666,6 +666,11 @@ checks that:
 A test also fails when its good model made no event at all, since its events
 would then be compared with nothing.
 
+The tv_loop checker runs in these tests as in every top-level test, so each
+stream report is also checked against the check pulses of the real tv_wdec.
+A convolution must report in the cycle after its pulse, or in the cycle after
+the report of the layer before if that comes later, with the pulse's flag.
+
 Streaming model tests
 ---------------------
 
@@ -2064,6 +2069,14 @@ run and fails if any of them is zero or missing.
 The points marked C model are counted by the C model from the data of each
 run, and each test prints them as ``model cover:`` lines at its end.
 
+The tv_loop checker also has ``c_report_ahead``, a convolution that reports
+while an earlier layer still streams, and ``c_report_held``, a report held
+back because its check pulse came before the layer before had reported.
+They are not cover points of ``make coverage``. tv_sched presents a layer
+only after the report of the layer before, so no report is ever held back at
+the top level. The tv_loop unit testbench counts both kinds of report itself
+and fails if either is missing.
+
 Line and branch coverage
 ========================
 
@@ -2403,10 +2416,11 @@ source orders each class, the first 15 lines of each become rows, and
 * an ``if`` condition negated
 * a registered right-hand side replaced by the register's reset value
 
-Line numbers are those of the commit named in the table header. A row leaves
-only when its line is gone or it does not build, and it stays in the header
-as a comment. ``draw.py --drop ID --data 1`` (or ``--control 1``) then adds
-a replacement from the same order.
+Line numbers are those of the commit named in the table header, unless a
+header comment gives a row the present line of its moved text (m30 and m53).
+A row leaves only when its line is gone or it does not build, and it stays
+in the header as a comment. ``draw.py --drop ID --data 1`` (or
+``--control 1``) then adds a replacement from the same order.
 
 Rows m32 to m39 were added for streaming convolution, four of each class.
 They come from the streaming lines, which the script defines with two

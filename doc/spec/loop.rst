@@ -827,12 +827,16 @@ corners cover five-row lines with a 5x5 stride-2 kernel, 256 channels on
 40-row lines, a ``TPOOL`` of N = 64 that wraps its ring with only 10 steps
 held, and a one-slot ``TPOOL`` ring. Byte addresses are compared modulo
 2^16, as ``loop_rd_word`` wraps at 1024. At full rate the testbench
-measures 45,717 reads in 45,728 cycles over 50 mixed layers.
+measures 53,645 reads in 53,684 cycles over 50 mixed layers.
 
 These runs keep zero-skipping off and drive random values on the builder's
 inputs. A signature of every transfer on the pass, term and read ports,
-cycle by cycle, must equal that of release 1.1, so with skipping off the
-requests and reads fall in exactly the same cycles as before the builder.
+cycle by cycle, over the main and full-rate runs must equal the one that the
+RTL of commit 870a70b gives for the same stimulus. That RTL matched release
+1.1 under the earlier model of tv_wdec, so with skipping off the requests
+and reads fall in exactly the same cycles as before the builder. The stream
+reports are left out of the signature, and so is the scheduler-order run
+below, because its configs wait for the reports.
 
 A further run with skipping on takes 200 random full-mode layers with their
 planes inside the buffer, 80 streaming layers and directed corners. The
@@ -851,11 +855,11 @@ the last request of the layer before.
 
 The full-rate batch then runs again with skipping on and no zero in any
 plane or vector, with the same terms and config gaps. Its streaming
-convolutions keep their random bitmaps. It takes 45,717 reads in 50,359
+convolutions keep their random bitmaps. It takes 53,645 reads in 57,854
 cycles. The difference is the builder, because the testbench's passes carry
 at most six terms while a full-mode mask takes KH * KW + IN_CH + 6 cycles. The run checks that
-time for every mask whose request before was taken at once (290 masks, 19.1
-cycles on average against 21.1 for KH * KW + IN_CH + 8).
+time for every mask whose request before was taken at once (176 masks, 27.5
+cycles on average against 29.5 for KH * KW + IN_CH + 8).
 
 Streaming convolutions with bitmap words run in the skipping batch, with KW
 1 to 5, random live columns (the newest one sometimes not live, and some
@@ -878,21 +882,36 @@ bitmap read and send no late request or mask. ``loop_pass_first`` is
 checked on every request in every run. The skipping batch holds 160
 streaming layers, 91 of them convolutions with bitmap words, and gives 184
 streaming masks (145 with a dead channel, 51 with every channel dead), 75
-bitmap reads, 62 of them before the barrier opened, and 91 late requests,
-73 of them taken before the barrier, 11 taken a cycle or more after it, and
-33 with a partial mask. Now and then the testbench holds
+bitmap reads, 60 of them before the barrier opened, and 91 late requests,
+74 of them taken before the barrier, 9 taken a cycle or more after it, and
+28 with a partial mask. Now and then the testbench holds
 ``wdec_pass_ready`` low for 10 to 40 cycles, which makes the late takes.
 
-The model of tv_wdec gives the EOP of each convolution's first pass a random
-error flag, and every other EOP and term a random one, so a report taken from
-the wrong pass or the wrong layer shows up. The testbench checks one stream
-report per layer in order, its flag, that a convolution reports in the cycle
-after its first EOP is taken, and that a layer without a stream reports
-before its first read. In most runs configs are handed as soon as tv_loop
-takes them, so passes of two layers are often queued in tv_wdec together. A
-last run of 80 random layers hands each config only after the report of the
-layer before, as tv_sched may, and would hang if a report waited for a later
-layer.
+The model of tv_wdec sends one ``wdec_check_valid`` pulse for the first pass
+of every convolution, with a random error flag drawn for the layer, and none
+for any other pass. Its delay after the request's take is drawn as one cycle
+for 30% of these passes, 2 to 9 cycles for 60% and 20 to 79 cycles for the
+rest, and the pulses keep pass order and never share a cycle. The model then
+holds the pass's EOP until three cycles after the pulse. Outside the pulses
+``wdec_check_err`` carries random flags, so a flag taken from the wrong cycle
+shows up. The testbench checks one stream report per layer in order, with its
+flag, and that a convolution reports in the cycle after its pulse or in the
+cycle after the report of the layer before, whichever is later. An FC layer
+must report in the cycle after its first term or token is taken. A layer
+without a stream must report before its first read, and when the layer before
+took tokens from tv_wdec, no earlier than two cycles after the last of them,
+because it reports as the head layer.
+
+In most runs configs are handed as soon as tv_loop takes them, so passes of
+two layers are often queued in tv_wdec together, and a convolution often
+reports while the layer before it still streams. The testbench counts these
+reports of the layer ahead, and the reports held back because their pulse
+came before the layer before had reported, and fails if either count is
+zero. The whole run gives 666 pulses (193 in the cycle after the take and 63
+at least 20 cycles after it), 162 reports of the layer ahead and 24
+held-back reports. A last run of 80 random layers hands each config only
+after the report of the layer before, as tv_sched may, and would hang if a
+report waited for a later layer.
 
 GRU layers and FC layers with W8 set come last, in four batches of 60
 among 60 layers of the other kinds: skipping off and on, each with random
@@ -911,10 +930,10 @@ then at ``h_base``, with none of ``h_base`` while ``h_live`` is 0, and the
 rise of the R request after the barrier when no read was refused. At full
 rate the reads of every INT8 FC layer, and of every GRU layer from its
 first R term on, follow each other with no gap cycle, with skipping off and
-on. The runs give 173 requests of each gate pass and 67 INT8 FC requests,
-5,925 GRU reads (968 of them h reads before the stream start, and 65 state
-reads before the start), 352 masked requests (204 with a dead x element, 234
-with a dead h element, 120 with every h element dead), and 15 R requests
+on. The runs give 160 requests of each gate pass and 80 INT8 FC requests,
+5,224 GRU reads (864 of them h reads before the stream start, and 60 state
+reads before the start), 320 masked requests (195 with a dead x element, 198
+with a dead h element, 135 with every h element dead), and 21 R requests
 timed against the barrier.
 
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
@@ -923,11 +942,19 @@ stall freeze, EOP masks, one config per valid assertion, and that
 also checks that every stream report is owed by an accepted layer, that the
 error flag comes only with a report, that only a convolution reports an
 error, and that a layer's first read reaches the port only after the layer
-before it has reported. For streaming layers it follows the config of the
-layer at the port and checks that lanes from R0 up are masked, that a layer
-with no live kernel column reads nothing, that ``TPOOL`` terms before the
-stream start are fully masked and read at offset 0 without broadcast, and
-that every streaming read comes with ``sched_rd_wm_all``.
+before it has reported. It gives each check pulse to the oldest accepted
+convolution that has none yet, and there must be one. A convolution must
+report exactly when it is the oldest layer not yet reported and its pulse
+came in an earlier cycle, with the pulse's flag. So no convolution reports
+before its pulse, and if two layers were reported in one cycle, the second
+would be missing in the next. A layer of another kind must report as the head
+layer of the term stream. The covers ``c_report_ahead`` and ``c_report_held``
+count reports of a convolution made while an earlier layer still streams and
+reports held back behind the layer before. For streaming layers it follows
+the config of the layer at the port and checks that lanes from R0 up are
+masked, that a layer with no live kernel column reads nothing, that ``TPOOL``
+terms before the stream start are fully masked and read at offset 0 without
+broadcast, and that every streaming read comes with ``sched_rd_wm_all``.
 
 For the masks it follows the builder's layer through ``loop_mb_layer_next``
 and checks that the mask holds with its request, is 0 from IN_CH up, with
