@@ -25,32 +25,27 @@ Failing tests
 - ``top_zero_dw_half``: in the reference network at 80% sparsity with
   exactly half of each depthwise layer's channels dead, depthwise layer 1 is
   busy on live terms for 66.1% of its cycles, against 70% (layers 3 to 9:
-  77.3% to 89.4%). Its producer, layer 0, also ends in wholly dead tiles,
+  77.4% to 89.4%). Its producer, layer 0, also ends in wholly dead tiles,
   and layer 1's banks wait until tv_post has written layer 0's 448 bias-only
   words, because a layer's writes finish before the next layer's begin.
   Outputs and dropped counts match the C model.
-- ``top_zero_stream_dead50_61``: the reference streaming network at 50%
-  sparsity with 32 outputs of every convolution layer held at 0 by ``MULT``
-  = 0 takes 7,354 cycles from frame-ready to decision in stream hops 20, 22
-  and 24. That is 1.212 x max(5,662 live terms, 6,070 decode cycles), where
-  the target allows 1.15 x (6,980 cycles). Every pointwise layer waits on
-  its decode (about 1,032 cycles for 685 to 888 live terms), while the
-  depthwise layers leave the decoder idle, and a layer's weights can only be
-  dropped once the layer before it has written its step. So the larger of
-  live terms and decode cycles, taken layer by layer, already adds up to
-  6,815 cycles, and the copy, the hand-overs, the pooling layers, the FC and
-  the decision take the rest. Outputs and dropped counts match the C model.
-- ``top_zero_stream_dead50_62``: as ``top_zero_stream_dead50_61`` with the
-  draw of ``stream_dead50_62``, 7,895 cycles in stream hops 20 and 22,
-  1.195 x max(6,559 live terms, 6,078 decode cycles) in the worst hop.
-- ``top_zero_stream_dead50_64``: as ``top_zero_stream_dead50_61``, 7,411
-  cycles in stream hop 22, 1.181 x max(6,277 live terms, 6,071 decode
-  cycles).
-- ``top_zero_stream_dead50_65``: as ``top_zero_stream_dead50_61``, 7,377
-  cycles, 1.181 x max(6,248 live terms, 6,085 decode cycles).
-- ``top_zero_stream_dead50_66``: as ``top_zero_stream_dead50_61``, 7,403
-  cycles, 1.219 x max(5,833 live terms, 6,073 decode cycles), the worst of
-  the six draws.
+- ``top_zero_stream_exact50_74``: the reference streaming network at 50%
+  sparsity with exactly half of every hidden layer dead and each live
+  depthwise output above zero on the largest 10% of its sums takes 7,043
+  cycles in stream hop 20, 1.160 x max(5,784 live terms, 6,073 decode
+  cycles), where the target allows 6,984. Stream hops 22 and 24 take 1.113 x
+  and 1.125 x. In hop 20 the pointwise layers 2 and 6 are bound by their
+  live terms, and the decoder runs out of work while the column finishes
+  them. tv_wdec decodes the layer after the one in the column and queues its
+  steps, but tv_loop holds only the head layer and one layer ahead, and its
+  mask builder begins a layer only after the final late mask of the layer
+  before, so the next pointwise pass is requested about 20 cycles after the
+  column has finished and the decoder waits about 135 cycles at each of
+  these layers. Decoding two layers ahead would need tv_loop to hold three
+  layers and to owe two late masks at once. The other eleven draws meet the
+  target (1.050 x to 1.124 x). Outputs, ``PERF_COL_BUSY`` and
+  ``PERF_DROPPED`` match the C model, and the dead channels are exactly half
+  of every hidden layer on the run.
 
 Missed targets and open figures
 ===============================
@@ -147,18 +142,15 @@ Weaknesses
 
 - ``wdec_pass_time``: the pass-time table of the tv_wdec specification bounds
   a pass with dead channels by its terms plus its decode cycles plus 6, as
-  if decoding and the column never overlapped, because a step in flight holds
-  room in the weight FIFO whether its weight is then dropped or not.
-  Measured passes come much closer to the larger of the two, and the
+  if decoding and the column never overlapped, because the step queue, which
+  lets them overlap, can fill up. Measured passes come much closer to the larger of the two, and the
   top-level busy targets are met, but the unit test can only catch a large
   regression there. The row for passes without dead channels, the larger of
   terms and decode cycles plus 6, is not a bound for every stream (the
   specification gives a layer that exceeds it), and the unit test has no
   such stream.
 - ``wdec_single_steps``: tv_wdec also sends a step alone when its window
-  does not hold the five bytes a pair may need, or when the weight FIFO has
-  room for one weight but not two. The second happens mostly while the
-  column sets the pace, so it costs no term cycle, but the hardware's decode
+  does not hold the five bytes a pair may need, so the hardware's decode
   cycles can exceed the count of the two-step rule that the C model gives.
 - ``post_record_supply``: a run of byte-store drains, one-job streaming
   lines or pooled GAPOOL channels in tv_post takes one parameter record per

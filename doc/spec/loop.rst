@@ -715,18 +715,32 @@ Stream reports
 --------------
 
 tv_loop reports once for every config it accepts, in layer order, whether
-the layer's weight stream decoded cleanly. A convolution (CONV, DWCONV,
-PWCONV) reports in the cycle after tv_loop takes the EOP of the layer's first
-pass, with that token's ``wdec_term_err``. The later passes decode the same
-stream, and their flags are not looked at. AVGPOOL, GAPOOL, TPOOL, FC and GRU
-layers have no stream to check and report a clean stream in the cycle after
-their first term or token is taken. Streaming layers report in the same way.
+the layer's weight stream decoded cleanly. tv_wdec checks the stream of a
+convolution (CONV, DWCONV, PWCONV) when the decode of the layer's first pass
+ends, and pulses ``wdec_check_valid`` with the pass's error flag. That is at
+least two cycles before the pass's EOP can be taken, and for a layer whose
+requests run ahead of the term stream it often comes while the head layer is
+still streaming. The later passes decode the same stream, and their flags
+are not looked at. AVGPOOL, GAPOOL, TPOOL, FC and GRU layers have no stream
+to check and report a clean stream in the cycle after their first term or
+token is taken. Streaming layers report in the same way.
 
-The report follows the head layer of the term stream, whose EOP tokens are
-counted for the tile number anyway. Pass requests of the layer ahead may sit
-in tv_wdec's queue at the same time, but their tokens only arrive once the
-head layer has finished. No report waits for a later layer, so tv_sched may
-hold back layer k + 1 until layer k has reported.
+A convolution reports in the cycle after its check, or in the cycle after
+the report of the layer before it, whichever is later, so reports keep layer
+order and come at most one per cycle. We keep a check that arrives for the
+layer ahead until the head layer has reported, which it does by then unless
+it is a pooling, FC or GRU layer that has not sent its first term yet. No
+report waits for a later layer, so tv_sched may hold back layer k + 1 until
+layer k has reported. A layer ahead therefore reports while the column still
+works on the head layer, and tv_sched hands over the next layer early enough
+for tv_wdec to decode it while the column finishes the current one.
+
+For example, in a hop of the reference streaming network layer 1 (DWCONV) is
+the layer ahead while the column retires the terms of layer 0. Its first
+pass leaves tv_wdec's digit stages about 160 cycles after its request, layer
+1 reports in the next cycle, and tv_sched presents layer 2 right away.
+tv_loop takes layer 2 when layer 0 finishes, and its first request goes out
+as soon as the final mask of layer 1 has gone.
 
 .. list-table:: Stream report
    :header-rows: 1
@@ -743,10 +757,14 @@ hold back layer k + 1 until layer k has reported.
      - out
      - 16
      - W_BYTES of the pass request's layer
-   * - ``wdec_term_err``
+   * - ``wdec_check_valid``
      - in
      - 1
-     - Stream error of the pass, valid with an EOP token
+     - One-cycle pulse, the first pass of a convolution layer has been decoded
+   * - ``wdec_check_err``
+     - in
+     - 1
+     - That pass ended in a stream error, valid with ``wdec_check_valid``
    * - ``loop_stream_done``
      - out
      - 1

@@ -407,8 +407,9 @@ the stream failed. Pooling and FC layers have no stream and report
 ``loop_stream_err`` = 0. The pulse can come at any time after tv_loop has
 taken the layer, before or after the tile and layer pulses of that layer and
 of the one before. A layer is therefore held back until the report of the
-previous layer, and it can be held up to the end of that layer when the
-stream check ends late. The report of the last layer must also be in before
+previous layer. A convolution reports once tv_wdec has decoded its first
+pass, which is usually well before the column has finished the layer before
+it, and a layer of another kind reports with its first term. The report of the last layer must also be in before
 the model is finished, because the counts of reports restart with the next
 model.
 

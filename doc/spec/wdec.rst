@@ -126,10 +126,12 @@ the multiples 1 to 64 of its radix, which are computed when the pass starts.
 There is no divider and no search over several cycles, and each digit closes
 its loop in one cycle. A depthwise pass uses an input channel radix of one.
 
-One weight is held back in the last stage until the next weight or the end of
-the pass shows whether it is the last of its filter. Weights then wait in a
-16-entry FIFO with two write ports, and the output stage sends one CSD digit per cycle from its
-head.
+Each group that places a weight or ends the pass leaves the last digit stage
+as one step and waits in the step queue (below). The drop stage takes steps
+from the queue's head, drops the weights of dead channels, and holds one live
+weight back until the next one or the end of the pass shows whether it is the
+last of its filter. Weights then wait in a 16-entry FIFO with two write
+ports, and the output stage sends one CSD digit per cycle from its head.
 
 Pairs
 ~~~~~
@@ -154,10 +156,8 @@ This is the grouping of the decode cycles in the block specification
 follows it with two exceptions, neither of which changes a term. A step is
 also sent alone when the two words in the window do not hold all five bytes
 the pair might need (the pointer sits in the last four bytes of the first
-word and the second word has not arrived), or when the weight FIFO has room
-for one more weight but not for two. The first costs a decode cycle and is
-rare. The second happens mostly while the column is the bound, and then it
-costs nothing. The issue stage cannot know
+word and the second word has not arrived), which costs a decode cycle and is
+rare. The issue stage cannot know
 that a step is the pass's last, so it pairs such a step like any other and
 the digit stages discard the second step (below).
 
@@ -416,8 +416,9 @@ mask, and we make sure that no term leaves for a dead channel.
 
 In a sparse pass the position walk never looks at the mask. Every pass of a
 layer therefore decodes the same weights and fails at the same entry, whatever
-its mask. The drop happens in the last decoder stage, which holds a weight
-back until it knows whether the weight is the last of its filter. A nonzero
+its mask. The drop happens in the drop stage behind the step queue, which
+holds a weight back until it knows whether the weight is the last of its
+filter. A nonzero
 weight at (oc, ic, tap) is dropped when bit ic of the mask is set, or bit oc
 for a depthwise layer. It never enters the weight FIFO and gives no term. The
 held weight is always the last live one, so ``first`` goes on the first term
@@ -425,13 +426,53 @@ of the filter's first live weight and ``last`` on the last term of its last
 live weight. A filter whose weights are all dropped is counted in ``empty``
 exactly like a fully pruned filter, and tv_post writes its bias-only tile.
 
-The drop stage takes the one or two weights of a pair in each cycle beside
-the weight it holds back. Of the held weight and the live new weights, in
-stream order, every one but the last is pushed and the last is held, so up to
-two weights enter the weight FIFO per cycle. The FIFO (``tv_fifo_2w``) has
-two write ports and one read port. Its second port writes only together with
-the first, and the entry on the first port is the older, so the FIFO keeps
-stream order.
+The drop stage looks at the two oldest steps in the queue in each cycle. It
+takes the oldest step, and also the step behind it when every weight of the
+oldest one is dropped, so a run of dropped weights drains at up to four
+weights per cycle while the decoder places at most two. Of the held weight
+and the live weights of the step it handles, in stream order, every one but
+the last is pushed and the last is held, so up to two weights enter the
+weight FIFO per cycle. The FIFO (``tv_fifo_2w``) has two write ports and one
+read port. Its second port writes only together with the first, and the
+entry on the first port is the older, so the FIFO keeps stream order. The
+drop stage takes a step only while the FIFO has room for two more entries,
+or three for the step that ends the pass, because the end-of-pass entry is
+pushed in the cycle after it. In that cycle it takes no step.
+
+Each pass that has restarted has a record in the drop stage with its mask,
+OUT_CH, its late flag and whether it is the first pass of its layer or an
+undecoded dead pass. There are two records, one for the pass whose steps
+reach the head of the queue and one for the pass behind it, and a record is
+freed by its pass's drop report. A sparse pass restarts only while a record
+is free, so the decoder works at most one pass ahead of the drop stage.
+
+Step queue
+~~~~~~~~~~
+
+The step queue (``tv_wdec_steps``) holds decoded steps between the digit
+stages and the drop stage, so the decoder can go on while the drop stage
+waits, for a late mask or for room in the weight FIFO. A step holds the
+weights its group places (value, output channel, input channel and tap of
+each, 54 bits with the flags). Groups that place no weight and do not end the
+pass, such as an escape pair, leave no step.
+
+The oldest eight steps sit in a window of flops and the rest in two RAM
+banks of 128 entries, one for the even and one for the odd steps counted from
+the first, so the window refills two steps per cycle from the banks. A read
+is issued when the window has room for it on arrival, and its steps join the
+window in the cycle after the RAM returns them. While the banks hold no step
+and return none, a new step goes straight into the window, and it is visible
+at the head in the cycle it leaves the digit stages, so an empty queue adds
+no cycle. The decoder issues a group only while the queue holds at most 251
+steps, because each of its four stages may still be on its way with one, and
+so the banks never overflow however the steps split between them and the
+window.
+
+For example, while the column retires the terms of a 3 x 3 depthwise layer
+of the reference streaming network, the decoder decodes the next layer's
+pointwise pass, whose mask is late, into the queue. When the final mask
+comes, the drop stage finds most of the queued weights dead and takes two
+steps in most cycles until it has caught up with the decoder.
 
 With skipping on, the delivered terms of a pass together with the terms of
 its dropped weights equal the CSD expansion of the weights its walk places,
@@ -468,29 +509,31 @@ Late masks
 A streaming convolution's mask depends on the step that the layer before
 writes last, so tv_loop sends the layer's first request before the mask is
 known, with ``loop_pass_late`` set, and we fetch and decode it while the
-producer drains. Its ``loop_pass_dead`` marks every channel that may still
-be dead. Masks then come on the late port, in pass order and never in the
-cycle of their request's take: possibly one that clears the channels found
-live so far, and then the final mask. Each one replaces the pass's mask, and
-a mask only ever clears bits.
+producer, and often the whole layer before, still runs in the column. Its
+``loop_pass_dead`` marks every channel that may still be dead. Masks then
+come on the late port, in pass order and never in the cycle of their
+request's take: possibly one that clears the channels found live so far,
+and then the final mask. Each one replaces the pass's mask in the oldest
+record, or in the queued request, that still owes one, and a mask only ever
+clears bits.
 
 A weight whose bit is clear is live in the final mask too, so it goes on at
-once. A weight whose bit is still set could be dropped or not, and the
-decoder stands still from the moment such a weight reaches the drop stage
-until the final mask comes. The pass's last step waits there in the same
-way, so neither its EOP nor its drop report leaves before the final mask,
-and the EOP reaches the term port three cycles after that mask at the
-earliest. The test of each weight is made in the stage before the drop
-stage and kept in a flop, so the stall is a few gates deep. A waiting pass
-never restarts away, so a queued pass behind it waits as well. The terms,
-tags, empty counts and drop report are those of a request that carried the
-final mask from the start.
+once. A weight whose bit is still set could be dropped or not, and a step
+with such a weight waits at the head of the step queue until the final mask
+comes. The pass's last step waits there in the same way, so neither its EOP
+nor its drop report leaves before the final mask, and the EOP reaches the
+term port three cycles after that mask at the earliest. The decoder does not
+wait. It goes on decoding the late pass into the queue and may restart on
+the pass behind it, up to the queue's room. The terms, tags, empty counts
+and drop report are those of a request that carried the final mask from the
+start.
 
 For example, the first pass of a 3 x 3 depthwise layer of the reference
-streaming network is taken two cycles after the layer's config. By the time
-the producer writes its last word, the pass sits in the drop stage, and
-filters of channels that the older bitmaps show live have already gone to
-the weight FIFO.
+streaming network is taken two cycles after the layer's config, while the
+column still works on the pointwise layer before. By the time the producer
+writes its last word, the whole pass may sit in the step queue, and filters
+of channels that the older bitmaps show live have already gone to the weight
+FIFO.
 
 Every pass, failed passes included, reports how much it dropped.
 
@@ -514,6 +557,31 @@ The report comes no later than the cycle after tv_loop takes the pass's EOP.
 A sparse pass reports in the cycle its EOP enters the weight FIFO, which can
 be well before the EOP is taken, and a dense pass in the cycle after its EOP
 is taken. The FC example above reports 3 x 2 = 6.
+
+Stream check
+~~~~~~~~~~~~
+
+tv_loop reports each layer's stream check to tv_sched, which hands over the
+next layer only after that report, so we tell tv_loop the result as soon as
+the decode of the layer's first sparse pass ends, without waiting for its
+terms. In the cycle after that pass's last step leaves the digit stages we
+pulse ``wdec_check_valid``, with the pass's error flag in
+``wdec_check_err``. This is at least two cycles before the pass's EOP can be
+taken, and far earlier when the column is the bound. Dense and INT8 passes
+and undecoded dead passes give no pulse.
+
+.. list-table:: Stream check
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wdec_check_valid``
+     - 1
+     - One cycle per sparse pass with ``loop_pass_first``, in pass order
+   * - ``wdec_check_err``
+     - 1
+     - The pass ended in a stream error, the flag its EOP will carry
 
 Dead passes
 ~~~~~~~~~~~
@@ -600,8 +668,9 @@ cycles:
   pass of two or more elements sends its first term in the cycle after the
   other's EOP. Behind a pass of one element it may wait one cycle.
 * A dropped weight takes its place in a decode step but no term cycle.
-* A late pass stands still while a weight of a channel in doubt, or its
-  last step, waits in the drop stage for the final mask.
+* A late pass sends nothing while a step with a weight of a channel in
+  doubt, or its last step, waits at the head of the step queue for the final
+  mask. The decoder goes on meanwhile until the queue is full.
 
 From an idle decoder with immediate grants, the first term of a pass appears
 12 cycles after the request is taken, a little later when the first filter
@@ -637,9 +706,10 @@ row.
    * - INT8 dense
      - terms + 2, terms being 4 x elements sent + 1
 
-A sparse pass restarts at the earliest while the previous pass's last step
-is in the drop stage, and issues its first group one cycle before that pass's
-EOP can be taken. After its last group it needs 7 more cycles to its EOP, or
+A sparse pass restarts at the earliest in the cycle in which the previous
+pass's last step leaves the digit stages, provided the drop stage has a
+record free, and with an empty step queue it issues its first group one
+cycle before that pass's EOP can be taken. After its last group it needs 7 more cycles to its EOP, or
 8 when its last weight has two digits, because the weight waits in the drop
 stage for the end of the pass. A decoder-bound pass can therefore end 6
 cycles after max(terms, decode cycles). Behind a dense pass the restart
@@ -656,24 +726,18 @@ because each request is taken only 7 cycles before that EOP. The same rule
 covers a pass on an idle decoder. An undecoded dead pass fetches no head
 words and starts 4 cycles sooner.
 
-With dead channels the decoder and the column take turns. A run of live
-weights fills the weight FIFO while the column is the bound, and a run of
-dropped weights keeps the decoder busy while the FIFO drains. Every step in
-flight holds a FIFO entry until the drop stage, dropped or not. The FIFO
-therefore cannot bridge long runs, and the two overlap only in part. What
-holds is that in every cycle the column sends a term or the decoder issues a
-group. For example, the 3x3 layer from 8 to 16 channels at 30% zeros with
-only its first and last input channel live takes 440 cycles for 309 terms
-and 397 decode cycles.
+With dead channels the decoder and the column overlap through the step
+queue. A run of live weights fills the weight FIFO while the column is the
+bound, and the decoder goes on into the queue. A run of dropped weights then
+drains from the queue at up to two steps per cycle while the decoder adds
+one. What holds is that in every cycle the column sends a term, the decoder
+issues a group, or the queue is full.
 
-The first row rests on the weight FIFO covering the change from a
-column-bound stretch to a decoder-bound one, and it is not a guarantee. A
-stream that follows a long column-bound stretch with a long run of steps
-without weights exceeds it, and such a pass meets only the bound of the
-second row. For example, a 3x3 layer from 4 to 64 channels whose first
-filter holds 36 weights of 7 and whose other 63 filters are pruned has 73
-terms and 80 decode cycles per pass, and a pass queued behind another takes
-115 cycles.
+The first row rests on the weight FIFO and the step queue covering the
+change from a column-bound stretch to a decoder-bound one, and it is not a
+guarantee. A stream that follows a column-bound stretch of more than about
+250 steps with a long run of steps without weights can exceed it, and such a
+pass meets only the bound of the second row.
 
 Verification
 ------------
@@ -843,7 +907,7 @@ each INT8 drop report has its count.
      - 1251
      - 1638
      - 804
-     - 1272
+     - 1251
    * - 3x3 depthwise, 64 channels, 80% zeros
      - 321
      - 357
@@ -858,12 +922,12 @@ each INT8 drop report has its count.
      - 2130
      - 2709
      - 1317
-     - 2169
+     - 2130
    * - 3x3 conv, 4 to 8 channels, every weight -8
      - 435
      - 864
      - 432
-     - 486
+     - 442
    * - 1x1 depthwise, 96 channels, 70% zeros
      - 63
      - 72
