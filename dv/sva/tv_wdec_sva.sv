@@ -42,11 +42,14 @@ module tv_wdec_sva (
     input logic wdec_term_h,
     input logic wdec_drop_valid,
     input logic [15:0] wdec_drop_count,
+    input logic wdec_check_valid,
+    input logic wdec_check_err,
     input logic weight_push,
     input logic weight_room,
     input logic word_push,
     input logic word_room,
     input logic pass_restart,
+    input logic check_start,
     input logic grant_head,
     input logic grant_main,
     input logic push1_valid,
@@ -483,6 +486,51 @@ module tv_wdec_sva (
   assert property (term_take && wdec_term_eop |-> !ring_late[passes_ended%PASS_RING] &&
                    (!ring_was_late[passes_ended%PASS_RING] || cycles - ring_final_at[passes_ended%PASS_RING] >= 32'd3));
 
+  // Stream checks, one for every decoded sparse first pass, in pass order.
+  // Each must come before its pass's end-of-pass token is taken and carry
+  // that token's error flag.
+  localparam int unsigned CHECK_QUEUE = 4;
+  logic [31:0] passes_started;
+  logic [31:0] check_pass[CHECK_QUEUE];
+  logic [2:0] check_count;
+  logic ring_check_owed[PASS_RING];
+  logic ring_check_seen[PASS_RING];
+  logic ring_check_err[PASS_RING];
+  wire [31:0] check_oldest = check_pass[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_started <= '0;
+      check_count    <= '0;
+    end else begin
+      passes_started <= passes_started + pass_restart;
+      if (pass_restart) begin
+        ring_check_owed[passes_started%PASS_RING] <= check_start;
+        ring_check_seen[passes_started%PASS_RING] <= 1'b0;
+      end
+      if (wdec_check_valid) begin
+        ring_check_seen[check_oldest%PASS_RING] <= 1'b1;
+        ring_check_err[check_oldest%PASS_RING]  <= wdec_check_err;
+        for (int i = 0; i < CHECK_QUEUE - 1; i++) check_pass[i] <= check_pass[i+1];
+      end
+      if (pass_restart && check_start) check_pass[check_count-3'(wdec_check_valid)] <= passes_started;
+      check_count <= check_count + 3'(pass_restart && check_start) - 3'(wdec_check_valid);
+    end
+  end
+
+  a_check_owed :
+  assert property (wdec_check_valid |-> check_count != '0);
+  a_check_room :
+  assert property (check_count < 3'(CHECK_QUEUE));
+  a_check_before_eop :
+  assert property (term_take && wdec_term_eop && ring_check_owed[passes_ended%PASS_RING] |->
+                   ring_check_seen[passes_ended%PASS_RING]);
+  a_check_err :
+  assert property (term_take && wdec_term_eop && ring_check_owed[passes_ended%PASS_RING] |->
+                   ring_check_err[passes_ended%PASS_RING] == wdec_term_err);
+  a_check_err_only :
+  assert property (wdec_check_err |-> wdec_check_valid);
+
   // An undecoded dead pass is never its layer's first and has no live channel
   a_skip_not_first :
   assert property (skip_start |-> !skip_first);
@@ -510,6 +558,7 @@ bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .word_push(u_fetch.return_main),
     .word_room(u_fetch.unused_push_ready),
     .pass_restart(restart),
+    .check_start(!next_dense && next_layer_first),
     .grant_head(u_fetch.grant_head),
     .grant_main(u_fetch.grant_main),
     .push1_valid(push1_valid),
