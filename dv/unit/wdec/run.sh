@@ -12,7 +12,7 @@ verilator_build "$out/obj" "$out/build.log" --cc --exe --assert --x-assign uniqu
   rtl/eng/tv_wdec*.v \
   dv/sva/tv_wdec_sva.sv dv/sva/tv_wdec_drop_sva.sv dv/sva/tv_wdec_steps_sva.sv \
   dv/sva/tv_wdec_dense8_sva.sv dv/sva/tv_fifo_2w_sva.sv \
-  dv/unit/wdec/tb_wdec.cpp ||
+  dv/unit/wdec/tb_wdec.vlt dv/unit/wdec/tb_wdec.cpp ||
   { tail -n 40 "$out/build.log"; echo "FAIL wdec"; exit 1; }
 verilator_build "$out/radix" "$out/radix.log" --cc --exe --main --timing -O2 -Wno-fatal \
   -Wno-lint -Wno-style -Irtl/include --top-module tb_radix \

@@ -10,11 +10,16 @@
 #include <vector>
 
 #include "Vtv_wdec.h"
+#include "Vtv_wdec___024root.h"
 #include "verilated.h"
 
 namespace {
 
 enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5, GRU = 7 };
+
+// Step queue entries, and the level up to which the decoder still issues
+const int STEP_QUEUE_SPACE = 256;
+const int STEP_QUEUE_LIMIT = STEP_QUEUE_SPACE - 5;
 
 // Dead input channels of a pass (depthwise: filters, FC: input elements)
 using Mask = std::bitset<256>;
@@ -559,6 +564,8 @@ struct Expect {
   bool late = false;       // its mask came after the request
   long rule_cycles = 0;    // decode cycles of the two-step rule, 0 for dense
   long accepted = 0;
+  long serial = 0;         // order of acceptance
+  bool check = false;      // owes a stream check, as a decoded sparse first pass
 };
 
 // One pass as it was run at full rate
@@ -586,6 +593,18 @@ struct Bench {
   std::deque<LateMask> late_owed;
   double late_p = 0.0;
   int late_delay = 40;
+  // Final masks from late_final_min to late_final_max cycles after the take
+  // when the minimum is set
+  int late_final_min = 0, late_final_max = 0;
+  // Stream checks still owed, oldest first, with the error flag of their
+  // pass's end-of-pass token
+  struct Check {
+    long serial;
+    bool err;
+  };
+  std::deque<Check> checks_owed;
+  long accepted_count = 0, checks = 0;
+  int queue_level_max = 0;
   long late_sent = 0;
   bool after_late = false;
   Expect cur;
@@ -658,6 +677,7 @@ struct Bench {
     for (int c = 0; c < L.in_ch; c++) all_dead = all_dead && p.dead[c];
     e.all_dead = all_dead;
     e.undecoded = all_dead && !p.first;
+    e.check = p.first && !e.undecoded;
     e.rule_cycles = e.undecoded ? 0 : decode_cycles(w.steps);
     return e;
   }
@@ -774,6 +794,7 @@ struct Bench {
     open.clear();
     unreported.clear();
     late_owed.clear();
+    checks_owed.clear();
     after_late = false;
     running = false;
     last_queued = -1;
@@ -824,6 +845,13 @@ struct Bench {
       errors++;
     }
     expect_pos++;
+    if (got.eop && !checks_owed.empty() && checks_owed.front().serial <= cur.serial) {
+      if (errors < 10)
+        printf("cycle %ld layer %s: end-of-pass taken before the stream check of its first pass\n", cycle,
+               layers[cur.layer].name.c_str());
+      errors++;
+      while (!checks_owed.empty() && checks_owed.front().serial <= cur.serial) checks_owed.pop_front();
+    }
     if (got.eop) {
       // A late mask may hold a pass and the restart of the one behind it
       if (full_rate() && !cur.late && !after_late) time_pass();
@@ -920,6 +948,29 @@ struct Bench {
     }
   }
 
+  // Stream checks: one per decoded sparse first pass, in pass order, with
+  // the error flag of that pass's end-of-pass token
+  void check_stream() {
+    if (dut->wdec_check_err && !dut->wdec_check_valid) {
+      printf("cycle %ld: stream check error flag without a check\n", cycle);
+      errors++;
+    }
+    if (!dut->wdec_check_valid) return;
+    checks++;
+    if (checks_owed.empty()) {
+      if (errors < 10) printf("cycle %ld: stream check with no decoded first pass owed one\n", cycle);
+      errors++;
+      return;
+    }
+    if ((bool)dut->wdec_check_err != checks_owed.front().err) {
+      if (errors < 10)
+        printf("cycle %ld: stream check of pass %ld has error flag %d, its end-of-pass %d\n", cycle,
+               checks_owed.front().serial, (int)dut->wdec_check_err, (int)checks_owed.front().err);
+      errors++;
+    }
+    checks_owed.pop_front();
+  }
+
   // One clock cycle of the environment around the decoder
   void step() {
     // Pass request
@@ -983,18 +1034,24 @@ struct Bench {
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
       Expect e = expect(pending.front());
       e.accepted = cycle;
+      e.serial = accepted_count++;
+      if (e.check) checks_owed.push_back({e.serial, e.terms.back().err});
       if (pending.front().late) {
         // Sometimes a mask that clears only some of the live channels first
         const Pass& p = pending.front();
         long due = cycle + 1 + rnd(0, late_delay);
+        long final_due = cycle + rnd(late_final_min, late_final_max);
+        if (late_final_min > 0) due = cycle + 1 + rnd(0, (int)(final_due - cycle - 1));
         if (!late_owed.empty()) due = std::max(due, late_owed.back().due);
-        if (chance(0.5)) {
+        bool partial_first = chance(0.5);
+        if (partial_first) {
           Mask partial = p.maybe;
           for (int c = 0; c < 256; c++)
             if (partial[c] && !p.dead[c] && chance(0.5)) partial[c] = false;
           late_owed.push_back({due, partial, false});
           due += rnd(0, late_delay);
         }
+        if (late_final_min > 0) due = std::max(final_due, late_owed.empty() ? 0 : late_owed.back().due);
         late_owed.push_back({due, p.dead, true});
       }
       open.push_back(e);
@@ -1011,6 +1068,8 @@ struct Bench {
       if (got.eop) eops++;
       check_term(got);
     }
+    check_stream();
+    queue_level_max = std::max(queue_level_max, (int)dut->rootp->tv_wdec__DOT__queue_level);
     flight[2] = flight[1];
     flight_addr[2] = flight_addr[1];
     flight[1] = dut->dma_slot_gnt;
@@ -1051,6 +1110,11 @@ struct Bench {
       printf("%zu passes ended without a drop report\n", unreported.size());
       errors++;
       unreported.clear();
+    }
+    if (!checks_owed.empty()) {
+      printf("%zu decoded first passes ended without a stream check\n", checks_owed.size());
+      errors++;
+      checks_owed.clear();
     }
     return true;
   }
@@ -1698,6 +1762,46 @@ int main(int argc, char** argv) {
              b.late_sent - sent_before);
       if (b.errors != errors_before || b.late_sent == sent_before) fails++;
     }
+
+    // Final masks 300 to 700 cycles after the take, with passes queued
+    // behind. The decoder runs ahead of the waiting pass until the step
+    // queue reaches its limit.
+    {
+      const Phase long_phases[] = {{"long late masks, random ready and grant", 0.7, 0.6},
+                                   {"long late masks, full rate", 1.0, 1.0}};
+      std::vector<int> big;
+      for (const char* name : {"pw 64>64 30%", "conv5x5 256>4 long runs", "pw 64>64 50%", "dw3x3 64 30%",
+                               "conv3x3 8>16 30% crossed"})
+        for (size_t li = 0; li < b.layers.size(); li++)
+          if (b.layers[li].name == name) big.push_back((int)li);
+      if (big.size() != 5) {
+        printf("long late masks: a layer is missing\n");
+        exit(2);
+      }
+      b.late_final_min = 300;
+      b.late_final_max = 700;
+      for (const Phase& ph : long_phases) {
+        b.ready_p = ph.ready;
+        b.grant_p = ph.grant;
+        b.queue_level_max = 0;
+        long errors_before = b.errors, sent_before = b.late_sent;
+        for (int round = 0; round < 2; round++) {
+          for (int li : big) {
+            const std::vector<Mask>& c = cases[li];
+            b.push(li, c[mask_rnd(0, (int)c.size() - 1)], true);
+            b.push(li, c[mask_rnd(0, (int)c.size() - 1)]);
+            b.push(li, c[MASK_HALF]);
+          }
+        }
+        b.run(4000000);
+        bool full = b.queue_level_max >= STEP_QUEUE_LIMIT;
+        printf("phase %-34s %s, %ld late masks, largest step queue level %d\n", ph.name,
+               b.errors == errors_before && full ? "ok" : "errors", b.late_sent - sent_before, b.queue_level_max);
+        if (!full) printf("the step queue stayed below its limit of %d\n", STEP_QUEUE_LIMIT);
+        if (b.errors != errors_before || b.late_sent == sent_before || !full) fails++;
+      }
+      b.late_final_min = b.late_final_max = 0;
+    }
     b.late_p = 0.0;
 
     // Wholly dead passes: the first pass of a layer is decoded whatever its
@@ -2157,7 +2261,8 @@ int main(int argc, char** argv) {
       if (b.errors != errors_before) fails++;
     }
   }
-  printf("%ld slot words granted, %ld weights and words dropped\n", b.grants, b.dropped);
+  printf("%ld slot words granted, %ld weights and words dropped, %ld stream checks\n", b.grants, b.dropped,
+         b.checks);
   const char* rows[5] = {"sparse, no dead channel", "sparse, channels dead", "undecoded dead", "dense",
                          "INT8 dense"};
   for (int r = 0; r < 5; r++)
