@@ -2,28 +2,29 @@
 module tv_wdec_drop_formal (
     input logic         clk,
     input logic         rst_n,
-    input logic [255:0] dead,
-    input logic         pass_first,
-    input logic         pass_skip,
-    input logic         hold_valid_step,
-    input logic         hold_weight1,
-    input logic         hold_weight2,
-    input logic         hold_end,
-    input logic         hold_err,
-    input logic [  3:0] hold_value1,
-    input logic [  3:0] hold_value2,
-    input logic [  7:0] hold_oc1,
-    input logic [  7:0] hold_oc2,
-    input logic [  7:0] hold_ic1,
-    input logic [  7:0] hold_ic2,
-    input logic [  4:0] hold_tap1,
-    input logic [  4:0] hold_tap2,
-    input logic [  8:0] hold_out_ch
+    input logic         record_push,
+    input logic [255:0] record_dead,
+    input logic         record_late,
+    input logic [  8:0] record_out_ch,
+    input logic         record_first,
+    input logic         record_skip,
+    input logic         mask_valid,
+    input logic         mask_final,
+    input logic [255:0] mask_dead,
+    input logic         head0_valid,
+    input logic [ 53:0] head0_data,
+    input logic         head1_valid,
+    input logic [ 53:0] head1_data,
+    input logic [  4:0] fifo_level
 );
 
   `include "tv_defs.vh"
   `include "tv_wdec_defs.vh"
 
+  logic record_room;
+  logic record_late_any;
+  logic record_empty;
+  logic [1:0] take;
   logic push0_valid;
   logic [TV_WDEC_E_W-1:0] push0_data;
   logic push1_valid;
@@ -35,23 +36,24 @@ module tv_wdec_drop_formal (
   tv_wdec_drop dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .dead           (dead),
-      .pass_first     (pass_first),
-      .pass_skip      (pass_skip),
-      .hold_valid_step(hold_valid_step),
-      .hold_weight1   (hold_weight1),
-      .hold_weight2   (hold_weight2),
-      .hold_end       (hold_end),
-      .hold_err       (hold_err),
-      .hold_value1    (hold_value1),
-      .hold_value2    (hold_value2),
-      .hold_oc1       (hold_oc1),
-      .hold_oc2       (hold_oc2),
-      .hold_ic1       (hold_ic1),
-      .hold_ic2       (hold_ic2),
-      .hold_tap1      (hold_tap1),
-      .hold_tap2      (hold_tap2),
-      .hold_out_ch    (hold_out_ch),
+      .record_push    (record_push),
+      .record_dead    (record_dead),
+      .record_late    (record_late),
+      .record_out_ch  (record_out_ch),
+      .record_first   (record_first),
+      .record_skip    (record_skip),
+      .record_room    (record_room),
+      .record_late_any(record_late_any),
+      .record_empty   (record_empty),
+      .mask_valid     (mask_valid),
+      .mask_final     (mask_final),
+      .mask_dead      (mask_dead),
+      .head0_valid    (head0_valid),
+      .head0_data     (head0_data),
+      .head1_valid    (head1_valid),
+      .head1_data     (head1_data),
+      .take           (take),
+      .fifo_level     (fifo_level),
       .push0_valid    (push0_valid),
       .push0_data     (push0_data),
       .push1_valid    (push1_valid),
@@ -105,57 +107,137 @@ module tv_wdec_drop_formal (
     return token;
   endfunction
 
-  // Upstream contract of the digit stages. Positions only move forward in a
-  // pass, every weight lies below OUT_CH, and OUT_CH holds for the whole
-  // pass. The stage clears its held weight in the cycle after a pass's last
-  // step and would lose a weight arriving then, so that cycle must be empty.
-  logic pass_open;
+  // Reference records, oldest first
+  logic [255:0] ref_dead0, ref_dead1;
+  logic [8:0] ref_out_ch0, ref_out_ch1;
+  logic [1:0] ref_late, ref_first, ref_skip;
+  logic [1:0] ref_count;
+
+  wire head_late = ref_count != 2'd0 && ref_late[0];
+  wire other_late = ref_count == 2'd2 && ref_late[1];
+  wire [255:0] dead = ref_dead0;
+  wire late = head_late;
+  wire [8:0] out_ch = ref_out_ch0;
+  wire pass_first = ref_first[0];
+  wire pass_skip = ref_skip[0];
+
+  // Head steps by the drop rules
+  wire w1_0 = head0_data[TV_WDEC_S_WEIGHT1];
+  wire w2_0 = head0_data[TV_WDEC_S_WEIGHT2];
+  wire end_0 = head0_data[TV_WDEC_S_END];
+  wire [7:0] ic1_0 = head0_data[TV_WDEC_S_IC1+:8];
+  wire [7:0] ic2_0 = head0_data[TV_WDEC_S_IC2+:8];
+  wire [7:0] oc1_0 = head0_data[TV_WDEC_S_OC1+:8];
+  wire [7:0] oc2_0 = head0_data[TV_WDEC_S_OC2+:8];
+  wire w1_1 = head1_data[TV_WDEC_S_WEIGHT1];
+  wire w2_1 = head1_data[TV_WDEC_S_WEIGHT2];
+  wire end_1 = head1_data[TV_WDEC_S_END];
+  wire [7:0] ic1_1 = head1_data[TV_WDEC_S_IC1+:8];
+  wire [7:0] ic2_1 = head1_data[TV_WDEC_S_IC2+:8];
+  wire [7:0] oc1_1 = head1_data[TV_WDEC_S_OC1+:8];
+  wire [7:0] oc2_1 = head1_data[TV_WDEC_S_OC2+:8];
+
+  wire drop1_0 = w1_0 && dead[ic1_0];
+  wire drop2_0 = w2_0 && dead[ic2_0];
+  wire drop1_1 = w1_1 && dead[ic1_1];
+  wire drop2_1 = w2_1 && dead[ic2_1];
+  wire unsure0 = late && (drop1_0 || drop2_0 || end_0);
+  wire unsure1 = late && (drop1_1 || drop2_1 || end_1);
+  wire void0 = !unsure0 && !(w1_0 && !dead[ic1_0]) && !(w2_0 && !dead[ic2_0]) && !end_0;
+  wire void1 = !unsure1 && !(w1_1 && !dead[ic1_1]) && !(w2_1 && !dead[ic2_1]) && !end_1;
+  wire room0 = {1'b0, fifo_level} <= (end_0 ? 6'd13 : 6'd14);
+  wire room1 = {1'b0, fifo_level} <= (end_1 ? 6'd13 : 6'd14);
+
+  logic after_end;
+  wire took0 = take != 2'd0;
+  wire took1 = take == 2'd2;
+
+  // The step that delivers this cycle's live weights and end
+  wire [53:0] step = took1 ? head1_data : head0_data;
+  wire step_end = took0 && step[TV_WDEC_S_END];
+  wire step_err = step[TV_WDEC_S_ERR];
+  wire [3:0] value1 = step[TV_WDEC_S_VALUE1+:4];
+  wire [3:0] value2 = step[TV_WDEC_S_VALUE2+:4];
+  wire [7:0] oc1 = step[TV_WDEC_S_OC1+:8];
+  wire [7:0] oc2 = step[TV_WDEC_S_OC2+:8];
+  wire [7:0] ic1 = step[TV_WDEC_S_IC1+:8];
+  wire [7:0] ic2 = step[TV_WDEC_S_IC2+:8];
+  wire [4:0] tap1 = step[TV_WDEC_S_TAP1+:5];
+  wire [4:0] tap2 = step[TV_WDEC_S_TAP2+:5];
+  wire live1 = took0 && step[TV_WDEC_S_WEIGHT1] && !dead[ic1];
+  wire live2 = took0 && step[TV_WDEC_S_WEIGHT2] && !dead[ic2];
+  wire [2:0] placed_step = {2'b00, took0 && w1_0} + {2'b00, took0 && w2_0} + {2'b00, took1 && w1_1} +
+      {2'b00, took1 && w2_1};
+  wire [2:0] dropped_step = {2'b00, took0 && drop1_0} + {2'b00, took0 && drop2_0} +
+      {2'b00, took1 && drop1_1} + {2'b00, took1 && drop2_1};
+
+  // Upstream contract. Records come at restarts with room for them, late
+  // masks only for a late record and only clearing bits, and head steps
+  // only with a record in place. Each step places a weight or ends its
+  // pass, weights lie below OUT_CH and keep stream order, and the head
+  // step behind an end belongs to the next record. The weight FIFO level
+  // grows only by this stage's pushes and falls by at most one per cycle.
   logic pass_placed;
   logic [7:0] pass_oc;
-  logic [8:0] pass_out_ch;
-  logic after_end;
-
-  wire step_end = hold_valid_step && hold_end;
-  wire decoded1 = hold_valid_step && hold_weight1;
-  wire decoded2 = hold_valid_step && hold_weight2;
+  logic [5:0] level_after;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_open   <= 1'b0;
       pass_placed <= 1'b0;
       pass_oc     <= '0;
-      pass_out_ch <= '0;
-      after_end   <= 1'b0;
+      level_after <= '0;
     end else begin
-      after_end <= step_end;
+      level_after <= {1'b0, fifo_level} + {5'd0, push0_valid} + {5'd0, push1_valid};
       if (step_end) begin
-        pass_open   <= 1'b0;
         pass_placed <= 1'b0;
-      end else if (hold_valid_step) begin
-        pass_open   <= 1'b1;
-        pass_out_ch <= hold_out_ch;
-        if (decoded1 || decoded2) pass_placed <= 1'b1;
-        if (decoded2) pass_oc <= hold_oc2;
-        else if (decoded1) pass_oc <= hold_oc1;
+      end else if (took0) begin
+        if (placed_step != 3'd0) pass_placed <= 1'b1;
+        if (took1 && w2_1) pass_oc <= oc2_1;
+        else if (took1 && w1_1) pass_oc <= oc1_1;
+        else if (w2_0) pass_oc <= oc2_0;
+        else if (w1_0) pass_oc <= oc1_0;
       end
     end
   end
 
+  wire placed_0 = w1_0 || w2_0;
+  wire [7:0] last_oc_0 = w2_0 ? oc2_0 : oc1_0;
+
   always @(*) begin
-    assume (hold_out_ch >= 9'd1 && hold_out_ch <= 9'(TV_CH_MAX));
-    if (pass_open) assume (hold_out_ch == pass_out_ch);
-    if (after_end) assume (!hold_valid_step);
-    if (decoded1) assume ({1'b0, hold_oc1} < hold_out_ch && (!pass_placed || hold_oc1 >= pass_oc));
-    if (decoded2) begin
-      assume ({1'b0, hold_oc2} < hold_out_ch && (!pass_placed || hold_oc2 >= pass_oc));
-      if (decoded1) assume (hold_oc2 >= hold_oc1);
+    if (record_push) assume (record_room);
+    assume (record_out_ch >= 9'd1 && record_out_ch <= 9'(TV_CH_MAX));
+    if (mask_valid) begin
+      assume (head_late || other_late);
+      assume ((mask_dead & ~(head_late ? ref_dead0 : ref_dead1)) == '0);
+    end
+    if (head0_valid) begin
+      assume (ref_count != 2'd0);
+      assume (w1_0 || w2_0 || end_0);
+      if (w1_0) assume ({1'b0, oc1_0} < out_ch && (!pass_placed || oc1_0 >= pass_oc));
+      if (w2_0) assume ({1'b0, oc2_0} < out_ch && (!pass_placed || oc2_0 >= pass_oc) && (!w1_0 || oc2_0 >= oc1_0));
+    end
+    if (head1_valid) begin
+      assume (head0_valid);
+      assume (w1_1 || w2_1 || end_1);
+      if (end_0) begin
+        assume (ref_count == 2'd2);
+      end else begin
+        if (w1_1) assume ({1'b0, oc1_1} < out_ch && (!(pass_placed || placed_0) || oc1_1 >= (placed_0 ? last_oc_0 : pass_oc)));
+        if (w2_1) assume ({1'b0, oc2_1} < out_ch && (!(pass_placed || placed_0) || oc2_1 >= (placed_0 ? last_oc_0 : pass_oc)) &&
+                          (!w1_1 || oc2_1 >= oc1_1));
+      end
+    end
+    if (started && rst_n) begin
+      assume ({1'b0, fifo_level} <= level_after && {1'b0, fifo_level} + 6'd1 >= level_after);
+    end else begin
+      assume (fifo_level == '0);
     end
   end
 
-  // Reference, written from the drop rules. A weight is live when its
-  // channel's mask bit is clear, and live weights keep their order. Filters
-  // below next_filter are accounted for, so a live weight at or past it
-  // opens its filter and the filters it passes over are empty.
+  // Reference tokens. A weight is live when its channel's mask bit is clear,
+  // and live weights keep their order. Filters below next_filter are
+  // accounted for, so a live weight at or past it opens its filter and the
+  // filters it passes over are empty.
   logic [QUEUE*T_W-1:0] queue;
   logic [2:0] queue_count;
   logic [8:0] next_filter;
@@ -163,11 +245,6 @@ module tv_wdec_drop_formal (
   logic [15:0] expect_placed;
   logic [15:0] expect_layer_placed;
   logic expect_layer_err;
-
-  wire live1 = decoded1 && !dead[hold_ic1];
-  wire live2 = decoded2 && !dead[hold_ic2];
-  wire drop1 = decoded1 && dead[hold_ic1];
-  wire drop2 = decoded2 && dead[hold_ic2];
 
   logic [SEQ*T_W-1:0] expected;
   logic [2:0] expected_count;
@@ -186,29 +263,27 @@ module tv_wdec_drop_formal (
     filter_after = next_filter;
 
     if (live1) begin
-      token = weight_token(hold_value1, hold_oc1, hold_ic1, hold_tap1, {1'b0, hold_oc1} >= filter_after,
-                           {1'b0, hold_oc1} - filter_after);
+      token = weight_token(value1, oc1, ic1, tap1, {1'b0, oc1} >= filter_after, {1'b0, oc1} - filter_after);
       expected = expected | ((SEQ * T_W)'(token) << (expected_count * T_W));
       expected_count = expected_count + 3'd1;
-      filter_after = {1'b0, hold_oc1} + 9'd1;
+      filter_after = {1'b0, oc1} + 9'd1;
     end
 
     if (live2) begin
-      token = weight_token(hold_value2, hold_oc2, hold_ic2, hold_tap2, {1'b0, hold_oc2} >= filter_after,
-                           {1'b0, hold_oc2} - filter_after);
+      token = weight_token(value2, oc2, ic2, tap2, {1'b0, oc2} >= filter_after, {1'b0, oc2} - filter_after);
       expected = expected | ((SEQ * T_W)'(token) << (expected_count * T_W));
       expected_count = expected_count + 3'd1;
-      filter_after = {1'b0, hold_oc2} + 9'd1;
+      filter_after = {1'b0, oc2} + 9'd1;
     end
 
     if (step_end) begin
-      token = eop_token(hold_out_ch - filter_after, pass_skip ? expect_layer_err : hold_err);
+      token = eop_token(out_ch - filter_after, pass_skip ? expect_layer_err : step_err);
       expected = expected | ((SEQ * T_W)'(token) << (expected_count * T_W));
       expected_count = expected_count + 3'd1;
     end
 
-    dropped_now = expect_dropped + 16'(drop1) + 16'(drop2);
-    placed_now = expect_placed + 16'(decoded1) + 16'(decoded2);
+    dropped_now = expect_dropped + {13'd0, dropped_step};
+    placed_now = expect_placed + {13'd0, placed_step};
     count_expected = pass_skip ? expect_layer_placed : dropped_now;
   end
 
@@ -258,6 +333,54 @@ module tv_wdec_drop_formal (
   wire [SEQ*T_W-1:0] remaining = expected >> (delivered_count * T_W);
   wire [2:0] remaining_count = expected_count - delivered_count;
 
+  // Record updates: a late mask to the oldest record that owes one, a pop
+  // at the pass's end and a push behind the records left
+  logic [255:0] dead0_next, dead1_next;
+  logic [8:0] out_ch0_next, out_ch1_next;
+  logic [1:0] late_next, first_next, skip_next, count_next;
+
+  always @(*) begin
+    dead0_next = ref_dead0;
+    dead1_next = ref_dead1;
+    out_ch0_next = ref_out_ch0;
+    out_ch1_next = ref_out_ch1;
+    late_next = ref_late;
+    first_next = ref_first;
+    skip_next = ref_skip;
+    count_next = ref_count;
+    if (mask_valid && head_late) begin
+      dead0_next = mask_dead;
+      late_next[0] = !mask_final;
+    end else if (mask_valid && other_late) begin
+      dead1_next = mask_dead;
+      late_next[1] = !mask_final;
+    end
+    if (step_end) begin
+      dead0_next = dead1_next;
+      out_ch0_next = out_ch1_next;
+      late_next[0] = late_next[1];
+      first_next[0] = first_next[1];
+      skip_next[0] = skip_next[1];
+      count_next = count_next - 2'd1;
+    end
+    if (record_push) begin
+      if (count_next == 2'd0) begin
+        dead0_next = record_dead;
+        out_ch0_next = record_out_ch;
+        late_next[0] = record_late;
+        first_next[0] = record_first;
+        skip_next[0] = record_skip;
+      end else begin
+        dead1_next = record_dead;
+        out_ch1_next = record_out_ch;
+        late_next[1] = record_late;
+        first_next[1] = record_first;
+        skip_next[1] = record_skip;
+      end
+      count_next = count_next + 2'd1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue               <= '0;
@@ -267,22 +390,40 @@ module tv_wdec_drop_formal (
       expect_placed       <= '0;
       expect_layer_placed <= '0;
       expect_layer_err    <= 1'b0;
+      after_end           <= 1'b0;
+      ref_dead0           <= '0;
+      ref_dead1           <= '0;
+      ref_out_ch0         <= '0;
+      ref_out_ch1         <= '0;
+      ref_late            <= '0;
+      ref_first           <= '0;
+      ref_skip            <= '0;
+      ref_count           <= '0;
     end else begin
       queue       <= remaining[QUEUE*T_W-1:0];
       queue_count <= remaining_count;
+      after_end   <= step_end;
       if (step_end) begin
         next_filter    <= '0;
         expect_dropped <= '0;
         expect_placed  <= '0;
         if (pass_first) begin
           expect_layer_placed <= placed_now;
-          expect_layer_err    <= hold_err;
+          expect_layer_err    <= step_err;
         end
       end else begin
         next_filter    <= filter_after;
         expect_dropped <= dropped_now;
         expect_placed  <= placed_now;
       end
+      ref_dead0   <= dead0_next;
+      ref_dead1   <= dead1_next;
+      ref_out_ch0 <= out_ch0_next;
+      ref_out_ch1 <= out_ch1_next;
+      ref_late    <= late_next;
+      ref_first   <= first_next;
+      ref_skip    <= skip_next;
+      ref_count   <= count_next;
     end
   end
 
@@ -310,44 +451,53 @@ module tv_wdec_drop_formal (
       dut.held_value, dut.held_oc, dut.held_ic, dut.held_tap, dut.held_first, dut.held_empty
   );
 
-  // Cover helpers: a dropped weight in a filter that has no live weight
-  // yet, and one behind the last live weight of its filter
-  logic gap_dropped;
-  logic [7:0] gap_oc;
-  logic tail_dropped;
+  // Records as the stage keeps them, oldest at its head
+  wire dut_other = !dut.rec_head;
+
+  // Cover helpers: a step held for the final mask and the mask that frees
+  // it, and a pass that has taken a step
+  logic released;
+  logic pass_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_dropped  <= 1'b0;
-      gap_oc       <= '0;
-      tail_dropped <= 1'b0;
-    end else if (step_end || live2) begin
-      gap_dropped  <= 1'b0;
-      tail_dropped <= 1'b0;
-    end else if (live1) begin
-      gap_dropped  <= 1'b0;
-      tail_dropped <= drop2 && hold_oc2 == hold_oc1;
+      released  <= 1'b0;
+      pass_open <= 1'b0;
     end else begin
-      if (drop1 && {1'b0, hold_oc1} >= next_filter) begin
-        gap_dropped <= 1'b1;
-        gap_oc      <= hold_oc1;
-      end
-      if (drop2 && {1'b0, hold_oc2} >= next_filter) begin
-        gap_dropped <= 1'b1;
-        gap_oc      <= hold_oc2;
-      end
-      if (next_filter != '0 && ((drop1 && {1'b0, hold_oc1} + 9'd1 == next_filter) ||
-                                (drop2 && {1'b0, hold_oc2} + 9'd1 == next_filter)))
-        tail_dropped <= 1'b1;
+      released  <= head0_valid && !after_end && unsure0 && mask_valid && mask_final && head_late;
+      pass_open <= step_end ? 1'b0 : (took0 ? 1'b1 : pass_open);
     end
   end
 
   always @(posedge clk) begin
     if (started && rst_n) begin
+      // Records and late masks
+      assert (record_room == (ref_count != 2'd2));
+      assert (record_empty == (ref_count == 2'd0));
+      assert (record_late_any == (head_late || other_late));
+      if (mask_valid) begin
+        assert (dut.mask_to_head == head_late);
+        assert (dut.mask_to_other == (!head_late && other_late));
+      end
+      assert (ref_count != 2'd3);
+
+      // Takes stay within the valid heads, a second step goes only behind a
+      // void first one, nothing goes in the flush cycle or while it must
+      // wait for a final mask, and a step that may go does go
+      assert (take != 2'd3);
+      if (took0) assert (head0_valid && !unsure0 && (void0 || room0));
+      if (took1) assert (head1_valid && void0 && !unsure1 && (void1 || room1));
+      if (after_end) assert (take == 2'd0);
+      if (head0_valid && !after_end && !unsure0 && (void0 || room0)) assert (took0);
+      if (head0_valid && !after_end && void0 && head1_valid && !unsure1 && (void1 || room1)) assert (took1);
+
+      // The weight FIFO is never written past its depth
+      assert ({1'b0, fifo_level} + {5'd0, push0_valid} + {5'd0, push1_valid} <= 6'd16);
+
       // Write ports
       if (push1_valid) assert (push0_valid);
       if (push0_valid) assert (push0_data[TV_WDEC_E_WEIGHT] || push0_data[TV_WDEC_E_EOP]);
-      if (push1_valid) assert (push1_data[TV_WDEC_E_WEIGHT] || push1_data[TV_WDEC_E_EOP]);
+      if (push1_valid) assert (push1_data[TV_WDEC_E_WEIGHT] && !push1_data[TV_WDEC_E_EOP]);
 
       // Live weights in order, with their tags and empty counts, and one
       // end-of-pass per pass
@@ -388,24 +538,45 @@ module tv_wdec_drop_formal (
       end else begin
         assert (next_filter == '0);
       end
+      if (after_end) assert ({1'b0, fifo_level} <= 6'd15);
       assert (dut.dropped == expect_dropped);
       assert (dut.placed == expect_placed);
       assert (dut.layer_placed == expect_layer_placed);
       assert (dut.layer_err == expect_layer_err);
+      assert (dut.rec_count == ref_count);
+      if (ref_count != 2'd0) begin
+        assert (dut.rec_dead[dut.rec_head] == ref_dead0);
+        assert (dut.rec_out_ch[dut.rec_head] == ref_out_ch0);
+        assert (dut.rec_late[dut.rec_head] == ref_late[0]);
+        assert (dut.rec_first[dut.rec_head] == ref_first[0]);
+        assert (dut.rec_skip[dut.rec_head] == ref_skip[0]);
+        assert (ref_out_ch0 >= 9'd1 && ref_out_ch0 <= 9'(TV_CH_MAX));
+      end
+      if (ref_count == 2'd2) begin
+        assert (dut.rec_dead[dut_other] == ref_dead1);
+        assert (dut.rec_out_ch[dut_other] == ref_out_ch1);
+        assert (dut.rec_late[dut_other] == ref_late[1]);
+        assert (dut.rec_first[dut_other] == ref_first[1]);
+        assert (dut.rec_skip[dut_other] == ref_skip[1]);
+        assert (ref_out_ch1 >= 9'd1 && ref_out_ch1 <= 9'(TV_CH_MAX));
+      end
+      if (pass_placed) assert (ref_count != 2'd0 && {1'b0, pass_oc} < out_ch);
+      if (queue_weight && !queue_eop) assert (ref_count != 2'd0);
 
-      // Reachability: two pushes behind a held weight with a channel dead, a
-      // failed pass whose end-of-pass carries its last live weight, a filter
-      // emptied by drops before a live one, a pass with every weight dropped,
-      // an undecoded dead pass after a failed first pass, and last on a
-      // weight whose filter lost later weights
+      // Reachability: two steps in one cycle with a live weight behind the
+      // void one, a late wait that the final mask releases, a second pass's
+      // record pushed while the first one drains and its step behind the
+      // first pass's end, two pushes behind a held weight with a channel
+      // dead, a failed pass whose end-of-pass carries its last live weight,
+      // and an undecoded dead pass after a failed first pass
+      cover (took1 && live1);
+      cover (released && took0);
+      cover (record_push && ref_count == 2'd1 && pass_open);
+      cover (step_end && ref_count == 2'd2 && head1_valid);
       cover (push1_valid && push0_data[TV_WDEC_E_WEIGHT] && dead != '0);
       cover (push0_valid && push0_data[TV_WDEC_E_WEIGHT] && push0_data[TV_WDEC_E_EOP] &&
              push0_data[TV_WDEC_E_ERR]);
-      cover (live1 && gap_dropped && hold_oc1 > gap_oc);
-      cover (step_end && !pass_skip && dropped_now != '0 && filter_after == '0 && hold_out_ch > 9'd1);
       cover (step_end && pass_skip && expect_layer_placed != '0 && expect_layer_err);
-      cover (push0_valid && push0_data[TV_WDEC_E_WEIGHT] && push0_data[TV_WDEC_E_LAST] &&
-             !push0_data[TV_WDEC_E_EOP] && tail_dropped);
     end
   end
 
