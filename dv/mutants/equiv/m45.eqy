@@ -1,4 +1,4 @@
-# m45 against the unmutated tv_wdec_drop, both behind the same report order
+# m45 against the unmutated tv_wdec_drop, both behind the same record rules
 [gold]
 read_slang -I gold/include gold/eng/tv_wdec_drop.v dv/mutants/equiv/tv_wdec_drop_m45_env.v \
   --top tv_wdec_drop_m45_env
@@ -10,8 +10,11 @@ read_slang -I rtl/include rtl/eng/tv_wdec_drop.v dv/mutants/equiv/tv_wdec_drop_m
 # As for m36, both designs start from the state after a held reset and only
 # the ports are matched, so PDR compares the outputs from reset onwards. We
 # prove the drop stage alone, because PDR on the whole of tv_wdec did not
-# finish in ten minutes. The wrapper holds the report order, which
-# m45_order.sby proves on the whole of tv_wdec.
+# finish in ten minutes. The wrapper holds the record rules of tv_wdec.
+# m45_order.sby proves on the whole of tv_wdec that records come with room
+# and that a dead pass's record follows a first pass's record, and
+# tv_wdec_drop_sva asserts in every simulation that no head step comes
+# without a record.
 [script]
 prep -top tv_wdec_drop_m45_env
 flatten

@@ -1,24 +1,25 @@
-// tv_wdec_drop behind a decoder that reports a first pass before any dead pass
+// tv_wdec_drop behind a decoder that pushes a first pass's record before any dead pass's
 module tv_wdec_drop_m45_env (
     clk,
     rst_n,
-    dead,
-    pass_first,
-    pass_skip,
-    hold_valid_step,
-    hold_weight1,
-    hold_weight2,
-    hold_end,
-    hold_err,
-    hold_value1,
-    hold_value2,
-    hold_oc1,
-    hold_oc2,
-    hold_ic1,
-    hold_ic2,
-    hold_tap1,
-    hold_tap2,
-    hold_out_ch,
+    record_push,
+    record_dead,
+    record_late,
+    record_out_ch,
+    record_first,
+    record_skip,
+    record_room,
+    record_late_any,
+    record_empty,
+    mask_valid,
+    mask_final,
+    mask_dead,
+    head0_valid,
+    head0_data,
+    head1_valid,
+    head1_data,
+    take,
+    fifo_level,
     push0_valid,
     push0_data,
     push1_valid,
@@ -33,23 +34,24 @@ module tv_wdec_drop_m45_env (
 
   input wire clk;
   input wire rst_n;
-  input wire [TV_CH_MAX-1:0] dead;
-  input wire pass_first;
-  input wire pass_skip;
-  input wire hold_valid_step;
-  input wire hold_weight1;
-  input wire hold_weight2;
-  input wire hold_end;
-  input wire hold_err;
-  input wire [3:0] hold_value1;
-  input wire [3:0] hold_value2;
-  input wire [TV_CH_IDX_W-1:0] hold_oc1;
-  input wire [TV_CH_IDX_W-1:0] hold_oc2;
-  input wire [TV_CH_IDX_W-1:0] hold_ic1;
-  input wire [TV_CH_IDX_W-1:0] hold_ic2;
-  input wire [TV_TAPS_W-1:0] hold_tap1;
-  input wire [TV_TAPS_W-1:0] hold_tap2;
-  input wire [TV_CH_W-1:0] hold_out_ch;
+  input wire record_push;
+  input wire [TV_CH_MAX-1:0] record_dead;
+  input wire record_late;
+  input wire [TV_CH_W-1:0] record_out_ch;
+  input wire record_first;
+  input wire record_skip;
+  output wire record_room;
+  output wire record_late_any;
+  output wire record_empty;
+  input wire mask_valid;
+  input wire mask_final;
+  input wire [TV_CH_MAX-1:0] mask_dead;
+  input wire head0_valid;
+  input wire [TV_WDEC_S_W-1:0] head0_data;
+  input wire head1_valid;
+  input wire [TV_WDEC_S_W-1:0] head1_data;
+  output wire [1:0] take;
+  input wire [TV_WDEC_TFIFO_ADDR_W:0] fifo_level;
   output wire push0_valid;
   output wire [TV_WDEC_E_W-1:0] push0_data;
   output wire push1_valid;
@@ -58,45 +60,46 @@ module tv_wdec_drop_m45_env (
   output wire report;
   output wire [TV_DROP_COUNT_W-1:0] report_count;
 
-  // tv_loop opens every layer with a first pass, tv_wdec always decodes a
-  // first pass and reports passes in order, and reset clears both units. So
-  // an undecoded dead pass never reports before a first pass has since reset.
-  // We clear pass_skip until then and leave every other input free. The
-  // clear holds at every cycle before that report, not only at reports:
-  // outside a report pass_skip reaches only the combinational report_count,
-  // which tv_wdec samples only on a report, so no cycle that tv_wdec can see
-  // is constrained further.
-  reg  first_reported;
-  wire skip = pass_skip && first_reported;
+  // tv_loop opens every layer with a first pass, and tv_wdec pushes the
+  // records in pass order, only with room for them, and queues no step
+  // without its pass's record. So the record of an undecoded dead pass
+  // always sits behind a first pass's record, which reports and writes
+  // layer_placed first. We hold those three rules and leave every other
+  // input free.
+  reg  first_pushed;
+  wire push = record_push && record_room;
+  wire skip = record_skip && first_pushed;
+  wire steps = !record_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_reported <= 1'b0;
-    end else if (hold_valid_step && hold_end && pass_first) begin
-      first_reported <= 1'b1;
+      first_pushed <= 1'b0;
+    end else if (push && record_first) begin
+      first_pushed <= 1'b1;
     end
   end
 
   tv_wdec_drop u_tv_wdec_drop (
       .clk(clk),
       .rst_n(rst_n),
-      .dead(dead),
-      .pass_first(pass_first),
-      .pass_skip(skip),
-      .hold_valid_step(hold_valid_step),
-      .hold_weight1(hold_weight1),
-      .hold_weight2(hold_weight2),
-      .hold_end(hold_end),
-      .hold_err(hold_err),
-      .hold_value1(hold_value1),
-      .hold_value2(hold_value2),
-      .hold_oc1(hold_oc1),
-      .hold_oc2(hold_oc2),
-      .hold_ic1(hold_ic1),
-      .hold_ic2(hold_ic2),
-      .hold_tap1(hold_tap1),
-      .hold_tap2(hold_tap2),
-      .hold_out_ch(hold_out_ch),
+      .record_push(push),
+      .record_dead(record_dead),
+      .record_late(record_late),
+      .record_out_ch(record_out_ch),
+      .record_first(record_first),
+      .record_skip(skip),
+      .record_room(record_room),
+      .record_late_any(record_late_any),
+      .record_empty(record_empty),
+      .mask_valid(mask_valid),
+      .mask_final(mask_final),
+      .mask_dead(mask_dead),
+      .head0_valid(head0_valid && steps),
+      .head0_data(head0_data),
+      .head1_valid(head1_valid && steps),
+      .head1_data(head1_data),
+      .take(take),
+      .fifo_level(fifo_level),
       .push0_valid(push0_valid),
       .push0_data(push0_data),
       .push1_valid(push1_valid),

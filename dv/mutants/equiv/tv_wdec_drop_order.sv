@@ -1,32 +1,34 @@
-// Report order that the m45 proof of tv_wdec_drop relies on
+// Record order that the m45 proof of tv_wdec_drop relies on
 module tv_wdec_drop_order (
     input logic clk,
     input logic rst_n,
-    input logic pass_first,
-    input logic pass_skip,
-    input logic hold_valid_step,
-    input logic hold_end
+    input logic record_push,
+    input logic record_room,
+    input logic record_first,
+    input logic record_skip
 );
 
-  logic first_reported;
-  wire  report = hold_valid_step && hold_end;
+  logic first_pushed;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) first_reported <= 1'b0;
-    else if (report && pass_first) first_reported <= 1'b1;
+    if (!rst_n) first_pushed <= 1'b0;
+    else if (record_push && record_first) first_pushed <= 1'b1;
   end
 
   always @(posedge clk) begin
-    if (rst_n) a_skip_after_first : assert (!(report && pass_skip) || first_reported);
+    if (rst_n) begin
+      a_push_room : assert (!record_push || record_room);
+      a_skip_after_first : assert (!(record_push && record_skip) || first_pushed);
+    end
   end
 
 endmodule
 
 bind tv_wdec_drop tv_wdec_drop_order u_order (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pass_first     (pass_first),
-    .pass_skip      (pass_skip),
-    .hold_valid_step(hold_valid_step),
-    .hold_end       (hold_end)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .record_push (record_push),
+    .record_room (record_room),
+    .record_first(record_first),
+    .record_skip (record_skip)
 );

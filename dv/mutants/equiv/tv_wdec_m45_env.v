@@ -38,7 +38,9 @@ module tv_wdec_m45_env (
     wdec_term_lane_shift,
     wdec_term_h,
     wdec_drop_valid,
-    wdec_drop_count
+    wdec_drop_count,
+    wdec_check_valid,
+    wdec_check_err
 );
 
   `include "tv_defs.vh"
@@ -83,6 +85,8 @@ module tv_wdec_m45_env (
   output wire wdec_term_h;
   output wire wdec_drop_valid;
   output wire [TV_DROP_COUNT_W-1:0] wdec_drop_count;
+  output wire wdec_check_valid;
+  output wire wdec_check_err;
 
   // tv_loop sets loop_pass_first on the first request of every layer, and
   // an FC layer has a single pass. So a request after reset or after an FC
@@ -142,7 +146,9 @@ module tv_wdec_m45_env (
       .wdec_term_lane_shift(wdec_term_lane_shift),
       .wdec_term_h(wdec_term_h),
       .wdec_drop_valid(wdec_drop_valid),
-      .wdec_drop_count(wdec_drop_count)
+      .wdec_drop_count(wdec_drop_count),
+      .wdec_check_valid(wdec_check_valid),
+      .wdec_check_err(wdec_check_err)
   );
 
 endmodule
