@@ -165,11 +165,12 @@ Weaknesses
   but a busy buffer can push them past it, and that wait has not been
   measured at the top level.
 - ``mutant_m45_rule``: m45 is proved equivalent on the drop stage of tv_wdec
-  under the rule that a layer's first pass reports before any of its
-  undecoded dead passes. That rule is proved on the whole of tv_wdec by
-  ``dv/mutants/equiv/m45_order.sby``, whose run time is not stable (two and
-  a half minutes once, past fifteen minutes on the same netlist later), so
-  ``make mutants`` does not run it.
+  under three record rules of tv_wdec. Two of them (records only with room,
+  and a dead pass's record only behind a first pass's record) are proved on
+  the whole of tv_wdec by ``dv/mutants/equiv/m45_order.sby``, which
+  ``make mutants`` does not run. The third (no head step without a record)
+  depends on the end-of-pass steps in the step queue's banks and is only
+  asserted in simulation by ``tv_wdec_drop_sva``.
 - ``mutant_zero_units``: the ten mutant rows drawn from the zero-skipping
   lines fell in tv_act, tv_loop and tv_wdec. None lies on the zero-skipping
   lines of tv_post or tv_sched.

@@ -2199,7 +2199,8 @@ tracked item, and runs in the unit and top-level tests.
      - none
    * - ``formal_wdec_drop``
      - prove, k = 6
-     - tv_wdec_drop at full width, mask free in every cycle
+     - tv_wdec_drop at full width, records, masks and head steps free in
+       every cycle
      - the weights of live channels leave in stream order with their fields,
        and no weight of a dead channel leaves; ``first`` and ``last`` sit on
        the first and last live weight of each filter; the empty counts of
@@ -2207,10 +2208,19 @@ tracked item, and runs in the unit and top-level tests.
        with the dead channels removed; each pass gets exactly one
        end-of-pass, in the cycle after its last step; only the last live
        weight waits; ``busy`` and the drop report are exact, undecoded dead
-       passes included
-     - output channels never go back within a pass and stay below OUT_CH,
-       which holds for the pass; no step in the cycle after a pass's last
-       step
+       passes included; ``take`` never exceeds the valid head steps, takes
+       a second step only behind a void first one, nothing in the flush
+       cycle and no step of a late record that ends the pass or has a
+       weight with its mask bit set, and takes every step that may go;
+       records never overflow or underflow and match the reference; a late
+       mask goes to the oldest late record; the weight FIFO is never
+       written past 16 entries
+     - records only with room; late masks only for a late record and only
+       clearing bits; head steps only with a record, each with a weight or
+       a pass end; output channels never go back within a pass and stay
+       below OUT_CH; the step behind a pass end belongs to the next record;
+       the FIFO level grows only by the stage's pushes and falls by at most
+       one per cycle
    * - ``formal_wdec_recode8``
      - prove, k = 1
      - tv_wdec_recode8, all 256 INT8 weights
@@ -2307,30 +2317,47 @@ properties in the unit test and at the top level. Unlike the proof, it does
 not compare contents that were written before a reset.
 
 The drop stage of tv_wdec has no parameters, so we prove it at full width.
-Its state is one held weight, the pending end-of-pass with its empty count
-and error flag, and three 16-bit counters. The harness does not use a
-tracked item here. It keeps a reference queue of the tokens the stage still
-owes, built from the drop rules alone: a weight is live when its mask bit is
-clear, a live weight at or past the next unaccounted filter opens that
-filter and counts the filters it passes over as empty, and a weight is last
-when the next live token is the end-of-pass or lies in another filter. The
-queue never holds more than the held weight and the end-of-pass, and it is
-sized for three so that an overrun fails an assertion instead of losing a
-token. The held weight, the counters and the flush flop are tied to the
-reference, so induction closes at k = 3. We run it at k = 6 for a deeper
-base case, which takes about 20 seconds.
-``formal_wdec_drop_cover`` (depth 8, 2 seconds) reaches two pushes behind a
-held weight with a channel dead, a failed pass whose end-of-pass carries its
-last live weight, a filter emptied by drops before a live one, a pass with
-every weight dropped, an undecoded dead pass after a failed first pass, and
-``last`` on a weight whose filter lost its later weights.
+It takes up to two steps per cycle from the head of the step queue and
+keeps two pass records, so its state is one held weight, the pending
+end-of-pass with its empty count and error flag, three 16-bit counters and
+the records with their 256-bit masks. The harness does not use a tracked
+item here. It keeps reference records, pushed at each restart, popped at a
+pass's end and updated by each late mask in the oldest record that owes
+one. From the steps taken it builds a reference queue of the tokens the
+stage still owes, from the drop rules alone: a weight is live when its mask
+bit in its pass's record is clear, a live weight at or past the next
+unaccounted filter opens that filter and counts the filters it passes over
+as empty, and a weight is last when the next live token is the end-of-pass
+or lies in another filter. A step is void when it ends nothing and all its
+weights are dropped by a mask that is final, and a step of a late record
+that ends the pass or has a weight with its bit set must wait. The queue
+never holds more than the held weight and the end-of-pass, and it is sized
+for three so that an overrun fails an assertion instead of losing a token.
+The held weight, the counters, the flush flop and both records are tied to
+the reference, and the FIFO level is held one entry short of full in the
+flush cycle, so induction closes at k = 6 in about 100 seconds.
+``formal_wdec_drop_cover`` (depth 8, 5 seconds) reaches two steps taken in
+one cycle with a live weight behind the void one, a late wait released by
+the final mask, a second pass's record pushed while the first pass drains,
+a step of that pass taken right behind the first pass's end, two pushes
+behind a held weight with a channel dead, a failed pass whose end-of-pass
+carries its last live weight, and an undecoded dead pass after a failed
+first pass. Planted in a copy of the drop stage, a take in the flush cycle
+fails the proof.
 
 The bound checker ``tv_wdec_drop_sva`` keeps the same reference in
 simulation and asserts each property as a concurrent assertion. It also
-asserts the rules that the proof assumes of the digit stages, so the unit
-and top-level tests check them on the real decoder. Planted in a copy of
-the drop stage, a ``last`` lost at the end of a pass and a dead second
-weight let through both fail the proof and ``make test-wdec``.
+asserts the rules that the proof assumes of the decoder, the step queue and
+tv_wdec, so the unit and top-level tests check them on the real design. The
+step queue has a checker of its own, ``tv_wdec_steps_sva``, with a reference
+queue of every pushed step. Both heads must equal its two oldest entries
+(the pushed step itself on the direct path), the level must equal its
+count, a take never exceeds the valid heads, and each bank slot is read
+only after its write and written only after its read, with the banks never
+above 256 entries. It covers a step that went through a bank, a level above
+128, a pushed step taken in its own cycle and two steps taken in one cycle.
+``tv_wdec_sva`` checks that every stream check carries the error flag of
+its first pass's end-of-pass token and comes before that token is taken.
 
 The INT8 recoder is combinational, so ``formal_wdec_recode8`` covers all 256
 weights in one step and takes about a second. It states the CSD rules on
@@ -2486,36 +2513,38 @@ when the footprint that a header fetch writes or the reset value of ``busy``
 is changed instead, and when the designs start from undefined values.
 
 m45 sets the reset value of ``layer_placed`` in tv_wdec_drop to all ones.
-The register is read only when an undecoded dead pass reports, and a first
-pass of the same layer writes it before that. tv_loop opens every layer with
-a first pass, tv_wdec always decodes a first pass and reports passes in
-order, and a reset clears both units. So the value written at reset is never
-seen. PDR on the whole of tv_wdec did not finish within ten minutes, so the
-proof covers the drop stage alone. Its wrapper
-(``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) clears ``pass_skip`` until a
-first pass has reported since reset and leaves every other input free. It
-clears it at every cycle before that report, not only at reports; outside a
-report ``pass_skip`` reaches only the combinational ``report_count``, which
-tv_wdec samples only on a report, so no cycle that tv_wdec sees is
-constrained further. The proof takes a few seconds. It fails, as it should, without that rule and
-when a first pass stores its dropped count instead of its placed count.
+The register is read only when the oldest record belongs to an undecoded
+dead pass. tv_loop opens every layer with a first pass and tv_wdec pushes
+the records in pass order, so a dead pass's record always sits behind the
+record of a first pass, which writes ``layer_placed`` when it reports. A
+reset clears both units, so the value written at reset is never seen. PDR
+on the whole of tv_wdec did not finish within ten minutes, so the proof
+covers the drop stage alone. Its wrapper
+(``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) holds three rules of tv_wdec
+and leaves every other input free: a record is pushed only with room, a
+dead pass's record only after a first pass's record has been pushed since
+reset, and head steps only while a record is held. The proof takes about
+five and a half minutes on one core. It fails, as it should, without either
+of the last two rules. Without the third, a report with no record held
+turns the record count over, and the stage can then read a dead pass's
+record before any first pass has reported.
 
-The report order is proved on the whole of tv_wdec by
+The first two rules are proved on the whole of tv_wdec by
 ``dv/mutants/equiv/m45_order.sby``::
 
     sby -f -d build/m45_order dv/mutants/equiv/m45_order.sby
 
 Its wrapper (``tv_wdec_m45_env.v``) marks the first request after reset or
 after an FC request as a first pass, as tv_loop does, and a checker bound
-into tv_wdec_drop asserts that no dead pass reports before a first pass. The
-window bytes and flags, the head fetch's ready, the outputs of both FIFOs,
-the mask search and the stop decisions of the digit stages are free inputs
-there. The proof fails without the request rule. Its run time is not stable.
-The committed cut passed in two and a half minutes once and ran out of a
-15-minute limit on the same netlist in a later run. A cut with fewer free
-inputs passed in 30 and 100 seconds and once ran past seven minutes.
-``run.py`` does not run it, so ``make mutants`` checks only the drop stage
-part of m45.
+into tv_wdec_drop asserts both rules at every record push. The head fetch's
+ready, the free-record flag and the two terms of the restart that watch the
+running pass are free inputs there, which leaves only the request and
+restart logic in the proof. It passes in about 16 seconds and fails without
+the request rule. The third rule depends on the end-of-pass steps held in
+the step queue's banks, which PDR cannot follow, so it is not proved on
+tv_wdec. ``tv_wdec_drop_sva`` asserts it (``a_record_underflow``) in the
+unit and top-level tests. ``run.py`` does not run the order proof, so
+``make mutants`` checks only the drop stage part of m45.
 
 m58 sets the reset value of ``p_end_s2`` in tv_sched_gru to all ones. The
 register is read only under ``gru_s2``, which reset clears and which is
@@ -2550,15 +2579,16 @@ read only while ``next_valid`` is set, and every accept that sets
 tv_wdec, with ``next_w8`` and ``next_valid`` hidden, so every partition that
 reads ``next_w8`` also holds ``next_valid``. The restart inputs of the
 decode and dense stages keep their names, which cuts the other stages off
-from those two registers. The run-length decoder tv_wdec_decode is the
-same module in both designs, and the partition of its input-channel digit
-register did not finish in 12 minutes with PDR or k-induction. The proof
-therefore cuts the decoder out. Its inputs become outputs that must match
-and its outputs become inputs shared by both designs, which loses nothing
-for a fault outside it, because equal inputs from an equal state give equal
-outputs. The proof then takes about two and a half minutes on two cores. It
-fails, as it should, when the decoder's ``active`` input loses its
-``!cur_dense`` term.
+from those two registers. The run-length decoder tv_wdec_decode and the
+step queue tv_wdec_steps are the same modules in both designs. The
+partition of the decoder's input-channel digit register did not finish in
+12 minutes with PDR or k-induction, and the queue's banks would add a
+partition for every entry. The proof therefore cuts both out. Their inputs
+from the rest of tv_wdec become outputs that must match and their outputs
+become inputs shared by both designs, which loses nothing for a fault
+outside them, because equal inputs from an equal state give equal outputs.
+The proof then takes about three and a half minutes on one core. It fails, as it should, when the decoder's ``active`` input
+loses its ``!cur_dense`` term.
 
 For each row ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``sw``, ``syn``,
 the Makefile and the known-issues list into ``$(BUILD)/mutants/<id>``,

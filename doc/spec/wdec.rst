@@ -748,15 +748,30 @@ filter boundaries, and compares every term against the CSD expansion of the
 dense weights. Each layer runs as three back-to-back passes, under random
 ``loop_term_ready`` and grant delays and at full rate.
 
-Late masks run in a section of their own after the dead masks. The first
-pass of every sparse layer goes out late, with every channel in doubt or
-with the dead channels and half of the others, and a random mask from the
-set below follows 1 to 201 cycles after the take. Half of the late passes
-first get a mask that clears some of the live channels, and then their
-final mask up to 200 cycles later. Layers run with one
-or two passes, under random ready and grant, slow grants and at full rate,
-and every term, tag and drop report is checked against the final mask. Pass
-times are not checked for a late pass and the pass behind it.
+Late masks run in two sections of their own after the dead masks. In the
+first, the first pass of every sparse layer goes out late, with every channel
+in doubt or with the dead channels and half of the others, and a random mask
+from the set below follows 1 to 201 cycles after the take. Half of the late
+passes first get a mask that clears some of the live channels, and then their
+final mask up to 200 cycles later. Layers run with one or two passes, under
+random ready and grant, slow grants and at full rate, and every term, tag and
+drop report is checked against the final mask. Pass times are not checked for
+a late pass and the pass behind it.
+
+In the second section the final mask comes 300 to 700 cycles after the take.
+Five large layers each run a late first pass with two more passes queued
+behind it, twice over, under random ready and grant and at full rate. The
+decoder runs ahead of the waiting pass until the step queue is full, and the
+section fails unless the queue reaches the issue limit of 251 entries. The
+testbench prints the largest level it saw (256 on the present RTL) and
+checks every term, tag and drop report as in the other sections.
+
+Stream checks are followed in every section. Each decoded sparse first pass
+must get exactly one ``wdec_check_valid`` pulse, in pass order and before
+its EOP is taken, and ``wdec_check_err`` must equal the error flag of that
+pass's EOP in the reference. A pulse with no pass owed one, an error flag
+without a pulse and a pass that ends without its check are errors, so
+dense, INT8 and undecoded dead passes must get none.
 
 Every layer then runs with dead masks: none dead, all dead, one dead, 25%,
 exactly 50% and 90% dead at random, only the last channel live, only the
@@ -800,19 +815,81 @@ with the right count for a dense pass. For a late pass it replaces the
 kept mask with every late mask, and checks that a late mask only clears
 bits, comes only for a late pass owed one, that no weight is dropped and no
 drop report or EOP leaves while the final mask is owed, and that the EOP is
-taken three cycles after the final mask at the earliest.
+taken three cycles after the final mask at the earliest. It gives every
+decoded sparse first pass one stream check, in pass order, and checks that
+the check arrives before the pass's EOP is taken and carries the EOP's
+error flag.
 
 The checker also follows the weight FIFO's two write ports and checks that
 the second port writes only with the first and that pushed weights keep
 stream order (output channel, then input channel, then tap, never going
 back within a pass). At the drop stage it checks the invariant given under
-Weight drops on both sides, and it checks that an undecoded dead pass is
-never the first of its layer and has every input channel dead. Its cover
-properties are ``c_pair`` (a pair places two weights), ``c_pair_cut`` (a
-step that ends its filter goes alone although the window holds the next
-step), ``c_pair_discard`` (a second step discarded behind a first step that
-ends the pass), ``c_dead_pass`` (an undecoded dead pass) and
-``c_late_stall`` (the decoder waiting for a final late mask).
+Weight drops on the one or two steps taken from the step queue: every weight
+taken is either pushed, possibly a cycle later when it was held, or dropped
+and counted, and no dropped weight has a live channel. A second step may be
+taken only behind a first step whose weights are all dropped. It also checks
+that an undecoded dead pass is never the first of its layer and has every
+input channel dead. Its cover properties are ``c_pair`` (a pair places two
+weights), ``c_pair_cut`` (a step that ends its filter goes alone although
+the window holds the next step), ``c_pair_discard`` (a second step
+discarded behind a first step that ends the pass), ``c_dead_pass`` (an
+undecoded dead pass), ``c_queue_skip`` (two steps taken in one cycle) and
+``c_late_stall`` (a head step waiting for a final late mask).
+
+The drop stage has a checker of its own, ``tv_wdec_drop_sva``. It keeps
+reference pass records, pushed at each restart and popped at the pass's
+end, and gives each late mask to the oldest record that still owes one.
+From the taken steps and the oldest record's mask it builds the tokens the
+stage owes, and checks every entry pushed into the weight FIFO: the fields,
+``first`` and ``last``, the empty counts, exactly one EOP in the cycle after
+the pass's last step, ``busy`` and the drop report, including the placed
+count and error flag that an undecoded dead pass takes from its layer's
+first pass. It checks the takes as well. The stage never takes more steps
+than the head shows valid, takes a second step only behind a void one,
+takes nothing in the flush cycle after a pass end, and never takes a step of
+a late record that ends the pass or has a weight whose mask bit is set. A
+step that may go must go in that cycle, which also holds the stage to its
+FIFO thresholds (a level of 14 for a step, 13 for a pass end). The weight
+FIFO is never written past its 16 entries, records are never pushed without
+room, no head step is seen without a record, and the record outputs and the
+late mask routing must match the reference. The checker also asserts the
+upstream rules that the proof below assumes: output channels that never go
+back within a pass and stay below OUT_CH, and late masks that only clear
+bits. Its cover properties are two steps taken in one cycle, also with a
+pass end behind the void step, a step waiting for its final mask, a wait
+released by the final mask, and a second record pushed while the first
+pass still has a step at the head.
+
+The step queue's checker ``tv_wdec_steps_sva`` keeps a reference queue of
+every pushed step. ``head0`` and ``head1`` must equal its two oldest entries,
+or the pushed step itself on the direct path, ``level`` must equal the
+reference count, and ``take`` must not exceed the valid heads, so steps
+leave in push order. For each bank it keeps one flag per slot and checks
+that a slot is read only after it was written and written only after it was
+read, and that the banks never hold more than their 256 entries. A read and
+a write of the same slot in one cycle return the old entry, so that case
+counts as the read coming first. Its cover properties are a step taken after
+it went through a bank, a level above 128, a pushed step taken in its own
+cycle and two steps taken in one cycle. The unit testbench builds the banks
+from the strict RAM model, whose data are wrong outside the cycle after a
+read.
+
+The drop stage is proved at full width in ``formal_wdec_drop`` (prove,
+k = 6), with the reference of its checker written as immediate assertions
+and every property above except the covers. The harness assumes only the
+upstream rules: records come with room, late masks only for a late record
+and only clearing bits, head steps only with a record, each step places a
+weight or ends its pass, weights lie below OUT_CH in stream order, the head
+step behind a pass end belongs to the next record, and the weight FIFO level
+grows only by the stage's own pushes and falls by at most one per cycle.
+Induction needs the held weight, the counters and both records tied to the
+reference, and the proof takes about 100 seconds. ``formal_wdec_drop_cover``
+(depth 8, 5 seconds) reaches two steps taken in one cycle with a live weight
+behind the void one, a late wait released by the final mask, a second
+pass's record pushed while the first pass drains, a step of that pass right
+behind the first pass's end, two pushes behind a held weight with a channel
+dead, a failed pass whose EOP carries its last live weight, and an undecoded
+dead pass after a failed first pass.
 
 The FIFO's own checker ``tv_fifo_2w_sva`` compares every entry read with a
 reference queue fed by both write ports, and checks the level and that
