@@ -1421,7 +1421,8 @@ its mask. tv_loop builds the mask of the next pass while earlier passes
 run. The one exception is the first pass of a streaming convolution whose
 input ring carries bitmap words. It goes to tv_wdec before its mask is
 final, and tv_wdec holds back every weight whose channel may still be dead
-until the final mask follows. The builder's timing is given in `Loop
+until the final mask follows, while it goes on decoding into its step queue.
+The builder's timing is given in `Loop
 sequencer (tv_loop)`_. Its cost shows in the cost figure of `Performance
 figures`_.
 
