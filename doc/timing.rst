@@ -175,18 +175,21 @@ and the synthesis SDC (``make pnr-synth-timing-tv_wdec``).
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "645 ps", "67 ps", "none"
-   "``bc``", "1261 ps", "23 ps", "none"
+   "``wc``", "569 ps", "64 ps", "none"
+   "``bc``", "1223 ps", "6 ps", "none"
 
-The netlist has 69,753 cells, 19,533 of them the INT8 dense walk
-(``tv_wdec_dense8``). The worst setup path at ``wc`` runs from the
-``loop_term_ready`` port into the main fetch of ``u_fetch``, and the worst
-path of the INT8 walk keeps 913 ps. The cell count is past the 40,000 up to
-which a unit is laid out whole, so ``make pnr`` lays tv_wdec out as its
-run-length decoder ``tv_wdec_decode``, its INT8 walk ``tv_wdec_dense8`` and
-its glue. The glue, which holds the fetch window, the weight FIFO, the digit
-recoder and the INT4 dense path, has 31,115 cells with the other two as
-black boxes.
+The netlist has 76,128 cells and the two RAM macros of the step queue,
+19,533 of the cells in the INT8 dense walk (``tv_wdec_dense8``). The worst
+setup path at ``wc`` runs from the ``loop_term_ready`` port into the walk
+address of ``u_fetch``, the worst path of the INT8 walk keeps 896 ps, and
+the drop stage, from the step queue's window through the two-step take to
+the weight FIFO, keeps 1,105 ps. Hold is not repaired before layout.
+
+The cell count is past the 40,000 up to which a unit is laid out whole, so
+``make pnr`` lays tv_wdec out as its run-length decoder ``tv_wdec_decode``,
+its INT8 walk ``tv_wdec_dense8``, its step queue ``tv_wdec_steps`` and its
+glue. The glue holds the fetch window, the drop stage with its pass records,
+the weight FIFO, the digit recoder and the INT4 dense path.
 
 tv_post alone (``make pnr-synth-tv_post`` and
 ``pnr-synth-timing-tv_post``) has 332,427 cells with its requantizer at full
@@ -350,8 +353,9 @@ figures).
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "25,040", "none", 392, 64, 658, 27, 0, 0, 9.6, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,049", "none", 673, 59, 900, 22, 0, 0, 8.5, "present", "``pnr-tv_loop_gated``"
-   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "25,936", "none", 26, 75, 560, 34, 0, 0, 9.7, "present", "``pnr-tv_wdec_decode``"
+   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
+   "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "3,982", "2 ``fakeregfile_128x64``", 707, 86, 881, 14, 0, 0, 5.2, "present", "``pnr-tv_wdec_steps``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` and ``tv_wdec_dense8`` as black boxes", "31,118", "none", 136, 62, 706, 28, 0, 0, 11.3, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "before INT8 and GRU, changed since", "``pnr-tv_act128``"
@@ -410,14 +414,22 @@ On the present RTL it has 23,049 cells and took 65 minutes with six threads,
 of which detailed routing took 40, at 8.5 GB, beside ``make synth`` and a
 2-core RTL test run.
 
-On the present RTL ``tv_wdec_decode`` (25,936 cells) took 92 minutes with six
-threads, of which detailed routing took 70, at 9.7 GB, beside a 2-core RTL
-test run. Its worst setup path (26 ps at ``wc``) runs from the
-``dead`` input, the dead-input mask of the pass, through the drop stage's
-count of dropped weights to the ``drop_count`` output. In the run it is
-combinational from port to port and so takes both 781 ps port budgets, while
-in tv_wdec the mask comes from a register of the glue (``cur_dead``) and the
-count goes into one (``wdec_drop_count``).
+On the present RTL ``tv_wdec_decode`` (23,183 cells, without the drop stage,
+which now sits in the glue behind the step queue) took 59 minutes with eight
+threads, of which detailed routing took 33, at 9.9 GB, beside RTL test runs.
+Its worst setup path (24 ps at ``wc``) runs from the ``win_word0`` input
+through the step lengths to the ``win_pop`` output. In the run it is
+combinational from port to port and so takes both 781 ps port budgets,
+while in tv_wdec both ends sit in flops of the fetch window. The worst path
+that starts at a flop, through the input channel digit stage, keeps 459 ps.
+
+The step queue ``tv_wdec_steps`` (3,982 cells and its two RAM banks, which
+face each other across one channel on an 80 x 80 um die) took 23 minutes
+with eight threads at 5.2 GB. Its worst setup path (707 ps at ``wc``) runs
+from the ``push_valid`` input to the ``head0_valid`` output, the direct path
+of a step into an empty queue, port to port, and its worst hold path from
+the bank write pointer to the write address of the odd bank (14 ps at
+``bc``).
 
 On the present RTL ``tv_wdec_glue`` (31,118 cells, with the decoder and the
 INT8 walk as black boxes) took 52 minutes alone on the machine with eight

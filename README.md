@@ -15,7 +15,10 @@ input is zero across the whole tile before it becomes column work, with
 results bit-identical to skipping off. Convolutions and fully connected
 layers skip in full-recompute and in streaming models, and the weight
 decoder makes up to two steps per cycle so that it keeps ahead of the column
-when many weights are dropped. Every figure measured stands beside its
+when many weights are dropped. It queues up to 256 decoded steps and reports
+each layer's stream check as soon as it has decoded the layer's first pass,
+so it decodes the next layer while the column still works on the current
+one. Every figure measured stands beside its
 target and the make target that measured it under measured results, and
 every miss is in the known-issues list (`doc/known_issues.rst`).
 
@@ -36,9 +39,9 @@ tv_post and tv_wdec pass on the present RTL, and five have not yet been
 made on it (`gru_layout`), so release 1.3 is not stated yet.
 
 Streaming and zero-skipping run in simulation and meet their cycle targets
-there, except for the two column-busy figures of zero-skipping and the
-dead-channel streaming network with its pointwise channels dead, listed as
-missed under measured results. `make synth` meets setup at 2604 ps at both
+there, except for the two column-busy figures of zero-skipping and one hop
+of one of the twelve draws of the dead-channel streaming network at 50%,
+listed as missed under measured results. `make synth` meets setup at 2604 ps at both
 corners (318 ps at the slow corner). tv_act and the requantizer of tv_post
 are laid out only at reduced size, so 384 MHz is not signed off for the
 block as a whole.
@@ -105,7 +108,9 @@ block as a whole.
   taps in streaming mode and from the input bytes for a fully connected
   layer. tv_wdec drops the weights of dead inputs before the weight FIFO, so
   they cost no column cycle, and does not decode a later pass whose inputs
-  are all dead. tv_post writes a channel's later bias-only outputs from a
+  are all dead. Its step queue lets it decode a pass whose mask is still
+  owed, and its drop stage then takes two queued steps per cycle while the
+  first one's weights are all dropped. tv_post writes a channel's later bias-only outputs from a
   stored byte in one cycle. `CTRL.ZERO_SKIP` (on after reset) turns skipping
   off, and `PERF_DROPPED` gives the weights dropped in the last hop.
 - INT8 dense weights (`W8`) for fully connected layers, one or two slot
@@ -181,7 +186,7 @@ runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 25,040 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit and drop stages (24,840 in its own run) and its INT8 dense walk (19,533) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (23,183 in its own run), its step queue (3,982 and two RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (31,118 in its own run, with its fetch window, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
@@ -222,8 +227,9 @@ parameters.
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
 | `tv_loop` | whole | 392 | 64 | 658 | 27 | 0 | 0 | 9.6 | present |
 | `tv_loop_gated` | harness | 673 | 59 | 900 | 22 | 0 | 0 | 8.5 | present |
-| `tv_wdec_decode` | split | 26 | 75 | 560 | 34 | 0 | 0 | 9.7 | present |
+| `tv_wdec_decode` | split | 24 | 59 | 556 | 25 | 0 | 0 | 9.9 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
+| `tv_wdec_steps` | split | 707 | 86 | 881 | 14 | 0 | 0 | 5.2 | present |
 | `tv_wdec_glue` | glue | 136 | 62 | 706 | 28 | 0 | 0 | 11.3 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | before INT8 and GRU, changed since |
@@ -286,7 +292,7 @@ are simulation cycles of the 384 MHz clock.
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
-| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 645 ps and 1261 ps (69,753 cells) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
+| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 569 ps and 1223 ps (76,128 cells and two RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 318 ps and 791 ps (782,521 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
