@@ -259,39 +259,40 @@ are simulation cycles of the 384 MHz clock.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 143,916 cycles for 143,533 terms with skipping on (1.003 x), 184,645 cycles for 184,328 terms with it off (1.002 x) | `test-top-perf-ref50`, `test-top-perf-ref50-off` |
+| Reference model at 50% sparsity, frame-ready to decision | at most 1.15 x terms | 143,884 cycles for 143,533 terms with skipping on (1.002 x), 184,645 cycles for 184,328 terms with it off (1.002 x) | `test-top-perf-ref50`, `test-top-perf-ref50-off` |
 | Column busy, standard and pointwise layers, 30 / 50 / 80% sparsity, on the terms the column retires | at least 92% | 98.8% to 100% with skipping on, 98.8% to 100% with it off | `test-top-perf-ref30`, `-ref50`, `-ref80`, and each with `-off` |
 | Column busy, depthwise layers, 30 / 50 / 80% sparsity, on the terms the column retires | at least 70% | 93.6% to 99.8% with skipping on, 99.1% to 99.8% with it off | `test-top-perf-ref30`, `-ref50`, `-ref80`, and each with `-off` |
 | First layer at 80% sparsity, four weight draws | at least 92% | 98.7% to 99.5% | `test-top-perf-l0` |
-| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 281,458 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
+| Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 281,374 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
 | Top class against the float network in onnxruntime | at least 97% | 99.5% (191 of 192 decisions) | `test-top-onnx` |
-| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 14,939 cycles for 14,498 terms with skipping on (1.030 x), 18,992 cycles for 18,615 terms with it off (1.020 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
+| Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 14,875 cycles for 14,440 terms with skipping on (1.030 x), 18,992 cycles for 18,615 terms with it off (1.020 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 440 cycles with skipping on, 433 with it off | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
-| Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 97.8% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
-| Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 89.9% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
-| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 28,295 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
+| Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Column busy, streaming depthwise layers, 30 / 50 / 80% sparsity | at least 70% | 95.8% to 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
+| Two reference streaming networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 27,470 cycles, `tready` high throughout at the minimum spacing | `test-top-stream-two-perf` |
 | Top class against the causal float network over the whole stream, after warm-up | at least 97% | 100% (100 of 100 decisions) | `test-top-onnx-stream` |
 | Words of the reference streaming network in each buffer, bitmap words included | 144 and 336 | 144 and 336 (`WARMUP` 84) | `test-top-model` |
 | GRU layer of the reference GRU network at 50% sparsity, first term to h' write | at most 1.10 x 4 x elements + 100 cycles (1,790) | 1,361 cycles | `test-top-gru-perf-ref50` |
 | Column busy in that GRU layer | at least 92% | 95.6% | `test-top-gru-perf-ref50` |
-| Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,514 cycles | `test-top-gru-perf-ref50` |
+| Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,305 cycles | `test-top-gru-perf-ref50` |
 | INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | 274 cycles against 316 for 64 to 12 outputs, 50 against 92 for 8 to 12, 219 against 252 for 16 to 192 outputs (a full last group) | `test-top-fc8-full`, `test-top-fc8-perf-stream`, `test-colpost` |
 | One GRU step of the C model against float64 on the same INT8 inputs and dequantized weights | at least 99% of h' within 2 LSB | 100% (98.2% within 1 LSB) | `test-top-gru-step` |
 | Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 99.0% (202 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
-| Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 159,215 and 5,041 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
+| Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 158,954 and 4,571 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
 | GRU networks: layer outputs, logits and events with skipping on and off | identical | identical, `PERF_DROPPED` equal to the C model in every hop | `test-top-zero-onoff-gru-ref`, `-gru-g2` |
 | GRU layer with x mostly zero right after a restart | within its budget on live terms | 131 cycles for 65 live terms against 172 | `test-top-gru-sparse-x` |
 | Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels, and on a stream error whose later passes are wholly dead | `test-top-zero-onoff`, `test-top-zero-stream-bad-bands` |
 | Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off, streaming images with and without bitmap words and two streaming models with dead channels side by side included | `test` |
-| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +1.08% in streaming mode (19,422 against 19,215), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
+| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +0.47% in streaming mode (19,046 against 18,957), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
 | Zero-skipping cost where nothing is dropped, hop of copy and FC only | at most 16 cycles over skipping off | at most +7 cycles (441 against 434) | `test-top-zero-cost` |
-| Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.004 x (120,490 cycles) and 1.007 x (87,934 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
-| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.036 x (12,828 cycles) and 1.050 x (9,697 cycles), with dead channels in layer 0 and the depthwise layers only | `test-top-zero-stream-perf-ref25`, `-ref50` |
-| The same at 50% with 32 outputs of every convolution layer, pointwise layers included, held at 0 by `MULT` = 0, six draws, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | missed in five draws: 1.149 x to 1.219 x, worst 7,403 cycles for max(5,833 live terms, 6,073 decode cycles) against 6,984 | `test-top-zero-stream-dead50-61` to `-66` |
+| Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.003 x (120,418 cycles) and 1.004 x (87,666 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
+| Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.036 x (12,865 cycles) and 1.049 x (9,582 cycles), with dead channels in layer 0 and the depthwise layers only | `test-top-zero-stream-perf-ref25`, `-ref50` |
+| The same at 50% with 32 outputs of every convolution layer, pointwise layers included, held at 0 by `MULT` = 0, six draws, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.076 x to 1.116 x, worst 6,775 cycles for max(5,662 live terms, 6,070 decode cycles) against 6,980 | `test-top-zero-stream-dead50-61` to `-66` |
+| The same with exactly half of every hidden layer dead, each depthwise layer's dead set that of its input, six draws of weights, dead channels and density of the live depthwise outputs, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.050 x to 1.124 x in the five draws that meet it, missed in draw 74 (a known issue): 1.160 x, 7,043 cycles for max(5,784 live terms, 6,073 decode cycles) against 6,984 | `test-top-zero-stream-exact50-71` to `-76` |
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
-| Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.3% to 89.4% | `test-top-zero-dw-half` |
+| Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.4% to 89.4% | `test-top-zero-dw-half` |
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 569 ps and 1223 ps (76,128 cells and two RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
@@ -305,7 +306,7 @@ are simulation cycles of the 384 MHz clock.
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | pass with seed 1 (20,996 cycles, 3,700 weights dropped) | `gate-hop-stream` |
 | Synthesized netlist: the same network with a `WARMUP` of 0, whose hop decides, with the twelve events of every class | pass | pass with seed 1 (21,102 cycles) | `gate-hop-stream-decide` |
 | Synthesized netlist: the reference GRU network from its bind over three hops to its first decision, whose GRU step reads the state word the first step wrote, every hop's registers, term count and dropped weights and the twelve events against the C models | pass | pass with seed 1 (17,106 cycles, 3,528 terms and 333 weights dropped over the three hops) | `gate-hop-gru` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,693 of 6,705), 99.8% of branches (3,967 of 3,976), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,779 of 6,791), 99.8% of branches (4,019 of 4,028), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
 | One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
