@@ -370,7 +370,7 @@ figures).
    "``tv_det_fifo``", "split", "``tv_det_fifo``", "3,921", "none", 942, 103, 1392, 36, 0, 0, 1.9, "earlier, unchanged since", "``pnr-tv_det_fifo``"
    "``tv_det_glue``", "glue", "``tv_det``", "7,364", "none", 459, 61, 955, 28, 0, 0, 6.7, "earlier, unchanged since", "``pnr-tv_det_glue``"
 
-Thirty-six runs make up ``make pnr``. Every run that has been made has
+Thirty-seven runs make up ``make pnr``. Every run that has been made has
 passed, and the last column gives the RTL it was made on. ``tv_loop``,
 ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_dense8``,
 ``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack``, ``tv_post_glue``

@@ -265,7 +265,7 @@ are simulation cycles of the 384 MHz clock.
 | First layer at 80% sparsity, four weight draws | at least 92% | 98.7% to 99.5% | `test-top-perf-l0` |
 | Two reference models, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 281,374 cycles with skipping on, `tready` high throughout at the minimum spacing | `test-top-two-models` |
 | INT8 features within 1 LSB of float64 NumPy | at least 99% | 99.86% over the committed cases, 99.95% over 104,320 values of 64-hop runs | `test-fe-model-accuracy`, `fe-accuracy` |
-| Top class against the float network in onnxruntime | at least 97% | 99.5% (191 of 192 decisions) | `test-top-onnx` |
+| Top class against the float network in onnxruntime | at least 97% | 99.0% (190 of 192 decisions) | `test-top-onnx` |
 | Reference streaming network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 1.15 x terms (about 21,100 cycles) | 14,875 cycles for 14,440 terms with skipping on (1.030 x), 18,992 cycles for 18,615 terms with it off (1.020 x) | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | The same, in a hop that runs only the copy and the FC layer | at most 2,000 cycles | 440 cycles with skipping on, 433 with it off | `test-top-stream-perf-ref50`, `test-top-stream-perf-ref50-off` |
 | Column busy, streaming standard and pointwise layers, 30 / 50 / 80% sparsity | at least 92% | 100% with skipping on | `test-top-stream-ref30`, `-ref50`, `-ref80` |
@@ -278,7 +278,7 @@ are simulation cycles of the 384 MHz clock.
 | Reference GRU network at 50% sparsity, frame-ready to decision in a hop that runs every layer | at most 3,200 cycles | 2,305 cycles | `test-top-gru-perf-ref50` |
 | INT8 fully connected layer, first term to write | at most 4 x elements x groups + 60 cycles | 274 cycles against 316 for 64 to 12 outputs, 50 against 92 for 8 to 12, 219 against 252 for 16 to 192 outputs (a full last group) | `test-top-fc8-full`, `test-top-fc8-perf-stream`, `test-colpost` |
 | One GRU step of the C model against float64 on the same INT8 inputs and dequantized weights | at least 99% of h' within 2 LSB | 100% (98.2% within 1 LSB) | `test-top-gru-step` |
-| Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 99.0% (202 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
+| Top class against onnxruntime (float network with the ONNX GRU), reference GRU network and the G2 network, after warm-up | at least 97% over at least 200 hops | 100% (204 of 204) and 100% (204 of 204) | `test-top-gru-ref`, `test-top-gru-g2` |
 | Reference full model beside the reference GRU network, and two reference GRU networks, frame-ready to last decision | at most 450,000 cycles, PCM never stalled | 158,954 and 4,571 cycles at most, `tready` high throughout | `test-top-gru-beside-full`, `test-top-gru-two` |
 | GRU networks: layer outputs, logits and events with skipping on and off | identical | identical, `PERF_DROPPED` equal to the C model in every hop | `test-top-zero-onoff-gru-ref`, `-gru-g2` |
 | GRU layer with x mostly zero right after a restart | within its budget on live terms | 131 cycles for 65 live terms against 172 | `test-top-gru-sparse-x` |
