@@ -352,7 +352,7 @@ figures).
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "7,024", "none", 835, 80, 1350, 35, 0, 0, 3.4, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "25,197", "none", 367, 68, 666, 32, 0, 0, 9.9, "present", "``pnr-tv_loop``"
-   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,049", "none", 673, 59, 900, 22, 0, 0, 8.5, "present", "``pnr-tv_loop_gated``"
+   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,350", "none", 630, 46, 884, 18, 0, 0, 9.3, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "3,982", "2 ``fakeregfile_128x64``", 707, 86, 881, 14, 0, 0, 5.2, "present", "``pnr-tv_wdec_steps``"
@@ -411,9 +411,11 @@ the ``rec_bias_next`` outputs (228 ps at ``wc``), through both port budgets.
 On the RTL of release 1.2, ``tv_reg`` took 11 minutes and routed beside
 ``make synth``. The harness ``tv_loop_gated`` connects every port of
 tv_loop, so the mask builder and the streaming ports are laid out with it.
-On the present RTL it has 23,049 cells and took 65 minutes with six threads,
-of which detailed routing took 40, at 8.5 GB, beside ``make synth`` and a
-2-core RTL test run.
+On the present RTL it has 23,350 cells and took 32 minutes with eight
+threads, of which detailed routing took 14, at 9.3 GB, alone on the machine
+during detailed routing. Its worst hold path (18 ps at ``bc``) runs from
+the gated ``loop_stream_done`` flop of ``tv_loop_report`` to the harness's
+free-clock flop.
 
 On the present RTL ``tv_wdec_decode`` (23,183 cells, without the drop stage,
 which now sits in the glue behind the step queue) took 59 minutes with eight
@@ -528,15 +530,15 @@ tree may lag by at most 46 ps, set by the hold at ``bc`` from
 from ``u_post.u_param.fetch_addr`` into a weight-slot macro of tv_dma. Setup
 leaves 714 ps or more in both directions.
 
-In the harness run (3,664 gated and 261 free flops and macros, with every port
+In the harness run (3,670 gated and 261 free flops and macros, with every port
 of tv_loop connected), clock tree synthesis balances the two trees. After
 routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1176 ps", "58 ps", "1842 ps", "61 ps"
-   "``bc``", "1904 ps", "25 ps", "2241 ps", "22 ps"
+   "``wc``", "1171 ps", "97 ps", "1748 ps", "46 ps"
+   "``bc``", "1904 ps", "43 ps", "2197 ps", "18 ps"
 
 In tv_top the gated tree is thirteen times larger, and no run holds it
 together with tv_sched.
