@@ -78,7 +78,7 @@ Missed targets and open figures
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
   most 46 ps and lead by at most 41 ps (``make pnr-gated-skew``). Only the
-  harness run shows clock tree synthesis balancing the two trees, with 43 ps
+  harness run shows clock tree synthesis balancing the two trees, with 44 ps
   of hold slack from free to gated flops and 18 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 

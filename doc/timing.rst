@@ -537,8 +537,8 @@ routing, ``make pnr-gated-run`` reports:
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1171 ps", "97 ps", "1748 ps", "46 ps"
-   "``bc``", "1904 ps", "43 ps", "2197 ps", "18 ps"
+   "``wc``", "1172 ps", "97 ps", "1748 ps", "46 ps"
+   "``bc``", "1905 ps", "44 ps", "2197 ps", "18 ps"
 
 In tv_top the gated tree is thirteen times larger, and no run holds it
 together with tv_sched.
