@@ -356,7 +356,7 @@ figures).
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "3,982", "2 ``fakeregfile_128x64``", 707, 86, 881, 14, 0, 0, 5.2, "present", "``pnr-tv_wdec_steps``"
-   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode`` and ``tv_wdec_dense8`` as black boxes", "31,118", "none", 136, 62, 706, 28, 0, 0, 11.3, "present", "``pnr-tv_wdec_glue``"
+   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode``, ``tv_wdec_dense8`` and ``tv_wdec_steps`` as black boxes", "35,988", "none", 70, 66, 586, 30, 0, 0, 12.9, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "before INT8 and GRU, changed since", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "before INT8 and GRU, changed since", "``pnr-tv_col``"
@@ -373,15 +373,15 @@ figures).
 Thirty-seven runs make up ``make pnr``. Every run that has been made has
 passed, and the last column gives the RTL it was made on. ``tv_loop``,
 ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_dense8``,
-``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack``, ``tv_post_glue``
-and ``tv_wdec_glue`` were made on the present RTL. ``tv_post_gate`` has not
+``tv_wdec_steps``, ``tv_sched_desc``, ``tv_post_param``, ``tv_post_pack``,
+``tv_post_glue`` and ``tv_wdec_glue`` were made on the present RTL. ``tv_post_gate`` has not
 been made, and ``tv_post_requant4``, ``tv_col``, ``tv_sched_glue`` and ``tv_act128``
 stand on the RTL of release 1.2, which INT8 dense mode and GRU layers have
 changed since (``gru_layout``). ``tv_reg`` and ``tv_sched_copy`` were made
 on the RTL of release 1.2, which is still their present RTL, and the others
 on earlier RTL of units that have not changed since. The worst setup slack
-among the runs in the table is 26 ps (``tv_wdec_decode`` at ``wc``), the
-next 45 ps (``tv_post_glue`` at ``wc``) and 136 ps (``tv_wdec_glue`` at
+among the runs in the table is 24 ps (``tv_wdec_decode`` at ``wc``), the
+next 45 ps (``tv_post_glue`` at ``wc``) and 70 ps (``tv_wdec_glue`` at
 ``wc``), all described below, and then 214 ps (``tv_mel_acc`` at ``wc``, on
 the combinational read path from ``rd_band`` to ``rd_data``, which uses both
 port budgets). The worst hold slack is 7 ps (``tv_mel_ring`` at ``bc``,
@@ -434,12 +434,16 @@ of a step into an empty queue, port to port, and its worst hold path from
 the bank write pointer to the write address of the odd bank (14 ps at
 ``bc``).
 
-On the present RTL ``tv_wdec_glue`` (31,118 cells, with the decoder and the
-INT8 walk as black boxes) took 52 minutes alone on the machine with eight
-threads, of which detailed routing took 34, at 11.3 GB. Its worst setup path
-(136 ps at ``wc``) runs from the ``u_dense8_done`` input to the walk address
-of the fetch window, and its worst hold path between two epoch flops of the
-fetch (28 ps at ``bc``).
+On the present RTL ``tv_wdec_glue`` (35,988 cells, with the decoder, the
+INT8 walk and the step queue as black boxes, and the drop stage inside) took
+43 minutes with eight threads, of which detailed routing took 24, at 12.9 GB,
+alone on the machine during detailed routing. Its worst setup path (70 ps at
+``wc``) runs from the ``u_steps_head0_data`` input, the head step of the
+queue, through the drop stage's two-step take into the weight FIFO. In the
+run the input takes a 781 ps port budget, while in tv_wdec the head step
+comes from a flop of the queue's window or of the decoder's last stage. Its
+worst hold path runs between two epoch flops of the fetch (30 ps at
+``bc``).
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader,
 its GRU gate stage, its word assembly with the write combiner
