@@ -2095,10 +2095,9 @@ Formal proofs
 1,800 seconds each (``FORMAL_JOBS``, ``FORMAL_TIMEOUT``). It prints one line
 per proof with its mode, depth, seconds and verdict. Only a PASS from sby
 counts, so a failed, undecided (UNKNOWN) or timed-out proof fails the target
-unless it is listed as a known issue. With four jobs on an eight-core machine
-the whole set took 279 seconds beside two synthesis runs and a layout run,
-and the longest proofs took 183 seconds (``post_gate_cover``) and 88 seconds
-(``dma``). In ``make check`` it runs beside ``make test``, which can slow a
+unless it is listed as a known issue. In ``.ci/run`` on six cores, beside
+``make test``, the longest proofs took 140 seconds (``wdec_drop``), 117
+seconds (``post_gate_cover``) and 75 seconds (``dma``). In ``make check`` it runs beside ``make test``, which can slow a
 proof several times over, so the limit guards against a hung proof rather
 than a slow one. A timed-out proof still fails.
 
