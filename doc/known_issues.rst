@@ -74,10 +74,10 @@ Missed targets and open figures
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
   (``tv_sched_copy`` routed with eight threads at a peak of 15.1 GB).
-- ``gated_clock_skew``: the block's gated tree (47,243 flops and macros) has
+- ``gated_clock_skew``: the block's gated tree (48,218 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
-  most 46 ps and lead by at most 41 ps (``make pnr-gated-skew``). Only the
+  most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
   harness run shows clock tree synthesis balancing the two trees, with 44 ps
   of hold slack from free to gated flops and 18 ps back at the fast corner
   after routing (``make pnr-gated-run``).
@@ -109,8 +109,8 @@ Missed targets and open figures
   starts (a test waiting on that build was put behind every later test, so the
   longest ran last), each mutant test has a core of its own, and the limits of
   the proofs and the mutant tests guard only against a hang. The present tree
-  passed on four cores (``taskset -c 4-7``) in 87.3 minutes, with layout runs
-  on the other four, and was not measured on two or on eight. Simulation speed
+  passed on six cores (``taskset -c 0-5``) in 45.9 minutes, with ``make
+  synth`` on the other two, and was not measured on two or on eight. Simulation speed
   is the limit: about 6 to 13 us of simulated time per second, with about 15%
   of the time in Verilator's wide part-select writes and 13% in its check of
   whether assertions are on (``perf`` over 40 seconds of one top-level test).

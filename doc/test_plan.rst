@@ -2625,7 +2625,7 @@ test can take several times its time alone.
 The target fails on any row that is not killed or proved equivalent, unless
 the table waives that survivor with a reason (two rows at most).
 
-The table holds 58 rows. The 30 earlier rows were last run with 29 killed,
+The table holds 62 rows. The 30 earlier rows were last run with 29 killed,
 and m24 is waived because its two accumulator banks are symmetric, so no
 test or checker can tell a start in bank 1 from a start in bank 0. Of the
 eight rows drawn from the streaming lines of tv_sched, tv_loop, tv_post and
@@ -2647,3 +2647,9 @@ their unit tests. m54 and m57 trip assertions of the tv_loop checker, m55 an
 assertion of the gate stage's checker, m53 the cycle limit of the tv_loop
 testbench and m59 the descriptor checks of the tv_sched testbench. m52 and
 m56 and m58 are proved equivalent.
+
+Four rows, m61 to m64, were drawn from the lines of tv_wdec and tv_loop that
+the step queue, the queued drop stage and the early stream reports changed.
+All four fell in tv_wdec and are killed by its unit test, m61 by the push
+order check of the tv_wdec checker, m62 by the step queue's checker and m63
+and m64 by the token check of the drop stage's checker.

@@ -66,7 +66,7 @@ multicycle path, or maximum or minimum delay, and layout adds none.
 The scripts that time the synthesized netlist (``syn/timing.tcl`` and
 ``syn/pnr/gated_skew.tcl``) add ``set_false_path -from [get_ports rst_n]``.
 Before placement the reset net has no buffer tree and drives the reset pins of
-the 18,453 flops with asynchronous reset of the present netlist (`Synthesis
+the 18,488 flops with asynchronous reset of the present netlist (`Synthesis
 results`_) directly, so its slew means nothing. The exception stays out of the SDC,
 so every layout run times the reset like any other input once it is buffered.
 
@@ -97,6 +97,7 @@ Memory macros
    "mel table (``u_mel.u_walk.u_table``), 512 x 32", "``fakeram7_256x32``", 2
    "feature rings (``u_mel.u_ring``), 2 x 40 x 512", "``fakeram7_64x256``", 4
    "FFT stage 1 delay lines of 256 and 128 words", "``fakeregfile_128x64``", 3
+   "step queue banks (``u_wdec.u_steps``), 2 x 128 x 54", "``fakeregfile_128x64``", 2
 
 The other FFT delay lines and every array of 4,096 bits or less are flops.
 Note that the split buffers use 40 of the 256 columns of their macros, because
@@ -105,17 +106,17 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` gives 782,521 cells, of which 43 are memory macros and one is
-the clock gate. There are 85,449 flops (18,453 with asynchronous reset), and
-the area is 192,893 um2, of which 82,600 um2 is the thirty
-``fakeram7_256x256`` macros. Its Yosys step took 78 minutes at a peak of 3.5
-GB, beside layout runs and a 2-core RTL test run.
+``make synth`` gives 799,218 cells, of which 45 are memory macros and one is
+the clock gate. There are 86,422 flops (18,488 with asynchronous reset), and
+the area is 195,263 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. It took 43 minutes on two cores at a peak of
+3.6 GB, beside ``.ci/run`` on the other six.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "318 ps", "48 ps", "none"
-   "``bc``", "791 ps", "-2 ps", "46 (hold)"
+   "``wc``", "478 ps", "48 ps", "none"
+   "``bc``", "773 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -138,27 +139,27 @@ chains that the mapper builds for high-fanout nets, which are counted apart.
 .. csv-table::
    :header: "Unit", "Slack (ps)", "Depth", "Buffers", "Startpoint", "Endpoint"
 
-   "``u_mel``", 318, 44, 3, "``u_reg.mel_scale[5]``", "``u_band.low_s8[35]``"
-   "``u_post``", 339, 44, 2, "``u_requant.round_s3[6]``", "``u_requant.g_lane[5].q_s4[56]``"
-   "``u_det``", 481, 42, 2, "``u_softmax.seed_r2[1]``", "``u_softmax.newton_t_r3[15]``"
-   "``u_sched``", 510, 42, 3, "``u_bind.bound_foot0[0]``", "``u_bind.bound_foot0[12]``"
-   "ports", 521, 8, 2, "``paddr[9]``", "``prdata[23]``"
-   "``u_fft``", 561, 44, 2, "``u_stage1.u_rotator.by_s1[2]``", "``u_stage1.u_rotator.out_im[17]``"
-   "``u_wdec``", 715, 33, 8, "``u_sched.u_bind.busy``", "``u_fetch.head_walk_addr[8]``"
-   "``u_pcm``", 746, 42, 1, "``u_reg.preemph[3]``", "``u_preemph0.product_s1[31]``"
-   "``u_reg``", 800, 32, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[30]``"
+   "ports", 478, 7, 3, "``paddr[9]``", "``prdata[11]``"
+   "``u_det``", 537, 37, 6, "``u_smooth.row_h2[0]``", "``u_smooth.sum_h3[10]``"
+   "``u_post``", 570, 38, 5, "``u_requant.g_lane[14].v_s1[1]``", "``u_requant.g_lane[14].pp_s2[3][32]``"
+   "``u_mel``", 596, 27, 12, "``u_power.u_queue.rd_ptr[1]``", "``u_walk.u_weigh0.low_m1[39]``"
+   "``u_sched``", 661, 38, 3, "``u_bind.pend_foot0[16]``", "``u_bind.bound_foot0[14]``"
+   "``u_wdec``", 693, 36, 6, "``u_steps.window_head[0]``", "``wdec_drop_count[14]``"
+   "``u_fft``", 706, 37, 2, "``u_stage2.u_third.out_im[2]``", "``u_twiddle2.yc_s1[35]``"
+   "``u_pcm``", 728, 38, 1, "``u_window0.shifted_s1[2]``", "``u_window0.product_s2[32]``"
+   "``u_reg``", 882, 28, 1, "``u_col.u_queue.rd_ptr[0]``", "``perf_col_busy[31]``"
 
 The APB read path (``paddr`` to ``prdata``, ``pslverr`` and ``pready``) is
 combinational through ``u_reg`` in the access phase, so it uses both port
-budgets. The mel band scaling, the requantizer, the smoothing sum, the
-softmax, the rotators and the window are multiplier and adder stages of about
-40 cells. In ``u_sched`` the worst path is the footprint update of a bind,
+budgets. The smoothing sum, the requantizer, the mel weighting, the
+twiddle multiplier and the window are multiplier and adder stages of 27 to 38
+cells. In ``u_sched`` the worst path is the footprint update of a bind,
 which adds footprints and selects the new binding in one cycle from flops.
-In ``u_wdec`` it starts at the bind unit's ``busy`` flop, which lets a new
-layer's fetch begin, and runs through the start of the walk to the walk
-address of the fetch window. Every other unit keeps at least
-858 ps (``u_col``, from the term tag of tv_act into an accumulator of a
-bank), and ``u_dma``, ``u_loop`` and ``u_act`` keep more than 1,140 ps.
+In ``u_wdec`` it starts at the head of the step queue's window and runs
+through the drop stage's two-step take and its count of dropped weights to
+the drop report. Every other unit keeps at least 940 ps (``u_col``, from
+its bank select into an accumulator), and ``u_loop``, ``u_dma`` and
+``u_act`` keep more than 1,180 ps.
 The worst path into ``u_reg`` starts at the read pointer of tv_col's
 hand-off queue, which drives ``col_stall``.
 
@@ -203,7 +204,7 @@ worst path into ``u_post`` keeps 339 ps.
 Layout
 ======
 
-At 782,521 cells the block is far past what one layout run can take on a 24 GB
+At 799,218 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -527,12 +528,12 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the present netlist 47,243 flops and macros sit behind the gate. The gated
+the present netlist 48,218 flops and macros sit behind the gate. The gated
 tree may lag by at most 46 ps, set by the hold at ``bc`` from
-``u_sched.u_stream.next_prev`` into the layer configuration of tv_loop
-(``u_loop.ahead_cfg``), and lead by at most 41 ps, set by the hold at ``bc``
-from ``u_post.u_param.fetch_addr`` into a weight-slot macro of tv_dma. Setup
-leaves 714 ps or more in both directions.
+``u_sched.u_stream.next_bitmap`` into the layer configuration of tv_post
+(``u_post.cfg0``), and lead by at most 49 ps, set by the hold at ``bc``
+from ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup
+leaves 847 ps or more in both directions.
 
 In the harness run (3,670 gated and 261 free flops and macros, with every port
 of tv_loop connected), clock tree synthesis balances the two trees. After

@@ -42,7 +42,7 @@ Streaming and zero-skipping run in simulation and meet their cycle targets
 there, except for the two column-busy figures of zero-skipping and one hop
 of one of the twelve draws of the dead-channel streaming network at 50%,
 listed as missed under measured results. `make synth` meets setup at 2604 ps at both
-corners (318 ps at the slow corner). tv_act and the requantizer of tv_post
+corners (478 ps at the slow corner). tv_act and the requantizer of tv_post
 are laid out only at reduced size, so 384 MHz is not signed off for the
 block as a whole.
 
@@ -174,7 +174,7 @@ once for each of `GATE_GRU_SEEDS` (1). They need the OpenROAD flow scripts
 seed of `make gate-hop` 36 to 85 minutes (`make -j2 gate-hop` runs both side
 by side).
 
-At 783,000 cells after synthesis the block is far past what one layout run
+At 799,000 cells after synthesis the block is far past what one layout run
 can take on a 24 GB machine, so `make pnr` lays it out unit by unit with the
 flow configuration of synthesis (`syn/config.mk`, with the unit as its top)
 and the synthesis SDC. A unit of up to about 40,000 cells runs whole, and a
@@ -296,7 +296,7 @@ are simulation cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 569 ps and 1223 ps (76,128 cells and two RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 318 ps and 791 ps (782,521 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 478 ps and 773 ps (799,218 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 24 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_wdec_steps`, `tv_wdec_glue`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_steps`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 44 ps from free to gated flops and 18 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
@@ -309,8 +309,8 @@ are simulation cycles of the 384 MHz clock.
 | Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,779 of 6,791), 99.8% of branches (4,019 of 4,028), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 51 of 58 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | not measured on the present tree; 87.3 minutes on 4 cores (`taskset -c 4-7`, `make check` 5,233 s, 188 tests, 8 of them failing as listed known issues), with layout runs on the other four cores (`ci_time`) | `check` |
+| One-line RTL faults caught by their own test | all, at most two waived | 55 of 62 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
+| `.ci/run` on 8 cores | at most 30 minutes | not measured on the present tree; 45.9 minutes on 6 cores (`taskset -c 0-5`, `make check` 2,750 s, 194 tests, 4 of them failing as listed known issues), with `make synth` on the other two cores (`ci_time`) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | missed: 178 minutes (`make check` 10,678 s, of which lint, elaboration and the tests took 140 minutes), with layout runs and `make synth` on the other six cores, on the tree before the testbench builds came ahead of the tests and the mutant limits were raised; that run failed on a mutant time-out that those limits now avoid (`ci_time`) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
