@@ -114,15 +114,17 @@ Missed targets and open figures
   is the limit: about 6 to 13 us of simulated time per second, with about 15%
   of the time in Verilator's wide part-select writes and 13% in its check of
   whether assertions are on (``perf`` over 40 seconds of one top-level test).
-- ``handover_layout``: the shorter streaming hand-over and the one-cycle
-  GAPOOL channel changed tv_post, tv_loop and tv_wdec. ``tv_loop``,
-  ``tv_loop_gated``, ``tv_wdec_decode``, ``tv_wdec_glue``, ``tv_post_pack``
+- ``handover_layout``: the shorter streaming hand-over, the one-cycle
+  GAPOOL channel, and then the step queue with the early stream reports
+  changed tv_post, tv_loop and tv_wdec. ``tv_loop``, ``tv_loop_gated``,
+  ``tv_wdec_decode``, ``tv_wdec_steps``, ``tv_wdec_glue``, ``tv_post_pack``
   and ``tv_post_glue`` are laid out on the present RTL and pass
   (``tv_post_pack`` is the word assembly, which left the glue of tv_post after
   that glue's detailed routing held more than 24 GB in its first iteration).
   ``make synth`` was run on the present RTL and meets 2604 ps for setup at
   both corners, but the gate-level tests (``make gate``) were not run on its
-  netlist: their figures come from the netlist of the RTL before this change.
+  netlist: their figures come from the netlist of the RTL before the shorter
+  hand-over.
   Each gate-level hop takes one to two hours at about 3.4 GB and may not run
   beside a detailed routing past 8 GB.
 
