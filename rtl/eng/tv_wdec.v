@@ -191,6 +191,10 @@ module tv_wdec (
   wire mask_to_records = loop_mask_valid && record_late_any;
   wire mask_to_next = loop_mask_valid && !record_late_any;
 
+  // Mask of the queued pass as it restarts, with a late mask of that cycle
+  wire [TV_CH_MAX-1:0] start_dead = mask_to_next ? loop_mask_dead : next_dead;
+  wire start_late = mask_to_next ? !loop_mask_final : next_late;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid       <= 1'b0;
@@ -297,7 +301,7 @@ module tv_wdec (
       cur_layer_first <= next_layer_first;
       cur_dense       <= next_dense;
       cur_w8          <= next_w8;
-      cur_dead        <= mask_to_next ? loop_mask_dead : next_dead;
+      cur_dead        <= start_dead;
       cur_first       <= next_first;
       cur_last        <= next_last;
       cur_in_ch       <= next_in_ch;
@@ -420,8 +424,8 @@ module tv_wdec (
       .clk            (clk),
       .rst_n          (rst_n),
       .record_push    (restart && !next_dense),
-      .record_dead    (mask_to_next ? loop_mask_dead : next_dead),
-      .record_late    (mask_to_next ? !loop_mask_final : next_late),
+      .record_dead    (start_dead),
+      .record_late    (start_late),
       .record_out_ch  (next_out_ch),
       .record_first   (next_layer_first),
       .record_skip    (next_skip),

@@ -59,7 +59,7 @@ module tv_wdec_decode (
   output wire win_pop;
   input wire [TV_WDEC_SQ_LEVEL_W-1:0] queue_level;
   output wire step_valid;
-  output wire [TV_WDEC_S_W-1:0] step_data;
+  output reg [TV_WDEC_S_W-1:0] step_data;
 
   localparam integer TAP_MULT_W = TV_WDEC_MULTS * TV_WDEC_TAP_SUM_W;
   localparam integer IC_MULT_W = TV_WDEC_MULTS * TV_WDEC_IC_SUM_W;
@@ -582,20 +582,22 @@ module tv_wdec_decode (
   // Step for the queue. A group that neither places a weight nor ends the
   // pass leaves nothing.
   assign step_valid = hold_valid_step && (hold_weight1 || hold_weight2 || hold_end);
-  assign step_data = {
-    hold_tap2,
-    hold_tap1,
-    hold_ic2,
-    hold_ic1,
-    hold_oc2,
-    hold_oc1,
-    hold_value2,
-    hold_value1,
-    hold_err,
-    hold_end,
-    hold_weight2,
-    hold_weight1
-  };
+
+  always @(*) begin
+    step_data = {TV_WDEC_S_W{1'b0}};
+    step_data[TV_WDEC_S_WEIGHT1] = hold_weight1;
+    step_data[TV_WDEC_S_WEIGHT2] = hold_weight2;
+    step_data[TV_WDEC_S_END] = hold_end;
+    step_data[TV_WDEC_S_ERR] = hold_err;
+    step_data[TV_WDEC_S_VALUE1+:4] = hold_value1;
+    step_data[TV_WDEC_S_VALUE2+:4] = hold_value2;
+    step_data[TV_WDEC_S_OC1+:TV_CH_IDX_W] = hold_oc1;
+    step_data[TV_WDEC_S_OC2+:TV_CH_IDX_W] = hold_oc2;
+    step_data[TV_WDEC_S_IC1+:TV_CH_IDX_W] = hold_ic1;
+    step_data[TV_WDEC_S_IC2+:TV_CH_IDX_W] = hold_ic2;
+    step_data[TV_WDEC_S_TAP1+:TV_TAPS_W] = hold_tap1;
+    step_data[TV_WDEC_S_TAP2+:TV_TAPS_W] = hold_tap2;
+  end
 
   assign idle = !tap_valid && !ic_valid && !oc_valid && !hold_valid_step;
 
