@@ -77,20 +77,34 @@ module tv_wdec_drop (
   reg [TV_CH_W-1:0] rec_out_ch[0:TV_WDEC_RECORDS-1];
   reg [TV_WDEC_RECORDS-1:0] rec_first;
   reg [TV_WDEC_RECORDS-1:0] rec_skip;
-  reg rec_head;
-  reg [1:0] rec_count;
-  wire rec_tail = rec_head ^ rec_count[0];
-  wire rec_other = !rec_head;
+  reg [TV_WDEC_REC_W-1:0] rec_head;
+  reg [TV_WDEC_REC_W:0] rec_count;
+  wire [TV_WDEC_REC_W-1:0] rec_tail = rec_head + rec_count[TV_WDEC_REC_W-1:0];
+  wire [TV_WDEC_REC_W-1:0] rec_next = rec_head + 1'b1;
 
-  wire head_record_late = (rec_count != 2'd0) && rec_late[rec_head];
-  wire other_record_late = (rec_count == 2'd2) && rec_late[rec_other];
-  assign record_late_any = head_record_late || other_record_late;
-  assign record_room = rec_count != 2'd2;
-  assign record_empty = rec_count == 2'd0;
+  assign record_room  = rec_count != TV_WDEC_RECORDS[TV_WDEC_REC_W:0];
+  assign record_empty = rec_count == {(TV_WDEC_REC_W + 1) {1'b0}};
 
   // A late mask goes to the oldest record that still owes one
-  wire mask_to_head = mask_valid && head_record_late;
-  wire mask_to_other = mask_valid && !head_record_late && other_record_late;
+  reg owed_found;
+  reg [TV_WDEC_REC_W-1:0] owed_index;
+  reg [TV_WDEC_REC_W-1:0] owed_probe;
+  integer age;
+
+  always @(*) begin
+    owed_found = 1'b0;
+    owed_index = rec_head;
+    for (age = 0; age < TV_WDEC_RECORDS; age = age + 1) begin
+      owed_probe = rec_head + age[TV_WDEC_REC_W-1:0];
+      if (!owed_found && (age[TV_WDEC_REC_W:0] < rec_count) && rec_late[owed_probe]) begin
+        owed_found = 1'b1;
+        owed_index = owed_probe;
+      end
+    end
+  end
+
+  assign record_late_any = owed_found;
+  wire mask_to_record = mask_valid && owed_found;
 
   wire [TV_CH_MAX-1:0] dead = rec_dead[rec_head];
   wire late = rec_late[rec_head];
@@ -193,21 +207,18 @@ module tv_wdec_drop (
   // Records
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_head  <= 1'b0;
-      rec_count <= 2'd0;
+      rec_head  <= {TV_WDEC_REC_W{1'b0}};
+      rec_count <= {(TV_WDEC_REC_W + 1) {1'b0}};
       rec_late  <= {TV_WDEC_RECORDS{1'b0}};
       rec_first <= {TV_WDEC_RECORDS{1'b0}};
       rec_skip  <= {TV_WDEC_RECORDS{1'b0}};
     end else begin
       if (report) begin
-        rec_head <= rec_other;
+        rec_head <= rec_next;
       end
-      rec_count <= rec_count + {1'b0, record_push} - {1'b0, report};
-      if (mask_to_head) begin
-        rec_late[rec_head] <= !mask_final;
-      end
-      if (mask_to_other) begin
-        rec_late[rec_other] <= !mask_final;
+      rec_count <= rec_count + {{TV_WDEC_REC_W{1'b0}}, record_push} - {{TV_WDEC_REC_W{1'b0}}, report};
+      if (mask_to_record) begin
+        rec_late[owed_index] <= !mask_final;
       end
       if (record_push) begin
         rec_late[rec_tail]  <= record_late;
@@ -219,11 +230,8 @@ module tv_wdec_drop (
 
   // Record masks and sizes, without reset because the count says which hold a pass
   always @(posedge clk) begin
-    if (mask_to_head) begin
-      rec_dead[rec_head] <= mask_dead;
-    end
-    if (mask_to_other) begin
-      rec_dead[rec_other] <= mask_dead;
+    if (mask_to_record) begin
+      rec_dead[owed_index] <= mask_dead;
     end
     if (record_push) begin
       rec_dead[rec_tail]   <= record_dead;

@@ -19,9 +19,9 @@ localparam integer TV_WDEC_TFIFO_ADDR_W = 4;
 // overflow however the steps split between them and the window.
 localparam integer TV_WDEC_SQ_WINDOW = 8;
 localparam integer TV_WDEC_SQ_WINDOW_W = 3;
-localparam integer TV_WDEC_SQ_BANK_DEPTH = 128;
-localparam integer TV_WDEC_SQ_BANK_ADDR_W = 7;
-localparam integer TV_WDEC_SQ_LEVEL_W = 9;
+localparam integer TV_WDEC_SQ_BANK_DEPTH = 512;
+localparam integer TV_WDEC_SQ_BANK_ADDR_W = 9;
+localparam integer TV_WDEC_SQ_LEVEL_W = 11;
 localparam integer TV_WDEC_SQ_SPACE = 2 * TV_WDEC_SQ_BANK_DEPTH;
 
 // Step queue entry fields: the one or two weights that a step or a pair
@@ -41,7 +41,8 @@ localparam integer TV_WDEC_S_TAP2 = 49;
 localparam integer TV_WDEC_S_W = 54;
 
 // Pass records of the drop stage
-localparam integer TV_WDEC_RECORDS = 2;
+localparam integer TV_WDEC_RECORDS = 4;
+localparam integer TV_WDEC_REC_W = 2;
 
 // Stream entries
 localparam integer TV_WDEC_ENTRY_W = 8;
