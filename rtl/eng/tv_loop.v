@@ -1,12 +1,13 @@
 // Layer loop sequencer.
-// tv_loop keeps the running layer and one layer ahead. For convolutions it
+// tv_loop keeps the running layer and two layers ahead. For convolutions it
 // asks tv_wdec for one pass per output tile (a segment line in streaming
 // models) and tracks which tile the term stream is on, for pooling it makes
 // the +1 terms itself, walking the ring slots for TPOOL, and every term or
 // end-of-pass token then goes through the address pipeline as one read. Each
 // layer reports once whether its weight stream decoded cleanly, as soon as
-// tv_wdec has decoded its first pass and the layers before it have reported. A GRU layer runs its own state pass and then four gate
-// passes (tv_loop_gru).
+// tv_wdec has decoded its first pass and the layers before it have reported.
+// A GRU layer runs its own state pass and then four gate passes
+// (tv_loop_gru).
 module tv_loop (
     clk,
     rst_n,
@@ -321,18 +322,19 @@ module tv_loop (
     new_cfg[TV_LC_NXSPAN+:TV_LOOP_NX_SPAN_W] = new_nx_span;
   end
 
-  // Layer queue, head is the layer the term stream is on
-  reg head_valid;
-  reg ahead_valid;
-  reg [TV_LC_W-1:0] head_cfg;
-  reg [TV_LC_W-1:0] ahead_cfg;
+  // Layer queue. Slot 0 is the layer the term stream is on, and the pass
+  // side may work up to two layers ahead of it.
+  reg [TV_LOOP_SLOTS-1:0] slot_valid;
+  reg [TV_LC_W-1:0] slot_cfg[0:TV_LOOP_SLOTS-1];
+  wire head_valid = slot_valid[0];
+  wire [TV_LC_W-1:0] head_cfg = slot_cfg[0];
   wire layer_done;
 
   // The config bus stays up until tv_post has taken it too, so we take one
   // config per valid assertion and wait for valid to drop before the next.
   reg lcfg_taken;
 
-  assign loop_lcfg_ready = !ahead_valid && !lcfg_taken;
+  assign loop_lcfg_ready = !slot_valid[TV_LOOP_SLOTS-1] && !lcfg_taken;
   wire lcfg_take = sched_lcfg_valid && loop_lcfg_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -345,77 +347,129 @@ module tv_loop (
     end
   end
 
+  // Slots fill from 0 and move down by one as the head layer finishes
+  wire [TV_LOOP_SLOTS-1:0] slot_kept = layer_done ? (slot_valid >> 1) : slot_valid;
+  wire [TV_LOOP_SLOTS-1:0] slot_free = ~slot_kept;
+  wire [TV_LOOP_SLOTS-1:0] slot_fill = lcfg_take ? (slot_free & ~(slot_free << 1)) : {TV_LOOP_SLOTS{1'b0}};
+  wire [TV_LOOP_SLOTS-1:0] slot_weights;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid  <= 1'b0;
-      ahead_valid <= 1'b0;
+      slot_valid <= {TV_LOOP_SLOTS{1'b0}};
     end else begin
-      if (layer_done) begin
-        head_valid  <= ahead_valid || lcfg_take;
-        ahead_valid <= 1'b0;
-      end else if (lcfg_take) begin
-        if (head_valid) begin
-          ahead_valid <= 1'b1;
-        end else begin
-          head_valid <= 1'b1;
+      slot_valid <= slot_kept | slot_fill;
+    end
+  end
+
+  genvar slot_index;
+
+  generate
+    for (slot_index = 0; slot_index < TV_LOOP_SLOTS; slot_index = slot_index + 1) begin : g_slot
+      wire [  TV_LC_W-1:0] below_cfg;
+      wire [TV_KIND_W-1:0] kind = slot_cfg[slot_index][TV_LC_KIND+:TV_KIND_W];
+
+      if (slot_index < TV_LOOP_SLOTS - 1) begin : g_shift
+        assign below_cfg = slot_cfg[slot_index+1];
+      end else begin : g_top
+        assign below_cfg = new_cfg;
+      end
+
+      always @(posedge clk) begin
+        if (slot_fill[slot_index]) begin
+          slot_cfg[slot_index] <= new_cfg;
+        end else if (layer_done) begin
+          slot_cfg[slot_index] <= below_cfg;
         end
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (layer_done) begin
-      head_cfg <= ahead_valid ? ahead_cfg : new_cfg;
-    end else if (lcfg_take) begin
-      if (head_valid) begin
-        ahead_cfg <= new_cfg;
-      end else begin
-        head_cfg <= new_cfg;
-      end
+      assign slot_weights[slot_index] = (kind == TV_KIND_CONV) || (kind == TV_KIND_DWCONV) ||
+          (kind == TV_KIND_PWCONV);
     end
-  end
+  endgenerate
 
-  // Pass requests, possibly one layer ahead of the term stream. A request
-  // waits for its dead-input mask.
-  reg pass_on_ahead;
+  // Pass requests, up to two layers ahead of the term stream. The pass side
+  // and the mask builder work on one layer. A request waits for its
+  // dead-input mask.
+  reg [TV_LOOP_SLOT_W-1:0] pass_slot;
   reg [TV_TILE_W-1:0] pass_count;
-  wire pass_layer_valid = pass_on_ahead ? ahead_valid : head_valid;
-  wire [TV_LC_W-1:0] pass_cfg = pass_on_ahead ? ahead_cfg : head_cfg;
+  wire pass_layer_valid = slot_valid[pass_slot];
+  wire [TV_LC_W-1:0] pass_cfg = slot_cfg[pass_slot];
   wire [TV_KIND_W-1:0] pass_kind = pass_cfg[TV_LC_KIND+:TV_KIND_W];
   wire pass_pool = (pass_kind == TV_KIND_AVGPOOL) || (pass_kind == TV_KIND_GAPOOL) ||
       (pass_kind == TV_KIND_TPOOL);
-  wire pass_gru;
+  wire pass_gru = pass_kind == TV_KIND_GRU;
   wire [TV_TILE_W-1:0] pass_total = pass_pool ? {TV_TILE_W{1'b0}} :
       (pass_kind == TV_KIND_FC) ? {{(TV_TILE_W - 1) {1'b0}}, 1'b1} :
       pass_gru ? TV_LOOP_GRU_PASSES[TV_TILE_W-1:0] : pass_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W];
   wire pass_all_sent = pass_count == pass_total;
+  wire pass_last_slot = pass_slot == TV_LOOP_SLOT_LAST[TV_LOOP_SLOT_W-1:0];
   wire mask_ready;
   wire mask_owed;
-  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_on_ahead && !mask_owed;
+  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_last_slot && !mask_owed;
 
-  assign loop_pass_valid = pass_layer_valid && !pass_all_sent && mask_ready;
-  assign loop_pass_kind = pass_kind;
-  assign loop_pass_w_bytes = pass_cfg[TV_LC_WBYTES+:TV_BYTES_W];
-  assign loop_pass_taps = pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
-  assign loop_pass_out_ch = pass_cfg[TV_LC_OUTCH+:TV_CH_W];
-  assign loop_pass_first = pass_count == {TV_TILE_W{1'b0}};
+  // While the builder still owes the final mask of its layer, the next
+  // layer may already send its first request when that request is late
+  // anyway. It then goes out with every channel in doubt, and the builder
+  // takes the layer up once the mask before it has gone.
+  wire [TV_LOOP_SLOT_W-1:0] early_slot = pass_slot + 1'b1;
+  wire [TV_LC_W-1:0] early_cfg = slot_cfg[early_slot];
+  wire [TV_KIND_W-1:0] early_kind = early_cfg[TV_LC_KIND+:TV_KIND_W];
+  wire [TV_CH_W-1:0] early_in_ch = early_cfg[TV_LC_INCH+:TV_CH_W];
+  wire early_conv = (early_kind == TV_KIND_CONV) || (early_kind == TV_KIND_DWCONV) ||
+      (early_kind == TV_KIND_PWCONV);
+  wire early_late = sched_zero_skip && early_conv && early_cfg[TV_LC_STREAM] && early_cfg[TV_LC_INBITMAP] &&
+      (early_cfg[TV_LC_OUTPW+:TV_ACT_ADDR_W] != {TV_ACT_ADDR_W{1'b0}});
+  reg early_taken;
+  wire early_offer = pass_layer_valid && pass_all_sent && !pass_last_slot && mask_owed &&
+      slot_valid[early_slot] && early_late && !early_taken;
+  wire [TV_LOOP_DEAD_W-1:0] early_dead = ~({TV_LOOP_DEAD_W{1'b1}} << early_in_ch);
 
-  wire pass_take = loop_pass_valid && wdec_pass_ready;
+  wire own_valid = pass_layer_valid && !pass_all_sent && mask_ready;
+  wire own_take = own_valid && wdec_pass_ready;
+  wire early_take = early_offer && wdec_pass_ready;
 
+  wire gru_pass_w8;
+  wire [TV_CH_W-1:0] gru_pass_in_ch;
+  wire [TV_GRU_H_W-1:0] gru_pass_h_ch;
+  wire [TV_BYTES_W-1:0] gru_pass_w_offset;
+  wire [TV_LOOP_DEAD_W-1:0] gru_pass_dead;
+  wire [TV_GRU_H_MAX-1:0] gru_pass_dead_h;
+  wire mask_late;
+
+  assign loop_pass_valid = own_valid || early_offer;
+  assign loop_pass_kind = early_offer ? early_kind : pass_kind;
+  assign loop_pass_w_offset = early_offer ? early_cfg[TV_LC_WOFF+:TV_BYTES_W] : gru_pass_w_offset;
+  assign loop_pass_w_bytes = early_offer ? early_cfg[TV_LC_WBYTES+:TV_BYTES_W] : pass_cfg[TV_LC_WBYTES+:TV_BYTES_W];
+  assign loop_pass_taps = early_offer ? early_cfg[TV_LC_TAPS+:TV_TAPS_W] : pass_cfg[TV_LC_TAPS+:TV_TAPS_W];
+  assign loop_pass_in_ch = early_offer ? early_in_ch : gru_pass_in_ch;
+  assign loop_pass_out_ch = early_offer ? early_cfg[TV_LC_OUTCH+:TV_CH_W] : pass_cfg[TV_LC_OUTCH+:TV_CH_W];
+  assign loop_pass_dead = early_offer ? early_dead : gru_pass_dead;
+  assign loop_pass_first = early_offer || (pass_count == {TV_TILE_W{1'b0}});
+  assign loop_pass_w8 = !early_offer && gru_pass_w8;
+  assign loop_pass_h_ch = early_offer ? {TV_GRU_H_W{1'b0}} : gru_pass_h_ch;
+  assign loop_pass_dead_h = early_offer ? {TV_GRU_H_MAX{1'b0}} : gru_pass_dead_h;
+  assign loop_pass_late = early_offer || mask_late;
+
+  // The pass side leaves a layer only after its last request was taken and
+  // its final mask has gone, so it never sits on a layer the term stream
+  // has finished.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_on_ahead <= 1'b0;
-      pass_count    <= {TV_TILE_W{1'b0}};
+      pass_slot   <= {TV_LOOP_SLOT_W{1'b0}};
+      pass_count  <= {TV_TILE_W{1'b0}};
+      early_taken <= 1'b0;
     end else begin
+      pass_slot <= pass_slot + {{(TV_LOOP_SLOT_W - 1) {1'b0}}, pass_advance} -
+          {{(TV_LOOP_SLOT_W - 1) {1'b0}}, layer_done && (pass_slot != {TV_LOOP_SLOT_W{1'b0}})};
       if (pass_advance) begin
-        pass_on_ahead <= !layer_done;
-        pass_count    <= {TV_TILE_W{1'b0}};
+        pass_count  <= {{(TV_TILE_W - 1) {1'b0}}, early_taken};
+        early_taken <= 1'b0;
       end else begin
-        if (layer_done && pass_on_ahead) begin
-          pass_on_ahead <= 1'b0;
-        end
-        if (pass_take) begin
+        if (own_take) begin
           pass_count <= pass_count + 1'b1;
+        end
+        if (early_take) begin
+          early_taken <= 1'b1;
         end
       end
     end
@@ -432,13 +486,14 @@ module tv_loop (
       .layer_valid      (pass_layer_valid),
       .layer_cfg        (pass_cfg),
       .layer_passes     (pass_total),
+      .layer_taken      (pass_count != {TV_TILE_W{1'b0}}),
       .layer_leave      (pass_advance),
       .layer_begin      (loop_mb_layer_next),
-      .pass_take        (pass_take),
+      .pass_take        (own_take),
       .mask_ready       (mask_ready),
       .mask_dead        (mask_dead),
       .mask_dead_h      (mask_dead_h),
-      .mask_late        (loop_pass_late),
+      .mask_late        (mask_late),
       .mask_owed        (mask_owed),
       .late_valid       (loop_mask_valid),
       .late_final       (loop_mask_final),
@@ -482,6 +537,7 @@ module tv_loop (
   wire [TV_TPOOL_N_W-1:0] head_tpool_n = head_cfg[TV_LC_TPOOLN+:TV_TPOOL_N_W];
 
   wire head_gru;
+  wire unused_pass_gru;
   wire gru_state;
   wire gru_last;
   wire [TV_LOOP_MODE_W-1:0] gru_mode;
@@ -544,13 +600,13 @@ module tv_loop (
       .pass_count        (pass_count),
       .mask_dead         (mask_dead),
       .mask_dead_h       (mask_dead_h),
-      .pass_gru          (pass_gru),
-      .loop_pass_w8      (loop_pass_w8),
-      .loop_pass_in_ch   (loop_pass_in_ch),
-      .loop_pass_h_ch    (loop_pass_h_ch),
-      .loop_pass_w_offset(loop_pass_w_offset),
-      .loop_pass_dead    (loop_pass_dead),
-      .loop_pass_dead_h  (loop_pass_dead_h),
+      .pass_gru          (unused_pass_gru),
+      .loop_pass_w8      (gru_pass_w8),
+      .loop_pass_in_ch   (gru_pass_in_ch),
+      .loop_pass_h_ch    (gru_pass_h_ch),
+      .loop_pass_w_offset(gru_pass_w_offset),
+      .loop_pass_dead    (gru_pass_dead),
+      .loop_pass_dead_h  (gru_pass_dead_h),
       .head_cfg          (head_cfg),
       .tile              (tile),
       .wdec_term_h       (wdec_term_h),
@@ -587,18 +643,11 @@ module tv_loop (
   end
 
   // Stream reports
-  wire [TV_KIND_W-1:0] ahead_kind = ahead_cfg[TV_LC_KIND+:TV_KIND_W];
-  wire ahead_weights = (ahead_kind == TV_KIND_CONV) || (ahead_kind == TV_KIND_DWCONV) ||
-      (ahead_kind == TV_KIND_PWCONV);
-  wire head_weights = !head_pool && !head_fc && !head_gru;
-
   tv_loop_report u_report (
       .clk             (clk),
       .rst_n           (rst_n),
-      .head_valid      (head_valid),
-      .ahead_valid     (ahead_valid),
-      .head_weights    (head_weights),
-      .ahead_weights   (ahead_weights),
+      .slot_valid      (slot_valid),
+      .slot_weights    (slot_weights),
       .head_first_item (src_fire && !head_started),
       .layer_done      (layer_done),
       .check_valid     (wdec_check_valid),

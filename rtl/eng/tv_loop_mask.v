@@ -20,6 +20,7 @@ module tv_loop_mask (
     layer_valid,
     layer_cfg,
     layer_passes,
+    layer_taken,
     layer_leave,
     layer_begin,
     pass_take,
@@ -56,6 +57,7 @@ module tv_loop_mask (
   input wire layer_valid;
   input wire [TV_LC_W-1:0] layer_cfg;
   input wire [TV_TILE_W-1:0] layer_passes;
+  input wire layer_taken;
   input wire layer_leave;
   output wire layer_begin;
   input wire pass_take;
@@ -178,7 +180,8 @@ module tv_loop_mask (
   wire hand_off = (state == TV_LOOP_BUILD_DONE) && (early ? (late_send || late_sent) : (!offer_ready || pass_take));
   wire more_passes = built + 1'b1 != layer_passes;
   wire pass_start = (layer_begin && needed && (layer_passes != {TV_TILE_W{1'b0}})) || (hand_off && more_passes);
-  wire early_offer = layer_begin && needed && stream_bitmap && (layer_passes != {TV_TILE_W{1'b0}});
+  wire early_begin = layer_begin && needed && stream_bitmap && (layer_passes != {TV_TILE_W{1'b0}});
+  wire early_offer = early_begin && !layer_taken;
 
   assign mask_ready  = !needed || offer_ready;
   assign mask_dead   = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
@@ -562,18 +565,18 @@ module tv_loop_mask (
       older_any    <= 1'b0;
       partial_sent <= 1'b0;
     end else begin
-      if (early_offer) begin
+      if (early_begin) begin
         older_any    <= (tap_live & older_columns) != {TV_STREAM_TAPS{1'b0}};
         partial_sent <= 1'b0;
       end else if (partial_send) begin
         partial_sent <= 1'b1;
       end
-      if (early_offer) begin
+      if (early_begin) begin
         early <= 1'b1;
       end else if (hand_off) begin
         early <= 1'b0;
       end
-      if (pass_take && offer_late) begin
+      if ((pass_take && offer_late) || (early_begin && layer_taken)) begin
         late_owed <= 1'b1;
       end else if (late_send) begin
         late_owed <= 1'b0;

@@ -8,10 +8,8 @@
 module tv_loop_report (
     clk,
     rst_n,
-    head_valid,
-    ahead_valid,
-    head_weights,
-    ahead_weights,
+    slot_valid,
+    slot_weights,
     head_first_item,
     layer_done,
     check_valid,
@@ -20,12 +18,13 @@ module tv_loop_report (
     loop_stream_err
 );
 
+  `include "tv_defs.vh"
+  `include "tv_loop_defs.vh"
+
   input wire clk;
   input wire rst_n;
-  input wire head_valid;
-  input wire ahead_valid;
-  input wire head_weights;
-  input wire ahead_weights;
+  input wire [TV_LOOP_SLOTS-1:0] slot_valid;
+  input wire [TV_LOOP_SLOTS-1:0] slot_weights;
   input wire head_first_item;
   input wire layer_done;
   input wire check_valid;
@@ -33,56 +32,48 @@ module tv_loop_report (
   output reg loop_stream_done;
   output reg loop_stream_err;
 
-  reg head_checked;
-  reg head_check_err;
-  reg head_reported;
-  reg ahead_checked;
-  reg ahead_check_err;
-  reg ahead_reported;
+  reg [TV_LOOP_SLOTS-1:0] checked;
+  reg [TV_LOOP_SLOTS-1:0] check_errs;
+  reg [TV_LOOP_SLOTS-1:0] reported;
 
   // A check belongs to the oldest convolution that has none yet
-  wire check_head = check_valid && head_valid && head_weights && !head_checked;
-  wire check_ahead = check_valid && !check_head;
-  wire head_result = head_checked ? head_check_err : check_err;
-  wire ahead_result = ahead_checked ? ahead_check_err : check_err;
+  wire [TV_LOOP_SLOTS-1:0] wants_check = slot_valid & slot_weights & ~checked;
+  wire [TV_LOOP_SLOTS-1:0] oldest_check = wants_check & (~wants_check + 1'b1);
+  wire [TV_LOOP_SLOTS-1:0] check_now = check_valid ? oldest_check : {TV_LOOP_SLOTS{1'b0}};
+  wire [TV_LOOP_SLOTS-1:0] results = (checked & check_errs) | (check_now & {TV_LOOP_SLOTS{check_err}});
 
-  // The layer ahead waits for a report of the head layer made in an earlier
-  // cycle, so at most one report goes out per cycle
-  wire report_head = head_valid && !head_reported && (head_weights ? (head_checked || check_head) :
+  // A layer behind the head waits for a report of the layer before it made
+  // in an earlier cycle, so at most one report goes out per cycle
+  wire [TV_LOOP_SLOTS-1:0] report_now;
+
+  assign report_now[0] = slot_valid[0] && !reported[0] && (slot_weights[0] ? (checked[0] || check_now[0]) :
       head_first_item);
-  wire report_ahead = ahead_valid && ahead_weights && head_reported && !ahead_reported &&
-      (ahead_checked || check_ahead);
+
+  genvar slot;
+
+  generate
+    for (slot = 1; slot < TV_LOOP_SLOTS; slot = slot + 1) begin : g_report
+      assign report_now[slot] = slot_valid[slot] && slot_weights[slot] && reported[slot-1] &&
+          !reported[slot] && (checked[slot] || check_now[slot]);
+    end
+  endgenerate
+
+  wire [TV_LOOP_SLOTS-1:0] checked_next = checked | check_now;
+  wire [TV_LOOP_SLOTS-1:0] reported_next = reported | report_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_checked    <= 1'b0;
-      head_check_err  <= 1'b0;
-      head_reported   <= 1'b0;
-      ahead_checked   <= 1'b0;
-      ahead_check_err <= 1'b0;
-      ahead_reported  <= 1'b0;
+      checked    <= {TV_LOOP_SLOTS{1'b0}};
+      check_errs <= {TV_LOOP_SLOTS{1'b0}};
+      reported   <= {TV_LOOP_SLOTS{1'b0}};
     end else if (layer_done) begin
-      head_checked    <= ahead_valid && (ahead_checked || check_ahead);
-      head_check_err  <= ahead_result;
-      head_reported   <= ahead_valid && (ahead_reported || report_ahead);
-      ahead_checked   <= 1'b0;
-      ahead_check_err <= 1'b0;
-      ahead_reported  <= 1'b0;
+      checked    <= (checked_next & slot_valid) >> 1;
+      check_errs <= results >> 1;
+      reported   <= (reported_next & slot_valid) >> 1;
     end else begin
-      if (check_head) begin
-        head_checked   <= 1'b1;
-        head_check_err <= check_err;
-      end
-      if (report_head) begin
-        head_reported <= 1'b1;
-      end
-      if (check_ahead) begin
-        ahead_checked   <= 1'b1;
-        ahead_check_err <= check_err;
-      end
-      if (report_ahead) begin
-        ahead_reported <= 1'b1;
-      end
+      checked    <= checked_next;
+      check_errs <= results;
+      reported   <= reported_next;
     end
   end
 
@@ -91,8 +82,8 @@ module tv_loop_report (
       loop_stream_done <= 1'b0;
       loop_stream_err  <= 1'b0;
     end else begin
-      loop_stream_done <= report_head || report_ahead;
-      loop_stream_err  <= report_head ? (head_weights && head_result) : (report_ahead && ahead_result);
+      loop_stream_done <= |report_now;
+      loop_stream_err  <= |(report_now & slot_weights & results);
     end
   end
 

@@ -106,6 +106,11 @@ localparam integer TV_LOOP_GRU_PASSES = 4;
 localparam integer TV_LOOP_SPAN_W = 15;
 localparam integer TV_LOOP_NX_SPAN_W = 16;
 
+// Layers held, the term stream's own and two ahead of it
+localparam integer TV_LOOP_SLOTS = 3;
+localparam integer TV_LOOP_SLOT_W = 2;
+localparam integer TV_LOOP_SLOT_LAST = TV_LOOP_SLOTS - 1;
+
 // Bitmap reads of a streaming mask in flight, at most TV_STREAM_TAPS - 1
 localparam integer TV_LOOP_BITMAP_N_W = 3;
 
