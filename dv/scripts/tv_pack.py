@@ -1073,7 +1073,7 @@ def gate_saturation(layer, x):
 
 def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False,
                   dead_fraction=0.0, dead_seed=1, dead_mult=False, dead_follow=False,
-                  depthwise_top=None):
+                  depthwise_top=None, depthwise_mixed=False):
     # The dead channels come from their own generator, so that the weights stay those of the
     # network without them.
     if dead_fraction and dead_follow:
@@ -1090,6 +1090,10 @@ def apply_options(layers, rng, empty_last=False, minus8=False, tail_escape=False
         for layer in layers:
             if layer.kind == DWCONV:
                 layer.top_percent = depthwise_top
+    if depthwise_mixed:
+        depthwise = [layer for layer in layers if layer.kind == DWCONV]
+        for layer, percent in zip(depthwise, mixed_percents(len(depthwise), dead_seed)):
+            layer.top_percent = percent
     for layer in layers:
         if not layer.weighted:
             continue
@@ -1128,6 +1132,23 @@ def follow_dead(layers, fraction, seed):
             raise ValueError("--dead-follow needs a network of convolutions up to its last "
                              "pointwise layer")
         layer.dead, layer.dead_mult, layer.dead_early = dead, True, True
+
+
+# Ranges of P for the dense and sparse depthwise blocks of --depthwise-mixed
+DENSE_TOP = (25.0, 60.0)
+SPARSE_TOP = (2.0, 5.0)
+
+
+def mixed_percents(count, seed):
+    """One P per depthwise block, each block dense or sparse, with both kinds present. The
+    generator is seeded apart from the dead-channel choice, so the two draws stay unrelated."""
+    if count < 2:
+        raise ValueError("--depthwise-mixed needs two depthwise layers")
+    pick = np.random.default_rng((seed, 2))
+    dense = pick.integers(2, size=count).astype(bool)
+    while dense.all() or not dense.any():
+        dense = pick.integers(2, size=count).astype(bool)
+    return [round(float(pick.uniform(*(DENSE_TOP if d else SPARSE_TOP))), 1) for d in dense]
 
 
 def conv_layer(kind, rng, sparsity, in_ch, out_ch, k=3, stride=0, clamp=CLAMP_RELU, relu6_max=0):
@@ -2680,10 +2701,15 @@ def selftest():
     # Dead channels that follow their input: exactly half of every hidden layer is 0 on the
     # calibration frames, each depthwise layer where its input is, and nowhere else
     frames = noise_features(26)
-    for top in (3.0, None):
-        model = parse(pack(stream_ref_model(seed=3, dead_fraction=0.5, dead_seed=9,
-                                            dead_follow=True, depthwise_top=top,
-                                            noise_frames=26)))
+    follow = dict(seed=3, dead_fraction=0.5, dead_seed=9, dead_follow=True, noise_frames=26)
+    plain = stream_ref_model(**follow)
+    for top in (3.0, None, "mixed"):
+        if top == "mixed":
+            built = stream_ref_model(depthwise_mixed=True, **follow)
+        else:
+            built = stream_ref_model(depthwise_top=top, **follow)
+        shares = [layer.top_percent for layer in built.layers]
+        model = parse(pack(built))
         x, previous = frames.T.reshape(1, BANDS, -1), None
         for index, layer in enumerate(model.layers[:11]):
             acc = stream_layer_acc(layer, x)
@@ -2693,15 +2719,33 @@ def selftest():
             check(len(zero) == 32, f"{label}: {len(zero)} channels 0 everywhere")
             if layer.kind == DWCONV:
                 check(zero == previous, f"{label}: dead channels differ from the input")
-            if layer.kind == DWCONV and top:
-                # only a largest sum shared by more than the share may exceed it
+            if layer.kind == DWCONV and shares[index]:
+                # The positive sums are the top P% but for one group of tied sums at the cut,
+                # and a largest sum shared by more than P% stays above 0 whole.
                 sums = acc.reshape(layer.out_ch, -1)
-                most = max(1, int(round(top / 100 * sums.shape[1])))
+                most = max(1, int(round(shares[index] / 100 * sums.shape[1])))
                 for c in set(range(layer.out_ch)) - zero:
-                    above = int(np.count_nonzero(sums[c] + layer.bias[c] > 0))
+                    positive = sums[c] + layer.bias[c] > 0
+                    above = int(np.count_nonzero(positive))
                     ties = int(np.count_nonzero(sums[c] == sums[c].max()))
-                    check(above <= max(most, ties), f"{label} channel {c}: {above} sums above 0")
+                    below = sums[c][~positive]
+                    edge = int(np.count_nonzero(below == below.max())) if below.size else 0
+                    check(above <= max(most, ties) and above + edge >= most,
+                          f"{label} channel {c}: {above} sums above 0, want {most}")
             previous = zero
+
+        # the option moves only the depthwise biases
+        same = all(np.array_equal(a.weights, b.weights) and np.array_equal(a.dead, b.dead)
+                   for a, b in zip(plain.layers, built.layers) if a.weighted)
+        check(same, f"--dead-follow, top {top}: weights or dead channels differ")
+
+    # the mixed draw: one P per depthwise block, dense and sparse blocks both present
+    for seed in range(100):
+        drawn = mixed_percents(5, seed)
+        dense = [DENSE_TOP[0] <= p <= DENSE_TOP[1] for p in drawn]
+        sparse = [SPARSE_TOP[0] <= p <= SPARSE_TOP[1] for p in drawn]
+        check(all(d or s for d, s in zip(dense, sparse)) and any(dense) and any(sparse),
+              f"--depthwise-mixed, dead seed {seed}: {drawn}")
 
     # gate tables against double precision, and the worked example of the gate stage
     ts, tt = gate_tables()
@@ -2930,6 +2974,10 @@ def build_image(args):
         if not 0 < args.depthwise_top < 100:
             raise ValueError("--depthwise-top lies between 0 and 100")
         options["depthwise_top"] = args.depthwise_top
+    if args.depthwise_mixed:
+        if not args.dead_follow or args.depthwise_top is not None:
+            raise ValueError("--depthwise-mixed needs --dead-follow and excludes --depthwise-top")
+        options["depthwise_mixed"] = True
     if args.noise_calibration is not None:
         if not args.model.startswith("stream_") or args.noise_calibration < 1:
             raise ValueError("--noise-calibration needs a streaming network and one frame")
@@ -3064,6 +3112,9 @@ def main():
     build.add_argument("--depthwise-top", type=float, metavar="P",
                        help="bias of each live DWCONV channel such that acc + BIAS is above 0"
                        " only on the largest P%% of its calibration sums")
+    build.add_argument("--depthwise-mixed", action="store_true",
+                       help="with --dead-follow, --depthwise-top with a P of its own per DWCONV"
+                       " layer, drawn dense (25 to 60) or sparse (2 to 5) from the dead seed")
     build.add_argument("--noise-calibration", type=int, metavar="N",
                        help="calibrate a streaming network on the first N frames of the"
                        " testbench's default PCM with +steady instead of the synthetic maps")
@@ -3107,10 +3158,14 @@ def main():
 
     if args.command == "build":
         try:
-            _, image = build_image(args)
+            model, image = build_image(args)
         except ValueError as error:
             print(f"tv_pack build {args.model}: {error}", file=sys.stderr)
             return 1
+        if args.depthwise_mixed:
+            print("depthwise top percent: " + ", ".join(
+                f"layer {index} {layer.top_percent}%" for index, layer in enumerate(model.layers)
+                if layer.kind == DWCONV))
         with open(args.output, "wb") as handle:
             handle.write(image)
         return 0

@@ -13,13 +13,14 @@ build() {
   # while the build runs triggers the next one
   echo "$config" >"$out/stamp.next"
 
-  # model images
+  # model images, each with what the packer printed beside it
   local pack="python3 dv/scripts/tv_pack.py build"
   while read -r name kind seed sparsity extra; do
     case "$name" in "" | "#"*) continue ;; esac
     if [ ! -s "$images/$name.bin" ] || [ dv/scripts/tv_pack.py -nt "$images/$name.bin" ] ||
       [ dv/top/images.lst -nt "$images/$name.bin" ]; then
-      $pack "$kind" --seed "$seed" --sparsity "$sparsity" $extra -o "$images/$name.bin"
+      $pack "$kind" --seed "$seed" --sparsity "$sparsity" $extra -o "$images/$name.bin" \
+        >"$images/$name.log"
     fi
   done <dv/top/images.lst
 

@@ -11,6 +11,7 @@ log=$out/zero_hops_$image.log
 trace=$out/zero_hops_$image.trace
 cycles=$out/zero_hops_$image.cycles
 rm -f "$log" "$trace" "$cycles"
+[ -s "$out/images/$image.log" ] && cat "$out/images/$image.log"
 
 # The cycle trace is only asked for because with it the testbench prints the C model's live
 # terms and decode cycles after every hop, not only after the hops of +perf.
