@@ -99,6 +99,7 @@ SLOW_TESTS := test-top-model test-top-zero-cost test-top-stream-events-ref test-
 	test-top-zero-onoff-random-142 test-top-model-bad-bitmap test-top-zero-onoff-stream-ref \
 	test-reg test-top-perf-ref30-off $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) \
 	$(ZERO_STREAM_EXACT50:%=test-top-zero-stream-exact50-%) \
+	$(ZERO_STREAM_MIXED50:%=test-top-zero-stream-mixed50-%) \
 	test-colpost test-top-model-bad-gru test-top-perf-ref50-off test-top-stream-two \
 	test-top-perf-ref30 test-top-gru-two test-top-model-bad test-top-stream-beside-full \
 	test-top-overrun test-top-net-acc test-top-zero-bands-ref50 test-top-corner \

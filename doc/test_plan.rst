@@ -1175,6 +1175,17 @@ default PCM with ``+steady``, computed by the float front end with the
 testbench's settings. The run uses ``+steady`` as well, so it hears the same
 samples, and the block's features come within 1 LSB of those frames.
 
+``--depthwise-mixed`` works as ``--depthwise-top`` with a P of its own for
+every depthwise layer. Each block is either dense, with P drawn uniformly from
+25 to 60, or sparse, with P from 2 to 5, and every network has at least one
+block of each kind. The draw takes a generator of its own, seeded from the dead
+seed, to leave the weights and dead channels those of the network without the
+option. The packer prints the drawn P of every block, and the test log repeats
+it. In such a network the pointwise layers behind dense blocks are bound by
+their live terms and those behind sparse blocks by their decode cycles. The
+decoder must then work ahead across layers to keep the hop near the larger of
+the two sums.
+
 ``dv/top/zero_images.py`` builds the images whose dead channels are
 chosen by hand. It empties their filters and zeroes their biases, and
 ``build.sh`` runs it beside the image list. It also sets ``RING_BITMAP`` and
@@ -1205,6 +1216,11 @@ and raises the biases of the cost images.
        seeds 171 to 176), the DW ones where their input is dead. Live DW
        outputs are above 0 on the top 3% of their sums in 71 to 73, on the
        top 10% in 74 and 75, and as calibrated in 76
+   * - ``stream_mixed50_81`` to ``stream_mixed50_88``
+     - as ``stream_exact50``, seeds 81 to 88
+     - as ``stream_exact50`` (dead seeds 181 to 188), with live DW outputs
+       above 0 on the top P% of their sums, P drawn per block by
+       ``--depthwise-mixed``
    * - ``random_dead_141`` to ``random_dead_144``
      - random networks
      - 15%, 40%, 65% and 90% of each hidden ReLU layer
@@ -1409,6 +1425,11 @@ Targets
        with ``+steady``
      - ``hops --dead-fraction 0.5``: the hop figure as for the ``dead50``
        tests, and exactly half of every hidden layer 0 over the run
+   * - ``test-top-zero-stream-mixed50-81`` to ``-88``
+     - ``stream_mixed50_81`` to ``stream_mixed50_88``, 26 measured hops each
+       with ``+steady``
+     - As the ``exact50`` tests. The log begins with the drawn P of each
+       depthwise block
    * - ``test-top-zero-stream-two``
      - ``stream_ref_dead25`` as model 0 and ``stream_ref_dead50`` as model
        1, six hops
@@ -1483,7 +1504,7 @@ and hold only the figures that ``perf`` is given.
      - at most 1.15 x max(live terms, decode cycles)
      - ``test-top-zero-perf-ref25``, ``-ref50``, ``-stream-perf-ref25``,
        ``-stream-perf-ref50``, ``-stream-dead50-61`` to ``-66``,
-       ``-stream-exact50-71`` to ``-76``
+       ``-stream-exact50-71`` to ``-76``, ``-stream-mixed50-81`` to ``-88``
    * - Column busy on live terms, CONV and PWCONV, 25% dead
      - at least 92%
      - ``test-top-zero-perf-ref25``, ``-stream-perf-ref25``

@@ -6,6 +6,7 @@ ZERO_RANDOM := 141 142 143 144
 ZERO_STREAM_RANDOM := 241 242 243
 ZERO_STREAM_DEAD50 := 61 62 63 64 65 66
 ZERO_STREAM_EXACT50 := 71 72 73 74 75 76
+ZERO_STREAM_MIXED50 := 81 82 83 84 85 86 87 88
 
 TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top-zero-fc-stream \
 	test-top-zero-fc-first test-top-zero-fc-last test-top-zero-dw-pw test-top-zero-silence \
@@ -15,6 +16,7 @@ TESTS += $(ZERO_ONOFF:%=test-top-zero-onoff-%) test-top-zero-fc-silence test-top
 	test-top-zero-perf-ref25 test-top-zero-perf-ref50 test-top-zero-stream-perf-ref25 \
 	test-top-zero-stream-perf-ref50 $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%) \
 	$(ZERO_STREAM_EXACT50:%=test-top-zero-stream-exact50-%) \
+	$(ZERO_STREAM_MIXED50:%=test-top-zero-stream-mixed50-%) \
 	test-top-zero-stream-two test-top-zero-stream-plain \
 	test-top-zero-bands-ref50 test-top-zero-bands-ref80 test-top-zero-dw-half \
 	test-top-zero-stream-bands test-top-zero-stream-silence test-top-zero-stream-bad-bands
@@ -110,6 +112,12 @@ $(ZERO_STREAM_DEAD50:%=test-top-zero-stream-dead50-%): test-top-zero-stream-dead
 # where its input is, and the live depthwise outputs 0 in most steps
 $(ZERO_STREAM_EXACT50:%=test-top-zero-stream-exact50-%): test-top-zero-stream-exact50-%:
 	@$(RUN_TEST) top_zero_stream_exact50_$* bash dv/top/zero_hops.sh stream_exact50_$* \
+		"--first 20 --hops 3 --dead-fraction 0.5" +hops=23 +on=0 +steady
+
+# The same with some depthwise blocks dense and some sparse, so the pointwise layers behind
+# them change between being bound by their live terms and by their decode cycles
+$(ZERO_STREAM_MIXED50:%=test-top-zero-stream-mixed50-%): test-top-zero-stream-mixed50-%:
+	@$(RUN_TEST) top_zero_stream_mixed50_$* bash dv/top/zero_hops.sh stream_mixed50_$* \
 		"--first 20 --hops 3 --dead-fraction 0.5" +hops=23 +on=0 +steady
 
 # Streaming masks: two dead-channel networks side by side, and the same network without
