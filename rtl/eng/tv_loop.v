@@ -410,7 +410,9 @@ module tv_loop (
   // While the builder still owes the final mask of its layer, the next
   // layer may already send its first request when that request is late
   // anyway. It then goes out with every channel in doubt, and the builder
-  // takes the layer up once the mask before it has gone.
+  // takes the layer up once the mask before it has gone. That mask waits
+  // while the early request is on offer, so the request stays up until
+  // tv_wdec takes it.
   wire [TV_LOOP_SLOT_W-1:0] early_slot = pass_slot + 1'b1;
   wire [TV_LC_W-1:0] early_cfg = slot_cfg[early_slot];
   wire [TV_KIND_W-1:0] early_kind = early_cfg[TV_LC_KIND+:TV_KIND_W];
@@ -459,8 +461,9 @@ module tv_loop (
       pass_count  <= {TV_TILE_W{1'b0}};
       early_taken <= 1'b0;
     end else begin
-      pass_slot <= pass_slot + {{(TV_LOOP_SLOT_W - 1) {1'b0}}, pass_advance} -
-          {{(TV_LOOP_SLOT_W - 1) {1'b0}}, layer_done && (pass_slot != {TV_LOOP_SLOT_W{1'b0}})};
+      pass_slot <= pass_slot + {{(TV_LOOP_SLOT_W - 1) {1'b0}}, pass_advance} - {
+        {(TV_LOOP_SLOT_W - 1) {1'b0}}, layer_done && (pass_advance || (pass_slot != {TV_LOOP_SLOT_W{1'b0}}))
+      };
       if (pass_advance) begin
         pass_count  <= {{(TV_TILE_W - 1) {1'b0}}, early_taken};
         early_taken <= 1'b0;
@@ -487,6 +490,7 @@ module tv_loop (
       .layer_cfg        (pass_cfg),
       .layer_passes     (pass_total),
       .layer_taken      (pass_count != {TV_TILE_W{1'b0}}),
+      .late_hold        (early_offer),
       .layer_leave      (pass_advance),
       .layer_begin      (loop_mb_layer_next),
       .pass_take        (own_take),

@@ -21,6 +21,7 @@ module tv_loop_mask (
     layer_cfg,
     layer_passes,
     layer_taken,
+    late_hold,
     layer_leave,
     layer_begin,
     pass_take,
@@ -58,6 +59,7 @@ module tv_loop_mask (
   input wire [TV_LC_W-1:0] layer_cfg;
   input wire [TV_TILE_W-1:0] layer_passes;
   input wire layer_taken;
+  input wire late_hold;
   input wire layer_leave;
   output wire layer_begin;
   input wire pass_take;
@@ -551,7 +553,7 @@ module tv_loop_mask (
       (bitmap_answers == bitmap_taken);
   wire partial_send = late_owed && older_any && !partial_sent && reads_back && !sched_mb_wm_all;
 
-  assign late_send  = late_owed && (bitmap_finish || final_ready);
+  assign late_send  = late_owed && (bitmap_finish || final_ready) && !late_hold;
   assign late_valid = late_send || partial_send;
   assign late_final = late_send;
   assign late_dead  = (final_ready || !late_send) ? build_mask : (build_mask & newest_bits);
