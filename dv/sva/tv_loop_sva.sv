@@ -15,6 +15,7 @@ module tv_loop_sva (
     input logic [8:0] sched_lcfg_in_ch,
     input logic [8:0] sched_lcfg_out_ch,
     input logic [15:0] sched_lcfg_w_offset,
+    input logic [15:0] sched_lcfg_w_bytes,
     input logic sched_lcfg_w8,
     input logic [9:0] sched_lcfg_h_base,
     input logic sched_lcfg_h_live,
@@ -26,6 +27,7 @@ module tv_loop_sva (
     input logic [2:0] sched_lcfg_pitch_log2,
     input logic [5:0] sched_lcfg_sub_words,
     input logic [9:0] sched_lcfg_in_plane_words,
+    input logic [9:0] sched_lcfg_out_plane_words,
     input logic [9:0] sched_lcfg_in_base,
     input logic sched_lcfg_stream,
     input logic [49:0] sched_lcfg_tap_base,
@@ -69,7 +71,8 @@ module tv_loop_sva (
     input logic loop_mask_final,
     input logic [255:0] loop_mask_dead,
     input logic layer_done,
-    input logic pass_on_ahead,
+    input logic [2:0] slot_valid,
+    input logic [1:0] pass_slot,
     input logic pass_advance,
     input logic wdec_term_valid,
     input logic loop_term_ready,
@@ -136,8 +139,8 @@ module tv_loop_sva (
   assert property (loop_layer_next |-> !col_stall && (!loop_rd_valid || act_rd_ready));
 
   // One stream report per accepted layer, in layer order. We keep the layers
-  // not yet reported, at most the running one and the one ahead, in a small
-  // ring, with the check result of each convolution once it has come.
+  // not yet reported, at most the three held ones, in a small ring, with the
+  // check result of each convolution once it has come.
   logic [3:0] unreported_kind[4];
   logic unreported_checked[4];
   logic unreported_aged[4];
@@ -206,7 +209,7 @@ module tv_loop_sva (
   a_stream_err_kind :
   assert property (loop_stream_done && loop_stream_err |-> report_has_stream);
   a_stream_ring :
-  assert property (unreported <= 3'd2);
+  assert property (unreported <= 3'd3);
   // A layer's first read reaches the port only after the layer before it
   // has reported
   a_stream_before_next :
@@ -236,9 +239,52 @@ module tv_loop_sva (
   cover property (loop_stream_done && report_has_stream && report_lead > 0);
   c_report_held :
   cover property (loop_stream_done && report_has_stream && unreported_aged[report_slot]);
+  // A convolution reporting from slot 2, two layers behind the head
+  c_report_slot2 :
+  cover property (loop_stream_done && report_has_stream && 8'(report_index - $past(head_index)) == 8'd2);
+
+  // Layer slots. A layer is held from its config's take to its layer_done,
+  // at most three at a time, in slots 0 up with the head in slot 0. The
+  // pass side sits on the head or on one of the two layers after it.
+  logic [7:0] accept_index, pass_index;
+  logic config_taken;
+  wire [7:0] held = accept_index - head_index;
+  wire [7:0] pass_lead = pass_index - head_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_index <= '0;
+      pass_index   <= '0;
+      config_taken <= 1'b0;
+    end else begin
+      accept_index <= accept_index + 8'(lcfg_take);
+      pass_index   <= pass_index + 8'(pass_advance);
+      config_taken <= sched_lcfg_valid && (config_taken || lcfg_take);
+    end
+  end
+
+  a_slots_held :
+  assert property (held <= 8'd3);
+  a_slots_valid :
+  assert property (slot_valid == 3'((4'd1 << held) - 4'd1));
+  a_config_ready :
+  assert property (loop_lcfg_ready == (held != 8'd3 && !config_taken));
+
+  a_pass_lead :
+  assert property (pass_lead <= 8'd2);
+  a_pass_slot :
+  assert property (pass_slot == 2'(pass_lead));
+  a_pass_held :
+  assert property (pass_advance |-> pass_index != accept_index);
+  // The head's layer_done finds the pass side gone or leaving
+  a_pass_side_left :
+  assert property (layer_done |-> pass_lead != 8'd0 || pass_advance);
+
+  c_config_slot2 :
+  cover property (lcfg_take && held == 8'd2);
 
   // Streaming layers at the port. A read can trail the newest accepted
-  // layer by the two queued layers and four pipeline stages, so we keep the
+  // layer by the three held layers and four pipeline stages, so we keep the
   // configs of the last eight layers and follow loop_layer_next.
   typedef struct packed {
     logic stream;
@@ -355,7 +401,9 @@ module tv_loop_sva (
 
   // Dead-input masks. We follow the builder's layer through
   // loop_mb_layer_next, as tv_sched does for the builder watermark, and keep
-  // the configs accepted but not yet begun in a small ring.
+  // the configs accepted but not yet begun in a small ring. At most two wait
+  // there, because the builder begins the pass side's layer as soon as it
+  // is held.
   typedef struct packed {
     logic stream;
     logic [3:0] kind;
@@ -380,7 +428,9 @@ module tv_loop_sva (
     logic [49:0] tap_base;
     logic [4:0] tap_live;
     logic [8:0] out_ch;
+    logic [9:0] out_pw;
     logic [15:0] w_offset;
+    logic [15:0] w_bytes;
     logic w8;
     logic [9:0] h_base;
     logic h_live;
@@ -388,10 +438,37 @@ module tv_loop_sva (
   mask_info_t mask_info[4];
   mask_info_t mask_layer;
   mask_info_t mask_now;
+  mask_info_t mask_after;
   logic [1:0] mask_in_slot, mask_out_slot;
   logic [2:0] mask_owed;
   logic [9:0] mask_taken;
+  logic [7:0] mb_index;
   wire pass_take = loop_pass_valid && wdec_pass_ready;
+
+  function automatic logic [9:0] layer_passes(mask_info_t l);
+    if (l.kind <= 4'd2) return l.out_pw;
+    if (l.kind == 4'd5) return 10'd1;
+    if (l.kind == 4'd7) return 10'd4;
+    return 10'd0;
+  endfunction
+
+  // Early request. While the builder owes the final mask of its layer and
+  // every request of that layer is taken, the next accepted layer sends its
+  // first request when it is a streaming convolution with bitmap words.
+  // Once on offer it holds until taken, also past that final mask, and if
+  // the builder begins its layer first, it is that layer's first request.
+  // early_seen holds the take until the builder begins the layer, which then
+  // counts its first request as taken at the begin.
+  logic builder_owed;
+  logic early_seen;
+  logic early_up;
+  wire [9:0] taken_now = loop_mb_layer_next ? 10'(early_seen) : mask_taken;
+  wire after_stream = sched_zero_skip && mask_after.kind <= 4'd2 && mask_after.stream && mask_after.in_bitmap &&
+      mask_after.out_pw != 10'd0;
+  wire early_due = !early_seen && !loop_mb_layer_next && (early_up || (builder_owed &&
+      mask_taken == layer_passes(mask_layer) && mask_owed != 3'd0 && after_stream));
+  wire own_take = pass_take && !early_due;
+  wire builder_owed_now = builder_owed || (loop_mb_layer_next && early_seen);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,6 +477,7 @@ module tv_loop_sva (
       mask_owed     <= '0;
       mask_layer    <= '0;
       mask_taken    <= '0;
+      mb_index      <= '0;
     end else begin
       if (lcfg_take) begin
         mask_info[mask_in_slot] <= '{sched_lcfg_stream, sched_lcfg_kind, sched_lcfg_kh, sched_lcfg_kw,
@@ -408,8 +486,9 @@ module tv_loop_sva (
                                      sched_lcfg_out_lx, sched_lcfg_pitch_log2, sched_lcfg_sub_words,
                                      sched_lcfg_in_plane_words, sched_lcfg_in_base, sched_lcfg_in_bitmap,
                                      sched_lcfg_first, sched_lcfg_step_words, sched_lcfg_tap_base,
-                                     sched_lcfg_tap_live, sched_lcfg_out_ch, sched_lcfg_w_offset, sched_lcfg_w8,
-                                     sched_lcfg_h_base, sched_lcfg_h_live};
+                                     sched_lcfg_tap_live, sched_lcfg_out_ch, sched_lcfg_out_plane_words,
+                                     sched_lcfg_w_offset, sched_lcfg_w_bytes, sched_lcfg_w8, sched_lcfg_h_base,
+                                     sched_lcfg_h_live};
         mask_in_slot <= mask_in_slot + 2'd1;
       end
       if (loop_mb_layer_next) begin
@@ -417,11 +496,14 @@ module tv_loop_sva (
         mask_out_slot <= mask_out_slot + 2'd1;
       end
       mask_owed  <= mask_owed + 3'(lcfg_take) - 3'(loop_mb_layer_next);
-      mask_taken <= (loop_mb_layer_next ? 10'd0 : mask_taken) + 10'(pass_take);
+      mask_taken <= taken_now + 10'(own_take);
+      mb_index   <= mb_index + 8'(loop_mb_layer_next);
     end
   end
 
   assign mask_now = loop_mb_layer_next ? mask_info[mask_out_slot] : mask_layer;
+  assign mask_after = mask_info[mask_out_slot];
+  wire [255:0] after_all = (256'd1 << mask_after.in_ch) - 256'd1;
   wire mask_conv = mask_now.kind <= 4'd2;
   wire mask_plane = sched_zero_skip && mask_conv && !mask_now.stream;
   wire mask_vector = sched_zero_skip && mask_now.kind == 4'd5;
@@ -433,17 +515,13 @@ module tv_loop_sva (
   // when it begins, follow its bitmap reads in rising column order, and
   // AND the bitmaps that come back. The newest column's bits are exact from
   // the barrier until the first request is taken, so we add them there.
-  mask_info_t mask_next;
   logic [4:0] bitmap_left;
   logic [255:0] bitmap_and;
   logic first_pending;
-  logic late_owed;
   logic [255:0] layer_mask;
   logic [2:0] bitmap_kx;
-  assign mask_next = mask_info[mask_out_slot];
-  wire [4:0] next_older = mask_next.tap_live & 5'((6'd1 << (mask_next.kw - 3'd1)) - 6'd1);
-  wire [255:0] next_all = (256'd1 << mask_next.in_ch) - 256'd1;
-  wire request_first = first_pending || loop_mb_layer_next;
+  wire [4:0] next_older = mask_after.tap_live & 5'((6'd1 << (mask_after.kw - 3'd1)) - 6'd1);
+  wire request_first = first_pending || (loop_mb_layer_next && !early_seen);
   wire newest_live = mask_now.tap_live[mask_now.kw-3'd1];
   wire [255:0] newest_bits = !newest_live ? '1 : mask_now.first ? 256'(sched_copy_zero) : post_step_zero;
   wire [9:0] bitmap_word = 10'(mask_now.tap_base[10*bitmap_kx+:10] + mask_now.step_words);
@@ -458,20 +536,25 @@ module tv_loop_sva (
       bitmap_left   <= '0;
       bitmap_and    <= '0;
       first_pending <= 1'b0;
-      late_owed     <= 1'b0;
+      builder_owed  <= 1'b0;
+      early_seen    <= 1'b0;
+      early_up      <= 1'b0;
     end else begin
       if (loop_mb_layer_next) begin
         bitmap_left <= next_older;
-        bitmap_and  <= next_all;
+        bitmap_and  <= after_all;
       end else begin
         if (loop_zb_valid && act_zb_ready && mask_stream) bitmap_left[bitmap_kx] <= 1'b0;
         if (act_zb_valid && mask_stream) bitmap_and <= bitmap_and & act_zb_bits;
       end
-      first_pending <= request_first && !pass_take;
-      if (pass_take && request_first && !loop_pass_late) layer_mask <= loop_pass_dead;
+      first_pending <= request_first && !own_take;
+      if (own_take && request_first && !loop_pass_late) layer_mask <= loop_pass_dead;
       if (loop_mask_valid && loop_mask_final) layer_mask <= loop_mask_dead;
-      if (pass_take && loop_pass_late) late_owed <= 1'b1;
-      else if (loop_mask_valid && loop_mask_final) late_owed <= 1'b0;
+      if ((own_take && loop_pass_late) || (loop_mb_layer_next && early_seen)) builder_owed <= 1'b1;
+      else if (loop_mask_valid && loop_mask_final) builder_owed <= 1'b0;
+      if (loop_mb_layer_next) early_seen <= 1'b0;
+      else if (pass_take && early_due) early_seen <= 1'b1;
+      early_up <= early_due && !pass_take;
     end
   end
 
@@ -510,7 +593,7 @@ module tv_loop_sva (
     zf_high = -1;
     zf_set = '0;
     if (loop_zf_word != 10'h3ff && mask_plane) begin
-      zf_set = word_set(mask_now, int'(loop_mb_layer_next ? 10'd0 : mask_taken) + int'(loop_pass_valid));
+      zf_set = word_set(mask_now, int'(taken_now) + int'(loop_pass_valid));
       for (int k = 0; k < 64; k++) begin
         zf_word = int'(loop_zf_word) + k;
         zf_rel = (zf_word - int'(mask_now.in_base) + 1024) % 1024;
@@ -530,11 +613,41 @@ module tv_loop_sva (
   a_mask_skip_off :
   assert property (loop_pass_valid && !sched_zero_skip |-> loop_pass_dead == '0);
   a_mask_stream :
-  assert property (loop_pass_valid && mask_now.stream && mask_conv && !mask_stream |-> loop_pass_dead == '0);
+  assert property (loop_pass_valid && !early_due && mask_now.stream && mask_conv && !mask_stream |->
+                   loop_pass_dead == '0);
+
+  // Every other request is one of the builder's layer, with its fields
+  a_request_owed :
+  assert property (loop_pass_valid && !early_due |-> taken_now < layer_passes(mask_now));
+  a_request_layer :
+  assert property (loop_pass_valid && !early_due |-> loop_pass_kind == mask_now.kind &&
+                   loop_pass_w_bytes == mask_now.w_bytes && loop_pass_taps == 5'(mask_now.kh) * 5'(mask_now.kw) &&
+                   loop_pass_out_ch == mask_now.out_ch && (mask_now.kind == KindGru ||
+                   (loop_pass_in_ch == mask_now.in_ch && loop_pass_w_offset == mask_now.w_offset)));
+
+  // The early request goes out at once, late and first, with every channel
+  // below IN_CH in doubt and the fields of its own layer. A second request
+  // of that layer before the builder begins it fails a_request_owed.
+  a_early_request :
+  assert property (early_due |-> loop_pass_valid && loop_pass_late && loop_pass_first &&
+                   loop_pass_kind == mask_after.kind && loop_pass_w_offset == mask_after.w_offset &&
+                   loop_pass_w_bytes == mask_after.w_bytes && loop_pass_taps == 5'(mask_after.kh) * 5'(mask_after.kw) &&
+                   loop_pass_in_ch == mask_after.in_ch && loop_pass_out_ch == mask_after.out_ch &&
+                   loop_pass_dead == after_all && !loop_pass_w8 && loop_pass_h_ch == '0 && loop_pass_dead_h == '0);
+  // At most two requests owe late masks, the builder's first and the early one
+  a_late_two :
+  assert property (pass_take && loop_pass_late |-> !(builder_owed && early_seen));
+
+  c_early_taken :
+  cover property (pass_take && early_due);
+  c_two_owed :
+  cover property (builder_owed && early_seen);
+  c_request_slot2 :
+  cover property (pass_take && pass_lead == 8'd2);
 
   // First-pass mark, and one mask for every pass of a streaming layer
   a_pass_first :
-  assert property (loop_pass_valid |-> loop_pass_first == request_first);
+  assert property (loop_pass_valid |-> loop_pass_first == (request_first || early_due));
   a_stream_mask :
   assert property (loop_pass_valid && request_first && mask_stream && !loop_pass_late |->
                    bitmap_left == '0 && loop_pass_dead == (bitmap_and & newest_bits & mask_all));
@@ -542,29 +655,31 @@ module tv_loop_sva (
   // A late request offers every channel as possibly dead. After the take,
   // the AND of the older columns may follow before the barrier, and the final
   // mask follows once, from the finished bitmaps and the newest bits behind
-  // an open barrier. The builder stays on the layer until then.
+  // an open barrier. The builder stays on the layer until then. Late masks
+  // belong to the builder's layer, so those of an early request come only
+  // after the final mask of the layer before.
   a_late_first :
-  assert property (loop_pass_valid && loop_pass_late |-> request_first && mask_stream && loop_pass_dead == mask_all);
+  assert property (loop_pass_valid && loop_pass_late && !early_due |->
+                   request_first && mask_stream && loop_pass_dead == mask_all);
   a_late_owed :
-  assert property (loop_mask_valid |-> late_owed && !pass_take);
+  assert property (loop_mask_valid |-> builder_owed);
   a_late_mask :
   assert property (loop_mask_valid && loop_mask_final |-> sched_mb_wm_all && bitmap_left == '0 &&
                    loop_mask_dead == (bitmap_and & newest_bits & ((256'd1 << mask_now.in_ch) - 256'd1)));
   a_late_partial :
   assert property (loop_mask_valid && !loop_mask_final |-> !sched_mb_wm_all && bitmap_left == '0 &&
                    loop_mask_dead == (bitmap_and & ((256'd1 << mask_now.in_ch) - 256'd1)));
-  // The pass side leaves a layer before its last token is taken, so a late
-  // mask never holds it past the layer's end
   c_late_partial :
   cover property (loop_mask_valid && !loop_mask_final);
-  a_pass_side_ahead :
-  assert property (layer_done |-> pass_on_ahead || pass_advance);
+  // The pass side and the builder stay on a layer that owes a late mask,
+  // also in the cycle the builder begins a layer whose request went early
   a_late_leave :
-  assert property (pass_advance |-> !late_owed);
+  assert property (pass_advance |-> !builder_owed_now);
   a_late_layer :
-  assert property (loop_mb_layer_next |-> !late_owed);
+  assert property (loop_mb_layer_next |-> !builder_owed);
   a_stream_mask_same :
-  assert property (loop_pass_valid && !request_first && mask_now.stream && mask_conv |-> loop_pass_dead == layer_mask);
+  assert property (loop_pass_valid && !early_due && !request_first && mask_now.stream && mask_conv |->
+                   loop_pass_dead == layer_mask);
   a_bitmap_word :
   assert property (loop_zb_valid && mask_stream |->
                    bitmap_left != '0 && loop_zb_word == bitmap_word && loop_zb_buf == mask_now.in_buf);
@@ -573,11 +688,16 @@ module tv_loop_sva (
   a_mask_plane_words :
   assert property (mask_plane |-> mask_now.in_pw <= 10'd64);
 
-  // One builder pulse per accepted layer, in order
+  // One builder pulse per accepted layer, in order, for the pass side's
+  // layer and never before the last request of the layer before
   a_mask_begin_owed :
   assert property (loop_mb_layer_next |-> mask_owed != 3'd0);
   a_mask_owed :
   assert property (mask_owed <= 3'd2);
+  a_mask_begin_pass :
+  assert property (loop_mb_layer_next |-> mb_index == pass_index);
+  a_mask_begin_after :
+  assert property (loop_mb_layer_next |-> mask_taken == layer_passes(mask_layer));
 
   // Flag and byte-zero reads wait for the producer
   a_zf_plane :
@@ -592,7 +712,7 @@ module tv_loop_sva (
   // GRU requests: R, Z, NH and NX in that order, each at its own block of
   // the dense area, with x elements in R, Z and NX and h elements in R, Z
   // and NH. Before the stream start every h element is dead.
-  wire [9:0] gru_index = loop_mb_layer_next ? 10'd0 : mask_taken;
+  wire [9:0] gru_index = taken_now;
   wire [6:0] gru_units = mask_now.out_ch[6:0];
   wire [15:0] gru_block = mask_now.out_ch > 9'd32 ? 16'd64 : 16'd32;
   wire [15:0] gru_span = gru_block * 16'(mask_now.in_ch + mask_now.out_ch);
@@ -655,7 +775,8 @@ endmodule
 
 bind tv_loop tv_loop_sva u_tv_loop_sva (
     .*,
-    .layer_done(layer_done),
-    .pass_on_ahead(pass_on_ahead),
+    .layer_done  (layer_done),
+    .slot_valid  (slot_valid),
+    .pass_slot   (pass_slot),
     .pass_advance(pass_advance)
 );

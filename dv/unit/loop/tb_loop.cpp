@@ -455,12 +455,32 @@ struct Bench {
   long mb_open = -1, bitmap_last = -1;
   bool stream_first_taken = false;
   // The first request of a streaming mask goes out late, in the cycle after
-  // the builder's pulse, and owes its mask on the late port
-  long mb_pulse_cycle = -1, late_take = -1, late_requests = 0, late_before_barrier = 0, late_partials = 0;
-  bool late_owed = false, partial_seen = false;
+  // the builder's pulse, and owes its masks on the late port. The model of
+  // tv_wdec takes late masks for up to two such passes, oldest first.
+  long mb_pulse_cycle = -1, late_requests = 0, late_before_barrier = 0, late_partials = 0;
   int pass_hold = 0;
   long late_after_barrier = 0;
-  Pass late_pass;
+  struct Owed {
+    Pass pass;
+    long take;
+    bool partial_seen;
+  };
+  std::deque<Owed> owed;
+
+  // Early requests. While the builder owes the final mask of a layer whose
+  // requests are all taken, the next layer's first request goes out at once
+  // when it is late anyway, and holds until taken. early_wait is the layer
+  // of a request on offer in that way, early_taken the layer whose request
+  // went before the builder began it.
+  int early_wait = -1, early_taken = -1;
+  long early_rise = -1;
+  long early_requests = 0, early_held = 0, two_owed = 0;
+
+  // Requests, configs and reports of a layer two slots behind the head
+  long configs_slot2 = 0, requests_slot2 = 0, requests_behind_pool = 0, reports_slot2 = 0;
+
+  // Pass records of the model of tv_wdec
+  size_t records = 2;
   long stream_masks = 0, stream_masks_dead = 0, stream_masks_live = 0, stream_masks_all = 0, stream_first = 0,
        stream_no_live = 0, stream_newest_off = 0, bitmap_reads = 0, stream_waits = 0, stream_wait_sum = 0,
        stream_late_reads = 0, plain_stream = 0;
@@ -511,7 +531,10 @@ struct Bench {
     zb_due.clear();
     mb_open = bitmap_last = -1;
     stream_first_taken = false;
-    late_owed = false;
+    owed.clear();
+    early_wait = early_taken = -1;
+    early_rise = -1;
+    offer_held = false;
   }
 
   // Zero flags of a plane input, or zero bytes of a vector with its tail
@@ -759,8 +782,12 @@ struct Bench {
     if (dut->loop_mb_layer_next) {
       int k = mb_pulses++;
       mb_pulse_cycle = cycle;
-      if (late_owed) fail("builder began a layer with a late mask owed");
-      mb_taken = 0;
+      for (const Owed& o : owed)
+        if (o.pass.layer < k) {
+          snprintf(msg, sizeof msg, "builder began layer %d with a late mask of layer %d owed", k, o.pass.layer);
+          fail(msg);
+        }
+      mb_taken = early_taken == k ? 1 : 0;
       zb_group = 0;
       zb_refused = false;
       if (k >= (int)next_cfg) {
@@ -775,15 +802,21 @@ struct Bench {
     }
   }
 
-  // Every request carries its mask, and belongs to the builder's layer
-  void check_mask(const Pass& p) {
+  // Every request carries its mask, and belongs to the builder's layer or
+  // is the early request of the layer after it
+  void check_mask(const Pass& p, bool early_due) {
     const Layer& L = layers[p.layer];
     char msg[200];
-    if (p.layer != mb_pulses - 1) {
+    bool early = p.layer == mb_pulses;
+    if (early && !early_due) {
+      snprintf(msg, sizeof msg, "request of layer %d before the builder began it, with no early request due",
+               p.layer);
+      fail(msg);
+    } else if (!early && p.layer != mb_pulses - 1) {
       snprintf(msg, sizeof msg, "request of layer %d while the builder is on layer %d", p.layer, mb_pulses - 1);
       fail(msg);
     }
-    mb_taken++;
+    if (!early) mb_taken++;
     if (dut->loop_pass_first != (p.tile == (L.kind == GRU ? PASS_R : 0))) {
       snprintf(msg, sizeof msg, "layer %d (%s) tile %d: loop_pass_first %d", p.layer, kind_name[L.kind], p.tile,
                dut->loop_pass_first);
@@ -843,18 +876,26 @@ struct Bench {
       return;
     }
     if (late) {
-      if (rise_cycle != mb_pulse_cycle + 1) {
-        snprintf(msg, sizeof msg, "layer %d: late request rose at cycle %ld, %ld cycles after the builder pulse",
-                 p.layer, rise_cycle, rise_cycle - mb_pulse_cycle);
+      // An early request rises as soon as it is due, and one still on offer
+      // when the builder begins its layer carries on as that layer's first
+      long rise_due = early_wait == p.layer ? early_rise : mb_pulse_cycle + 1;
+      if (rise_cycle != rise_due) {
+        snprintf(msg, sizeof msg, "layer %d: late request rose at cycle %ld, expected %ld (builder pulse %ld)",
+                 p.layer, rise_cycle, rise_due, mb_pulse_cycle);
         fail(msg);
       }
-      late_requests++;
-      if (!mb_all) late_before_barrier++;
-      if (mb_all && mb_open >= 0 && mb_open + 1 < cycle) late_after_barrier++;
-      late_owed = true;
-      partial_seen = false;
-      late_pass = p;
-      late_take = cycle;
+      if (early) {
+        early_requests++;
+        early_taken = p.layer;
+        if (!owed.empty()) two_owed++;
+      } else {
+        late_requests++;
+        if (!mb_all) late_before_barrier++;
+        if (mb_all && mb_open >= 0 && mb_open + 1 < cycle) late_after_barrier++;
+      }
+      if (early_wait == p.layer) early_wait = -1;
+      if (owed.size() == 2) fail("late request taken with two passes owing late masks");
+      owed.push_back({p, cycle, false});
       return;
     }
     if (stream_masked(L)) {
@@ -881,20 +922,27 @@ struct Bench {
     prev_rise = rise_cycle;
   }
 
-  // The late mask of a streaming layer comes in the cycle the barrier opens
-  // or the cycle after the last bitmap answer, whichever is later, and never
-  // before the cycle after its request was taken
+  // Late masks go to the oldest pass that owes one, which must be the first
+  // pass of the builder's layer. The final mask comes in the cycle the
+  // barrier opens or the cycle after the last bitmap answer, whichever is
+  // later, and never before the cycle after its request was taken.
   void check_late_mask() {
     char msg[200];
-    if (!late_owed) {
+    if (owed.empty()) {
       fail("late mask with none owed");
       return;
     }
-    const Layer& L = layers[late_pass.layer];
+    Owed& o = owed.front();
+    const Layer& L = layers[o.pass.layer];
+    if (o.pass.layer != mb_pulses - 1) {
+      snprintf(msg, sizeof msg, "late mask for layer %d while the builder is on layer %d", o.pass.layer,
+               mb_pulses - 1);
+      fail(msg);
+    }
     std::bitset<256> got;
     for (int k = 0; k < 256; k++) got[k] = (dut->loop_mask_dead[k / 32] >> (k % 32)) & 1;
     std::vector<int> older = bitmap_columns(L);
-    long reads_back = std::max(bitmap_last + 1, late_take + 1);
+    long reads_back = std::max(bitmap_last + 1, o.take + 1);
     bool partial_due = !older.empty() && (mb_open < 0 || reads_back < mb_open);
     if (!dut->loop_mask_final) {
       // The AND of the older live columns, once, as soon as their bitmaps are
@@ -904,42 +952,44 @@ struct Bench {
         want[c] = true;
         for (int kx : older) want[c] = want[c] && L.bitmap[kx][c];
       }
-      if (got != want || !partial_due || partial_seen || cycle != reads_back) {
+      if (got != want || !partial_due || o.partial_seen || cycle != reads_back) {
         snprintf(msg, sizeof msg, "layer %d: partial late mask at cycle %ld (reads back %ld, barrier %ld, %s), "
-                 "%zu channels in doubt, expected %zu", late_pass.layer, cycle, reads_back, mb_open,
-                 partial_seen ? "again" : "first", got.count(), want.count());
+                 "%zu channels in doubt, expected %zu", o.pass.layer, cycle, reads_back, mb_open,
+                 o.partial_seen ? "again" : "first", got.count(), want.count());
         fail(msg);
       }
-      partial_seen = true;
+      o.partial_seen = true;
       late_partials++;
       return;
     }
-    if (partial_due && !partial_seen) {
-      snprintf(msg, sizeof msg, "layer %d: final late mask with no partial one before it", late_pass.layer);
+    if (partial_due && !o.partial_seen) {
+      snprintf(msg, sizeof msg, "layer %d: final late mask with no partial one before it", o.pass.layer);
       fail(msg);
     }
-    if (got != late_pass.dead) {
+    if (got != o.pass.dead) {
       int k = 0;
-      while (got[k] == late_pass.dead[k]) k++;
+      while (got[k] == o.pass.dead[k]) k++;
       snprintf(msg, sizeof msg, "layer %d (%s): late mask has channel %d dead %d, expected %d (%zu of %d dead)",
-               late_pass.layer, kind_name[L.kind], k, (int)got[k], (int)late_pass.dead[k], late_pass.dead.count(),
-               L.in_ch);
+               o.pass.layer, kind_name[L.kind], k, (int)got[k], (int)o.pass.dead[k], o.pass.dead.count(), L.in_ch);
       fail(msg);
     }
-    long due = std::max(std::max(mb_open, bitmap_last + 1), late_take + 1);
+    long due = std::max(std::max(mb_open, bitmap_last + 1), o.take + 1);
     if (mb_open < 0 || cycle != due) {
       snprintf(msg, sizeof msg, "layer %d: late mask at cycle %ld, expected %ld (barrier %ld, last answer %ld, "
-               "request taken %ld)", late_pass.layer, cycle, due, mb_open, bitmap_last, late_take);
+               "request taken %ld)", o.pass.layer, cycle, due, mb_open, bitmap_last, o.take);
       fail(msg);
     }
-    late_owed = false;
     for (Pass& q : pass_open)
       if (q.mask_owed) {
+        if (q.layer != o.pass.layer) fail("late pass of the model of tv_wdec out of order");
         q.mask_owed = false;
         q.eop_from = std::max(q.eop_from, cycle + 3);
         break;
       }
-    check_stream_mask(L, late_pass, late_pass.dead);
+    Pass p = o.pass;
+    owed.pop_front();
+    if (early_wait >= 0) early_held++;
+    check_stream_mask(L, p, p.dead);
   }
 
   // A streaming mask is built once, and the first pass takes it on the late
@@ -1001,14 +1051,18 @@ struct Bench {
     errors++;
   }
 
-  // Signature of every transfer on the pass, term and read ports, cycle by cycle
+  // Signature of every transfer on the config, pass, term and read ports,
+  // cycle by cycle from the start of the traced runs
   uint64_t trace = 14695981039346656037ull;
+  bool tracing = false;
+  long trace_start = 0;
   void mix(uint64_t v) {
     for (int k = 0; k < 8; k++) trace = (trace ^ ((v >> (8 * k)) & 0xff)) * 1099511628211ull;
   }
   void trace_ports() {
-    mix(cycle);
-    mix(dut->loop_lcfg_ready | dut->loop_term_ready << 1 | dut->loop_layer_next << 2 |
+    if (!tracing) return;
+    mix(cycle - trace_start);
+    mix((dut->sched_lcfg_valid && dut->loop_lcfg_ready) | dut->loop_term_ready << 1 | dut->loop_layer_next << 2 |
         dut->loop_pass_valid << 5 | dut->loop_rd_valid << 6);
     if (dut->loop_pass_valid)
       mix((uint64_t)dut->loop_pass_kind | (uint64_t)dut->loop_pass_w_offset << 4 |
@@ -1208,6 +1262,12 @@ struct Bench {
 
   int lcfg_gap = 0;
 
+  // Configs held back until the layer before has reached the read port, so
+  // that the layer two before has finished and tv_loop holds at most two
+  bool two_held = false;
+  // Configs handed again in the cycle after the bus has dropped
+  bool quick_configs = false;
+
   // The config bus drops for a cycle or more after every transfer
   void drive_lcfg() {
     if (lcfg_gap > 0) {
@@ -1215,7 +1275,8 @@ struct Bench {
       dut->sched_lcfg_valid = 0;
       return;
     }
-    if (next_cfg >= layers.size() || (sched_order && stream_reports < (int)next_cfg)) {
+    if (next_cfg >= layers.size() || (sched_order && stream_reports < (int)next_cfg) ||
+        (two_held && pulses < (int)next_cfg)) {
       dut->sched_lcfg_valid = 0;
       return;
     }
@@ -1483,9 +1544,11 @@ struct Bench {
         fail(msg);
       }
       if (check_cycle[k] >= 0 && cycle > check_cycle[k] + 1) reports_held++;
-      // An earlier layer still has a term or token to take
+      // An earlier layer still has a term or token to take, or the layer two
+      // before it still leads the term stream
       if ((!pass_open.empty() && pass_open.front().layer < k) || (!pass_plan.empty() && pass_plan.front().layer < k))
         reports_ahead++;
+      if (unfinished(k - 2)) reports_slot2++;
     } else if (k > 0 && layers[k - 1].passes() > 0 &&
                (last_take_cycle[k - 1] < 0 || cycle < last_take_cycle[k - 1] + 2)) {
       snprintf(msg, sizeof msg, "layer %d (%s) stream report at cycle %ld, last token of layer %d taken at %ld", k,
@@ -1521,6 +1584,71 @@ struct Bench {
     dut->sched_copy_zero = noise_rng() & 1;
   }
 
+  // Whether layer j has certainly not finished. A layer with passes finishes
+  // with its last EOP, and a pooling layer has not finished while more of
+  // its reads are owed than the address pipeline holds (four stages and the
+  // output register).
+  bool unfinished(int j) const {
+    if (j < 0) return false;
+    const Layer& L = layers[j];
+    if (L.passes() > 0) return tokens_taken[j] < L.passes();
+    int n = 0;
+    for (const Item& it : expect) {
+      if (it.layer > j) break;
+      if (it.layer == j && ++n > 5) return true;
+    }
+    return false;
+  }
+
+  // The early request of the layer after the builder's is due when the
+  // builder's first request owes its final mask, every request of that layer
+  // was taken, and the next layer is accepted and late anyway. Once due it
+  // stays on offer until taken.
+  bool check_early() {
+    int b = mb_pulses - 1, n = mb_pulses;
+    bool held = early_wait == n && !dut->loop_mb_layer_next;
+    bool due = held || (skip && b >= 0 && !owed.empty() && owed.front().pass.layer == b &&
+                        (pass_plan.empty() || pass_plan.front().layer > b) && n < (int)next_cfg &&
+                        early_taken != n && stream_masked(layers[n]) && !dut->loop_mb_layer_next);
+    if (!due) return false;
+    if (early_wait != n) {
+      early_wait = n;
+      early_rise = cycle;
+    }
+    const Layer& L = layers[n];
+    if (!dut->loop_pass_valid || !dut->loop_pass_late || !dut->loop_pass_first || dut->loop_pass_kind != L.kind ||
+        dut->loop_pass_in_ch != L.in_ch || dut->loop_pass_w_offset != L.w_offset) {
+      char msg[200];
+      snprintf(msg, sizeof msg, "early request of layer %d (%s) due since cycle %ld is not on offer (valid %d late %d "
+               "first %d kind %d)", n, kind_name[L.kind], early_rise, dut->loop_pass_valid, dut->loop_pass_late,
+               dut->loop_pass_first, dut->loop_pass_kind);
+      fail(msg);
+    }
+    return true;
+  }
+
+  // A pass request holds with all of its fields until it is taken
+  bool offer_held = false;
+  uint64_t offer_sum = 0;
+  uint64_t offer_fields() const {
+    uint64_t v = 14695981039346656037ull;
+    auto add = [&](uint64_t x) { v = (v ^ x) * 1099511628211ull; };
+    add((uint64_t)dut->loop_pass_kind | (uint64_t)dut->loop_pass_w_offset << 4 |
+        (uint64_t)dut->loop_pass_w_bytes << 20 | (uint64_t)dut->loop_pass_taps << 36 |
+        (uint64_t)dut->loop_pass_in_ch << 41 | (uint64_t)dut->loop_pass_out_ch << 50);
+    add((uint64_t)dut->loop_pass_first | (uint64_t)dut->loop_pass_late << 1 | (uint64_t)dut->loop_pass_w8 << 2 |
+        (uint64_t)dut->loop_pass_h_ch << 3);
+    add(dut->loop_pass_dead_h);
+    for (int k = 0; k < 8; k++) add(dut->loop_pass_dead[k]);
+    return v;
+  }
+  void check_offer_hold() {
+    if (offer_held && (!dut->loop_pass_valid || offer_fields() != offer_sum))
+      fail("pass request dropped or changed before it was taken");
+    offer_held = dut->loop_pass_valid && !dut->wdec_pass_ready;
+    if (offer_held) offer_sum = offer_fields();
+  }
+
   void step() {
     if (skip) {
       drive_builder();
@@ -1538,7 +1666,7 @@ struct Bench {
     // requests are also taken after the barrier has opened
     if (skip && !full_rate && pass_hold == 0 && mask_chance(0.01)) pass_hold = rnd(10, 40);
     if (pass_hold > 0) pass_hold--;
-    dut->wdec_pass_ready = pass_open.size() < 2 && (full_rate || chance(0.8)) && pass_hold == 0;
+    dut->wdec_pass_ready = pass_open.size() < records && (full_rate || chance(0.8)) && pass_hold == 0;
     dut->eval();
     if (skip) {
       // A term read or a write to the vector's buffer takes the bank cycle
@@ -1546,6 +1674,8 @@ struct Bench {
       dut->act_zb_ready = !(dut->loop_rd_valid && dut->act_rd_ready) && !write;
       dut->eval();
     }
+    bool early_due = check_early();
+    check_offer_hold();
     check_builder();
     if (dut->loop_mask_valid) check_late_mask();
 
@@ -1563,9 +1693,10 @@ struct Bench {
     held_word = dut->loop_rd_word;
     held_offset = dut->loop_rd_offset;
 
+    int config_taken = -1;
     if (dut->sched_lcfg_valid && dut->loop_lcfg_ready) {
-      next_cfg++;
-      lcfg_gap = rnd(1, 3);
+      config_taken = (int)next_cfg++;
+      lcfg_gap = quick_configs ? 1 : rnd(1, 3);
       if (replay_gaps) {
         lcfg_gap = gap_log[gap_pos++ % gap_log.size()];
       } else if (log_gaps) {
@@ -1581,7 +1712,12 @@ struct Bench {
         Pass p = pass_plan.front();
         pass_plan.pop_front();
         const Layer& L = layers[p.layer];
-        check_mask(p);
+        if (L.conv() && unfinished(p.layer - 2)) {
+          requests_slot2++;
+          Kind head = layers[p.layer - 2].kind;
+          if (head == AVGPOOL || head == GAPOOL || head == TPOOL) requests_behind_pool++;
+        }
+        check_mask(p, early_due);
         check_pass_fields(L, p);
         p.mask_owed = dut->loop_pass_late;
         if (L.conv() && p.tile == 0) plan_check(p);
@@ -1606,6 +1742,7 @@ struct Bench {
       reads++;
       check_read();
     }
+    if (config_taken >= 0 && unfinished(config_taken - 2)) configs_slot2++;
     // The next read on the port must be the first of the new layer
     if (dut->loop_layer_next) {
       pulses++;
@@ -1615,6 +1752,90 @@ struct Bench {
     tick();
   }
 };
+
+// Layer chains of streaming models, from a generator of their own. A chain
+// is a head that keeps the term stream busy for a while, mostly a pooling
+// layer, and then two to four convolutions with bitmap words, most of them
+// with one output segment, so that a layer's only request still owes its
+// final mask when the next layer is due.
+std::mt19937_64 chain_rng(2718);
+int chain_rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(chain_rng); }
+bool chain_chance(double p) { return std::uniform_real_distribution<double>(0, 1)(chain_rng) < p; }
+
+Layer chain_layer(Kind kind, bool one_segment) {
+  static const double zero_p[] = {0.0, 0.5, 0.9, 1.0};
+  Layer L{};
+  L.stream = true;
+  L.kind = kind;
+  L.ly0 = chain_rnd(0, 3);
+  L.rows = 40 >> L.ly0;
+  L.pitch_log2 = 6;
+  L.pitch = 64;
+  L.sub_bytes = L.rows * 64;
+  L.sub_words = L.rows;
+  L.kh = chain_rnd(1, 5);
+  L.kw = chain_rnd(1, 5);
+  L.pad_y = chain_rnd(0, 4);
+  if (one_segment) {
+    L.in_ly = L.ly0 > 0 && chain_chance(0.4) ? 1 : 0;
+    L.sy2 = L.in_ly;
+  } else {
+    L.in_ly = chain_rnd(0, L.ly0);
+    L.sy2 = L.in_ly > 0 && chain_chance(0.4);
+  }
+  L.sx2 = chain_chance(0.3);
+  if (kind == PWCONV) L.kh = L.kw = 1, L.pad_y = 0;
+  if (kind == GAPOOL || kind == TPOOL) L.kh = L.kw = 1, L.pad_y = 0, L.sy2 = L.sx2 = 0;
+  L.pad_x = L.kw - 1;
+  L.out_ly = L.in_ly - L.sy2;
+  L.in_pw = 1 << L.in_ly;
+  L.out_pw = 1 << L.out_ly;
+  L.in_vector = kind == TPOOL;
+  int max_ch = std::min(256, 255 * 64 / (L.in_pw * L.rows));
+  L.in_ch = kind == GAPOOL ? chain_rnd(max_ch / 2 + 1, max_ch) : chain_rnd(1, max_ch);
+  L.out_ch = chain_rnd(1, 256);
+  if (kind == DWCONV || kind == AVGPOOL || kind == GAPOOL) L.out_ch = L.in_ch;
+  if (kind == TPOOL) L.in_ch = L.out_ch = chain_rnd(65, 256), L.in_pw = (L.in_ch + 63) / 64;
+  if (kind == GAPOOL || kind == TPOOL) L.out_pw = (L.out_ch + 63) / 64;
+  L.w_offset = chain_rnd(32, 30000);
+  L.w_bytes = chain_rnd(0, 65535);
+  L.in_buf = chain_rnd(0, 1);
+  for (int k = 0; k < 5; k++) L.tap_base[k] = chain_rnd(0, 767);
+  L.tap_live = chain_rnd(0, 31);
+  if (chain_chance(0.7)) L.tap_live |= 1 << (L.kw - 1);
+  L.ring_depth = chain_rnd(1, 64);
+  L.ring_words = chain_rnd(kind == TPOOL ? L.in_pw : 1, 255);
+  L.ring_base = chain_rnd(0, 767);
+  L.ring_slot = chain_rnd(0, L.ring_depth - 1);
+  L.ring_steps = chain_chance(0.5) ? L.ring_depth : chain_rnd(0, L.ring_depth);
+  L.ring_top = (L.ring_base + (L.ring_depth - 1) * L.ring_words) % 1024;
+  L.in_base = (L.ring_base + L.ring_slot * L.ring_words) % 1024;
+  if (kind == TPOOL) L.tpool_n = chain_rnd(L.ring_depth / 2 + 1, L.ring_depth);
+  L.in_bitmap = L.conv() && chain_chance(0.9);
+  L.first = chain_chance(0.1);
+  L.copy_zero = chain_chance(0.5);
+  L.step_words = chain_rnd(0, 255);
+  double p = zero_p[chain_rnd(0, 3)];
+  for (int k = 0; k < 5; k++)
+    for (int c = 0; c < 256; c++) L.bitmap[k][c] = chain_chance(c >= L.in_ch ? 0.5 : p);
+  return L;
+}
+
+std::vector<Layer> layer_chains(int count) {
+  static const Kind convs[] = {CONV, DWCONV, PWCONV};
+  static const Kind heads[] = {GAPOOL, GAPOOL, AVGPOOL, TPOOL};
+  std::vector<Layer> list;
+  for (int k = 0; k < count; k++) {
+    if (chain_chance(0.8)) {
+      list.push_back(chain_layer(heads[chain_rnd(0, 3)], false));
+    } else {
+      list.push_back(chain_layer(convs[chain_rnd(0, 2)], false));
+    }
+    int n = chain_rnd(2, 4);
+    for (int j = 0; j < n; j++) list.push_back(chain_layer(convs[chain_rnd(0, 2)], chain_chance(0.85)));
+  }
+  return list;
+}
 
 // Streaming convolutions with bitmap words: layer 0 with the copy's bit set
 // and clear, five live columns on 256 channels, a pointwise layer that reads
@@ -1724,6 +1945,75 @@ int main(int argc, char** argv) {
       list.insert(list.begin() + ring_rnd(0, (int)list.size()), L);
     }
   };
+
+  // Two layers held, skipping off. With the config of layer k handed only
+  // after loop_layer_next of layer k - 1, tv_loop never holds a third layer,
+  // and every transfer on the config, pass, term and read ports must fall in
+  // the same cycle as with the RTL that held one layer ahead. The expected
+  // signature is the one that the RTL of commit 953e239 gives under this
+  // testbench. The RTL of commit 870a70b, which matched release 1.1 and has
+  // no check pulse, gives the same with the check flag on its wdec_term_err
+  // and the pulse left out. With three layers held the port timing changed
+  // on purpose and no earlier RTL can give it, so the other runs have no
+  // signature and rest on the reference checks alone. The run starts from
+  // its own seeds, so that the runs before it do not move its stimulus.
+  {
+    rng.seed(1101);
+    stream_rng.seed(1102);
+    ring_rng.seed(1103);
+    bitmap_rng.seed(1106);
+    gru_rng.seed(1107);
+    b.check_rng.seed(1104);
+    b.noise_rng.seed(1105);
+    b.wm_tiles = 0;
+    b.wm_all = false;
+    b.two_held = true;
+    b.tracing = true;
+    b.trace_start = b.cycle;
+    long traced = 0;
+    for (int full = 0; full < 2; full++) {
+      b.full_rate = full;
+      b.stall_p = full ? 0.0 : 0.1;
+      b.ready_p = full ? 1.0 : 0.85;
+      b.term_p = full ? 1.0 : 0.9;
+      std::vector<Layer> batch;
+      for (int k = 0; k < (full ? 30 : 100); k++) batch.push_back(random_layer());
+      add_streaming(batch, full ? 20 : 100);
+      b.layers = batch;
+      b.next_cfg = 0;
+      b.pulses = 0;
+      b.stream_reports = 0;
+      b.producer_layer = -1;
+      b.start_batch();
+      b.build();
+      long cycle0 = b.cycle;
+      while ((!b.expect.empty() || b.next_cfg < b.layers.size()) && b.cycle - cycle0 < 1000000) b.step();
+      for (int k = 0; k < 20; k++) b.step();
+      if (!b.expect.empty() || b.pulses != (int)batch.size() || b.stream_reports != (int)batch.size()) {
+        printf("two-held run did not finish: %zu reads outstanding\n", b.expect.size());
+        b.errors++;
+      }
+      traced += (long)batch.size();
+    }
+    b.two_held = false;
+    b.tracing = false;
+    b.layers.clear();
+    b.next_cfg = 0;
+    b.pulses = 0;
+    b.stream_reports = 0;
+    b.producer_layer = -1;
+    b.start_batch();
+    b.full_rate = false;
+    b.stall_p = 0.1;
+    b.ready_p = 0.85;
+    b.term_p = 0.9;
+    printf("two layers held: %ld layers in %ld cycles, port trace %016llx\n", traced, b.cycle - b.trace_start,
+           (unsigned long long)b.trace);
+    if (b.trace != 0x51cf66127d955d18ull) {
+      printf("port trace differs from the RTL that held one layer ahead\n");
+      b.errors++;
+    }
+  }
 
   int count = 300;
   for (int k = 0; k < count; k++) b.layers.push_back(random_layer());
@@ -1889,16 +2179,6 @@ int main(int argc, char** argv) {
       b.errors++;
     }
     b.layers = all;
-  }
-  // With skipping off, every transfer on the pass, term and read ports falls
-  // in the same cycle as in release 1.1. The RTL of commit 870a70b, which
-  // matched release 1.1 under the earlier model of tv_wdec, gave this
-  // signature for the runs above. The scheduler-order run is left out,
-  // because its configs wait for the stream reports, which now come sooner.
-  printf("port trace %016llx\n", (unsigned long long)b.trace);
-  if (b.trace != 0x0c032e45d71e841aull) {
-    printf("port trace differs from the release 1.1 ports with skipping off\n");
-    b.errors++;
   }
   // Scheduler order: the next config only after the stream report of the one
   // before, so a report that waited for a later layer would hang here
@@ -2116,6 +2396,30 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Layer chains with skipping on, configs handed at once and four pass
+  // records in the model of tv_wdec, so that tv_loop often holds three
+  // layers and sends early requests
+  {
+    b.stall_p = 0.1;
+    b.ready_p = 0.85;
+    b.term_p = 0.9;
+    b.full_rate = false;
+    b.nothing_dead = false;
+    b.replay_gaps = false;
+    b.quick_configs = true;
+    b.records = 4;
+    std::vector<Layer> batch = layer_chains(120);
+    long early0 = b.early_requests, late0 = b.late_requests;
+    long cycles = run_batch(batch, "chain");
+    int one_segment = 0;
+    for (auto& L : batch) one_segment += L.conv() && L.in_bitmap && L.out_pw == 1;
+    printf("chains: %zu layers in %ld cycles, %d one-segment convolutions with bitmap words, %ld late requests at "
+           "the builder's begin and %ld early\n", batch.size(), cycles, one_segment, b.late_requests - late0,
+           b.early_requests - early0);
+    b.quick_configs = false;
+    b.records = 2;
+  }
+
   // GRU and INT8 dense layers among random layers of every other kind,
   // with skipping off and on, at random and at full rate
   {
@@ -2186,10 +2490,19 @@ int main(int argc, char** argv) {
     }
   }
   printf("stream reports: %ld checks, %ld in the cycle after the take, %ld 20 cycles or more after it, %ld reports "
-         "of the layer ahead, %ld held back behind the layer before\n",
-         b.checks_sent, b.checks_earliest, b.checks_long, b.reports_ahead, b.reports_held);
-  if (!b.checks_earliest || !b.checks_long || !b.reports_ahead || !b.reports_held) {
+         "of the layer ahead, %ld held back behind the layer before, %ld from two layers behind the head\n",
+         b.checks_sent, b.checks_earliest, b.checks_long, b.reports_ahead, b.reports_held, b.reports_slot2);
+  if (!b.checks_earliest || !b.checks_long || !b.reports_ahead || !b.reports_held || !b.reports_slot2) {
     printf("stream reports missed a corner\n");
+    b.errors++;
+  }
+  printf("three layers: %ld configs and %ld convolution requests taken two layers behind the head, %ld of the "
+         "requests behind a pooling head, %ld early requests, %ld of them taken while the layer before owed its "
+         "final mask and %ld held past that mask\n",
+         b.configs_slot2, b.requests_slot2, b.requests_behind_pool, b.early_requests, b.two_owed, b.early_held);
+  if (!b.configs_slot2 || !b.requests_slot2 || !b.requests_behind_pool || !b.early_requests || !b.two_owed ||
+      !b.early_held) {
+    printf("three-layer runs missed a corner\n");
     b.errors++;
   }
   b.dut->final();
