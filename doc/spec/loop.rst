@@ -826,12 +826,12 @@ of every kind, with random plane bases, plus directed corners (5x5 with pad
 sends random terms for each pass. For every read the testbench works out in
 full-plane coordinates which input pixel each lane needs, or zero, maps it
 through the polyphase layout and compares it with the lane's byte B + l or
-its mask bit. It also checks the tag, the pass request fields, the watermark
-rule under a slowly rising watermark, and that nothing moves while
-``col_stall`` is high. The watermark restarts with every
-``loop_layer_next``, as in tv_sched, and the testbench checks that each
-layer pulses once and that every read belongs to the layer of the last
-pulse.
+its mask bit. It also checks the tag, the pass request fields, that a pass
+request holds all of its fields until it is taken, the watermark rule under
+a slowly rising watermark, and that nothing moves while ``col_stall`` is
+high. The watermark restarts with every ``loop_layer_next``, as in tv_sched,
+and the testbench checks that each layer pulses once and that every read
+belongs to the layer of the last pulse.
 
 Streaming layers of every kind are mixed in at random places, so the two
 modes follow each other in the layer queue. They cover LY0 0 to 3, kernels 1
@@ -845,16 +845,26 @@ corners cover five-row lines with a 5x5 stride-2 kernel, 256 channels on
 40-row lines, a ``TPOOL`` of N = 64 that wraps its ring with only 10 steps
 held, and a one-slot ``TPOOL`` ring. Byte addresses are compared modulo
 2^16, as ``loop_rd_word`` wraps at 1024. At full rate the testbench
-measures 53,645 reads in 53,684 cycles over 50 mixed layers.
+measures 25,018 reads in 25,156 cycles over 50 mixed layers.
 
 These runs keep zero-skipping off and drive random values on the builder's
-inputs. A signature of every transfer on the pass, term and read ports,
-cycle by cycle, over the main and full-rate runs must equal the one that the
-RTL of commit 870a70b gives for the same stimulus. That RTL matched release
-1.1 under the earlier model of tv_wdec, so with skipping off the requests
-and reads fall in exactly the same cycles as before the builder. The stream
-reports are left out of the signature, and so is the scheduler-order run
-below, because its configs wait for the reports.
+inputs. Configs are handed as soon as tv_loop takes them, so it often holds
+three layers, and requests and stream reports run up to two layers ahead
+of the term stream. No earlier RTL held three layers, so the port timing of
+these runs has no reference of its own and rests on the checks above.
+
+One more run with skipping off compares the timing with the RTL that held
+one layer ahead. It hands the config of layer k only after
+``loop_layer_next`` of layer k - 1, so layer k - 2 has finished and tv_loop
+never holds a third layer. It takes 100 random full-mode and 100 streaming
+layers with random timing and then 30 and 20 at full rate, 250 layers in
+170,153 cycles, from seeds of its own so that the runs before it do not move
+its stimulus. A signature of every transfer on the config, pass, term and
+read ports, cycle by cycle, must equal the one that the RTL of commit
+953e239 gives under the same testbench. The RTL of commit 870a70b, which
+matched release 1.1 and has no check pulse, gives the same value with the
+check flag on its ``wdec_term_err`` and the pulse left out. The stream
+reports are left out of the signature.
 
 A further run with skipping on takes 200 random full-mode layers with their
 planes inside the buffer, 80 streaming layers and directed corners. The
@@ -873,11 +883,12 @@ the last request of the layer before.
 
 The full-rate batch then runs again with skipping on and no zero in any
 plane or vector, with the same terms and config gaps. Its streaming
-convolutions keep their random bitmaps. It takes 53,645 reads in 57,854
+convolutions keep their random bitmaps. It takes 25,018 reads in 32,592
 cycles. The difference is the builder, because the testbench's passes carry
-at most six terms while a full-mode mask takes KH * KW + IN_CH + 6 cycles. The run checks that
-time for every mask whose request before was taken at once (176 masks, 27.5
-cycles on average against 29.5 for KH * KW + IN_CH + 8).
+at most six terms while a full-mode mask takes KH * KW + IN_CH + 6 cycles.
+The run checks that time for every mask whose request before was taken at
+once (237 masks, 33.9 cycles on average against 35.9 for KH * KW + IN_CH +
+8).
 
 Streaming convolutions with bitmap words run in the skipping batch, with KW
 1 to 5, random live columns (the newest one sometimes not live, and some
@@ -889,21 +900,60 @@ fails any other address. It drives random ``post_step_zero`` and
 ``sched_copy_zero`` until the builder watermark opens and again once the
 layer's final mask has gone. Its reference is the AND of the live columns'
 bits below IN_CH. It checks that the first request is late, rises in the
-cycle after the builder's pulse and marks every channel below IN_CH, that a
-partial mask comes exactly when `Late masks`_ says and equals the AND of
-the older columns, and that the final mask equals the reference and comes
-in the cycle given under `Timing`_. Every later request must carry the
-final mask. Its model of tv_wdec holds a late pass's EOP until three cycles
-after the final mask, as tv_wdec does. Streaming convolutions without
-bitmap words, and the skipping-off runs, must carry a zero mask, make no
-bitmap read and send no late request or mask. ``loop_pass_first`` is
-checked on every request in every run. The skipping batch holds 160
-streaming layers, 91 of them convolutions with bitmap words, and gives 184
-streaming masks (145 with a dead channel, 51 with every channel dead), 75
-bitmap reads, 60 of them before the barrier opened, and 91 late requests,
-74 of them taken before the barrier, 9 taken a cycle or more after it, and
-28 with a partial mask. Now and then the testbench holds
-``wdec_pass_ready`` low for 10 to 40 cycles, which makes the late takes.
+cycle after the builder's pulse (unless it went early, as described below)
+and marks every channel below IN_CH, that a partial mask comes exactly when
+`Late masks`_ says and equals the AND of the older columns, and that the
+final mask equals the reference and comes in the cycle given under
+`Timing`_. Every later request must carry the final mask. Streaming
+convolutions without bitmap words, and the skipping-off runs, must carry a
+zero mask, make no bitmap read and send no late request or mask.
+``loop_pass_first`` is checked on every request in every run. The skipping
+batch holds 160 streaming layers, 96 of them convolutions with bitmap words,
+and gives 167 streaming masks (116 with a dead channel, 49 with every channel
+dead), 72 bitmap reads, 57 of them before the barrier opened, and 83 late
+requests at the builder's pulse, 68 of them taken before the barrier, 12
+taken a cycle or more after it, and 24 with a partial mask. Now and then the
+testbench holds ``wdec_pass_ready`` low for 10 to 40 cycles, which makes the
+late takes.
+
+Early requests are checked cycle by cycle. The testbench works out when one
+is due: the builder's first request owes its final mask, every request of
+the builder's layer was taken, and the next layer is accepted, is a
+streaming convolution with bitmap words and has sent no request yet. From
+then on ``loop_pass_valid`` must be high with that layer's request, late
+and first, with every channel below its IN_CH in doubt, until tv_wdec takes
+it. This holds past the final mask of the layer before as well, and if the
+builder begins the layer first, the request carries on as its first. A
+request of a layer that the builder has not begun is allowed only while one
+is due. The model of tv_wdec keeps the late passes in request order. Every
+late mask goes to the oldest pass that owes one, which must be the first
+pass of the builder's layer, and each late pass's EOP is held until three
+cycles after its own final mask. The builder must not begin a layer while a
+pass of an earlier layer owes a mask. A layer whose request went early gets
+its partial and final masks at the times given above, counted from its own
+pulse and never before the cycle after the early take.
+
+A chain batch with skipping on makes early requests common. It has 120
+chains, each a head and then two to four streaming convolutions. Four heads
+in five are a streaming pooling layer (GAPOOL, AVGPOOL or TPOOL), the rest
+streaming convolutions. Of the convolutions after the head, 90% have
+bitmap words and 85% have one output segment, so that a layer's only
+request still owes its final mask when the next layer is due. Configs are
+handed again in the cycle after the bus drops, and the model of tv_wdec
+keeps four pass records instead of two. The batch holds 492 layers, 329 of
+them one-segment convolutions with bitmap words, and gives 273 late
+requests at the builder's pulse and 81 early ones.
+
+The slot of a layer cannot be seen at the ports, so the testbench counts
+layer k as two slots behind the head only when layer k - 2 has certainly not
+finished. That is a layer with passes whose last EOP has not been taken, or
+a pooling layer with more than five reads still owed, which is more than the
+address pipeline holds. Over all runs it counts 94 early requests, 78 of
+them taken while the layer before still owed its final mask (so two passes
+owed masks at once) and 25 still on offer when that mask went, 2,011 configs
+taken into slot 2, 618 convolution requests taken from slot 2, 303 of them
+with a pooling layer at the head, and 216 convolution reports from slot 2.
+It fails if any of these counts is zero.
 
 The model of tv_wdec sends one ``wdec_check_valid`` pulse for the first pass
 of every convolution, with a random error flag drawn for the layer, and none
@@ -920,14 +970,14 @@ without a stream must report before its first read, and when the layer before
 took tokens from tv_wdec, no earlier than two cycles after the last of them,
 because it reports as the head layer.
 
-In most runs configs are handed as soon as tv_loop takes them, so passes of
-two layers are often queued in tv_wdec together, and a convolution often
-reports while the layer before it still streams. The testbench counts these
-reports of the layer ahead, and the reports held back because their pulse
-came before the layer before had reported, and fails if either count is
-zero. The whole run gives 666 pulses (193 in the cycle after the take and 63
-at least 20 cycles after it), 162 reports of the layer ahead and 24
-held-back reports. A last run of 80 random layers hands each config only
+Because configs are handed at once, passes of up to three layers are often
+queued in tv_wdec together, and a convolution often reports while the layer
+before it still streams. The testbench counts these reports of a layer
+ahead, and the reports held back because their pulse came before the layer
+before had reported, and fails if either count is zero. The whole run gives
+1,233 pulses (337 in the cycle after the take and 152 at least 20 cycles
+after it), 501 reports of a layer ahead and 282 held-back reports. A last
+run of 80 random layers and 40 streaming layers hands each config only
 after the report of the layer before, as tv_sched may, and would hang if a
 report waited for a later layer.
 
@@ -948,11 +998,16 @@ then at ``h_base``, with none of ``h_base`` while ``h_live`` is 0, and the
 rise of the R request after the barrier when no read was refused. At full
 rate the reads of every INT8 FC layer, and of every GRU layer from its
 first R term on, follow each other with no gap cycle, with skipping off and
-on. The runs give 160 requests of each gate pass and 80 INT8 FC requests,
-5,224 GRU reads (864 of them h reads before the stream start, and 60 state
-reads before the start), 320 masked requests (195 with a dead x element, 198
-with a dead h element, 135 with every h element dead), and 21 R requests
+on. The runs give 175 requests of each gate pass and 65 INT8 FC requests,
+5,735 GRU reads (1,020 of them h reads before the stream start, and 75 state
+reads before the start), 332 masked requests (201 with a dead x element, 213
+with a dead h element, 150 with every h element dead), and 14 R requests
 timed against the barrier.
+
+On the RTL as committed the run stops at ``a_pass_slot`` in the two-held
+run. The figures in this section come from a run in which that fault of the
+pass side and two more, which trip ``a_pass_hold`` and ``a_late_leave``, had
+been corrected in a copy of the RTL.
 
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
 stall freeze, EOP masks, one config per valid assertion, and that
@@ -965,35 +1020,60 @@ convolution that has none yet, and there must be one. A convolution must
 report exactly when it is the oldest layer not yet reported and its pulse
 came in an earlier cycle, with the pulse's flag. So no convolution reports
 before its pulse, and if two layers were reported in one cycle, the second
-would be missing in the next. A layer of another kind must report as the head
-layer of the term stream. The covers ``c_report_ahead`` and ``c_report_held``
-count reports of a convolution made while an earlier layer still streams and
-reports held back behind the layer before. For streaming layers it follows
-the config of the layer at the port and checks that lanes from R0 up are
-masked, that a layer with no live kernel column reads nothing, that ``TPOOL``
-terms before the stream start are fully masked and read at offset 0 without
-broadcast, and that every streaming read comes with ``sched_rd_wm_all``.
+would be missing in the next. Up to three layers wait for their reports. A
+layer of another kind must report as the head layer of the term stream. The
+covers ``c_report_ahead`` and ``c_report_held`` count reports of a
+convolution made while an earlier layer still streams and reports held back
+behind the layer before, and ``c_report_slot2`` reports from slot 2. For
+streaming layers it follows the config of the layer at the port and checks
+that lanes from R0 up are masked, that a layer with no live kernel column
+reads nothing, that ``TPOOL`` terms before the stream start are fully masked
+and read at offset 0 without broadcast, and that every streaming read comes
+with ``sched_rd_wm_all``.
+
+It counts the layers held from each config's take to its ``layer_done`` and
+checks that at most three are held, that ``slot_valid`` has exactly that
+many slots filled from slot 0, and that ``loop_lcfg_ready`` is high exactly
+when fewer than three are held and no config was taken during the present
+valid assertion. It follows the pass side's layer through ``pass_advance``
+and checks that the pass side leaves only an accepted layer, is never
+behind the head nor more than two layers ahead of it, that ``pass_slot`` is
+that distance, and that the head's ``layer_done`` finds the pass side gone
+or leaving. The covers ``c_config_slot2`` and ``c_request_slot2`` count
+configs taken into slot 2 and requests taken from it.
 
 For the masks it follows the builder's layer through ``loop_mb_layer_next``
 and checks that the mask holds with its request, is 0 from IN_CH up, with
 skipping off and for streaming convolutions, and that every accepted layer
-gets one pulse. It computes the word set of the pass being built from the
-config and checks that no flag window read covers a word of it above the
-builder watermark, that every plane the builder serves has at most 64 words,
-that flag reads come only for full-mode convolutions with skipping on, and
-that byte-zero reads come only for FC layers with ``sched_mb_wm_all`` or
-for streaming layers with bitmap words, at the bitmap word of a live older
-column. From the bitmaps it sees come back and the newest bits at the final
-late mask it computes its own streaming mask, and checks that the final
-mask equals it, that a partial mask equals the AND of the older bitmaps and
-comes before the barrier, that a late request is the first of a streaming
-layer with every channel below IN_CH in doubt, that late masks come only
-for a late request that owes one and never in the cycle of a take, that
-the builder begins no layer while one is owed, that every later request of
-the layer carries the final mask, and that the pass side has left a layer
-when its last token is taken.
-It checks that ``loop_pass_first`` is set on exactly the first request after
-each ``loop_mb_layer_next``.
+gets one pulse, in order, for the pass side's layer and only after the last
+request of the layer before. It computes the word set of the pass being
+built from the config and checks that no flag window read covers a word of
+it above the builder watermark, that every plane the builder serves has at
+most 64 words, that flag reads come only for full-mode convolutions with
+skipping on, and that byte-zero reads come only for FC layers with
+``sched_mb_wm_all`` or for streaming layers with bitmap words, at the bitmap
+word of a live older column. From the bitmaps it sees come back and the
+newest bits at the final late mask it computes its own streaming mask, and
+checks that the final mask equals it, that a partial mask equals the AND of
+the older bitmaps and comes before the barrier, that a late request of the
+builder's layer is its first with every channel below IN_CH in doubt, and
+that every later request of the layer carries the final mask.
+
+It works out when an early request is due in the same way as the testbench
+and checks that it is then on offer with the next layer's fields, late and
+first, with every channel below that layer's IN_CH in doubt and no h
+elements, until it is taken. Every other request must belong to the
+builder's layer, carry its kind, counts, W_OFFSET and W_BYTES and stay
+within its number of passes, so a second request of a layer whose request
+went early, or an early request of any other layer, fails. At most two
+requests owe late masks, the builder's first and the early one. Late masks
+come only while the builder's first request owes one and was taken in an
+earlier cycle. Neither the pass side nor the builder leaves a layer that
+owes one, also in the cycle the builder begins a layer whose request went
+early. ``loop_pass_first`` must be set on exactly the first request of each
+layer, whether it went early or after the layer's ``loop_mb_layer_next``.
+The covers ``c_early_taken`` and ``c_two_owed`` count early requests taken
+and cycles with two requests owing masks.
 
 For GRU layers it checks that the reads at the port go through the passes
 state, R, Z, NH and NX in that order, by the tag's tile field and the EOP
@@ -1005,6 +1085,7 @@ On the request side it checks the four gate requests in order with their
 offsets and counts, that ``loop_pass_dead_h`` is 0 from ``loop_pass_h_ch``
 up and with skipping off, that every h element is dead while ``h_live`` is
 0, that byte-zero reads of a GRU wait for ``sched_mb_wm_all``, and that no
-request of another kind has h elements or an INT8 mark it should not. The cover ``c_bitmap_read`` counts bitmap reads
-for a streaming mask, ``c_stream_mask_dead`` streaming passes with at
-least one dead channel and ``c_late_partial`` partial late masks.
+request of another kind has h elements or an INT8 mark it should not. The
+cover ``c_bitmap_read`` counts bitmap reads for a streaming mask,
+``c_stream_mask_dead`` streaming passes with at least one dead channel and
+``c_late_partial`` partial late masks.
