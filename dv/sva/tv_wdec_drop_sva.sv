@@ -14,8 +14,11 @@ module tv_wdec_drop_sva (
     input logic mask_valid,
     input logic mask_final,
     input logic [255:0] mask_dead,
-    input logic mask_to_head,
-    input logic mask_to_other,
+    input logic mask_to_record,
+    input logic [1:0] owed_index,
+    input logic [1:0] rec_head,
+    input logic [2:0] rec_count,
+    input logic [3:0] rec_late,
     input logic head0_valid,
     input logic [53:0] head0_data,
     input logic head1_valid,
@@ -30,6 +33,8 @@ module tv_wdec_drop_sva (
     input logic report,
     input logic [15:0] report_count
 );
+
+  `include "tv_wdec_defs.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -115,20 +120,50 @@ module tv_wdec_drop_sva (
   endfunction
 
   // Reference records, oldest first
-  logic [255:0] rec_dead_ref[2];
-  logic [1:0] rec_late_ref;
-  logic [8:0] rec_out_ch_ref[2];
-  logic [1:0] rec_first_ref;
-  logic [1:0] rec_skip_ref;
-  logic [1:0] rec_count_ref;
+  localparam int RECORDS = TV_WDEC_RECORDS;
+  logic [255:0] rec_dead_ref[RECORDS];
+  logic [RECORDS-1:0] rec_late_ref;
+  logic [8:0] rec_out_ch_ref[RECORDS];
+  logic [RECORDS-1:0] rec_first_ref;
+  logic [RECORDS-1:0] rec_skip_ref;
+  logic [2:0] rec_count_ref;
 
-  wire head_late = rec_count_ref != 2'd0 && rec_late_ref[0];
-  wire other_late = rec_count_ref == 2'd2 && rec_late_ref[1];
+  // The oldest record that owes a late mask, and how many owe one
+  logic owed_found_ref;
+  int owed_age_ref;
+  int owing_ref;
+
+  always_comb begin
+    owed_found_ref = 1'b0;
+    owed_age_ref = 0;
+    owing_ref = 0;
+    for (int i = RECORDS - 1; i >= 0; i--) begin
+      if (i < int'(rec_count_ref) && rec_late_ref[i]) begin
+        owed_found_ref = 1'b1;
+        owed_age_ref = i;
+        owing_ref++;
+      end
+    end
+  end
+
+  wire head_late = rec_count_ref != '0 && rec_late_ref[0];
   wire [255:0] dead = rec_dead_ref[0];
   wire late = head_late;
   wire [8:0] out_ch = rec_out_ch_ref[0];
   wire pass_first = rec_first_ref[0];
   wire pass_skip = rec_skip_ref[0];
+
+  // Records owing a mask as the stage keeps them, oldest at its head
+  logic owing_match;
+
+  always_comb begin
+    owing_match = 1'b1;
+    for (int i = 0; i < RECORDS; i++) begin
+      if (i < int'(rec_count_ref)) begin
+        owing_match = owing_match && rec_late[TV_WDEC_REC_W'(rec_head+TV_WDEC_REC_W'(i))] == rec_late_ref[i];
+      end
+    end
+  end
 
   // Head steps as the drop rules see them. A set bit of a mask that is not
   // final may still clear, so such a weight and the pass's end must wait.
@@ -258,15 +293,15 @@ module tv_wdec_drop_sva (
 
   // Record updates: a late mask to the oldest record that owes one, a pop
   // at the pass's end and a push behind the records left
-  logic [255:0] next_dead[2];
-  logic [1:0] next_late;
-  logic [8:0] next_out_ch[2];
-  logic [1:0] next_first;
-  logic [1:0] next_skip;
-  logic [1:0] next_count;
+  logic [255:0] next_dead[RECORDS];
+  logic [RECORDS-1:0] next_late;
+  logic [8:0] next_out_ch[RECORDS];
+  logic [RECORDS-1:0] next_first;
+  logic [RECORDS-1:0] next_skip;
+  logic [2:0] next_count;
 
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < RECORDS; i++) begin
       next_dead[i] = rec_dead_ref[i];
       next_out_ch[i] = rec_out_ch_ref[i];
     end
@@ -274,29 +309,28 @@ module tv_wdec_drop_sva (
     next_first = rec_first_ref;
     next_skip  = rec_skip_ref;
     next_count = rec_count_ref;
-    if (mask_valid && head_late) begin
-      next_dead[0] = mask_dead;
-      next_late[0] = !mask_final;
-    end else if (mask_valid && other_late) begin
-      next_dead[1] = mask_dead;
-      next_late[1] = !mask_final;
+    if (mask_valid && owed_found_ref) begin
+      next_dead[owed_age_ref] = mask_dead;
+      next_late[owed_age_ref] = !mask_final;
     end
     if (step_end) begin
-      next_dead[0] = next_dead[1];
-      next_late[0] = next_late[1];
-      next_out_ch[0] = next_out_ch[1];
-      next_first[0] = next_first[1];
-      next_skip[0] = next_skip[1];
-      next_count = next_count - 2'd1;
+      for (int i = 0; i < RECORDS - 1; i++) begin
+        next_dead[i] = next_dead[i+1];
+        next_late[i] = next_late[i+1];
+        next_out_ch[i] = next_out_ch[i+1];
+        next_first[i] = next_first[i+1];
+        next_skip[i] = next_skip[i+1];
+      end
+      next_count = next_count - 3'd1;
     end
-    if (record_push && next_count < 2'd2) begin
-      next_dead[next_count[0]] = record_dead;
-      next_late[next_count[0]] = record_late;
-      next_out_ch[next_count[0]] = record_out_ch;
-      next_first[next_count[0]] = record_first;
-      next_skip[next_count[0]] = record_skip;
+    if (record_push && int'(next_count) < RECORDS) begin
+      next_dead[next_count] = record_dead;
+      next_late[next_count] = record_late;
+      next_out_ch[next_count] = record_out_ch;
+      next_first[next_count] = record_first;
+      next_skip[next_count] = record_skip;
     end
-    if (record_push) next_count = next_count + 2'd1;
+    if (record_push) next_count = next_count + 3'd1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,7 +347,7 @@ module tv_wdec_drop_sva (
       rec_late_ref        <= '0;
       rec_first_ref       <= '0;
       rec_skip_ref        <= '0;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < RECORDS; i++) begin
         rec_dead_ref[i]   <= '0;
         rec_out_ch_ref[i] <= '0;
       end
@@ -338,7 +372,7 @@ module tv_wdec_drop_sva (
         expect_dropped <= dropped_now;
         expect_placed  <= placed_now;
       end
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < RECORDS; i++) begin
         rec_dead_ref[i]   <= next_dead[i];
         rec_out_ch_ref[i] <= next_out_ch[i];
       end
@@ -384,13 +418,13 @@ module tv_wdec_drop_sva (
   a_record_out_ch :
   assert property (record_push |-> record_out_ch >= 9'd1 && record_out_ch <= 9'd256);
   a_record_overflow :
-  assert property (record_push |-> rec_count_ref != 2'd2 || step_end);
+  assert property (record_push |-> int'(rec_count_ref) != RECORDS || step_end);
   a_record_underflow :
-  assert property (head0_valid |-> rec_count_ref != 2'd0);
+  assert property (head0_valid |-> rec_count_ref != '0);
   a_mask_owed :
-  assert property (mask_valid |-> head_late || other_late);
+  assert property (mask_valid |-> owed_found_ref);
   a_mask_clears :
-  assert property (mask_valid |-> (mask_dead & ~(head_late ? rec_dead_ref[0] : rec_dead_ref[1])) == '0);
+  assert property (mask_valid |-> (mask_dead & ~rec_dead_ref[owed_age_ref]) == '0);
   a_head_order :
   assert property (head1_valid |-> head0_valid);
   a_step_order0 :
@@ -399,18 +433,30 @@ module tv_wdec_drop_sva (
   assert property (took1 |-> order_ok(head1_data, pass_placed || head0_last_placed,
                                       head0_last_placed ? head0_last_oc : pass_oc, out_ch));
 
-  // Records as the stage reports them, and a late mask to the oldest
-  // record that owes one
+  // Records as the stage reports them. No record is pushed while all are
+  // held, even in the cycle of a pass end, and a late mask goes to the
+  // oldest record that owes one.
+  a_record_count :
+  assert property (rec_count == rec_count_ref);
   a_record_room :
-  assert property (record_room == (rec_count_ref != 2'd2));
+  assert property (record_room == (int'(rec_count_ref) != RECORDS));
   a_record_empty :
-  assert property (record_empty == (rec_count_ref == 2'd0));
+  assert property (record_empty == (rec_count_ref == '0));
   a_record_late_any :
-  assert property (record_late_any == (head_late || other_late));
+  assert property (record_late_any == owed_found_ref);
   a_push_with_room :
   assert property (record_push |-> record_room);
+  a_push_not_full :
+  assert property (record_push |-> int'(rec_count_ref) < RECORDS);
   a_mask_to_oldest :
-  assert property (mask_valid |-> mask_to_head == head_late && mask_to_other == (!head_late && other_late));
+  assert property (mask_valid |-> mask_to_record == owed_found_ref && (!owed_found_ref ||
+                   owed_index == TV_WDEC_REC_W'(rec_head + TV_WDEC_REC_W'(owed_age_ref))));
+
+  // A record owes a mask exactly while its reference record does. The
+  // stage cannot know how many late passes tv_loop sends, so the limit of
+  // two is checked at the port by the tv_wdec checker.
+  a_owing_records :
+  assert property (owing_match);
 
   // Takes: never past the valid head steps, a second step only behind a
   // void first one, nothing in the flush cycle and nothing that must wait
@@ -487,7 +533,13 @@ module tv_wdec_drop_sva (
   c_late_release :
   cover property (mask_valid && mask_final && head_late && head0_valid && unsure0 ##1 took0);
   c_second_record :
-  cover property (record_push && rec_count_ref == 2'd1 && head0_valid);
+  cover property (record_push && rec_count_ref == 3'd1 && head0_valid);
+  c_records_full :
+  cover property (int'(rec_count_ref) == RECORDS);
+  c_mask_behind_head :
+  cover property (mask_valid && owed_found_ref && owed_age_ref != 0);
+  c_two_owing :
+  cover property (owing_ref == 2);
 
 endmodule
 

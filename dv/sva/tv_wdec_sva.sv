@@ -73,7 +73,11 @@ module tv_wdec_sva (
     input logic issue_alone_eof,
     input logic oc_pair_discard,
     input logic late_stall,
-    input logic queue_skip
+    input logic queue_skip,
+    input logic queued_late,
+    input logic [3:0] drop_rec_late,
+    input logic [1:0] drop_rec_head,
+    input logic [2:0] drop_rec_count
 );
 
   default clocking cb @(posedge clk);
@@ -262,6 +266,22 @@ module tv_wdec_sva (
   assert property (late_count < 3'(LATE_QUEUE));
   a_late_subset :
   assert property (loop_mask_valid |-> (loop_mask_dead & ~ring_dead[late_oldest%PASS_RING]) == '0);
+
+  // tv_loop sends a late first request early only while the layer before
+  // still owes its final mask, so at most two passes owe one. Each of them
+  // is the queued request or holds a drop-stage record that owes the mask.
+  int records_owing;
+  always_comb begin
+    records_owing = 0;
+    for (int i = 0; i < 4; i++)
+      if (i < int'(drop_rec_count)) records_owing += int'(drop_rec_late[2'(drop_rec_head+2'(i))]);
+  end
+  a_late_two :
+  assert property (late_count <= 3'd2);
+  a_late_held :
+  assert property (int'(late_count) == records_owing + int'(queued_late));
+  c_late_two :
+  cover property (late_count == 3'd2);
 
   // No sparse term for a dead channel
   a_sparse_live :
@@ -582,5 +602,9 @@ bind tv_wdec tv_wdec_sva u_tv_wdec_sva (
     .issue_alone_eof(u_decode.step_eof && !u_decode.step_missing && u_decode.pair_fits),
     .oc_pair_discard(u_decode.oc_valid && u_decode.oc_pair && u_decode.first_stop),
     .late_stall(head0_valid && u_drop.unsure_0),
-    .queue_skip(u_drop.take1)
+    .queue_skip(u_drop.take1),
+    .queued_late(next_valid && next_late),
+    .drop_rec_late(u_drop.rec_late),
+    .drop_rec_head(u_drop.rec_head),
+    .drop_rec_count(u_drop.rec_count)
 );

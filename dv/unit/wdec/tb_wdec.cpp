@@ -17,9 +17,14 @@ namespace {
 
 enum Kind { CONV = 0, DWCONV = 1, PWCONV = 2, FC = 5, GRU = 7 };
 
-// Step queue entries, and the level up to which the decoder still issues
-const int STEP_QUEUE_SPACE = 256;
+// Step queue entries, one bank's entries, and the level up to which the
+// decoder still issues
+const int STEP_QUEUE_SPACE = 1024;
+const int STEP_QUEUE_BANK = 512;
 const int STEP_QUEUE_LIMIT = STEP_QUEUE_SPACE - 5;
+
+// Pass records of the drop stage
+const int DROP_RECORDS = 4;
 
 // Dead input channels of a pass (depthwise: filters, FC: input elements)
 using Mask = std::bitset<256>;
@@ -566,6 +571,7 @@ struct Expect {
   long accepted = 0;
   long serial = 0;         // order of acceptance
   bool check = false;      // owes a stream check, as a decoded sparse first pass
+  bool settled = true;     // terms and count known, which for a late pass waits for its final mask
 };
 
 // One pass as it was run at full rate
@@ -591,6 +597,12 @@ struct Bench {
     bool final;
   };
   std::deque<LateMask> late_owed;
+  // Late passes taken whose final mask has not been sent, oldest first. A
+  // late request is shown only while at most one pass owes, as tv_loop does.
+  std::deque<long> owing;
+  bool offered = false;
+  // Terms of the running late pass taken before its final mask
+  std::vector<Term> unsettled;
   double late_p = 0.0;
   int late_delay = 40;
   // Final masks from late_final_min to late_final_max cycles after the take
@@ -605,6 +617,10 @@ struct Bench {
   std::deque<Check> checks_owed;
   long accepted_count = 0, checks = 0;
   int queue_level_max = 0;
+  // Corners, counted once per stretch in which they hold
+  long late_behind_late = 0, records_full = 0, records_two_owing = 0, masks_behind_head = 0;
+  long queue_past_bank = 0, queue_at_limit = 0;
+  bool was_full = false, was_two_owing = false, was_past_bank = false, was_at_limit = false;
   long late_sent = 0;
   bool after_late = false;
   Expect cur;
@@ -794,6 +810,9 @@ struct Bench {
     open.clear();
     unreported.clear();
     late_owed.clear();
+    owing.clear();
+    offered = false;
+    unsettled.clear();
     checks_owed.clear();
     after_late = false;
     running = false;
@@ -837,13 +856,20 @@ struct Bench {
       running = true;
       expect_pos = 0;
     }
-    const Term& exp = cur.terms[expect_pos];
-    if (!same(got, exp)) {
-      if (errors < 10)
-        printf("cycle %ld layer %s (%zu dead) term %zu\n  expected %s\n  got      %s\n", cycle,
-               layers[cur.layer].name.c_str(), cur.dead.count(), expect_pos, show(exp).c_str(), show(got).c_str());
-      errors++;
+    if (!cur.settled) {
+      // Kept until the final mask says what the pass must send
+      if (got.eop) {
+        printf("cycle %ld layer %s: end-of-pass taken before the final mask\n", cycle, layers[cur.layer].name.c_str());
+        errors++;
+        unsettled.clear();
+        running = false;
+        return;
+      }
+      unsettled.push_back(got);
+      expect_pos++;
+      return;
     }
+    compare_term(got, expect_pos);
     expect_pos++;
     if (got.eop && !checks_owed.empty() && checks_owed.front().serial <= cur.serial) {
       if (errors < 10)
@@ -866,6 +892,52 @@ struct Bench {
         errors++;
       }
       running = false;
+    }
+  }
+
+  void compare_term(const Term& got, size_t pos) {
+    if (pos >= cur.terms.size()) {
+      if (errors < 10)
+        printf("cycle %ld layer %s: term %zu past the pass's %zu terms\n", cycle, layers[cur.layer].name.c_str(), pos,
+               cur.terms.size());
+      errors++;
+      return;
+    }
+    const Term& exp = cur.terms[pos];
+    if (!same(got, exp)) {
+      if (errors < 10)
+        printf("cycle %ld layer %s (%zu dead) term %zu\n  expected %s\n  got      %s\n", cycle,
+               layers[cur.layer].name.c_str(), cur.dead.count(), pos, show(exp).c_str(), show(got).c_str());
+      errors++;
+    }
+  }
+
+  // A late mask belongs to the oldest pass that still owes one, and the
+  // final one decides the pass's terms and drop count
+  void route_mask(const Mask& mask, bool final) {
+    if (owing.empty()) {
+      printf("cycle %ld: late mask sent with no pass owing one\n", cycle);
+      exit(2);
+    }
+    if (!final) return;
+    long serial = owing.front();
+    owing.pop_front();
+    auto settle = [&](Expect& e) {
+      if (e.serial != serial || e.settled) return false;
+      Pass q{e.layer, mask, e.first, e.dead_h};
+      Expect f = expect(q);
+      e.dead = mask;
+      e.terms = f.terms;
+      e.dropped = f.dropped;
+      e.all_dead = f.all_dead;
+      e.settled = true;
+      return true;
+    };
+    for (Expect& e : open) settle(e);
+    for (Expect& e : unreported) settle(e);
+    if (running && settle(cur)) {
+      for (size_t k = 0; k < unsettled.size(); k++) compare_term(unsettled[k], k);
+      unsettled.clear();
     }
   }
 
@@ -930,7 +1002,10 @@ struct Bench {
         errors++;
       } else {
         const Expect& e = unreported.front();
-        if ((long)dut->wdec_drop_count != e.dropped) {
+        if (!e.settled) {
+          printf("cycle %ld layer %s: drop report before the final mask\n", cycle, layers[e.layer].name.c_str());
+          errors++;
+        } else if ((long)dut->wdec_drop_count != e.dropped) {
           if (errors < 10)
             printf("cycle %ld layer %s (%zu dead): %d weights dropped, expected %ld\n", cycle,
                    layers[e.layer].name.c_str(), e.dead.count(), (int)dut->wdec_drop_count, e.dropped);
@@ -973,8 +1048,9 @@ struct Bench {
 
   // One clock cycle of the environment around the decoder
   void step() {
-    // Pass request
-    if (!pending.empty()) {
+    // Pass request. A late one waits while two passes owe their final mask.
+    if (!pending.empty() && !(pending.front().late && !offered && owing.size() >= 2)) {
+      offered = true;
       const Layer& L = layers[pending.front().layer];
       dut->loop_pass_valid = 1;
       dut->loop_pass_kind = L.kind;
@@ -997,6 +1073,7 @@ struct Bench {
     dut->loop_mask_valid = !late_owed.empty() && late_owed.front().due <= cycle;
     dut->loop_mask_final = chance(0.5);
     if (dut->loop_mask_valid) {
+      route_mask(late_owed.front().dead, late_owed.front().final);
       set_mask(late_owed.front().dead);
       dut->loop_mask_final = late_owed.front().final;
       late_sent += late_owed.front().final;
@@ -1032,9 +1109,19 @@ struct Bench {
     if (dut->dma_slot_gnt) check_grant(dut->wdec_slot_addr);
 
     if (dut->loop_pass_valid && dut->wdec_pass_ready) {
-      Expect e = expect(pending.front());
+      // A late pass is known only by its request's mask until the final
+      // mask comes
+      Pass shown = pending.front();
+      if (shown.late) shown.dead = shown.maybe;
+      Expect e = expect(shown);
+      e.settled = !shown.late;
       e.accepted = cycle;
       e.serial = accepted_count++;
+      offered = false;
+      if (shown.late) {
+        if (!owing.empty()) late_behind_late++;
+        owing.push_back(e.serial);
+      }
       if (e.check) checks_owed.push_back({e.serial, e.terms.back().err});
       if (pending.front().late) {
         // Sometimes a mask that clears only some of the live channels first
@@ -1069,12 +1156,34 @@ struct Bench {
       check_term(got);
     }
     check_stream();
-    queue_level_max = std::max(queue_level_max, (int)dut->rootp->tv_wdec__DOT__queue_level);
+    count_corners();
     flight[2] = flight[1];
     flight_addr[2] = flight_addr[1];
     flight[1] = dut->dma_slot_gnt;
     flight_addr[1] = dut->wdec_slot_addr;
     tick();
+  }
+
+  // Step queue level and drop-stage records, read for the corner counts only
+  void count_corners() {
+    auto* root = dut->rootp;
+    int level = root->tv_wdec__DOT__queue_level;
+    int held = root->tv_wdec__DOT__u_drop__DOT__rec_count;
+    int head = root->tv_wdec__DOT__u_drop__DOT__rec_head;
+    int late_bits = root->tv_wdec__DOT__u_drop__DOT__rec_late;
+    int owing_records = 0;
+    for (int k = 0; k < held; k++) owing_records += late_bits >> ((head + k) % DROP_RECORDS) & 1;
+    queue_level_max = std::max(queue_level_max, level);
+    auto stretch = [](bool now, bool& was, long& count) {
+      if (now && !was) count++;
+      was = now;
+    };
+    stretch(held == DROP_RECORDS, was_full, records_full);
+    stretch(owing_records >= 2, was_two_owing, records_two_owing);
+    stretch(level > STEP_QUEUE_BANK, was_past_bank, queue_past_bank);
+    stretch(level >= STEP_QUEUE_LIMIT, was_at_limit, queue_at_limit);
+    if (root->tv_wdec__DOT__u_drop__DOT__mask_to_record && root->tv_wdec__DOT__u_drop__DOT__owed_index != head)
+      masks_behind_head++;
   }
 
   bool busy() const { return !pending.empty() || !open.empty() || running; }
@@ -1763,9 +1872,9 @@ int main(int argc, char** argv) {
       if (b.errors != errors_before || b.late_sent == sent_before) fails++;
     }
 
-    // Final masks 300 to 700 cycles after the take, with passes queued
+    // Final masks 1,300 to 1,800 cycles after the take, with passes queued
     // behind. The decoder runs ahead of the waiting pass until the step
-    // queue reaches its limit.
+    // queue passes one bank and reaches its limit.
     {
       const Phase long_phases[] = {{"long late masks, random ready and grant", 0.7, 0.6},
                                    {"long late masks, full rate", 1.0, 1.0}};
@@ -1778,13 +1887,14 @@ int main(int argc, char** argv) {
         printf("long late masks: a layer is missing\n");
         exit(2);
       }
-      b.late_final_min = 300;
-      b.late_final_max = 700;
+      b.late_final_min = 1300;
+      b.late_final_max = 1800;
       for (const Phase& ph : long_phases) {
         b.ready_p = ph.ready;
         b.grant_p = ph.grant;
         b.queue_level_max = 0;
-        long errors_before = b.errors, sent_before = b.late_sent;
+        long errors_before = b.errors, sent_before = b.late_sent, past_before = b.queue_past_bank,
+             limit_before = b.queue_at_limit;
         for (int round = 0; round < 2; round++) {
           for (int li : big) {
             const std::vector<Mask>& c = cases[li];
@@ -1794,11 +1904,63 @@ int main(int argc, char** argv) {
           }
         }
         b.run(4000000);
-        bool full = b.queue_level_max >= STEP_QUEUE_LIMIT;
-        printf("phase %-34s %s, %ld late masks, largest step queue level %d\n", ph.name,
-               b.errors == errors_before && full ? "ok" : "errors", b.late_sent - sent_before, b.queue_level_max);
-        if (!full) printf("the step queue stayed below its limit of %d\n", STEP_QUEUE_LIMIT);
+        long past = b.queue_past_bank - past_before, at_limit = b.queue_at_limit - limit_before;
+        bool full = past > 0 && at_limit > 0;
+        printf("phase %-34s %s, %ld late masks, %ld times past %d steps, %ld at the issue limit, largest step "
+               "queue level %d\n",
+               ph.name, b.errors == errors_before && full ? "ok" : "errors", b.late_sent - sent_before, past,
+               STEP_QUEUE_BANK, at_limit, b.queue_level_max);
+        if (!full) printf("the step queue did not pass %d steps and reach its limit of %d\n", STEP_QUEUE_BANK,
+                          STEP_QUEUE_LIMIT);
         if (b.errors != errors_before || b.late_sent == sent_before || !full) fails++;
+      }
+      b.late_final_min = b.late_final_max = 0;
+    }
+
+    // Small layers whose late first pass waits 300 to 700 cycles for its
+    // final mask. Behind it the decoder restarts on three more passes of the
+    // layer until every record is held, or on one more pass and the next
+    // layer's late first pass, which tv_loop sends while the first still
+    // owes its mask.
+    {
+      const Phase record_phases[] = {{"four records, random ready and grant", 0.7, 0.6},
+                                     {"four records, full rate", 1.0, 1.0}};
+      std::vector<int> small;
+      for (const char* name : {"dw3x3 64 80%", "conv3x3 8>16 80%", "conv1x1 3>40 small radix", "dw1x1 96 radix one",
+                               "conv3x3 pruned ends", "dw3x3 last weight at end"})
+        for (size_t li = 0; li < b.layers.size(); li++)
+          if (b.layers[li].name == name) small.push_back((int)li);
+      if (small.size() != 6) {
+        printf("four records: a layer is missing\n");
+        exit(2);
+      }
+      b.late_final_min = 300;
+      b.late_final_max = 700;
+      for (const Phase& ph : record_phases) {
+        b.ready_p = ph.ready;
+        b.grant_p = ph.grant;
+        long errors_before = b.errors, full_before = b.records_full, two_before = b.records_two_owing,
+             behind_before = b.masks_behind_head, late_before = b.late_behind_late;
+        for (int li : small) {
+          const std::vector<Mask>& c = cases[li];
+          b.push(li, c[mask_rnd(0, (int)c.size() - 1)], true);
+          b.push(li, c[MASK_HALF]);
+          b.push(li, c[mask_rnd(0, (int)c.size() - 1)]);
+          b.push(li, Mask());
+        }
+        for (int li : small) {
+          const std::vector<Mask>& c = cases[li];
+          b.push(li, c[mask_rnd(0, (int)c.size() - 1)], true);
+          b.push(li, c[MASK_HALF]);
+        }
+        b.run(4000000);
+        long full = b.records_full - full_before, two = b.records_two_owing - two_before,
+             behind = b.masks_behind_head - behind_before, late = b.late_behind_late - late_before;
+        bool reached = full > 0 && two > 0 && behind > 0 && late > 0;
+        printf("phase %-34s %s, %ld times %d records held, %ld times two owing, %ld masks behind the head, %ld late "
+               "requests taken while a pass owed\n",
+               ph.name, b.errors == errors_before && reached ? "ok" : "errors", full, DROP_RECORDS, two, behind, late);
+        if (b.errors != errors_before || !reached) fails++;
       }
       b.late_final_min = b.late_final_max = 0;
     }
@@ -2263,6 +2425,10 @@ int main(int argc, char** argv) {
   }
   printf("%ld slot words granted, %ld weights and words dropped, %ld stream checks\n", b.grants, b.dropped,
          b.checks);
+  printf("%ld late requests taken while a pass owed, %ld times %d records held, %ld times two owing, %ld masks "
+         "behind the head, step queue %ld times past %d steps and %ld times at %d\n",
+         b.late_behind_late, b.records_full, DROP_RECORDS, b.records_two_owing, b.masks_behind_head, b.queue_past_bank,
+         STEP_QUEUE_BANK, b.queue_at_limit, STEP_QUEUE_LIMIT);
   const char* rows[5] = {"sparse, no dead channel", "sparse, channels dead", "undecoded dead", "dense",
                          "INT8 dense"};
   for (int r = 0; r < 5; r++)
