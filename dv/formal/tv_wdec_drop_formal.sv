@@ -108,16 +108,41 @@ module tv_wdec_drop_formal (
   endfunction
 
   // Reference records, oldest first
-  logic [255:0] ref_dead0, ref_dead1;
-  logic [8:0] ref_out_ch0, ref_out_ch1;
-  logic [1:0] ref_late, ref_first, ref_skip;
-  logic [1:0] ref_count;
+  localparam integer RECORDS = TV_WDEC_RECORDS;
+  logic [RECORDS-1:0][255:0] ref_dead;
+  logic [RECORDS-1:0][  8:0] ref_out_ch;
+  logic [RECORDS-1:0] ref_late, ref_first, ref_skip;
+  logic [2:0] ref_count;
 
-  wire head_late = ref_count != 2'd0 && ref_late[0];
-  wire other_late = ref_count == 2'd2 && ref_late[1];
-  wire [255:0] dead = ref_dead0;
+  // Records held, those that owe a late mask, and the oldest of them
+  logic [RECORDS-1:0] ref_held;
+  logic [RECORDS-1:0] ref_owing;
+  logic [RECORDS-1:0] ref_oldest;
+  logic [1:0] owed_age;
+  logic [255:0] owed_dead;
+  logic [2:0] owing_count;
+
+  always @(*) begin
+    for (int i = 0; i < RECORDS; i++) ref_held[i] = i < ref_count;
+    ref_owing = ref_held & ref_late;
+    ref_oldest = ref_owing & ~(ref_owing - 1'b1);
+    owed_age = '0;
+    owed_dead = '0;
+    owing_count = '0;
+    for (int i = 0; i < RECORDS; i++) begin
+      if (ref_oldest[i]) begin
+        owed_age  = 2'(i);
+        owed_dead = ref_dead[i];
+      end
+      owing_count = owing_count + {2'd0, ref_owing[i]};
+    end
+  end
+
+  wire owed_found = ref_owing != '0;
+  wire head_late = ref_owing[0];
+  wire [255:0] dead = ref_dead[0];
   wire late = head_late;
-  wire [8:0] out_ch = ref_out_ch0;
+  wire [8:0] out_ch = ref_out_ch[0];
   wire pass_first = ref_first[0];
   wire pass_skip = ref_skip[0];
 
@@ -207,11 +232,11 @@ module tv_wdec_drop_formal (
     if (record_push) assume (record_room);
     assume (record_out_ch >= 9'd1 && record_out_ch <= 9'(TV_CH_MAX));
     if (mask_valid) begin
-      assume (head_late || other_late);
-      assume ((mask_dead & ~(head_late ? ref_dead0 : ref_dead1)) == '0);
+      assume (owed_found);
+      assume ((mask_dead & ~owed_dead) == '0);
     end
     if (head0_valid) begin
-      assume (ref_count != 2'd0);
+      assume (ref_count != 3'd0);
       assume (w1_0 || w2_0 || end_0);
       if (w1_0) assume ({1'b0, oc1_0} < out_ch && (!pass_placed || oc1_0 >= pass_oc));
       if (w2_0) assume ({1'b0, oc2_0} < out_ch && (!pass_placed || oc2_0 >= pass_oc) && (!w1_0 || oc2_0 >= oc1_0));
@@ -220,7 +245,7 @@ module tv_wdec_drop_formal (
       assume (head0_valid);
       assume (w1_1 || w2_1 || end_1);
       if (end_0) begin
-        assume (ref_count == 2'd2);
+        assume (ref_count >= 3'd2);
       end else begin
         if (w1_1) assume ({1'b0, oc1_1} < out_ch && (!(pass_placed || placed_0) || oc1_1 >= (placed_0 ? last_oc_0 : pass_oc)));
         if (w2_1) assume ({1'b0, oc2_1} < out_ch && (!(pass_placed || placed_0) || oc2_1 >= (placed_0 ? last_oc_0 : pass_oc)) &&
@@ -335,49 +360,45 @@ module tv_wdec_drop_formal (
 
   // Record updates: a late mask to the oldest record that owes one, a pop
   // at the pass's end and a push behind the records left
-  logic [255:0] dead0_next, dead1_next;
-  logic [8:0] out_ch0_next, out_ch1_next;
-  logic [1:0] late_next, first_next, skip_next, count_next;
+  logic [RECORDS-1:0][255:0] dead_next;
+  logic [RECORDS-1:0][8:0] out_ch_next;
+  logic [RECORDS-1:0] late_next, first_next, skip_next;
+  logic [2:0] count_next;
 
   always @(*) begin
-    dead0_next = ref_dead0;
-    dead1_next = ref_dead1;
-    out_ch0_next = ref_out_ch0;
-    out_ch1_next = ref_out_ch1;
-    late_next = ref_late;
-    first_next = ref_first;
-    skip_next = ref_skip;
-    count_next = ref_count;
-    if (mask_valid && head_late) begin
-      dead0_next = mask_dead;
-      late_next[0] = !mask_final;
-    end else if (mask_valid && other_late) begin
-      dead1_next = mask_dead;
-      late_next[1] = !mask_final;
+    dead_next   = ref_dead;
+    out_ch_next = ref_out_ch;
+    late_next   = ref_late;
+    first_next  = ref_first;
+    skip_next   = ref_skip;
+    count_next  = ref_count;
+    for (int i = 0; i < RECORDS; i++) begin
+      if (mask_valid && ref_oldest[i]) begin
+        dead_next[i] = mask_dead;
+        late_next[i] = !mask_final;
+      end
     end
     if (step_end) begin
-      dead0_next = dead1_next;
-      out_ch0_next = out_ch1_next;
-      late_next[0] = late_next[1];
-      first_next[0] = first_next[1];
-      skip_next[0] = skip_next[1];
-      count_next = count_next - 2'd1;
+      for (int i = 0; i < RECORDS - 1; i++) begin
+        dead_next[i]   = dead_next[i+1];
+        out_ch_next[i] = out_ch_next[i+1];
+        late_next[i]   = late_next[i+1];
+        first_next[i]  = first_next[i+1];
+        skip_next[i]   = skip_next[i+1];
+      end
+      count_next = count_next - 3'd1;
     end
     if (record_push) begin
-      if (count_next == 2'd0) begin
-        dead0_next = record_dead;
-        out_ch0_next = record_out_ch;
-        late_next[0] = record_late;
-        first_next[0] = record_first;
-        skip_next[0] = record_skip;
-      end else begin
-        dead1_next = record_dead;
-        out_ch1_next = record_out_ch;
-        late_next[1] = record_late;
-        first_next[1] = record_first;
-        skip_next[1] = record_skip;
+      for (int i = 0; i < RECORDS; i++) begin
+        if (count_next == 3'(i)) begin
+          dead_next[i]   = record_dead;
+          out_ch_next[i] = record_out_ch;
+          late_next[i]   = record_late;
+          first_next[i]  = record_first;
+          skip_next[i]   = record_skip;
+        end
       end
-      count_next = count_next + 2'd1;
+      count_next = count_next + 3'd1;
     end
   end
 
@@ -391,10 +412,8 @@ module tv_wdec_drop_formal (
       expect_layer_placed <= '0;
       expect_layer_err    <= 1'b0;
       after_end           <= 1'b0;
-      ref_dead0           <= '0;
-      ref_dead1           <= '0;
-      ref_out_ch0         <= '0;
-      ref_out_ch1         <= '0;
+      ref_dead            <= '0;
+      ref_out_ch          <= '0;
       ref_late            <= '0;
       ref_first           <= '0;
       ref_skip            <= '0;
@@ -416,14 +435,12 @@ module tv_wdec_drop_formal (
         expect_dropped <= dropped_now;
         expect_placed  <= placed_now;
       end
-      ref_dead0   <= dead0_next;
-      ref_dead1   <= dead1_next;
-      ref_out_ch0 <= out_ch0_next;
-      ref_out_ch1 <= out_ch1_next;
-      ref_late    <= late_next;
-      ref_first   <= first_next;
-      ref_skip    <= skip_next;
-      ref_count   <= count_next;
+      ref_dead   <= dead_next;
+      ref_out_ch <= out_ch_next;
+      ref_late   <= late_next;
+      ref_first  <= first_next;
+      ref_skip   <= skip_next;
+      ref_count  <= count_next;
     end
   end
 
@@ -451,8 +468,12 @@ module tv_wdec_drop_formal (
       dut.held_value, dut.held_oc, dut.held_ic, dut.held_tap, dut.held_first, dut.held_empty
   );
 
-  // Records as the stage keeps them, oldest at its head
-  wire dut_other = !dut.rec_head;
+  // Records as the stage keeps them, in a ring from its head
+  logic [1:0] dut_slot[RECORDS];
+
+  always @(*) begin
+    for (int i = 0; i < RECORDS; i++) dut_slot[i] = dut.rec_head + 2'(i);
+  end
 
   // Cover helpers: a step held for the final mask and the mask that frees
   // it, and a pass that has taken a step
@@ -472,14 +493,15 @@ module tv_wdec_drop_formal (
   always @(posedge clk) begin
     if (started && rst_n) begin
       // Records and late masks
-      assert (record_room == (ref_count != 2'd2));
-      assert (record_empty == (ref_count == 2'd0));
-      assert (record_late_any == (head_late || other_late));
+      assert (record_room == (ref_count != 3'(RECORDS)));
+      assert (record_empty == (ref_count == 3'd0));
+      assert (record_late_any == owed_found);
+      if (record_push) assert (ref_count != 3'(RECORDS));
       if (mask_valid) begin
-        assert (dut.mask_to_head == head_late);
-        assert (dut.mask_to_other == (!head_late && other_late));
+        assert (dut.mask_to_record == owed_found);
+        if (owed_found) assert (dut.owed_index == dut_slot[owed_age]);
       end
-      assert (ref_count != 2'd3);
+      assert (ref_count <= 3'(RECORDS));
 
       // Takes stay within the valid heads, a second step goes only behind a
       // void first one, nothing goes in the flush cycle or while it must
@@ -544,35 +566,34 @@ module tv_wdec_drop_formal (
       assert (dut.layer_placed == expect_layer_placed);
       assert (dut.layer_err == expect_layer_err);
       assert (dut.rec_count == ref_count);
-      if (ref_count != 2'd0) begin
-        assert (dut.rec_dead[dut.rec_head] == ref_dead0);
-        assert (dut.rec_out_ch[dut.rec_head] == ref_out_ch0);
-        assert (dut.rec_late[dut.rec_head] == ref_late[0]);
-        assert (dut.rec_first[dut.rec_head] == ref_first[0]);
-        assert (dut.rec_skip[dut.rec_head] == ref_skip[0]);
-        assert (ref_out_ch0 >= 9'd1 && ref_out_ch0 <= 9'(TV_CH_MAX));
+      for (int i = 0; i < RECORDS; i++) begin
+        if (ref_held[i]) begin
+          assert (dut.rec_dead[dut_slot[i]] == ref_dead[i]);
+          assert (dut.rec_out_ch[dut_slot[i]] == ref_out_ch[i]);
+          assert (dut.rec_late[dut_slot[i]] == ref_late[i]);
+          assert (dut.rec_first[dut_slot[i]] == ref_first[i]);
+          assert (dut.rec_skip[dut_slot[i]] == ref_skip[i]);
+          assert (ref_out_ch[i] >= 9'd1 && ref_out_ch[i] <= 9'(TV_CH_MAX));
+        end
       end
-      if (ref_count == 2'd2) begin
-        assert (dut.rec_dead[dut_other] == ref_dead1);
-        assert (dut.rec_out_ch[dut_other] == ref_out_ch1);
-        assert (dut.rec_late[dut_other] == ref_late[1]);
-        assert (dut.rec_first[dut_other] == ref_first[1]);
-        assert (dut.rec_skip[dut_other] == ref_skip[1]);
-        assert (ref_out_ch1 >= 9'd1 && ref_out_ch1 <= 9'(TV_CH_MAX));
-      end
-      if (pass_placed) assert (ref_count != 2'd0 && {1'b0, pass_oc} < out_ch);
-      if (queue_weight && !queue_eop) assert (ref_count != 2'd0);
+      if (pass_placed) assert (ref_count != 3'd0 && {1'b0, pass_oc} < out_ch);
+      if (queue_weight && !queue_eop) assert (ref_count != 3'd0);
 
       // Reachability: two steps in one cycle with a live weight behind the
       // void one, a late wait that the final mask releases, a second pass's
       // record pushed while the first one drains and its step behind the
-      // first pass's end, two pushes behind a held weight with a channel
-      // dead, a failed pass whose end-of-pass carries its last live weight,
-      // and an undecoded dead pass after a failed first pass
+      // first pass's end, every record held, a late mask to a record behind
+      // the head, two records owing at once, two pushes behind a held weight
+      // with a channel dead, a failed pass whose end-of-pass carries its
+      // last live weight, and an undecoded dead pass after a failed first
+      // pass
       cover (took1 && live1);
       cover (released && took0);
-      cover (record_push && ref_count == 2'd1 && pass_open);
-      cover (step_end && ref_count == 2'd2 && head1_valid);
+      cover (record_push && ref_count == 3'd1 && pass_open);
+      cover (step_end && ref_count >= 3'd2 && head1_valid);
+      cover (ref_count == 3'(RECORDS) && pass_open);
+      cover (mask_valid && owed_found && !ref_oldest[0]);
+      cover (owing_count == 3'd2);
       cover (push1_valid && push0_data[TV_WDEC_E_WEIGHT] && dead != '0);
       cover (push0_valid && push0_data[TV_WDEC_E_WEIGHT] && push0_data[TV_WDEC_E_EOP] &&
              push0_data[TV_WDEC_E_ERR]);
