@@ -748,23 +748,42 @@ filter boundaries, and compares every term against the CSD expansion of the
 dense weights. Each layer runs as three back-to-back passes, under random
 ``loop_term_ready`` and grant delays and at full rate.
 
-Late masks run in two sections of their own after the dead masks. In the
-first, the first pass of every sparse layer goes out late, with every channel
-in doubt or with the dead channels and half of the others, and a random mask
-from the set below follows 1 to 201 cycles after the take. Half of the late
-passes first get a mask that clears some of the live channels, and then their
-final mask up to 200 cycles later. Layers run with one or two passes, under
-random ready and grant, slow grants and at full rate, and every term, tag and
-drop report is checked against the final mask. Pass times are not checked for
-a late pass and the pass behind it.
+Late masks run in three sections of their own after the dead masks. The
+testbench's model of tv_loop shows a late request only while at most one
+pass owes its final mask, as tv_loop does, so a late first request is often
+taken while the pass before it still waits for its final mask. The reference
+gives each late mask to the oldest pass that still owes one, and the terms,
+tags and drop count of a late pass are fixed only when its final mask is
+sent. Terms of that pass taken before then are kept and checked at that
+point, and an EOP or a drop report before the final mask is an error.
 
-In the second section the final mask comes 300 to 700 cycles after the take.
-Five large layers each run a late first pass with two more passes queued
-behind it, twice over, under random ready and grant and at full rate. The
-decoder runs ahead of the waiting pass until the step queue is full, and the
-section fails unless the queue reaches the issue limit of 251 entries. The
-testbench prints the largest level it saw (256 on the present RTL) and
-checks every term, tag and drop report as in the other sections.
+In the first section, the first pass of every sparse layer goes out late,
+with every channel in doubt or with the dead channels and half of the
+others, and a random mask from the set below follows 1 to 201 cycles after
+the take. Half of the late passes first get a mask that clears some of the
+live channels, and then their final mask up to 200 cycles later. Layers run
+with one or two passes, under random ready and grant, slow grants and at
+full rate, and every term, tag and drop report is checked against the final
+mask. Pass times are not checked for a late pass and the pass behind it.
+
+In the second section the final mask comes 1,300 to 1,800 cycles after the
+take. Five large layers each run a late first pass with two more passes
+queued behind it, twice over, under random ready and grant and at full rate.
+The decoder runs ahead of the waiting pass until the step queue is full, and
+the section fails unless the queue goes past one bank (512 steps) and
+reaches the issue limit of 1,019 steps. The testbench prints how often it
+saw each and the largest level (1,024 on the present RTL), and checks every
+term, tag and drop report as in the other sections.
+
+The third section fills the drop stage's records. Six small layers each run
+a late first pass whose final mask comes 300 to 700 cycles after the take,
+once with three more passes of the layer behind it and once with one more
+pass and the next layer's late first pass, under random ready and grant and
+at full rate. The section fails unless all four records are held, two
+records owe a mask at once, a late mask goes to a record behind the head and
+a late request is taken while another pass owes its mask. The testbench
+reads the record count, head and late flags of the drop stage for these
+counts and for nothing else.
 
 Stream checks are followed in every section. Each decoded sparse first pass
 must get exactly one ``wdec_check_valid`` pulse, in pass order and before
@@ -805,20 +824,22 @@ The bound checker ``tv_wdec_sva`` checks the handshakes, that first and last
 terms pair up, that an EOP only follows a closed filter, that no term appears
 without an open pass, that the error flag comes only with an EOP, and that
 every head word lies in the queued pass's stream and every main word in the
-running pass's stream. It keeps the mask of every pass from its request to
-its EOP and checks that no sparse term names a dead channel (depthwise: a
-dead output channel), that a dense term names a live element or element 0 of
-a group with none live, that dense ``first`` and ``last`` sit on the lowest
-and highest live element, that every term between ``first`` and ``last``
-keeps its output channel, and that each pass gets one drop report in time,
-with the right count for a dense pass. For a late pass it replaces the
-kept mask with every late mask, and checks that a late mask only clears
-bits, comes only for a late pass owed one, that no weight is dropped and no
-drop report or EOP leaves while the final mask is owed, and that the EOP is
-taken three cycles after the final mask at the earliest. It gives every
-decoded sparse first pass one stream check, in pass order, and checks that
-the check arrives before the pass's EOP is taken and carries the EOP's
-error flag.
+running pass's stream. It keeps the mask of every pass from its request to its
+EOP and checks that no sparse term names a dead channel (depthwise: a dead
+output channel), that a dense term names a live element or element 0 of a
+group with none live, that dense ``first`` and ``last`` sit on the lowest and
+highest live element, that every term between ``first`` and ``last`` keeps its
+output channel, and that each pass gets one drop report in time, with the
+right count for a dense pass. For a late pass it replaces the kept mask with
+every late mask, and checks that a late mask only clears bits, comes only for
+a late pass owed one, that no weight is dropped and no drop report or EOP
+leaves while the final mask is owed, and that the EOP is taken three cycles
+after the final mask at the earliest. It also counts the passes that owe a
+final mask at the port and checks that there are never more than two, which is
+tv_loop's rule, and that each of them is either the queued request with its
+late flag set or a drop-stage record that owes the mask. It gives every
+decoded sparse first pass one stream check, in pass order, and checks that the
+check arrives before the pass's EOP is taken and carries the EOP's error flag.
 
 The checker also follows the weight FIFO's two write ports and checks that
 the second port writes only with the first and that pushed weights keep
@@ -833,32 +854,38 @@ input channel dead. Its cover properties are ``c_pair`` (a pair places two
 weights), ``c_pair_cut`` (a step that ends its filter goes alone although
 the window holds the next step), ``c_pair_discard`` (a second step
 discarded behind a first step that ends the pass), ``c_dead_pass`` (an
-undecoded dead pass), ``c_queue_skip`` (two steps taken in one cycle) and
-``c_late_stall`` (a head step waiting for a final late mask).
+undecoded dead pass), ``c_queue_skip`` (two steps taken in one cycle),
+``c_late_stall`` (a head step waiting for a final late mask) and
+``c_late_two`` (two passes owing a final mask at once).
 
-The drop stage has a checker of its own, ``tv_wdec_drop_sva``. It keeps
-reference pass records, pushed at each restart and popped at the pass's
-end, and gives each late mask to the oldest record that still owes one.
+The drop stage has a checker of its own, ``tv_wdec_drop_sva``. It keeps four
+reference pass records, oldest first, pushed at each restart and popped at the
+pass's end, and gives each late mask to the oldest record that still owes one.
 From the taken steps and the oldest record's mask it builds the tokens the
 stage owes, and checks every entry pushed into the weight FIFO: the fields,
 ``first`` and ``last``, the empty counts, exactly one EOP in the cycle after
-the pass's last step, ``busy`` and the drop report, including the placed
-count and error flag that an undecoded dead pass takes from its layer's
-first pass. It checks the takes as well. The stage never takes more steps
-than the head shows valid, takes a second step only behind a void one,
-takes nothing in the flush cycle after a pass end, and never takes a step of
-a late record that ends the pass or has a weight whose mask bit is set. A
-step that may go must go in that cycle, which also holds the stage to its
-FIFO thresholds (a level of 14 for a step, 13 for a pass end). The weight
-FIFO is never written past its 16 entries, records are never pushed without
-room, no head step is seen without a record, and the record outputs and the
-late mask routing must match the reference. The checker also asserts the
-upstream rules that the proof below assumes: output channels that never go
-back within a pass and stay below OUT_CH, and late masks that only clear
-bits. Its cover properties are two steps taken in one cycle, also with a
+the pass's last step, ``busy`` and the drop report, including the placed count
+and error flag that an undecoded dead pass takes from its layer's first pass.
+It checks the takes as well. The stage never takes more steps than the head
+shows valid, takes a second step only behind a void one, takes nothing in the
+flush cycle after a pass end, and never takes a step of a late record that
+ends the pass or has a weight whose mask bit is set. A step that may go must
+go in that cycle, which also holds the stage to its FIFO thresholds (a level
+of 14 for a step, 13 for a pass end). The weight FIFO is never written past
+its 16 entries, records are never pushed without room or while all four are
+held, and no head step is seen without a record. The record count and outputs
+must match the reference, a late mask must go to the stage's record at the
+head plus the age of the oldest owing record, and every held record's late
+flag must equal the reference's. The checker cannot know how many late passes
+tv_loop sends, so it checks only that the stage owes exactly the masks it was
+given, and the limit of two is checked by ``tv_wdec_sva``. The checker also
+asserts the upstream rules that the proof below assumes: output channels that
+never go back within a pass and stay below OUT_CH, and late masks that only
+clear bits. Its cover properties are two steps taken in one cycle, also with a
 pass end behind the void step, a step waiting for its final mask, a wait
-released by the final mask, and a second record pushed while the first
-pass still has a step at the head.
+released by the final mask, a second record pushed while the first pass still
+has a step at the head, all four records held, a late mask to a record behind
+the head and two records owing a mask at once.
 
 The step queue's checker ``tv_wdec_steps_sva`` keeps a reference queue of
 every pushed step. ``head0`` and ``head1`` must equal its two oldest entries,
@@ -866,13 +893,14 @@ or the pushed step itself on the direct path, ``level`` must equal the
 reference count, and ``take`` must not exceed the valid heads, so steps
 leave in push order. For each bank it keeps one flag per slot and checks
 that a slot is read only after it was written and written only after it was
-read, and that the banks never hold more than their 256 entries. A read and
-a write of the same slot in one cycle return the old entry, so that case
-counts as the read coming first. Its cover properties are a step taken after
-it went through a bank, a level above 128, a pushed step taken in its own
-cycle and two steps taken in one cycle. The unit testbench builds the banks
-from the strict RAM model, whose data are wrong outside the cycle after a
-read.
+read, and that the banks never hold more than their 1,024 entries and the
+queue never more than 1,024 steps. A read and a write of the same slot in
+one cycle return the old entry, so that case counts as the read coming
+first. Its cover properties are a step taken after it went through a bank,
+a level above one bank (512), a level at the issue limit (1,019), a pushed
+step taken in its own cycle and two steps taken in one cycle. The unit
+testbench builds the banks from the strict RAM model, whose data are wrong
+outside the cycle after a read.
 
 The drop stage is proved at full width in ``formal_wdec_drop`` (prove,
 k = 6), with the reference of its checker written as immediate assertions
@@ -882,14 +910,19 @@ and only clearing bits, head steps only with a record, each step places a
 weight or ends its pass, weights lie below OUT_CH in stream order, the head
 step behind a pass end belongs to the next record, and the weight FIFO level
 grows only by the stage's own pushes and falls by at most one per cycle.
-Induction needs the held weight, the counters and both records tied to the
-reference, and the proof takes about 100 seconds. ``formal_wdec_drop_cover``
-(depth 8, 5 seconds) reaches two steps taken in one cycle with a live weight
-behind the void one, a late wait released by the final mask, a second
-pass's record pushed while the first pass drains, a step of that pass right
-behind the first pass's end, two pushes behind a held weight with a channel
-dead, a failed pass whose EOP carries its last live weight, and an undecoded
-dead pass after a failed first pass.
+Induction needs the held weight, the counters and all four records tied to
+the reference. The reference keeps its records oldest first, and its record
+i is compared with the stage's record at the head plus i. Four records
+needed no further invariant, but with Yices the induction took about six
+minutes, so the proof runs on Bitwuzla, where it takes about 20 seconds.
+``formal_wdec_drop_cover`` (depth 8, about 10 seconds) reaches two steps
+taken in one cycle with a live weight behind the void one, a late wait
+released by the final mask, a second pass's record pushed while the first
+pass drains, a step of that pass right behind the first pass's end, all four
+records held while a pass drains, a late mask to a record behind the head,
+two records owing a mask at once, two pushes behind a held weight with a
+channel dead, a failed pass whose EOP carries its last live weight, and an
+undecoded dead pass after a failed first pass.
 
 The FIFO's own checker ``tv_fifo_2w_sva`` compares every entry read with a
 reference queue fed by both write ports, and checks the level and that
