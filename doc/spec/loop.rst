@@ -16,7 +16,8 @@ the engine clock ``eclk``.
 Layer configs
 -------------
 
-tv_loop holds the layer its term stream is on and one layer ahead. A config is
+tv_loop holds the layer its term stream is on and two layers ahead, and keeps
+``loop_lcfg_ready`` low while all three places are full. A config is
 taken in a cycle with ``sched_lcfg_valid`` and ``loop_lcfg_ready`` high. The
 config bus stays up until tv_post has taken the same config, so tv_loop takes
 at most one config per valid assertion and is ready again only after
@@ -68,7 +69,8 @@ bitmap words goes out before its mask is final (see `Late masks`_). ``loop_pass_
 each layer and on no other. That is tile 0 in full mode, output segment 0 in
 a streaming layer, the only pass of an FC layer and the R pass of a GRU.
 Requests run ahead of the term stream by as much as tv_wdec takes, and may
-already belong to the next layer while the current one still streams. A
+already belong to either of the two layers held behind the one that still
+streams. A
 GRU gets four requests (see `GRU steps`_). An FC with W8 set gets one
 request with ``loop_pass_w8`` = 1 and is otherwise handled exactly as an INT4
 FC, and every request of another kind has ``loop_pass_w8``,
@@ -403,7 +405,7 @@ gets a mask too, built from those words (see `Streaming masks`_). Bits from
 IN_CH up are 0. A streaming convolution without bitmap words gets an all-live
 mask and never waits, and with skipping off every mask is 0 and the requests
 go out exactly as described above. The mask builder (tv_loop_mask) follows the pass-request
-side of tv_loop, so it can be one layer ahead of the term stream.
+side of tv_loop, so it can be up to two layers ahead of the term stream.
 
 Word sets
 ~~~~~~~~~
@@ -533,12 +535,14 @@ request rises ceil(IN_CH / 64) + 5 cycles after the first cycle after the
 pulse with ``sched_mb_wm_all`` high, while ``act_zb_ready`` stays high.
 
 A streaming layer's first request does not wait for its mask. It rises in
-the cycle after ``loop_mb_layer_next`` and is late, as described below. Its
+the cycle after ``loop_mb_layer_next``, unless it went out early, and is
+late, as described below. Its
 final mask goes out on the late port in the later of two cycles: the cycle
 in which the mask is complete, which is the later of the first cycle after
 the pulse with ``sched_mb_wm_all`` high and the cycle after the last
 ``act_zb_valid`` of its bitmap reads, and the cycle after the request was
-taken. The k older live columns take k cycles of reads and three of
+taken. It does not go out while an early request of the next layer is on
+offer (see `Late masks`_). The k older live columns take k cycles of reads and three of
 latency, so with ``act_zb_ready`` high the reads are back by the fifth
 cycle after the pulse for k = 1 and by the (k + 4)-th in general. The
 producer still has its whole drain ahead when the builder begins, so in
@@ -566,13 +570,34 @@ take:
 * The final mask goes out with ``loop_mask_final`` at 1, at the time given
   under `Timing`_.
 
-The builder stays on the layer until the final mask has gone, so it sends
-no request or read of the next layer before then. tv_wdec holds the late
+The builder stays on the layer until the final mask has gone, so it makes
+no read of the next layer before then. tv_wdec holds the late
 pass's EOP until three cycles after the final mask at the earliest, and the
 pass side leaves the layer in the cycle after that mask, so the term stream
 never finishes a layer that the pass side still holds. With skipping off,
 for a streaming convolution without bitmap words and for every other kind,
 no request is late.
+
+One request of the next layer may still go out meanwhile. Once every
+request of the builder's layer is taken, and the next layer held is a
+streaming convolution with bitmap words, its first request would be late
+anyway, so it goes out at once, with every channel below its IN_CH in doubt
+and without a pulse of ``loop_mb_layer_next``. When the final mask of the
+layer before has gone, the builder begins the next layer as usual, except
+that it offers no first request. It reads the older bitmaps and sends that
+request's partial and final masks as if the request had been taken in the
+cycle of the pulse. Two requests may therefore owe masks at once, and their
+masks come in request order. Its later requests, if any, wait for the final
+mask as before. While the early request waits for ``wdec_pass_ready``, the
+final mask of the layer before waits too, so the request stays on the port
+unchanged until it is taken. That costs tv_wdec nothing, because the pass
+of the layer before is then still queued in it.
+
+This lets tv_wdec decode a layer that is bound by its decode cycles while
+the column still works on a layer bound by its terms two places before it.
+For example, in a hop of the reference streaming network the first request
+of pointwise layer 4 goes out as soon as layer 3's request has been taken,
+while layer 3's final mask still waits for layer 2 to leave the column.
 
 For the depthwise example above, the request goes out in the cycle after
 the pulse with all 64 channels in doubt. Once word 20 is back, the partial
@@ -727,20 +752,23 @@ token is taken. Streaming layers report in the same way.
 
 A convolution reports in the cycle after its check, or in the cycle after
 the report of the layer before it, whichever is later, so reports keep layer
-order and come at most one per cycle. We keep a check that arrives for the
-layer ahead until the head layer has reported, which it does by then unless
-it is a pooling, FC or GRU layer that has not sent its first term yet. No
-report waits for a later layer, so tv_sched may hold back layer k + 1 until
-layer k has reported. A layer ahead therefore reports while the column still
-works on the head layer, and tv_sched hands over the next layer early enough
-for tv_wdec to decode it while the column finishes the current one.
+order and come at most one per cycle. A check belongs to the oldest held
+convolution that has none yet. We keep a check that arrives for a layer
+ahead until the layers before it have reported, which they do by then
+unless one of them is a pooling, FC or GRU layer that has not sent its first
+term yet. No report waits for a later layer, so tv_sched may hold back
+layer k + 1 until layer k has reported. A layer ahead therefore reports
+while the column still works on the head layer, and tv_sched hands over the
+next layer early enough for tv_wdec to decode it while the column finishes
+the current one.
 
 For example, in a hop of the reference streaming network layer 1 (DWCONV) is
 the layer ahead while the column retires the terms of layer 0. Its first
 pass leaves tv_wdec's digit stages about 160 cycles after its request, layer
 1 reports in the next cycle, and tv_sched presents layer 2 right away.
-tv_loop takes layer 2 when layer 0 finishes, and its first request goes out
-as soon as the final mask of layer 1 has gone.
+tv_loop takes layer 2 into its third place, and its first request goes out
+as soon as the final mask of layer 1 has gone, or at once when layer 1's
+request has been taken and its mask is still owed.
 
 .. list-table:: Stream report
    :header-rows: 1

@@ -390,8 +390,9 @@ Layer handoff
 
 A layer configuration is presented with ``sched_lcfg_valid`` and stays
 constant until both tv_loop and tv_post have accepted it (each with its own
-ready, in the same or in different cycles). Each unit holds the layer it works
-on and one layer ahead, and keeps its ready low while both places are full.
+ready, in the same or in different cycles). tv_post holds the layer it works
+on and one layer ahead, tv_loop the layer it works on and two ahead, and each
+keeps its ready low while all its places are full.
 Layer 0 is presented as soon as the check pass has passed, possibly while the
 copy is still running. Layer k > 0 is presented once both units have
 accepted layer k-1 and tv_loop has reported the weight stream of layer k-1 as

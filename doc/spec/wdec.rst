@@ -441,10 +441,10 @@ pushed in the cycle after it. In that cycle it takes no step.
 
 Each pass that has restarted has a record in the drop stage with its mask,
 OUT_CH, its late flag and whether it is the first pass of its layer or an
-undecoded dead pass. There are two records, one for the pass whose steps
-reach the head of the queue and one for the pass behind it, and a record is
-freed by its pass's drop report. A sparse pass restarts only while a record
-is free, so the decoder works at most one pass ahead of the drop stage.
+undecoded dead pass. There are four records, kept in pass order from the
+pass whose steps reach the head of the queue, and a record is freed by its
+pass's drop report. A sparse pass restarts only while a record is free, so
+the decoder works at most three passes ahead of the drop stage.
 
 Step queue
 ~~~~~~~~~~
@@ -457,14 +457,14 @@ each, 54 bits with the flags). Groups that place no weight and do not end the
 pass, such as an escape pair, leave no step.
 
 The oldest eight steps sit in a window of flops and the rest in two RAM
-banks of 128 entries, one for the even and one for the odd steps counted from
+banks of 512 entries, one for the even and one for the odd steps counted from
 the first, so the window refills two steps per cycle from the banks. A read
 is issued when the window has room for it on arrival, and its steps join the
 window in the cycle after the RAM returns them. While the banks hold no step
 and return none, a new step goes straight into the window, and it is visible
 at the head in the cycle it leaves the digit stages, so an empty queue adds
-no cycle. The decoder issues a group only while the queue holds at most 251
-steps, because each of its four stages may still be on its way with one, and
+no cycle. The decoder issues a group only while the queue holds at most
+1,019 steps, because each of its four stages may still be on its way with one, and
 so the banks never overflow however the steps split between them and the
 window.
 
@@ -473,6 +473,15 @@ of the reference streaming network, the decoder decodes the next layer's
 pointwise pass, whose mask is late, into the queue. When the final mask
 comes, the drop stage finds most of the queued weights dead and takes two
 steps in most cycles until it has caught up with the decoder.
+
+The queue is this deep because the decoder may work up to two layers ahead
+of the column. Take a hop in which pointwise layer 2 is bound by its live
+terms and pointwise layer 4 by its decode cycles. The decoder finishes
+layer 2 and the depthwise layer 3 while the column is still on layer 2, and
+goes on with layer 4, whose mask is final only once layer 3 has left the
+column. By then the queue holds the rest of layers 2 and 3 and several
+hundred steps of layer 4, which the column would otherwise have to wait
+for.
 
 With skipping on, the delivered terms of a pass together with the terms of
 its dropped weights equal the CSD expansion of the weights its walk places,
@@ -515,7 +524,9 @@ come on the late port, in pass order and never in the cycle of their
 request's take: possibly one that clears the channels found live so far,
 and then the final mask. Each one replaces the pass's mask in the oldest
 record, or in the queued request, that still owes one, and a mask only ever
-clears bits.
+clears bits. Two passes may owe masks at once, because tv_loop sends the
+first request of the next streaming layer while the final mask of the layer
+before is still on its way. All masks of the older pass then come first.
 
 A weight whose bit is clear is live in the final mask too, so it goes on at
 once. A weight whose bit is still set could be dropped or not, and a step
@@ -736,7 +747,7 @@ issues a group, or the queue is full.
 The first row rests on the weight FIFO and the step queue covering the
 change from a column-bound stretch to a decoder-bound one, and it is not a
 guarantee. A stream that follows a column-bound stretch of more than about
-250 steps with a long run of steps without weights can exceed it, and such a
+1,000 steps with a long run of steps without weights can exceed it, and such a
 pass meets only the bound of the second row.
 
 Verification
