@@ -77,9 +77,9 @@ PNR_VARS_tv_dma += HOLD_SLACK_MARGIN=40
 PNR_VARS_tv_mel_ring := $(call pnr_macro_vars,1,217,111)
 # The two split buffers face each other across one channel
 PNR_VARS_tv_fft_split := $(call pnr_macro_vars,1,111,128)
-# The two 8.36 x 33.6 um banks of the weight decoder's step queue face each
-# other across one channel
-PNR_VARS_tv_wdec_steps := $(call pnr_macro_vars,1,80,80)
+# The eight 8.36 x 33.6 um macros of the weight decoder's step queue, four
+# to a bank, in two rows of two column pairs
+PNR_VARS_tv_wdec_steps := $(call pnr_macro_vars,2,140,120)
 # Sixteen activation macros in four pairs of columns of two, which leaves
 # long top and bottom edges for about 1,650 IO pins
 PNR_VARS_tv_act := $(call pnr_macro_vars,2,430,216)
