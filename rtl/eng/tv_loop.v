@@ -405,7 +405,12 @@ module tv_loop (
   wire pass_last_slot = pass_slot == TV_LOOP_SLOT_LAST[TV_LOOP_SLOT_W-1:0];
   wire mask_ready;
   wire mask_owed;
-  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_last_slot && !mask_owed;
+  wire pass_taken = pass_count != {TV_TILE_W{1'b0}};
+
+  // A layer whose first request went out early is fully sent when the
+  // builder begins it, but its masks are owed only from the next cycle
+  wire pass_advance = pass_layer_valid && pass_all_sent && !pass_last_slot && !mask_owed &&
+      !(loop_mb_layer_next && pass_taken);
 
   // While the builder still owes the final mask of its layer, the next
   // layer may already send its first request when that request is late
@@ -489,7 +494,7 @@ module tv_loop (
       .layer_valid      (pass_layer_valid),
       .layer_cfg        (pass_cfg),
       .layer_passes     (pass_total),
-      .layer_taken      (pass_count != {TV_TILE_W{1'b0}}),
+      .layer_taken      (pass_taken),
       .late_hold        (early_offer),
       .layer_leave      (pass_advance),
       .layer_begin      (loop_mb_layer_next),

@@ -189,7 +189,7 @@ module tv_loop_mask (
   assign mask_dead   = needed ? offer_mask : {TV_LOOP_DEAD_W{1'b0}};
   assign mask_dead_h = needed ? offer_mask_h : {TV_GRU_H_MAX{1'b0}};
   assign mask_late   = needed && offer_late;
-  assign mask_owed   = (early && !late_sent) || early_begin;
+  assign mask_owed   = early && !late_sent;
 
   // Output tile of the pass being built
   reg [TV_SUBWORDS_W-1:0] tile_j;
