@@ -295,6 +295,8 @@ module tv_loop_sva (
     logic [6:0] units;
     logic [9:0] h_base;
     logic h_live;
+    logic [9:0] x_base;
+    logic [8:0] x_count;
   } layer_info_t;
   layer_info_t layer_info[8];
   logic [2:0] info_slot, port_slot;
@@ -320,7 +322,7 @@ module tv_loop_sva (
       if (lcfg_take) begin
         layer_info[info_slot] <= '{sched_lcfg_stream, sched_lcfg_kind, sched_lcfg_sub_rows,
                                    sched_lcfg_tap_live & kw_taps, sched_lcfg_ring_steps, sched_lcfg_out_ch[6:0],
-                                   sched_lcfg_h_base, sched_lcfg_h_live};
+                                   sched_lcfg_h_base, sched_lcfg_h_live, sched_lcfg_in_base, sched_lcfg_in_ch};
         info_slot <= info_slot + 3'd1;
       end
       if (loop_layer_next) begin
@@ -385,9 +387,13 @@ module tv_loop_sva (
                    loop_rd_tag[4] && loop_rd_tag[5]);
   a_gru_state_masked :
   assert property (gru_state_read && !port_info.h_live |-> &loop_rd_mask);
+  // The testbench draws in_base and h_base apart, so an x read may share
+  // the state word
+  wire [9:0] x_offset = loop_rd_word - port_info.x_base;
+  wire x_word = {x_offset, 6'd0} < {1'b0, port_info.x_count} + 16'd63;
   a_gru_h_masked :
-  assert property (port_term && port_gru && !port_info.h_live && loop_rd_word == port_info.h_base |->
-                   &loop_rd_mask);
+  assert property (port_term && port_gru && !port_info.h_live && loop_rd_word == port_info.h_base &&
+                   !x_word |-> &loop_rd_mask);
   a_gru_element :
   assert property (port_term && port_gru && !gru_state_read |-> loop_rd_bcast);
 
@@ -455,8 +461,8 @@ module tv_loop_sva (
   // Early request. While the builder owes the final mask of its layer and
   // every request of that layer is taken, the next accepted layer sends its
   // first request when it is a streaming convolution with bitmap words.
-  // Once on offer it holds until taken, also past that final mask, and if
-  // the builder begins its layer first, it is that layer's first request.
+  // Once on offer it holds until taken, and the final mask waits for the
+  // take, so the builder never begins that layer while it is still on offer.
   // early_seen holds the take until the builder begins the layer, which then
   // counts its first request as taken at the begin.
   logic builder_owed;
@@ -634,6 +640,12 @@ module tv_loop_sva (
                    loop_pass_w_bytes == mask_after.w_bytes && loop_pass_taps == 5'(mask_after.kh) * 5'(mask_after.kw) &&
                    loop_pass_in_ch == mask_after.in_ch && loop_pass_out_ch == mask_after.out_ch &&
                    loop_pass_dead == after_all && !loop_pass_w8 && loop_pass_h_ch == '0 && loop_pass_dead_h == '0);
+  // The final mask of the builder's layer never goes while an early request
+  // is on offer
+  a_early_mask_wait :
+  assert property (early_due |-> !(loop_mask_valid && loop_mask_final));
+  a_early_before_begin :
+  assert property (early_up |-> !loop_mb_layer_next);
   // At most two requests owe late masks, the builder's first and the early one
   a_late_two :
   assert property (pass_take && loop_pass_late |-> !(builder_owed && early_seen));

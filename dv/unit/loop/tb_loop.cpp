@@ -469,11 +469,12 @@ struct Bench {
 
   // Early requests. While the builder owes the final mask of a layer whose
   // requests are all taken, the next layer's first request goes out at once
-  // when it is late anyway, and holds until taken. early_wait is the layer
-  // of a request on offer in that way, early_taken the layer whose request
-  // went before the builder began it.
+  // when it is late anyway, and holds until taken. The final mask waits
+  // while it is on offer. early_wait is the layer of a request on offer in
+  // that way, early_taken the layer whose request went before the builder
+  // began it, and early_last_on the last cycle one was on offer.
   int early_wait = -1, early_taken = -1;
-  long early_rise = -1;
+  long early_rise = -1, early_last_on = -1;
   long early_requests = 0, early_held = 0, two_owed = 0;
 
   // Requests, configs and reports of a layer two slots behind the head
@@ -533,7 +534,7 @@ struct Bench {
     stream_first_taken = false;
     owed.clear();
     early_wait = early_taken = -1;
-    early_rise = -1;
+    early_rise = early_last_on = -1;
     offer_held = false;
   }
 
@@ -973,7 +974,8 @@ struct Bench {
                o.pass.layer, kind_name[L.kind], k, (int)got[k], (int)o.pass.dead[k], o.pass.dead.count(), L.in_ch);
       fail(msg);
     }
-    long due = std::max(std::max(mb_open, bitmap_last + 1), o.take + 1);
+    long ready = std::max(std::max(mb_open, bitmap_last + 1), o.take + 1);
+    long due = std::max(ready, early_last_on + 1);
     if (mb_open < 0 || cycle != due) {
       snprintf(msg, sizeof msg, "layer %d: late mask at cycle %ld, expected %ld (barrier %ld, last answer %ld, "
                "request taken %ld)", o.pass.layer, cycle, due, mb_open, bitmap_last, o.take);
@@ -988,7 +990,7 @@ struct Bench {
       }
     Pass p = o.pass;
     owed.pop_front();
-    if (early_wait >= 0) early_held++;
+    if (due > ready) early_held++;
     check_stream_mask(L, p, p.dead);
   }
 
@@ -1611,6 +1613,7 @@ struct Bench {
                         (pass_plan.empty() || pass_plan.front().layer > b) && n < (int)next_cfg &&
                         early_taken != n && stream_masked(layers[n]) && !dut->loop_mb_layer_next);
     if (!due) return false;
+    early_last_on = cycle;
     if (early_wait != n) {
       early_wait = n;
       early_rise = cycle;
@@ -2498,7 +2501,7 @@ int main(int argc, char** argv) {
   }
   printf("three layers: %ld configs and %ld convolution requests taken two layers behind the head, %ld of the "
          "requests behind a pooling head, %ld early requests, %ld of them taken while the layer before owed its "
-         "final mask and %ld held past that mask\n",
+         "final mask, and %ld final masks held back while an early request was on offer\n",
          b.configs_slot2, b.requests_slot2, b.requests_behind_pool, b.early_requests, b.two_owed, b.early_held);
   if (!b.configs_slot2 || !b.requests_slot2 || !b.requests_behind_pool || !b.early_requests || !b.two_owed ||
       !b.early_held) {
