@@ -938,9 +938,9 @@ zero mask, make no bitmap read and send no late request or mask.
 ``loop_pass_first`` is checked on every request in every run. The skipping
 batch holds 160 streaming layers, 96 of them convolutions with bitmap words,
 and gives 167 streaming masks (116 with a dead channel, 49 with every channel
-dead), 72 bitmap reads, 57 of them before the barrier opened, and 83 late
-requests at the builder's pulse, 68 of them taken before the barrier, 12
-taken a cycle or more after it, and 24 with a partial mask. Now and then the
+dead), 72 bitmap reads, 60 of them before the barrier opened, and 82 late
+requests at the builder's pulse, 67 of them taken before the barrier, 12
+taken a cycle or more after it, and 22 with a partial mask. Now and then the
 testbench holds ``wdec_pass_ready`` low for 10 to 40 cycles, which makes the
 late takes.
 
@@ -950,8 +950,10 @@ the builder's layer was taken, and the next layer is accepted, is a
 streaming convolution with bitmap words and has sent no request yet. From
 then on ``loop_pass_valid`` must be high with that layer's request, late
 and first, with every channel below its IN_CH in doubt, until tv_wdec takes
-it. This holds past the final mask of the layer before as well, and if the
-builder begins the layer first, the request carries on as its first. A
+it. The final mask of the layer before must not come while the request is
+on offer, and its expected cycle is the one given under `Timing`_ or the
+cycle after the last cycle with the request on offer, whichever is later,
+so the builder never begins the layer with the request still up. A
 request of a layer that the builder has not begun is allowed only while one
 is due. The model of tv_wdec keeps the late passes in request order. Every
 late mask goes to the oldest pass that owes one, which must be the first
@@ -969,18 +971,19 @@ bitmap words and 85% have one output segment, so that a layer's only
 request still owes its final mask when the next layer is due. Configs are
 handed again in the cycle after the bus drops, and the model of tv_wdec
 keeps four pass records instead of two. The batch holds 492 layers, 329 of
-them one-segment convolutions with bitmap words, and gives 273 late
-requests at the builder's pulse and 81 early ones.
+them one-segment convolutions with bitmap words, and gives 257 late
+requests at the builder's pulse and 97 early ones.
 
 The slot of a layer cannot be seen at the ports, so the testbench counts
 layer k as two slots behind the head only when layer k - 2 has certainly not
 finished. That is a layer with passes whose last EOP has not been taken, or
 a pooling layer with more than five reads still owed, which is more than the
-address pipeline holds. Over all runs it counts 94 early requests, 78 of
-them taken while the layer before still owed its final mask (so two passes
-owed masks at once) and 25 still on offer when that mask went, 2,011 configs
-taken into slot 2, 618 convolution requests taken from slot 2, 303 of them
-with a pooling layer at the head, and 216 convolution reports from slot 2.
+address pipeline holds. Over all runs it counts 112 early requests, all 112
+taken while the layer before still owed its final mask (so two passes owed
+masks at once), 27 final masks held back while an early request was on
+offer, 2,008 configs taken into slot 2, 617 convolution requests taken from
+slot 2, 297 of them with a pooling layer at the head, and 211 convolution
+reports from slot 2.
 It fails if any of these counts is zero.
 
 The model of tv_wdec sends one ``wdec_check_valid`` pulse for the first pass
@@ -1003,8 +1006,8 @@ queued in tv_wdec together, and a convolution often reports while the layer
 before it still streams. The testbench counts these reports of a layer
 ahead, and the reports held back because their pulse came before the layer
 before had reported, and fails if either count is zero. The whole run gives
-1,233 pulses (337 in the cycle after the take and 152 at least 20 cycles
-after it), 501 reports of a layer ahead and 282 held-back reports. A last
+1,228 pulses (336 in the cycle after the take and 149 at least 20 cycles
+after it), 491 reports of a layer ahead and 274 held-back reports. A last
 run of 80 random layers and 40 streaming layers hands each config only
 after the report of the layer before, as tv_sched may, and would hang if a
 report waited for a later layer.
@@ -1026,16 +1029,11 @@ then at ``h_base``, with none of ``h_base`` while ``h_live`` is 0, and the
 rise of the R request after the barrier when no read was refused. At full
 rate the reads of every INT8 FC layer, and of every GRU layer from its
 first R term on, follow each other with no gap cycle, with skipping off and
-on. The runs give 175 requests of each gate pass and 65 INT8 FC requests,
-5,735 GRU reads (1,020 of them h reads before the stream start, and 75 state
-reads before the start), 332 masked requests (201 with a dead x element, 213
-with a dead h element, 150 with every h element dead), and 14 R requests
+on. The runs give 173 requests of each gate pass and 67 INT8 FC requests,
+5,685 GRU reads (1,016 of them h reads before the stream start, and 67 state
+reads before the start), 348 masked requests (219 with a dead x element, 234
+with a dead h element, 150 with every h element dead), and 17 R requests
 timed against the barrier.
-
-On the RTL as committed the run stops at ``a_pass_slot`` in the two-held
-run. The figures in this section come from a run in which that fault of the
-pass side and two more, which trip ``a_pass_hold`` and ``a_late_leave``, had
-been corrected in a copy of the RTL.
 
 The bound checker ``tv_loop_sva`` checks read and pass request stability, the
 stall freeze, EOP masks, one config per valid assertion, and that
@@ -1094,7 +1092,9 @@ elements, until it is taken. Every other request must belong to the
 builder's layer, carry its kind, counts, W_OFFSET and W_BYTES and stay
 within its number of passes, so a second request of a layer whose request
 went early, or an early request of any other layer, fails. At most two
-requests owe late masks, the builder's first and the early one. Late masks
+requests owe late masks, the builder's first and the early one. No final
+mask goes while an early request is on offer, and the builder never begins
+a layer whose early request is still up. Late masks
 come only while the builder's first request owes one and was taken in an
 earlier cycle. Neither the pass side nor the builder leaves a layer that
 owes one, also in the cycle the builder begins a layer whose request went
@@ -1108,7 +1108,9 @@ state, R, Z, NH and NX in that order, by the tag's tile field and the EOP
 tokens, and that the layer ends on the NX token. It checks that the state
 read takes ``h_base`` without broadcast and that every element read is
 broadcast, that lanes from H up are masked in every GRU read, and that with
-``h_live`` at 0 the state read and every read of ``h_base`` are fully masked.
+``h_live`` at 0 the state read and every read of ``h_base`` are fully masked,
+except a read of one of the layer's x words, which the testbench's random
+bases may place on ``h_base``.
 On the request side it checks the four gate requests in order with their
 offsets and counts, that ``loop_pass_dead_h`` is 0 from ``loop_pass_h_ch``
 up and with skipping off, that every h element is dead while ``h_live`` is
