@@ -2338,7 +2338,7 @@ not compare contents that were written before a reset.
 
 The drop stage of tv_wdec has no parameters, so we prove it at full width.
 It takes up to two steps per cycle from the head of the step queue and
-keeps two pass records, so its state is one held weight, the pending
+keeps four pass records, so its state is one held weight, the pending
 end-of-pass with its empty count and error flag, three 16-bit counters and
 the records with their 256-bit masks. The harness does not use a tracked
 item here. It keeps reference records, pushed at each restart, popped at a
@@ -2353,16 +2353,19 @@ weights are dropped by a mask that is final, and a step of a late record
 that ends the pass or has a weight with its bit set must wait. The queue
 never holds more than the held weight and the end-of-pass, and it is sized
 for three so that an overrun fails an assertion instead of losing a token.
-The held weight, the counters, the flush flop and both records are tied to
-the reference, and the FIFO level is held one entry short of full in the
-flush cycle, so induction closes at k = 6 in about 100 seconds.
-``formal_wdec_drop_cover`` (depth 8, 5 seconds) reaches two steps taken in
-one cycle with a live weight behind the void one, a late wait released by
-the final mask, a second pass's record pushed while the first pass drains,
-a step of that pass taken right behind the first pass's end, two pushes
-behind a held weight with a channel dead, a failed pass whose end-of-pass
-carries its last live weight, and an undecoded dead pass after a failed
-first pass. Planted in a copy of the drop stage, a take in the flush cycle
+The held weight, the counters, the flush flop and all four records are
+tied to the reference, whose record i is compared with the stage's record
+at the head plus i, and the FIFO level is held one entry short of full in
+the flush cycle, so induction closes at k = 6. With Yices it took about six
+minutes, so the proof runs on Bitwuzla, where it takes about 20 seconds.
+``formal_wdec_drop_cover`` (depth 8, about 10 seconds) reaches two steps
+taken in one cycle with a live weight behind the void one, a late wait
+released by the final mask, a second pass's record pushed while the first
+pass drains, a step of that pass taken right behind the first pass's end,
+all four records held while a pass drains, a late mask to a record behind
+the head, two records owing a mask at once, two pushes behind a held weight
+with a channel dead, a failed pass whose end-of-pass carries its last live
+weight, and an undecoded dead pass after a failed first pass. Planted in a copy of the drop stage, a take in the flush cycle
 fails the proof.
 
 The bound checker ``tv_wdec_drop_sva`` keeps the same reference in
@@ -2374,8 +2377,9 @@ queue of every pushed step. Both heads must equal its two oldest entries
 (the pushed step itself on the direct path), the level must equal its
 count, a take never exceeds the valid heads, and each bank slot is read
 only after its write and written only after its read, with the banks never
-above 256 entries. It covers a step that went through a bank, a level above
-128, a pushed step taken in its own cycle and two steps taken in one cycle.
+above 1,024 entries. It covers a step that went through a bank, a level above
+one bank (512), a level at the issue limit (1,019), a pushed step taken in
+its own cycle and two steps taken in one cycle.
 ``tv_wdec_sva`` checks that every stream check carries the error flag of
 its first pass's end-of-pass token and comes before that token is taken.
 
@@ -2543,8 +2547,11 @@ covers the drop stage alone. Its wrapper
 (``dv/mutants/equiv/tv_wdec_drop_m45_env.v``) holds three rules of tv_wdec
 and leaves every other input free: a record is pushed only with room, a
 dead pass's record only after a first pass's record has been pushed since
-reset, and head steps only while a record is held. The proof takes about
-five and a half minutes on one core. It fails, as it should, without either
+reset, and head steps only while a record is held. With four records the
+proof keeps every register in a partition of its own, except
+``layer_placed`` and the record flags, head and count that the argument
+needs, puts the report and record outputs in one partition and runs ABC's
+scorr ahead of PDR. It takes about a minute on one core. It fails, as it should, without either
 of the last two rules. Without the third, a report with no record held
 turns the record count over, and the stage can then read a dead pass's
 record before any first pass has reported.
