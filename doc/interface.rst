@@ -1422,6 +1422,8 @@ run. The one exception is the first pass of a streaming convolution whose
 input ring carries bitmap words. It goes to tv_wdec before its mask is
 final, and tv_wdec holds back every weight whose channel may still be dead
 until the final mask follows, while it goes on decoding into its step queue.
+Such a first pass may go out while the final mask of the layer before is
+still owed, so tv_wdec can decode up to two layers ahead of the column.
 The builder's timing is given in `Loop
 sequencer (tv_loop)`_. Its cost shows in the cost figure of `Performance
 figures`_.
