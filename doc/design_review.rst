@@ -303,6 +303,7 @@ cycles, because zero regions of the features drop 20% to 44% of their
 weights. The answer, a decoder that makes up to two steps per cycle, passes
 that skip decoding when every input is dead, and a one-cycle drain of
 bias-only outputs, was reviewed in the same way before its design work.
+D6 was found later, by measuring hops of the finished design.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +377,23 @@ bias-only outputs, was reviewed in the same way before its design work.
      - ``top_zero_stream_bands`` (a dead channel in the last layer before
        a layer 0 whose frame is never zero) and ``top_zero_stream_silence``
        (every frame zero), dropped count against the C model
+   * - D6
+     - In a streaming network whose depthwise blocks differ in density,
+       the pointwise layers behind dense blocks are bound by their live
+       terms and those behind sparse blocks by their decode cycles. With
+       tv_loop holding one layer ahead, the decoder cannot spend the spare
+       cycles of a term-bound layer on the decode-bound layer two places
+       after it, and a hop costs about the sum over its layers of max(live
+       terms, decode cycles), up to 1.22 x the larger total.
+     - high
+     - tv_loop holds two layers ahead and sends the next streaming layer's
+       late first request while the final mask of the layer before is still
+       owed. tv_wdec keeps four pass records and a step queue of 1,024
+       steps, so it decodes up to two layers ahead of the column.
+     - ``top_zero_stream_mixed50_81`` to ``_88`` (dense and sparse blocks
+       drawn per network, hop figure and dead channels on the run), with
+       the ``exact50`` and ``dead50`` draws, and the tv_loop and tv_wdec
+       unit tests
 
 INT8 dense mode and GRU layers
 ==============================

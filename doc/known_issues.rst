@@ -29,23 +29,27 @@ Failing tests
   and layer 1's banks wait until tv_post has written layer 0's 448 bias-only
   words, because a layer's writes finish before the next layer's begin.
   Outputs and dropped counts match the C model.
-- ``top_zero_stream_exact50_74``: the reference streaming network at 50%
-  sparsity with exactly half of every hidden layer dead and each live
-  depthwise output above zero on the largest 10% of its sums takes 7,043
-  cycles in stream hop 20, 1.160 x max(5,784 live terms, 6,073 decode
-  cycles), where the target allows 6,984. Stream hops 22 and 24 take 1.113 x
-  and 1.125 x. In hop 20 the pointwise layers 2 and 6 are bound by their
-  live terms, and the decoder runs out of work while the column finishes
-  them. tv_wdec decodes the layer after the one in the column and queues its
-  steps, but tv_loop holds only the head layer and one layer ahead, and its
-  mask builder begins a layer only after the final late mask of the layer
-  before, so the next pointwise pass is requested about 20 cycles after the
-  column has finished and the decoder waits about 135 cycles at each of
-  these layers. Decoding two layers ahead would need tv_loop to hold three
-  layers and to owe two late masks at once. The other eleven draws meet the
-  target (1.050 x to 1.124 x). Outputs, ``PERF_COL_BUSY`` and
-  ``PERF_DROPPED`` match the C model, and the dead channels are exactly half
-  of every hidden layer on the run.
+- ``top_zero_stream_mixed50_85``: the reference streaming network at 50%
+  sparsity with exactly half of every hidden layer dead, depthwise blocks 1
+  to 4 sparse and block 5 dense (live outputs above zero on the largest
+  2.7%, 4.5%, 4.7%, 2.6% and 49.7% of their sums), takes 7,241 cycles in
+  stream hops 20, 22 and 24, 1.191 x max(6,058 live terms, 6,078 decode
+  cycles) in hop 24, where the target allows 6,990. Pointwise layers 2 to 8
+  are bound by their decode cycles and layer 10 by its 1,572 live terms.
+  The decoder works without a break from layer 0's request to the end
+  of layer 10's decode, apart from 12 to 13 cycles at each layer hand-over,
+  so layer 9 leaves the column at about the time the decode of layers 0 to
+  9 (5,045 cycles) has ended, 101 cycles after the hop start. Layer 10's
+  terms can only follow it, and then pooling, the FC layer and the decision
+  take about 290 cycles more. The hop is therefore the decode of layers 0
+  to 9, the terms of layers 9 and 10, the layer barriers, the hop start and
+  the tail, and no decoder lookahead shortens it. Reaching 6,990 cycles
+  would take about 250 cycles off the hop start, the hand-overs and the
+  tail. The other seven draws of dense and sparse blocks
+  meet the target (the worst 1.140 x), as do the twelve draws of one
+  density. Outputs, ``PERF_COL_BUSY`` and ``PERF_DROPPED`` match the C
+  model, and the dead channels are exactly half of every hidden layer on
+  the run.
 
 Missed targets and open figures
 ===============================
@@ -115,8 +119,9 @@ Missed targets and open figures
   of the time in Verilator's wide part-select writes and 13% in its check of
   whether assertions are on (``perf`` over 40 seconds of one top-level test).
 - ``handover_layout``: the shorter streaming hand-over, the one-cycle
-  GAPOOL channel, and then the step queue with the early stream reports
-  changed tv_post, tv_loop and tv_wdec. ``tv_loop``, ``tv_loop_gated``,
+  GAPOOL channel, the step queue with the early stream reports, and then
+  the two layers ahead of tv_loop with the deeper step queue changed
+  tv_post, tv_loop and tv_wdec. ``tv_loop``, ``tv_loop_gated``,
   ``tv_wdec_decode``, ``tv_wdec_steps``, ``tv_wdec_glue``, ``tv_post_pack``
   and ``tv_post_glue`` are laid out on the present RTL and pass
   (``tv_post_pack`` is the word assembly, which left the glue of tv_post after

@@ -176,15 +176,16 @@ and the synthesis SDC (``make pnr-synth-timing-tv_wdec``).
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "569 ps", "64 ps", "none"
-   "``bc``", "1223 ps", "6 ps", "none"
+   "``wc``", "533 ps", "67 ps", "none"
+   "``bc``", "1207 ps", "20 ps", "none"
 
-The netlist has 76,128 cells and the two RAM macros of the step queue,
+The netlist has 78,507 cells and the eight RAM macros of the step queue,
 19,533 of the cells in the INT8 dense walk (``tv_wdec_dense8``). The worst
 setup path at ``wc`` runs from the ``loop_term_ready`` port into the walk
-address of ``u_fetch``, the worst path of the INT8 walk keeps 896 ps, and
-the drop stage, from the step queue's window through the two-step take to
-the weight FIFO, keeps 1,105 ps. Hold is not repaired before layout.
+address of ``u_fetch``, the INT8 walk's worst path to the term port keeps
+914 ps, and the drop stage with its four pass records, from the decoder's
+last digit stage through the queue's direct path and the two-step take,
+keeps 927 ps. Hold is not repaired before layout.
 
 The cell count is past the 40,000 up to which a unit is laid out whole, so
 ``make pnr`` lays tv_wdec out as its run-length decoder ``tv_wdec_decode``,
@@ -356,7 +357,7 @@ figures).
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,350", "none", 630, 46, 884, 18, 0, 0, 9.3, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
-   "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "3,982", "2 ``fakeregfile_128x64``", 707, 86, 881, 14, 0, 0, 5.2, "present", "``pnr-tv_wdec_steps``"
+   "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "5,428", "8 ``fakeregfile_128x64``", 557, 105, 810, 30, 0, 0, 5.9, "present", "``pnr-tv_wdec_steps``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode``, ``tv_wdec_dense8`` and ``tv_wdec_steps`` as black boxes", "35,988", "none", 70, 66, 586, 30, 0, 0, 12.9, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "before INT8 and GRU, changed since", "``pnr-tv_act128``"
@@ -427,13 +428,12 @@ combinational from port to port and so takes both 781 ps port budgets,
 while in tv_wdec both ends sit in flops of the fetch window. The worst path
 that starts at a flop, through the input channel digit stage, keeps 459 ps.
 
-The step queue ``tv_wdec_steps`` (3,982 cells and its two RAM banks, which
-face each other across one channel on an 80 x 80 um die) took 23 minutes
-with eight threads at 5.2 GB. Its worst setup path (707 ps at ``wc``) runs
-from the ``push_valid`` input to the ``head0_valid`` output, the direct path
-of a step into an empty queue, port to port, and its worst hold path from
-the bank write pointer to the write address of the odd bank (14 ps at
-``bc``).
+The step queue ``tv_wdec_steps`` (5,428 cells and its two RAM banks of four
+macros each, in two rows of two column pairs on a 140 x 120 um die, each
+bank's macros facing each other across one channel) took 32 minutes with
+four threads at 5.9 GB. Its worst setup path (557 ps at ``wc``) is the
+recovery check of the bank read pointer against the ``rst_n`` input, and
+its worst hold path (30 ps at ``bc``) the removal check of the bank count.
 
 On the present RTL ``tv_wdec_glue`` (35,988 cells, with the decoder, the
 INT8 walk and the step queue as black boxes, and the drop stage inside) took

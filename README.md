@@ -15,10 +15,11 @@ input is zero across the whole tile before it becomes column work, with
 results bit-identical to skipping off. Convolutions and fully connected
 layers skip in full-recompute and in streaming models, and the weight
 decoder makes up to two steps per cycle so that it keeps ahead of the column
-when many weights are dropped. It queues up to 256 decoded steps and reports
-each layer's stream check as soon as it has decoded the layer's first pass,
-so it decodes the next layer while the column still works on the current
-one. Every figure measured stands beside its
+when many weights are dropped. It queues up to 1,024 decoded steps and
+reports each layer's stream check as soon as it has decoded the layer's first
+pass, and tv_loop holds two layers ahead of the column, so the decoder can
+work through the next two layers while the column still works on the
+current one. Every figure measured stands beside its
 target and the make target that measured it under measured results, and
 every miss is in the known-issues list (`doc/known_issues.rst`).
 
@@ -186,7 +187,7 @@ runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 25,197 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (23,183 in its own run), its step queue (3,982 and two RAM macros) and its INT8 dense walk (19,533) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (23,183 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (35,988 in its own run, with its fetch window, drop stage, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
@@ -229,7 +230,7 @@ parameters.
 | `tv_loop_gated` | harness | 630 | 46 | 884 | 18 | 0 | 0 | 9.3 | present |
 | `tv_wdec_decode` | split | 24 | 59 | 556 | 25 | 0 | 0 | 9.9 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
-| `tv_wdec_steps` | split | 707 | 86 | 881 | 14 | 0 | 0 | 5.2 | present |
+| `tv_wdec_steps` | split | 557 | 105 | 810 | 30 | 0 | 0 | 5.9 | present |
 | `tv_wdec_glue` | glue | 70 | 66 | 586 | 30 | 0 | 0 | 12.9 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | before INT8 and GRU, changed since |
@@ -284,12 +285,13 @@ are simulation cycles of the 384 MHz clock.
 | GRU layer with x mostly zero right after a restart | within its budget on live terms | 131 cycles for 65 live terms against 172 | `test-top-gru-sparse-x` |
 | Zero-skipping: layer outputs, logits and events with skipping on and off | identical | identical on the reference network, the reference streaming network and two random networks with dead channels, and on a stream error whose later passes are wholly dead | `test-top-zero-onoff`, `test-top-zero-stream-bad-bands` |
 | Zero-skipping: `PERF_DROPPED` after every hop | equal to the C model | equal in every top-level test, which all run with skipping on unless they test it off, streaming images with and without bitmap words and two streaming models with dead channels side by side included | `test` |
-| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +0.47% in streaming mode (19,046 against 18,957), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
+| Zero-skipping cost where nothing is dropped, hop that runs a convolution | at most 2% over skipping off | at most +0.02% in full mode (184,679 against 184,645 cycles) and +0.28% in streaming mode (19,010 against 18,957), networks whose hidden biases keep every output above zero | `test-top-zero-cost` |
 | Zero-skipping cost where nothing is dropped, hop of copy and FC only | at most 16 cycles over skipping off | at most +7 cycles (441 against 434) | `test-top-zero-cost` |
 | Reference network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.003 x (120,418 cycles) and 1.004 x (87,666 cycles) | `test-top-zero-perf-ref25`, `-ref50` |
 | Reference streaming network with 25% / 50% of hidden channels dead, frame-ready to decision | at most 1.15 x max(live terms, decode cycles) | 1.036 x (12,865 cycles) and 1.049 x (9,582 cycles), with dead channels in layer 0 and the depthwise layers only | `test-top-zero-stream-perf-ref25`, `-ref50` |
 | The same at 50% with 32 outputs of every convolution layer, pointwise layers included, held at 0 by `MULT` = 0, six draws, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.076 x to 1.116 x, worst 6,775 cycles for max(5,662 live terms, 6,070 decode cycles) against 6,980 | `test-top-zero-stream-dead50-61` to `-66` |
-| The same with exactly half of every hidden layer dead, each depthwise layer's dead set that of its input, six draws of weights, dead channels and density of the live depthwise outputs, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.050 x to 1.124 x in the five draws that meet it, missed in draw 74 (a known issue): 1.160 x, 7,043 cycles for max(5,784 live terms, 6,073 decode cycles) against 6,984 | `test-top-zero-stream-exact50-71` to `-76` |
+| The same with exactly half of every hidden layer dead, each depthwise layer's dead set that of its input, six draws of weights, dead channels and one density of the live depthwise outputs, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.050 x to 1.101 x, worst 6,690 cycles for max(3,340 live terms, 6,079 decode cycles) against 6,990 | `test-top-zero-stream-exact50-71` to `-76` |
+| The same with each depthwise block dense or sparse, drawn per network, eight draws, stream hops 20, 22 and 24 | at most 1.15 x max(live terms, decode cycles) | 1.058 x to 1.140 x in the seven draws that meet it, missed in draw 85 (a known issue): 1.191 x, 7,241 cycles for max(6,058 live terms, 6,078 decode cycles) against 6,990 | `test-top-zero-stream-mixed50-81` to `-88` |
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.4% to 89.4% | `test-top-zero-dw-half` |
