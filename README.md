@@ -295,7 +295,7 @@ are simulation cycles of the 384 MHz clock.
 | Column busy on live terms, standard and pointwise layers, 25% dead | at least 92% | 99.8% to 99.9% in the reference network, 100% in the reference streaming network | `test-top-zero-perf-ref25`, `test-top-zero-stream-perf-ref25` |
 | First layer on features with silent bands, wholly dead tiles between live ones, column busy | at least 92% | missed: 89.6% at 50% sparsity, 77.0% at 80% | `test-top-zero-bands-ref50`, `-ref80` |
 | Depthwise layers with half their channels dead at 80% sparsity, column busy on live terms | at least 70% | missed in layer 1 at 66.1%, the other four at 77.4% to 89.4% | `test-top-zero-dw-half` |
-| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 569 ps and 1223 ps (76,128 cells and two RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
+| tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 533 ps and 1207 ps (78,507 cells and eight RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 478 ps and 773 ps (799,218 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
