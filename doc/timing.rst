@@ -358,7 +358,7 @@ figures).
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "5,428", "8 ``fakeregfile_128x64``", 557, 105, 810, 30, 0, 0, 5.9, "present", "``pnr-tv_wdec_steps``"
-   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode``, ``tv_wdec_dense8`` and ``tv_wdec_steps`` as black boxes", "35,988", "none", 70, 66, 586, 30, 0, 0, 12.9, "present", "``pnr-tv_wdec_glue``"
+   "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode``, ``tv_wdec_dense8`` and ``tv_wdec_steps`` as black boxes", "39,676", "none", 70, 62, 540, 29, 0, 0, 17.9, "present", "``pnr-tv_wdec_glue``"
    "``tv_act``", "whole", "``tv_act`` (768 words)", "32,332", "16 ``fakeram7_256x256``", "not passed (``pnr_act``)", "not passed", "not passed", "not passed", "not passed", "not passed", "not passed", "", "``pnr-tv_act``"
    "``tv_act128``", "reduced", "``tv_act`` ``WORDS=128``", "39,102", "8 ``fakeram7_64x256``", 382, 67, 787, 14, 0, 0, 22.9, "before INT8 and GRU, changed since", "``pnr-tv_act128``"
    "``tv_col``", "whole", "``tv_col``", "38,391", "none", 387, 102, 860, 48, 0, 0, 11.0, "before INT8 and GRU, changed since", "``pnr-tv_col``"
@@ -435,16 +435,16 @@ four threads at 5.9 GB. Its worst setup path (557 ps at ``wc``) is the
 recovery check of the bank read pointer against the ``rst_n`` input, and
 its worst hold path (30 ps at ``bc``) the removal check of the bank count.
 
-On the present RTL ``tv_wdec_glue`` (35,988 cells, with the decoder, the
-INT8 walk and the step queue as black boxes, and the drop stage inside) took
-43 minutes with eight threads, of which detailed routing took 24, at 12.9 GB,
-alone on the machine during detailed routing. Its worst setup path (70 ps at
+On the present RTL ``tv_wdec_glue`` (39,676 cells, with the decoder, the
+INT8 walk and the step queue as black boxes, and the drop stage with its four
+pass records inside) took 58 minutes with eight threads, of which detailed
+routing took 35, at 17.9 GB, alone on the machine during detailed routing. Its worst setup path (70 ps at
 ``wc``) runs from the ``u_steps_head0_data`` input, the head step of the
 queue, through the drop stage's two-step take into the weight FIFO. In the
 run the input takes a 781 ps port budget, while in tv_wdec the head step
 comes from a flop of the queue's window or of the decoder's last stage. Its
-worst hold path runs between two epoch flops of the fetch (30 ps at
-``bc``).
+worst hold path runs between two flops of the fetch's read pipeline (29 ps
+at ``bc``).
 
 tv_post is laid out as its requantizer at four lanes, its parameter reader,
 its GRU gate stage, its word assembly with the write combiner

@@ -189,7 +189,7 @@ runs.
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 25,197 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (23,183 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
-| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (35,988 in its own run, with its fetch window, drop stage, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
+| glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (39,676 in its own run, with its fetch window, drop stage with its four pass records, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
 
 `make pnr` holds 37 runs. The last column says on which RTL each was made:
@@ -231,7 +231,7 @@ parameters.
 | `tv_wdec_decode` | split | 24 | 59 | 556 | 25 | 0 | 0 | 9.9 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
 | `tv_wdec_steps` | split | 557 | 105 | 810 | 30 | 0 | 0 | 5.9 | present |
-| `tv_wdec_glue` | glue | 70 | 66 | 586 | 30 | 0 | 0 | 12.9 | present |
+| `tv_wdec_glue` | glue | 70 | 62 | 540 | 29 | 0 | 0 | 17.9 | present |
 | `tv_act` | whole | not passed (`pnr_act`) | | | | | | |  |
 | `tv_act128` | reduced | 382 | 67 | 787 | 14 | 0 | 0 | 22.9 | before INT8 and GRU, changed since |
 | `tv_col` | whole | 387 | 102 | 860 | 48 | 0 | 0 | 11.0 | before INT8 and GRU, changed since |
