@@ -355,7 +355,7 @@ figures).
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "25,197", "none", 367, 68, 666, 32, 0, 0, 9.9, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,350", "none", 630, 46, 884, 18, 0, 0, 9.3, "present", "``pnr-tv_loop_gated``"
-   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "23,183", "none", 24, 59, 556, 25, 0, 0, 9.9, "present", "``pnr-tv_wdec_decode``"
+   "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "22,508", "none", 28, 62, 560, 28, 0, 0, 9.6, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "5,428", "8 ``fakeregfile_128x64``", 557, 105, 810, 30, 0, 0, 5.9, "present", "``pnr-tv_wdec_steps``"
    "``tv_wdec_glue``", "glue", "``tv_wdec`` with ``tv_wdec_decode``, ``tv_wdec_dense8`` and ``tv_wdec_steps`` as black boxes", "39,676", "none", 70, 62, 540, 29, 0, 0, 17.9, "present", "``pnr-tv_wdec_glue``"
@@ -382,7 +382,7 @@ stand on the RTL of release 1.2, which INT8 dense mode and GRU layers have
 changed since (``gru_layout``). ``tv_reg`` and ``tv_sched_copy`` were made
 on the RTL of release 1.2, which is still their present RTL, and the others
 on earlier RTL of units that have not changed since. The worst setup slack
-among the runs in the table is 24 ps (``tv_wdec_decode`` at ``wc``), the
+among the runs in the table is 28 ps (``tv_wdec_decode`` at ``wc``), the
 next 45 ps (``tv_post_glue`` at ``wc``) and 70 ps (``tv_wdec_glue`` at
 ``wc``), all described below, and then 214 ps (``tv_mel_acc`` at ``wc``, on
 the combinational read path from ``rd_band`` to ``rd_data``, which uses both
@@ -419,14 +419,15 @@ during detailed routing. Its worst hold path (18 ps at ``bc``) runs from
 the gated ``loop_stream_done`` flop of ``tv_loop_report`` to the harness's
 free-clock flop.
 
-On the present RTL ``tv_wdec_decode`` (23,183 cells, without the drop stage,
-which now sits in the glue behind the step queue) took 59 minutes with eight
-threads, of which detailed routing took 33, at 9.9 GB, beside RTL test runs.
-Its worst setup path (24 ps at ``wc``) runs from the ``win_word0`` input
+On the present RTL ``tv_wdec_decode`` (22,508 cells, without the drop stage,
+which sits in the glue behind the step queue) took 50 minutes. Synthesis,
+placement, clock tree and global routing ran with four threads beside RTL
+test runs, and detailed routing took 21 minutes with eight threads at
+9.6 GB, alone on the machine. Its worst setup path (28 ps at ``wc``) runs from the ``win_word0`` input
 through the step lengths to the ``win_pop`` output. In the run it is
 combinational from port to port and so takes both 781 ps port budgets,
 while in tv_wdec both ends sit in flops of the fetch window. The worst path
-that starts at a flop, through the input channel digit stage, keeps 459 ps.
+that starts at a flop, through the input channel digit stage, keeps 396 ps.
 
 The step queue ``tv_wdec_steps`` (5,428 cells and its two RAM banks of four
 macros each, in two rows of two column pairs on a 140 x 120 um die, each

@@ -187,7 +187,7 @@ runs.
 | Form | Units |
 | --- | --- |
 | whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 25,197 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
-| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (23,183 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
+| split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (22,508 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (39,676 in its own run, with its fetch window, drop stage with its four pass records, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
 | harness | `tv_loop_gated`, tv_loop behind the clock gate with free-clock flops on the tv_sched side, the only run that holds both clock trees |
@@ -228,7 +228,7 @@ parameters.
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
 | `tv_loop` | whole | 367 | 68 | 666 | 32 | 0 | 0 | 9.9 | present |
 | `tv_loop_gated` | harness | 630 | 46 | 884 | 18 | 0 | 0 | 9.3 | present |
-| `tv_wdec_decode` | split | 24 | 59 | 556 | 25 | 0 | 0 | 9.9 | present |
+| `tv_wdec_decode` | split | 28 | 62 | 560 | 28 | 0 | 0 | 9.6 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
 | `tv_wdec_steps` | split | 557 | 105 | 810 | 30 | 0 | 0 | 5.9 | present |
 | `tv_wdec_glue` | glue | 70 | 62 | 540 | 29 | 0 | 0 | 17.9 | present |
@@ -299,7 +299,7 @@ are simulation cycles of the 384 MHz clock.
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 478 ps and 773 ps (799,218 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
-| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 24 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_wdec_steps`, `tv_wdec_glue`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_steps`, `pnr-tv_wdec_glue` |
+| Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 28 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_wdec_steps`, `tv_wdec_glue`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_steps`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 44 ps from free to gated flops and 18 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
