@@ -353,7 +353,7 @@ figures).
    "``tv_sched_copy``", "split", "``tv_sched_copy``", "38,200", "none", 482, 82, 882, 35, 0, 0, 15.1, "present", "``pnr-tv_sched_copy``"
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "7,024", "none", 835, 80, 1350, 35, 0, 0, 3.4, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
-   "``tv_loop``", "whole", "``tv_loop``", "25,197", "none", 367, 68, 666, 32, 0, 0, 9.9, "present", "``pnr-tv_loop``"
+   "``tv_loop``", "whole", "``tv_loop``", "27,943", "none", 311, 63, 628, 30, 0, 0, 10.8, "present", "``pnr-tv_loop``"
    "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,350", "none", 630, 46, 884, 18, 0, 0, 9.3, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "22,508", "none", 28, 62, 560, 28, 0, 0, 9.6, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
@@ -397,13 +397,15 @@ timed against the present SDC.
 On the present RTL, ``tv_sched_desc`` and ``tv_post_param`` routed with
 four threads in 13 and 21 minutes at 3.4 and 4.0 GB, and
 ``tv_wdec_dense8`` in 32 minutes at 6.6 GB, beside ``make synth`` and the
-global routing of other runs. ``tv_loop`` (25,197 cells, with the stream
-reports in ``tv_loop_report``) took 33 minutes with eight threads, of which
-detailed routing took 15, at 9.9 GB, alone on the machine during detailed
-routing. Its worst setup path runs from the ``sched_mb_wm_all`` input
-through the mask builder to the ``loop_mask_dead`` outputs, port to port
-through both port budgets (367 ps at ``wc``), and its worst hold path
-between two valid flops of the mask builder (32 ps at ``bc``). ``tv_wdec_dense8`` holds the INT8 walk with its
+global routing of other runs. ``tv_loop`` (27,943 cells, with three layer
+configs and the stream reports of all three in ``tv_loop_report``) took 43
+minutes. Its stages up to global routing ran with four threads beside RTL
+test runs, and detailed routing took 19 minutes with eight threads at
+10.8 GB, alone on the machine. Its worst setup path runs from the
+``sched_zero_skip`` input through the early request's choice to the
+``loop_pass_dead`` outputs, port to port through both port budgets (311 ps
+at ``wc``), and its worst hold path between two channel flops of the mask
+builder's read stages (30 ps at ``bc``). ``tv_wdec_dense8`` holds the INT8 walk with its
 element FIFO and 64
 CSD recoders, and its worst setup path runs from the element FIFO's read
 pointer to the ``term_lane_shift`` outputs (574 ps at ``wc``). In

@@ -186,7 +186,7 @@ runs.
 
 | Form | Units |
 | --- | --- |
-| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934; 25,197 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934 before the two layers ahead; 27,943 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (22,508 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (39,676 in its own run, with its fetch window, drop stage with its four pass records, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
@@ -226,7 +226,7 @@ parameters.
 | `tv_sched_copy` | split | 482 | 82 | 882 | 35 | 0 | 0 | 15.1 | present |
 | `tv_sched_desc` | split | 835 | 80 | 1350 | 35 | 0 | 0 | 3.4 | present |
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
-| `tv_loop` | whole | 367 | 68 | 666 | 32 | 0 | 0 | 9.9 | present |
+| `tv_loop` | whole | 311 | 63 | 628 | 30 | 0 | 0 | 10.8 | present |
 | `tv_loop_gated` | harness | 630 | 46 | 884 | 18 | 0 | 0 | 9.3 | present |
 | `tv_wdec_decode` | split | 28 | 62 | 560 | 28 | 0 | 0 | 9.6 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
