@@ -82,8 +82,8 @@ Missed targets and open figures
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
   most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
-  harness run shows clock tree synthesis balancing the two trees, with 44 ps
-  of hold slack from free to gated flops and 18 ps back at the fast corner
+  harness run shows clock tree synthesis balancing the two trees, with 25 ps
+  of hold slack from free to gated flops and 33 ps back at the fast corner
   after routing (``make pnr-gated-run``).
 
 - ``gru_layout``: five runs of units that INT8 dense mode and GRU layers

@@ -354,7 +354,7 @@ figures).
    "``tv_sched_desc``", "split", "``tv_sched_desc``", "7,024", "none", 835, 80, 1350, 35, 0, 0, 3.4, "present", "``pnr-tv_sched_desc``"
    "``tv_sched_glue``", "glue", "``tv_sched``, core use 6%", "15,365", "none", 290, 82, 727, 28, 0, 0, 17.1, "before INT8 and GRU, changed since", "``pnr-tv_sched_glue``"
    "``tv_loop``", "whole", "``tv_loop``", "27,943", "none", 311, 63, 628, 30, 0, 0, 10.8, "present", "``pnr-tv_loop``"
-   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "23,350", "none", 630, 46, 884, 18, 0, 0, 9.3, "present", "``pnr-tv_loop_gated``"
+   "``tv_loop_gated``", "harness", "``tv_pnr_loop_gated``", "26,050", "none", 432, 59, 928, 25, 0, 0, 10.1, "present", "``pnr-tv_loop_gated``"
    "``tv_wdec_decode``", "split", "``tv_wdec_decode``", "22,508", "none", 28, 62, 560, 28, 0, 0, 9.6, "present", "``pnr-tv_wdec_decode``"
    "``tv_wdec_dense8``", "split", "``tv_wdec_dense8``", "19,533", "none", 574, 54, 971, 22, 0, 0, 6.6, "present", "``pnr-tv_wdec_dense8``"
    "``tv_wdec_steps``", "split", "``tv_wdec_steps``", "5,428", "8 ``fakeregfile_128x64``", 557, 105, 810, 30, 0, 0, 5.9, "present", "``pnr-tv_wdec_steps``"
@@ -415,11 +415,13 @@ the ``rec_bias_next`` outputs (228 ps at ``wc``), through both port budgets.
 On the RTL of release 1.2, ``tv_reg`` took 11 minutes and routed beside
 ``make synth``. The harness ``tv_loop_gated`` connects every port of
 tv_loop, so the mask builder and the streaming ports are laid out with it.
-On the present RTL it has 23,350 cells and took 32 minutes with eight
-threads, of which detailed routing took 14, at 9.3 GB, alone on the machine
-during detailed routing. Its worst hold path (18 ps at ``bc``) runs from
-the gated ``loop_stream_done`` flop of ``tv_loop_report`` to the harness's
-free-clock flop.
+On the present RTL it has 26,050 cells and took 42 minutes. Its stages up
+to global routing ran with four threads beside RTL test runs, and detailed
+routing took 17 minutes with eight threads at 10.1 GB, alone on the machine.
+Its worst hold path (25 ps at ``bc``) runs from a free-clock flop of the
+harness that holds W_BYTES into tv_loop's third layer config, and its worst
+setup path (432 ps at ``wc``) from the pass side's slot to the
+``loop_pass_dead`` outputs.
 
 On the present RTL ``tv_wdec_decode`` (22,508 cells, without the drop stage,
 which sits in the glue behind the step queue) took 50 minutes. Synthesis,
@@ -538,15 +540,15 @@ tree may lag by at most 46 ps, set by the hold at ``bc`` from
 from ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup
 leaves 847 ps or more in both directions.
 
-In the harness run (3,670 gated and 261 free flops and macros, with every port
+In the harness run (3,957 gated and 261 free flops and macros, with every port
 of tv_loop connected), clock tree synthesis balances the two trees. After
 routing, ``make pnr-gated-run`` reports:
 
 .. csv-table::
    :header: "Corner", "Free to gated, setup", "Free to gated, hold", "Gated to free, setup", "Gated to free, hold"
 
-   "``wc``", "1172 ps", "97 ps", "1748 ps", "46 ps"
-   "``bc``", "1905 ps", "44 ps", "2197 ps", "18 ps"
+   "``wc``", "1285 ps", "59 ps", "1993 ps", "72 ps"
+   "``bc``", "1937 ps", "25 ps", "2315 ps", "33 ps"
 
 In tv_top the gated tree is thirteen times larger, and no run holds it
 together with tv_sched.

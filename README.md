@@ -227,7 +227,7 @@ parameters.
 | `tv_sched_desc` | split | 835 | 80 | 1350 | 35 | 0 | 0 | 3.4 | present |
 | `tv_sched_glue` | glue | 290 | 82 | 727 | 28 | 0 | 0 | 17.1 | before INT8 and GRU, changed since |
 | `tv_loop` | whole | 311 | 63 | 628 | 30 | 0 | 0 | 10.8 | present |
-| `tv_loop_gated` | harness | 630 | 46 | 884 | 18 | 0 | 0 | 9.3 | present |
+| `tv_loop_gated` | harness | 432 | 59 | 928 | 25 | 0 | 0 | 10.1 | present |
 | `tv_wdec_decode` | split | 28 | 62 | 560 | 28 | 0 | 0 | 9.6 | present |
 | `tv_wdec_dense8` | split | 574 | 54 | 971 | 22 | 0 | 0 | 6.6 | present |
 | `tv_wdec_steps` | split | 557 | 105 | 810 | 30 | 0 | 0 | 5.9 | present |
@@ -300,7 +300,7 @@ are simulation cycles of the 384 MHz clock.
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
 | Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 478 ps and 773 ps (799,218 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 28 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_wdec_steps`, `tv_wdec_glue`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_steps`, `pnr-tv_wdec_glue` |
-| Free and gated clock trees after layout (harness run) | no negative slack | hold 44 ps from free to gated flops and 18 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
+| Free and gated clock trees after layout (harness run) | no negative slack | hold 25 ps from free to gated flops and 33 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
 | Synthesized netlist: registers, descriptors, a clean and a corrupted model load | pass | pass | `gate-top` |
 | Synthesized netlist: one hop of both models from a seeded random start with skipping on, events, registers and dropped weights against the C models | pass | pass with seeds 1 and 2 (15,090 cycles each, 42 weights dropped) | `gate-hop` |
