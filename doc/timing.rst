@@ -419,7 +419,7 @@ On the present RTL it has 26,050 cells and took 42 minutes. Its stages up
 to global routing ran with four threads beside RTL test runs, and detailed
 routing took 17 minutes with eight threads at 10.1 GB, alone on the machine.
 Its worst hold path (25 ps at ``bc``) runs from a free-clock flop of the
-harness that holds W_BYTES into tv_loop's third layer config, and its worst
+harness that holds W_BYTES into one of tv_loop's layer configs, and its worst
 setup path (432 ps at ``wc``) from the pass side's slot to the
 ``loop_pass_dead`` outputs.
 
