@@ -542,7 +542,7 @@ in which the mask is complete, which is the later of the first cycle after
 the pulse with ``sched_mb_wm_all`` high and the cycle after the last
 ``act_zb_valid`` of its bitmap reads, and the cycle after the request was
 taken. It does not go out while an early request of the next layer is on
-offer (see `Late masks`_). The k older live columns take k cycles of reads and three of
+offer (see Late masks below). The k older live columns take k cycles of reads and three of
 latency, so with ``act_zb_ready`` high the reads are back by the fifth
 cycle after the pulse for k = 1 and by the (k + 4)-th in general. The
 producer still has its whole drain ahead when the builder begins, so in
@@ -951,7 +951,7 @@ streaming convolution with bitmap words and has sent no request yet. From
 then on ``loop_pass_valid`` must be high with that layer's request, late
 and first, with every channel below its IN_CH in doubt, until tv_wdec takes
 it. The final mask of the layer before must not come while the request is
-on offer, and its expected cycle is the one given under `Timing`_ or the
+on offer, and its expected cycle is the one given under Timing above or the
 cycle after the last cycle with the request on offer, whichever is later,
 so the builder never begins the layer with the request still up. A
 request of a layer that the builder has not begun is allowed only while one
