@@ -78,7 +78,7 @@ Missed targets and open figures
   ``make pnr-tv_sched`` does not pass. ``make pnr`` lays it out as its feature
   copy, its descriptor unit and its glue, and every part passes
   (``tv_sched_copy`` routed with eight threads at a peak of 15.1 GB).
-- ``gated_clock_skew``: the block's gated tree (48,218 flops and macros) has
+- ``gated_clock_skew``: the block's gated tree (49,069 flops and macros) has
   never been built together with the free-clock units it meets (tv_sched,
   tv_dma and tv_det). The flat netlist allows the gated tree to lag by at
   most 46 ps and lead by at most 49 ps (``make pnr-gated-skew``). Only the
@@ -113,7 +113,7 @@ Missed targets and open figures
   starts (a test waiting on that build was put behind every later test, so the
   longest ran last), each mutant test has a core of its own, and the limits of
   the proofs and the mutant tests guard only against a hang. The present tree
-  passed on six cores (``taskset -c 0-5``) in 45.9 minutes, with ``make
+  passed on six cores (``taskset -c 0-5``) in 45.1 minutes, with ``make
   synth`` on the other two, and was not measured on two or on eight. Simulation speed
   is the limit: about 6 to 13 us of simulated time per second, with about 15%
   of the time in Verilator's wide part-select writes and 13% in its check of

@@ -2117,8 +2117,8 @@ Formal proofs
 per proof with its mode, depth, seconds and verdict. Only a PASS from sby
 counts, so a failed, undecided (UNKNOWN) or timed-out proof fails the target
 unless it is listed as a known issue. In ``.ci/run`` on six cores, beside
-``make test``, the longest proofs took 140 seconds (``wdec_drop``), 117
-seconds (``post_gate_cover``) and 75 seconds (``dma``). In ``make check`` it runs beside ``make test``, which can slow a
+``make test``, the longest proofs took 116 seconds (``post_gate_cover``),
+78 seconds (``dma``) and 68 seconds (``sched_stream``). In ``make check`` it runs beside ``make test``, which can slow a
 proof several times over, so the limit guards against a hung proof rather
 than a slow one. A timed-out proof still fails.
 
@@ -2653,7 +2653,7 @@ test can take several times its time alone.
 The target fails on any row that is not killed or proved equivalent, unless
 the table waives that survivor with a reason (two rows at most).
 
-The table holds 62 rows. The 30 earlier rows were last run with 29 killed,
+The table holds 66 rows. The 30 earlier rows were last run with 29 killed,
 and m24 is waived because its two accumulator banks are symmetric, so no
 test or checker can tell a start in bank 1 from a start in bank 0. Of the
 eight rows drawn from the streaming lines of tv_sched, tv_loop, tv_post and
@@ -2681,3 +2681,11 @@ the step queue, the queued drop stage and the early stream reports changed.
 All four fell in tv_wdec and are killed by its unit test, m61 by the push
 order check of the tv_wdec checker, m62 by the step queue's checker and m63
 and m64 by the token check of the drop stage's checker.
+
+Four more rows, m65 to m68, were drawn from the lines of tv_loop, its mask
+builder and the drop stage that the two layers ahead and the four pass
+records changed. All four are killed by their unit tests: m65, a final mask
+sent only from the finished state, by the tv_loop testbench, m67, an early
+request with every channel marked, by ``a_mask_in_ch`` of the tv_loop
+checker, and m66 and m68, a record ring that runs backwards, by ``a_busy``
+of the drop stage's checker.

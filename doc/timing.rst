@@ -66,7 +66,7 @@ multicycle path, or maximum or minimum delay, and layout adds none.
 The scripts that time the synthesized netlist (``syn/timing.tcl`` and
 ``syn/pnr/gated_skew.tcl``) add ``set_false_path -from [get_ports rst_n]``.
 Before placement the reset net has no buffer tree and drives the reset pins of
-the 18,488 flops with asynchronous reset of the present netlist (`Synthesis
+the 18,508 flops with asynchronous reset of the present netlist (`Synthesis
 results`_) directly, so its slew means nothing. The exception stays out of the SDC,
 so every layout run times the reset like any other input once it is buffered.
 
@@ -106,17 +106,17 @@ the one-port wrapper picks the 256-bit macro for any width above 34.
 Synthesis results
 -----------------
 
-``make synth`` gives 799,218 cells, of which 45 are memory macros and one is
-the clock gate. There are 86,422 flops (18,488 with asynchronous reset), and
-the area is 195,263 um2, of which 82,600 um2 is the thirty
-``fakeram7_256x256`` macros. It took 43 minutes on two cores at a peak of
+``make synth`` gives 799,692 cells, of which 51 are memory macros and one is
+the clock gate. There are 87,267 flops (18,508 with asynchronous reset), and
+the area is 197,136 um2, of which 82,600 um2 is the thirty
+``fakeram7_256x256`` macros. It took 40 minutes on two cores at a peak of
 3.6 GB, beside ``.ci/run`` on the other six.
 
 .. csv-table::
    :header: "Corner", "Worst setup slack", "Worst hold slack", "Failing endpoints"
 
-   "``wc``", "478 ps", "48 ps", "none"
-   "``bc``", "773 ps", "-2 ps", "46 (hold)"
+   "``wc``", "452 ps", "48 ps", "none"
+   "``bc``", "771 ps", "-2 ps", "46 (hold)"
 
 The clock gate enable, straight from the ``u_sched.sched_eng_clk_en`` flop,
 keeps 2451 ps of setup slack at ``wc`` and 48 ps of hold slack at ``bc``.
@@ -205,7 +205,7 @@ worst path into ``u_post`` keeps 339 ps.
 Layout
 ======
 
-At 799,218 cells the block is far past what one layout run can take on a 24 GB
+At 799,692 cells the block is far past what one layout run can take on a 24 GB
 machine. ``tv_col`` (38,391 cells, no macro) peaks at 11.0 GB (``make
 pnr-tv_col``), so we lay the block out unit by unit and run a unit whole only
 up to about 40,000 cells. Every run uses the synthesis configuration
@@ -533,12 +533,12 @@ clock tree, so their hold margin depends on how the two trees are balanced.
 ``make pnr-gated-skew`` times the flat netlist of ``make synth`` with ideal
 clocks. The hold slack from free to gated flops is the most the gated tree may
 lag the free one, and the hold slack the other way is the most it may lead. In
-the present netlist 48,218 flops and macros sit behind the gate. The gated
+the present netlist 49,069 flops and macros sit behind the gate. The gated
 tree may lag by at most 46 ps, set by the hold at ``bc`` from
 ``u_sched.u_stream.next_bitmap`` into the layer configuration of tv_post
 (``u_post.cfg0``), and lead by at most 49 ps, set by the hold at ``bc``
 from ``u_post.u_pack.post_logit_last`` into ``u_det.logits_ready``. Setup
-leaves 847 ps or more in both directions.
+leaves 787 ps or more in both directions.
 
 In the harness run (3,957 gated and 261 free flops and macros, with every port
 of tv_loop connected), clock tree synthesis balances the two trees. After

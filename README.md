@@ -40,10 +40,11 @@ tv_post and tv_wdec pass on the present RTL, and five have not yet been
 made on it (`gru_layout`), so release 1.3 is not stated yet.
 
 Streaming and zero-skipping run in simulation and meet their cycle targets
-there, except for the two column-busy figures of zero-skipping and one hop
-of one of the twelve draws of the dead-channel streaming network at 50%,
-listed as missed under measured results. `make synth` meets setup at 2604 ps at both
-corners (478 ps at the slow corner). tv_act and the requantizer of tv_post
+there, except for the two column-busy figures of zero-skipping and one of
+the eight draws of the dead-channel streaming network at 50% whose
+depthwise blocks are partly dense and partly sparse, listed as missed under
+measured results. `make synth` meets setup at 2604 ps at both
+corners (452 ps at the slow corner). tv_act and the requantizer of tv_post
 are laid out only at reduced size, so 384 MHz is not signed off for the
 block as a whole.
 
@@ -186,7 +187,7 @@ runs.
 
 | Form | Units |
 | --- | --- |
-| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934 before the two layers ahead; 27,943 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
+| whole | tv_reg (9,142), tv_dma (10,362), tv_loop (10,934 in the hierarchical synthesis of earlier RTL; 27,943 in its own run), tv_pcm (11,959), tv_col (37,472; 40,627 in its own run) |
 | split | tv_det (43,744) into softmax, smoothing and event FIFO; tv_fft (72,559) into its three stages, two twiddle multipliers and the split; tv_mel (101,892) into power, bands, rings and the table walk's band accumulators (19,004) and weight products (4,574) of one channel; tv_post into its requantizer, parameter reader (8,585), GRU gate stage (26,776) and word assembly with its write combiner (33,246 in its own run); tv_sched (40,942) into its feature copy (38,200 in its own run) and descriptor unit (3,274); tv_wdec (27,226 before INT8 dense mode) into its run-length decoder with its digit stages (22,508 in its own run), its step queue (5,428 in its own run and eight RAM macros) and its INT8 dense walk (19,533) |
 | reduced | the requantizer of tv_post at 4 of its 32 lanes (`tv_post_requant4`, `LANES=4`, 30,408 cells against 231,331 at 32 lanes); tv_act at 128 of its 768 words per buffer (`tv_act128`, `WORDS=128`, 39,102 cells and eight `fakeram7_64x256` in its own synthesis of the present RTL, against 34,026 cells and sixteen `fakeram7_256x256` at the full size in the hierarchical synthesis of earlier RTL) |
 | glue | what each split unit holds beside its children, synthesized with the children as black boxes: tv_det (7,041 cells), tv_fft (273), tv_mel (264), the mel table walk (1,460 and its two table macros), tv_post (40,175 in its own run, with its staging entries, lane-sum tree and job selection inside, and without the connections that it would only buffer from one port to another), tv_sched (17,573 in its own run, with its bind, stream-state and hop-tracking units inside) and tv_wdec (39,676 in its own run, with its fetch window, drop stage with its four pass records, weight FIFO, digit recoder and INT4 dense path); tv_top has none |
@@ -298,7 +299,7 @@ are simulation cycles of the 384 MHz clock.
 | tv_wdec alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 533 ps and 1207 ps (78,507 cells and eight RAM macros) | `pnr-synth-tv_wdec`, `pnr-synth-timing-tv_wdec` |
 | tv_post alone after synthesis, setup slack at 2604 ps, slow and fast corner | 0 ps or more | 639 ps and 1576 ps (332,427 cells), on the RTL before an FC group stopped at its last output (`doc/timing.rst`) | `pnr-synth-tv_post`, `pnr-synth-timing-tv_post` |
 | FFT error against float64 `numpy.fft` | 10 LSB per bin, 1.5 LSB rms per frame | 5.0 LSB, 1.10 LSB rms | `test-fft` |
-| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 478 ps and 773 ps (799,218 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
+| Setup slack at 2604 ps after synthesis, slow and fast corner | 0 ps or more | 452 ps and 771 ps (799,692 cells; 46 endpoints into one FFT delay-line macro miss hold by 2 ps at the fast corner before layout; the layout run of that stage repairs them) | `synth` |
 | Layout at 2604 ps, slow and fast corner: setup and hold slack, router DRC, unrouted nets | no negative slack, no violation, none unrouted | every run made is clean: worst setup 28 ps (tv_wdec_decode, slow corner) and 45 ps (tv_post_glue, slow corner), both on paths from input to output through both port budgets, worst hold 7 ps (tv_mel_ring, fast corner). On the present RTL, `tv_loop`, `tv_loop_gated`, `tv_wdec_decode`, `tv_wdec_dense8`, `tv_wdec_steps`, `tv_wdec_glue`, `tv_sched_desc`, `tv_post_param`, `tv_post_pack` and `tv_post_glue` were laid out, and `tv_reg`, `tv_sched_copy` and the units that have not changed since earlier releases stand on their earlier runs. Not made on the present RTL: `tv_post_gate` (no layout yet), `tv_post_requant4`, `tv_col`, `tv_sched_glue` and `tv_act128` (`gru_layout`). Not passed, and outside `make pnr`: tv_act at full size, tv_sched whole | `pnr-tv_reg`, `pnr-tv_dma`, `pnr-tv_loop`, `pnr-tv_pcm`, `pnr-tv_act128`, `pnr-tv_col`, `pnr-tv_post_requant4`, `pnr-tv_post_param`, `pnr-tv_post_gate`, `pnr-tv_post_pack`, `pnr-tv_post_glue`, `pnr-tv_det_softmax`, `pnr-tv_det_smooth`, `pnr-tv_det_fifo`, `pnr-tv_det_glue`, `pnr-tv_fft_stage1`, `pnr-tv_fft_twiddle1`, `pnr-tv_fft_stage2`, `pnr-tv_fft_twiddle2`, `pnr-tv_fft_stage3`, `pnr-tv_fft_split`, `pnr-tv_fft_glue`, `pnr-tv_mel_power`, `pnr-tv_mel_band`, `pnr-tv_mel_ring`, `pnr-tv_mel_acc`, `pnr-tv_mel_weigh`, `pnr-tv_mel_walk_glue`, `pnr-tv_mel_glue`, `pnr-tv_sched_copy`, `pnr-tv_sched_desc`, `pnr-tv_sched_glue`, `pnr-tv_loop_gated`, `pnr-tv_wdec_decode`, `pnr-tv_wdec_dense8`, `pnr-tv_wdec_steps`, `pnr-tv_wdec_glue` |
 | Free and gated clock trees after layout (harness run) | no negative slack | hold 25 ps from free to gated flops and 33 ps back at the fast corner | `pnr-tv_loop_gated`, `pnr-gated-run` |
 | Synthesized netlist from X: control outputs known after reset | all known | all known, and low in reset where required | `gate-reset` |
@@ -308,11 +309,11 @@ are simulation cycles of the 384 MHz clock.
 | Synthesized netlist: one hop of the reference streaming network, registers, term count and dropped weights against the C models | pass | pass with seed 1 (20,996 cycles, 3,700 weights dropped) | `gate-hop-stream` |
 | Synthesized netlist: the same network with a `WARMUP` of 0, whose hop decides, with the twelve events of every class | pass | pass with seed 1 (21,102 cycles) | `gate-hop-stream-decide` |
 | Synthesized netlist: the reference GRU network from its bind over three hops to its first decision, whose GRU step reads the state word the first step wrote, every hop's registers, term count and dropped weights and the twelve events against the C models | pass | pass with seed 1 (17,106 cycles, 3,528 terms and 333 weights dropped over the three hops) | `gate-hop-gru` |
-| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,779 of 6,791), 99.8% of branches (4,019 of 4,028), every unit at least 98.4% | `coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (6,787 of 6,799), 99.8% of branches (4,016 of 4,025), every unit at least 98.4% | `coverage` |
 | Cover points of the test plan | each reached | all 43 reached, the GRU and INT8 points from the C model's counts | `coverage` |
 | SymbiYosys proofs | all pass | 23 of 23 (thirteen proofs, ten covers), the tv_dma proof bounded at depth 18 and the gate stage at full size at depth 32, the drop-stage and zero-flag proofs by induction at depth 6, and the gate stage by induction for layers of up to four units | `formal` |
-| One-line RTL faults caught by their own test | all, at most two waived | 55 of 62 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | not measured on the present tree; 45.9 minutes on 6 cores (`taskset -c 0-5`, `make check` 2,750 s, 194 tests, 4 of them failing as listed known issues), with `make synth` on the other two cores (`ci_time`) | `check` |
+| One-line RTL faults caught by their own test | all, at most two waived | 59 of 66 killed, m36, m45, m52, m56 and m58 proved equivalent, m24 and m41 waived | `mutants` |
+| `.ci/run` on 8 cores | at most 30 minutes | not measured on the present tree; 45.1 minutes on 6 cores (`taskset -c 0-5`, `make check` 2,704 s, 202 tests, 4 of them failing as listed known issues), with `make synth` on the other two cores (`ci_time`) | `check` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`) | well within 120 minutes | missed: 178 minutes (`make check` 10,678 s, of which lint, elaboration and the tests took 140 minutes), with layout runs and `make synth` on the other six cores, on the tree before the testbench builds came ahead of the tests and the mutant limits were raised; that run failed on a mutant time-out that those limits now avoid (`ci_time`) | `check` |
 
 The feature figure of `test-fe-model-accuracy` is measured on the C reference
