@@ -451,7 +451,7 @@ module tv_loop (
   assign loop_pass_in_ch = early_offer ? early_in_ch : gru_pass_in_ch;
   assign loop_pass_out_ch = early_offer ? early_cfg[TV_LC_OUTCH+:TV_CH_W] : pass_cfg[TV_LC_OUTCH+:TV_CH_W];
   assign loop_pass_dead = early_offer ? early_dead : gru_pass_dead;
-  assign loop_pass_first = early_offer || (pass_count == {TV_TILE_W{1'b0}});
+  assign loop_pass_first = early_offer || !pass_taken;
   assign loop_pass_w8 = !early_offer && gru_pass_w8;
   assign loop_pass_h_ch = early_offer ? {TV_GRU_H_W{1'b0}} : gru_pass_h_ch;
   assign loop_pass_dead_h = early_offer ? {TV_GRU_H_MAX{1'b0}} : gru_pass_dead_h;
