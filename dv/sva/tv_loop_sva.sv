@@ -387,8 +387,8 @@ module tv_loop_sva (
                    loop_rd_tag[4] && loop_rd_tag[5]);
   a_gru_state_masked :
   assert property (gru_state_read && !port_info.h_live |-> &loop_rd_mask);
-  // The testbench draws in_base and h_base apart, so an x read may share
-  // the state word
+  // The testbench draws in_base and h_base independently, so an x read
+  // may share the state word
   wire [9:0] x_offset = loop_rd_word - port_info.x_base;
   wire x_word = {x_offset, 6'd0} < {1'b0, port_info.x_count} + 16'd63;
   a_gru_h_masked :
